@@ -1,0 +1,169 @@
+Unit interfaces
+===============
+
+The units talk over the packed structs of ``enc_pkg`` and the nets named in
+``enc_core``. A net is named ``source_destination_meaning``, or
+``source_meaning`` when it is broadcast. Every struct that carries ``valid``
+is a one-cycle event unless a ready signal is named with it. This page gives
+the cycle each net is valid in and the rule the receiver follows. Stage names
+are those of the pipeline table in the architecture notes.
+
+Broadcasts
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Driver
+     - Timing and meaning
+   * - ``gct_csr``
+     - GCT
+     - Registered CSR state: privilege, effective load/store privilege,
+       satp, SUM, MXR, FS, TVM, TW, TSR, frm and ``mdispctl.SCALAR``.
+   * - ``gct_flush``
+     - GCT
+     - Registered. Removes every group in flight. Fetch restarts at
+       ``pc``; ``scalar`` starts the three-instruction scalar window. Each
+       unit drops all speculative state in the cycle it sees it.
+   * - ``fxu_redirect``
+     - FXU
+     - Registered, the cycle after the branch's EX. Removes the younger slots
+       of the branch's group and every younger group. Tags in flight compare
+       by age with ``gct_older`` (wrap bit above the index). The map restores
+       snapshot ``bq_id``, the LSU restores its LQ and SQ tails to ``lq_id``
+       and ``sq_id``, the GCT sets its tail to the group after ``gct``.
+       At most one is sent a cycle; when both ALUs mispredict the older wins.
+   * - ``gct_head``
+     - GCT
+     - Registered tag of the oldest group. An op marked ``at_head`` is only
+       issued (ISU) or sent to the bus (LSU) when its group is the head.
+   * - ``gct_complete``
+     - GCT
+     - Registered. The head group completes: the map writes the architected
+       mapper in slot order and frees the replaced registers, the LSU
+       commits ``n_stores`` stores and frees ``n_loads`` LQ entries, the ISU
+       releases the branch-queue entry and trains the BPU.
+
+A flush and a dispatch never happen in one cycle: the IDU suppresses
+``idu_dispatch.valid`` in a cycle in which ``gct_flush.valid`` or
+``fxu_redirect.valid`` is high, and the map clears ``map_rename.valid`` in
+such a cycle.
+
+Dispatch
+--------
+
+Dispatch is one group a cycle in G2. ``idu_dispatch`` is the IDU's G2
+register gated by the resource check, so ``valid`` means the group is
+dispatched and every unit takes it. The check uses only registered counts
+that already include earlier dispatches:
+
+* ``gct_idu_free`` free GCT entries (one needed);
+* ``map_idu_free_int`` and ``map_idu_free_fp`` free physical registers;
+* ``isu_idu_free`` free entries per side (each side takes up to three
+  micro-ops a cycle), and ``isu_idu_bq_free`` free branch-queue entries;
+* ``lsu_idu_lq_free`` and ``lsu_idu_sq_free``.
+
+``uop.side`` is chosen by the IDU at G1: multiply, divide and ``FU_SYS`` go
+to side 0, the branch goes to the side whose branch queue has room, others
+balance the sides. Every unit that allocates advances its own tail in G2.
+
+In G2 the map renames the group and adds the identifiers from the tails
+it reads in that cycle (``gct_map_tail``, ``lsu_map_lq_tail``,
+``lsu_map_sq_tail``, ``isu_map_bq_tail``). A load's ``lq_id`` is its own LQ
+entry and a store op's ``sq_id`` is its own SQ entry; for every other
+micro-op they name the next entry to be allocated, which is the tail to
+restore after a mispredict on that micro-op. STA and STD of one store carry
+the same ``sq_id``. ``map_rename`` is the registered result, valid in the
+cycle after G2 (D3). The ISU writes its entries and branch-queue payload
+from it, the GCT writes the destination information of the entry it
+allocated in G2, the FXU writes the group's start PC into its PC table at
+index ``gct.idx``, and the LSU fills its LQ and SQ entries.
+
+``gct_idu_empty`` is high while no group is in flight. After dispatching a
+group with ``serial`` set, the IDU dispatches nothing more until a flush or
+until ``gct_idu_empty`` is high.
+
+Issue and execution
+-------------------
+
+The ISU selects in IS and its issue registers are valid in RF. For port
+``p`` the op in RF is cancelled when ``isu_*_kill[p]`` is high in that cycle
+(a load reject reached an operand); the unit drops it and the ISU issues it
+again later. FX and LS register reads take place in the FXU, so the FXU
+reads ``isu_ls_issue`` and ``isu_fp_issue`` too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Timing
+   * - ``fxu_lsu_base``
+     - Base register of the LS op that was in RF last cycle, valid in A0.
+   * - ``fxu_fpu_operand``
+     - Integer source of the FP op that was in RF last cycle, valid in its
+       first execute cycle.
+   * - ``fxu_lsu_std``, ``fpu_lsu_std``
+     - Store data into SQ entry ``sq_id``, in the STD's EX.
+   * - ``fxu_isu_resolve``
+     - Branch outcome into the branch-queue entry, in EX.
+   * - ``lsu_wb``
+     - Load result in A3, to the integer or FP register file and bypass.
+       A load issued in cycle t drives it in t+5, so its consumer issued in
+       t+4 executes in t+6 with the data on the bypass.
+   * - ``lsu_isu_reject``
+     - High in A3 of a load on that pipe that did not produce its data. The
+       ISU clears every ready bit carrying that load's shadow and kills
+       the dependent ops in RF in the same cycle.
+   * - ``lsu_isu_recycle``
+     - In IS. The LSU takes the LS pipe for a load from the LQ (or a walker
+       read). The ISU issues nothing on that LS port in that cycle and, when
+       ``dst_valid``, wakes ``pdst`` as if a load had been issued then. The
+       LSU enters the op into A1 three cycles later.
+   * - ``fxu_isu_wakeup``, ``fpu_isu_wakeup``
+     - Divider and FP divide or square root: ``WAKE_AHEAD`` cycles before
+       the result is written.
+   * - ``fpu_fxu_wb``
+     - FP op with an integer destination, written through the FP write port
+       of the integer register file.
+
+The ISU owns all fixed latencies (``LAT_*`` in the package) and reserves the
+write port of each fixed-latency result, so two results never meet on one
+port.
+
+Finish, system ops and flush requests
+-------------------------------------
+
+Each op reports ``finish_t`` once, on the finish bus of its port, when its
+result is written (loads and STAs in A3, STDs in EX, ALU ops in WB). A
+branch reports ``taken`` and ``next_pc`` when taken. Exceptions carry the
+RISC-V cause and ``tval``.
+
+``FU_SYS`` ops issue on FX0 only at the head. In EX the FXU sends
+``fxu_gct_sys`` and receives ``gct_fxu_sys`` in the same cycle: the old CSR
+value or an illegal-instruction verdict. A CSR write takes effect at the
+end of that cycle. The GCT then performs the rest of the op at the head
+(fences, traps, xRET, WFI) and ends with the flush the architecture calls
+for.
+
+``lsu_gct_order`` names the group of a load that must be refetched. The GCT
+keeps it in its oldest-exception record and flushes when that group is the
+head. ``lsu_gct_side_effect`` is high while the head group has sent an
+access that cannot be repeated. ``lsu_gct_sq_empty`` is high while the SQ
+holds no store.
+
+Memory side
+-----------
+
+The LSU drives ``lsu_mmu_req`` and ``lsu_dcu_req`` in A0 from its address
+adder (the arrays latch them at the end of A0). ``mmu_lsu_resp`` and
+``dcu_lsu_resp`` are valid in A2, the latter after ``lsu_dcu_tag`` carries
+the translated tag in the same cycle. Misses and ownership requests go in A3
+on ``lsu_dcu_miss`` and are answered in the same cycle on
+``dcu_lsu_miss``. Every refill, invalidation and downgrade is broadcast once
+on ``dcu_lsu_event``; a refill that completes an MSHR names it.
+``lsu_dcu_drain`` writes one doubleword with a byte mask into the captured
+way when ``dcu_lsu_drain_ready`` is high in the same cycle; ``urgent`` gives
+it priority over the load pipes. The I/O, atomic, ownership and I-cache line
+channels are valid/ready, one request in flight per channel, answered on
+their response struct.

@@ -1,0 +1,31 @@
+// 1R1W RAM wrapper: read data appears the cycle after the read; a read of
+// the address written in the same cycle returns the old data.
+module enc_ram_1r1w #(
+  parameter int unsigned DEPTH = 64,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk_i,
+  input  logic              re_i,
+  input  logic [ADDR_W-1:0] raddr_i,
+  output logic [WIDTH-1:0]  rdata_o,
+  input  logic              we_i,
+  input  logic [ADDR_W-1:0] waddr_i,
+  input  logic [WIDTH-1:0]  wdata_i
+);
+
+  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_q <= mem_q[raddr_i];
+    end
+    if (we_i) begin
+      mem_q[waddr_i] <= wdata_i;
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+endmodule
