@@ -84,6 +84,16 @@ index ``gct.idx``, and the LSU fills its LQ and SQ entries.
 group with ``serial`` set, the IDU dispatches nothing more until a flush or
 until ``gct_idu_empty`` is high.
 
+Physical registers
+------------------
+
+Integer physical register 0 stands for x0. It reads as zero, is always
+ready and is never allocated or freed. At reset logical register xN maps to
+integer physical register N and fN to FP physical register N, in both the
+unified and the architected mapper, and every other physical register is on
+its free list in ascending order. A source that is not valid, or that is x0,
+is ready.
+
 Issue and execution
 -------------------
 
@@ -167,3 +177,19 @@ way when ``dcu_lsu_drain_ready`` is high in the same cycle; ``urgent`` gives
 it priority over the load pipes. The I/O, atomic, ownership and I-cache line
 channels are valid/ready, one request in flight per channel, answered on
 their response struct.
+
+Commit observation
+------------------
+
+The testbench's commit monitor is bound into ``enc_core`` and reads only
+these points, so they keep their names:
+
+* ``gct_complete``: the completing group, with its start PC and per slot the
+  PC offset, the first-micro-op flag, the destination and its physical
+  register;
+* ``gct_flush``: traps, returns and refetches;
+* ``u_fxu.prf_q`` and ``u_fpu.prf_q``: the register file arrays, unpacked
+  and indexed by physical register. A destination holds its value by the
+  cycle its group completes;
+* ``lsu_dcu_drain`` accepted with ``dcu_lsu_drain_ready``, and
+  ``lsu_dcu_io``: stores leave in commit order, one doubleword each.

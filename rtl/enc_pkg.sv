@@ -729,6 +729,7 @@ package enc_pkg;
     mesi_e                  state;           // new state
     logic                   mshr_valid;      // fill completing this MSHR
     logic [MSHR_ID_W-1:0]   mshr;
+    logic                   err;             // MSHR ended with a bus error, nothing installed
   } line_event_t;
 
   // Store drain, one doubleword a cycle
