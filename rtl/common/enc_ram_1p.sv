@@ -12,19 +12,40 @@ module enc_ram_1p #(
   output logic [WIDTH-1:0]  rdata_o
 );
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
-  logic [WIDTH-1:0] rdata_q;
+  // Arrays up to MACRO_MIN_BITS stay in flops
+  localparam int unsigned MACRO_MIN_BITS = 4096;
 
-  always_ff @(posedge clk_i) begin
-    if (req_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_q <= mem_q[addr_i];
+`ifdef SYNTHESIS
+  if (DEPTH * WIDTH > MACRO_MIN_BITS) begin : g_macro
+    enc_ram_1p_tiles #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH)
+    ) u_tiles (
+      .clk_i   (clk_i),
+      .req_i   (req_i),
+      .we_i    (we_i),
+      .addr_i  (addr_i),
+      .wdata_i (wdata_i),
+      .rdata_o (rdata_o)
+    );
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem_q[addr_i];
+        end
       end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = rdata_q;
+  end
 
 endmodule

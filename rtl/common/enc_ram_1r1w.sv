@@ -14,18 +14,40 @@ module enc_ram_1r1w #(
   input  logic [WIDTH-1:0]  wdata_i
 );
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
-  logic [WIDTH-1:0] rdata_q;
+  // Arrays up to MACRO_MIN_BITS stay in flops
+  localparam int unsigned MACRO_MIN_BITS = 4096;
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
+`ifdef SYNTHESIS
+  if (DEPTH * WIDTH > MACRO_MIN_BITS && DEPTH % 64 == 0) begin : g_macro
+    enc_ram_1r1w_tiles #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH)
+    ) u_tiles (
+      .clk_i   (clk_i),
+      .re_i    (re_i),
+      .raddr_i (raddr_i),
+      .rdata_o (rdata_o),
+      .we_i    (we_i),
+      .waddr_i (waddr_i),
+      .wdata_i (wdata_i)
+    );
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
     end
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
+
+    assign rdata_o = rdata_q;
   end
-
-  assign rdata_o = rdata_q;
 
 endmodule

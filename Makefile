@@ -1,0 +1,107 @@
+# Enceladus-CPU: lint, tests, elaboration check, synthesis and models.
+include tools/flow.mk
+
+BUILD        := build
+RESULTS      := $(BUILD)/results
+SEED         ?= 1
+PYTHON       ?= python3
+MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
+UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
+CORE_F       := rtl/enc_core.f
+CHK_F        := rtl/enc_core_chk_all.f
+
+.PHONY: all lint test elab synth model mutants clean test-units test-top summary
+
+all: lint test elab
+
+# ============================================================================
+# LINT
+# ============================================================================
+lint:
+	verilator --lint-only -Wall lint/verilator.vlt -f $(CORE_F) --top-module enc_core
+	slang -q -f $(CORE_F) --top enc_core
+
+# ============================================================================
+# UNIT TESTS
+# ============================================================================
+# Each dv/unit/<unit>/tb_<name>.f is one test with top module tb_<name>. It
+# is built with the RTL of the units in DEPS_tb_<name> (default: its own).
+UNIT_TB_F   := $(sort $(wildcard dv/unit/*/tb_*.f))
+UNIT_TESTS  := $(basename $(notdir $(UNIT_TB_F)))
+DEPS_tb_lsu_dcu := lsu mmu dcu
+
+unit_dir  = $(patsubst dv/unit/%/,%,$(dir $(filter %/$(1).f,$(UNIT_TB_F))))
+unit_deps = $(if $(DEPS_$(1)),$(DEPS_$(1)),$(call unit_dir,$(1)))
+unit_rtl  = -f rtl/common/enc_common.f \
+            $(foreach u,$(call unit_deps,$(1)),-f rtl/$(u)/enc_$(u).f \
+              $(if $(wildcard rtl/$(u)/enc_$(u)_chk.f),-f rtl/$(u)/enc_$(u)_chk.f))
+
+define UNIT_RULE
+$(RESULTS)/$(1).res: FORCE
+	@mkdir -p $(BUILD)/unit $(RESULTS)
+	@if $(SIM_RUN) $(call unit_rtl,$(1)) -f $(filter %/$(1).f,$(UNIT_TB_F)) \
+	     $(SIM_TOP_OPT) $(1) $(SIM_SEED_OPT) $(SEED) > $(BUILD)/unit/$(1).log 2>&1 \
+	   && grep -q "TEST PASSED" $(BUILD)/unit/$(1).log; \
+	 then echo "PASS $(1)" | tee $$@; \
+	 else echo "FAIL $(1) (log $(BUILD)/unit/$(1).log)" | tee $$@; fi
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call UNIT_RULE,$(t))))
+
+test-units: $(addprefix $(RESULTS)/,$(addsuffix .res,$(UNIT_TESTS)))
+
+# ============================================================================
+# TOP-LEVEL TESTS
+# ============================================================================
+# dv/top/top.mk adds its result files to TOP_RESULTS, in the same
+# PASS/FAIL form as the unit tests.
+TOP_RESULTS :=
+-include dv/top/top.mk
+
+test-top: $(TOP_RESULTS)
+
+# ============================================================================
+# TEST SUMMARY
+# ============================================================================
+# Known failures are run and counted; only failures not listed there fail
+# the target.
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory test-units test-top
+	@$(MAKE) --no-print-directory summary
+
+summary:
+	@pass=$$(cat $(RESULTS)/*.res 2>/dev/null | grep -c '^PASS'); \
+	 fail=$$(cat $(RESULTS)/*.res 2>/dev/null | grep -c '^FAIL'); \
+	 new=0; \
+	 for t in $$(cat $(RESULTS)/*.res 2>/dev/null | awk '/^FAIL/ {print $$2}'); do \
+	   if ! grep -qx "$$t" dv/known_failures.txt; then echo "unexpected failure: $$t"; new=$$((new+1)); \
+	   else echo "known failure: $$t"; fi; \
+	 done; \
+	 if [ $$((pass+fail)) -eq 0 ]; then echo "no test ran"; exit 1; fi; \
+	 echo "$$pass passed, $$fail failed"; \
+	 test $$new -eq 0
+
+# ============================================================================
+# ELABORATION CHECK
+# ============================================================================
+elab:
+	$(ELAB_RUN) --top enc_core -f $(CORE_F)
+
+# ============================================================================
+# SYNTHESIS AND MODELS
+# ============================================================================
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN) $(CORE_F) $(BUILD)/synth
+
+-include model/model.mk
+
+# ============================================================================
+# MUTANTS
+# ============================================================================
+-include dv/mutants/mutants.mk
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
