@@ -1,0 +1,193 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who saw only
+the requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan against the
+requirements added the cases R1 to R6. Each row gives the failing case, its
+severity, what we changed, and the test or run that covers it. A row whose
+test comes with a later feature says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An STA and a younger load to the same bytes issue together. The
+       load's SQ compare finds no address yet and the STA's LQ search only
+       looks at returned loads, so the stale value commits. Snoop marking
+       misses loads in A1 to A3 the same way.
+     - high
+     - Loads and STAs record their addresses at the end of A1; the STA
+       searches every younger load with a recorded address in A2, in the
+       pipe or returned. Snoop and eviction marking covers the same loads.
+     - LSU testbench, test ``finding1_sta_load_same_cycle``
+   * - 2
+     - A reject misses woken ops that have not issued yet: a load's consumer
+       issues at t+4, its own consumer loses select at t+5 when the reject
+       arrives and keeps a stale ready bit. A recycled load never wakes its
+       consumers again.
+     - high
+     - Shadow bits on ready bits and issued ops, passed through ALU
+       wakeups; a reject clears them and cancels ops in its own cycle. The
+       LQ broadcasts the destination again when it reinserts a load.
+     - ISU testbench, test ``finding2_reject_shadow``
+   * - 3
+     - A page-faulting load followed by a JAL missing from the BTB: after
+       the scalar flush the decode redirect cleared the scalar count, the
+       two regroup and the load faults again forever.
+     - high
+     - Only flushes of dispatched groups clear the scalar count.
+     - IDU testbench, test ``finding3_scalar_surprise_jal``; top-level test
+       with a misaligned load (Bare mode)
+   * - 4
+     - A snoop invalidates a line between an STA's tag read and its SQ
+       write; the way is refilled with another line and the drain writes
+       the store into it.
+     - high
+     - The DCU broadcasts the set and way of every refill, invalidation and
+       downgrade; SQ entries and STAs in flight drop a matching way.
+     - Pipeline model in the coherence models (``make model``); DCU and LSU
+       testbench test ``finding4_stale_way``
+   * - 5
+     - A miss to a line whose WriteBack is still queued reads the old copy,
+       because AXI does not order AR after AW. The same holds for an
+       I-cache miss after FENCE.I.
+     - high
+     - A D-cache miss or I-cache probe that matches the eviction buffer
+       holds its read until that entry's write response.
+     - Message model (``make model``); DCU testbench test
+       ``finding5_miss_behind_writeback``
+   * - 6
+     - An I/O load in slot 0 goes out at the head, a younger slot faults,
+       and the scalar flush repeats the load.
+     - high
+     - An access that cannot be repeated goes out only when its instruction
+       is alone in its group at the head; in a larger group it raises the
+       scalar flush first.
+     - Comes with I/O accesses; not tested yet
+   * - 7
+     - WFI wakes, the interrupt check flushes it and mepc names the WFI, so
+       MRET returns to sleep.
+     - high
+     - An interrupt that finds a woken WFI at the head lets it complete
+       first.
+     - Comes with interrupts and WFI; not tested yet
+   * - 8
+     - A fill started before FENCE.I lands after the invalidation and
+       brings back stale code.
+     - high
+     - FENCE.I stops prefetch, drains the SQ and waits for both miss
+       buffers to be idle before it invalidates.
+     - Top-level test ``fence_i_miss_in_flight``
+   * - 9
+     - Reset in mid-traffic was undefined on AXI and ACE: a half-sent
+       WriteBack and an unanswered snoop are dropped and the L2 hangs.
+     - high
+     - ``rst_ni`` is also the interface reset; the L2 is reset with the
+       core and drops every transaction.
+     - Top-level reset tests (reset in mid-traffic, access in the first
+       cycle after reset)
+   * - 10
+     - A load whose bytes all come from the SQ still took set-mispredict or
+       miss rejects and missed the 4-cycle target.
+     - medium
+     - Such a load takes no cache reject; only a DTLB miss can reject it.
+     - LSU testbench, test ``finding10_full_forward``
+   * - 11
+     - One DTLB macro cannot serve two load pipes, its valid bits would not
+       reset and an ASID-only SFENCE.VMA would search a RAM.
+     - medium
+     - One DTLB copy per load pipe, valid and global bits in flops, ASID
+       sweeps one set a cycle.
+     - Comes with the TLBs; not tested yet
+   * - 12
+     - map, isu and gct estimated at 21 to 30% of standard-cell area.
+     - medium
+     - Free lists as FIFOs with checkpointed heads, snapshots allowed in a
+       1R1W array, per-unit flop budgets, synthesized early.
+     - ``make synth`` area report (see the README)
+   * - 13
+     - Stores to cold lines asked for ownership only at the SQ head, one
+       line every 25 cycles.
+     - medium
+     - An STA that finds its line absent or in S requests ownership at
+       once.
+     - LSU testbench, test ``finding13_early_ownership``; memcpy kernel IPC
+   * - 14
+     - The set predictor was read in A1, too late for the data read.
+     - low
+     - Read in A0 from base and displacement bits that need no carry.
+     - Load-to-use measurement (top level)
+   * - 15
+     - The IPC target has thin margin on the linked-list and sort kernels.
+     - medium
+     - Per-kernel ceilings stated; IPC measured from the first top-level
+       run.
+     - Kernel IPC measurement (top level)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An AMO reads its line, a ReadUnique snoop takes the line before the
+       write, the other hart writes, and the AMO writes its stale sum. SC
+       has the same window between its reservation check and its write.
+     - high
+     - The DCU holds snoops and evictions to the line from the AMO's read,
+       or the SC's check, until the write is in the bank. Both windows are
+       in the message model.
+     - Message model; AMO and SC tests come with atomics
+   * - R2
+     - ReadShared may be answered SharedDirty, which a MESI cache cannot
+       hold; a silent drop of that line loses the data.
+     - high
+     - Loads and walks use ReadNotSharedDirty; an assertion checks that no
+       fill returns IsShared with PassDirty.
+     - DCU bound checker; DCU testbench
+   * - R3
+     - A polling loop keeps every load pipe on the bank of a completed
+       store, the SQ never fills, and the store never drains.
+     - high
+     - The SQ head counts refusals and after a fixed number drains with
+       priority (``urgent``).
+     - LSU testbench, test ``drain_starvation``
+   * - R4
+     - During an ASID SFENCE.VMA sweep a fetch hits an unswept L2 TLB set
+       and reloads a stale translation into the ITLB.
+     - high
+     - L2 TLB lookups and new walks are blocked until the sweep ends;
+       lookups and walks in flight are discarded with their fills.
+     - Comes with the TLBs; not tested yet
+   * - R5
+     - Bus errors had no defined outcome; a completed store whose ownership
+       request keeps failing never drains and the next FENCE hangs.
+     - high
+     - Errored fills are never installed; loads, fetches and walks take
+       precise access faults; a completed store that gets an error is
+       discarded and recorded. See the interface specification.
+     - DCU testbench error tests; top-level error-response tests
+   * - R6
+     - SFENCE.VMA with an address inside an Sv48 512 GiB page leaves the
+       other 1 GiB pieces of that page in the superpage DTLB and ITLB.
+     - high
+     - Entries that are pieces of a 512 GiB page are marked; a fence with an
+       address compares only VA bits 47:39 on them.
+     - Comes with the TLBs; not tested yet
