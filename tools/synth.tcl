@@ -1,0 +1,46 @@
+# Synthesis of the core for area and timing reports.
+# Arguments: the top file list and the output folder.
+set file_list [lindex $argv 0]
+set out_dir   [lindex $argv 1]
+set lib_dir   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# FILE LIST
+proc read_file_list {path} {
+  set files {}
+  set handle [open $path r]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      set files [concat $files [read_file_list [string trim [string range $line 3 end]]]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+# LIBRARIES
+foreach group {AO INVBUF OA SIMPLE} {
+  read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+}
+read_liberty [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
+foreach macro [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
+  read_liberty $macro
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# DESIGN
+read_rtl -top enc_core -define SYNTHESIS=1 [read_file_list $file_list]
+set_keep_hierarchy u_bpu u_ifu u_idu u_map u_isu u_gct u_fxu u_fpu u_lsu u_dcu u_mmu
+read_sdc syn/constraints.sdc
+set_design_rules -same_polarity
+
+synthesize -effort low
+report_cell_usage > $out_dir/area.rpt
+report_design_area > $out_dir/design_area.rpt
+report_checks > $out_dir/timing.rpt
+write_netlist $out_dir/enc_core.v
