@@ -1,0 +1,13 @@
+# Core clock: 400 MHz (ASAP7 units are picoseconds)
+create_clock -name clk -period 2500 [get_ports clk_i]
+set_clock_uncertainty 100 [get_clocks clk]
+
+# Ports: inputs arrive and outputs leave at 40% of the period
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set_input_delay  -max 1000 -clock clk $data_inputs
+set_input_delay  -min 50   -clock clk $data_inputs
+set_output_delay -max 1000 -clock clk [all_outputs]
+set_output_delay -min 50   -clock clk [all_outputs]
+
+# The reset is synchronized inside the core and its input is not timed.
+set_false_path -from [get_ports rst_ni]
