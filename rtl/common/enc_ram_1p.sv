@@ -12,11 +12,15 @@ module enc_ram_1p #(
   output logic [WIDTH-1:0]  rdata_o
 );
 
+`ifdef SYNTHESIS
   // Arrays up to MACRO_MIN_BITS stay in flops
   localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-`ifdef SYNTHESIS
-  if (DEPTH * WIDTH > MACRO_MIN_BITS) begin : g_macro
+  if (USE_MACRO) begin : g_macro
     enc_ram_1p_tiles #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH)
@@ -29,9 +33,6 @@ module enc_ram_1p #(
       .rdata_o (rdata_o)
     );
   end else begin : g_flops
-`else
-  begin : g_flops
-`endif
     logic [WIDTH-1:0] mem_q [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 

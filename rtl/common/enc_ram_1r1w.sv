@@ -14,11 +14,15 @@ module enc_ram_1r1w #(
   input  logic [WIDTH-1:0]  wdata_i
 );
 
+`ifdef SYNTHESIS
   // Arrays up to MACRO_MIN_BITS stay in flops
   localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS && DEPTH % 64 == 0);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-`ifdef SYNTHESIS
-  if (DEPTH * WIDTH > MACRO_MIN_BITS && DEPTH % 64 == 0) begin : g_macro
+  if (USE_MACRO) begin : g_macro
     enc_ram_1r1w_tiles #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH)
@@ -32,9 +36,6 @@ module enc_ram_1r1w #(
       .wdata_i (wdata_i)
     );
   end else begin : g_flops
-`else
-  begin : g_flops
-`endif
     logic [WIDTH-1:0] mem_q [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
