@@ -13,8 +13,10 @@ module enc_ram_1p_tiles #(
 );
 
   // MACRO SHAPE
-  // Depth picks the family; deeper arrays are split into rows of macros.
+  // Wide arrays use 256-deep macros; narrow ones pick the family by depth.
+  // Deeper arrays are split into rows of macros.
   localparam int unsigned MACRO_DEPTH =
+      (WIDTH >= 64 && DEPTH % 256 == 0) ? 256 :
       (DEPTH % 2048 == 0) ? 2048 :
       (DEPTH % 512 == 0)  ? 512  :
       (DEPTH % 256 == 0)  ? 256  :
