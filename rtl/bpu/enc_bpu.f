@@ -1,0 +1,4 @@
+rtl/bpu/enc_bpu_pkg.sv
+rtl/bpu/enc_bpu_ftq.sv
+rtl/bpu/enc_bpu_train.sv
+rtl/bpu/enc_bpu.sv

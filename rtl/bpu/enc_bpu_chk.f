@@ -1,0 +1,1 @@
+rtl/bpu/enc_bpu_chk.sv

@@ -1,0 +1,104 @@
+// Assertions of the branch prediction unit, bound into enc_bpu.
+/* verilator lint_off UNUSEDSIGNAL */  // a checker reads only the fields it checks
+/* verilator lint_off SYNCASYNCNET */  // the asynchronous reset also disables the properties
+module enc_bpu_chk
+  import enc_pkg::*;
+  import enc_bpu_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     redirect_valid,
+    input logic                     redirect_stop,
+    input logic                     walk_active_q,
+    input logic                     search_go,
+    input logic                     search_stop_q,
+    input logic                     update_read_grant,
+    input logic                     update_write_grant,
+    input logic                     ftq_push,
+    input logic       [FTQ_IDX_W:0] ftq_count,
+    input logic                     b1_valid_q,
+    input logic                     b2_valid_q,
+    input logic                     b2_taken_q,
+    input ftq_entry_t               b2_entry,
+    input ftq_entry_t               bpu_ifu_ftq_o,
+    input logic                     bpu_ifu_ftq_valid_o,
+    input logic                     ifu_bpu_ftq_ready_i,
+    input prefetch_t                bpu_ifu_prefetch_o
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ==========================================================================
+  // FTQ HANDSHAKE
+  // ==========================================================================
+  a_ftq_hold :
+  assert property (
+    (bpu_ifu_ftq_valid_o && !ifu_bpu_ftq_ready_i && !redirect_valid) ##1 !redirect_valid
+    |-> bpu_ifu_ftq_valid_o && $stable(
+      bpu_ifu_ftq_o
+  ));
+
+  a_ftq_no_overflow :
+  assert property (ftq_count <= (FTQ_IDX_W + 1)'(FTQ_DEPTH));
+
+  a_ftq_push_room :
+  assert property (
+    ftq_push |-> (ftq_count < (FTQ_IDX_W + 1)'(FTQ_DEPTH))
+                 || (bpu_ifu_ftq_valid_o && ifu_bpu_ftq_ready_i));
+
+  a_ftq_quiet_redirect :
+  assert property (redirect_valid |-> !bpu_ifu_ftq_valid_o);
+
+  a_ftq_quiet_walk :
+  assert property (walk_active_q |-> !bpu_ifu_ftq_valid_o && !search_go);
+
+  // ==========================================================================
+  // ENTRY SHAPE
+  // ==========================================================================
+  a_entry_range :
+  assert property (
+    b2_valid_q |-> (b2_entry.end_pc > b2_entry.start_pc)
+                   && (b2_entry.taken || (b2_entry.end_pc[BLOCK_OFF_W-1:0] == '0)));
+
+  a_entry_branch :
+  assert property (
+    b2_valid_q && b2_taken_q |-> (b2_entry.br_pc >= b2_entry.start_pc)
+                                 && (b2_entry.br_pc[VADDR_W-1:BLOCK_OFF_W]
+                                     == b2_entry.start_pc[VADDR_W-1:BLOCK_OFF_W]));
+
+  // ==========================================================================
+  // BTB SLOT
+  // ==========================================================================
+  a_slot_one :
+  assert property ($onehot0({search_go, update_read_grant, update_write_grant}));
+
+  a_redirect_searches :
+  assert property (redirect_valid && !redirect_stop && !walk_active_q |-> search_go);
+
+  a_stop_holds :
+  assert property (search_stop_q && !redirect_valid |-> !search_go);
+
+  a_taken_restart :
+  assert property (b2_valid_q && b2_taken_q && !redirect_valid |-> !search_go);
+
+  a_no_prefetch :
+  assert property (!bpu_ifu_prefetch_o.valid);
+
+  // ==========================================================================
+  // COVERAGE
+  // ==========================================================================
+  c_ftq_full :
+  cover property (ftq_count == (FTQ_IDX_W + 1)'(FTQ_DEPTH));
+  c_bypass :
+  cover property (ftq_push && (ftq_count == '0) && ifu_bpu_ftq_ready_i);
+  c_update_beats_search :
+  cover property (update_write_grant && b1_valid_q);
+  c_taken :
+  cover property (b2_valid_q && b2_taken_q);
+
+endmodule
+
+bind enc_bpu enc_bpu_chk u_chk (.*);

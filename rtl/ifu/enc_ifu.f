@@ -1,0 +1,4 @@
+rtl/ifu/enc_ifu_pkg.sv
+rtl/ifu/enc_ifu_array.sv
+rtl/ifu/enc_ifu_miss.sv
+rtl/ifu/enc_ifu.sv

@@ -1,0 +1,622 @@
+// Instruction fetch unit: I-cache fetch of 16-byte chunks along the FTQ.
+module enc_ifu
+  import enc_pkg::*;
+  import enc_ifu_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic          [XLEN-1:0] boot_addr_i,
+    input  csr_state_t               gct_csr_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the restart address and stop are taken
+    input  flush_t                   gct_flush_i,
+    input  redirect_t                fxu_redirect_i,
+    input  idu_redirect_t            idu_redirect_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ftq_entry_t               bpu_ifu_ftq_i,
+    input  logic                     bpu_ifu_ftq_valid_i,
+    output logic                     ifu_bpu_ftq_ready_o,
+    input  prefetch_t                bpu_ifu_prefetch_i,
+    output fetch_packet_t            ifu_idu_fetch_o,
+    output logic                     ifu_idu_fetch_valid_o,
+    input  logic                     idu_ifu_fetch_ready_i,
+    output itlb_req_t                ifu_mmu_itlb_req_o,
+    input  itlb_fill_t               mmu_ifu_itlb_fill_i,
+    input  sfence_t                  mmu_ifu_sfence_i,
+    output pmp_req_t                 ifu_mmu_pmp_o,
+    input  logic                     mmu_ifu_pmp_fault_i,
+    output iline_req_t               ifu_dcu_iline_o,
+    input  logic                     dcu_ifu_iline_ready_i,
+    input  iline_resp_t              dcu_ifu_iline_i,
+    input  logic                     gct_ifu_fence_i_i,
+    output logic                     ifu_gct_fence_i_done_o,
+    input  logic                     lsu_gct_sq_empty_i
+);
+
+  // ==========================================================================
+  // TRANSLATION
+  // ==========================================================================
+  // Only Bare mode is built, so the fetch address is the physical address.
+  // The ITLB goes between F0 and F1 and reads gct_csr_i, its fill and SFENCE.
+  assign ifu_mmu_itlb_req_o = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // inputs of the ITLB and prefetch, not built yet
+  csr_state_t unused_csr;
+  itlb_fill_t unused_fill;
+  sfence_t    unused_sfence;
+  prefetch_t  unused_prefetch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_csr      = gct_csr_i;
+  assign unused_fill     = mmu_ifu_itlb_fill_i;
+  assign unused_sfence   = mmu_ifu_sfence_i;
+  assign unused_prefetch = bpu_ifu_prefetch_i;
+
+  // ==========================================================================
+  // REDIRECTS
+  // ==========================================================================
+  logic   redirect_valid;
+  vaddr_t redirect_pc;
+  logic   redirect_stop;
+  logic   started_q;
+  logic   walk_active_q;
+  logic   restart;
+  vaddr_t restart_pc;
+  logic   restart_stop;
+
+  always_comb begin
+    redirect_valid = gct_flush_i.valid || fxu_redirect_i.valid || idu_redirect_i.valid;
+    redirect_pc    = idu_redirect_i.pc;
+    redirect_stop  = idu_redirect_i.stop;
+    if (gct_flush_i.valid) begin
+      redirect_pc   = gct_flush_i.pc;
+      redirect_stop = 1'b0;
+    end else if (fxu_redirect_i.valid) begin
+      redirect_pc   = fxu_redirect_i.target;
+      redirect_stop = 1'b0;
+    end
+  end
+
+  // The first fetch after the reset walk behaves as a redirect to the boot address
+  assign restart      = redirect_valid || (!started_q && !walk_active_q);
+  assign restart_pc   = redirect_valid ? redirect_pc : boot_addr_i;
+  assign restart_stop = redirect_valid && redirect_stop;
+
+  // ==========================================================================
+  // TAG WALK AND FENCE.I
+  // ==========================================================================
+  fence_state_e fence_state_q;
+  ic_set_t      walk_set_q;
+  logic         fence_done_q;
+  logic         fence_block;
+  logic         miss_idle;
+
+  assign fence_block            = (fence_state_q == FENCE_DRAIN) || (fence_state_q == FENCE_WALK);
+  assign ifu_gct_fence_i_done_o = fence_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b1;
+      walk_set_q    <= '0;
+      fence_state_q <= FENCE_IDLE;
+      fence_done_q  <= 1'b0;
+      started_q     <= 1'b0;
+    end else begin
+      fence_done_q <= 1'b0;
+      if (restart) begin
+        started_q <= 1'b1;
+      end
+      if (walk_active_q) begin
+        walk_set_q <= walk_set_q + 1'b1;
+        if (walk_set_q == ic_set_t'(IC_SETS - 1)) begin
+          walk_active_q <= 1'b0;
+        end
+      end
+
+      // Fills started before the fence must land before the invalidation
+      unique case (fence_state_q)
+        FENCE_IDLE: begin
+          if (gct_ifu_fence_i_i && started_q) begin
+            fence_state_q <= FENCE_DRAIN;
+          end
+        end
+        FENCE_DRAIN: begin
+          if (lsu_gct_sq_empty_i && miss_idle) begin
+            fence_state_q <= FENCE_WALK;
+            walk_active_q <= 1'b1;
+            walk_set_q    <= '0;
+          end
+        end
+        FENCE_WALK: begin
+          if (walk_active_q && (walk_set_q == ic_set_t'(IC_SETS - 1))) begin
+            fence_state_q <= FENCE_RELEASE;
+            fence_done_q  <= 1'b1;
+          end
+        end
+        FENCE_RELEASE: begin
+          if (!gct_ifu_fence_i_i) begin
+            fence_state_q <= FENCE_IDLE;
+          end
+        end
+        default: begin
+          fence_state_q <= FENCE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // ENTRY WINDOW
+  // ==========================================================================
+  window_entry_t                  window_q      [WINDOW_DEPTH];
+  logic          [WINDOW_PTR_W:0] write_ptr_q;
+  logic          [WINDOW_PTR_W:0] check_ptr_q;
+  logic          [WINDOW_PTR_W:0] fetch_ptr_q;
+  logic          [WINDOW_PTR_W:0] window_count;
+  logic                           window_accept;
+  window_entry_t                  arriving;
+
+  assign window_count = write_ptr_q - check_ptr_q;
+  // Nothing is taken before the first fetch, because the start clears the window
+  assign ifu_bpu_ftq_ready_o = started_q && !restart
+      && (window_count != (WINDOW_PTR_W + 1)'(WINDOW_DEPTH));
+  assign window_accept = bpu_ifu_ftq_valid_i && ifu_bpu_ftq_ready_o;
+
+  always_comb begin
+    arriving.entry     = bpu_ifu_ftq_i;
+    arriving.end_chunk = chunk_t'((bpu_ifu_ftq_i.end_pc - 64'd1) >> CHUNK_OFF_W);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_accept) begin
+      window_q[write_ptr_q[WINDOW_PTR_W-1:0]] <= arriving;
+    end
+  end
+
+  // ==========================================================================
+  // F0: FETCH ADDRESS
+  // ==========================================================================
+  vaddr_t        fetch_pc_q;
+  logic          stop_q;
+  logic          miss_wait_q;
+  logic          f1_valid_q;
+  logic          f1_move;
+  logic          resteer;
+  vaddr_t        expect_pc_q;
+  logic          fill_busy;
+  logic          tag_fill;
+  logic          data_fill;
+  window_entry_t fetch_entry;
+  logic          fetch_known;
+  chunk_t        fetch_chunk;
+  logic          fetch_final;
+  logic          fetch_past;
+  logic          skip_taken;
+  logic          f0_issue;
+  logic          fault_deliver;
+  /* verilator lint_off UNUSEDSIGNAL */  // the arrays are read by chunk
+  vaddr_t        f0_pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fetch_entry = window_q[fetch_ptr_q[WINDOW_PTR_W-1:0]];
+  assign fetch_known = (fetch_ptr_q != write_ptr_q);
+  assign fetch_chunk = fetch_pc_q[VADDR_W-1:CHUNK_OFF_W];
+  assign fetch_final = fetch_known && (fetch_chunk == fetch_entry.end_chunk);
+  assign fetch_past  = fetch_known && (fetch_chunk > fetch_entry.end_chunk);
+
+  // Sequential chunks fetched past a taken branch before its entry arrived
+  // are already wrong. F2 drops them, and F0 moves on to the target.
+  assign skip_taken  = fetch_past && fetch_entry.entry.taken;
+  assign fill_busy   = tag_fill || data_fill || walk_active_q;
+  assign f0_pc       = restart ? restart_pc : fetch_pc_q;
+
+  always_comb begin
+    if (restart) begin
+      f0_issue = !restart_stop && !fill_busy && !fence_block;
+    end else begin
+      f0_issue = started_q && !resteer && !fault_deliver && !stop_q && !miss_wait_q && !fence_block
+                 && !fill_busy && (!f1_valid_q || f1_move) && !skip_taken;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+    end else if (restart) begin
+      stop_q <= restart_stop;
+    end else if (fault_deliver) begin
+      stop_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_pc_q  <= '0;
+      fetch_ptr_q <= '0;
+    end else if (restart) begin
+      fetch_pc_q  <= f0_issue ? {restart_pc[VADDR_W-1:CHUNK_OFF_W] + 1'b1, CHUNK_OFF_W'(0)}
+                              : restart_pc;
+      fetch_ptr_q <= '0;
+    end else if (resteer) begin
+      fetch_pc_q  <= expect_pc_q;
+      fetch_ptr_q <= check_ptr_q;
+    end else if (skip_taken) begin
+      fetch_pc_q  <= fetch_entry.entry.target;
+      fetch_ptr_q <= fetch_ptr_q + 1'b1;
+    end else if (f0_issue) begin
+      fetch_pc_q <= {fetch_chunk + 1'b1, CHUNK_OFF_W'(0)};
+      if (fetch_final || fetch_past) begin
+        fetch_ptr_q <= fetch_ptr_q + 1'b1;
+      end
+      if (fetch_final && fetch_entry.entry.taken) begin
+        fetch_pc_q <= fetch_entry.entry.target;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ARRAYS AND MISS BUFFERS
+  // ==========================================================================
+  logic                                        tag_write;
+  ic_tag_write_t                               tag_write_data;
+  ic_tag_write_t                               fill_tag_write;
+  ic_data_write_t                              fill_data_write;
+  ic_tag_t        [ IC_WAYS-1:0]               array_tag;
+  chunk_data_t    [ IC_WAYS-1:0]               array_data;
+  logic                                        miss_alloc;
+  line_t                                       miss_alloc_line;
+  logic           [IC_WAY_W-1:0]               miss_alloc_way;
+  logic           [NUM_MISS-1:0]               miss_consume;
+  miss_state_e    [NUM_MISS-1:0]               miss_state;
+  line_t          [NUM_MISS-1:0]               miss_line;
+  logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way;
+  logic                                        miss_free;
+  logic                                        miss_done;
+
+  always_comb begin
+    tag_write      = tag_fill || walk_active_q;
+    tag_write_data = fill_tag_write;
+    if (walk_active_q) begin
+      tag_write_data.way   = '1;
+      tag_write_data.set   = walk_set_q;
+      tag_write_data.value = '0;
+    end
+  end
+
+  enc_ifu_array u_array (
+      .clk_i            (clk_i),
+      .read_i           (f0_issue),
+      .read_row_i       (f0_pc[IC_TAG_LO-1:CHUNK_OFF_W]),
+      .tag_write_i      (tag_write),
+      .tag_write_data_i (tag_write_data),
+      .data_write_i     (data_fill),
+      .data_write_data_i(fill_data_write),
+      .tag_o            (array_tag),
+      .data_o           (array_data)
+  );
+
+  enc_ifu_miss u_miss (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (miss_alloc),
+      .alloc_line_i     (miss_alloc_line),
+      .alloc_way_i      (miss_alloc_way),
+      .clear_errors_i   (restart),
+      .consume_i        (miss_consume),
+      .state_o          (miss_state),
+      .line_o           (miss_line),
+      .way_o            (miss_way),
+      .free_o           (miss_free),
+      .idle_o           (miss_idle),
+      .done_o           (miss_done),
+      .iline_o          (ifu_dcu_iline_o),
+      .iline_ready_i    (dcu_ifu_iline_ready_i),
+      .iline_resp_i     (dcu_ifu_iline_i),
+      .tag_write_o      (tag_fill),
+      .tag_write_data_o (fill_tag_write),
+      .data_write_o     (data_fill),
+      .data_write_data_o(fill_data_write)
+  );
+
+  // ==========================================================================
+  // F1: TAG COMPARE AND WAY SELECT
+  // ==========================================================================
+  chunk_t                    f1_chunk_q;
+  logic                      f1_filled_q;
+  logic                      f2_valid_q;
+  logic                      f2_consume;
+  paddr_t                    f1_paddr;
+  logic        [IC_WAYS-1:0] f1_way_hit;
+  logic        [IC_WAYS-1:0] f1_way_valid;
+  chunk_data_t               f1_data;
+  logic                      f1_fault;
+
+  assign f1_move = f1_valid_q && (!f2_valid_q || f2_consume);
+  assign f1_paddr = {f1_chunk_q[PADDR_W-CHUNK_OFF_W-1:0], CHUNK_OFF_W'(0)};
+
+  assign ifu_mmu_pmp_o.valid = f1_valid_q;
+  assign ifu_mmu_pmp_o.paddr = f1_paddr;
+
+  always_comb begin
+    f1_data = '0;
+    for (int way = 0; way < IC_WAYS; way++) begin
+      f1_way_valid[way] = array_tag[way].valid;
+      f1_way_hit[way] = array_tag[way].valid &&
+          (array_tag[way].tag == ic_tag_of(f1_paddr[PADDR_W-1:LINE_OFF_W]));
+      if (f1_way_hit[way]) begin
+        f1_data = f1_data | array_data[way];
+      end
+    end
+  end
+
+  // Bare mode: bits above the physical address, I/O space and PMP all fault
+  assign f1_fault = (f1_chunk_q[CHUNK_W-1:PADDR_W-CHUNK_OFF_W] != '0)
+                    || (f1_paddr < IO_LIMIT) || mmu_ifu_pmp_fault_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q  <= 1'b0;
+      f1_filled_q <= 1'b0;
+    end else begin
+      if (fault_deliver && !restart) begin
+        f1_valid_q <= 1'b0;
+      end else if (restart || resteer) begin
+        f1_valid_q <= f0_issue;
+      end else if (f0_issue) begin
+        f1_valid_q <= 1'b1;
+      end else if (f1_move) begin
+        f1_valid_q <= 1'b0;
+      end
+      if (f0_issue) begin
+        f1_filled_q <= 1'b0;
+      end else if (miss_done) begin
+        f1_filled_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f0_issue) begin
+      f1_chunk_q <= f0_pc[VADDR_W-1:CHUNK_OFF_W];
+    end
+  end
+
+  // ==========================================================================
+  // F2: CHECK AGAINST THE FTQ
+  // ==========================================================================
+  chunk_t                    f2_chunk_q;
+  chunk_t                    f2_next_q;
+  logic                      f2_hit_q;
+  logic                      f2_fault_q;
+  logic                      f2_filled_q;
+  chunk_data_t               f2_data_q;
+  logic        [IC_WAYS-1:0] f2_way_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_valid_q  <= 1'b0;
+      f2_filled_q <= 1'b0;
+    end else begin
+      if (restart || resteer || fault_deliver) begin
+        f2_valid_q <= 1'b0;
+      end else if (f1_move) begin
+        f2_valid_q <= 1'b1;
+      end else if (f2_consume) begin
+        f2_valid_q <= 1'b0;
+      end
+      if (f1_move) begin
+        f2_filled_q <= f1_filled_q || miss_done;
+      end else if (miss_done) begin
+        f2_filled_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f1_move) begin
+      f2_chunk_q     <= f1_chunk_q;
+      f2_next_q      <= f1_chunk_q + 1'b1;
+      f2_hit_q       <= f1_way_hit != '0;
+      f2_fault_q     <= f1_fault;
+      f2_data_q      <= f1_data;
+      f2_way_valid_q <= f1_way_valid;
+    end
+  end
+
+  // Entry at the check pointer, straight from the BPU when the window is empty
+  /* verilator lint_off UNUSEDSIGNAL */  // start and index are not needed once the chunk matches
+  ftq_entry_t                check_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      check_known;
+  logic                      out_valid_q;
+  logic                      out_free;
+  logic                      chunk_match;
+  logic       [NUM_MISS-1:0] miss_error_hit;
+  logic       [NUM_MISS-1:0] miss_busy_hit;
+  logic                      fault;
+  logic                      deliver;
+  logic                      miss_drop;
+  logic                      tail_pending_q;
+  logic       [         4:0] tail_last_q;
+  line_t                     f2_line;
+
+  assign check_known = (check_ptr_q != write_ptr_q) || bpu_ifu_ftq_valid_i;
+  assign check_entry = (check_ptr_q != write_ptr_q) ? window_q[check_ptr_q[WINDOW_PTR_W-1:0]].entry
+                                                     : bpu_ifu_ftq_i;
+  assign out_free = !out_valid_q || idu_ifu_fetch_ready_i;
+  assign chunk_match = (f2_chunk_q == expect_pc_q[VADDR_W-1:CHUNK_OFF_W]);
+  assign f2_line = f2_chunk_q[PADDR_W-CHUNK_OFF_W-1:LINE_CHUNK_W];
+
+  always_comb begin
+    for (int index = 0; index < NUM_MISS; index++) begin
+      miss_error_hit[index] = (miss_state[index] == MISS_ERROR) && (miss_line[index] == f2_line);
+      miss_busy_hit[index]  = (miss_state[index] inside {MISS_REQUEST, MISS_FILL})
+                              && (miss_line[index] == f2_line);
+    end
+  end
+
+  assign fault = f2_fault_q || (!f2_hit_q && (miss_error_hit != '0));
+  assign deliver       = !restart && f2_valid_q && chunk_match && (f2_hit_q || fault)
+                         && check_known && out_free;
+  assign fault_deliver = deliver && fault;
+  assign miss_drop = !restart && f2_valid_q && chunk_match && !f2_hit_q && !fault;
+  assign resteer = !restart && f2_valid_q && (!chunk_match || miss_drop);
+  assign f2_consume = deliver || resteer;
+  assign miss_consume = fault_deliver && !f2_fault_q ? miss_error_hit : '0;
+
+  // ==========================================================================
+  // F2: MISS ALLOCATION
+  // ==========================================================================
+  logic [IC_WAY_W-1:0] victim_q;
+  logic [IC_WAY_W-1:0] victim;
+
+  always_comb begin
+    victim = victim_q;
+    for (int way = IC_WAYS - 1; way >= 0; way--) begin
+      if (!f2_way_valid_q[way]) begin
+        victim = IC_WAY_W'(way);
+      end
+    end
+    // Two fills in one set must not share a way
+    for (int index = 0; index < NUM_MISS; index++) begin
+      if ((miss_state[index] inside {MISS_REQUEST, MISS_FILL}) && (ic_set_of(
+              miss_line[index]
+          ) == ic_set_of(
+              f2_line
+          )) && (miss_way[index] == victim)) begin
+        victim = victim + 1'b1;
+      end
+    end
+  end
+
+  // A fill that finished after this chunk read the tags is not asked for again
+  assign miss_alloc      = miss_drop && !f2_filled_q && !miss_done && (miss_busy_hit == '0)
+                           && miss_free && (fence_state_q == FENCE_IDLE);
+  assign miss_alloc_line = f2_line;
+  assign miss_alloc_way = victim;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q    <= '0;
+      miss_wait_q <= 1'b0;
+    end else begin
+      if (miss_alloc) begin
+        victim_q <= victim_q + 1'b1;
+      end
+      if (restart || miss_done || (fence_state_q == FENCE_RELEASE)) begin
+        miss_wait_q <= 1'b0;
+      end else if (miss_drop && !f2_filled_q) begin
+        miss_wait_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // F2: PACKET
+  // ==========================================================================
+  fetch_packet_t       packet;
+  logic                packet_final;
+  logic                tail_next;
+  logic          [4:0] tail_last_next;
+
+  always_comb begin
+    logic [3:0] branch_offset;
+    logic       branch_wide;
+    logic [4:0] branch_end;
+    logic [4:0] entry_last;
+
+    packet = '0;
+    packet.pc = {f2_chunk_q, CHUNK_OFF_W'(0)};
+    packet.data = fault ? '0 : f2_data_q;
+    packet.first = expect_pc_q[CHUNK_OFF_W-1:0];
+    packet.last = 5'd16;
+    packet.exc.valid = fault;
+    packet.exc.cause = EXC_INSTR_ACCESS;
+    packet.pred_kind = check_entry.br_kind;
+    packet.pred_target = check_entry.target;
+    packet.meta = check_entry.meta;
+    packet_final = 1'b0;
+    tail_next = 1'b0;
+    tail_last_next = '0;
+
+    branch_offset = check_entry.br_pc[CHUNK_OFF_W-1:0];
+    branch_wide = (f2_data_q[{branch_offset, 3'b000}+:2] == 2'b11);
+    branch_end = {1'b0, branch_offset} + (branch_wide ? 5'd4 : 5'd2);
+    entry_last    = (check_entry.end_pc[CHUNK_OFF_W-1:0] == '0) ? 5'd16
+                                                                : {1'b0, check_entry.end_pc[CHUNK_OFF_W-1:0]};
+
+    if (check_entry.taken && !fault) begin
+      // The branch length comes from the fetched bytes, not from the BTB
+      if (tail_pending_q) begin
+        packet.last  = tail_last_q;
+        packet_final = 1'b1;
+      end else if (check_entry.br_pc[VADDR_W-1:CHUNK_OFF_W] == f2_chunk_q) begin
+        packet.pred_taken  = 1'b1;
+        packet.pred_offset = branch_offset;
+        if (branch_end <= 5'd16) begin
+          packet.last  = branch_end;
+          packet_final = 1'b1;
+        end else begin
+          tail_next      = 1'b1;
+          tail_last_next = branch_end - 5'd16;
+        end
+      end
+    end else begin
+      if (((check_entry.end_pc[VADDR_W-1:CHUNK_OFF_W] == f2_chunk_q)
+           && (check_entry.end_pc[CHUNK_OFF_W-1:0] != '0))
+          || ((check_entry.end_pc[VADDR_W-1:CHUNK_OFF_W] == f2_next_q)
+              && (check_entry.end_pc[CHUNK_OFF_W-1:0] == '0))) begin
+        packet.last  = entry_last;
+        packet_final = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_pc_q    <= '0;
+      check_ptr_q    <= '0;
+      write_ptr_q    <= '0;
+      tail_pending_q <= 1'b0;
+      tail_last_q    <= '0;
+      out_valid_q    <= 1'b0;
+    end else if (restart) begin
+      expect_pc_q    <= restart_pc;
+      check_ptr_q    <= '0;
+      write_ptr_q    <= '0;
+      tail_pending_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+    end else begin
+      if (window_accept) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (deliver) begin
+        out_valid_q    <= 1'b1;
+        tail_pending_q <= tail_next;
+        tail_last_q    <= tail_last_next;
+        if (packet_final) begin
+          check_ptr_q <= check_ptr_q + 1'b1;
+          expect_pc_q <= check_entry.taken ? check_entry.target : check_entry.end_pc;
+        end else begin
+          expect_pc_q <= {f2_next_q, CHUNK_OFF_W'(0)};
+        end
+      end else if (idu_ifu_fetch_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT
+  // ==========================================================================
+  fetch_packet_t out_q;
+
+  always_ff @(posedge clk_i) begin
+    if (deliver) begin
+      out_q <= packet;
+    end
+  end
+
+  assign ifu_idu_fetch_o       = out_q;
+  assign ifu_idu_fetch_valid_o = out_valid_q && !redirect_valid;
+
+endmodule

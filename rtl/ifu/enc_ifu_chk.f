@@ -1,0 +1,1 @@
+rtl/ifu/enc_ifu_chk.sv
