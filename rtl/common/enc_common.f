@@ -4,3 +4,4 @@ rtl/common/enc_ram_1p.sv
 rtl/common/enc_ram_1p_tiles.sv
 rtl/common/enc_ram_1r1w.sv
 rtl/common/enc_ram_1r1w_tiles.sv
+rtl/common/enc_ram_1p_be.sv
