@@ -1,0 +1,351 @@
+Instruction decode unit
+=======================
+
+The IDU turns fetch packets into dispatch groups. It takes one packet of up
+to 16 bytes a cycle from the IFU, extracts and decodes up to three
+instructions a cycle, cracks stores and atomics into two micro-ops, checks
+the front end's predictions against what it decoded, and hands one group of
+up to three micro-ops a cycle to the mapper, GCT, ISU and LSU.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - State at the end of the stage
+   * - D1
+     - Extract three instructions from the head of the instruction buffer,
+       expand RVC
+     - D2 register (three instruction slots)
+   * - D2
+     - Decode, crack, check predictions, raise a decode redirect
+     - overflow queue, redirect register
+   * - G1
+     - Form a group from the head of the overflow queue, choose issue sides,
+       count the resources it needs
+     - G2 register
+   * - G2
+     - Resource check and dispatch
+     - (the G2 register is ``idu_dispatch``)
+
+A packet accepted in cycle 3 is extracted in cycle 4, decoded in 5, grouped
+in 6 and dispatched in 7. After a flush or mispredict seen in cycle 1 the IFU
+delivers the first packet in cycle 3, so the first correct-path group leaves
+in cycle 7 when resources allow. The testbench measures exactly this.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Use
+   * - ``gct_csr_i``
+     - in
+     - privilege, FS, TVM, TW, TSR for illegal-instruction checks, and
+       ``scalar_mode``
+   * - ``gct_flush_i``, ``fxu_redirect_i``
+     - in
+     - either one clears the whole unit in the cycle it is seen. Only
+       ``valid`` and ``gct_flush_i.scalar`` are read
+   * - ``ifu_idu_fetch_i``, ``_valid_i``, ``idu_ifu_fetch_ready_o``
+     - in, in, out
+     - fetch packet handshake. Ready is a flop, low in reset, high while the
+       buffer has a free entry
+   * - ``idu_redirect_o``
+     - out
+     - decode redirect, registered, valid for one cycle. Its ``valid`` is
+       gated off in a cycle that carries a GCT flush or mispredict
+   * - ``gct_idu_free_i`` to ``lsu_idu_sq_free_i``
+     - in
+     - registered resource counts used by the G2 check
+   * - ``gct_idu_empty_i``
+     - in
+     - ends the wait behind a serializer
+   * - ``idu_dispatch_o``
+     - out
+     - the G2 register, with ``valid`` high only in the cycle the group is
+       dispatched
+
+Instruction buffer and extraction
+---------------------------------
+
+The buffer holds four packets. Each entry records whether it continues the
+previous packet (next chunk address, first byte 0, previous packet full and
+without a fault). Extraction looks at a 32-byte window made of the head
+packet and, when it continues the head, the next packet. It walks three
+instructions from the current halfword offset, so an instruction may straddle
+the two packets and a group may start in either. Consumed packets are popped,
+up to two a cycle.
+
+Extraction stops after an instruction that
+
+* matches the packet's prediction. An instruction matches when
+  ``pred_offset`` names its first or second halfword, or when it straddles
+  and the following packet's prediction sits on halfword 0. The rest of the
+  packet is dropped, because fetch went on at the predicted target.
+* carries a fetch fault. The whole faulting packet becomes one exception
+  carrier. An instruction whose second half lies in a faulting packet
+  carries that fault with ``exc_tval_hi`` set.
+* runs past the end of a packet that a prediction cut short (``last`` below
+  16, or a next packet that does not continue it). It is sent on as a
+  refetch marker, and D2 redirects fetch to its own address.
+
+An instruction that runs past the end of a full packet waits for the next
+packet.
+
+Decode and micro-ops
+--------------------
+
+Each slot has its own decoder. Every RV64GC encoding is decoded, and
+everything else is an illegal instruction. The decoder follows the micro-op
+format of the shared package. The choices that the package leaves open are
+these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field or case
+     - Value
+   * - sources
+     - valid whenever the format names the register, x0 included
+   * - destination
+     - never valid for x0
+   * - shift immediates
+     - the shift amount, zero-extended
+   * - ``rm``
+     - bits 14:12 for every OP-FP and fused multiply-add instruction,
+       including those where the field selects the operation
+   * - ``size`` of FP ops
+     - the format (2 single, 3 double), or the destination format for
+       FCVT.S.D and FCVT.D.S
+   * - ``sign``
+     - set for LB, LH, LW, LD and LR
+   * - CSR ops
+     - ``imm[11:0]`` the CSR address and ``imm[16:12]`` the rs1 field, for
+       register and immediate forms alike
+   * - FENCE
+     - ``imm`` the sign-extended I immediate (fm, pred, succ)
+   * - stores
+     - STA (``FU_STA``, ``MEM_STORE``, src1 base, S immediate) and STD
+       (``FU_STD``, ``MEM_STORE``, src2 data, integer or FP)
+   * - SC and AMOs
+     - STA with the memory op and rd, then STD with rs2. Both are
+       ``at_head``
+   * - LR
+     - one ``FU_LD`` micro-op with ``MEM_LR``, ``at_head``
+   * - exception carrier
+     - ``FU_NONE``, no sources or destination, ``exc`` set. ``imm`` holds
+       the instruction bits for an illegal instruction (the 16-bit parcel
+       for RVC) and zero for a fetch fault
+
+These conditions make an instruction illegal beside reserved encodings:
+
+* any F or D instruction, FP load or store, or access to fflags, frm or
+  fcsr while ``fs`` is 0
+* rounding mode 5 or 6 in an instruction that rounds (mode 7 with a bad frm
+  is left to the FPU)
+* MRET below M, SRET in U or in S with TSR, SFENCE.VMA in U or in S with TVM,
+  WFI in U, or in S with TW
+
+Other CSR permission checks are answered by the GCT at execution.
+
+Prediction checks and decode redirects
+--------------------------------------
+
+D2 checks every instruction against the prediction it carries. The oldest
+instruction that needs a redirect wins, younger slots are dropped, and the
+buffer and D2 register are cleared. The redirect is registered and leaves
+the next cycle. Packets that arrive in the redirect cycle and the cycle after
+are dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Redirect to
+     - ``stop``
+     - The instruction goes on as
+   * - JAL not predicted, or predicted to another target
+     - the JAL target
+     - 0
+     - predicted taken to its target
+   * - JALR not predicted
+     - next address
+     - 1
+     - not predicted, target the next address, so it resolves as a
+       mispredict
+   * - non-branch predicted taken
+     - next address
+     - 0
+     - not predicted
+   * - instruction cut short by a prediction
+     - its own address
+     - 0
+     - dropped and fetched again
+   * - conditional branch not predicted
+     - no redirect
+     -
+     - predicted not taken
+
+For the last two rows of redirects ``br_kind`` is ``BRK_NONE`` and ``br_pc``
+is the address of the prediction, so the BPU can drop that entry. Returns the
+BTB missed are handled like any other JALR, because the RAS is not
+consulted at decode.
+
+Overflow queue and grouping
+---------------------------
+
+The overflow queue holds eight decoded instructions. D2 writes up to three
+when at least three entries are free. G1 reads the three oldest and forms a
+group from a prefix of them:
+
+* at most three micro-ops, and the micro-ops of one instruction stay together
+* the group ends after an instruction predicted taken
+* at most one conditional branch or JALR (the branch that owns a
+  branch-queue entry, described in ``br``)
+* a serializer (CSR access, FENCE, FENCE.I, SFENCE.VMA, ECALL, EBREAK, MRET,
+  SRET, WFI), LR, SC, an AMO or an exception carrier is alone
+* one instruction per group while ``scalar_mode`` is set or the scalar count
+  is not zero
+
+``serial`` is set only for the ``FU_SYS`` serializers. LR, SC and AMOs are
+alone but do not stop dispatch behind them, since they wait for the head of
+the GCT anyway.
+
+The scalar count is loaded with three by a GCT flush with ``scalar`` set,
+cleared by any other GCT flush and by a mispredict, and counts down for each
+group formed. Decode redirects leave it alone, so a faulting load grouped
+with a JAL the BTB missed is replayed on its own.
+
+Issue sides are chosen at G1. Multiply, divide and ``FU_SYS`` go to side 0,
+the branch goes to the side with more free branch-queue entries, and the
+rest go to the side with more free issue-queue entries after the group's
+earlier micro-ops.
+
+Dispatch
+--------
+
+G2 holds its group until it dispatches. A group dispatches when no flush or
+mispredict is seen in the cycle, no serializer is waiting, and the counts
+cover it: one GCT entry, its integer and FP destinations, its micro-ops per
+side, a branch-queue entry on the branch's side, and its loads and STAs.
+Every micro-op counts against its side of the issue queue, exception
+carriers included. After a group with ``serial`` is dispatched, nothing more
+is dispatched until ``gct_idu_empty`` is seen high or a flush arrives.
+
+Implementation
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``enc_idu.sv``
+     - top, D2 prediction checks and the redirect register
+   * - ``enc_idu_fetch_buffer.sv``
+     - instruction buffer, extraction, D2 register
+   * - ``enc_idu_expand.sv``
+     - RVC expansion
+   * - ``enc_idu_decode.sv``
+     - decode and cracking of one instruction
+   * - ``enc_idu_decode_fp.sv``
+     - decode of the F and D arithmetic, conversion and move instructions
+   * - ``enc_idu_overflow_queue.sv``
+     - overflow queue
+   * - ``enc_idu_group.sv``
+     - grouping, steering, G2 register, scalar count and serializer wait
+   * - ``enc_idu_chk.sv``
+     - bound assertions
+
+All storage is in flops. Packet, instruction and group payloads are not
+reset, but their valid bits and the pointers are. Synthesis of the unit alone at
+the slow corner gave about 27,000 cells, 6,000 of them flops, and met the
+2.5 ns clock by an estimate of 8 ps. The longest paths run from the D2
+register through decode and the JAL target check into the overflow queue and
+the redirect register.
+
+Verification
+------------
+
+The testbench (``dv/unit/idu/tb_idu.sv``) drives the unit alone. It models
+fetch with a memory image, a branch target table and fetch faults, and the
+back end with random resource counts, a completion-table occupancy and the
+flushes and mispredicts it raises. A scoreboard follows the path the front
+end must take and checks every dispatched micro-op against a case file.
+
+The case file ``dv/tests/cases/idu/idu_decode_cases.txt`` is written by
+``dv/unit/idu/gen_idu_cases.py``. The generator assembles every RV64GC and
+RV64C mnemonic form with random operands using the RISC-V cross assembler
+(``-march=rv64gc``) and writes the expected micro-ops from the mnemonic and
+its operands. Reserved encodings are written as words from the encoding
+tables. Regenerate it with ``python3 dv/unit/idu/gen_idu_cases.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it checks
+   * - decode runs
+     - 1,040 cases in five machine states (M with FP on, FP off, S with and
+       without TVM, TW and TSR, U), each image run twice so JALs are seen
+       both missed and predicted. Every case must be dispatched and match
+   * - random programs
+     - 40 programs of 160 instructions drawn from the cases, with correct,
+       wrong and stale predictions (also on the second halfword of an
+       instruction), fetch bubbles, fetch faults, resource stalls, random
+       scalar flushes, ``scalar_mode`` and one reset in mid-traffic. Every
+       group is checked against the grouping rules above
+   * - redirect latency
+     - cycles from a mispredict to the first dispatch, which must be at most
+       6 (dispatch in cycle 7)
+   * - design review finding 3
+     - a faulting load grouped with a JAL the BTB does not hold. The GCT
+       model raises a scalar flush while the load shares its group and a
+       trap once it is alone. More than two scalar flushes fail the test
+
+The bound checker asserts the group shape, the resource check, the wait
+behind a serializer, the scalar window and that G1 takes every instruction
+the rules allow. Its failures are counted into the testbench's verdict.
+
+``make test-units`` runs it with the other unit tests (result in
+``build/results/tb_idu.res``). The testbench also builds in Verilator with
+``--binary --timing --assert`` for coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - decode cases dispatched and matched
+     - 1,040 of 1,040
+   * - instructions checked, seed 1
+     - about 10,000
+   * - seeds 1 to 40
+     - all pass
+   * - line coverage of the unit's RTL, seeds 1 to 4
+     - every line of the unit's RTL (the checker misses only its
+       failure branches)
+   * - redirect to first dispatch
+     - 6 cycles (cycle 7), 7 cycles from branch resolution against the
+       specification's limit of 10
+   * - finding 3
+     - one scalar flush, then the trap
+
+Not yet covered
+---------------
+
+* Top-level tests through fetch (straight-line and branchy code, FENCE.I
+  with a miss in flight, branch resolution to dispatch) need the other units
+  and are not written yet.
+* Returns the BTB missed stop fetch instead of using the RAS.
+* The greedy-grouping and scalar-window assertions restate the rules in the
+  checker, written by the same hand as the RTL.
+* The choice of the branch's issue side is not checked beyond the resource
+  check.

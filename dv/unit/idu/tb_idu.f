@@ -1,0 +1,1 @@
+dv/unit/idu/tb_idu.sv

@@ -1,0 +1,1 @@
+rtl/idu/enc_idu_chk.sv

@@ -1,0 +1,310 @@
+// Instruction buffer and D1 extraction of three instructions a cycle into the D2 register.
+module enc_idu_fetch_buffer
+  import enc_pkg::*;
+  import enc_idu_pkg::*;
+(
+  input  logic          clk_i,
+  input  logic          rst_ni,
+
+  input  logic          kill_i,           // drop everything, including this cycle's packet
+  input  fetch_packet_t fetch_i,
+  input  logic          fetch_valid_i,
+  output logic          fetch_ready_o,
+
+  input  logic          d2_accept_i,      // D2 hands its instructions on this cycle
+  output fetch_inst_t [DECODE_WIDTH-1:0] d2_inst_o,
+  output logic [IBUF_IDX_W:0]            count_o
+);
+
+  // ==========================================================================
+  // BUFFER STATE
+  // ==========================================================================
+  fetch_entry_t [IBUF_DEPTH-1:0] entry_q;
+  logic [IBUF_IDX_W-1:0]         head_q;
+  logic [IBUF_IDX_W-1:0]         tail_q;
+  logic [IBUF_IDX_W:0]           count_q;
+  logic [HALF_W-1:0]             offset_q;     // next halfword to extract in the head
+  logic                          prev_valid_q;
+  logic [CHUNK_W-1:0]            prev_chunk_q;
+  logic                          prev_full_q;  // last packet ran to the chunk end
+  logic [IBUF_IDX_W:0]           count_next;
+  logic                          ready_q;
+
+  // Ready is a flop, low in reset, so no packet is taken while in reset
+  assign fetch_ready_o = ready_q;
+  assign count_o       = count_q;
+
+  // ==========================================================================
+  // PACKET WRITE
+  // ==========================================================================
+  logic         push;
+  fetch_entry_t incoming;
+
+  assign push = fetch_valid_i && fetch_ready_o && !kill_i;
+
+  always_comb begin
+    incoming             = '0;
+    incoming.chunk       = fetch_i.pc[VADDR_W-1:4];
+    incoming.data        = fetch_i.data;
+    incoming.first       = fetch_i.first[3:1];
+    incoming.last        = fetch_i.last[4:1];
+    incoming.exc         = fetch_i.exc;
+    incoming.pred_taken  = fetch_i.pred_taken;
+    incoming.pred_half   = fetch_i.pred_offset[3:1];
+    incoming.pred_kind   = fetch_i.pred_kind;
+    incoming.pred_target = fetch_i.pred_target;
+    incoming.meta        = fetch_i.meta;
+    incoming.follows     = prev_valid_q && prev_full_q && (fetch_i.first == 4'd0)
+                           && (fetch_i.pc[VADDR_W-1:4] == prev_chunk_q + 1'b1);
+  end
+
+  // ==========================================================================
+  // EXTRACTION WINDOW
+  // ==========================================================================
+  fetch_entry_t                  head_entry;
+  fetch_entry_t                  next_entry;
+  logic                          have_head;
+  logic                          have_next;
+  logic                          joined;
+  logic [WINDOW_W-1:0]           head_end;
+  logic [WINDOW_W-1:0]           next_end;
+  logic [WINDOW_W-1:0]           limit;
+  logic [WINDOW_W-1:0]           start;
+  logic [(1 << WINDOW_W)-1:0][15:0] window;
+
+  assign head_entry = entry_q[head_q];
+  assign next_entry = entry_q[head_q + 1'b1];
+  assign have_head  = (count_q != '0);
+  assign have_next  = (count_q > (IBUF_IDX_W + 1)'(1));
+  assign joined     = have_next && next_entry.follows;
+  assign head_end   = WINDOW_W'(head_entry.last);
+  assign next_end   = WINDOW_W'(CHUNK_HALVES) + WINDOW_W'(next_entry.last);
+  assign limit      = joined ? next_end : head_end;
+  assign start      = (offset_q > head_entry.first) ? WINDOW_W'(offset_q)
+                                                    : WINDOW_W'(head_entry.first);
+
+  // Halfwords past the second chunk read as zero
+  always_comb begin
+    window = '0;
+    for (int h = 0; h < CHUNK_HALVES; h++) begin
+      window[h]                = head_entry.data[16*h+:16];
+      window[h + CHUNK_HALVES] = next_entry.data[16*h+:16];
+    end
+  end
+
+  // ==========================================================================
+  // SLOT EXTRACTION
+  // ==========================================================================
+  fetch_inst_t [DECODE_WIDTH-1:0] extract;
+  logic [DECODE_WIDTH-1:0][15:0]  parcel;
+  logic [WINDOW_W-1:0]            consumed;
+
+  always_comb begin
+    logic                live;
+    logic [WINDOW_W-1:0] position;
+    logic [15:0]         low_half;
+    logic [15:0]         high_half;
+    logic                wide;
+    logic [WINDOW_W-1:0] stop_at;
+    logic                in_next;
+    logic [HALF_W-1:0]   half;
+    logic                straddle;
+    logic                can_wait;
+    /* verilator lint_off UNUSEDSIGNAL */ // data and chaining bits come from the window
+    fetch_entry_t        packet;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    extract  = '0;
+    parcel   = '0;
+    live     = have_head;
+    position = start;
+    consumed = start;
+
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      low_half  = window[position];
+      high_half = window[position + 1'b1];
+      wide      = (low_half[1:0] == 2'b11);
+      stop_at   = position + (wide ? WINDOW_W'(2) : WINDOW_W'(1));
+      in_next   = position[HALF_W];
+      half      = position[HALF_W-1:0];
+      packet    = in_next ? next_entry : head_entry;
+      straddle  = !in_next && wide && (half == HALF_W'(CHUNK_HALVES - 1));
+      can_wait  = in_next ? (next_entry.last == (HALF_W + 1)'(CHUNK_HALVES))
+                          : (head_entry.last == (HALF_W + 1)'(CHUNK_HALVES) && !have_next);
+
+      parcel[k]              = low_half;
+      extract[k].pc          = {packet.chunk, half, 1'b0};
+      extract[k].raw         = wide ? {high_half, low_half} : {16'b0, low_half};
+      extract[k].rvc         = !wide;
+      extract[k].meta        = packet.meta;
+      extract[k].pred_kind   = packet.pred_kind;
+      extract[k].pred_target = packet.pred_target;
+      extract[k].pred_pc     = {packet.chunk, packet.pred_half, 1'b0};
+
+      if (live && position < limit) begin
+        if (packet.exc.valid) begin
+          // Faulting packet: one carrier, the rest of the packet is dropped
+          extract[k].valid = 1'b1;
+          extract[k].exc   = packet.exc;
+          live             = 1'b0;
+          consumed         = in_next ? next_end : head_end;
+        end else if (stop_at > limit) begin
+          if (!can_wait) begin
+            // Cut off by a taken prediction: fetch again from this pc
+            extract[k].valid   = 1'b1;
+            extract[k].refetch = 1'b1;
+            consumed           = limit;
+          end
+          live = 1'b0;
+        end else if (straddle && next_entry.exc.valid) begin
+          extract[k].valid       = 1'b1;
+          extract[k].exc         = next_entry.exc;
+          extract[k].exc_tval_hi = 1'b1;
+          live                   = 1'b0;
+          consumed               = next_end;
+        end else begin
+          extract[k].valid = 1'b1;
+          consumed         = stop_at;
+          if (straddle && next_entry.pred_taken && next_entry.pred_half == '0) begin
+            // Prediction on the second half of a straddling instruction
+            extract[k].pred_kind   = next_entry.pred_kind;
+            extract[k].pred_target = next_entry.pred_target;
+            extract[k].pred_pc     = {next_entry.chunk, next_entry.pred_half, 1'b0};
+            extract[k].pred_taken  = 1'b1;
+            live                   = 1'b0;
+            consumed               = next_end;
+          end else if (packet.pred_taken && (packet.pred_half == half
+              || (wide && !straddle && packet.pred_half == half + 1'b1))) begin
+            // Predicted taken: the rest of the packet is not on the path
+            extract[k].pred_taken = 1'b1;
+            live                  = 1'b0;
+            consumed              = (in_next || straddle) ? next_end : head_end;
+          end
+        end
+      end else begin
+        live = 1'b0;
+      end
+      position = stop_at;
+    end
+  end
+
+  // RVC expansion
+  logic [DECODE_WIDTH-1:0][31:0]  expanded;
+  logic [DECODE_WIDTH-1:0]        expand_illegal;
+  fetch_inst_t [DECODE_WIDTH-1:0] slot;
+
+  for (genvar k = 0; k < DECODE_WIDTH; k++) begin : g_expand
+    enc_idu_expand u_expand (
+      .parcel_i  (parcel[k]),
+      .inst_o    (expanded[k]),
+      .illegal_o (expand_illegal[k])
+    );
+  end
+
+  always_comb begin
+    slot = extract;
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      slot[k].inst        = extract[k].rvc ? expanded[k] : extract[k].raw;
+      slot[k].rvc_illegal = extract[k].rvc && expand_illegal[k];
+    end
+  end
+
+  // ==========================================================================
+  // CONSUMPTION
+  // ==========================================================================
+  logic                           advance;
+  logic                           d2_load;
+  logic [DECODE_WIDTH-1:0]        d2_valid_q;
+  fetch_inst_t [DECODE_WIDTH-1:0] d2_data_q;
+  logic                  pop_head;
+  logic                  pop_next;
+  logic [1:0]            pops;
+  logic [HALF_W-1:0]     offset_next;
+
+  assign d2_load          = !d2_valid_q[0] || d2_accept_i;
+  assign advance          = have_head && d2_load;
+  assign pop_head         = consumed >= head_end;
+  assign pop_next         = joined && consumed >= next_end;
+  assign pops             = {1'b0, pop_head} + {1'b0, pop_next};
+
+  assign count_next = count_q + (IBUF_IDX_W + 1)'(push)
+                      - (advance ? (IBUF_IDX_W + 1)'(pops) : '0);
+
+  always_comb begin
+    if (pop_next || (pop_head && !joined)) begin
+      offset_next = '0;
+    end else begin
+      // Within the joined packet, the low bits are the offset in it
+      offset_next = consumed[HALF_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      ready_q      <= 1'b0;
+      offset_q     <= '0;
+      prev_valid_q <= 1'b0;
+      prev_chunk_q <= '0;
+      prev_full_q  <= 1'b0;
+    end else if (kill_i) begin
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      ready_q      <= 1'b1;
+      offset_q     <= '0;
+      prev_valid_q <= 1'b0;
+    end else begin
+      if (push) begin
+        tail_q       <= tail_q + 1'b1;
+        prev_valid_q <= 1'b1;
+        prev_chunk_q <= incoming.chunk;
+        prev_full_q  <= (incoming.last == (HALF_W + 1)'(CHUNK_HALVES)) && !incoming.exc.valid;
+      end
+      if (advance) begin
+        head_q   <= head_q + IBUF_IDX_W'(pops);
+        offset_q <= offset_next;
+      end
+      count_q <= count_next;
+      ready_q <= (count_next != (IBUF_IDX_W + 1)'(IBUF_DEPTH));
+    end
+  end
+
+  // Packet storage is not reset
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entry_q[tail_q] <= incoming;
+    end
+  end
+
+  // ==========================================================================
+  // D2 REGISTER
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2_valid_q <= '0;
+    end else if (kill_i) begin
+      d2_valid_q <= '0;
+    end else if (d2_load) begin
+      for (int k = 0; k < DECODE_WIDTH; k++) begin
+        d2_valid_q[k] <= advance && slot[k].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d2_load && advance) begin
+      d2_data_q <= slot;
+    end
+  end
+
+  always_comb begin
+    d2_inst_o = d2_data_q;
+    for (int k = 0; k < DECODE_WIDTH; k++) begin
+      d2_inst_o[k].valid = d2_valid_q[k];
+    end
+  end
+
+endmodule
