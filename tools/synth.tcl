@@ -35,9 +35,9 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
 read_rtl -top enc_core -define SYNTHESIS=1 [read_file_list $file_list]
-set_keep_hierarchy u_bpu u_ifu u_idu u_map u_isu u_gct u_fxu u_fpu u_lsu u_dcu u_mmu
-read_sdc syn/constraints.sdc
+set_keep_hierarchy enc_bpu enc_ifu enc_idu enc_map enc_isu enc_gct enc_fxu enc_fpu enc_lsu enc_dcu enc_mmu
 set_design_rules -same_polarity
+read_sdc syn/constraints.sdc
 
 synthesize -effort low
 report_cell_usage > $out_dir/area.rpt
