@@ -1,0 +1,369 @@
+Load-store unit (enc_lsu)
+=========================
+
+The LSU runs two identical load-store pipes, A0 to A3, beside a 16-entry
+load queue (LQ) and a 16-entry store queue (SQ). Both queues are fully
+associative flops, allocated in dispatch order and searched by age. A load
+takes each byte from the youngest older store that writes it and the rest
+from the D-cache, merged in A3, so a load served from the SQ has the same
+4-cycle load-to-use as a cache hit. Stores leave the SQ after their group
+completes, in order, one doubleword a cycle, into the way their STA
+captured.
+
+The unit is split into ``enc_lsu_pipe`` (one per pipe), ``enc_lsu_lq``,
+``enc_lsu_sq`` and ``enc_lsu_dep`` (dependence predictor). Local types are
+in ``enc_lsu_pkg``.
+
+Pipeline
+--------
+
+A load issued in cycle t is in RF in t+1 and A0 in t+2, writes back in A3
+(t+5), and its consumer issued in t+4 executes in t+6 with the data on the
+bypass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - RF
+     - take ``isu_ls_issue`` unless ``isu_ls_kill`` is high
+   * - A0
+     - base plus displacement, alignment check, byte mask, set predictor
+       hash (base and displacement bits 13:6, no carry), then
+       ``lsu_mmu_req`` and ``lsu_dcu_req``. A recycled load enters here from
+       the LQ with its recorded address and hash.
+   * - A1
+     - page-offset compare against the SQ (older stores with an address),
+       address record in the LQ or SQ at the end of the cycle. A flagged
+       load that finds an older store without an address is recorded as not
+       exposed.
+   * - A2
+     - translated tag to ``lsu_dcu_tag``, PMP result from ``mmu_lsu_resp``,
+       physical page check and youngest-store select per byte, the outcome
+       of the access, page and way record at the end of the cycle. An STA
+       searches the younger loads, a load searches the marked younger
+       loads.
+   * - A3
+     - merge, align, sign extend or NaN-box, then ``lsu_wb``,
+       ``lsu_gct_finish``, ``lsu_isu_reject`` and ``lsu_gct_order``. A miss
+       or ownership request goes on ``lsu_dcu_miss`` with its answer in the
+       same cycle, and the load's outcome goes into the LQ.
+
+Every stage drops its op on ``gct_flush`` and on an ``fxu_redirect`` that
+is older. Age is decided by the op's own LQ id (loads) or SQ id (STAs)
+against the redirect's ids, counted from the queue head. The shared
+``lsq_older`` compare cannot tell a full queue from an empty one, so the
+unit uses its own head-relative compare.
+
+Queues
+------
+
+Tails advance in G2 by the number of ``FU_LD`` and ``FU_STA`` micro-ops
+in ``idu_dispatch``, and entries are filled from ``map_rename`` in D3.
+``lsu_idu_lq_free``, ``lsu_idu_sq_free``, ``lsu_map_lq_tail`` and
+``lsu_map_sq_tail`` are registers. ``fxu_redirect`` sets the tails to its
+``lq_id`` and ``sq_id``. ``gct_flush`` sets the LQ tail to the LQ head and
+the SQ tail to the commit pointer, so committed stores stay and drain.
+``gct_complete`` frees ``n_loads`` LQ entries and commits ``n_stores``
+SQ entries.
+
+.. list-table:: LQ entry
+   :header-rows: 1
+
+   * - Field
+     - Written
+     - Use
+   * - group, slot, op, size, sign, destination, LQ and SQ ids, PC index
+     - D3
+     - recycle, finish, age
+   * - flagged
+     - D3, from the dependence predictor
+     - wait for older store addresses
+   * - virtual address, byte mask, hash
+     - end of A1
+     - searches, recycle
+   * - physical page
+     - end of A2
+     - searches, invalidation marks
+   * - exposed
+     - set at the end of A1, cleared by a reject
+     - STA and load-load searches
+   * - marked
+     - line invalidated or refilled after the address was recorded
+     - load-load ordering
+   * - state, reason, MSHR, blocking store
+     - end of A3
+     - recycle
+
+.. list-table:: SQ entry
+   :header-rows: 1
+
+   * - Field
+     - Written
+     - Use
+   * - page offset, byte mask
+     - end of A1 (mask 0 for a misaligned or faulting store)
+     - forwarding, drain
+   * - physical page
+     - end of A2
+     - forwarding, drain, line events
+   * - way, owned (M or E)
+     - end of A2, then line events
+     - drain
+   * - data
+     - ``fxu_lsu_std`` or ``fpu_lsu_std``, any cycle
+     - forwarding, drain
+
+The SQ has four pointers: release, head (drain), commit and tail. A
+drained entry stays visible to forwarding for two more cycles before it is
+released, so a load whose A1 array read came before the drain's write
+still gets the bytes from the SQ. The D-cache must make a drained
+doubleword visible to any load whose A1 is three or more cycles after the
+cycle in which the drain is accepted. An STD whose SQ id does not name a
+live entry is dropped.
+
+Forwarding
+----------
+
+In A1 each pipe compares the load's doubleword address (page offset bits
+11:3) and byte mask with every visible SQ entry older than the load's
+``sq_id`` that has an address. In A2 the candidates are checked against the
+translated page, and for each byte the youngest candidate is selected. If
+any selected store has no data, the load is rejected with *store data not
+ready* and waits for that store's STD. If a candidate has no physical page
+yet the load is rejected as waiting for a store address. A load whose
+every byte is forwarded from stores with data takes no set-mispredict,
+miss or bank-conflict reject.
+
+Rejects and recycle
+-------------------
+
+A load that cannot produce its data in A3 raises ``lsu_isu_reject`` and
+is held in its LQ entry with one reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Ready to recycle
+   * - set mispredict
+     - at once, one such load in flight at a time
+   * - miss
+     - the ``dcu_lsu_event`` fill that names its MSHR, or at once when the
+       miss was not acknowledged
+   * - bank conflict
+     - at once
+   * - store data not ready
+     - the blocking SQ entry has its data
+   * - store address (flagged load)
+     - every older store has its physical address
+   * - TLB miss
+     - ``mmu_lsu_fill``
+
+The LQ picks the oldest ready loads, up to one per pipe a cycle, and
+announces each on ``lsu_isu_recycle`` in IS, so the ISU leaves that port
+free in RF and wakes the destination again. The load enters A0 two cycles
+later and A1 three cycles later. A fill that ends with ``err`` makes the
+recycled load finish with a load access fault.
+
+Two loads whose hashes meet in the D-cache's set predictor can retrain it
+against each other on every recycle, because the request carries no way.
+To avoid that livelock, only one set-mispredicted load is recycled at a
+time. The proper fix reads the way the tags found, which needs a way field
+in ``dc_req_a0_t``.
+
+Ordering
+--------
+
+Loads and STAs record their addresses at the end of A1. An STA in A2
+searches every younger exposed load with an overlapping recorded address,
+in the pipes or returned. A load whose page is not yet recorded counts as
+a match. The oldest hit is sent on ``lsu_gct_order`` in the STA's A3, the
+cycle the STA finishes, with ``scalar`` set when the STA shares the load's
+group, and its PC index sets a bit of the dependence predictor. The
+search does not exclude bytes the load took from a younger store, which
+costs a flush that was not needed.
+
+The dependence predictor has 256 one-bit entries indexed by PC bits 8:1,
+read in D3 for each load, and is cleared every 16,384 cycles. A flagged
+load that reaches A1 while an older store has no address is rejected in A2
+and waits.
+
+Line events mark the loads with a recorded address. An invalidation marks
+the loads of its line, and a refill marks the loads of every other line
+of its set, because a refill also stands for the eviction of the line in
+its way. A load in A2
+that finds an overlapping marked younger load sends ``lsu_gct_order`` for
+the younger load's group.
+
+Stores
+------
+
+An STA looks up the tags in A2 and keeps the way and whether the line is
+in M or E. An STA that finds its line absent or in S asks for ownership
+at once on ``lsu_dcu_miss`` with ``own`` set. A line event in A0, A1 or A2
+of the STA on its set drops the way before it is written. In the SQ a
+refill of the store's line captures the way and state, and an
+invalidation, a downgrade or a refill of another line into the captured
+way drops it.
+
+The committed head drains when it has its data, page, way and ownership
+and no line event touches it in that cycle. ``lsu_dcu_drain`` carries the
+doubleword address, way, byte mask and data in their lanes, and is
+accepted when ``dcu_lsu_drain_ready`` is high. ``urgent`` is set while the
+SQ is full or after the head was refused for 8 cycles in a row. A head
+without ownership raises ``lsu_dcu_own``, holds it with the same address
+until ``dcu_lsu_own_ready`` takes it, and then waits for a line event on
+its line. The head does not drain while its request is up.
+``lsu_gct_sq_empty`` is high while no store waits to drain, which FENCE
+uses.
+
+Exceptions and parts not built yet
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - load misaligned for its size
+     - load address misaligned, ``tval`` = address
+   * - store misaligned
+     - store address misaligned
+   * - PMP or range fault from ``mmu_lsu_resp``
+     - the MMU's cause
+   * - I/O address (``io``), LR
+     - load access fault
+   * - I/O store, SC, AMO
+     - store access fault
+   * - TLB miss on an STA
+     - store access fault (no TLB yet)
+
+The I/O, atomic and walker channels are driven idle. ``lsu_dcu_io``,
+``lsu_dcu_atomic``, ``lsu_mmu_walk_ready`` and ``lsu_mmu_walk_resp`` are
+zero, and ``lsu_gct_side_effect`` is low.
+``gct_head`` and ``gct_csr`` are not used yet.
+
+Verification
+------------
+
+The LSU's transaction-level model (``lsu_model_pkg``) is written from the
+specification. It keeps architectural memory, takes each committed store
+in program order, checks every committed load against the youngest older
+store's bytes or memory, and checks that drains leave in commit order with
+the right mask and data.
+
+The testbench ``tb_lsu`` plays the IDU, map, ISU, FXU and GCT around the
+LSU. It dispatches groups, issues loads and STAs out of order with random
+delays and RF kills, sends store data at random, resolves branches with
+mispredicts, flushes on ordering violations and traps (scalar when the
+group holds more than one instruction), and checks that every load that
+was never rejected writes back exactly five cycles after issue. A
+behavioural D-cache (``lsu_dcache_model``) gives set mispredicts, misses
+with MSHRs, refused misses, bank conflicts, snoop invalidations and
+downgrades, refills with and without a separate victim invalidation, and
+random drain and ownership backpressure, and reports any drain into a way
+that does not hold the line in M or E. A second build (``tb_lsu_dcu``) puts
+the real ``enc_dcu`` and ``enc_mmu`` with a small AXI memory in its
+place. That memory lets each write-back land and answer on B up to 40
+cycles after its last beat, and fails the test on a read of a line whose
+write-back is still unanswered (review finding 5). Assertions of
+``enc_lsu_chk`` run in every test, and those of ``enc_dcu_chk`` and
+``enc_mmu_chk`` in ``tb_lsu_dcu``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``tb_lsu``
+     - 3,000 random loads, stores and branches in a 256-byte window
+   * - ``tb_lsu_alias``
+     - the window on 12 pages of the same sets: evictions, snoops
+   * - ``tb_lsu_reset``
+     - reset in mid-traffic and dispatch in the first cycle after it
+   * - ``tb_lsu_dcu``
+     - the aliasing stream with the real D-cache and MMU, write-backs that
+       answer late (findings 4 and 5 with the D-cache)
+   * - ``tb_lsu_fwd3``
+     - a load over three older stores, the middle one's data late
+   * - ``tb_lsu_setpred_miss``
+     - a set mispredict, then a miss to the same index
+   * - ``tb_lsu_review1``
+     - STA and younger load to the same bytes issued together (review
+       finding 1)
+   * - ``tb_lsu_review4``
+     - invalidation and refill of the STA's way between its tag read and
+       its SQ write (finding 4)
+   * - ``tb_lsu_review10``
+     - loads served wholly from the SQ while their line is absent
+       (finding 10)
+   * - ``tb_lsu_review13``
+     - a store to an absent line asks for ownership from its STA (finding
+       13)
+   * - ``tb_lsu_load_order``
+     - an older load that executes after an invalidation of the line a
+       younger load has read
+   * - ``tb_lsu_latency``
+     - load-to-use from the cache and from the SQ
+   * - ``tb_lsu_exceptions``
+     - misaligned load and store, I/O load, failed fill, store above the
+       Bare range, each with its cause
+   * - ``tb_lsu_pingpong``
+     - the aliasing stream with a set predictor indexed by the hash alone
+
+The other builds index the behavioural set predictor by set and hash, so
+that the livelock described under rejects does not stop them. Each
+``dv/unit/lsu/tb_*.f`` builds with the simulator on its own seed, as the
+project Makefile runs it, and ``tb_lsu`` also builds with Verilator
+(``--binary --timing --assert``).
+
+Results: every test passes on seed 1, and the random tests also pass on
+seeds 1 to 12 (``tb_lsu``), 1 to 18 (``tb_lsu_alias``), 1 to 6
+(``tb_lsu_reset``), 1 to 4 (``tb_lsu_pingpong``) and 1 to 4
+(``tb_lsu_dcu``). The directed tests fail when the logic they target is
+removed: the STA search (``tb_lsu_review1``), the A2 line event check
+(``tb_lsu_review4``), the forwarding exemption from cache rejects
+(``tb_lsu_review10``), the early ownership request (``tb_lsu_review13``)
+the data-not-ready reject (``tb_lsu_fwd3``) and the load-load search
+(``tb_lsu_load_order``). Verilator's line coverage of ``rtl/lsu`` over the
+thirteen ``tb_lsu`` tests on seed 1 is 98% (659 of 671 lines). The lines
+not reached are the TLB-miss paths, which Bare mode never takes, and the
+periodic clear of the dependence predictor, which no test runs long enough
+to reach.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - load-to-use from the cache, correct set prediction
+     - 4 cycles (issue to result 5 cycles), every load not rejected
+   * - load-to-use from the SQ
+     - 4 cycles
+   * - ``tb_lsu_dcu``, re-reads of written-back lines
+     - 728 to 788 a seed, none ahead of the write response
+   * - synthesis of ``enc_lsu`` alone, slow corner, ports at 0.5 ns
+     - about 45,500 cells and 6,750 flops, 2.5 ns met by the estimate with
+       75 ps to spare. The longest path runs from the translated page
+       through the A2 forwarding select
+
+Known weaknesses:
+
+* LR, SC, AMOs and I/O accesses finish with access faults.
+* An STA that misses the TLB finishes with a store access fault.
+* The STA search flushes loads that took the bytes from a younger store.
+* Snoops reach the LSU only from the behavioural D-cache, since the real
+  one takes none yet.
+* The ownership request of the SQ head is repeated only after a line event,
+  so a lost ownership answer would stall the SQ.
+* Set-mispredicted loads are recycled one at a time, which costs
+  throughput where many loads alias in the set predictor. With the real
+  D-cache about 1,200 of the 3,000 instructions of ``tb_lsu_dcu`` take a
+  set-mispredict reject, since the base and displacement hash of the
+  aliasing stream spreads poorly.
+* A refill marks every recorded load of its set, so same-address ordering
+  flushes more often than needed.
+* The testbench's ISU does not model consumers of a load, so the
+  cancellation that follows a reject is not checked here.

@@ -1,0 +1,1231 @@
+// Testbench of the load-store unit with a behavioural D-cache and Bare-mode MMU.
+module tb_lsu #(
+  parameter string DEFAULT_TEST = "random"
+);
+
+  import enc_pkg::*;
+  import lsu_model_pkg::*;
+
+  // ==========================================================================
+  // CLOCK, RESET AND LIMITS
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  localparam int unsigned WATCHDOG   = 5000;
+  localparam longint unsigned WINDOW = 64'h0000_0000_8000_1000;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // DUT NETS
+  // ==========================================================================
+  csr_state_t                         gct_csr;
+  flush_t                             gct_flush;
+  redirect_t                          fxu_redirect;
+  gct_tag_t                           gct_head;
+  complete_t                          gct_complete;
+  disp_group_t                        idu_dispatch;
+  ren_group_t                         map_rename;
+  logic [LSQ_IDX_W:0]                 lq_free;
+  logic [LSQ_IDX_W:0]                 sq_free;
+  lsq_id_t                            lq_tail;
+  lsq_id_t                            sq_tail;
+  issue_t   [NUM_LS_PIPES-1:0]        ls_issue;
+  logic     [NUM_LS_PIPES-1:0]        ls_kill;
+  xlen_t    [NUM_LS_PIPES-1:0]        ls_base;
+  std_t     [NUM_FX_PIPES-1:0]        fx_std;
+  std_t                               fp_std;
+  recycle_t [NUM_LS_PIPES-1:0]        recycle;
+  logic     [NUM_LS_PIPES-1:0]        reject;
+  wb_t      [NUM_LS_PIPES-1:0]        wb;
+  finish_t  [NUM_LS_PIPES-1:0]        finish;
+  order_flush_t                       order;
+  logic                               sq_empty;
+  logic                               side_effect;
+  tlb_req_t  [NUM_LS_PIPES-1:0]       mmu_req;
+  tlb_resp_t [NUM_LS_PIPES-1:0]       mmu_resp;
+  walk_req_t                          walk_req;
+  logic                               walk_ready;
+  walk_resp_t                         walk_resp;
+  dc_req_a0_t    [NUM_LS_PIPES-1:0]   dcu_req;
+  dc_tag_a2_t    [NUM_LS_PIPES-1:0]   dcu_tag;
+  dc_resp_a2_t   [NUM_LS_PIPES-1:0]   dcu_resp;
+  dc_miss_req_t  [NUM_LS_PIPES-1:0]   dcu_miss_req;
+  dc_miss_resp_t [NUM_LS_PIPES-1:0]   dcu_miss_resp;
+  line_event_t                        dcu_event;
+  drain_t                             drain;
+  logic                               drain_ready;
+  own_req_t                           own;
+  logic                               own_ready;
+  io_req_t                            io_req;
+  io_resp_t                           io_resp;
+  atomic_req_t                        atomic_req;
+  atomic_resp_t                       atomic_resp;
+
+  enc_lsu dut (
+    .clk_i                  (clk),
+    .rst_ni                 (rst_n),
+    .gct_csr_i              (gct_csr),
+    .gct_flush_i            (gct_flush),
+    .fxu_redirect_i         (fxu_redirect),
+    .gct_head_i             (gct_head),
+    .gct_complete_i         (gct_complete),
+    .idu_dispatch_i         (idu_dispatch),
+    .map_rename_i           (map_rename),
+    .lsu_idu_lq_free_o      (lq_free),
+    .lsu_idu_sq_free_o      (sq_free),
+    .lsu_map_lq_tail_o      (lq_tail),
+    .lsu_map_sq_tail_o      (sq_tail),
+    .isu_ls_issue_i         (ls_issue),
+    .isu_ls_kill_i          (ls_kill),
+    .fxu_lsu_base_i         (ls_base),
+    .fxu_lsu_std_i          (fx_std),
+    .fpu_lsu_std_i          (fp_std),
+    .lsu_isu_recycle_o      (recycle),
+    .lsu_isu_reject_o       (reject),
+    .lsu_wb_o               (wb),
+    .lsu_gct_finish_o       (finish),
+    .lsu_gct_order_o        (order),
+    .lsu_gct_sq_empty_o     (sq_empty),
+    .lsu_gct_side_effect_o  (side_effect),
+    .lsu_mmu_req_o          (mmu_req),
+    .mmu_lsu_resp_i         (mmu_resp),
+    .mmu_lsu_fill_i         (1'b0),
+    .mmu_lsu_walk_req_i     (walk_req),
+    .lsu_mmu_walk_ready_o   (walk_ready),
+    .lsu_mmu_walk_resp_o    (walk_resp),
+    .lsu_dcu_req_o          (dcu_req),
+    .lsu_dcu_tag_o          (dcu_tag),
+    .dcu_lsu_resp_i         (dcu_resp),
+    .lsu_dcu_miss_o         (dcu_miss_req),
+    .dcu_lsu_miss_i         (dcu_miss_resp),
+    .dcu_lsu_event_i        (dcu_event),
+    .lsu_dcu_drain_o        (drain),
+    .dcu_lsu_drain_ready_i  (drain_ready),
+    .lsu_dcu_own_o          (own),
+    .dcu_lsu_own_ready_i    (own_ready),
+    .lsu_dcu_io_o           (io_req),
+    .dcu_lsu_io_ready_i     (1'b0),
+    .dcu_lsu_io_resp_i      (io_resp),
+    .lsu_dcu_atomic_o       (atomic_req),
+    .dcu_lsu_atomic_ready_i (1'b0),
+    .dcu_lsu_atomic_resp_i  (atomic_resp)
+  );
+
+  // The real D-cache build is chosen by a define in its file list
+`ifdef LSU_REAL_DCU
+  lsu_dcu_system dcache (
+`else
+  lsu_dcache_model dcache (
+`endif
+    .clk_i                  (clk),
+    .rst_ni                 (rst_n),
+    .lsu_dcu_req_i          (dcu_req),
+    .lsu_dcu_tag_i          (dcu_tag),
+    .dcu_lsu_resp_o         (dcu_resp),
+    .lsu_dcu_miss_i         (dcu_miss_req),
+    .dcu_lsu_miss_o         (dcu_miss_resp),
+    .dcu_lsu_event_o        (dcu_event),
+    .lsu_dcu_drain_i        (drain),
+    .dcu_lsu_drain_ready_o  (drain_ready),
+    .lsu_dcu_own_i          (own),
+    .dcu_lsu_own_ready_o    (own_ready)
+  );
+
+`ifdef LSU_REAL_DCU
+  enc_mmu u_mmu (
+    .clk_i                  (clk),
+    .rst_ni                 (rst_n),
+    .gct_csr_i              (gct_csr),
+    .gct_flush_i            (gct_flush),
+    .gct_mmu_csr_i          ('0),
+    .mmu_gct_csr_rdata_o    (),
+    .gct_mmu_sfence_i       ('0),
+    .mmu_gct_sfence_done_o  (),
+    .mmu_ifu_sfence_o       (),
+    .lsu_mmu_req_i          (mmu_req),
+    .mmu_lsu_resp_o         (mmu_resp),
+    .mmu_lsu_fill_o         (),
+    .mmu_lsu_walk_req_o     (),
+    .lsu_mmu_walk_ready_i   (walk_ready),
+    .lsu_mmu_walk_resp_i    (walk_resp),
+    .ifu_mmu_itlb_req_i     ('0),
+    .mmu_ifu_itlb_fill_o    (),
+    .ifu_mmu_pmp_i          ('0),
+    .mmu_ifu_pmp_fault_o    ()
+  );
+`else
+  // Bare-mode translation: request in A0, answer in A2
+  tlb_req_t [NUM_LS_PIPES-1:0] mmu_a1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mmu_a1_q <= '0;
+      mmu_resp <= '0;
+    end else begin
+      mmu_a1_q <= mmu_req;
+      for (int p = 0; p < NUM_LS_PIPES; p++) begin
+        mmu_resp[p]           <= '0;
+        mmu_resp[p].valid     <= mmu_a1_q[p].valid;
+        mmu_resp[p].paddr     <= mmu_a1_q[p].vaddr[PADDR_W-1:0];
+        mmu_resp[p].io        <= (mmu_a1_q[p].vaddr[PADDR_W-1:0] < IO_LIMIT);
+        mmu_resp[p].exc.valid <= mmu_a1_q[p].valid && (|mmu_a1_q[p].vaddr[63:PADDR_W]);
+        mmu_resp[p].exc.cause <= mmu_a1_q[p].store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+      end
+    end
+  end
+`endif
+
+  assign walk_req    = '0;
+  assign io_resp     = '0;
+  assign atomic_resp = '0;
+  assign gct_head    = '0;
+
+  // Pipe internals read for coverage counts only
+  enc_lsu_pkg::reject_e [NUM_LS_PIPES-1:0] a3_reason;
+  logic [NUM_LS_PIPES-1:0]                 a3_is_fp;
+  preg_t [NUM_LS_PIPES-1:0]                a3_pdst;
+  logic [NUM_LS_PIPES-1:0]                 a3_forwarded;
+
+  assign a3_reason[0]    = dut.g_pipe[0].u_pipe.a3_reason_q;
+  assign a3_reason[1]    = dut.g_pipe[1].u_pipe.a3_reason_q;
+  assign a3_is_fp[0]     = dut.g_pipe[0].u_pipe.a3_op_q.is_fp;
+  assign a3_is_fp[1]     = dut.g_pipe[1].u_pipe.a3_op_q.is_fp;
+  assign a3_pdst[0]      = dut.g_pipe[0].u_pipe.a3_op_q.pdst;
+  assign a3_pdst[1]      = dut.g_pipe[1].u_pipe.a3_op_q.pdst;
+  assign a3_forwarded[0] = |dut.g_pipe[0].u_pipe.a3_fwd_hit_q;
+  assign a3_forwarded[1] = |dut.g_pipe[1].u_pipe.a3_fwd_hit_q;
+
+  // ==========================================================================
+  // PROGRAM
+  // ==========================================================================
+  typedef enum int {
+    KIND_LOAD,
+    KIND_STORE,
+    KIND_BRANCH
+  } kind_e;
+
+  typedef struct {
+    kind_e           kind;
+    longint unsigned addr;
+    int unsigned     size;
+    bit              sign;
+    bit              is_fp;
+    longint unsigned data;
+    int              addr_delay;     // cycles from dispatch to the earliest issue
+    int              data_delay;
+    int              pipe;           // -1 for any
+    bit              mispredict;
+    bit              expect_exc;
+    exc_cause_e      expect_cause;
+    int              imm;
+  } instr_t;
+
+  instr_t prog[$];
+
+  class uop_c;
+    int          instr;
+    fu_e         fu;
+    int          slot;
+    gct_tag_t    gct;
+    lsq_id_t     lq_id;
+    lsq_id_t     sq_id;
+    preg_t       pdst;
+    int          ready_cycle;
+    bit          issued;
+    bit          finished;
+    exc_t        exc;
+    longint unsigned value;
+    bit          has_value;
+    int          issue_cycle;
+    bit          rejected;
+  endclass
+
+  class group_c;
+    gct_tag_t    gct;
+    int          first_instr;
+    int          n_instr;
+    uop_c        uops[$];
+    bit          renamed;
+  endclass
+
+  group_c groups[$];              // in flight, oldest first
+  uop_c   by_preg[int];           // load destinations in flight
+  lsu_model model;
+
+  // ==========================================================================
+  // TEST STATE
+  // ==========================================================================
+  string       test_name;
+  int          next_instr;
+  int          committed;
+  int          scalar_left;
+  gct_tag_t    gct_tail;
+  int unsigned preg_next;
+  bit          order_pending;
+  order_flush_t order_record;
+  int          last_commit_cycle;
+  int          errors;
+  int          reset_at;
+  bit          in_reset;
+  bit          done_mispredict[int];
+
+  // Counters read by the directed checks
+  int unsigned reject_count[8];
+  int unsigned order_flushes;
+  int unsigned scalar_flushes;
+  int unsigned redirects;
+  int unsigned own_early;
+  int unsigned load_hits_fast;
+  int unsigned load_fwd_fast;
+  int unsigned load_slow;
+  int unsigned latency_errors;
+  int unsigned exc_seen;
+  int unsigned resets;
+  bit          exc_instr[int];        // instructions that took their expected exception
+  bit          review4_done;
+  int          review4_at;
+
+  // Pipeline state of the testbench's own stages
+  group_c      dispatched_g;          // on idu_dispatch in the current cycle
+  uop_c        rf_uop[NUM_LS_PIPES];  // on isu_ls_issue in the current cycle
+  bit          random_issue;
+  bit          redirect_now;
+  bit          flush_now;
+  int          dispatched_loads_now;
+  int          dispatched_stores_now;
+
+  // ==========================================================================
+  // PROGRAM BUILDERS
+  // ==========================================================================
+  function automatic instr_t mem_instr(kind_e kind, longint unsigned addr, int unsigned size);
+    instr_t in;
+    in.kind       = kind;
+    in.addr       = addr;
+    in.size       = size;
+    in.sign       = $urandom % 2;
+    in.is_fp      = 1'b0;
+    in.data       = {$urandom, $urandom};
+    in.addr_delay = 0;
+    in.data_delay = 0;
+    in.pipe       = -1;
+    in.mispredict = 1'b0;
+    in.expect_exc = 1'b0;
+    in.expect_cause = EXC_LOAD_ACCESS;
+    in.imm        = int'($urandom % 128) - 64;
+    return in;
+  endfunction
+
+  function automatic instr_t branch_instr(bit mispredict);
+    instr_t in;
+    in            = mem_instr(KIND_BRANCH, 0, 0);
+    in.mispredict = mispredict;
+    in.addr_delay = $urandom % 6;
+    return in;
+  endfunction
+
+  function automatic longint unsigned random_addr(int unsigned size, int pages);
+    longint unsigned offset;
+    longint unsigned page;
+    offset = ($urandom % 256) & ~((64'd1 << size) - 1);
+    page   = $urandom % pages;
+    return WINDOW + (page << 12) + offset;
+  endfunction
+
+  task automatic build_random(int count, int pages);
+    for (int i = 0; i < count; i++) begin
+      int     pick;
+      instr_t in;
+      int unsigned size;
+      pick = $urandom % 100;
+      size = $urandom % 4;
+      if (pick < 45) begin
+        in            = mem_instr(KIND_LOAD, random_addr(size, pages), size);
+        in.is_fp      = (size >= 2) && (($urandom % 10) == 0);
+        in.addr_delay = $urandom % 5;
+      end else if (pick < 88) begin
+        in            = mem_instr(KIND_STORE, random_addr(size, pages), size);
+        in.addr_delay = $urandom % 8;
+        in.data_delay = $urandom % 12;
+      end else begin
+        in = branch_instr(($urandom % 4) == 0);
+      end
+      prog.push_back(in);
+    end
+  endtask
+
+  // ==========================================================================
+  // HELPERS
+  // ==========================================================================
+  function automatic bit uop_younger(uop_c a, gct_tag_t gct, int slot);
+    return gct_older(gct, a.gct) || ((a.gct == gct) && (a.slot > slot));
+  endfunction
+
+  function automatic uop_c find_uop(gct_tag_t gct, int slot, fu_e fu);
+    foreach (groups[g]) begin
+      if (groups[g].gct == gct) begin
+        foreach (groups[g].uops[u]) begin
+          if ((groups[g].uops[u].slot == slot) && (groups[g].uops[u].fu == fu)) begin
+            return groups[g].uops[u];
+          end
+        end
+      end
+    end
+    return null;
+  endfunction
+
+  function automatic int preg_key(bit is_fp, preg_t preg);
+    return is_fp ? 1000 + int'(preg) : int'(preg);
+  endfunction
+
+  function automatic void drop_uop(uop_c u);
+    if ((u.fu == FU_LD) && by_preg.exists(preg_key(prog[u.instr].is_fp, u.pdst))
+        && (by_preg[preg_key(prog[u.instr].is_fp, u.pdst)] == u)) begin
+      by_preg.delete(preg_key(prog[u.instr].is_fp, u.pdst));
+    end
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("tb: %s (cycle %0d)", msg, cycle);
+  endfunction
+
+  // ==========================================================================
+  // RESET OF THE TESTBENCH STATE
+  // ==========================================================================
+  task automatic clear_inflight();
+    foreach (groups[g]) begin
+      foreach (groups[g].uops[u]) begin
+        drop_uop(groups[g].uops[u]);
+      end
+    end
+    groups.delete();
+    by_preg.delete();
+    dispatched_g  = null;
+    order_pending = 1'b0;
+    scalar_left   = 0;
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      rf_uop[p] = null;
+    end
+  endtask
+
+  task automatic idle_inputs();
+    gct_csr         <= '0;
+    gct_csr.priv    <= PRIV_M;
+    gct_csr.ls_priv <= PRIV_M;
+    gct_flush     <= '0;
+    fxu_redirect  <= '0;
+    gct_complete  <= '0;
+    idu_dispatch  <= '0;
+    map_rename    <= '0;
+    ls_issue      <= '0;
+    ls_kill       <= '0;
+    ls_base       <= '0;
+    fx_std        <= '0;
+    fp_std        <= '0;
+  endtask
+
+  // ==========================================================================
+  // MAIN LOOP
+  // ==========================================================================
+  // Called at each clock edge: reads the outputs of the cycle that ends and
+  // schedules the inputs of the next one.
+  task automatic step();
+    group_c renaming;
+    uop_c   branch;
+    uop_c   picked;
+    int     dispatch_slots;
+    issue_t [NUM_LS_PIPES-1:0] issue_next;
+    logic   [NUM_LS_PIPES-1:0] kill_next;
+    xlen_t  [NUM_LS_PIPES-1:0] base_next;
+
+    redirect_now = 1'b0;
+    flush_now    = 1'b0;
+    branch       = null;
+    renaming     = dispatched_g;
+    dispatched_g = null;
+
+    gct_flush    <= '0;
+    fxu_redirect <= '0;
+    gct_complete <= '0;
+    idu_dispatch <= '0;
+    map_rename   <= '0;
+    fx_std       <= '0;
+    fp_std       <= '0;
+    issue_next   = '0;
+    kill_next    = '0;
+
+    // ------------------------------------------------------------------
+    // Outputs of the cycle that ends
+    // ------------------------------------------------------------------
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      if (reject[p]) begin
+        reject_count[a3_reason[p]]++;
+        if (by_preg.exists(preg_key(a3_is_fp[p], a3_pdst[p]))) begin
+          by_preg[preg_key(a3_is_fp[p], a3_pdst[p])].rejected = 1'b1;
+        end
+      end
+      if (finish[p].valid) begin
+        uop_c u;
+        u = find_uop(finish[p].gct, finish[p].slot, FU_LD);
+        if (u == null) begin
+          u = find_uop(finish[p].gct, finish[p].slot, FU_STA);
+        end
+        if (u == null) begin
+          fail($sformatf("finish for unknown op gct %0d slot %0d", finish[p].gct, finish[p].slot));
+        end else begin
+          if (u.finished) begin
+            fail("op finished twice");
+          end
+          u.finished = 1'b1;
+          u.exc      = finish[p].exc;
+          if (finish[p].exc.valid) begin
+            exc_seen++;
+            if (prog[u.instr].expect_exc) begin
+              if (finish[p].exc.cause != prog[u.instr].expect_cause) begin
+                fail($sformatf("instruction %0d took cause %0d, expected %0d", u.instr,
+                               finish[p].exc.cause, prog[u.instr].expect_cause));
+              end
+              exc_instr[u.instr] = 1'b1;
+            end
+          end
+          if ((u.fu == FU_LD) && !finish[p].exc.valid) begin
+            if (!wb[p].valid || (wb[p].preg != u.pdst) || (wb[p].is_fp != prog[u.instr].is_fp)) begin
+              fail("load finished without its write back");
+            end else begin
+              u.value     = wb[p].data;
+              u.has_value = 1'b1;
+            end
+            // Issue in t, result on the bypass in t+5: load-to-use of 4
+            if (!u.rejected) begin
+              if (cycle - u.issue_cycle != 5) begin
+                latency_errors++;
+                fail($sformatf("load without reject took %0d cycles from issue",
+                               cycle - u.issue_cycle));
+              end else if (a3_forwarded[p]) begin
+                load_fwd_fast++;
+              end else begin
+                load_hits_fast++;
+              end
+            end else begin
+              load_slow++;
+            end
+          end
+        end
+      end
+      if (wb[p].valid && !finish[p].valid) begin
+        fail("write back without finish");
+      end
+      if (dcu_miss_req[p].valid && dcu_miss_req[p].own) begin
+        own_early++;
+      end
+    end
+
+    if (order.valid) begin
+      if (!order_pending || gct_older(order.gct, order_record.gct)) begin
+        order_record = order;
+      end
+      order_pending = 1'b1;
+      order_flushes++;
+    end
+
+    if (drain.valid && drain_ready) begin
+      model.check_drain({16'h0, drain.paddr}, drain.mask, drain.data);
+    end
+
+    // ------------------------------------------------------------------
+    // Identifiers of the group dispatched in the cycle that ends
+    // ------------------------------------------------------------------
+    if (renaming != null) begin
+      lsq_id_t lq;
+      lsq_id_t sq;
+      lq = lq_tail;
+      sq = sq_tail;
+      foreach (renaming.uops[u]) begin
+        renaming.uops[u].lq_id = lq;
+        renaming.uops[u].sq_id = sq;
+        if (renaming.uops[u].fu == FU_LD) begin
+          lq = lsq_id_t'({lq.wrap, lq.idx} + 5'd1);
+        end else if (renaming.uops[u].fu == FU_STD) begin
+          sq = lsq_id_t'({sq.wrap, sq.idx} + 5'd1);
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------
+    // Head of the completion table
+    // ------------------------------------------------------------------
+    if ((groups.size() > 0) && order_pending && (groups[0].gct == order_record.gct)) begin
+      flush_now = 1'b1;
+      gct_flush <= '{valid: 1'b1, kind: FLUSH_ORDER, pc: '0, scalar: order_record.scalar};
+      next_instr = groups[0].first_instr;
+      clear_inflight();
+      if (order_record.scalar) begin
+        scalar_flushes++;
+        scalar_left = 3;
+      end
+    end else if ((groups.size() > 0) && groups[0].renamed) begin
+      bit all_done;
+      bit any_exc;
+      all_done = 1'b1;
+      any_exc  = 1'b0;
+      foreach (groups[0].uops[u]) begin
+        all_done &= groups[0].uops[u].finished;
+        any_exc  |= groups[0].uops[u].finished && groups[0].uops[u].exc.valid;
+      end
+      if (any_exc) begin
+        // A trap when the instruction is alone, else a scalar replay
+        flush_now = 1'b1;
+        foreach (groups[0].uops[u]) begin
+          if (groups[0].uops[u].exc.valid && !prog[groups[0].uops[u].instr].expect_exc) begin
+            fail($sformatf("unexpected exception %0d on instruction %0d",
+                           groups[0].uops[u].exc.cause, groups[0].uops[u].instr));
+          end
+        end
+        if (groups[0].n_instr == 1) begin
+          gct_flush  <= '{valid: 1'b1, kind: FLUSH_TRAP, pc: '0, scalar: 1'b0};
+          next_instr = groups[0].first_instr + 1;
+          committed++;
+          last_commit_cycle = cycle;
+          clear_inflight();
+        end else begin
+          gct_flush   <= '{valid: 1'b1, kind: FLUSH_SCALAR, pc: '0, scalar: 1'b1};
+          next_instr  = groups[0].first_instr;
+          clear_inflight();
+          scalar_left = 3;
+        end
+      end else if (all_done) begin
+        group_c    g;
+        complete_t c;
+        g       = groups.pop_front();
+        c       = '0;
+        c.valid = 1'b1;
+        c.gct   = g.gct;
+        foreach (g.uops[u]) begin
+          uop_c   op;
+          instr_t in;
+          op = g.uops[u];
+          in = prog[op.instr];
+          if (in.expect_exc && ((op.fu == FU_LD) || (op.fu == FU_STA))) begin
+            fail($sformatf("missing exception on instruction %0d", op.instr));
+          end
+          if (op.fu == FU_LD) begin
+            c.n_loads++;
+            if (!op.has_value) begin
+              fail($sformatf("load of instruction %0d completes without a value", op.instr));
+            end
+            void'(model.check_load(in.addr, in.size, in.sign, in.is_fp, op.value));
+            drop_uop(op);
+          end
+          if (op.fu == FU_STA) begin
+            c.n_stores++;
+            model.commit_store(in.addr, in.size, in.data);
+          end
+        end
+        gct_complete      <= c;
+        committed         += g.n_instr;
+        last_commit_cycle = cycle;
+      end
+    end
+
+    // ------------------------------------------------------------------
+    // Branches resolve in any cycle once ready
+    // ------------------------------------------------------------------
+    if (!flush_now) begin
+      foreach (groups[g]) begin
+        foreach (groups[g].uops[u]) begin
+          uop_c op;
+          op = groups[g].uops[u];
+          if ((op.fu == FU_BR) && groups[g].renamed && !op.finished && (cycle >= op.ready_cycle)
+              && (branch == null) && (($urandom % 3) == 0)) begin
+            op.finished = 1'b1;
+            if (prog[op.instr].mispredict && !done_mispredict.exists(op.instr)) begin
+              done_mispredict[op.instr] = 1'b1;
+              branch = op;
+            end
+          end
+        end
+      end
+    end
+
+    if (branch != null) begin
+      redirect_t r;
+      r       = '0;
+      r.valid = 1'b1;
+      r.gct   = branch.gct;
+      r.slot  = SLOT_W'(branch.slot);
+      r.lq_id = branch.lq_id;
+      r.sq_id = branch.sq_id;
+      fxu_redirect <= r;
+      redirect_now = 1'b1;
+      redirects++;
+      kill_younger(branch.gct, branch.slot);
+    end
+
+    // ------------------------------------------------------------------
+    // Rename output, cleared in a flush or redirect cycle
+    // ------------------------------------------------------------------
+    if ((renaming != null) && !flush_now && !redirect_now) begin
+      ren_group_t r;
+      r          = '0;
+      r.valid    = 1'b1;
+      r.gct      = renaming.gct;
+      r.start_pc = 64'h1000 + 64'(renaming.first_instr * 2);
+      foreach (renaming.uops[u]) begin
+        uop_c op;
+        int   s;
+        op = renaming.uops[u];
+        s  = op.slot;
+        r.uop[s].uop.valid     = 1'b1;
+        r.uop[s].uop.fu        = op.fu;
+        r.uop[s].uop.op        = (op.fu == FU_LD) ? op_t'(MEM_LOAD) : op_t'(MEM_STORE);
+        r.uop[s].uop.size      = mem_size_e'(prog[op.instr].size);
+        r.uop[s].uop.sign      = prog[op.instr].sign;
+        r.uop[s].uop.dst_valid = (op.fu == FU_LD);
+        r.uop[s].uop.dst.is_fp = prog[op.instr].is_fp && (op.fu == FU_LD);
+        r.uop[s].uop.pc_offset = 4'((op.instr - renaming.first_instr) * 2);
+        r.uop[s].gct           = op.gct;
+        r.uop[s].slot          = SLOT_W'(s);
+        r.uop[s].pdst          = op.pdst;
+        r.uop[s].lq_id         = op.lq_id;
+        r.uop[s].sq_id         = op.sq_id;
+      end
+      map_rename       <= r;
+      renaming.renamed = 1'b1;
+    end
+
+    // ------------------------------------------------------------------
+    // Store data, in any cycle
+    // ------------------------------------------------------------------
+    // Whole nets are scheduled once, so no element write can be lost
+    if (!flush_now) begin
+      int   sent;
+      std_t std_next[NUM_FX_PIPES + 1];
+      sent = 0;
+      for (int d = 0; d <= NUM_FX_PIPES; d++) begin
+        std_next[d] = '0;
+      end
+      foreach (groups[g]) begin
+        foreach (groups[g].uops[u]) begin
+          uop_c op;
+          op = groups[g].uops[u];
+          if ((op.fu == FU_STD) && groups[g].renamed && !op.finished
+              && (cycle >= op.ready_cycle) && (sent < 3)
+              && (!random_issue || (($urandom % 2) == 0))) begin
+            std_t s;
+            s.valid = 1'b1;
+            s.sq_id = op.sq_id;
+            s.data  = prog[op.instr].data;
+            std_next[sent] = s;
+            sent++;
+            op.finished = 1'b1;
+          end
+        end
+      end
+      fx_std <= {std_next[1], std_next[0]};
+      fp_std <= std_next[2];
+    end
+
+    // ------------------------------------------------------------------
+    // Base register for the ops in RF, then select for the next RF
+    // ------------------------------------------------------------------
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      base_next[p] = ls_base[p];
+      if (rf_uop[p] != null) begin
+        base_next[p] = prog[rf_uop[p].instr].addr - 64'(longint'(prog[rf_uop[p].instr].imm));
+      end
+    end
+    ls_base <= base_next;
+
+    picked = null;
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      uop_c   pick;
+      issue_t is;
+      pick = null;
+      is   = '0;
+      if (!recycle[p].valid && !flush_now && !redirect_now) begin
+        uop_c candidates[$];
+        foreach (groups[g]) begin
+          foreach (groups[g].uops[u]) begin
+            uop_c op;
+            op = groups[g].uops[u];
+            if (((op.fu == FU_LD) || (op.fu == FU_STA)) && groups[g].renamed && !op.issued
+                && (cycle >= op.ready_cycle) && (op != picked)
+                && ((prog[op.instr].pipe < 0) || (prog[op.instr].pipe == p))) begin
+              candidates.push_back(op);
+            end
+          end
+        end
+        if (candidates.size() > 0) begin
+          pick = random_issue ? candidates[$urandom % candidates.size()] : candidates[0];
+        end
+      end
+      if (pick != null) begin
+        picked               = pick;
+        pick.issued          = 1'b1;
+        pick.issue_cycle     = cycle;
+        is.valid             = 1'b1;
+        is.rop.uop.valid     = 1'b1;
+        is.rop.uop.fu        = pick.fu;
+        is.rop.uop.op        = (pick.fu == FU_LD) ? op_t'(MEM_LOAD) : op_t'(MEM_STORE);
+        is.rop.uop.size      = mem_size_e'(prog[pick.instr].size);
+        is.rop.uop.sign      = prog[pick.instr].sign;
+        is.rop.uop.dst_valid = (pick.fu == FU_LD);
+        is.rop.uop.dst.is_fp = prog[pick.instr].is_fp && (pick.fu == FU_LD);
+        is.rop.uop.imm       = 32'(prog[pick.instr].imm);
+        is.rop.gct           = pick.gct;
+        is.rop.slot          = SLOT_W'(pick.slot);
+        is.rop.pdst          = pick.pdst;
+        is.rop.lq_id         = pick.lq_id;
+        is.rop.sq_id         = pick.sq_id;
+        // An occasional kill in RF sends the op back to the queue
+        if (random_issue && (($urandom % 50) == 0)) begin
+          kill_next[p] = 1'b1;
+          pick.issued  = 1'b0;
+          pick         = null;
+        end
+      end
+      issue_next[p] = is;
+      rf_uop[p]     = pick;
+    end
+    ls_issue <= issue_next;
+    ls_kill  <= kill_next;
+
+    // ------------------------------------------------------------------
+    // Dispatch of one group in the next cycle
+    // ------------------------------------------------------------------
+    dispatch_slots = 0;
+    if (!flush_now && !redirect_now && (next_instr < prog.size()) && (groups.size() < GCT_DEPTH)
+        && (($urandom % 8) != 0)) begin
+      group_c      g;
+      disp_group_t d;
+      int          loads;
+      int          stores;
+      int          free_loads;
+      int          free_stores;
+      g             = new();
+      g.gct         = gct_tail;
+      g.first_instr = next_instr;
+      g.n_instr     = 0;
+      g.renamed     = 1'b0;
+      d             = '0;
+      loads         = 0;
+      stores        = 0;
+      // The free counts do not yet include the group dispatched now
+      free_loads    = int'(lq_free) - dispatched_loads_now;
+      free_stores   = int'(sq_free) - dispatched_stores_now;
+      while (next_instr < prog.size()) begin
+        instr_t in;
+        int     need;
+        in   = prog[next_instr];
+        need = (in.kind == KIND_STORE) ? 2 : 1;
+        if (dispatch_slots + need > SLOTS) break;
+        if ((in.kind == KIND_LOAD) && (loads + 1 > free_loads)) break;
+        if ((in.kind == KIND_STORE) && (stores + 1 > free_stores)) break;
+        if ((scalar_left > 0) && (g.n_instr > 0)) break;
+        add_uops(g, d, next_instr, dispatch_slots, loads, stores);
+        next_instr++;
+        g.n_instr++;
+        if (scalar_left > 0) begin
+          scalar_left--;
+        end
+        if (in.kind == KIND_BRANCH) break;
+      end
+      dispatched_loads_now  = loads;
+      dispatched_stores_now = stores;
+      if (g.n_instr > 0) begin
+        d.valid = 1'b1;
+        idu_dispatch <= d;
+        groups.push_back(g);
+        dispatched_g = g;
+        gct_tail     = gct_next(gct_tail);
+      end
+    end else begin
+      dispatched_loads_now  = 0;
+      dispatched_stores_now = 0;
+    end
+  endtask
+
+  task automatic add_uops(group_c g, ref disp_group_t d, input int index, ref int slot,
+                          ref int loads, ref int stores);
+    instr_t in;
+    in = prog[index];
+    if (in.kind == KIND_LOAD) begin
+      add_one(g, d, index, slot, FU_LD, in.addr_delay);
+      loads++;
+    end else if (in.kind == KIND_STORE) begin
+      add_one(g, d, index, slot, FU_STA, in.addr_delay);
+      add_one(g, d, index, slot, FU_STD, in.data_delay);
+      stores++;
+    end else begin
+      add_one(g, d, index, slot, FU_BR, in.addr_delay);
+    end
+  endtask
+
+  task automatic add_one(group_c g, ref disp_group_t d, input int index, ref int slot,
+                         input fu_e fu, input int delay);
+    uop_c u;
+    u             = new();
+    u.instr       = index;
+    u.fu          = fu;
+    u.slot        = slot;
+    u.gct         = g.gct;
+    u.ready_cycle = cycle + 3 + delay;
+    u.issued      = 1'b0;
+    u.finished    = 1'b0;
+    u.exc         = '0;
+    u.has_value   = 1'b0;
+    u.rejected    = 1'b0;
+    if (fu == FU_LD) begin
+      do begin
+        u.pdst = preg_t'(1 + (preg_next % (prog[index].is_fp ? 63 : 95)));
+        preg_next++;
+      end while (by_preg.exists(preg_key(prog[index].is_fp, u.pdst)));
+      by_preg[preg_key(prog[index].is_fp, u.pdst)] = u;
+    end
+    d.uop[slot].valid = 1'b1;
+    d.uop[slot].fu    = fu;
+    g.uops.push_back(u);
+    slot++;
+  endtask
+
+  // Removes the younger slots of the branch's group and every younger group
+  task automatic kill_younger(gct_tag_t gct, int slot);
+    group_c keep[$];
+    foreach (groups[g]) begin
+      if (groups[g].gct == gct) begin
+        uop_c kept[$];
+        int   last;
+        last = groups[g].first_instr;
+        foreach (groups[g].uops[u]) begin
+          if (groups[g].uops[u].slot <= slot) begin
+            kept.push_back(groups[g].uops[u]);
+            last = groups[g].uops[u].instr;
+          end else begin
+            drop_uop(groups[g].uops[u]);
+          end
+        end
+        groups[g].uops    = kept;
+        groups[g].n_instr = last - groups[g].first_instr + 1;
+        next_instr        = last + 1;
+        keep.push_back(groups[g]);
+      end else if (gct_older(groups[g].gct, gct)) begin
+        keep.push_back(groups[g]);
+      end else begin
+        foreach (groups[g].uops[u]) begin
+          drop_uop(groups[g].uops[u]);
+        end
+      end
+    end
+    groups       = keep;
+    gct_tail     = gct_next(gct);
+    dispatched_g = null;
+    scalar_left  = 0;
+    if (order_pending && gct_older(gct, order_record.gct)) begin
+      order_pending = 1'b0;
+    end
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      if ((rf_uop[p] != null) && uop_younger(rf_uop[p], gct, slot)) begin
+        rf_uop[p] = null;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // DIRECTED PROGRAMS
+  // ==========================================================================
+  task automatic build_directed(string name);
+    instr_t in;
+    case (name)
+      // Load over three older stores, the middle one's data late
+      "fwd3": begin
+        in = mem_instr(KIND_STORE, WINDOW + 8'h40, 1);
+        in.data = 64'h1111; prog.push_back(in);
+        in = mem_instr(KIND_STORE, WINDOW + 8'h42, 0);
+        in.data = 64'h22; in.data_delay = 40; prog.push_back(in);
+        in = mem_instr(KIND_STORE, WINDOW + 8'h44, 2);
+        in.data = 64'h4444_3333; prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 8'h40, 3);
+        in.addr_delay = 8; prog.push_back(in);
+      end
+      // Set mispredict, then a miss to the same index
+      "setpred_miss": begin
+        in = mem_instr(KIND_LOAD, WINDOW + 8'h80, 3);
+        prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 64'h5000 + 8'h80, 3);
+        in.addr_delay = 1; prog.push_back(in);
+      end
+      // STA and a younger load to the same bytes issue together
+      "review1": begin
+        in = mem_instr(KIND_STORE, WINDOW + 8'h10, 3);
+        in.pipe = 0; in.addr_delay = 4; prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 8'h10, 3);
+        in.pipe = 1; in.addr_delay = 4; prog.push_back(in);
+        for (int i = 0; i < 4; i++) begin
+          in = mem_instr(KIND_LOAD, WINDOW + 8'h10, 2);
+          in.addr_delay = 20; prog.push_back(in);
+        end
+      end
+      // Snoop between the STA's tag read and its queue write
+      "review4": begin
+        in = mem_instr(KIND_STORE, WINDOW + 8'hc0, 3);
+        prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 8'hc0, 3);
+        in.addr_delay = 4; prog.push_back(in);
+      end
+      // A load served wholly from the SQ takes no cache reject
+      "review10": begin
+        in = mem_instr(KIND_STORE, WINDOW + 64'h7000, 3);
+        prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 64'h7000, 3);
+        in.addr_delay = 6; prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 64'h7002, 1);
+        in.addr_delay = 6; prog.push_back(in);
+      end
+      // A store to an absent line asks for ownership from its STA
+      "review13": begin
+        in = mem_instr(KIND_STORE, WINDOW + 64'h9000, 3);
+        in.data_delay = 30; prog.push_back(in);
+      end
+      // An older load that executes after an invalidation of the line a
+      // younger load already read
+      "load_order": begin
+        in = mem_instr(KIND_LOAD, WINDOW + 8'h30, 3);
+        in.addr_delay = 30; prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 8'h34, 2);
+        prog.push_back(in);
+      end
+      // Issue to result of a cache hit and of a forwarded load
+      "latency": begin
+        in = mem_instr(KIND_LOAD, WINDOW, 3);
+        prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 8, 3);
+        in.addr_delay = 40; prog.push_back(in);
+        in = mem_instr(KIND_STORE, WINDOW + 8'h20, 3);
+        prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 8'h20, 3);
+        in.addr_delay = 8; prog.push_back(in);
+      end
+      // Misaligned accesses and a fill that fails
+      "exceptions": begin
+        in = mem_instr(KIND_LOAD, WINDOW + 1, 2);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_MISALIGNED; prog.push_back(in);
+        in = mem_instr(KIND_STORE, WINDOW + 2, 3);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_STORE_MISALIGNED; prog.push_back(in);
+        in = mem_instr(KIND_LOAD, 64'h0000_0000_1000_0000, 3);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_ACCESS; prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 64'h3000, 3);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_ACCESS; prog.push_back(in);
+        in = mem_instr(KIND_STORE, 64'h0001_0000_8000_0000, 3);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_STORE_ACCESS; prog.push_back(in);
+      end
+      default: begin
+        $error("tb: unknown test %s", name);
+        errors++;
+      end
+    endcase
+  endtask
+
+  // Stimulus the directed tests add while running
+  task automatic directed_actions();
+`ifndef LSU_REAL_DCU
+    case (test_name)
+      "setpred_miss": begin
+        // The line sits in way 5 while the predictor still says way 0
+        if (cycle == 2) begin
+          dcache.install((WINDOW + 8'h80) >> LINE_OFF_W, 5, MESI_E);
+        end
+      end
+      "review4": begin
+        // Invalidate the way while the STA is in A1 or A2, then refill it
+        // with another line
+        if (cycle == 2) begin
+          dcache.install((WINDOW + 8'hc0) >> LINE_OFF_W, 3, MESI_E);
+        end
+        if (((rf_uop[0] != null) || (rf_uop[1] != null)) && !review4_done) begin
+          review4_done = 1'b1;
+          review4_at   = cycle + 2;
+        end
+        if (cycle == review4_at) begin
+          dcache.push_event(LINE_INVAL, (WINDOW + 8'hc0) >> LINE_OFF_W, 3, MESI_I);
+          dcache.push_event(LINE_FILL, (WINDOW + 64'h6000 + 8'hc0) >> LINE_OFF_W, 3, MESI_M);
+        end
+      end
+      "review1": begin
+        if (cycle == 2) begin
+          dcache.install((WINDOW + 8'h10) >> LINE_OFF_W, 0, MESI_E);
+        end
+      end
+      "latency": begin
+        if (cycle == 2) begin
+          dcache.install(WINDOW >> LINE_OFF_W, 0, MESI_E);
+        end
+      end
+      "load_order": begin
+        if (cycle == 2) begin
+          dcache.install((WINDOW + 8'h30) >> LINE_OFF_W, 0, MESI_E);
+        end
+        if (cycle == 20) begin
+          dcache.push_event(LINE_INVAL, (WINDOW + 8'h30) >> LINE_OFF_W, 0, MESI_I);
+        end
+      end
+      "exceptions": begin
+        dcache.err_rate = 100;
+      end
+      default: ;
+    endcase
+`endif
+  endtask
+
+  // ==========================================================================
+  // RUN
+  // ==========================================================================
+  initial begin
+    int count;
+    model  = new();
+    errors = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = DEFAULT_TEST;
+    end
+    if (!$value$plusargs("COUNT=%d", count)) begin
+      count = 3000;
+    end
+
+    random_issue        = 1'b0;
+    dcache.pred_by_set  = (test_name != "setpred_pingpong");
+    case (test_name)
+      "random": begin
+        build_random(count, 1);
+        random_issue = 1'b1;
+      end
+      "random_alias", "setpred_pingpong": begin
+        build_random(count, 12);
+        dcache.snoop_rate = 2;
+        random_issue      = 1'b1;
+      end
+      "reset": begin
+        build_random(count, 2);
+        random_issue = 1'b1;
+      end
+      default: build_directed(test_name);
+    endcase
+
+    case (test_name)
+      "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order": begin
+        dcache.bank_rate   = 0;
+        dcache.refuse_rate = 0;
+        dcache.snoop_rate  = 0;
+        dcache.shared_rate = 0;
+      end
+      "review4": begin
+        dcache.bank_rate  = 0;
+        dcache.snoop_rate = 0;
+      end
+      default: ;
+    endcase
+
+    next_instr            = 0;
+    committed             = 0;
+    gct_tail              = '0;
+    preg_next             = 0;
+    last_commit_cycle     = 0;
+    reset_at              = (test_name == "reset") ? 1500 + int'($urandom % 500) : -1;
+    cycle                 = 0;
+    dispatched_loads_now  = 0;
+    dispatched_stores_now = 0;
+    review4_done          = 1'b0;
+    review4_at            = -1;
+    clear_inflight();
+
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    forever begin
+      @(posedge clk);
+      cycle++;
+      directed_actions();
+      step();
+
+      // Reset in mid-traffic, then dispatch from the first cycle after it
+      if (cycle == reset_at) begin
+        next_instr = committed_instr();
+        rst_n <= 1'b0;
+        idle_inputs();
+        repeat (3) @(posedge clk);
+`ifdef LSU_REAL_DCU
+        model.reset_to(dcache.u_memory.mem);
+`else
+        model.reset_to(dcache.mem);
+`endif
+        clear_inflight();
+        gct_tail              = '0;
+        dispatched_loads_now  = 0;
+        dispatched_stores_now = 0;
+        resets++;
+        rst_n <= 1'b1;
+        cycle += 3;
+        last_commit_cycle = cycle;
+      end
+
+      if ((next_instr >= prog.size()) && (groups.size() == 0) && sq_empty
+          && (model.drain_queue.size() == 0)) begin
+        idle_inputs();
+        repeat (5) @(posedge clk);
+        finish_test();
+      end
+      if (cycle - last_commit_cycle > WATCHDOG) begin
+        fail("watchdog: no completion for too long");
+        finish_test();
+      end
+    end
+  end
+
+  // Program index of the oldest instruction not yet completed
+  function automatic int committed_instr();
+    return (groups.size() > 0) ? groups[0].first_instr : next_instr;
+  endfunction
+
+  // ==========================================================================
+  // END OF TEST
+  // ==========================================================================
+  task automatic finish_test();
+    bit ok;
+    ok = (errors == 0) && (model.errors == 0) && (dcache.errors == 0);
+    case (test_name)
+      "fwd3":         ok &= (reject_count[4] > 0);
+      "setpred_miss": ok &= (reject_count[1] > 0) && (reject_count[2] > 0);
+      "review1":      ok &= (order_flushes > 0);
+      "review4":      ok &= (dcache.stale_drains == 0);
+      "review10":     ok &= (load_fwd_fast >= 2) && (reject_count[1] + reject_count[2] + reject_count[3] == 0);
+      "review13":     ok &= (own_early > 0);
+      "load_order":   ok &= (order_flushes > 0);
+      "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
+      "exceptions":   ok &= (exc_instr.size() == 5);
+      "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
+      default:        ok &= (model.loads_checked > 0);
+    endcase
+    $display("tb: test %s, %0d instructions, %0d loads checked, %0d stores drained",
+             test_name, prog.size(), model.loads_checked, model.stores_drained);
+    $display("tb: rejects set %0d miss %0d bank %0d data %0d address %0d",
+             reject_count[1], reject_count[2], reject_count[3], reject_count[4], reject_count[6]);
+    $display("tb: order flushes %0d (scalar %0d), redirects %0d, early ownership %0d",
+             order_flushes, scalar_flushes, redirects, own_early);
+    $display("tb: load-to-use 4 cycles: %0d from the cache, %0d from the SQ; %0d after rejects",
+             load_hits_fast, load_fwd_fast, load_slow);
+    $display("tb: dcache fills %0d snoops %0d", dcache.fills, dcache.snoops);
+    if (ok) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  endtask
+
+endmodule

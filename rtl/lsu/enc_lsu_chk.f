@@ -1,0 +1,1 @@
+rtl/lsu/enc_lsu_chk.sv

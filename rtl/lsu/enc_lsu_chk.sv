@@ -1,0 +1,108 @@
+// Interface and queue assertions of the load-store unit, bound into enc_lsu.
+// verilator lint_off SYNCASYNCNET
+// Assertions sample the reset to disable themselves, which is not a flop
+module enc_lsu_chk
+  import enc_pkg::*;
+(
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads only the fields its properties name
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  flush_t                            gct_flush_i,
+  input  disp_group_t                       idu_dispatch_i,
+  input  logic [LSQ_IDX_W:0]                lsu_idu_lq_free_o,
+  input  logic [LSQ_IDX_W:0]                lsu_idu_sq_free_o,
+  input  issue_t   [NUM_LS_PIPES-1:0]       isu_ls_issue_i,
+  input  recycle_t [NUM_LS_PIPES-1:0]       lsu_isu_recycle_o,
+  input  logic     [NUM_LS_PIPES-1:0]       lsu_isu_reject_o,
+  input  wb_t      [NUM_LS_PIPES-1:0]       lsu_wb_o,
+  input  finish_t  [NUM_LS_PIPES-1:0]       lsu_gct_finish_o,
+  input  tlb_resp_t [NUM_LS_PIPES-1:0]      mmu_lsu_resp_i,
+  input  dc_tag_a2_t    [NUM_LS_PIPES-1:0]  lsu_dcu_tag_o,
+  input  dc_miss_req_t  [NUM_LS_PIPES-1:0]  lsu_dcu_miss_o,
+  input  line_event_t                       dcu_lsu_event_i,
+  input  drain_t                            lsu_dcu_drain_o,
+  input  logic                              dcu_lsu_drain_ready_i,
+  input  own_req_t                          lsu_dcu_own_o,
+  input  logic                              dcu_lsu_own_ready_i,
+  input  io_req_t                           lsu_dcu_io_o,
+  input  atomic_req_t                       lsu_dcu_atomic_o
+  // verilator lint_on UNUSEDSIGNAL
+);
+
+  // ==========================================================================
+  // DISPATCH
+  // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the micro-op classes are counted
+  function automatic int unsigned count_fu(disp_group_t group, fu_e fu);
+    int unsigned n;
+    n = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (group.uop[s].valid && (group.uop[s].fu == fu)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  a_free_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(lsu_idu_lq_free_o) <= LQ_DEPTH) && (32'(lsu_idu_sq_free_o) <= SQ_DEPTH));
+
+  a_dispatch_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idu_dispatch_i.valid |->
+      (count_fu(idu_dispatch_i, FU_LD) <= lsu_idu_lq_free_o)
+      && (count_fu(idu_dispatch_i, FU_STA) <= lsu_idu_sq_free_o));
+
+  a_no_dispatch_in_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush_i.valid |-> !idu_dispatch_i.valid);
+
+  // ==========================================================================
+  // PIPES
+  // ==========================================================================
+  for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
+    // The ISU leaves the port free in the cycle after a recycle announcement
+    a_recycle_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_isu_recycle_o[p].valid |=> !isu_ls_issue_i[p].valid);
+
+    a_reject_or_result: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_isu_reject_o[p] |-> !lsu_wb_o[p].valid && !lsu_gct_finish_o[p].valid);
+
+    a_tag_after_translation: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_dcu_tag_o[p].valid |-> mmu_lsu_resp_i[p].valid);
+
+    a_miss_line_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_dcu_miss_o[p].valid |-> (lsu_dcu_miss_o[p].paddr[LINE_OFF_W-1:0] == '0));
+
+    a_wb_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_wb_o[p].valid |-> !$isunknown(lsu_wb_o[p].data));
+  end
+
+  // ==========================================================================
+  // DRAIN AND OWNERSHIP
+  // ==========================================================================
+  a_drain_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_drain_o.valid && !dcu_lsu_drain_ready_i ##1 !dcu_lsu_event_i.valid
+      |-> lsu_dcu_drain_o.valid && $stable(lsu_dcu_drain_o.paddr)
+          && $stable(lsu_dcu_drain_o.data) && $stable(lsu_dcu_drain_o.mask));
+
+  a_drain_mask: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_drain_o.valid |-> (lsu_dcu_drain_o.mask != '0) && !$isunknown(lsu_dcu_drain_o));
+
+  a_own_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_own_o.valid && !dcu_lsu_own_ready_i
+      |=> lsu_dcu_own_o.valid && $stable(lsu_dcu_own_o.paddr));
+
+  a_own_not_with_drain: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(lsu_dcu_own_o.valid && lsu_dcu_drain_o.valid));
+
+  // ==========================================================================
+  // IDLE CHANNELS
+  // ==========================================================================
+  a_io_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !lsu_dcu_io_o.valid && !lsu_dcu_atomic_o.valid);
+
+endmodule
+
+bind enc_lsu enc_lsu_chk u_chk (.*);

@@ -1,0 +1,234 @@
+// Load-store unit types shared by its pipes and queues.
+package enc_lsu_pkg;
+
+  import enc_pkg::*;
+
+  // ==========================================================================
+  // SIZES
+  // ==========================================================================
+  localparam int unsigned DW_BYTES      = 8;
+  localparam int unsigned OFFSET_W      = 12;                  // page offset
+  localparam int unsigned DW_ADDR_W     = OFFSET_W - 3;        // doubleword within a page
+  localparam int unsigned DEP_ENTRIES   = 256;
+  localparam int unsigned DEP_INDEX_W   = 8;
+  localparam int unsigned DEP_CLEAR_W   = 14;                  // clear every 16,384 cycles
+  localparam int unsigned URGENT_WAIT   = 8;                   // refused drain cycles before urgent
+  localparam int unsigned URGENT_CNT_W  = 4;
+
+  typedef logic [DW_BYTES-1:0] byte_mask_t;
+  typedef logic [LQ_DEPTH-1:0] lq_vec_t;
+  typedef logic [SQ_DEPTH-1:0] sq_vec_t;
+
+  // ==========================================================================
+  // REJECTS
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    REJ_NONE,
+    REJ_SET_MISPREDICT,
+    REJ_MISS,
+    REJ_BANK_CONFLICT,
+    REJ_DATA_NOT_READY,
+    REJ_TLB_MISS,
+    REJ_STORE_ADDRESS       // flagged load waits for older store addresses
+  } reject_e;
+
+  // Load queue entry state
+  typedef enum logic [2:0] {
+    LQ_PENDING,             // allocated, not yet through A3
+    LQ_WAIT,                // rejected, waiting for its reason to clear
+    LQ_READY,               // may be recycled
+    LQ_RECYCLE,             // recycle announced, back in the pipe
+    LQ_DONE                 // finished
+  } lq_state_e;
+
+  // ==========================================================================
+  // PIPE OPERATION
+  // ==========================================================================
+  typedef struct packed {
+    logic              valid;
+    logic              load;        // else store address
+    logic              recycled;
+    gct_tag_t          gct;
+    logic [SLOT_W-1:0] slot;
+    op_t               op;
+    mem_size_e         size;
+    logic              sign;
+    logic              dst_valid;
+    logic              is_fp;
+    preg_t             pdst;
+    lsq_id_t           lq_id;
+    lsq_id_t           sq_id;
+    logic              fill_err;    // recycled after a failed fill
+  } ls_op_t;
+
+  // Static part of a load queue entry, written in D3
+  typedef struct packed {
+    gct_tag_t               gct;
+    logic [SLOT_W-1:0]      slot;
+    op_t                    op;
+    mem_size_e              size;
+    logic                   sign;
+    logic                   dst_valid;
+    logic                   is_fp;
+    preg_t                  pdst;
+    lsq_id_t                lq_id;
+    lsq_id_t                sq_id;
+    logic [DEP_INDEX_W-1:0] dep_index;
+  } lq_info_t;
+
+  // Static part of a store queue entry, written in D3
+  typedef struct packed {
+    gct_tag_t          gct;
+    op_t               op;
+    mem_size_e         size;
+    lsq_id_t           lq_id;
+  } sq_info_t;
+
+  // Address record at the end of A1
+  typedef struct packed {
+    logic                  valid;
+    logic [LSQ_IDX_W-1:0]  idx;
+    vaddr_t                vaddr;
+    byte_mask_t            mask;
+    logic [SETPRED_HASH_W-1:0] hash;
+    logic                  expose;      // visible to store searches
+  } addr_rec_t;
+
+  // Physical page and way record at the end of A2
+  typedef struct packed {
+    logic                  valid;
+    logic [LSQ_IDX_W-1:0]  idx;
+    logic [PPN_W-1:0]      ppn;
+    logic                  way_valid;
+    logic [DC_WAY_W-1:0]   way;
+    logic                  owned;       // line held in M or E
+    logic                  fault;       // access faulted, forwards nothing
+  } page_rec_t;
+
+  // Load outcome at the end of A3
+  typedef struct packed {
+    logic                  valid;
+    logic [LSQ_IDX_W-1:0]  idx;
+    logic                  done;        // finished, with or without exception
+    reject_e               reason;
+    logic                  ready_now;   // the reason cleared already
+    logic [MSHR_ID_W-1:0]  mshr;
+    logic [LSQ_IDX_W-1:0]  block_idx;   // store whose data is awaited
+    logic                  fill_err;    // its fill ended with a bus error
+  } outcome_t;
+
+  // Search of younger loads by a store address (A2) or an older load (A2)
+  typedef struct packed {
+    logic                  valid;
+    lsq_id_t               from_id;     // first LQ id that is younger
+    logic [DW_ADDR_W-1:0]  dw;
+    byte_mask_t            mask;
+    logic [PPN_W-1:0]      ppn;
+  } lq_search_t;
+
+  typedef struct packed {
+    logic                   hit;
+    logic [LSQ_IDX_W-1:0]   idx;        // oldest hit
+    gct_tag_t               gct;
+    logic [DEP_INDEX_W-1:0] dep_index;
+  } lq_hit_t;
+
+  // Forwarding result per load byte, A2
+  typedef struct packed {
+    byte_mask_t            hit;         // byte comes from a store
+    logic                  not_ready;   // some selected store has no data yet
+    logic [LSQ_IDX_W-1:0]  block_idx;
+    logic                  addr_wait;   // an older store has no address
+    logic [DW_BYTES*8-1:0] data;        // forwarded bytes in their lanes
+  } fwd_t;
+
+  // ==========================================================================
+  // HELPERS
+  // ==========================================================================
+  function automatic byte_mask_t size_mask(mem_size_e size, logic [2:0] offset);
+    byte_mask_t base;
+    case (size)
+      SIZE_B:  base = 8'h01;
+      SIZE_H:  base = 8'h03;
+      SIZE_W:  base = 8'h0f;
+      default: base = 8'hff;
+    endcase
+    return base << offset;
+  endfunction
+
+  function automatic logic misaligned(mem_size_e size, logic [2:0] offset);
+    case (size)
+      SIZE_H:  return offset[0];
+      SIZE_W:  return |offset[1:0];
+      SIZE_D:  return |offset;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Position of entry idx counted from the head, modulo the depth
+  function automatic logic [LSQ_IDX_W-1:0] queue_pos(logic [LSQ_IDX_W-1:0] idx,
+                                                     logic [LSQ_IDX_W-1:0] head);
+    return idx - head;
+  endfunction
+
+  // Number of entries from id b up to id a
+  function automatic logic [LSQ_IDX_W:0] lsq_dist(lsq_id_t a, lsq_id_t b);
+    return {a.wrap, a.idx} - {b.wrap, b.idx};
+  endfunction
+
+  // Age order of two live ids, counted from the queue head. The shared
+  // compare cannot tell a full queue from an empty one, so it is not used.
+  function automatic logic lsq_before(lsq_id_t a, lsq_id_t b, lsq_id_t head);
+    return lsq_dist(a, head) < lsq_dist(b, head);
+  endfunction
+
+  function automatic lsq_id_t lsq_add(lsq_id_t a, logic [LSQ_IDX_W:0] n);
+    return lsq_id_t'({a.wrap, a.idx} + n);
+  endfunction
+
+  // Lowest set bit at or above start, else lowest set bit overall
+  function automatic logic [LSQ_IDX_W-1:0] first_from(logic [LQ_DEPTH-1:0] vec,
+                                                      logic [LSQ_IDX_W-1:0] start);
+    logic [LSQ_IDX_W-1:0] upper;
+    logic [LSQ_IDX_W-1:0] lower;
+    logic                 upper_found;
+    logic                 lower_found;
+    upper       = '0;
+    lower       = '0;
+    upper_found = 1'b0;
+    lower_found = 1'b0;
+    for (int i = LQ_DEPTH - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        lower       = LSQ_IDX_W'(i);
+        lower_found = 1'b1;
+        if (LSQ_IDX_W'(i) >= start) begin
+          upper       = LSQ_IDX_W'(i);
+          upper_found = 1'b1;
+        end
+      end
+    end
+    return upper_found ? upper : (lower_found ? lower : '0);
+  endfunction
+
+  // Highest set bit below limit, else highest set bit overall
+  function automatic logic [LSQ_IDX_W-1:0] last_before(logic [SQ_DEPTH-1:0] vec,
+                                                       logic [LSQ_IDX_W-1:0] limit);
+    logic [LSQ_IDX_W-1:0] below;
+    logic [LSQ_IDX_W-1:0] any;
+    logic                 below_found;
+    below       = '0;
+    any         = '0;
+    below_found = 1'b0;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (vec[i]) begin
+        any = LSQ_IDX_W'(i);
+        if (LSQ_IDX_W'(i) < limit) begin
+          below       = LSQ_IDX_W'(i);
+          below_found = 1'b1;
+        end
+      end
+    end
+    return below_found ? below : any;
+  endfunction
+
+endpackage

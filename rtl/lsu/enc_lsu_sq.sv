@@ -1,0 +1,418 @@
+// Store queue: store addresses and data, byte forwarding, commit and drain.
+module enc_lsu_sq
+  import enc_pkg::*;
+  import enc_lsu_pkg::*;
+(
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+
+  // FLUSH AND COMPLETION
+  // verilator lint_off UNUSEDSIGNAL
+  // Shared structs carry fields this module does not read
+  input  flush_t                                gct_flush_i,
+  input  redirect_t                             fxu_redirect_i,
+  input  complete_t                             gct_complete_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ALLOCATION
+  input  logic                                  alloc_i,
+  input  logic [1:0]                            alloc_count_i,
+  output logic [LSQ_IDX_W:0]                    sq_free_o,
+  output lsq_id_t                               sq_tail_o,
+  output logic                                  sq_empty_o,
+
+  // RECORDS AND DATA
+  // verilator lint_off UNUSEDSIGNAL
+  // Shared structs carry fields this module does not read
+  input  addr_rec_t [NUM_LS_PIPES-1:0]          addr_i,
+  input  page_rec_t [NUM_LS_PIPES-1:0]          page_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  std_t      [NUM_FX_PIPES:0]            std_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Store entries ignore which MSHR a fill completes
+  input  line_event_t                           dcu_event_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // FORWARDING
+  input  logic      [NUM_LS_PIPES-1:0]          fwd_req_i,
+  input  lsq_id_t   [NUM_LS_PIPES-1:0]          fwd_sq_id_i,
+  input  logic      [NUM_LS_PIPES-1:0][DW_ADDR_W-1:0] fwd_dw_i,
+  input  byte_mask_t [NUM_LS_PIPES-1:0]         fwd_mask_i,
+  output sq_vec_t   [NUM_LS_PIPES-1:0][DW_BYTES-1:0]  fwd_cand_o,
+  input  sq_vec_t   [NUM_LS_PIPES-1:0][DW_BYTES-1:0]  fwd_cand_a2_i,
+  input  lsq_id_t   [NUM_LS_PIPES-1:0]          fwd_sq_id_a2_i,
+  input  logic      [NUM_LS_PIPES-1:0][PPN_W-1:0] fwd_ppn_i,
+  output fwd_t      [NUM_LS_PIPES-1:0]          fwd_o,
+  output lsq_id_t                               noaddr_id_o,
+  output sq_vec_t                               data_valid_o,
+  output lsq_id_t                               sq_head_o,
+
+  // DRAIN
+  output drain_t                                drain_o,
+  input  logic                                  drain_ready_i,
+  output own_req_t                              own_o,
+  input  logic                                  own_ready_i
+);
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+  // Entries stay visible to forwarding for two cycles after they drain, so
+  // a load whose array read missed the drain write still finds the bytes.
+  lsq_id_t                            release_q;
+  lsq_id_t                            head_d1_q;
+  lsq_id_t                            head_q;
+  lsq_id_t                            commit_q;
+  lsq_id_t                            tail_q;
+  logic [LSQ_IDX_W:0]                 free_q;
+  logic [LSQ_IDX_W:0]                 count_q;
+  logic [SQ_DEPTH-1:0][OFFSET_W-1:0]  offset_q;
+  byte_mask_t [SQ_DEPTH-1:0]          mask_q;
+  logic [SQ_DEPTH-1:0][PPN_W-1:0]     ppn_q;
+  xlen_t [SQ_DEPTH-1:0]               data_q;
+  logic [SQ_DEPTH-1:0][DC_WAY_W-1:0]  way_q;
+  sq_vec_t                            addr_valid_q;
+  sq_vec_t                            ppn_valid_q;
+  sq_vec_t                            data_valid_q;
+  sq_vec_t                            way_valid_q;
+  sq_vec_t                            owned_q;
+  logic                               own_pending_q;
+  logic                               own_hold_q;     // request shown, not yet taken
+  logic [URGENT_CNT_W-1:0]            refused_q;
+
+  // ==========================================================================
+  // OCCUPANCY
+  // ==========================================================================
+  logic [LSQ_IDX_W:0] visible_count;
+  logic [LSQ_IDX_W:0] live_count;
+  logic [LSQ_IDX_W:0] commit_count;
+  sq_vec_t            visible;
+  sq_vec_t            live;
+  sq_vec_t            allocated;
+  lsq_id_t [SQ_DEPTH-1:0] entry_id;
+
+  assign visible_count = lsq_dist(tail_q, release_q);
+  assign live_count    = lsq_dist(tail_q, head_q);
+  assign commit_count  = lsq_dist(commit_q, head_q);
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      logic [LSQ_IDX_W:0] pos_release;
+      logic [LSQ_IDX_W:0] pos_head;
+      pos_release   = {1'b0, queue_pos(LSQ_IDX_W'(i), release_q.idx)};
+      pos_head      = {1'b0, queue_pos(LSQ_IDX_W'(i), head_q.idx)};
+      visible[i]    = pos_release < visible_count;
+      live[i]       = pos_head < live_count;
+      allocated[i]  = alloc_i && (pos_release >= visible_count)
+                      && (pos_release < visible_count + {3'b000, alloc_count_i});
+      entry_id[i].idx  = LSQ_IDX_W'(i);
+      entry_id[i].wrap = (LSQ_IDX_W'(i) >= release_q.idx) ? release_q.wrap : !release_q.wrap;
+    end
+  end
+
+  // ==========================================================================
+  // POINTERS
+  // ==========================================================================
+  logic    drain_fire;
+  lsq_id_t head_next;
+  lsq_id_t commit_next;
+  lsq_id_t tail_next;
+
+  always_comb begin
+    head_next   = drain_fire ? lsq_add(head_q, (LSQ_IDX_W + 1)'(1)) : head_q;
+    commit_next = commit_q;
+    if (gct_complete_i.valid) begin
+      commit_next = lsq_add(commit_q, (LSQ_IDX_W + 1)'(gct_complete_i.n_stores));
+    end
+
+    tail_next = tail_q;
+    if (gct_flush_i.valid) begin
+      tail_next = commit_next;
+    end else if (fxu_redirect_i.valid) begin
+      tail_next = fxu_redirect_i.sq_id;
+    end else if (alloc_i) begin
+      tail_next = lsq_add(tail_q, (LSQ_IDX_W + 1)'(alloc_count_i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+      head_d1_q <= '0;
+      head_q    <= '0;
+      commit_q  <= '0;
+      tail_q    <= '0;
+      free_q    <= (LSQ_IDX_W + 1)'(SQ_DEPTH);
+      count_q   <= '0;
+    end else begin
+      release_q <= head_d1_q;
+      head_d1_q <= head_q;
+      head_q    <= head_next;
+      commit_q  <= commit_next;
+      tail_q    <= tail_next;
+      free_q    <= (LSQ_IDX_W + 1)'(SQ_DEPTH) - lsq_dist(tail_next, head_d1_q);
+      count_q   <= lsq_dist(tail_next, head_next);
+    end
+  end
+
+  assign sq_free_o  = free_q;
+  assign sq_tail_o  = tail_q;
+  assign sq_empty_o = (count_q == '0);
+
+  // ==========================================================================
+  // ENTRY FIELDS
+  // ==========================================================================
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      if (addr_i[p].valid) begin
+        offset_q[addr_i[p].idx] <= addr_i[p].vaddr[OFFSET_W-1:0];
+      end
+      if (page_i[p].valid) begin
+        ppn_q[page_i[p].idx] <= page_i[p].ppn;
+      end
+    end
+    for (int d = 0; d <= NUM_FX_PIPES; d++) begin
+      if (std_i[d].valid) begin
+        data_q[std_i[d].sq_id.idx] <= std_i[d].data;
+      end
+    end
+  end
+
+  // Line events on captured ways and on the stores' lines
+  sq_vec_t event_on_way;
+  sq_vec_t event_on_line;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      event_on_way[i]  = way_valid_q[i]
+                         && (dcu_event_i.set == offset_q[i][OFFSET_W-1:LINE_OFF_W])
+                         && (dcu_event_i.way == way_q[i]);
+      event_on_line[i] = ppn_valid_q[i]
+                         && (dcu_event_i.line == {ppn_q[i], offset_q[i][OFFSET_W-1:LINE_OFF_W]});
+    end
+  end
+
+  function automatic logic owning(mesi_e state);
+    return (state == MESI_M) || (state == MESI_E);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_valid_q <= '0;
+      ppn_valid_q  <= '0;
+      data_valid_q <= '0;
+      way_valid_q  <= '0;
+      owned_q      <= '0;
+      mask_q       <= '0;
+      way_q        <= '0;
+    end else begin
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (dcu_event_i.valid && live[i]) begin
+          case (dcu_event_i.kind)
+            // A refill of another line into the way evicts this one
+            LINE_FILL: begin
+              if (!dcu_event_i.err && event_on_line[i]) begin
+                way_valid_q[i] <= 1'b1;
+                way_q[i]       <= dcu_event_i.way;
+                owned_q[i]     <= owning(dcu_event_i.state);
+              end else if (!dcu_event_i.err && event_on_way[i]) begin
+                way_valid_q[i] <= 1'b0;
+                owned_q[i]     <= 1'b0;
+              end
+            end
+            LINE_INVAL: begin
+              if (event_on_way[i]) begin
+                way_valid_q[i] <= 1'b0;
+                owned_q[i]     <= 1'b0;
+              end
+            end
+            default: begin
+              if (event_on_way[i]) begin
+                owned_q[i] <= owning(dcu_event_i.state);
+              end
+            end
+          endcase
+        end
+
+        for (int p = 0; p < NUM_LS_PIPES; p++) begin
+          if (addr_i[p].valid && (addr_i[p].idx == LSQ_IDX_W'(i))) begin
+            addr_valid_q[i] <= 1'b1;
+            mask_q[i]       <= addr_i[p].mask;
+          end
+          if (page_i[p].valid && (page_i[p].idx == LSQ_IDX_W'(i))) begin
+            ppn_valid_q[i] <= 1'b1;
+            way_valid_q[i] <= page_i[p].way_valid;
+            way_q[i]       <= page_i[p].way;
+            owned_q[i]     <= page_i[p].owned;
+            if (page_i[p].fault) begin
+              mask_q[i] <= '0;
+            end
+          end
+        end
+
+        // Store data of a removed store is dropped by its id
+        for (int d = 0; d <= NUM_FX_PIPES; d++) begin
+          if (std_i[d].valid && (std_i[d].sq_id == entry_id[i]) && visible[i]) begin
+            data_valid_q[i] <= 1'b1;
+          end
+        end
+
+        if (allocated[i]) begin
+          addr_valid_q[i] <= 1'b0;
+          ppn_valid_q[i]  <= 1'b0;
+          data_valid_q[i] <= 1'b0;
+          way_valid_q[i]  <= 1'b0;
+          owned_q[i]      <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign data_valid_o = data_valid_q;
+  assign sq_head_o    = head_q;
+
+  // Oldest store without its address, or the tail
+  sq_vec_t              noaddr_vec;
+  logic [LSQ_IDX_W-1:0] noaddr_idx;
+
+  assign noaddr_vec = live & ~ppn_valid_q;
+  assign noaddr_idx = first_from(noaddr_vec, head_q.idx);
+
+  always_comb begin
+    if (|noaddr_vec) begin
+      noaddr_id_o.idx  = noaddr_idx;
+      noaddr_id_o.wrap = (noaddr_idx >= head_q.idx) ? head_q.wrap : !head_q.wrap;
+    end else begin
+      noaddr_id_o = tail_q;
+    end
+  end
+
+  // ==========================================================================
+  // FORWARDING
+  // ==========================================================================
+  xlen_t [SQ_DEPTH-1:0] aligned;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      aligned[i] = data_q[i] << {offset_q[i][2:0], 3'b000};
+    end
+  end
+
+  // A1: page-offset compare against older stores
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      logic [LSQ_IDX_W:0] older_count;
+      older_count = lsq_dist(fwd_sq_id_i[p], release_q);
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        logic candidate;
+        candidate = fwd_req_i[p] && visible[i] && addr_valid_q[i]
+                    && ({1'b0, queue_pos(LSQ_IDX_W'(i), release_q.idx)} < older_count)
+                    && (offset_q[i][OFFSET_W-1:3] == fwd_dw_i[p]);
+        for (int b = 0; b < DW_BYTES; b++) begin
+          fwd_cand_o[p][b][i] = candidate && mask_q[i][b] && fwd_mask_i[p][b];
+        end
+      end
+    end
+  end
+
+  // A2: physical page check and youngest older store per byte
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      sq_vec_t page_ok;
+      fwd_o[p] = '0;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        page_ok[i] = !ppn_valid_q[i] || (ppn_q[i] == fwd_ppn_i[p]);
+      end
+      for (int b = 0; b < DW_BYTES; b++) begin
+        sq_vec_t              select;
+        logic [LSQ_IDX_W-1:0] youngest;
+        select   = fwd_cand_a2_i[p][b] & page_ok;
+        youngest = last_before(select, fwd_sq_id_a2_i[p].idx);
+        if (|select) begin
+          fwd_o[p].hit[b]         = 1'b1;
+          fwd_o[p].data[b*8 +: 8] = aligned[youngest][b*8 +: 8];
+          if (!ppn_valid_q[youngest]) begin
+            fwd_o[p].addr_wait = 1'b1;
+          end
+          if (!data_valid_q[youngest]) begin
+            fwd_o[p].not_ready = 1'b1;
+            fwd_o[p].block_idx = youngest;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DRAIN
+  // ==========================================================================
+  logic [LSQ_IDX_W-1:0] head_idx;
+  logic                 head_committed;
+  logic                 head_ready;
+  logic                 full;
+
+  logic                 head_line_event;
+
+  assign head_idx        = head_q.idx;
+  assign head_line_event = dcu_event_i.valid
+                           && (event_on_line[head_idx] || event_on_way[head_idx]);
+
+  // A line event in this cycle may take the way away, so the drain waits
+  assign head_committed = (commit_count != '0);
+  assign head_ready     = head_committed && data_valid_q[head_idx] && ppn_valid_q[head_idx]
+                          && way_valid_q[head_idx] && owned_q[head_idx] && !head_line_event
+                          && !own_hold_q;
+  assign full           = (visible_count == (LSQ_IDX_W + 1)'(SQ_DEPTH));
+  assign drain_fire     = head_ready && drain_ready_i;
+
+  always_comb begin
+    drain_o        = '0;
+    drain_o.valid  = head_ready;
+    drain_o.urgent = full || (refused_q >= URGENT_CNT_W'(URGENT_WAIT));
+    drain_o.paddr  = {ppn_q[head_idx], offset_q[head_idx][OFFSET_W-1:3], 3'b000};
+    drain_o.way    = way_q[head_idx];
+    drain_o.mask   = mask_q[head_idx];
+    drain_o.data   = aligned[head_idx];
+  end
+
+  // Refused drains count up to the urgent threshold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else if (!head_ready || drain_ready_i) begin
+      refused_q <= '0;
+    end else if (refused_q < URGENT_CNT_W'(URGENT_WAIT)) begin
+      refused_q <= refused_q + 1'b1;
+    end
+  end
+
+  // Ownership for the head
+  // A request once shown stays up until it is taken, even if the line
+  // arrives meanwhile, and the head does not drain under it
+  always_comb begin
+    own_o       = '0;
+    own_o.valid = own_hold_q
+                  || (head_committed && ppn_valid_q[head_idx] && !owned_q[head_idx]
+                      && !own_pending_q);
+    own_o.paddr = {ppn_q[head_idx], offset_q[head_idx][OFFSET_W-1:LINE_OFF_W], {LINE_OFF_W{1'b0}}};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_hold_q <= 1'b0;
+    end else begin
+      own_hold_q <= own_o.valid && !own_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_pending_q <= 1'b0;
+    end else if (drain_fire || head_line_event) begin
+      own_pending_q <= 1'b0;
+    end else if (own_o.valid && own_ready_i) begin
+      own_pending_q <= 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/mmu/enc_mmu_chk.sv

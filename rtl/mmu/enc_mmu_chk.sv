@@ -1,0 +1,40 @@
+// Interface assertions of the memory management unit, bound into enc_mmu.
+// verilator lint_off SYNCASYNCNET
+// Assertions sample the reset to disable themselves, which is not a flop
+module enc_mmu_chk
+  import enc_pkg::*;
+(
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads only the fields its properties name
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  tlb_req_t  [NUM_LS_PIPES-1:0]      lsu_mmu_req_i,
+  input  tlb_resp_t [NUM_LS_PIPES-1:0]      mmu_lsu_resp_o,
+  input  sfence_t                           gct_mmu_sfence_i,
+  input  logic                              mmu_gct_sfence_done_o,
+  input  walk_req_t                         mmu_lsu_walk_req_o,
+  input  logic                              mmu_lsu_fill_o
+  // verilator lint_on UNUSEDSIGNAL
+);
+
+  for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
+    // A request in A0 is answered in A2
+    a_response_in_a2: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_mmu_req_i[p].valid |=> ##1 mmu_lsu_resp_o[p].valid);
+
+    a_no_response_unasked: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mmu_lsu_resp_o[p].valid |-> $past(lsu_mmu_req_i[p].valid, 2));
+
+    a_bare_no_miss: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mmu_lsu_resp_o[p].valid |-> !mmu_lsu_resp_o[p].miss);
+  end
+
+  a_sfence_done: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_mmu_sfence_i.valid |=> mmu_gct_sfence_done_o);
+
+  a_walker_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mmu_lsu_walk_req_o.valid && !mmu_lsu_fill_o);
+
+endmodule
+
+bind enc_mmu enc_mmu_chk u_chk (.*);
