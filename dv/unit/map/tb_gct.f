@@ -1,0 +1,1 @@
+dv/unit/map/tb_gct.sv

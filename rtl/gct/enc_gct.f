@@ -1,0 +1,4 @@
+rtl/gct/enc_gct_pkg.sv
+rtl/gct/enc_gct_csr.sv
+rtl/gct/enc_gct_exc.sv
+rtl/gct/enc_gct.sv

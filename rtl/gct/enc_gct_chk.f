@@ -1,0 +1,1 @@
+rtl/gct/enc_gct_chk.sv

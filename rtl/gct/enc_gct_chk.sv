@@ -1,0 +1,115 @@
+// Assertions of the completion table, bound into enc_gct.
+module enc_gct_chk
+  import enc_pkg::*;
+(
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  gct_tag_t                   head_q,
+  input  gct_tag_t                   tail_q,
+  input  logic [GCT_IDX_W-1:0]       free_q,
+  input  logic                       dispatch,
+  input  logic                       do_complete,
+  input  logic                       head_ready,
+  input  logic                       complete_valid,
+  input  gct_tag_t                   complete_gct,
+  input  logic                       flush_valid,
+  input  logic                       redirect_valid,
+  input  logic                       sys_valid,
+  input  logic [11:0]                sys_csr,
+  input  logic [11:0]                sys_csr_kept,
+  input  logic                       fence_i_req,
+  input  logic                       fence_i_done
+);
+
+  // Assertions read rst_ni only to disable themselves
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ==========================================================================
+  // OCCUPANCY
+  // ==========================================================================
+  function automatic int unsigned occupancy(gct_tag_t head, gct_tag_t tail);
+    if (head.wrap == tail.wrap) return int'(tail.idx) - int'(head.idx);
+    return int'(tail.idx) + GCT_DEPTH - int'(head.idx);
+  endfunction
+
+  a_occupancy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    occupancy(head_q, tail_q) <= GCT_DEPTH &&
+    head_q.idx < GCT_IDX_W'(GCT_DEPTH) && tail_q.idx < GCT_IDX_W'(GCT_DEPTH))
+    else $error("gct: head or tail out of range");
+
+  a_free_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(free_q) == GCT_DEPTH - int'(occupancy(head_q, tail_q)))
+    else $error("gct: free count disagrees with the pointers");
+
+  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dispatch |-> free_q != '0)
+    else $error("gct: dispatch into a full table");
+
+  // ==========================================================================
+  // COMPLETION
+  // ==========================================================================
+  a_complete_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_complete |-> head_ready)
+    else $error("gct: group completed with a live slot unfinished");
+
+  // Flushes never move the head, so every completion names the tag after
+  // the one before it
+  gct_tag_t last_gct_q;
+  logic     last_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_gct_q   <= '0;
+      last_valid_q <= 1'b0;
+    end else if (complete_valid) begin
+      last_gct_q   <= complete_gct;
+      last_valid_q <= 1'b1;
+    end
+  end
+
+  a_complete_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete_valid && last_valid_q |-> complete_gct == gct_next(last_gct_q))
+    else $error("gct: completions out of order");
+
+  a_one_flush_source : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_valid |-> !dispatch || !redirect_valid)
+    else $error("gct: flush together with a dispatch and a mispredict");
+
+  // ==========================================================================
+  // SERIALIZERS
+  // ==========================================================================
+  a_fence_i_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_i_req && !fence_i_done |=> fence_i_req)
+    else $error("gct: FENCE.I request dropped before done");
+
+  a_sys_address : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sys_valid |-> sys_csr == sys_csr_kept)
+    else $error("gct: system op address differs from the one dispatched");
+
+  a_sys_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sys_valid |-> occupancy(head_q, tail_q) != 0)
+    else $error("gct: system op with no group in flight");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind enc_gct enc_gct_chk u_chk (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .head_q         (head_q),
+  .tail_q         (tail_q),
+  .free_q         (free_q),
+  .dispatch       (dispatch),
+  .do_complete    (do_complete),
+  .head_ready     (head_ready),
+  .complete_valid (gct_complete_o.valid),
+  .complete_gct   (gct_complete_o.gct),
+  .flush_valid    (gct_flush_o.valid),
+  .redirect_valid (fxu_redirect_i.valid),
+  .sys_valid      (fxu_gct_sys_i.valid),
+  .sys_csr        (fxu_gct_sys_i.csr),
+  .sys_csr_kept   (sys_csr_q),
+  .fence_i_req    (gct_ifu_fence_i_o),
+  .fence_i_done   (ifu_gct_fence_i_done_i)
+);

@@ -1,0 +1,654 @@
+// Machine and supervisor CSR file, counters, trap entry and return.
+module enc_gct_csr
+  import enc_pkg::*;
+(
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  input  logic [XLEN-1:0]     hart_id_i,
+  input  logic [63:0]         time_i,
+  input  logic                irq_m_ext_i,
+  input  logic                irq_s_ext_i,
+  input  logic                irq_m_timer_i,
+  input  logic                irq_m_soft_i,
+
+  // SYSTEM OP IN EX
+  // The address comes from the dispatched op; the tag, slot, address and
+  // second operand of the request are used by the completion table
+  input  logic [11:0]         csr_addr_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sys_req_t            sys_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output sys_resp_t           sys_o,
+  output logic                sys_write_o,
+  output csr_bus_t            mmu_csr_o,
+  input  xlen_t               mmu_rdata_i,
+
+  // TRAP ENTRY
+  input  logic                trap_i,
+  input  logic                trap_irq_i,
+  input  logic [4:0]          trap_code_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  vaddr_t              trap_epc_i,     // always even
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  xlen_t               trap_tval_i,
+  input  logic [3:0]          exc_code_i,     // cause of the recorded exception
+  output vaddr_t              exc_pc_o,
+  output vaddr_t              irq_pc_o,
+
+  // RETURN
+  input  logic                mret_i,
+  input  logic                sret_i,
+  output vaddr_t              mepc_o,
+  output vaddr_t              sepc_o,
+
+  // COMPLETION
+  input  logic [SLOT_W-1:0]   retire_count_i,
+  input  logic [4:0]          fflags_i,
+  input  logic                fp_dirty_i,
+
+  // INTERRUPTS
+  output logic                irq_valid_o,
+  output logic [4:0]          irq_code_o,
+
+  output csr_state_t          csr_o
+);
+
+  // ==========================================================================
+  // FIELD MASKS
+  // ==========================================================================
+  localparam xlen_t MISA_VALUE    = 64'h8000_0000_0014_112D;  // RV64 IMAFDCSU
+  localparam xlen_t SSTATUS_MASK  = 64'h8000_0003_000D_E762;
+  localparam logic [15:0] MEDELEG_MASK = 16'hB3FF;
+  localparam logic [11:0] SUP_IRQ_MASK = 12'h222;             // SSI, STI, SEI
+  localparam logic [11:0] MIE_MASK     = 12'hAAA;
+
+  // ==========================================================================
+  // REGISTERS
+  // ==========================================================================
+  priv_e                 priv_q;
+  logic                  sie_q;
+  logic                  mie_q;
+  logic                  spie_q;
+  logic                  mpie_q;
+  logic                  spp_q;
+  logic [1:0]            mpp_q;
+  logic [1:0]            fs_q;
+  logic                  mprv_q;
+  logic                  sum_q;
+  logic                  mxr_q;
+  logic                  tvm_q;
+  logic                  tw_q;
+  logic                  tsr_q;
+  logic [15:0]           medeleg_q;
+  logic [11:0]           mideleg_q;
+  logic [11:0]           irq_enable_q;   // mie
+  logic                  ssip_q;
+  logic                  stip_q;
+  logic                  seip_q;
+  xlen_t                 mtvec_q;
+  xlen_t                 stvec_q;
+  xlen_t                 mscratch_q;
+  xlen_t                 sscratch_q;
+  xlen_t                 mepc_q;
+  xlen_t                 sepc_q;
+  xlen_t                 mcause_q;
+  xlen_t                 scause_q;
+  xlen_t                 mtval_q;
+  xlen_t                 stval_q;
+  logic [3:0]            satp_mode_q;
+  logic [ASID_W-1:0]     satp_asid_q;
+  logic [SATP_PPN_W-1:0] satp_ppn_q;
+  logic [2:0]            mcounteren_q;
+  logic [2:0]            scounteren_q;
+  logic                  inhibit_cycle_q;
+  logic                  inhibit_instret_q;
+  logic                  menvcfg_fiom_q;
+  logic                  senvcfg_fiom_q;
+  logic [63:0]           mcycle_q;
+  logic [63:0]           minstret_q;
+  logic                  instret_written_q;
+  logic [4:0]            fflags_q;
+  logic [2:0]            frm_q;
+  logic                  scalar_q;
+
+  // ==========================================================================
+  // READ VIEWS
+  // ==========================================================================
+  xlen_t        mstatus;
+  logic [11:0]  irq_pending;
+  xlen_t        rdata;
+  logic         exists;
+  logic         pmp_csr;
+  logic         counter_ok;
+  logic         is_csr_op;
+  logic         csr_write;
+  logic         illegal;
+  xlen_t        wdata;
+  logic         write;
+
+  always_comb begin
+    mstatus        = '0;
+    mstatus[1]     = sie_q;
+    mstatus[3]     = mie_q;
+    mstatus[5]     = spie_q;
+    mstatus[7]     = mpie_q;
+    mstatus[8]     = spp_q;
+    mstatus[12:11] = mpp_q;
+    mstatus[14:13] = fs_q;
+    mstatus[17]    = mprv_q;
+    mstatus[18]    = sum_q;
+    mstatus[19]    = mxr_q;
+    mstatus[20]    = tvm_q;
+    mstatus[21]    = tw_q;
+    mstatus[22]    = tsr_q;
+    mstatus[33:32] = 2'd2;
+    mstatus[35:34] = 2'd2;
+    mstatus[63]    = (fs_q == 2'b11);
+  end
+
+  // Interrupt inputs are registered once, to keep them off the trap path
+  logic m_ext_q;
+  logic s_ext_q;
+  logic m_timer_q;
+  logic m_soft_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_ext_q   <= 1'b0;
+      s_ext_q   <= 1'b0;
+      m_timer_q <= 1'b0;
+      m_soft_q  <= 1'b0;
+    end else begin
+      m_ext_q   <= irq_m_ext_i;
+      s_ext_q   <= irq_s_ext_i;
+      m_timer_q <= irq_m_timer_i;
+      m_soft_q  <= irq_m_soft_i;
+    end
+  end
+
+  assign irq_pending = {m_ext_q, 1'b0, seip_q | s_ext_q, 1'b0, m_timer_q, 1'b0,
+                        stip_q, 1'b0, m_soft_q, 1'b0, ssip_q, 1'b0};
+
+  // ==========================================================================
+  // READ AND CHECK
+  // ==========================================================================
+  assign pmp_csr = (csr_addr_i == CSR_PMPCFG0) || (csr_addr_i == CSR_PMPCFG2) ||
+                   (csr_addr_i[11:4] == CSR_PMPADDR0[11:4]);
+
+  always_comb begin
+    rdata      = '0;
+    exists     = 1'b1;
+    counter_ok = 1'b1;
+    case (csr_addr_i)
+      CSR_FFLAGS:        rdata = XLEN'(fflags_q);
+      CSR_FRM:           rdata = XLEN'(frm_q);
+      CSR_FCSR:          rdata = XLEN'({frm_q, fflags_q});
+      CSR_CYCLE:         begin
+        rdata      = mcycle_q;
+        counter_ok = (priv_q == PRIV_M)
+                  || (mcounteren_q[0] && (priv_q == PRIV_S || scounteren_q[0]));
+      end
+      CSR_TIME:          begin
+        rdata      = time_i;
+        counter_ok = (priv_q == PRIV_M)
+                  || (mcounteren_q[1] && (priv_q == PRIV_S || scounteren_q[1]));
+      end
+      CSR_INSTRET:       begin
+        rdata      = minstret_q;
+        counter_ok = (priv_q == PRIV_M)
+                  || (mcounteren_q[2] && (priv_q == PRIV_S || scounteren_q[2]));
+      end
+      CSR_SSTATUS:       rdata = mstatus & SSTATUS_MASK;
+      CSR_SIE:           rdata = XLEN'(irq_enable_q & mideleg_q);
+      CSR_STVEC:         rdata = stvec_q;
+      CSR_SCOUNTEREN:    rdata = XLEN'(scounteren_q);
+      CSR_SENVCFG:       rdata = XLEN'(senvcfg_fiom_q);
+      CSR_SSCRATCH:      rdata = sscratch_q;
+      CSR_SEPC:          rdata = sepc_q;
+      CSR_SCAUSE:        rdata = scause_q;
+      CSR_STVAL:         rdata = stval_q;
+      CSR_SIP:           rdata = XLEN'(irq_pending & mideleg_q);
+      CSR_SATP:          rdata = {satp_mode_q, satp_asid_q, satp_ppn_q};
+      CSR_MVENDORID:     rdata = '0;
+      CSR_MARCHID:       rdata = '0;
+      CSR_MIMPID:        rdata = '0;
+      CSR_MHARTID:       rdata = hart_id_i;
+      CSR_MCONFIGPTR:    rdata = '0;
+      CSR_MSTATUS:       rdata = mstatus;
+      CSR_MISA:          rdata = MISA_VALUE;
+      CSR_MEDELEG:       rdata = XLEN'(medeleg_q);
+      CSR_MIDELEG:       rdata = XLEN'(mideleg_q);
+      CSR_MIE:           rdata = XLEN'(irq_enable_q);
+      CSR_MTVEC:         rdata = mtvec_q;
+      CSR_MCOUNTEREN:    rdata = XLEN'(mcounteren_q);
+      CSR_MENVCFG:       rdata = XLEN'(menvcfg_fiom_q);
+      CSR_MCOUNTINHIBIT: rdata = XLEN'({inhibit_instret_q, 1'b0, inhibit_cycle_q});
+      CSR_MSCRATCH:      rdata = mscratch_q;
+      CSR_MEPC:          rdata = mepc_q;
+      CSR_MCAUSE:        rdata = mcause_q;
+      CSR_MTVAL:         rdata = mtval_q;
+      CSR_MIP:           rdata = XLEN'(irq_pending);
+      CSR_MCYCLE:        rdata = mcycle_q;
+      CSR_MINSTRET:      rdata = minstret_q;
+      CSR_MDISPCTL:      rdata = XLEN'(scalar_q);
+      default: begin
+        rdata  = mmu_rdata_i;
+        exists = pmp_csr;
+      end
+    endcase
+  end
+
+  assign is_csr_op = sys_i.op inside {SYS_CSRRW, SYS_CSRRS, SYS_CSRRC,
+                                      SYS_CSRRWI, SYS_CSRRSI, SYS_CSRRCI};
+  assign csr_write = (sys_i.op inside {SYS_CSRRW, SYS_CSRRWI}) || !sys_i.rs1_zero;
+
+  always_comb begin
+    illegal = 1'b0;
+    if (is_csr_op) begin
+      illegal = !exists || !counter_ok
+             || (2'(priv_q) < csr_addr_i[9:8])
+             || (csr_write && csr_addr_i[11:10] == 2'b11)
+             || (csr_addr_i inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR} && fs_q == 2'b00)
+             || (csr_addr_i == CSR_SATP && priv_q == PRIV_S && tvm_q);
+    end else begin
+      case (sys_i.op)
+        SYS_MRET:       illegal = (priv_q != PRIV_M);
+        SYS_SRET:       illegal = (priv_q == PRIV_U) || (priv_q == PRIV_S && tsr_q);
+        SYS_WFI:        illegal = (priv_q != PRIV_M && tw_q) || (priv_q == PRIV_U);
+        SYS_SFENCE_VMA: illegal = (priv_q == PRIV_U) || (priv_q == PRIV_S && tvm_q);
+        default:        illegal = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    case (sys_i.op)
+      SYS_CSRRS, SYS_CSRRSI: wdata = rdata | sys_i.operand;
+      SYS_CSRRC, SYS_CSRRCI: wdata = rdata & ~sys_i.operand;
+      default:               wdata = sys_i.operand;
+    endcase
+  end
+
+  assign write        = sys_i.valid && is_csr_op && csr_write && !illegal;
+  assign sys_write_o  = write;
+  assign sys_o.rdata  = rdata;
+  assign sys_o.illegal = illegal;
+
+  // ==========================================================================
+  // CSR WRITE
+  // ==========================================================================
+  // A write is applied from a register in the cycle after the op's EX, to
+  // keep the read and the operand off the paths into the CSRs. Nothing
+  // younger is in flight, and the op completes no earlier than that cycle.
+  logic         write_q;
+  logic [11:0]  write_addr_q;
+  xlen_t        write_data_q;
+  logic         write_pmp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      write_addr_q <= csr_addr_i;
+      write_data_q <= wdata;
+    end
+  end
+
+  // PMP registers live in the MMU, read in EX and written a cycle later
+  assign write_pmp       = write_q && ((write_addr_q == CSR_PMPCFG0)
+                                       || (write_addr_q == CSR_PMPCFG2)
+                                       || (write_addr_q[11:4] == CSR_PMPADDR0[11:4]));
+  assign mmu_csr_o.we    = write_pmp;
+  assign mmu_csr_o.addr  = write_pmp ? write_addr_q : csr_addr_i;
+  assign mmu_csr_o.wdata = write_data_q;
+
+  // ==========================================================================
+  // INTERRUPT SELECT
+  // ==========================================================================
+  // The selected interrupt is registered. Its one-cycle lag after a change of
+  // mstatus, mie or the privilege cannot be seen: a serializer holds off
+  // interrupts until it completes, and a trap or return empties the table.
+  logic [11:0] irq_ready;
+  logic        m_enabled;
+  logic        s_enabled;
+  logic        irq_valid;
+  logic [4:0]  irq_code;
+  logic        irq_valid_q;
+  logic [4:0]  irq_code_q;
+  logic        delegate;
+  logic        exc_delegate;
+  logic        irq_delegate;
+  logic        irq_delegate_q;
+  logic [15:0] irq_delegated;                  // mideleg widened to the code range
+  vaddr_t      irq_pc;
+  vaddr_t      irq_pc_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  xlen_t       exc_tvec;                       // bit 1 always reads zero
+  xlen_t       irq_tvec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_enabled = (priv_q != PRIV_M) || mie_q;
+  assign s_enabled = (priv_q == PRIV_U) || (priv_q == PRIV_S && sie_q);
+  assign irq_ready = irq_pending & irq_enable_q &
+                     ((~mideleg_q & {12{m_enabled}}) | (mideleg_q & {12{s_enabled}}));
+
+  always_comb begin
+    irq_valid = 1'b1;
+    if (irq_ready[IRQ_MEI])      irq_code = 5'(IRQ_MEI);
+    else if (irq_ready[IRQ_MSI]) irq_code = 5'(IRQ_MSI);
+    else if (irq_ready[IRQ_MTI]) irq_code = 5'(IRQ_MTI);
+    else if (irq_ready[IRQ_SEI]) irq_code = 5'(IRQ_SEI);
+    else if (irq_ready[IRQ_SSI]) irq_code = 5'(IRQ_SSI);
+    else if (irq_ready[IRQ_STI]) irq_code = 5'(IRQ_STI);
+    else begin
+      irq_valid = 1'b0;
+      irq_code  = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_valid_q    <= 1'b0;
+      irq_code_q     <= '0;
+      irq_delegate_q <= 1'b0;
+      irq_pc_q       <= '0;
+    end else begin
+      irq_valid_q    <= irq_valid;
+      irq_code_q     <= irq_code;
+      irq_delegate_q <= irq_delegate;
+      irq_pc_q       <= irq_pc;
+    end
+  end
+
+  assign irq_valid_o = irq_valid_q;
+  assign irq_code_o  = irq_code_q;
+
+  // ==========================================================================
+  // TRAP TARGET
+  // ==========================================================================
+  // The exception target is formed from registers alone, and the interrupt
+  // target is registered, so the decision to trap only selects between them.
+  assign irq_delegated = 16'(mideleg_q);
+  assign exc_delegate  = (priv_q != PRIV_M) && medeleg_q[exc_code_i];
+  assign irq_delegate = (priv_q != PRIV_M) && irq_delegated[irq_code[3:0]];
+  assign delegate     = trap_irq_i ? irq_delegate_q : exc_delegate;
+  assign exc_tvec     = exc_delegate ? stvec_q : mtvec_q;
+  assign irq_tvec     = irq_delegate ? stvec_q : mtvec_q;
+  assign exc_pc_o     = {exc_tvec[63:2], 2'b00};
+  assign irq_pc_o     = irq_pc_q;
+
+  always_comb begin
+    irq_pc = {irq_tvec[63:2], 2'b00};
+    if (irq_tvec[0]) begin
+      irq_pc = {irq_tvec[63:2], 2'b00} + {57'b0, irq_code, 2'b00};
+    end
+  end
+
+  assign mepc_o = mepc_q;
+  assign sepc_o = sepc_q;
+
+  // ==========================================================================
+  // COUNTERS
+  // ==========================================================================
+  // Each 64-bit counter adds in two halves, with the upper half incremented
+  // in parallel and selected by the lower carry, to keep the add short.
+  function automatic logic [63:0] count_up(logic [63:0] value, logic [SLOT_W-1:0] step);
+    logic [32:0] low;
+    logic [31:0] high_plus_one;
+    low           = {1'b0, value[31:0]} + 33'(step);
+    high_plus_one = value[63:32] + 32'd1;
+    return {low[32] ? high_plus_one : value[63:32], low[31:0]};
+  endfunction
+
+  logic [63:0]       mcycle_next;
+  logic [63:0]       minstret_next;
+  logic [SLOT_W-1:0] retire_q;
+  logic [SLOT_W-1:0] retire_step;
+
+  // Completions are counted one cycle late, to keep the completion decision
+  // off the counter's add. A CSR op reads minstret no earlier than three
+  // cycles after the group before it completed, so no read misses a count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q <= '0;
+    end else begin
+      retire_q <= retire_count_i;
+    end
+  end
+
+  // The instruction that wrote minstret does not count itself
+  assign retire_step   = retire_q - SLOT_W'(instret_written_q);
+  assign mcycle_next   = count_up(mcycle_q, SLOT_W'(1));
+  assign minstret_next = count_up(minstret_q, retire_step);
+
+  // ==========================================================================
+  // STATE UPDATE
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      priv_q            <= PRIV_M;
+      sie_q             <= 1'b0;
+      mie_q             <= 1'b0;
+      spie_q            <= 1'b0;
+      mpie_q            <= 1'b0;
+      spp_q             <= 1'b0;
+      mpp_q             <= 2'b00;
+      fs_q              <= 2'b00;
+      mprv_q            <= 1'b0;
+      sum_q             <= 1'b0;
+      mxr_q             <= 1'b0;
+      tvm_q             <= 1'b0;
+      tw_q              <= 1'b0;
+      tsr_q             <= 1'b0;
+      medeleg_q         <= '0;
+      mideleg_q         <= '0;
+      irq_enable_q      <= '0;
+      ssip_q            <= 1'b0;
+      stip_q            <= 1'b0;
+      seip_q            <= 1'b0;
+      mtvec_q           <= '0;
+      stvec_q           <= '0;
+      mscratch_q        <= '0;
+      sscratch_q        <= '0;
+      mepc_q            <= '0;
+      sepc_q            <= '0;
+      mcause_q          <= '0;
+      scause_q          <= '0;
+      mtval_q           <= '0;
+      stval_q           <= '0;
+      satp_mode_q       <= SATP_MODE_BARE;
+      satp_asid_q       <= '0;
+      satp_ppn_q        <= '0;
+      mcounteren_q      <= '0;
+      scounteren_q      <= '0;
+      inhibit_cycle_q   <= 1'b0;
+      inhibit_instret_q <= 1'b0;
+      menvcfg_fiom_q    <= 1'b0;
+      senvcfg_fiom_q    <= 1'b0;
+      mcycle_q          <= '0;
+      minstret_q        <= '0;
+      instret_written_q <= 1'b0;
+      fflags_q          <= '0;
+      frm_q             <= '0;
+      scalar_q          <= 1'b0;
+    end else begin
+      // Counters; a CSR write replaces the increment
+      if (!inhibit_cycle_q) begin
+        mcycle_q <= mcycle_next;
+      end
+      if (retire_q != '0) begin
+        instret_written_q <= 1'b0;
+        if (!inhibit_instret_q) begin
+          minstret_q <= minstret_next;
+        end
+      end
+
+      // Accrued flags at completion
+      if (fflags_i != '0) begin
+        fflags_q <= fflags_q | fflags_i;
+      end
+      if (fp_dirty_i && fs_q != 2'b00) begin
+        fs_q <= 2'b11;
+      end
+
+      // CSR write, one cycle after the op's EX
+      if (write_q) begin
+        case (write_addr_q)
+          CSR_FFLAGS: begin
+            fflags_q <= write_data_q[4:0];
+            fs_q     <= 2'b11;
+          end
+          CSR_FRM: begin
+            frm_q <= write_data_q[2:0];
+            fs_q  <= 2'b11;
+          end
+          CSR_FCSR: begin
+            fflags_q <= write_data_q[4:0];
+            frm_q    <= write_data_q[7:5];
+            fs_q     <= 2'b11;
+          end
+          CSR_SSTATUS: begin
+            sie_q  <= write_data_q[1];
+            spie_q <= write_data_q[5];
+            spp_q  <= write_data_q[8];
+            fs_q   <= write_data_q[14:13];
+            sum_q  <= write_data_q[18];
+            mxr_q  <= write_data_q[19];
+          end
+          CSR_SIE: begin
+            irq_enable_q <= (irq_enable_q & ~mideleg_q) | (write_data_q[11:0] & mideleg_q);
+          end
+          CSR_STVEC:      stvec_q <= {write_data_q[63:2], 1'b0, write_data_q[0]};
+          CSR_SCOUNTEREN: scounteren_q <= write_data_q[2:0];
+          CSR_SENVCFG:    senvcfg_fiom_q <= write_data_q[0];
+          CSR_SSCRATCH:   sscratch_q <= write_data_q;
+          CSR_SEPC:       sepc_q <= {write_data_q[63:1], 1'b0};
+          CSR_SCAUSE:     scause_q <= write_data_q;
+          CSR_STVAL:      stval_q <= write_data_q;
+          CSR_SIP: begin
+            if (mideleg_q[IRQ_SSI]) begin
+              ssip_q <= write_data_q[IRQ_SSI];
+            end
+          end
+          CSR_SATP: begin
+            // Any other mode leaves the whole register unchanged
+            if (write_data_q[63:60] inside {SATP_MODE_BARE, SATP_MODE_SV39, SATP_MODE_SV48}) begin
+              satp_mode_q <= write_data_q[63:60];
+              satp_asid_q <= write_data_q[59:44];
+              satp_ppn_q  <= write_data_q[43:0];
+            end
+          end
+          CSR_MSTATUS: begin
+            sie_q  <= write_data_q[1];
+            mie_q  <= write_data_q[3];
+            spie_q <= write_data_q[5];
+            mpie_q <= write_data_q[7];
+            spp_q  <= write_data_q[8];
+            if (write_data_q[12:11] != 2'b10) begin
+              mpp_q <= write_data_q[12:11];
+            end
+            fs_q   <= write_data_q[14:13];
+            mprv_q <= write_data_q[17];
+            sum_q  <= write_data_q[18];
+            mxr_q  <= write_data_q[19];
+            tvm_q  <= write_data_q[20];
+            tw_q   <= write_data_q[21];
+            tsr_q  <= write_data_q[22];
+          end
+          CSR_MEDELEG:       medeleg_q <= write_data_q[15:0] & MEDELEG_MASK;
+          CSR_MIDELEG:       mideleg_q <= write_data_q[11:0] & SUP_IRQ_MASK;
+          CSR_MIE:           irq_enable_q <= write_data_q[11:0] & MIE_MASK;
+          CSR_MTVEC:         mtvec_q <= {write_data_q[63:2], 1'b0, write_data_q[0]};
+          CSR_MCOUNTEREN:    mcounteren_q <= write_data_q[2:0];
+          CSR_MENVCFG:       menvcfg_fiom_q <= write_data_q[0];
+          CSR_MCOUNTINHIBIT: begin
+            inhibit_cycle_q   <= write_data_q[0];
+            inhibit_instret_q <= write_data_q[2];
+          end
+          CSR_MSCRATCH:      mscratch_q <= write_data_q;
+          CSR_MEPC:          mepc_q <= {write_data_q[63:1], 1'b0};
+          CSR_MCAUSE:        mcause_q <= write_data_q;
+          CSR_MTVAL:         mtval_q <= write_data_q;
+          CSR_MIP: begin
+            ssip_q <= write_data_q[IRQ_SSI];
+            stip_q <= write_data_q[IRQ_STI];
+            seip_q <= write_data_q[IRQ_SEI];
+          end
+          CSR_MCYCLE:        mcycle_q <= write_data_q;
+          CSR_MINSTRET: begin
+            minstret_q        <= write_data_q;
+            instret_written_q <= 1'b1;
+          end
+          CSR_MDISPCTL:      scalar_q <= write_data_q[MDISPCTL_SCALAR_BIT];
+          default: ;
+        endcase
+      end
+
+      // Trap entry
+      if (trap_i) begin
+        if (delegate) begin
+          sepc_q   <= {trap_epc_i[63:1], 1'b0};
+          scause_q <= {trap_irq_i, 58'b0, trap_code_i};
+          stval_q  <= trap_tval_i;
+          spp_q    <= (priv_q != PRIV_U);
+          spie_q   <= sie_q;
+          sie_q    <= 1'b0;
+          priv_q   <= PRIV_S;
+        end else begin
+          mepc_q   <= {trap_epc_i[63:1], 1'b0};
+          mcause_q <= {trap_irq_i, 58'b0, trap_code_i};
+          mtval_q  <= trap_tval_i;
+          mpp_q    <= 2'(priv_q);
+          mpie_q   <= mie_q;
+          mie_q    <= 1'b0;
+          priv_q   <= PRIV_M;
+        end
+      end
+
+      // Returns
+      if (mret_i) begin
+        priv_q <= priv_e'(mpp_q);
+        mie_q  <= mpie_q;
+        mpie_q <= 1'b1;
+        mpp_q  <= 2'(PRIV_U);
+        if (mpp_q != 2'(PRIV_M)) begin
+          mprv_q <= 1'b0;
+        end
+      end
+      if (sret_i) begin
+        priv_q <= spp_q ? PRIV_S : PRIV_U;
+        sie_q  <= spie_q;
+        spie_q <= 1'b1;
+        spp_q  <= 1'b0;
+        mprv_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STATE TO OTHER UNITS
+  // ==========================================================================
+  always_comb begin
+    csr_o             = '0;
+    csr_o.priv        = priv_q;
+    csr_o.ls_priv     = mprv_q ? priv_e'(mpp_q) : priv_q;
+    csr_o.satp_mode   = satp_mode_q;
+    csr_o.satp_asid   = satp_asid_q;
+    csr_o.satp_ppn    = satp_ppn_q;
+    csr_o.sum         = sum_q;
+    csr_o.mxr         = mxr_q;
+    csr_o.fs          = fs_q;
+    csr_o.tvm         = tvm_q;
+    csr_o.tw          = tw_q;
+    csr_o.tsr         = tsr_q;
+    csr_o.frm         = frm_q;
+    csr_o.scalar_mode = scalar_q;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/map/enc_map_chk.sv
