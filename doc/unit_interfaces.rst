@@ -50,6 +50,26 @@ A flush and a dispatch never happen in one cycle: the IDU suppresses
 ``fxu_redirect.valid`` is high, and the map clears ``map_rename.valid`` in
 such a cycle.
 
+Front end
+---------
+
+The FTQ hands entries to the IFU valid/ready. A taken entry ends at
+``br_pc + 4``; the IFU takes the branch's real length from the fetched bytes.
+A fetch packet is at most one aligned 16-byte chunk. With ``pred_taken`` set,
+``pred_offset`` names a halfword of the predicted branch and ``last`` ends
+the packet at or after the branch's last byte, so the next packet is the
+target. A predicted branch that straddles two chunks is predicted on the
+second chunk with ``pred_offset`` 0. ``first``, ``last`` and targets are
+always even. The IDU drops a packet presented in a cycle that carries
+``gct_flush``, ``fxu_redirect`` or ``idu_redirect``, and the IFU does not
+present it again.
+
+``idu_redirect`` is registered and valid for one cycle, never in a cycle
+with ``gct_flush`` or ``fxu_redirect``. ``stop`` holds fetch until the next
+redirect or flush. With ``br_kind`` = ``BRK_NONE``, ``br_pc`` is the address
+of a stale prediction that the BPU drops; otherwise ``br_pc``, ``taken`` and
+``pc`` describe the branch for a BTB install.
+
 Dispatch
 --------
 
@@ -63,6 +83,11 @@ that already include earlier dispatches:
 * ``isu_idu_free`` free entries per side (each side takes up to three
   micro-ops a cycle), and ``isu_idu_bq_free`` free branch-queue entries;
 * ``lsu_idu_lq_free`` and ``lsu_idu_sq_free``.
+
+Every valid micro-op counts against ``isu_idu_free`` of its side, STDs and
+``FU_NONE`` exception carriers included. In the cycle after
+``fxu_redirect``, ``map_idu_free_int`` and ``map_idu_free_fp`` may read
+lower than the true counts.
 
 ``uop.side`` is chosen by the IDU at G1: multiply, divide and ``FU_SYS`` go
 to side 0, the branch goes to the side whose branch queue has room, others
@@ -151,12 +176,25 @@ RISC-V cause and ``tval``.
 
 ``FU_SYS`` ops issue on FX0 only at the head. In EX the FXU sends
 ``fxu_gct_sys`` and receives ``gct_fxu_sys`` in the same cycle: the old CSR
-value or an illegal-instruction verdict. A CSR write takes effect at the
-end of that cycle. The GCT then performs the rest of the op at the head
+value or an illegal-instruction verdict. The read uses the CSR address the
+GCT kept when the op was dispatched; only one serializer is in flight and
+``fxu_gct_sys.csr`` names the same address. A CSR write is applied at the
+end of the next cycle, and a PMP write goes out on ``gct_mmu_csr`` in that
+cycle. The GCT then performs the rest of the op at the head
 (fences, traps, xRET, WFI) and ends with the flush the architecture calls
 for.
 
-``lsu_gct_order`` names the group of a load that must be refetched. The GCT
+A finish with ``exc.valid`` does not mark its slot finished. Every unit
+drops its flushed ops and sends no finish for them, because a GCT tag is
+reused once the tail moves back. A branch's finish never comes before its
+``fxu_redirect``. Ops with ``FU_NONE`` and no exception are finished at
+dispatch. ``gct_complete`` and the refetch or return flush that follows a
+serializer come in separate cycles, and ``gct_idu_empty`` stays low between
+them.
+
+``lsu_gct_order`` names the group of a load that must be refetched. It is
+valid in A3 of the op that finds the violation, the cycle that op reports
+its finish. The GCT
 keeps it in its oldest-exception record and flushes when that group is the
 head. ``lsu_gct_side_effect`` is high while the head group has sent an
 access that cannot be repeated. ``lsu_gct_sq_empty`` is high while the SQ
@@ -177,6 +215,11 @@ way when ``dcu_lsu_drain_ready`` is high in the same cycle; ``urgent`` gives
 it priority over the load pipes. The I/O, atomic, ownership and I-cache line
 channels are valid/ready, one request in flight per channel, answered on
 their response struct.
+
+A refill event also stands for the eviction of the line that was in its
+way. A drained doubleword is visible to loads whose A1 is three or more
+cycles after the cycle the drain is accepted; the LSU forwards it from the
+SQ until then.
 
 Commit observation
 ------------------

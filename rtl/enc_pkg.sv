@@ -827,6 +827,8 @@ package enc_pkg;
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
   endfunction
 
+  // Exact only for ids less than a queue depth apart; a full queue compares
+  // against its head instead.
   function automatic logic lsq_older(lsq_id_t a, lsq_id_t b);
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
   endfunction
