@@ -1,0 +1,376 @@
+Issue unit (enc_isu)
+====================
+
+The ISU holds dispatched micro-ops until their sources are ready and sends
+up to five of them a cycle to the execution pipes. It has two sides of 20
+entries. Side 0 selects for FX0 and LS0, side 1 for FX1 and LS1, and each
+side offers its oldest ready FP op to the shared FP port, which takes the
+older of the two. Every side keeps a 20 x 20 age matrix, so each port gets
+the oldest ready op of its side in every cycle. Two branch queues of six
+entries, one per side, hold the prediction and the outcome of every branch
+until it completes.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - G2
+     - ``idu_dispatch`` reserves entries on each side and advances the
+       branch-queue tail of the branch's side.
+   * - D3
+     - ``map_rename`` writes the entries, reads the ready table for their
+       sources and clears it for their destinations, and writes the
+       branch-queue payload.
+   * - IS
+     - Request, age-matrix select, payload read, wakeup broadcast of
+       single-cycle results, write-port claim.
+   * - RF
+     - Issue registers valid. An op that consumed a load speculatively is
+       killed here if that load is rejected in this cycle.
+
+An entry written in D3 can be selected in the next cycle. A dependent ALU op
+is selected in the cycle after its producer.
+
+Sides and ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Port
+   * - ``FU_ALU``, ``FU_BR``, ``FU_STD`` with integer data
+     - FX of its side
+   * - ``FU_MUL``, ``FU_DIV``, ``FU_SYS``
+     - FX0 (the IDU steers them to side 0)
+   * - ``FU_LD``, ``FU_STA``
+     - LS of its side
+   * - ``FU_FMA``, ``FU_FMISC``, ``FU_FDIV``, ``FU_STD`` with FP data
+     - FP, older of the two sides' candidates
+
+An STD carries FP data when one of its valid sources is an FP register.
+Micro-ops with ``FU_NONE`` or a carried exception are not entered. An op
+marked ``at_head``, and every ``FU_SYS`` op, is selected only while its
+group was the GCT head in the previous cycle. Each entry registers that
+compare, so ``gct_head`` stays out of the select loop and a head-only op
+issues one cycle after its group reaches the head.
+
+Dispatch
+--------
+
+``isu_idu_free`` is registered and counts, per side, the entries that are
+neither valid nor reserved by the group in G2. Entries are released early
+(see below), so the count already includes entries freed in the cycle it is
+computed in. In D3 the entries of each side take the lowest free indices in
+slot order. A group in D3 that meets a flush or a redirect is dropped by the
+map, and its reservation lapses with it.
+
+The branch queues are circular. ``isu_map_bq_tail`` names the entry the next
+branch of each side will take, and ``isu_idu_bq_free`` counts free entries
+per side. Both are registered and net of the allocation in G2.
+
+Wakeup
+------
+
+Each source of an entry has a ready bit and four shadow bits. Results are
+broadcast on seven buses: FX0, FX1, LS0, LS1, FP, the divider announcement
+and the FP divide announcement. A match sets the ready bit in the same cycle,
+so the consumer can be selected in the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Producer
+     - Broadcast
+     - Write slot on its port
+   * - ALU, branch, ``FU_SYS``
+     - select cycle t
+     - t+3
+   * - Multiply
+     - t+2 (``LAT_MUL``)
+     - t+5
+   * - FMISC
+     - t+1 (``LAT_FMISC``)
+     - t+4
+   * - FMA
+     - t+3 (``LAT_FMA``)
+     - t+6
+   * - Load or recycled load
+     - t+3 (``LAT_LOAD``), speculative
+     - A3
+   * - Divide, FP divide
+     - announcement cycle a
+     - a+2 (``WAKE_AHEAD``)
+
+Delayed results wait in one delay line per port. A physical register ready
+table (96 integer and 64 FP registers, with the same shadow bits) gives the
+state of a source when its entry is written. A destination is cleared in D3,
+and a source that names the destination of an older slot of the same group
+starts not ready. Integer register 0 and absent sources are always ready. A
+GCT flush sets the whole table ready.
+
+STA ops wake nothing. The destination of an SC or an AMO must be woken by
+the LSU through the recycle port.
+
+Load shadows
+------------
+
+A load issued in cycle t wakes its consumers for t+4 and its reject, if any,
+arrives in t+5. The shadow id of a load is its LS pipe and the parity of its
+issue cycle, which gives four ids, because no two loads of one pipe with the
+same parity have a live shadow at once. A recycle in IS behaves like a load
+issued in that cycle on that pipe.
+
+* A load wakeup sets the load's own shadow bit on the ready bits it sets.
+* A single-cycle wakeup passes on the shadow bits of its producer, less the
+  id being decided in that cycle.
+* In t+5 the id of the loads issued in t is decided. A reject on pipe p
+  clears every ready bit (in entries and in the ready table) carrying that
+  id, removes the id's requests from select in the same cycle, drops
+  delayed wakeups carrying it and raises ``isu_*_kill`` for every op in RF
+  carrying it. Without a reject the id is cleared everywhere.
+
+This covers the case of review finding 2: a consumer issued in t+4 is killed
+in RF, and its own consumer, woken in t+4, cannot be selected in t+5 and
+loses its ready bit. Both wait for the recycled load's wakeup.
+
+Write ports and dividers
+------------------------
+
+FX0 and FP each have a reservation shift register of write slots. A fixed
+latency op is selected only if its slot is free and claims it at select,
+whether or not it is later killed. FX1 and the LS ports have one latency
+each and need none. An announcement claims slot a+2.
+
+Only one divide and one FP divide are in flight. A second one is not
+selected until ``WAKE_AHEAD`` cycles after the first announced, or until the
+first was killed or removed. The divider announces every divide, naming
+integer register 0 when there is no destination. The ISU cannot see when the
+divider will finish, so the divider must announce in a cycle whose slot a+2
+is free on FX0 (it sees the op in FX0's RF stage and its own multiplier). To
+guarantee such a cycle, while a divide is in flight the ISU claims no FX0
+slot next to one already claimed. The FP port follows the same rules with
+the FP divide.
+
+Release and flushes
+-------------------
+
+An op selected with no shadow bit cannot be cancelled and leaves its entry
+at once. An op selected with a shadow bit keeps the entry through RF and
+leaves it unless killed, in which case it is selected again later. Loads
+follow the same rule, since the LQ owns a load after RF.
+
+``gct_flush`` empties both sides, both branch queues and every delay line,
+and no op issues from the flush cycle. ``fxu_redirect`` removes the entries,
+delayed wakeups and branch-queue entries younger than its (gct, slot), and
+also the branch-queue entry allocated in G2 of the previous cycle. The
+redirect is kept out of the select loop. A removed entry can still win
+select in the redirect cycle, but every other ready op of its port is
+younger still, so its pick is only dropped and no live op loses the port.
+
+Branch queues
+-------------
+
+Each entry holds the group tag and slot, the kind, the prediction
+(``pred_taken``, ``pred_target``, ``meta``), the branch PC (``start_pc`` plus
+the slot's ``pc_offset``) and the outcome. ``fxu_isu_resolve`` writes the
+outcome in EX. A branch's issue payload reads ``pred_taken``,
+``pred_target`` and ``meta`` from its entry in RF. ``gct_complete`` with
+``has_branch`` releases entry ``bq_id`` at the head of its queue and drives
+``isu_bpu_train`` in the next cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``gct_flush_i``, ``fxu_redirect_i``
+     - in
+     - Flush of everything, flush by age
+   * - ``gct_head_i``
+     - in
+     - Head group for head-only ops
+   * - ``gct_complete_i``
+     - in
+     - Branch-queue release and training
+   * - ``idu_dispatch_i``
+     - in
+     - G2 reservation
+   * - ``map_rename_i``
+     - in
+     - D3 entry and branch-queue write
+   * - ``isu_idu_free_o``, ``isu_idu_bq_free_o``
+     - out
+     - Registered free counts per side
+   * - ``isu_map_bq_tail_o``
+     - out
+     - Next branch-queue entry per side
+   * - ``isu_fx_issue_o``, ``isu_ls_issue_o``, ``isu_fp_issue_o``
+     - out
+     - Issue registers, valid in RF
+   * - ``isu_fx_kill_o``, ``isu_ls_kill_o``, ``isu_fp_kill_o``
+     - out
+     - Cancel the op in RF
+   * - ``fxu_isu_wakeup_i``, ``fpu_isu_wakeup_i``
+     - in
+     - Divide announcements
+   * - ``lsu_isu_recycle_i``
+     - in
+     - LS slot taken in IS, load wakeup
+   * - ``lsu_isu_reject_i``
+     - in
+     - Load reject in A3
+   * - ``fxu_isu_resolve_i``
+     - in
+     - Branch outcome in EX
+   * - ``isu_bpu_train_o``
+     - out
+     - Registered training of a completed branch
+
+Verification
+------------
+
+The testbench (``dv/unit/isu``) plays the IDU, the map, the GCT and the
+execution units around the ISU. It renames with its own free lists, builds
+groups within the free counts the ISU reports, completes groups in order,
+resolves branches with random mispredicts, rejects and recycles loads,
+announces divides into free write slots, and raises flushes and resets in
+mid-traffic. A transaction-level model, written from the rules above,
+decides for every cycle which op each port must issue: the oldest op of the
+port whose sources are ready by the stated latencies, taking rejects,
+kills, write-port claims, divider occupancy, head-only ops and recycles
+into account. Every issue is compared with it, so the test checks:
+
+* oldest-ready selection on each port, and that a port issues nothing when
+  no op qualifies;
+* that no op reaches EX with a stale operand, including ops in the shadow
+  of a rejected load;
+* that every op issues exactly once unless killed, and that each kill is
+  the one the model expects;
+* that no two results claim one write slot of FX0 or FP;
+* the free counts, the branch-queue tails and free counts, the prediction
+  carried by each branch, and the training data and order;
+* removal by age on a redirect and of everything on a flush or reset.
+
+The directed case of review finding 2 dispatches a load, an ALU consumer
+and that consumer's consumer on the other side, rejects the load's first
+pass, and checks that the first consumer is killed once and the second is
+issued only after the recycled load can feed it. A run without a ``+test``
+plusarg runs every test in turn, and ``+test=NAME`` runs one. ``+seed=N``
+fixes the stimulus seed, and without it the simulator's seed is used. The bound checker asserts the dispatch bounds, one
+FP winner, the port classes of FX1, head-only issue, the recycle rule and
+that kills name a valid op.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed 1)
+     - Traffic
+     - Cycles
+     - Issues
+     - Kills
+     - Rejects
+     - Redirects, flushes, resets
+     - Errors
+   * - review2
+     - directed case, then 400 mixed groups
+     - 629
+     - 728
+     - 13
+     - 25
+     - 5, 0, 0
+     - none
+   * - alu
+     - ALU, branch, multiply, divide, ``FU_SYS``
+     - 4,539
+     - 5,586
+     - 0
+     - 0
+     - 0, 0, 0
+     - none
+   * - load
+     - 45% loads, 35% rejected
+     - 7,045
+     - 6,088
+     - 613
+     - 1,301
+     - 0, 0, 0
+     - none
+   * - fp
+     - 55% FP ops with FP divide
+     - 6,267
+     - 5,543
+     - 21
+     - 88
+     - 21, 0, 0
+     - none
+   * - flush
+     - 25% mispredicts, GCT flushes
+     - 4,184
+     - 5,150
+     - 90
+     - 204
+     - 107, 11, 0
+     - none
+   * - full
+     - dispatch every cycle, many divides and rejects
+     - 6,019
+     - 5,733
+     - 342
+     - 804
+     - 22, 0, 0
+     - none
+   * - reset
+     - reset every 700 cycles
+     - 4,236
+     - 5,366
+     - 80
+     - 154
+     - 37, 0, 7
+     - none
+   * - mix
+     - all classes
+     - 4,206
+     - 5,477
+     - 64
+     - 177
+     - 23, 0, 0
+     - none
+
+The whole run also passes on seeds 2 to 14 in the team simulator, and in
+Verilator (``--binary --timing --assert``) on seeds 1 and 3.
+
+Twelve hand-made RTL faults (reject suppression, shadow inheritance, kill,
+age order, write-port check, branch-queue tail, ready-table reject, entry
+kill, load shadow id, decided shadow id, head check, divider occupancy) were
+each caught by the run.
+
+Known limits
+------------
+
+* The entry payload (the full renamed micro-op) and the branch queues are
+  flops. Synthesis of the unit alone at the slow corner gives 13,226 flops
+  and 12,463 um2, well over the 7,000 flops of the area plan. Moving the
+  payload of each side into a 1R1W array read after select is the planned
+  remedy.
+* The wakeup and select loop does not yet meet 400 MHz. With inputs
+  arriving 200 ps into the cycle, the worst path runs from
+  ``lsu_isu_reject_i`` through request, age select, the FX0 tag broadcast
+  and the source compare into a shadow bit, and misses by 328 ps. Taking
+  the reject out of the request (suppressing the pick after select instead)
+  and a dependency matrix in place of the tag compare are the candidates.
+* The pred fields of a branch's issue payload come from a branch-queue read
+  in RF, after the issue register, not from a flop.
+* An SC or AMO destination relies on the LSU waking it through the recycle
+  port, and the divider must announce into a free FX0 slot as described
+  above. Both are contracts with other units.
+* The model and the RTL were written by the same engineer from the same
+  rules, so a misreading shared by both would not be found.

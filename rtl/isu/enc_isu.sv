@@ -1,0 +1,449 @@
+// Issue unit: two issue sides, wakeup and select, load shadows and branch queues.
+module enc_isu
+  import enc_pkg::*;
+  import enc_isu_pkg::*;
+(
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  // Shared interface structs: only some of their fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  flush_t                               gct_flush_i,
+  input  redirect_t                            fxu_redirect_i,
+  input  gct_tag_t                             gct_head_i,
+  input  complete_t                            gct_complete_i,
+  input  disp_group_t                          idu_dispatch_i,
+  input  ren_group_t                           map_rename_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [ISU_SIDES-1:0][ISU_CNT_W-1:0]  isu_idu_free_o,
+  output logic [ISU_SIDES-1:0][BQ_IDX_W-1:0]   isu_idu_bq_free_o,
+  output logic [ISU_SIDES-1:0][BQ_IDX_W-1:0]   isu_map_bq_tail_o,
+  output issue_t [NUM_FX_PIPES-1:0]            isu_fx_issue_o,
+  output issue_t [NUM_LS_PIPES-1:0]            isu_ls_issue_o,
+  output issue_t                               isu_fp_issue_o,
+  output logic [NUM_FX_PIPES-1:0]              isu_fx_kill_o,
+  output logic [NUM_LS_PIPES-1:0]              isu_ls_kill_o,
+  output logic                                 isu_fp_kill_o,
+  input  wakeup_t                              fxu_isu_wakeup_i,
+  input  wakeup_t                              fpu_isu_wakeup_i,
+  input  recycle_t [NUM_LS_PIPES-1:0]          lsu_isu_recycle_i,
+  input  logic [NUM_LS_PIPES-1:0]              lsu_isu_reject_i,
+  input  bq_resolve_t [NUM_FX_PIPES-1:0]       fxu_isu_resolve_i,
+  output bp_train_t                            isu_bpu_train_o
+);
+
+  // The functions below look at a few fields of a wide struct
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic enters_queue(uop_t uop);
+    return uop.valid && (uop.fu != FU_NONE) && !uop.exc.valid;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // LOAD SHADOWS
+  // ==========================================================================
+  // Shadow id of a load is its pipe and the phase of its issue cycle. Its
+  // reject arrives LAT_LOAD + 1 cycles later, so that phase is the one
+  // confirmed or rejected now.
+  localparam logic RESET_PHASE = 1'((LAT_LOAD + 1) % PHASES);
+
+  function automatic shadow_t phase_ids(logic phase);
+    shadow_t ids;
+    ids = '0;
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      ids[p * PHASES + int'(phase)] = 1'b1;
+    end
+    return ids;
+  endfunction
+
+  logic    phase_q;
+  shadow_t confirm_mask;      // ids decided this cycle, a flop of its own for fanout
+  shadow_t reject_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q      <= 1'b0;
+      confirm_mask <= phase_ids(RESET_PHASE);
+    end else begin
+      phase_q      <= !phase_q;
+      confirm_mask <= phase_ids(!(phase_q ^ RESET_PHASE));
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      for (int h = 0; h < PHASES; h++) begin
+        reject_mask[p * PHASES + h] = confirm_mask[p * PHASES + h] && lsu_isu_reject_i[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // G2 RESERVATION
+  // ==========================================================================
+  logic [ISU_SIDES-1:0][ISU_CNT_W-1:0] pending;
+  logic [ISU_SIDES-1:0]                bq_alloc;
+  logic                                branch_side_g2;
+
+  // A group's branch sits in slots 0 to 2, so slot 3 never occurs
+  assign branch_side_g2 = (idu_dispatch_i.br.slot == 2'd2) ? idu_dispatch_i.uop[2].side :
+                          (idu_dispatch_i.br.slot == 2'd1) ? idu_dispatch_i.uop[1].side :
+                                                             idu_dispatch_i.uop[0].side;
+
+  always_comb begin
+    pending = '0;
+    for (int s = 0; s < ISU_SIDES; s++) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (idu_dispatch_i.valid && enters_queue(idu_dispatch_i.uop[k]) &&
+            (idu_dispatch_i.uop[k].side == 1'(s))) begin
+          pending[s] = pending[s] + 1'b1;
+        end
+      end
+      bq_alloc[s] = idu_dispatch_i.valid && idu_dispatch_i.br.valid && (branch_side_g2 == 1'(s));
+    end
+  end
+
+  // ==========================================================================
+  // D3 ENTRY WRITE
+  // ==========================================================================
+  localparam int unsigned READS = SLOTS * NUM_SRC;
+
+  logic    [SLOTS-1:0]              d3_enter;
+  preg_t   [READS-1:0]              read_preg;
+  logic    [READS-1:0]              int_ready;
+  shadow_t [READS-1:0]              int_shadow;
+  logic    [READS-1:0]              fp_ready;
+  shadow_t [READS-1:0]              fp_shadow;
+  logic    [SLOTS-1:0]              int_clear;
+  logic    [SLOTS-1:0]              fp_clear;
+  preg_t   [SLOTS-1:0]              clear_preg;
+  logic    [SLOTS-1:0][NUM_SRC-1:0] alloc_ready;
+  shadow_t [SLOTS-1:0][NUM_SRC-1:0] alloc_shadow;
+  logic    [ISU_SIDES-1:0][SLOTS-1:0] alloc_valid;
+  ren_uop_t [SLOTS-1:0]             d3_rop;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      ren_uop_t rop;
+      rop       = map_rename_i.uop[k];
+      d3_rop[k] = rop;
+      d3_enter[k] = map_rename_i.valid && enters_queue(rop.uop);
+      for (int s = 0; s < ISU_SIDES; s++) begin
+        alloc_valid[s][k] = d3_enter[k] && (rop.uop.side == 1'(s));
+      end
+      read_preg[k * NUM_SRC + 0] = rop.psrc1;
+      read_preg[k * NUM_SRC + 1] = rop.psrc2;
+      read_preg[k * NUM_SRC + 2] = rop.psrc3;
+      clear_preg[k] = rop.pdst;
+      int_clear[k]  = map_rename_i.valid && rop.uop.valid && rop.uop.dst_valid && !rop.uop.dst.is_fp;
+      fp_clear[k]   = map_rename_i.valid && rop.uop.valid && rop.uop.dst_valid && rop.uop.dst.is_fp;
+    end
+  end
+
+  // Source state at write: table, then x0 and absent sources, then older
+  // slots of the same group
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      logic  [NUM_SRC-1:0] src_valid;
+      lreg_t [NUM_SRC-1:0] src_lreg;
+      src_valid[0] = d3_rop[k].uop.src1_valid;
+      src_valid[1] = d3_rop[k].uop.src2_valid;
+      src_valid[2] = d3_rop[k].uop.src3_valid;
+      src_lreg[0]  = d3_rop[k].uop.src1;
+      src_lreg[1]  = d3_rop[k].uop.src2;
+      src_lreg[2]  = d3_rop[k].uop.src3;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        int unsigned r;
+        r = k * NUM_SRC + s;
+        alloc_ready[k][s]  = src_lreg[s].is_fp ? fp_ready[r] : int_ready[r];
+        alloc_shadow[k][s] = src_lreg[s].is_fp ? fp_shadow[r] : int_shadow[r];
+        if (src_is_ready(src_valid[s], src_lreg[s], read_preg[r])) begin
+          alloc_ready[k][s]  = 1'b1;
+          alloc_shadow[k][s] = '0;
+        end else begin
+          for (int j = 0; j < k; j++) begin
+            if (d3_rop[j].uop.valid && d3_rop[j].uop.dst_valid &&
+                (d3_rop[j].uop.dst.is_fp == src_lreg[s].is_fp) &&
+                (d3_rop[j].pdst == read_preg[r])) begin
+              alloc_ready[k][s]  = 1'b0;
+              alloc_shadow[k][s] = '0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // READY TABLES
+  // ==========================================================================
+  wake_bus_t [NUM_BUSES-1:0] wake;
+
+  enc_isu_ready #(
+    .NUM_REGS (NUM_PREG_INT),
+    .IS_FP    (1'b0),
+    .READS    (READS)
+  ) u_ready_int (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (gct_flush_i.valid),
+    .wake_i        (wake),
+    .reject_i      (reject_mask),
+    .confirm_i     (confirm_mask),
+    .clear_valid_i (int_clear),
+    .clear_preg_i  (clear_preg),
+    .read_preg_i   (read_preg),
+    .read_ready_o  (int_ready),
+    .read_shadow_o (int_shadow)
+  );
+
+  enc_isu_ready #(
+    .NUM_REGS (NUM_PREG_FP),
+    .IS_FP    (1'b1),
+    .READS    (READS)
+  ) u_ready_fp (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (gct_flush_i.valid),
+    .wake_i        (wake),
+    .reject_i      (reject_mask),
+    .confirm_i     (confirm_mask),
+    .clear_valid_i (fp_clear),
+    .clear_preg_i  (clear_preg),
+    .read_preg_i   (read_preg),
+    .read_ready_o  (fp_ready),
+    .read_shadow_o (fp_shadow)
+  );
+
+  // ==========================================================================
+  // ISSUE SIDES
+  // ==========================================================================
+  logic [ISU_SIDES-1:0][NUM_WAKE_CLASSES-1:0] fx_block;
+  logic [NUM_WAKE_CLASSES-1:0]                fp_block;
+  logic [ISU_SIDES-1:0]                       fp_take;
+  select_t [ISU_SIDES-1:0]                    fx_select;
+  select_t [ISU_SIDES-1:0]                    ls_select;
+  select_t [ISU_SIDES-1:0]                    fp_candidate;
+  logic [ISU_SIDES-1:0][ISU_CNT_W-1:0]        used_next;
+
+  for (genvar s = 0; s < ISU_SIDES; s++) begin : g_side
+    enc_isu_side u_side (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (gct_flush_i.valid),
+      .redirect_i     (fxu_redirect_i),
+      .gct_head_i     (gct_head_i),
+      .alloc_valid_i  (alloc_valid[s]),
+      .alloc_rop_i    (d3_rop),
+      .alloc_ready_i  (alloc_ready),
+      .alloc_shadow_i (alloc_shadow),
+      .wake_i         (wake),
+      .reject_i       (reject_mask),
+      .confirm_i      (confirm_mask),
+      .fx_block_i     (fx_block[s]),
+      .fp_block_i     (fp_block),
+      .ls_block_i     (lsu_isu_recycle_i[s].valid),
+      .fp_take_i      (fp_take[s]),
+      .fx_select_o    (fx_select[s]),
+      .ls_select_o    (ls_select[s]),
+      .fp_select_o    (fp_candidate[s]),
+      .used_next_o    (used_next[s])
+    );
+  end
+
+  // ==========================================================================
+  // FP PORT
+  // ==========================================================================
+  select_t fp_select;
+
+  always_comb begin
+    fp_take = '0;
+    if (fp_candidate[0].valid && fp_candidate[1].valid) begin
+      if (younger_than(fp_candidate[1].rop.gct, fp_candidate[1].rop.slot,
+                       fp_candidate[0].rop.gct, fp_candidate[0].rop.slot)) begin
+        fp_take[0] = 1'b1;
+      end else begin
+        fp_take[1] = 1'b1;
+      end
+    end else begin
+      fp_take[0] = fp_candidate[0].valid;
+      fp_take[1] = fp_candidate[1].valid;
+    end
+    fp_select = fp_take[1] ? fp_candidate[1] : fp_candidate[0];
+    fp_select.live = fp_select.live && (fp_take[0] || fp_take[1]);
+  end
+
+  // ==========================================================================
+  // WAKEUP
+  // ==========================================================================
+  issue_t  [NUM_FX_PIPES-1:0] fx_issue_q;
+  issue_t  [NUM_LS_PIPES-1:0] ls_issue_q;
+  issue_t                     fp_issue_q;
+  shadow_t [NUM_FX_PIPES-1:0] fx_shadow_q;
+  shadow_t [NUM_LS_PIPES-1:0] ls_shadow_q;
+  shadow_t                    fp_shadow_q;
+  wake_e                      fx0_wake_q;
+  wake_e                      fp_wake_q;
+
+  enc_isu_wake u_wake (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (gct_flush_i.valid),
+    .redirect_i    (fxu_redirect_i),
+    .phase_i       (phase_q),
+    .reject_i      (reject_mask),
+    .confirm_i     (confirm_mask),
+    .fx_select_i   (fx_select),
+    .ls_select_i   (ls_select),
+    .fp_select_i   (fp_select),
+    .recycle_i     (lsu_isu_recycle_i),
+    .div_wakeup_i  (fxu_isu_wakeup_i),
+    .fdiv_wakeup_i (fpu_isu_wakeup_i),
+    .div_killed_i  (isu_fx_kill_o[0] && (fx0_wake_q == WAKE_DIV)),
+    .fdiv_killed_i (isu_fp_kill_o && (fp_wake_q == WAKE_FDIV)),
+    .wake_o        (wake),
+    .fx_block_o    (fx_block),
+    .fp_block_o    (fp_block)
+  );
+
+  // ==========================================================================
+  // ISSUE REGISTERS
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic issue_t to_issue(select_t select, logic flush);
+    issue_t issue;
+    issue       = '0;
+    issue.valid = select.live && !flush;
+    issue.rop   = select.rop;
+    return issue;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int f = 0; f < NUM_FX_PIPES; f++) begin
+        fx_issue_q[f].valid <= 1'b0;
+      end
+      for (int p = 0; p < NUM_LS_PIPES; p++) begin
+        ls_issue_q[p].valid <= 1'b0;
+      end
+      fp_issue_q.valid <= 1'b0;
+      fx_shadow_q      <= '0;
+      ls_shadow_q      <= '0;
+      fp_shadow_q      <= '0;
+      fx0_wake_q       <= WAKE_NONE;
+      fp_wake_q        <= WAKE_NONE;
+    end else begin
+      for (int f = 0; f < NUM_FX_PIPES; f++) begin
+        fx_issue_q[f]  <= to_issue(fx_select[f], gct_flush_i.valid);
+        fx_shadow_q[f] <= fx_select[f].shadow;
+      end
+      for (int p = 0; p < NUM_LS_PIPES; p++) begin
+        ls_issue_q[p]  <= to_issue(ls_select[p], gct_flush_i.valid);
+        ls_shadow_q[p] <= ls_select[p].shadow;
+      end
+      fp_issue_q  <= to_issue(fp_select, gct_flush_i.valid);
+      fp_shadow_q <= fp_select.shadow;
+      fx0_wake_q  <= fx_select[0].wake;
+      fp_wake_q   <= fp_select.wake;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      isu_ls_issue_o[p] = ls_issue_q[p];
+      isu_ls_kill_o[p]  = ls_issue_q[p].valid && (|(ls_shadow_q[p] & reject_mask));
+    end
+    isu_fp_issue_o = fp_issue_q;
+    isu_fp_kill_o  = fp_issue_q.valid && (|(fp_shadow_q & reject_mask));
+    for (int f = 0; f < NUM_FX_PIPES; f++) begin
+      isu_fx_kill_o[f] = fx_issue_q[f].valid && (|(fx_shadow_q[f] & reject_mask));
+    end
+  end
+
+  // ==========================================================================
+  // BRANCH QUEUES
+  // ==========================================================================
+  logic                  branch_side_d3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ren_uop_t              branch_rop_d3;     // side, offset and bq_id only
+  /* verilator lint_on UNUSEDSIGNAL */
+  bp_train_t [ISU_SIDES-1:0] train;
+  logic      [ISU_SIDES-1:0] bq_pred_taken;
+  vaddr_t    [ISU_SIDES-1:0] bq_pred_target;
+  bp_meta_t  [ISU_SIDES-1:0] bq_meta;
+
+  assign branch_rop_d3  = (map_rename_i.br.slot == 2'd2) ? map_rename_i.uop[2] :
+                          (map_rename_i.br.slot == 2'd1) ? map_rename_i.uop[1] :
+                                                           map_rename_i.uop[0];
+  assign branch_side_d3 = branch_rop_d3.uop.side;
+
+  for (genvar s = 0; s < ISU_SIDES; s++) begin : g_bq
+    bq_resolve_t [NUM_FX_PIPES-1:0] resolve;
+
+    always_comb begin
+      for (int f = 0; f < NUM_FX_PIPES; f++) begin
+        resolve[f]       = fxu_isu_resolve_i[f];
+        resolve[f].valid = fxu_isu_resolve_i[f].valid && (fxu_isu_resolve_i[f].bq_id.side == 1'(s));
+      end
+    end
+
+    enc_isu_bq u_bq (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (gct_flush_i.valid),
+      .redirect_i          (fxu_redirect_i),
+      .alloc_i             (bq_alloc[s]),
+      .write_i             (map_rename_i.valid && map_rename_i.br.valid && (branch_side_d3 == 1'(s))),
+      .write_index_i       (branch_rop_d3.bq_id.idx),
+      .write_gct_i         (map_rename_i.gct),
+      .write_slot_i        (map_rename_i.br.slot),
+      .write_branch_i      (map_rename_i.br),
+      .write_pc_i          (map_rename_i.start_pc + vaddr_t'(branch_rop_d3.uop.pc_offset)),
+      .resolve_i           (resolve),
+      .release_i           (gct_complete_i.valid && gct_complete_i.has_branch &&
+                            (gct_complete_i.bq_id.side == 1'(s))),
+      .release_index_i     (gct_complete_i.bq_id.idx),
+      .issue_index_i       (fx_issue_q[s].rop.bq_id.idx),
+      .issue_pred_taken_o  (bq_pred_taken[s]),
+      .issue_pred_target_o (bq_pred_target[s]),
+      .issue_meta_o        (bq_meta[s]),
+      .train_o             (train[s]),
+      .tail_o              (isu_map_bq_tail_o[s]),
+      .free_o              (isu_idu_bq_free_o[s])
+    );
+  end
+
+  // Branch prediction is read from the branch queue in RF
+  always_comb begin
+    for (int f = 0; f < NUM_FX_PIPES; f++) begin
+      isu_fx_issue_o[f] = fx_issue_q[f];
+      if ((fx_issue_q[f].rop.uop.fu == FU_BR) && (fx_issue_q[f].rop.uop.op != op_t'(BR_JAL))) begin
+        isu_fx_issue_o[f].pred_taken  = bq_pred_taken[f];
+        isu_fx_issue_o[f].pred_target = bq_pred_target[f];
+        isu_fx_issue_o[f].meta        = bq_meta[f];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      isu_bpu_train_o <= '0;
+    end else begin
+      isu_bpu_train_o <= train[gct_complete_i.bq_id.side];
+    end
+  end
+
+  // ==========================================================================
+  // FREE ENTRIES
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      isu_idu_free_o <= '{default: ISU_CNT_W'(ISU_DEPTH)};
+    end else begin
+      for (int s = 0; s < ISU_SIDES; s++) begin
+        isu_idu_free_o[s] <= ISU_CNT_W'(ISU_DEPTH) - used_next[s] - pending[s];
+      end
+    end
+  end
+
+endmodule

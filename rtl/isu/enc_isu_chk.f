@@ -1,0 +1,1 @@
+rtl/isu/enc_isu_chk.sv

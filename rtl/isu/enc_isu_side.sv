@@ -1,0 +1,316 @@
+// One issue side: entries, source wakeup, request and select for FX, LS and FP.
+module enc_isu_side
+  import enc_pkg::*;
+  import enc_isu_pkg::*;
+(
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  flush_i,
+  // Shared interface structs: only some of their fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  redirect_t                             redirect_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  gct_tag_t                              gct_head_i,
+  input  logic      [SLOTS-1:0]                 alloc_valid_i,
+  input  ren_uop_t  [SLOTS-1:0]                 alloc_rop_i,
+  input  logic      [SLOTS-1:0][NUM_SRC-1:0]    alloc_ready_i,
+  input  shadow_t   [SLOTS-1:0][NUM_SRC-1:0]    alloc_shadow_i,
+  input  wake_bus_t [NUM_BUSES-1:0]             wake_i,
+  input  shadow_t                               reject_i,
+  input  shadow_t                               confirm_i,
+  input  logic      [NUM_WAKE_CLASSES-1:0]      fx_block_i,
+  input  logic      [NUM_WAKE_CLASSES-1:0]      fp_block_i,
+  input  logic                                  ls_block_i,
+  input  logic                                  fp_take_i,
+  output select_t                               fx_select_o,
+  output select_t                               ls_select_o,
+  output select_t                               fp_select_o,
+  output logic      [ISU_CNT_W-1:0]             used_next_o
+);
+
+  localparam int unsigned DEPTH = ISU_DEPTH;
+
+  // ==========================================================================
+  // ENTRY STATE
+  // ==========================================================================
+  logic     [DEPTH-1:0]                valid_q;
+  logic     [DEPTH-1:0]                issued_q;
+  logic     [DEPTH-1:0][NUM_SRC-1:0]   ready_q;
+  shadow_t  [DEPTH-1:0][NUM_SRC-1:0]   shadow_q;
+  port_e    [DEPTH-1:0]                port_q;
+  wake_e    [DEPTH-1:0]                wake_q;
+  logic     [DEPTH-1:0]                at_head_q;
+  logic     [DEPTH-1:0]                head_q;     // group was the head last cycle
+  ren_uop_t [DEPTH-1:0]                rop_q;      // payload, read after select
+
+  logic     [DEPTH-1:0]                valid_d;
+  logic     [DEPTH-1:0]                issued_d;
+  logic     [DEPTH-1:0][NUM_SRC-1:0]   ready_d;
+  shadow_t  [DEPTH-1:0][NUM_SRC-1:0]   shadow_d;
+
+  // Ops in RF, still open to a kill
+  logic     [NUM_PORT_CLASSES-1:0]     rf_valid_q;
+  entry_t   [NUM_PORT_CLASSES-1:0]     rf_entry_q;
+  shadow_t  [NUM_PORT_CLASSES-1:0]     rf_shadow_q;
+
+  // ==========================================================================
+  // ALLOCATION
+  // ==========================================================================
+  logic [SLOTS-1:0][DEPTH-1:0] alloc_onehot;
+
+  always_comb begin
+    logic [DEPTH-1:0] available;
+    available    = ~valid_q;
+    alloc_onehot = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (alloc_valid_i[k] && !flush_i) begin
+        for (int e = DEPTH - 1; e >= 0; e--) begin
+          if (available[e]) begin
+            alloc_onehot[k] = '0;
+            alloc_onehot[k][e] = 1'b1;
+          end
+        end
+        available = available & ~alloc_onehot[k];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SOURCE READY AND SHADOWS
+  // ==========================================================================
+  logic    [DEPTH-1:0][NUM_SRC-1:0] src_match;
+  shadow_t [DEPTH-1:0][NUM_SRC-1:0] src_wake_shadow;
+  logic    [DEPTH-1:0][NUM_SRC-1:0] src_rejected;
+  logic    [DEPTH-1:0]              all_ready;
+  shadow_t [DEPTH-1:0]              entry_shadow;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      preg_t [NUM_SRC-1:0] tag;
+      logic  [NUM_SRC-1:0] tag_fp;
+      tag[0]    = rop_q[e].psrc1;
+      tag[1]    = rop_q[e].psrc2;
+      tag[2]    = rop_q[e].psrc3;
+      tag_fp[0] = rop_q[e].uop.src1.is_fp;
+      tag_fp[1] = rop_q[e].uop.src2.is_fp;
+      tag_fp[2] = rop_q[e].uop.src3.is_fp;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_match[e][s]       = 1'b0;
+        src_wake_shadow[e][s] = '0;
+        for (int b = 0; b < NUM_BUSES; b++) begin
+          if (wake_i[b].valid && (wake_i[b].is_fp == tag_fp[s]) && (wake_i[b].preg == tag[s])) begin
+            src_match[e][s]       = 1'b1;
+            src_wake_shadow[e][s] = src_wake_shadow[e][s] | wake_i[b].shadow;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      all_ready[e]    = 1'b1;
+      entry_shadow[e] = '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_rejected[e][s] = |(shadow_q[e][s] & reject_i);
+        all_ready[e]       = all_ready[e] & ready_q[e][s] & !src_rejected[e][s];
+        entry_shadow[e]    = entry_shadow[e] | shadow_q[e][s];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // REQUEST
+  // ==========================================================================
+  logic [DEPTH-1:0]                        removed;
+  logic [NUM_PORT_CLASSES-1:0][DEPTH-1:0]  request;
+  logic [NUM_PORT_CLASSES-1:0][DEPTH-1:0]  grant;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      logic base;
+      removed[e] = flush_i ||
+                   (redirect_i.valid &&
+                    younger_than(rop_q[e].gct, rop_q[e].slot, redirect_i.gct, redirect_i.slot));
+      base       = valid_q[e] && !issued_q[e] && all_ready[e] && (!at_head_q[e] || head_q[e]);
+      request[PORT_FX][e] = base && (port_q[e] == PORT_FX) && !fx_block_i[wake_q[e]];
+      request[PORT_LS][e] = base && (port_q[e] == PORT_LS) && !ls_block_i;
+      request[PORT_FP][e] = base && (port_q[e] == PORT_FP) && !fp_block_i[wake_q[e]];
+    end
+  end
+
+  enc_isu_age u_age (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .alloc_i   (alloc_onehot),
+    .request_i (request),
+    .grant_o   (grant)
+  );
+
+  // A flush or redirect is kept out of the select loop. An entry it removes
+  // can still win select in that cycle, but every ready op of its port is
+  // then younger still, so nothing live loses the port; the pick is dropped.
+
+  // ==========================================================================
+  // PAYLOAD READ
+  // ==========================================================================
+  select_t [NUM_PORT_CLASSES-1:0] select;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+      select[p] = '0;
+      for (int e = 0; e < DEPTH; e++) begin
+        if (grant[p][e]) begin
+          select[p].valid  = 1'b1;
+          select[p].live   = !removed[e];
+          select[p].entry  = ENTRY_W'(e);
+          select[p].wake   = wake_q[e];
+          select[p].shadow = entry_shadow[e] & ~confirm_i;
+          select[p].rop    = rop_q[e];
+        end
+      end
+    end
+  end
+
+  assign fx_select_o = select[PORT_FX];
+  assign ls_select_o = select[PORT_LS];
+  assign fp_select_o = select[PORT_FP];
+
+  // ==========================================================================
+  // ISSUE, KILL AND RELEASE
+  // ==========================================================================
+  logic [NUM_PORT_CLASSES-1:0] issued_now;
+
+  assign issued_now[PORT_FX] = select[PORT_FX].live;
+  assign issued_now[PORT_LS] = select[PORT_LS].live;
+  assign issued_now[PORT_FP] = select[PORT_FP].live && fp_take_i;
+
+  always_comb begin
+    valid_d  = valid_q;
+    issued_d = issued_q;
+    ready_d  = ready_q;
+    shadow_d = shadow_q;
+
+    // Source wakeup, reject and confirm
+    for (int e = 0; e < DEPTH; e++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (src_match[e][s]) begin
+          ready_d[e][s]  = 1'b1;
+          shadow_d[e][s] = src_wake_shadow[e][s];
+        end else if (src_rejected[e][s]) begin
+          ready_d[e][s]  = 1'b0;
+          shadow_d[e][s] = '0;
+        end else begin
+          shadow_d[e][s] = shadow_q[e][s] & ~confirm_i;
+        end
+      end
+    end
+
+    // Ops past their kill point leave; killed ops wait to be selected again
+    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+      if (rf_valid_q[p]) begin
+        if (|(rf_shadow_q[p] & reject_i)) begin
+          issued_d[rf_entry_q[p]] = 1'b0;
+        end else begin
+          valid_d[rf_entry_q[p]] = 1'b0;
+        end
+      end
+    end
+
+    // An op selected with no shadow can never be cancelled
+    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+      if (issued_now[p]) begin
+        if (|select[p].shadow) begin
+          issued_d[select[p].entry] = 1'b1;
+        end else begin
+          valid_d[select[p].entry] = 1'b0;
+        end
+      end
+    end
+
+    for (int e = 0; e < DEPTH; e++) begin
+      if (removed[e]) begin
+        valid_d[e] = 1'b0;
+      end
+    end
+
+    // New entries
+    for (int k = 0; k < SLOTS; k++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (alloc_onehot[k][e]) begin
+          valid_d[e]  = 1'b1;
+          issued_d[e] = 1'b0;
+          ready_d[e]  = alloc_ready_i[k];
+          shadow_d[e] = alloc_shadow_i[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      issued_q    <= '0;
+      ready_q     <= '0;
+      shadow_q    <= '0;
+      rf_valid_q  <= '0;
+      rf_entry_q  <= '0;
+      rf_shadow_q <= '0;
+    end else begin
+      valid_q  <= valid_d;
+      issued_q <= issued_d;
+      ready_q  <= ready_d;
+      shadow_q <= shadow_d;
+      for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+        rf_valid_q[p]  <= issued_now[p] && (|select[p].shadow);
+        rf_entry_q[p]  <= select[p].entry;
+        rf_shadow_q[p] <= select[p].shadow;
+      end
+    end
+  end
+
+  // Class bits are control state and reset; the payload is not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q    <= '{default: PORT_FX};
+      wake_q    <= '{default: WAKE_NONE};
+      at_head_q <= '0;
+      head_q    <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        head_q[e] <= (rop_q[e].gct == gct_head_i);
+      end
+      for (int k = 0; k < SLOTS; k++) begin
+        for (int e = 0; e < DEPTH; e++) begin
+          if (alloc_onehot[k][e]) begin
+            port_q[e]    <= port_of(alloc_rop_i[k].uop);
+            wake_q[e]    <= wake_of(alloc_rop_i[k].uop);
+            at_head_q[e] <= alloc_rop_i[k].uop.at_head || (alloc_rop_i[k].uop.fu == FU_SYS);
+            head_q[e]    <= (alloc_rop_i[k].gct == gct_head_i);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < SLOTS; k++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (alloc_onehot[k][e]) begin
+          rop_q[e] <= alloc_rop_i[k];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OCCUPANCY
+  // ==========================================================================
+  always_comb begin
+    used_next_o = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      used_next_o = used_next_o + ISU_CNT_W'(valid_d[e]);
+    end
+  end
+
+endmodule
