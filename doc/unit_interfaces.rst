@@ -154,10 +154,18 @@ reads ``isu_ls_issue`` and ``isu_fp_issue`` too.
      - In IS. The LSU takes the LS pipe for a load from the LQ (or a walker
        read). The ISU issues nothing on that LS port in that cycle and, when
        ``dst_valid``, wakes ``pdst`` as if a load had been issued then. The
-       LSU enters the op into A1 three cycles later.
+       LSU enters the op into A1 three cycles later. The LSU also uses it to
+       wake the destination of an SC or AMO; the ISU wakes nothing when it
+       issues an STA.
    * - ``fxu_isu_wakeup``, ``fpu_isu_wakeup``
      - Divider and FP divide or square root: ``WAKE_AHEAD`` cycles before
-       the result is written.
+       the result is written. Every divide is announced exactly once, naming
+       integer register 0 when it has no destination. The unit announces
+       only in a cycle whose write slot ``WAKE_AHEAD`` cycles later is free,
+       which it sees from the op in its port's RF stage and its own
+       pipeline. While a divide is in flight the ISU never claims a slot
+       next to one already claimed, so such a cycle comes within two
+       cycles.
    * - ``fpu_fxu_wb``
      - FP op with an integer destination, written through the FP write port
        of the integer register file.
