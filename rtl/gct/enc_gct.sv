@@ -154,7 +154,8 @@ module enc_gct
   assign finish[3] = lsu_gct_finish_i[1];
   assign finish[4] = fpu_gct_finish_i;
 
-  assign redirect = fxu_redirect_i.valid;
+  // A flush in the same cycle has already emptied the table, so it wins
+  assign redirect = fxu_redirect_i.valid & ~flush_q.valid;
 
   // System op in EX that ends in a trap
   assign sys_traps = fxu_gct_sys_i.valid && in_flight(fxu_gct_sys_i.gct, head_q, tail_q)
