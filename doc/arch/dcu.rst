@@ -1,0 +1,385 @@
+Data cache (enc_dcu)
+====================
+
+The DCU is a 32 KiB, 8-way, write-back and write-allocate data cache with
+64 sets of 64-byte lines. It serves two load-store pipes, takes store drains
+from the SQ, answers I-cache line requests, and is the core's only AXI4 and
+ACE master. Line states are MESI. The protocol, what we expect of the L2
+and the race outcomes are in the coherence note.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, active-low asynchronous reset (also resets the bus side)
+   * - ``lsu_dcu_req_i``
+     - in
+     - ``dc_req_a0_t`` per pipe
+     - A0 access: set, bank, predictor hash, STA flag
+   * - ``lsu_dcu_tag_i``
+     - in
+     - ``dc_tag_a2_t`` per pipe
+     - A2 translated tag
+   * - ``dcu_lsu_resp_o``
+     - out
+     - ``dc_resp_a2_t`` per pipe
+     - A2 hit, way, state, set mispredict, bank conflict, data
+   * - ``lsu_dcu_miss_i``, ``dcu_lsu_miss_o``
+     - in, out
+     - ``dc_miss_req_t``, ``dc_miss_resp_t`` per pipe
+     - A3 miss or ownership request, answered in the same cycle
+   * - ``dcu_lsu_event_o``
+     - out
+     - ``line_event_t``
+     - refill of a way (also the end of an MSHR, with ``err`` on a bus error)
+   * - ``lsu_dcu_drain_i``, ``dcu_lsu_drain_ready_o``
+     - in, out
+     - ``drain_t``, logic
+     - store drain into the captured way
+   * - ``lsu_dcu_own_i``, ``dcu_lsu_own_ready_o``
+     - in, out
+     - ``own_req_t``, logic
+     - ownership request of the SQ head
+   * - ``lsu_dcu_atomic_i``, ``dcu_lsu_atomic_ready_o``, ``dcu_lsu_atomic_resp_o``
+     - in, out, out
+     - ``atomic_req_t``, logic, ``atomic_resp_t``
+     - LR, SC and AMO steps
+   * - ``lsu_dcu_io_i``, ``dcu_lsu_io_ready_o``, ``dcu_lsu_io_resp_o``
+     - in, out, out
+     - ``io_req_t``, logic, ``io_resp_t``
+     - uncached access
+   * - ``ifu_dcu_iline_i``, ``dcu_ifu_iline_ready_o``, ``dcu_ifu_iline_o``
+     - in, out, out
+     - ``iline_req_t``, logic, ``iline_resp_t``
+     - I-cache line request and its four beats
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_wack_o``
+     - both
+     - AXI4 with ACE
+     - write-backs and I/O writes
+   * - ``axi_ar*``, ``axi_r*``, ``axi_rack_o``
+     - both
+     - AXI4 with ACE
+     - fills, ReadOnce and I/O reads
+   * - ``ace_ac*``, ``ace_cr*``, ``ace_cd*``
+     - both
+     - ACE snoop channels
+     - snoops (not answered yet)
+
+Arrays
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Storage
+   * - data
+     - 8 banks (one per doubleword of a line), each 512 rows of one way's
+       doubleword, row = {set, way}
+     - 64 one-port 512 x 8 macros, one per bank and byte lane
+   * - tags
+     - two copies, one per load pipe, 64 rows of 8 x 36 bits
+     - one-port RAM per copy (64 x 256 macros)
+   * - line states
+     - 64 x 8 x 2 bits
+     - flops
+   * - replacement
+     - tree pseudo-LRU, 64 x 7 bits
+     - flops
+   * - set predictor
+     - 256 way numbers, indexed by the A0 hash
+     - flops
+   * - MSHR data
+     - 6 lines
+     - flops
+   * - eviction buffer
+     - 8 lines
+     - flops
+
+Byte-wide data macros give the byte mask of a drain for free: a lane whose
+mask bit is clear is not enabled. The line states are flops so that reset
+and a fill change them without a read, and the tag RAMs only hold tags.
+Both tag copies are written together, with a row that the line pipe read
+one cycle earlier and changed in one way.
+
+Load pipes
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work in the DCU
+   * - A0
+     - read the set predictor with the hash, grant the tag copy and the bank,
+       latch set and predicted way into the arrays on the closing edge
+   * - A1
+     - tags and the predicted way's doubleword come out of the RAMs and are
+       registered
+   * - A2
+     - compare the 8 tags with ``lsu_dcu_tag``, read the line states, answer
+       on ``dcu_lsu_resp``, update the predictor on a set mispredict and the
+       pseudo-LRU on a hit
+   * - A3
+     - answer ``lsu_dcu_miss`` in the same cycle
+
+``bank_conflict`` is the reason for every array reject: the bank or the tag
+copy was taken by the line pipe or the other pipe, an urgent drain took the
+bank, the reset walk is running, or the line pipe wrote the set after the
+tag read (the read is stale). An STA reads only the tags and never takes a
+bank. ``set_mispredict`` is raised for a load that hits in a way other than
+the predicted one.
+
+A miss or ownership request in A3 joins an MSHR that holds the same line,
+or allocates a free one. One MSHR is allocated a cycle (the line pipe's
+ownership request first, then pipe 0, then pipe 1), and a request to the
+line allocated in that cycle joins it. A request is refused (no ``ack``)
+when no MSHR is free, when the pipe lost its one allocation to an earlier
+requester, or when the line pipe wrote the set after the request's tag
+read, in which case the line may already be present and the LSU should
+recycle the op. A load miss asks ReadNotSharedDirty. With ``own`` set the
+request asks CleanUnique if A2 found the line in S and ReadUnique
+otherwise.
+
+Line pipe
+---------
+
+Fills, CleanUnique completions, ownership requests of the SQ head, atomic
+accesses and I-cache line requests use one line pipe of two stages, with
+priority over the load pipes. LP0 picks one op (fills first, then
+ownership, then atomics, then I-cache), reads tag copy 0 and, for a fill
+with a dirty victim, the victim's line from all eight banks. LP1 compares
+the tags and does the op. The tag RAMs have one port, so a new op enters
+LP0 only while LP1 is empty, and the pipe takes at most one op every two
+cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - LP1 action
+     - Event
+   * - fill
+     - write the line into the victim way of all banks and both tag copies,
+       set the state from RRESP, move an M victim to the eviction buffer,
+       free the MSHR
+     - ``LINE_FILL`` with the way, new state and MSHR
+   * - fill with a bus error
+     - nothing installed, free the MSHR
+     - ``LINE_FILL`` with ``err`` and the MSHR
+   * - CleanUnique answer
+     - line still in S: set E and free the MSHR; line gone: send ReadUnique
+       on the same ID
+     - ``LINE_FILL`` with state E and the MSHR, when installed
+   * - ownership (``lsu_dcu_own``)
+     - hit in E or M: nothing; otherwise join or allocate an MSHR
+       (CleanUnique for S, ReadUnique for I); ready is raised in LP1 unless
+       no MSHR is free
+     - ``LINE_FILL`` with the way and state, on a hit in E or M
+   * - I-cache line
+     - hit: read the line from all banks and send it in four beats; miss:
+       ReadOnce on read ID 6 or 7 by ``buf_id``, not allocated
+     - none
+
+The victim is the first invalid way, else the pseudo-LRU way. A fill with a
+dirty victim waits in the MSHR while the eviction buffer is full. The event
+is registered and valid in the cycle after LP1. A refill also stands for
+the invalidation of the line that was in the way. Invalidation and
+downgrade events come from snoops, which are not built yet.
+
+Store drain
+-----------
+
+``lsu_dcu_drain`` is accepted (``dcu_lsu_drain_ready``) when:
+
+* the reset walk is done;
+* the line pipe does not use the banks in this cycle;
+* no load uses the drain's bank, unless the drain is ``urgent``, in which
+  case the load is rejected;
+* the way is not the victim of a fill in LP0 or LP1 and is not named by the
+  event of this cycle;
+* the way is in E or M, which becomes M.
+
+The LSU drops a captured way on every event that names its set and way,
+including one in the STA's A2, so a refused drain is followed by an
+ownership request.
+
+Misses and write-backs
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - AXI ID
+     - Use
+   * - read 0 to 5
+     - MSHRs (ReadNotSharedDirty, ReadUnique, CleanUnique)
+   * - read 6, 7
+     - I-cache ReadOnce by ``buf_id``
+   * - write 0 to 7
+     - eviction buffer entries (WriteBack)
+   * - read 8, write 8
+     - I/O (ReadNoSnoop, WriteNoSnoop)
+
+Each MSHR collects the four R beats of its fill (one beat for CleanUnique)
+and then asks the line pipe. R beats of IDs 6 and 7 go straight to
+``dcu_ifu_iline``, and RREADY for them is held low while the line pipe is
+sending a hit to the IFU. RACK follows each last R beat by one cycle. An
+MSHR or ReadOnce whose line is in the eviction buffer holds its AR until
+that entry's B arrives. The eviction buffer sends one WriteBack at a time
+on W, with AW ahead of or beside its data, keeps any number waiting for B,
+frees the entry on B and raises WACK one cycle later. A BRESP error sets a
+sticky write-back error.
+
+LR, SC and AMOs
+---------------
+
+``lsu_dcu_atomic`` goes through the line pipe after fills and ownership
+requests. LP1 looks the line up and raises ready in that cycle, and the
+response follows in the next cycle. Data is right-aligned as for I/O.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Line in E or M
+     - Line absent or in S
+   * - ATOM_LR
+     - read the doubleword, set the reservation on the line
+     - ask ownership (ReadUnique or CleanUnique), retry after the fill
+   * - ATOM_LOCK
+     - read the doubleword, lock the way
+     - as for LR
+   * - ATOM_WRITE
+     - write into the locked way, state M, unlock
+     - ``err`` (the lock was lost, which cannot happen without snoops)
+   * - ATOM_SC
+     - write if the reservation holds, else ``sc_fail``; the reservation
+       ends
+     - ``sc_fail``
+   * - ATOM_CLEAR
+     - the reservation ends
+     - the reservation ends
+
+The locked way is never chosen as a fill victim, so the line stays between
+the AMO read and its write. A fill that evicts the reserved line ends the
+reservation. The SC check and its write are one LP1 step, so no snoop can
+fall between them once snoops are built. A fill error on the ownership
+request of an LR or AMO read ends it with ``err``.
+
+I/O accesses
+------------
+
+``lsu_dcu_io`` is accepted when no I/O access is in flight, so accesses
+stay in order and each waits for the response of the one before. An access
+is one beat on ID 8, system domain, AxCACHE 0000, AxSIZE from ``size``. Write
+data is taken right-aligned and placed on the byte lanes of the address,
+with WSTRB set for ``size`` bytes. Read data is returned right-aligned,
+without sign extension. ``dcu_lsu_io_resp`` is valid for one cycle, the
+cycle after the last R beat or the B handshake, with ``err`` from RRESP or
+BRESP.
+
+Reset
+-----
+
+rst_ni resets the line states, replacement, set predictor, MSHRs, eviction
+buffer and both AXI sides. The DCU then walks the 64 tag rows, writing zero
+to both copies, which takes 64 cycles. Until the walk is done no AR or AW
+leaves, every load is rejected, no miss, drain, ownership or I-cache request
+is accepted, and ACREADY is low. RAM contents are not reset.
+
+Not built yet
+-------------
+
+These channels are tied to idle values. Their ports are in place.
+
+* Snoops: ACREADY stays low, CRVALID and CDVALID stay low. The L2 must not
+  snoop this core until they are built.
+* The snoop holds of the coherence note (LR reservation delay, AMO lock),
+  which wait for the snoop path.
+* The error record: the sticky write-back error has no output port.
+
+Tests
+-----
+
+The unit testbench (``dv/unit/dcu``) drives the LSU and IFU nets directly
+and checks against a reference of every line's value, written by each
+accepted drain. Its L2 model answers after 20 cycles with random ready on
+every channel, can answer IsShared, PassDirty or an error per line, and
+flags a read that overtakes a pending write-back of its line, a missing
+RACK or WACK, and malformed bursts. Every write-back and every hit is
+compared with the reference, and the checker module's assertions are on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - hits and set mispredicts
+     - fills, hits on both pipes, predictor retraining
+   * - secondary misses join an MSHR
+     - two misses to one line send one read
+   * - dirty evictions and a miss to the evicted line
+     - WriteBack data, the miss held behind its write-back
+   * - ownership upgrade
+     - a store to a line in S sends CleanUnique and drains into E
+   * - CleanUnique that loses its line
+     - the line is evicted while CleanUnique waits, ReadUnique follows and
+       the store lands
+   * - I-cache line requests
+     - hit with dirty data, miss as ReadOnce
+   * - bus errors
+     - errored fill reported and not installed, store discarded, I-cache
+       beats carry the error, a later fill installs
+   * - I/O accesses
+     - byte, word and doubleword writes and reads back, read and write
+       errors
+   * - AMO and LR/SC
+     - the locked line survives 16 fills to its set, SC succeeds once, fails
+       without a reservation and after its line was evicted and refetched,
+       an AMO read of an errored line ends with ``err``
+   * - random traffic
+     - two pipes of loads and stores (some urgent) over four sets and 12
+       tags, I-cache requests, with and without IsShared and PassDirty
+   * - reset in mid-traffic
+     - reset at a random point, walk, a load in the first cycle after the
+       walk, then traffic again
+
+The test runs in the simulator with ``make build/results/tb_dcu.res SEED=N``
+and ends with ``TEST PASSED`` or ``TEST FAILED``. It also builds in
+Verilator with ``--binary --timing --assert``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - seeds 1 to 8 in the simulator
+     - pass (about 1,270 loads, 650 stores, 126 I-cache lines, 8 I/O and
+       9 atomic accesses each)
+   * - Verilator build and run, seeds 1 to 4
+     - pass
+   * - lint (Verilator ``-Wall`` and slang) of the unit and its checker
+     - clean
+   * - elaboration check of ``enc_dcu``
+     - no latch, loop, or undriven or multiply driven net
+
+Known weaknesses of the tests:
+
+* No snoops are sent, because the DCU does not accept them.
+* The drain guard, the stale-read reject in A2 and the stale-miss refusal
+  in A3 can each be removed without a failure in four seeds. The
+  testbench's own event checks and the bank arbitration cover most of the
+  same cycles, and the remaining windows are one cycle wide.
+* Walker reads are not exercised apart from ordinary load misses.
+* The reference model checks values, not the timing of the line states.

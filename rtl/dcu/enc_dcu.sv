@@ -1,0 +1,987 @@
+// Data cache: load pipes, line pipe, line states and the AXI/ACE master.
+module enc_dcu
+  import enc_pkg::*;
+  import enc_dcu_pkg::*;
+(
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+
+  // LSU
+  input  dc_req_a0_t    [NUM_LS_PIPES-1:0]   lsu_dcu_req_i,
+  input  dc_tag_a2_t    [NUM_LS_PIPES-1:0]   lsu_dcu_tag_i,
+  output dc_resp_a2_t   [NUM_LS_PIPES-1:0]   dcu_lsu_resp_o,
+  input  dc_miss_req_t  [NUM_LS_PIPES-1:0]   lsu_dcu_miss_i,
+  output dc_miss_resp_t [NUM_LS_PIPES-1:0]   dcu_lsu_miss_o,
+  output line_event_t                        dcu_lsu_event_o,
+  input  drain_t                             lsu_dcu_drain_i,
+  output logic                               dcu_lsu_drain_ready_o,
+  input  own_req_t                           lsu_dcu_own_i,
+  output logic                               dcu_lsu_own_ready_o,
+  input  io_req_t                            lsu_dcu_io_i,
+  output logic                               dcu_lsu_io_ready_o,
+  output io_resp_t                           dcu_lsu_io_resp_o,
+  input  atomic_req_t                        lsu_dcu_atomic_i,
+  output logic                               dcu_lsu_atomic_ready_o,
+  output atomic_resp_t                       dcu_lsu_atomic_resp_o,
+
+  // IFU
+  input  iline_req_t                         ifu_dcu_iline_i,
+  output logic                               dcu_ifu_iline_ready_o,
+  output iline_resp_t                        dcu_ifu_iline_o,
+
+  // AXI4 with ACE
+  output logic                               axi_awvalid_o,
+  input  logic                               axi_awready_i,
+  output logic [AXI_ID_W-1:0]                axi_awid_o,
+  output logic [AXI_ADDR_W-1:0]              axi_awaddr_o,
+  output logic [7:0]                         axi_awlen_o,
+  output logic [2:0]                         axi_awsize_o,
+  output logic [1:0]                         axi_awburst_o,
+  output logic                               axi_awlock_o,
+  output logic [3:0]                         axi_awcache_o,
+  output logic [2:0]                         axi_awprot_o,
+  output logic [2:0]                         axi_awsnoop_o,
+  output logic [1:0]                         axi_awdomain_o,
+  output logic [1:0]                         axi_awbar_o,
+  output logic                               axi_wvalid_o,
+  input  logic                               axi_wready_i,
+  output logic [AXI_DATA_W-1:0]              axi_wdata_o,
+  output logic [AXI_STRB_W-1:0]              axi_wstrb_o,
+  output logic                               axi_wlast_o,
+  input  logic                               axi_bvalid_i,
+  output logic                               axi_bready_o,
+  input  logic [AXI_ID_W-1:0]                axi_bid_i,
+  input  logic [1:0]                         axi_bresp_i,
+  output logic                               axi_wack_o,
+  output logic                               axi_arvalid_o,
+  input  logic                               axi_arready_i,
+  output logic [AXI_ID_W-1:0]                axi_arid_o,
+  output logic [AXI_ADDR_W-1:0]              axi_araddr_o,
+  output logic [7:0]                         axi_arlen_o,
+  output logic [2:0]                         axi_arsize_o,
+  output logic [1:0]                         axi_arburst_o,
+  output logic                               axi_arlock_o,
+  output logic [3:0]                         axi_arcache_o,
+  output logic [2:0]                         axi_arprot_o,
+  output logic [3:0]                         axi_arsnoop_o,
+  output logic [1:0]                         axi_ardomain_o,
+  output logic [1:0]                         axi_arbar_o,
+  input  logic                               axi_rvalid_i,
+  output logic                               axi_rready_o,
+  input  logic [AXI_ID_W-1:0]                axi_rid_i,
+  input  logic [AXI_DATA_W-1:0]              axi_rdata_i,
+  input  logic [3:0]                         axi_rresp_i,
+  input  logic                               axi_rlast_i,
+  output logic                               axi_rack_o,
+  input  logic                               ace_acvalid_i,
+  output logic                               ace_acready_o,
+  input  logic [AXI_ADDR_W-1:0]              ace_acaddr_i,
+  input  logic [3:0]                         ace_acsnoop_i,
+  input  logic [2:0]                         ace_acprot_i,
+  output logic                               ace_crvalid_o,
+  input  logic                               ace_crready_i,
+  output logic [4:0]                         ace_crresp_o,
+  output logic                               ace_cdvalid_o,
+  input  logic                               ace_cdready_i,
+  output logic [AXI_DATA_W-1:0]              ace_cddata_o,
+  output logic                               ace_cdlast_o
+);
+
+  localparam int unsigned PIPES = NUM_LS_PIPES;
+
+  // ==========================================================================
+  // DECLARATIONS
+  // ==========================================================================
+  typedef struct packed {
+    line_op_e                 op;
+    logic [DC_SET_W-1:0]      set;
+    logic [DC_WAY_W-1:0]      way;          // FILL victim
+    line_addr_t               line;
+    logic [MSHR_ID_W-1:0]     mshr;
+    logic                     err;
+    logic                     shared;
+    logic                     dirty;
+    miss_kind_e               kind;
+    logic                     buf_id;
+  } line_stage_t;
+
+  // Reset walk
+  logic                                     walk_active_q;
+  logic [DC_SET_W-1:0]                      walk_set_q;
+  logic                                     walk_done;
+
+  // Line states, replacement and set prediction (flops)
+  mesi_e [DC_SETS-1:0][DC_WAYS-1:0]         state_q;
+  logic  [DC_SETS-1:0][PLRU_W-1:0]          plru_q;
+  logic  [SETPRED_N-1:0][DC_WAY_W-1:0]      setpred_q;
+
+  // Tag copies
+  logic [PIPES-1:0]                         tag_req;
+  logic [PIPES-1:0]                         tag_we;
+  logic [PIPES-1:0][DC_SET_W-1:0]           tag_addr;
+  logic [TAG_ROW_W-1:0]                     tag_wdata;
+  logic [PIPES-1:0][TAG_ROW_W-1:0]          tag_rdata;
+
+  // Data banks
+  logic [DC_BANKS-1:0]                      bank_req;
+  logic [DC_BANKS-1:0]                      bank_we;
+  logic [DC_BANKS-1:0][ROW_W-1:0]           bank_row;
+  logic [DC_BANKS-1:0][DW_BYTES-1:0]        bank_mask;
+  logic [DC_BANKS-1:0][XLEN-1:0]            bank_wdata;
+  logic [DC_BANKS-1:0][XLEN-1:0]            bank_rdata;
+
+  // Line pipe
+  line_stage_t                              lp0;
+  line_stage_t                              lp1_q;
+  logic                                     lp0_take_fill;
+  logic                                     lp0_take_own;
+  logic                                     lp0_take_iline;
+  logic                                     lp0_take_atomic;
+  logic                                     lp0_bank_use;
+  logic                                     lp1_bank_use;
+  logic                                     lp1_tag_write;
+  logic [DC_WAYS-1:0]                       lp1_hit_ways;
+  logic                                     lp1_hit;
+  logic [DC_WAY_W-1:0]                      lp1_hit_way;
+  mesi_e                                    lp1_hit_state;
+  line_event_t                              event_d;
+  line_event_t                              event_q;
+
+  // MSHR interface
+  logic                                     alloc_valid;
+  line_addr_t                               alloc_line;
+  miss_kind_e                               alloc_kind;
+  logic                                     alloc_free;
+  logic [MSHR_ID_W-1:0]                     alloc_id;
+  logic [NUM_MSHR-1:0]                      mshr_valid;
+  line_addr_t [NUM_MSHR-1:0]                mshr_line;
+  logic                                     fill_req;
+  logic [MSHR_ID_W-1:0]                     fill_id;
+  line_addr_t                               fill_line;
+  miss_kind_e                               fill_kind;
+  logic                                     fill_err;
+  logic                                     fill_shared;
+  logic                                     fill_dirty;
+  logic [LINE_BITS-1:0]                     fill_data;
+  logic                                     fill_done;
+  logic                                     fill_reissue;
+  logic [1:0]                               iline_busy;
+  logic                                     iline_miss;
+  iline_resp_t                              iline_bus_resp;
+
+  // Eviction buffer interface
+  logic                                     evb_push;
+  logic                                     evb_free;
+  logic [NUM_EVB-1:0]                       evb_valid;
+  line_addr_t [NUM_EVB-1:0]                 evb_line;
+  logic                                     wb_error;
+
+  // I-cache hit sender
+  logic                                     iline_capture_q;
+  logic                                     iline_send_q;
+  logic [BEAT_W-1:0]                        iline_beat_q;
+  logic                                     iline_buf_q;
+  logic [LINE_BITS-1:0]                     iline_data_q;
+
+  // Load pipes
+  logic [PIPES-1:0]                         a2_hit;
+  logic [PIPES-1:0][DC_WAY_W-1:0]           a2_way;
+  logic [PIPES-1:0][DC_SET_W-1:0]           a2_set;
+  logic [PIPES-1:0][SETPRED_HASH_W-1:0]     a2_hash;
+  logic [PIPES-1:0]                         a3_stale;
+  logic [PIPES-1:0]                         a3_shared;
+  logic [PIPES-1:0]                         a0_tag_grant;
+  logic [PIPES-1:0]                         a0_bank_grant;
+  logic [PIPES-1:0][DC_WAY_W-1:0]           a0_pred_way;
+
+  // Atomics
+  logic                                     atomic_wait;
+  logic                                     atomic_need_line;
+  logic                                     atomic_bank_read;
+  logic                                     atomic_bank_write;
+  logic [ROW_W-1:0]                         atomic_row;
+  logic [DC_BANK_W-1:0]                     atomic_bank;
+  logic [DW_BYTES-1:0]                      atomic_mask;
+  logic [XLEN-1:0]                          atomic_wdata;
+  logic                                     lock_valid;
+  logic [DC_SET_W-1:0]                      lock_set;
+  logic [DC_WAY_W-1:0]                      lock_way;
+
+  // I/O access
+  logic                                     io_read;
+  logic                                     io_write;
+  paddr_t                                   io_addr;
+  logic [2:0]                               io_size;
+  logic [AXI_DATA_W-1:0]                    io_wdata;
+  logic [AXI_STRB_W-1:0]                    io_wstrb;
+  logic                                     io_r_valid;
+  logic                                     io_r_err;
+  logic                                     io_b_valid;
+  logic                                     io_b_err;
+
+  // Drain
+  logic [DC_SET_W-1:0]                      drain_set;
+  logic [DC_BANK_W-1:0]                     drain_bank;
+  logic                                     drain_bank_free;
+  logic                                     drain_guard;
+  logic                                     drain_owned;
+  logic                                     drain_fire;
+
+  // ==========================================================================
+  // HELPERS
+  // ==========================================================================
+  function automatic logic [DC_WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
+    logic [DC_WAY_W-1:0] way;
+    way[2] = tree[0];
+    way[1] = tree[1 + way[2]];
+    way[0] = tree[3 + {way[2], way[1]}];
+    return way;
+  endfunction
+
+  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree,
+                                                   logic [DC_WAY_W-1:0] way);
+    logic [PLRU_W-1:0] next;
+    next = tree;
+    next[0] = ~way[2];
+    next[1 + way[2]] = ~way[1];
+    next[3 + {way[2], way[1]}] = ~way[0];
+    return next;
+  endfunction
+
+  function automatic logic [DC_TAG_W-1:0] row_tag(logic [TAG_ROW_W-1:0] row,
+                                                  logic [DC_WAY_W-1:0] way);
+    return row[way*DC_TAG_W +: DC_TAG_W];
+  endfunction
+
+  // ==========================================================================
+  // RESET WALK
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b1;
+      walk_set_q    <= '0;
+    end else if (walk_active_q) begin
+      walk_set_q <= walk_set_q + 1'b1;
+      if (walk_set_q == DC_SET_W'(DC_SETS - 1)) begin
+        walk_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign walk_done = !walk_active_q;
+
+  // ==========================================================================
+  // LINE PIPE SELECT (LP0)
+  // ==========================================================================
+  // LP0 reads copy 0 of the tags and, for a fill, the victim's data on the
+  // edge that ends it. LP1 writes on the next edge. A new op only enters LP0
+  // while LP1 is empty, because the tag RAMs have one port.
+  logic                  lp_idle;
+  logic [DC_SET_W-1:0]   fill_set;
+  logic [DC_WAYS-1:0]    fill_set_valid;
+  logic [DC_WAY_W-1:0]   fill_victim;
+  logic                  fill_victim_dirty;
+
+  assign lp_idle  = walk_done && (lp1_q.op == LP_NONE);
+  assign fill_set = fill_line[DC_SET_W-1:0];
+
+  always_comb begin
+    for (int w = 0; w < DC_WAYS; w++) begin
+      fill_set_valid[w] = (state_q[fill_set][w] != MESI_I);
+    end
+    fill_victim = plru_victim(plru_q[fill_set]);
+    // The line of an AMO between its read and its write is never the victim
+    if (lock_valid && lock_set == fill_set && lock_way == fill_victim) begin
+      fill_victim[0] = ~fill_victim[0];
+    end
+    for (int w = DC_WAYS - 1; w >= 0; w--) begin
+      if (!fill_set_valid[w]) begin
+        fill_victim = DC_WAY_W'(w);
+      end
+    end
+    fill_victim_dirty = (state_q[fill_set][fill_victim] == MESI_M);
+  end
+
+  assign lp0_take_fill  = lp_idle && fill_req
+                          && (fill_err || fill_kind == MISS_UPGRADE
+                              || !fill_victim_dirty || evb_free);
+  assign lp0_take_own   = lp_idle && !lp0_take_fill && lsu_dcu_own_i.valid;
+  always_comb begin
+    atomic_wait = 1'b0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      atomic_wait |= mshr_valid[i]
+                     && (mshr_line[i] == lsu_dcu_atomic_i.paddr[PADDR_W-1:LINE_OFF_W]);
+    end
+  end
+
+  assign lp0_take_atomic = lp_idle && !lp0_take_fill && !lp0_take_own
+                           && lsu_dcu_atomic_i.valid && !atomic_wait;
+  assign lp0_take_iline = lp_idle && !lp0_take_fill && !lp0_take_own && !lp0_take_atomic
+                          && ifu_dcu_iline_i.valid
+                          && !iline_capture_q && !iline_send_q
+                          && !iline_busy[ifu_dcu_iline_i.buf_id];
+
+  always_comb begin
+    lp0        = '0;
+    lp0.op     = LP_NONE;
+    lp0.kind   = MISS_READ;
+    if (lp0_take_fill) begin
+      lp0.op     = (fill_kind == MISS_UPGRADE && !fill_err) ? LP_UPGRADE : LP_FILL;
+      lp0.line   = fill_line;
+      lp0.way    = fill_victim;
+      lp0.mshr   = fill_id;
+      lp0.err    = fill_err;
+      lp0.shared = fill_shared;
+      lp0.dirty  = fill_dirty;
+      lp0.kind   = fill_kind;
+    end else if (lp0_take_own) begin
+      lp0.op     = LP_OWN;
+      lp0.line   = lsu_dcu_own_i.paddr[PADDR_W-1:LINE_OFF_W];
+    end else if (lp0_take_atomic) begin
+      lp0.op     = LP_ATOMIC;
+      lp0.line   = lsu_dcu_atomic_i.paddr[PADDR_W-1:LINE_OFF_W];
+    end else if (lp0_take_iline) begin
+      lp0.op     = LP_ILINE;
+      lp0.line   = ifu_dcu_iline_i.line;
+      lp0.buf_id = ifu_dcu_iline_i.buf_id;
+    end
+    lp0.set = lp0.line[DC_SET_W-1:0];
+  end
+
+  assign lp0_bank_use = (lp0.op == LP_FILL) && !lp0.err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp1_q      <= '0;
+      lp1_q.op   <= LP_NONE;
+      lp1_q.kind <= MISS_READ;
+    end else begin
+      lp1_q <= lp0;
+    end
+  end
+
+  assign dcu_ifu_iline_ready_o = lp0_take_iline;
+
+  // ==========================================================================
+  // LINE PIPE LOOKUP AND WRITE (LP1)
+  // ==========================================================================
+  logic [DC_TAG_W-1:0] lp1_tag;
+
+  assign lp1_tag = lp1_q.line[LINE_W-1:DC_SET_W];
+
+  always_comb begin
+    lp1_hit_way = '0;
+    for (int w = 0; w < DC_WAYS; w++) begin
+      lp1_hit_ways[w] = (state_q[lp1_q.set][w] != MESI_I)
+                        && (row_tag(tag_rdata[0], DC_WAY_W'(w)) == lp1_tag);
+    end
+    lp1_hit = |lp1_hit_ways;
+    for (int w = DC_WAYS - 1; w >= 0; w--) begin
+      if (lp1_hit_ways[w]) begin
+        lp1_hit_way = DC_WAY_W'(w);
+      end
+    end
+    lp1_hit_state = state_q[lp1_q.set][lp1_hit_way];
+  end
+
+  logic  lp1_fill;
+  mesi_e lp1_fill_state;
+
+  assign lp1_fill      = (lp1_q.op == LP_FILL) && !lp1_q.err;
+  assign lp1_tag_write = lp1_fill;
+  assign lp1_bank_use  = lp1_fill || (lp1_q.op == LP_ILINE) || (lp1_q.op == LP_ATOMIC);
+
+  always_comb begin
+    if (lp1_q.kind == MISS_READ && lp1_q.shared) begin
+      lp1_fill_state = MESI_S;
+    end else if (lp1_q.dirty) begin
+      lp1_fill_state = MESI_M;
+    end else begin
+      lp1_fill_state = MESI_E;
+    end
+  end
+
+  // New tag row: the row read in LP0 with the victim's tag replaced
+  always_comb begin
+    tag_wdata = tag_rdata[0];
+    tag_wdata[lp1_q.way*DC_TAG_W +: DC_TAG_W] = lp1_tag;
+    if (walk_active_q) begin
+      tag_wdata = '0;
+    end
+  end
+
+  // Dirty victim to the eviction buffer
+  logic [LINE_BITS-1:0] victim_data;
+  line_addr_t           victim_line;
+
+  always_comb begin
+    for (int b = 0; b < DC_BANKS; b++) begin
+      victim_data[b*XLEN +: XLEN] = bank_rdata[b];
+    end
+    victim_line = {row_tag(tag_rdata[0], lp1_q.way), lp1_q.set};
+  end
+
+  assign evb_push = lp1_fill && (state_q[lp1_q.set][lp1_q.way] == MESI_M);
+
+  // Ownership and MSHR outcomes of LP1
+  logic                 own_join;
+  logic                 own_need_alloc;
+  logic                 own_alloc;
+
+  always_comb begin
+    own_join = 1'b0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      own_join |= mshr_valid[i] && (mshr_line[i] == lp1_q.line);
+    end
+  end
+
+  assign own_need_alloc = (((lp1_q.op == LP_OWN)
+                            && !(lp1_hit && lp1_hit_state inside {MESI_E, MESI_M}))
+                           || atomic_need_line)
+                          && !own_join;
+  assign own_alloc      = own_need_alloc && alloc_free;
+
+  assign dcu_lsu_own_ready_o = (lp1_q.op == LP_OWN) && (!own_need_alloc || alloc_free);
+
+  assign fill_done    = (lp1_q.op == LP_FILL)
+                        || ((lp1_q.op == LP_UPGRADE) && lp1_hit && lp1_hit_state == MESI_S);
+  assign fill_reissue = (lp1_q.op == LP_UPGRADE) && !(lp1_hit && lp1_hit_state == MESI_S);
+  assign iline_miss   = (lp1_q.op == LP_ILINE) && !lp1_hit;
+
+  // ==========================================================================
+  // LINE EVENTS
+  // ==========================================================================
+  always_comb begin
+    event_d        = '0;
+    event_d.kind   = LINE_FILL;
+    event_d.state  = MESI_I;
+    event_d.set    = lp1_q.set;
+    event_d.line   = lp1_q.line;
+    event_d.mshr   = lp1_q.mshr;
+    unique case (lp1_q.op)
+      LP_FILL: begin
+        event_d.valid      = 1'b1;
+        event_d.way        = lp1_q.way;
+        event_d.state      = lp1_q.err ? MESI_I : lp1_fill_state;
+        event_d.mshr_valid = 1'b1;
+        event_d.err        = lp1_q.err;
+      end
+      LP_UPGRADE: begin
+        event_d.valid      = fill_done;
+        event_d.way        = lp1_hit_way;
+        event_d.state      = MESI_E;
+        event_d.mshr_valid = 1'b1;
+      end
+      LP_OWN: begin
+        event_d.valid      = lp1_hit && (lp1_hit_state inside {MESI_E, MESI_M});
+        event_d.way        = lp1_hit_way;
+        event_d.state      = lp1_hit_state;
+      end
+      default: begin
+        event_d.valid      = 1'b0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q       <= '0;
+      event_q.kind  <= LINE_FILL;
+      event_q.state <= MESI_I;
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  assign dcu_lsu_event_o = event_q;
+
+  // ==========================================================================
+  // I-CACHE HIT SENDER
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iline_capture_q <= 1'b0;
+      iline_send_q    <= 1'b0;
+      iline_beat_q    <= '0;
+      iline_buf_q     <= 1'b0;
+    end else begin
+      iline_capture_q <= (lp1_q.op == LP_ILINE) && lp1_hit;
+      if (lp1_q.op == LP_ILINE) begin
+        iline_buf_q <= lp1_q.buf_id;
+      end
+      if (iline_capture_q) begin
+        iline_send_q <= 1'b1;
+        iline_beat_q <= '0;
+      end else if (iline_send_q) begin
+        iline_beat_q <= iline_beat_q + 1'b1;
+        if (iline_beat_q == BEAT_W'(LINE_BEATS - 1)) begin
+          iline_send_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iline_capture_q) begin
+      iline_data_q <= victim_data;
+    end
+  end
+
+  always_comb begin
+    if (iline_send_q) begin
+      dcu_ifu_iline_o        = '0;
+      dcu_ifu_iline_o.valid  = 1'b1;
+      dcu_ifu_iline_o.buf_id = iline_buf_q;
+      dcu_ifu_iline_o.beat   = iline_beat_q;
+      dcu_ifu_iline_o.data   = iline_data_q[iline_beat_q*AXI_DATA_W +: AXI_DATA_W];
+      dcu_ifu_iline_o.last   = (iline_beat_q == BEAT_W'(LINE_BEATS - 1));
+    end else begin
+      dcu_ifu_iline_o = iline_bus_resp;
+    end
+  end
+
+  // ==========================================================================
+  // LOAD PIPES A0: SET PREDICTION AND ARRAY GRANTS
+  // ==========================================================================
+  logic [DC_BANKS-1:0] load_bank_use;
+
+  always_comb begin
+    load_bank_use = '0;
+    for (int p = 0; p < PIPES; p++) begin
+      a0_pred_way[p] = setpred_q[lsu_dcu_req_i[p].hash];
+
+      a0_tag_grant[p] = walk_done && !lp1_tag_write && !(p == 0 && lp0.op != LP_NONE);
+
+      a0_bank_grant[p] = lsu_dcu_req_i[p].sta
+                         || (!lp0_bank_use && !lp1_bank_use
+                             && !load_bank_use[lsu_dcu_req_i[p].bank]
+                             && !(lsu_dcu_drain_i.valid && lsu_dcu_drain_i.urgent
+                                  && drain_guard && drain_owned
+                                  && drain_bank == lsu_dcu_req_i[p].bank));
+
+      if (lsu_dcu_req_i[p].valid && !lsu_dcu_req_i[p].sta && a0_bank_grant[p]
+          && a0_tag_grant[p]) begin
+        load_bank_use[lsu_dcu_req_i[p].bank] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STORE DRAIN
+  // ==========================================================================
+  assign drain_set  = lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W];
+  assign drain_bank = lsu_dcu_drain_i.paddr[3 +: DC_BANK_W];
+
+  // The line pipe owns a way from its LP0 read until the LSU has seen its
+  // event, so a drain to that way waits.
+  assign drain_guard = !((lp0.op == LP_FILL && lp0.set == drain_set
+                          && lp0.way == lsu_dcu_drain_i.way)
+                      || (lp1_q.op == LP_FILL && lp1_q.set == drain_set
+                          && lp1_q.way == lsu_dcu_drain_i.way)
+                      || (event_q.valid && event_q.set == drain_set
+                          && event_q.way == lsu_dcu_drain_i.way));
+
+  assign drain_owned = state_q[drain_set][lsu_dcu_drain_i.way] inside {MESI_E, MESI_M};
+
+  assign drain_bank_free = !lp0_bank_use && !lp1_bank_use
+                           && (lsu_dcu_drain_i.urgent || !load_bank_use[drain_bank]);
+
+  assign dcu_lsu_drain_ready_o = walk_done && lsu_dcu_drain_i.valid && drain_bank_free
+                                 && drain_guard && drain_owned;
+  assign drain_fire            = dcu_lsu_drain_ready_o;
+
+  // ==========================================================================
+  // ARRAY PORTS
+  // ==========================================================================
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      tag_req[p]  = 1'b0;
+      tag_we[p]   = 1'b0;
+      tag_addr[p] = lsu_dcu_req_i[p].set;
+      if (walk_active_q) begin
+        tag_req[p]  = 1'b1;
+        tag_we[p]   = 1'b1;
+        tag_addr[p] = walk_set_q;
+      end else if (lp1_tag_write) begin
+        tag_req[p]  = 1'b1;
+        tag_we[p]   = 1'b1;
+        tag_addr[p] = lp1_q.set;
+      end else if (p == 0 && lp0.op != LP_NONE) begin
+        tag_req[p]  = 1'b1;
+        tag_addr[p] = lp0.set;
+      end else if (lsu_dcu_req_i[p].valid) begin
+        tag_req[p]  = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < DC_BANKS; b++) begin
+      bank_req[b]   = 1'b0;
+      bank_we[b]    = 1'b0;
+      bank_row[b]   = '0;
+      bank_mask[b]  = '1;
+      bank_wdata[b] = fill_data[b*XLEN +: XLEN];
+      if (lp1_fill) begin
+        bank_req[b] = 1'b1;
+        bank_we[b]  = 1'b1;
+        bank_row[b] = {lp1_q.set, lp1_q.way};
+      end else if (lp1_q.op == LP_ILINE) begin
+        bank_req[b] = lp1_hit;
+        bank_row[b] = {lp1_q.set, lp1_hit_way};
+      end else if (lp1_q.op == LP_ATOMIC) begin
+        bank_req[b]   = (atomic_bank_read || atomic_bank_write) && atomic_bank == DC_BANK_W'(b);
+        bank_we[b]    = atomic_bank_write;
+        bank_row[b]   = atomic_row;
+        bank_mask[b]  = atomic_mask;
+        bank_wdata[b] = atomic_wdata;
+      end else if (lp0_bank_use) begin
+        bank_req[b] = fill_victim_dirty;
+        bank_row[b] = {lp0.set, lp0.way};
+      end else if (drain_fire && drain_bank == DC_BANK_W'(b)
+                   && (lsu_dcu_drain_i.urgent || !load_bank_use[b])) begin
+        bank_req[b]   = 1'b1;
+        bank_we[b]    = 1'b1;
+        bank_row[b]   = {drain_set, lsu_dcu_drain_i.way};
+        bank_mask[b]  = lsu_dcu_drain_i.mask;
+        bank_wdata[b] = lsu_dcu_drain_i.data;
+      end else begin
+        for (int p = PIPES - 1; p >= 0; p--) begin
+          if (lsu_dcu_req_i[p].valid && !lsu_dcu_req_i[p].sta && a0_bank_grant[p]
+              && a0_tag_grant[p] && lsu_dcu_req_i[p].bank == DC_BANK_W'(b)) begin
+            bank_req[b] = 1'b1;
+            bank_row[b] = {lsu_dcu_req_i[p].set, a0_pred_way[p]};
+          end
+        end
+      end
+    end
+  end
+
+  enc_dcu_data u_data (
+    .clk_i        (clk_i),
+    .bank_req_i   (bank_req),
+    .bank_we_i    (bank_we),
+    .bank_row_i   (bank_row),
+    .bank_mask_i  (bank_mask),
+    .bank_wdata_i (bank_wdata),
+    .bank_rdata_o (bank_rdata)
+  );
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_tag_copy
+    enc_ram_1p #(
+      .DEPTH (DC_SETS),
+      .WIDTH (TAG_ROW_W)
+    ) u_tags (
+      .clk_i   (clk_i),
+      .req_i   (tag_req[p]),
+      .we_i    (tag_we[p]),
+      .addr_i  (tag_addr[p]),
+      .wdata_i (tag_wdata),
+      .rdata_o (tag_rdata[p])
+    );
+  end
+
+  // ==========================================================================
+  // LOAD PIPES A1 TO A3
+  // ==========================================================================
+  for (genvar p = 0; p < PIPES; p++) begin : g_load
+    enc_dcu_load u_load (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (lsu_dcu_req_i[p]),
+      .reject_i        (!a0_tag_grant[p] || !a0_bank_grant[p]),
+      .pred_way_i      (a0_pred_way[p]),
+      .tag_rdata_i     (tag_rdata[p]),
+      .bank_rdata_i    (bank_rdata),
+      .state_i         (state_q),
+      .tag_write_i     (lp1_tag_write),
+      .tag_write_set_i (lp1_q.set),
+      .tag_i           (lsu_dcu_tag_i[p]),
+      .resp_o          (dcu_lsu_resp_o[p]),
+      .hit_o           (a2_hit[p]),
+      .way_o           (a2_way[p]),
+      .set_o           (a2_set[p]),
+      .hash_o          (a2_hash[p]),
+      .a3_stale_o      (a3_stale[p]),
+      .a3_shared_o     (a3_shared[p])
+    );
+  end
+
+  // ==========================================================================
+  // MISS REQUESTS (A3)
+  // ==========================================================================
+  // One MSHR is allocated a cycle: LP1 ownership first, then pipe 0, then
+  // pipe 1. A later request to the line allocated in the same cycle joins it.
+  always_comb begin
+    logic       taken;
+    line_addr_t taken_line;
+
+    alloc_valid = own_alloc;
+    alloc_line  = lp1_q.line;
+    alloc_kind  = (lp1_hit && lp1_hit_state == MESI_S) ? MISS_UPGRADE : MISS_UNIQUE;
+    taken       = own_alloc;
+    taken_line  = lp1_q.line;
+
+    for (int p = 0; p < PIPES; p++) begin
+      line_addr_t line;
+      logic       joins;
+      logic [MSHR_ID_W-1:0] join_id;
+
+      line    = lsu_dcu_miss_i[p].paddr[PADDR_W-1:LINE_OFF_W];
+      joins    = 1'b0;
+      join_id = '0;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (mshr_valid[i] && mshr_line[i] == line) begin
+          joins    = 1'b1;
+          join_id = MSHR_ID_W'(i);
+        end
+      end
+      if (taken && taken_line == line) begin
+        joins    = 1'b1;
+        join_id = alloc_id;
+      end
+
+      dcu_lsu_miss_o[p].ack  = 1'b0;
+      dcu_lsu_miss_o[p].mshr = join_id;
+      if (lsu_dcu_miss_i[p].valid && walk_done && !a3_stale[p]) begin
+        if (joins) begin
+          dcu_lsu_miss_o[p].ack = 1'b1;
+        end else if (!taken && alloc_free) begin
+          dcu_lsu_miss_o[p].ack  = 1'b1;
+          dcu_lsu_miss_o[p].mshr = alloc_id;
+          taken       = 1'b1;
+          taken_line  = line;
+          alloc_valid = 1'b1;
+          alloc_line  = line;
+          if (!lsu_dcu_miss_i[p].own) begin
+            alloc_kind = MISS_READ;
+          end else if (a3_shared[p]) begin
+            alloc_kind = MISS_UPGRADE;
+          end else begin
+            alloc_kind = MISS_UNIQUE;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // LINE STATES, REPLACEMENT AND SET PREDICTOR
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int set = 0; set < DC_SETS; set++) begin
+        for (int w = 0; w < DC_WAYS; w++) begin
+          state_q[set][w] <= MESI_I;
+        end
+      end
+      plru_q    <= '0;
+      setpred_q <= '0;
+    end else begin
+      for (int p = 0; p < PIPES; p++) begin
+        if (a2_hit[p]) begin
+          plru_q[a2_set[p]] <= plru_touch(plru_q[a2_set[p]], a2_way[p]);
+        end
+        if (dcu_lsu_resp_o[p].set_mispredict) begin
+          setpred_q[a2_hash[p]] <= a2_way[p];
+        end
+      end
+
+      if (lp1_fill) begin
+        state_q[lp1_q.set][lp1_q.way] <= lp1_fill_state;
+        plru_q[lp1_q.set] <= plru_touch(plru_q[lp1_q.set], lp1_q.way);
+      end
+      if (lp1_q.op == LP_UPGRADE && fill_done) begin
+        state_q[lp1_q.set][lp1_hit_way] <= MESI_E;
+      end
+      if (drain_fire) begin
+        state_q[drain_set][lsu_dcu_drain_i.way] <= MESI_M;
+      end
+      if (atomic_bank_write) begin
+        state_q[lp1_q.set][lp1_hit_way] <= MESI_M;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MISSES AND WRITE-BACKS
+  // ==========================================================================
+  enc_dcu_mshr u_mshr (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .walk_done_i       (walk_done),
+    .alloc_valid_i     (alloc_valid),
+    .alloc_line_i      (alloc_line),
+    .alloc_kind_i      (alloc_kind),
+    .alloc_free_o      (alloc_free),
+    .alloc_id_o        (alloc_id),
+    .entry_valid_o     (mshr_valid),
+    .entry_line_o      (mshr_line),
+    .fill_req_o        (fill_req),
+    .fill_id_o         (fill_id),
+    .fill_line_o       (fill_line),
+    .fill_kind_o       (fill_kind),
+    .fill_err_o        (fill_err),
+    .fill_shared_o     (fill_shared),
+    .fill_dirty_o      (fill_dirty),
+    .fill_take_i       (lp0_take_fill),
+    .fill_read_id_i    (lp1_q.mshr),
+    .fill_read_data_o  (fill_data),
+    .fill_done_i       (fill_done),
+    .fill_reissue_i    (fill_reissue),
+    .fill_done_id_i    (lp1_q.mshr),
+    .evb_valid_i       (evb_valid),
+    .evb_line_i        (evb_line),
+    .iline_miss_i      (iline_miss),
+    .iline_miss_buf_i  (lp1_q.buf_id),
+    .iline_miss_line_i (lp1_q.line),
+    .iline_busy_o      (iline_busy),
+    .iline_hold_i      (iline_send_q),
+    .iline_resp_o      (iline_bus_resp),
+    .io_read_i         (io_read),
+    .io_addr_i         (io_addr),
+    .io_size_i         (io_size),
+    .io_r_valid_o      (io_r_valid),
+    .io_r_err_o        (io_r_err),
+    .axi_arvalid_o     (axi_arvalid_o),
+    .axi_arready_i     (axi_arready_i),
+    .axi_arid_o        (axi_arid_o),
+    .axi_araddr_o      (axi_araddr_o),
+    .axi_arsnoop_o     (axi_arsnoop_o),
+    .axi_arlen_o       (axi_arlen_o),
+    .axi_arsize_o      (axi_arsize_o),
+    .axi_arcache_o     (axi_arcache_o),
+    .axi_ardomain_o    (axi_ardomain_o),
+    .axi_rvalid_i      (axi_rvalid_i),
+    .axi_rready_o      (axi_rready_o),
+    .axi_rid_i         (axi_rid_i),
+    .axi_rdata_i       (axi_rdata_i),
+    .axi_rresp_i       (axi_rresp_i),
+    .axi_rlast_i       (axi_rlast_i),
+    .axi_rack_o        (axi_rack_o)
+  );
+
+  enc_dcu_evict u_evict (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .walk_done_i   (walk_done),
+    .push_i        (evb_push),
+    .push_line_i   (victim_line),
+    .push_data_i   (victim_data),
+    .free_o        (evb_free),
+    .entry_valid_o (evb_valid),
+    .entry_line_o  (evb_line),
+    .wb_error_o    (wb_error),
+    .io_write_i    (io_write),
+    .io_addr_i     (io_addr),
+    .io_size_i     (io_size),
+    .io_wdata_i    (io_wdata),
+    .io_wstrb_i    (io_wstrb),
+    .io_b_valid_o  (io_b_valid),
+    .io_b_err_o    (io_b_err),
+    .axi_awvalid_o (axi_awvalid_o),
+    .axi_awready_i (axi_awready_i),
+    .axi_awid_o    (axi_awid_o),
+    .axi_awaddr_o  (axi_awaddr_o),
+    .axi_awlen_o   (axi_awlen_o),
+    .axi_awsize_o  (axi_awsize_o),
+    .axi_awcache_o (axi_awcache_o),
+    .axi_awsnoop_o (axi_awsnoop_o),
+    .axi_awdomain_o (axi_awdomain_o),
+    .axi_wvalid_o  (axi_wvalid_o),
+    .axi_wready_i  (axi_wready_i),
+    .axi_wdata_o   (axi_wdata_o),
+    .axi_wstrb_o   (axi_wstrb_o),
+    .axi_wlast_o   (axi_wlast_o),
+    .axi_bvalid_i  (axi_bvalid_i),
+    .axi_bready_o  (axi_bready_o),
+    .axi_bid_i     (axi_bid_i),
+    .axi_bresp_i   (axi_bresp_i),
+    .axi_wack_o    (axi_wack_o)
+  );
+
+  // ==========================================================================
+  // ATOMICS
+  // ==========================================================================
+  enc_dcu_atomic u_atomic (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .req_i           (lsu_dcu_atomic_i),
+    .ready_o         (dcu_lsu_atomic_ready_o),
+    .resp_o          (dcu_lsu_atomic_resp_o),
+    .lp1_atomic_i    (lp1_q.op == LP_ATOMIC),
+    .hit_i           (lp1_hit),
+    .hit_way_i       (lp1_hit_way),
+    .hit_state_i     (lp1_hit_state),
+    .need_line_o     (atomic_need_line),
+    .bank_read_o     (atomic_bank_read),
+    .bank_write_o    (atomic_bank_write),
+    .bank_row_o      (atomic_row),
+    .bank_o          (atomic_bank),
+    .bank_mask_o     (atomic_mask),
+    .bank_wdata_o    (atomic_wdata),
+    .bank_rdata_i    (bank_rdata),
+    .lock_valid_o    (lock_valid),
+    .lock_set_o      (lock_set),
+    .lock_way_o      (lock_way),
+    .evict_i         (lp1_fill && state_q[lp1_q.set][lp1_q.way] != MESI_I),
+    .evict_line_i    (victim_line),
+    .fill_err_i      (event_d.valid && event_d.err),
+    .fill_err_line_i (lp1_q.line)
+  );
+
+  // ==========================================================================
+  // I/O ACCESSES
+  // ==========================================================================
+  enc_dcu_io u_io (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .walk_done_i (walk_done),
+    .req_i       (lsu_dcu_io_i),
+    .ready_o     (dcu_lsu_io_ready_o),
+    .resp_o      (dcu_lsu_io_resp_o),
+    .read_o      (io_read),
+    .write_o     (io_write),
+    .addr_o      (io_addr),
+    .size_o      (io_size),
+    .wdata_o     (io_wdata),
+    .wstrb_o     (io_wstrb),
+    .r_valid_i   (io_r_valid),
+    .r_err_i     (io_r_err),
+    .r_data_i    (axi_rdata_i),
+    .b_valid_i   (io_b_valid),
+    .b_err_i     (io_b_err)
+  );
+
+  // ==========================================================================
+  // FIXED AXI ATTRIBUTES
+  // ==========================================================================
+  assign axi_arburst_o  = BURST_INCR;
+  assign axi_arlock_o   = 1'b0;
+  assign axi_arprot_o   = 3'b000;
+  assign axi_arbar_o    = BAR_NORMAL;
+  assign axi_awburst_o  = BURST_INCR;
+  assign axi_awlock_o   = 1'b0;
+  assign axi_awprot_o   = 3'b000;
+  assign axi_awbar_o    = BAR_NORMAL;
+
+  // ==========================================================================
+  // CHANNELS NOT BUILT YET
+  // ==========================================================================
+  // Snoops are not answered yet: ACREADY stays low, so the L2 must not snoop
+  // this core.
+  assign ace_acready_o          = 1'b0;
+  assign ace_crvalid_o          = 1'b0;
+  assign ace_crresp_o           = '0;
+  assign ace_cdvalid_o          = 1'b0;
+  assign ace_cddata_o           = '0;
+  assign ace_cdlast_o           = 1'b0;
+
+  // The snoop inputs are read once the snoop path is built. The write-back
+  // error waits for a port to the error record.
+  logic unused_inputs;
+  assign unused_inputs = ^{ace_acvalid_i, ace_acaddr_i,
+                           ace_acsnoop_i, ace_acprot_i, ace_crready_i, ace_cdready_i,
+                           wb_error};
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/dcu/enc_dcu_chk.sv

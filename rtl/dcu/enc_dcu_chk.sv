@@ -1,0 +1,139 @@
+// Assertions on the data cache, bound into enc_dcu.
+
+// The checker reads only some fields of the structs it is given, and its
+// disable condition samples the asynchronous reset.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+module enc_dcu_chk
+  import enc_pkg::*;
+  import enc_dcu_pkg::*;
+(
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               walk_active_q,
+  input  mesi_e [DC_SETS-1:0][DC_WAYS-1:0]   state_q,
+  input  drain_t                             lsu_dcu_drain_i,
+  input  logic                               dcu_lsu_drain_ready_o,
+  input  own_req_t                           lsu_dcu_own_i,
+  input  logic                               dcu_lsu_own_ready_o,
+  input  line_event_t                        dcu_lsu_event_o,
+  input  logic [NUM_LS_PIPES-1:0]            tag_we,
+  input  logic [NUM_LS_PIPES-1:0][DC_SET_W-1:0] tag_addr,
+  input  logic [NUM_MSHR-1:0]                mshr_valid,
+  input  line_addr_t [NUM_MSHR-1:0]          mshr_line,
+  input  logic [NUM_EVB-1:0]                 evb_valid,
+  input  line_addr_t [NUM_EVB-1:0]           evb_line,
+  input  logic                               axi_awvalid_o,
+  input  logic                               axi_awready_i,
+  input  logic [AXI_ID_W-1:0]                axi_awid_o,
+  input  logic [AXI_ADDR_W-1:0]              axi_awaddr_o,
+  input  logic                               axi_wvalid_o,
+  input  logic                               axi_wready_i,
+  input  logic [AXI_DATA_W-1:0]              axi_wdata_o,
+  input  logic                               axi_wlast_o,
+  input  logic                               axi_bvalid_i,
+  input  logic                               axi_bready_o,
+  input  logic                               axi_wack_o,
+  input  logic                               axi_arvalid_o,
+  input  logic                               axi_arready_i,
+  input  logic [AXI_ID_W-1:0]                axi_arid_o,
+  input  logic [AXI_ADDR_W-1:0]              axi_araddr_o,
+  input  logic [3:0]                         axi_arsnoop_o,
+  input  logic                               axi_rvalid_i,
+  input  logic                               axi_rready_o,
+  input  logic [AXI_ID_W-1:0]                axi_rid_i,
+  input  logic [3:0]                         axi_rresp_i,
+  input  logic                               axi_rlast_i,
+  input  logic                               axi_rack_o,
+  input  logic                               ace_acready_o
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ==========================================================================
+  // AXI HANDSHAKES
+  // ==========================================================================
+  ar_stable: assert property (
+    axi_arvalid_o && !axi_arready_i |=>
+      axi_arvalid_o && $stable(axi_arid_o) && $stable(axi_araddr_o) && $stable(axi_arsnoop_o));
+
+  aw_stable: assert property (
+    axi_awvalid_o && !axi_awready_i |=>
+      axi_awvalid_o && $stable(axi_awid_o) && $stable(axi_awaddr_o));
+
+  w_stable: assert property (
+    axi_wvalid_o && !axi_wready_i |=>
+      axi_wvalid_o && $stable(axi_wdata_o) && $stable(axi_wlast_o));
+
+  rack_after_last: assert property (
+    axi_rvalid_i && axi_rready_o && axi_rlast_i |=> axi_rack_o);
+
+  rack_only_after_last: assert property (
+    axi_rack_o |-> $past(axi_rvalid_i && axi_rready_o && axi_rlast_i));
+
+  wack_after_b: assert property (
+    axi_bvalid_i && axi_bready_o |=> axi_wack_o);
+
+  wack_only_after_b: assert property (
+    axi_wack_o |-> $past(axi_bvalid_i && axi_bready_o));
+
+  read_id_range: assert property (
+    axi_arvalid_o |-> axi_arid_o <= AXI_ID_IO);
+
+  write_id_range: assert property (
+    axi_awvalid_o |-> axi_awid_o <= AXI_ID_IO);
+
+  // ==========================================================================
+  // RESET WALK
+  // ==========================================================================
+  quiet_during_walk: assert property (
+    walk_active_q |-> !axi_arvalid_o && !axi_awvalid_o && !dcu_lsu_drain_ready_o);
+
+  no_snoop_accept: assert property (!ace_acready_o);
+
+  // ==========================================================================
+  // LINE STATES
+  // ==========================================================================
+  // A ReadNotSharedDirty fill never carries IsShared with PassDirty
+  no_shared_dirty_fill: assert property (
+    axi_rvalid_i && axi_rready_o && axi_rlast_i && axi_rid_i < AXI_ID_W'(NUM_MSHR) |->
+      !(axi_rresp_i[RRESP_IS_SHARED] && axi_rresp_i[RRESP_PASS_DIRTY]));
+
+  drain_into_owned: assert property (
+    dcu_lsu_drain_ready_o |->
+      state_q[lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W]][lsu_dcu_drain_i.way]
+        inside {MESI_E, MESI_M});
+
+  drain_needs_request: assert property (dcu_lsu_drain_ready_o |-> lsu_dcu_drain_i.valid);
+
+  own_ready_needs_request: assert property (dcu_lsu_own_ready_o |-> lsu_dcu_own_i.valid);
+
+  error_names_mshr: assert property (
+    dcu_lsu_event_o.valid && dcu_lsu_event_o.err |-> dcu_lsu_event_o.mshr_valid);
+
+  tag_copies_together: assert property (
+    tag_we[0] == tag_we[1] && (!tag_we[0] || tag_addr[0] == tag_addr[1]));
+
+  // ==========================================================================
+  // MSHRS AND EVICTION BUFFER
+  // ==========================================================================
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_mshr
+    for (genvar j = i + 1; j < NUM_MSHR; j++) begin : g_pair
+      mshr_lines_differ: assert property (
+        mshr_valid[i] && mshr_valid[j] |-> mshr_line[i] != mshr_line[j]);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_EVB; i++) begin : g_evb
+    for (genvar j = i + 1; j < NUM_EVB; j++) begin : g_pair
+      evb_lines_differ: assert property (
+        evb_valid[i] && evb_valid[j] |-> evb_line[i] != evb_line[j]);
+    end
+  end
+
+endmodule
+
+bind enc_dcu enc_dcu_chk u_chk (.*);
