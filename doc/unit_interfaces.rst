@@ -225,7 +225,14 @@ channels are valid/ready, one request in flight per channel, answered on
 their response struct.
 
 A refill event also stands for the eviction of the line that was in its
-way. A drained doubleword is visible to loads whose A1 is three or more
+way. ``dcu_lsu_miss.ack`` is also low when the line pipe wrote the set after
+the request's tag read; the LSU then recycles the op at once.
+``bank_conflict`` covers every array reject (bank, tag copy, reset walk,
+stale tag read). An ownership request that finds its line in E or M is
+answered by a ``LINE_FILL`` event with ``mshr_valid`` low. I/O and atomic
+data are right-aligned and not sign-extended. The I/O response is valid the
+cycle after the last R beat or the B handshake, and the atomic response the
+cycle after ready. ``dcu_ifu_iline`` beats have no backpressure. A drained doubleword is visible to loads whose A1 is three or more
 cycles after the cycle the drain is accepted; the LSU forwards it from the
 SQ until then.
 
