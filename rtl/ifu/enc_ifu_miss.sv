@@ -73,8 +73,12 @@ module enc_ifu_miss
     iline_o.valid  = request != '0;
     iline_o.buf_id = select;
     iline_o.line   = line_q[select];
-    sent           = '0;
-    sent[select]   = iline_o.valid && iline_ready_i;
+  end
+
+  // Kept apart from the request so the ready does not loop back into it
+  always_comb begin
+    sent         = '0;
+    sent[select] = (request != '0) && iline_ready_i;
   end
 
   // ==========================================================================
