@@ -1,0 +1,382 @@
+Fixed-point unit (enc_fxu)
+==========================
+
+The FXU holds the integer physical register file and the two fixed-point
+pipes. FX0 has an ALU with branch resolution, the multiplier and the
+divider, and it runs the system ops. FX1 has an ALU with branch resolution.
+Both pipes take store-data ops with integer data. The unit also reads the
+integer operands of the two load-store pipes and of the FP pipe, so every
+integer register read in the core happens here.
+
+Pipeline
+--------
+
+Each FX pipe has three stages after issue. The ISU's issue register is valid
+in RF, where the registers are read. EX computes, and WB writes the register
+file and reports the finish. An op issued in cycle t is in RF in t+1, in EX
+in t+2 and in WB in t+3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - FX0
+     - FX1
+   * - RF
+     - register read with bypass, PC table read, kill and flush check
+     - same
+   * - EX
+     - ALU, branch check, STD data, system-op request, multiplier stage 1,
+       divider start
+     - ALU, branch check, STD data
+   * - WB
+     - register write and finish, also for the product (three cycles after
+       EX) and the quotient or remainder
+     - register write and finish
+
+The multiplier takes three stages: thirty-two 16 x 8 partial products, a
+carry-save tree over the partial products and the sign corrections, and a
+128-bit final add. The partial products are kept short so that they fit
+behind the operand bypass in the first stage. Its result is in WB in t+5 for an op issued in t, which
+matches ``LAT_MUL``. The ISU reserves FX0's write slot for it.
+
+Register file and bypass
+------------------------
+
+``prf_q`` holds 96 registers of 64 bits in flops. Register 0 is x0, reads
+as zero and is never written. There are five write ports and seven read
+ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Source or user
+     - Cycle
+   * - write FX0, FX1
+     - WB register of each pipe
+     - WB
+   * - write LS0, LS1
+     - ``lsu_wb`` without ``is_fp``
+     - A3
+   * - write FP
+     - ``fpu_fxu_wb``
+     - FP WB
+   * - read FX0, FX1 (two each)
+     - sources 1 and 2 of the op in RF
+     - RF
+   * - read LS0, LS1
+     - source 1 (base) of the op in RF, out on ``fxu_lsu_base`` in A0
+     - RF
+   * - read FP
+     - source 1 when it is an integer register, out on ``fxu_fpu_operand``
+     - RF
+
+A read in RF takes the register file value, or the data of any write port
+that writes the same register in that cycle. The value is registered, and in
+the next cycle (EX, A0 or the first FP execute cycle) it is replaced by the
+FX0 or FX1 WB result if one of them writes the register. The select for that
+second level is found in RF, from the destinations that will be in WB next
+cycle (the op in EX, a product in stage 2, or a quotient being written), and
+registered, so only a two-way mux sits in front of the ALU. These two
+levels cover every producer:
+
+* an ALU op issued one cycle before its consumer is in WB during the
+  consumer's EX,
+* an ALU op two cycles ahead, a load in A3 (consumer issued four cycles
+  after the load) and an FP result are written during the consumer's RF,
+* a product is in WB during the EX of a consumer issued three cycles after
+  the multiply, and a quotient during the EX of a consumer issued in the
+  cycle of the divider's wakeup.
+
+A source that is not valid or that is an FP register reads as zero. Reads of
+a tag beyond register 95 also return zero, so the netlist stays defined.
+
+The WB registers write the file even when their op was flushed in that
+cycle. The register is free until a later dispatch allocates it, and its new
+producer writes later still, so the stale value is never read. Keeping the
+flush out of the write enable keeps it off the bypass path. Finishes of
+flushed ops are suppressed.
+
+ALU and branches
+----------------
+
+The ALU implements every RV64I operation of ``alu_op_e``, including the word
+forms. The second operand is source 2 when it is valid and the immediate
+otherwise. LUI takes ``imm`` as it is (the decoder already shifted it), and
+AUIPC adds it to the op's PC.
+
+The PC of an op is read in RF from a 24-entry table indexed by the GCT
+entry, which ``map_rename`` writes with the group's start PC, plus the op's
+``pc_offset``. JAL and JALR write their link (PC plus 2 or 4).
+
+Every branch is checked in EX:
+
+* Conditional branches compare the two sources, and the target is PC plus
+  the immediate.
+* JALR's target is source 1 plus the immediate with bit 0 cleared.
+* A mispredict is a direction different from ``pred_taken``, or a taken
+  branch whose target differs from ``pred_target``.
+* JAL never mispredicts and has no branch-queue entry, but it reports
+  ``taken`` and ``next_pc`` in its finish like every taken branch.
+
+The JALR target check does not wait for the add. RF computes the predicted
+target minus the immediate, and EX compares source 1 with that value and
+with the value one higher (bit 0 of the sum is cleared). The target itself
+is still added for the redirect and the resolve bus.
+
+``fxu_isu_resolve`` carries the outcome of every branch except JAL in EX.
+The mispredict is registered, so ``fxu_redirect`` is valid for one cycle,
+in the cycle after EX. When both pipes mispredict in one cycle the older
+branch (by GCT tag, then slot) wins. The return-stack kind follows the
+link-register convention: a link destination makes a call, a JALR from a
+link register without a link destination makes a return.
+
+Flushes
+-------
+
+An op is dropped in any stage when ``gct_flush`` is high, or when the
+current ``fxu_redirect`` names an older branch (a younger group, or a younger
+slot of the branch's group). Ops in RF are also checked against the flush
+and the redirect of the cycle before, because the ISU may still issue in the
+cycle it sees them. ``isu_fx_kill`` drops the op in RF. The multiplier
+stages, the divider and the finish queue apply the same rule.
+
+Store data and system ops
+-------------------------
+
+An ``FU_STD`` op takes its data from source 2, as the decoder cracks it, and
+drives ``fxu_lsu_std`` in EX. It finishes in WB like every other op.
+
+An ``FU_SYS`` op drives ``fxu_gct_sys`` in EX and uses ``gct_fxu_sys`` in the
+same cycle. The request carries the CSR address from ``imm[11:0]``, source 1
+or the zero-extended ``imm[16:12]`` for the immediate forms, source 2, and
+the zero flags (for the immediate forms, ``rs1_zero`` means the immediate is
+zero). The op writes the old CSR value to its destination, or finishes with
+``EXC_ILLEGAL`` and a tval of zero when the GCT refuses it.
+
+Ops that arrive with ``uop.exc`` set finish with that cause and write
+nothing. The tval is the PC (plus 2 for a fault on the second half) for
+fetch faults and ``imm`` otherwise.
+
+Divider
+-------
+
+The divider is radix 4 and takes one division at a time. The ISU holds the
+next DIV until the divider's wakeup. It works on magnitudes, with the word
+forms sign- or zero-extended to 64 bits first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycles
+     - Work
+   * - ABS
+     - 1
+     - magnitudes, result signs, divide by zero
+   * - NORM
+     - 1
+     - skip the dividend's leading zeros in pairs, divisor times 2 and 3
+   * - ITER
+     - 0 to 32, at least 1
+     - two quotient bits a cycle from three parallel subtracts
+   * - FIX
+     - 1
+     - select quotient or remainder, lower half of the sign correction
+   * - SIGN
+     - 1
+     - upper half of the sign correction, divide by zero, word result
+   * - WAIT
+     - 1 or more
+     - claim FX0's write slot two cycles ahead
+   * - WRITE
+     - 1
+     - result into FX0's WB register
+
+The number of iterations is half the dividend's significant bits, which is
+the early out. When the write slot is free at once, a full 64-bit division
+takes 39 cycles from EX to WB and a word division at most 23. Each subtract
+of an iteration is split in the middle, with the upper half computed for
+both borrows, and the sign correction is split the same way over FIX and
+SIGN, so no cycle holds a full 67-bit carry chain. Divide by zero returns all ones or the dividend, and the
+signed overflow case falls out of the magnitude arithmetic, as the ISA
+defines.
+
+In WAIT the divider claims the write slot two cycles ahead only when the op
+now in RF on FX0 is not a one-cycle op with a destination and no product is
+in its second stage, because only those can land in that slot. An op without
+a destination that lands there finishes through the finish queue. It then raises
+``fxu_isu_wakeup`` (``WAKE_AHEAD`` = 2 cycles before the write) with the
+destination. The ISU keeps neighbouring write slots apart while a divide is
+in flight, so a free slot comes within two cycles.
+
+Finish queue
+------------
+
+The ISU reserves FX0's write slot only for ops that have a destination. A
+store-data op, a branch without a link or a system op without a destination
+can therefore reach WB in the cycle a product or quotient does. The product
+takes the WB register, and the other op goes to a 4-entry finish queue.
+Queued finishes leave on whichever finish port has no WB result that cycle.
+Finish order does not matter to the GCT. An entry is added only in a cycle
+in which a product or quotient takes WB, and the checker asserts that the
+four entries never overflow.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``gct_flush_i``
+     - in
+     - drop every op in flight
+   * - ``map_rename_i``
+     - in
+     - start PC into the PC table
+   * - ``isu_fx_issue_i``, ``isu_fx_kill_i``
+     - in
+     - FX ops in RF and their cancel
+   * - ``isu_ls_issue_i``, ``isu_fp_issue_i``
+     - in
+     - source registers of the LS and FP ops in RF (their kills are not
+       needed here)
+   * - ``lsu_wb_i``, ``fpu_fxu_wb_i``
+     - in
+     - register writes from the LS pipes and the FP pipe
+   * - ``fxu_lsu_base_o``, ``fxu_fpu_operand_o``
+     - out
+     - operands in A0 and in the first FP execute cycle
+   * - ``fxu_lsu_std_o``
+     - out
+     - store data in EX
+   * - ``fxu_isu_wakeup_o``
+     - out
+     - divider result two cycles ahead
+   * - ``fxu_isu_resolve_o``
+     - out
+     - branch outcome in EX
+   * - ``fxu_redirect_o``
+     - out
+     - registered mispredict
+   * - ``fxu_gct_finish_o``
+     - out
+     - one finish per op
+   * - ``fxu_gct_sys_o``, ``gct_fxu_sys_i``
+     - out, in
+     - system-op request and answer within EX
+
+Synthesis
+---------
+
+The unit alone was synthesized at the ASAP7 slow corner under the project
+constraints (inputs arrive and outputs leave at 40% of the 2.5 ns period):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Low effort (project default)
+     - High effort
+   * - Cells, of them registers
+     - 101,320 / 12,120
+     - 98,979 / 12,120
+   * - Area
+     - 13,847 um2
+     - 13,787 um2
+   * - Clock, layout estimate
+     - missed by 48 ps
+     - met with 4 ps to spare
+   * - Worst setup slack of the netlist
+     - -174 ps
+     - -175 ps
+
+In both netlists the worst path runs from the issue register through the
+JALR compare value (predicted target minus immediate) into its RF register.
+It only fails because the constraints place the issue register at 40% of
+the cycle, although it comes straight from an ISU register. The layout
+estimate names the output paths of EX and WB (``fxu_isu_resolve`` after the
+branch compare, the finish valid after the flush) as the latest, which the
+40% output budget makes tight for the same reason. The seven 96-entry read
+ports are about a third of the gates.
+
+Assertions
+----------
+
+The bound checker ``enc_fxu_chk`` asserts that a product and a quotient
+never meet in WB, that only ops without a destination are queued and the
+finish queue never overflows, that the divider never starts while busy and
+writes right after its wakeup, that no two write ports write one register
+and register 0 is never written, that FX1 never gets a multiply, divide or
+system op, and that redirect targets are even.
+
+Tests
+-----
+
+``tb_fxu`` drives the issue ports directly and keeps a reference model of
+the ISA in the testbench: a register array updated in program order, the
+ALU and branch rules, multiply with 128-bit arithmetic, divide with the
+ISA's special cases, and a small GCT responder with 16 CSRs that refuses
+addresses with bit 11 set. Every finish is checked once against the
+scoreboard (exception, taken, next PC), and the destination register is
+compared with the model in the cycle after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - random ALU
+     - 400 cycles of two random ALU ops a cycle, register and immediate
+       forms, corner operands
+   * - dependent chain
+     - 300 ops, each reading the op issued in the cycle before, on either
+       pipe, with the second source one, two or three ops back
+   * - late bypass
+     - a load result and an FP result written in the consumer's RF cycle
+   * - operand ports
+     - LS base and FP operand read an ALU result issued one cycle earlier
+   * - store data
+     - ``fxu_lsu_std`` data and SQ entry on both pipes
+   * - branches
+     - every branch op, mispredicted and not, in each slot and on each pipe,
+       with the redirect fields checked and a younger op on the other pipe
+       dropped
+   * - double mispredict
+     - both pipes mispredict in one cycle, the older wins
+   * - multiply
+     - 400 multiplies back to back with random and corner operands,
+       consumers at the multiply latency, and ops without a destination
+       landing in the product's WB cycle
+   * - divide
+     - 300 divisions with random, zero, overflow and small divisors while
+       FX0 keeps issuing ALU and store-data ops. The wakeup must come
+       exactly two cycles before the finish, and consumers issued at the
+       wakeup and one cycle later read the quotient
+   * - system
+     - 60 CSR accesses of every form against the responder
+   * - carried faults
+     - decode and fetch faults finish with their cause and tval
+   * - flush and kill
+     - a killed op and a flushed multiply never finish
+   * - reset in traffic
+     - reset with a divide, a multiply and a mispredicting branch in flight.
+       None of them finishes or redirects, and an op issued in the first
+       cycle after reset completes
+
+The test ends with ``TEST PASSED`` or ``TEST FAILED`` and has a watchdog.
+``make test`` runs it with the project's simulator, and it also builds in
+Verilator with ``--binary --timing --assert`` for coverage. It passed on
+seeds 1 to 4 in both. Faults planted by hand in a copy of the RTL were all
+caught: no EX bypass, no RF bypass, the younger of two mispredicts chosen,
+a wrong quotient sign, a missing signed correction in the multiplier, an
+unsigned BGE, a WB op not dropped by a redirect, a kill ignored, the
+divider writing without a free slot, a wrong fetch-fault tval, a lost
+queued finish, a product or quotient left out of the bypass select, a wrong
+carry or borrow in the divider's split subtracts and sign correction, wrong
+partial-product alignment or carries in the multiplier's tree, and either
+half of the JALR target compare dropped.

@@ -1,0 +1,1 @@
+dv/unit/fpu/tb_fpu.sv

@@ -1,0 +1,434 @@
+// Testbench of the first part of enc_fpu against SoftFloat vectors.
+module tb_fpu;
+  import enc_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
+  localparam int unsigned MAX_VECTORS = 4096;
+  localparam int unsigned VECTOR_W = 360;
+  localparam int unsigned FIRST_PREG = 8;
+  localparam int unsigned NUM_FILES = 6;
+
+  typedef struct packed {
+    logic [7:0]  marker;
+    logic [7:0]  op;
+    logic [7:0]  size;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] integer_operand;
+    logic [63:0] result;
+    logic [7:0]  fflags;
+    logic [7:0]  illegal;
+  } vector_t;
+
+  // ==========================================================================
+  // CLOCK, RESET AND DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  csr_state_t                    gct_csr;
+  flush_t                        gct_flush;
+  redirect_t                     fxu_redirect;
+  issue_t                        isu_fp_issue;
+  logic                          isu_fp_kill;
+  xlen_t                         fxu_fpu_operand;
+  wb_t        [NUM_LS_PIPES-1:0] lsu_wb;
+  wb_t                           fpu_fxu_wb;
+  std_t                          fpu_lsu_std;
+  wakeup_t                       fpu_isu_wakeup;
+  finish_t                       fpu_gct_finish;
+
+  enc_fpu u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .gct_csr_i        (gct_csr),
+      .gct_flush_i      (gct_flush),
+      .fxu_redirect_i   (fxu_redirect),
+      .isu_fp_issue_i   (isu_fp_issue),
+      .isu_fp_kill_i    (isu_fp_kill),
+      .fxu_fpu_operand_i(fxu_fpu_operand),
+      .lsu_wb_i         (lsu_wb),
+      .fpu_fxu_wb_o     (fpu_fxu_wb),
+      .fpu_lsu_std_o    (fpu_lsu_std),
+      .fpu_isu_wakeup_o (fpu_isu_wakeup),
+      .fpu_gct_finish_o (fpu_gct_finish)
+  );
+
+  // ==========================================================================
+  // EXPECTED RESULTS
+  // ==========================================================================
+  typedef struct {
+    gct_tag_t          gct;
+    logic [SLOT_W-1:0] slot;
+    bit                int_dst;
+    bit                fp_dst;
+    preg_t             pdst;
+    xlen_t             result;
+    logic [4:0]        fflags;
+    bit                illegal;
+    int                vector;
+  } expect_t;
+
+  typedef struct {
+    preg_t preg;
+    xlen_t data;
+    int    vector;
+  } fp_check_t;
+
+  expect_t                expected                                              [$];
+  fp_check_t              fp_checks                                             [$];
+  xlen_t                  operand_next;  // integer operand for the op now in RF
+  int                     errors;
+  int                     checked;
+  gct_tag_t               next_gct;
+  logic      [SLOT_W-1:0] next_slot;
+  preg_t                  next_preg;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  // The integer operand is valid in the op's first execute cycle
+  always @(posedge clk) begin
+    fxu_fpu_operand <= operand_next;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      while (fp_checks.size() > 0) begin
+        fp_check_t check;
+        check = fp_checks.pop_front();
+        if (u_dut.prf_q[check.preg[5:0]] !== check.data) begin
+          fail($sformatf(
+               "vector %0d: f%0d holds %h, expected %h",
+               check.vector,
+               check.preg,
+               u_dut.prf_q[check.preg[5:0]],
+               check.data
+               ));
+        end
+      end
+
+      if (fpu_isu_wakeup.valid) begin
+        fail("wakeup without a divider");
+      end
+
+      if (fpu_fxu_wb.valid && !fpu_gct_finish.valid) begin
+        fail("integer write without a finish");
+      end
+
+      if (fpu_gct_finish.valid) begin
+        if (expected.size() == 0) begin
+          fail("finish with nothing expected");
+        end else begin
+          expect_t e;
+          e = expected.pop_front();
+          checked++;
+          if (fpu_gct_finish.gct !== e.gct || fpu_gct_finish.slot !== e.slot) begin
+            fail($sformatf("vector %0d: finish for the wrong op", e.vector));
+          end
+          if (e.illegal) begin
+            if (!fpu_gct_finish.exc.valid || fpu_gct_finish.exc.cause !== EXC_ILLEGAL
+                || fpu_fxu_wb.valid) begin
+              fail($sformatf("vector %0d: expected an illegal-instruction finish", e.vector));
+            end
+          end else begin
+            if (fpu_gct_finish.exc.valid) begin
+              fail($sformatf("vector %0d: unexpected exception", e.vector));
+            end
+            if (fpu_gct_finish.fflags !== e.fflags) begin
+              fail($sformatf(
+                   "vector %0d: fflags %b, expected %b", e.vector, fpu_gct_finish.fflags, e.fflags
+                   ));
+            end
+            if (e.int_dst && (!fpu_fxu_wb.valid || fpu_fxu_wb.preg !== e.pdst
+                              || fpu_fxu_wb.data !== e.result)) begin
+              fail($sformatf(
+                   "vector %0d: integer result %h to p%0d, expected %h to p%0d",
+                   e.vector,
+                   fpu_fxu_wb.data,
+                   fpu_fxu_wb.preg,
+                   e.result,
+                   e.pdst
+                   ));
+            end
+            if (!e.int_dst && fpu_fxu_wb.valid) begin
+              fail($sformatf("vector %0d: unexpected integer write", e.vector));
+            end
+            if (e.fp_dst) begin
+              fp_checks.push_back('{preg: e.pdst, data: e.result, vector: e.vector});
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STIMULUS HELPERS
+  // ==========================================================================
+  task automatic step();
+    @(posedge clk);
+    #1;
+    gct_flush    = '0;
+    fxu_redirect = '0;
+    isu_fp_issue = '0;
+    isu_fp_kill  = '0;
+    lsu_wb       = '0;
+    operand_next = 'x;
+  endtask
+
+  function automatic void alloc_tag(output gct_tag_t gct, output logic [SLOT_W-1:0] slot);
+    gct  = next_gct;
+    slot = next_slot;
+    if (next_slot == SLOT_W'(SLOTS - 1)) begin
+      next_slot = '0;
+      next_gct  = gct_next(next_gct);
+    end else begin
+      next_slot++;
+    end
+  endfunction
+
+  function automatic preg_t alloc_preg();
+    preg_t p;
+    p = next_preg;
+    next_preg = (next_preg == preg_t'(NUM_PREG_FP - 1)) ? preg_t'(FIRST_PREG) : next_preg + 1'b1;
+    return p;
+  endfunction
+
+  function automatic bit integer_destination(fp_op_e op);
+    return op inside {FP_FEQ, FP_FLT, FP_FLE, FP_FCLASS, FP_FMV_X_F};
+  endfunction
+
+  // Load both operands through the LS ports, in the op's RF cycle or the one before
+  task automatic run_vector(vector_t v, int index, bit same_cycle);
+    issue_t  issue;
+    preg_t   reg_a;
+    preg_t   reg_b;
+    fp_op_e  op;
+    expect_t e;
+    op    = fp_op_e'(v.op);
+    reg_a = alloc_preg();
+    reg_b = alloc_preg();
+    lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b1, preg: reg_a, data: v.a};
+    lsu_wb[1] = '{valid: 1'b1, is_fp: 1'b1, preg: reg_b, data: v.b};
+    if (!same_cycle) begin
+      step();
+    end
+
+    issue = '0;
+    issue.valid = 1'b1;
+    issue.rop.uop.valid = 1'b1;
+    issue.rop.uop.fu         = (op inside {FP_FADD, FP_FSUB, FP_FMUL, FP_FMADD, FP_FMSUB, FP_FNMSUB,
+                                           FP_FNMADD}) ? FU_FMA
+                             : (op inside {FP_FDIV, FP_FSQRT}) ? FU_FDIV : FU_FMISC;
+    issue.rop.uop.op = v.op[OP_W-1:0];
+    issue.rop.uop.size = mem_size_e'(v.size[1:0]);
+    issue.rop.uop.src1_valid = 1'b1;
+    issue.rop.uop.src1 = '{is_fp: op != FP_FMV_F_X, idx: 5'd1};
+    issue.rop.uop.src2_valid = 1'b1;
+    issue.rop.uop.src2 = '{is_fp: 1'b1, idx: 5'd2};
+    issue.rop.uop.dst_valid = 1'b1;
+    issue.rop.uop.dst = '{is_fp: !integer_destination(op), idx: 5'd3};
+    issue.rop.psrc1 = reg_a;
+    issue.rop.psrc2 = reg_b;
+    issue.rop.pdst = integer_destination(op) ? preg_t'($urandom_range(1, 95)) : alloc_preg();
+    alloc_tag(issue.rop.gct, issue.rop.slot);
+    isu_fp_issue = issue;
+    operand_next = v.integer_operand;
+
+    e.gct        = issue.rop.gct;
+    e.slot       = issue.rop.slot;
+    e.int_dst    = integer_destination(op);
+    e.fp_dst     = !integer_destination(op);
+    e.pdst       = issue.rop.pdst;
+    e.result     = v.result;
+    e.fflags     = v.fflags[4:0];
+    e.illegal    = v.illegal[0];
+    e.vector     = index;
+    expected.push_back(e);
+    step();
+  endtask
+
+  task automatic run_file(string path);
+    vector_t vectors[MAX_VECTORS];
+    int      count;
+    for (int i = 0; i < MAX_VECTORS; i++) vectors[i] = '0;
+    $readmemh(path, vectors);
+    count = 0;
+    while (count < MAX_VECTORS && vectors[count].marker == 8'hA5) count++;
+    if (count == 0) begin
+      fail($sformatf("no vectors read from %s", path));
+    end
+    for (int i = 0; i < count; i++) begin
+      run_vector(vectors[i], i, 1'($urandom_range(0, 1)));
+    end
+    repeat (4) step();
+    if (expected.size() != 0) begin
+      fail($sformatf("%s: %0d ops never finished", path, expected.size()));
+      expected.delete();
+    end
+    $display("%s: %0d vectors", path, count);
+  endtask
+
+  // FP store data leaves in the STD's execute cycle, as stored
+  task automatic test_store_data(int count);
+    for (int n = 0; n < count; n++) begin
+      issue_t  issue;
+      preg_t   source;
+      xlen_t   value;
+      expect_t e;
+      source = alloc_preg();
+      value = {$urandom, $urandom};
+      lsu_wb[n%2] = '{valid: 1'b1, is_fp: 1'b1, preg: source, data: value};
+      step();
+      issue                    = '0;
+      issue.valid              = 1'b1;
+      issue.rop.uop.valid      = 1'b1;
+      issue.rop.uop.fu         = FU_STD;
+      issue.rop.uop.size       = ($urandom_range(0, 1) == 1) ? SIZE_D : SIZE_W;
+      issue.rop.uop.src2_valid = 1'b1;
+      issue.rop.uop.src2       = '{is_fp: 1'b1, idx: 5'd4};
+      issue.rop.psrc2          = source;
+      issue.rop.sq_id          = lsq_id_t'($urandom);
+      alloc_tag(issue.rop.gct, issue.rop.slot);
+      isu_fp_issue = issue;
+      e = '{gct: issue.rop.gct, slot: issue.rop.slot, vector: -1, default: '0};
+      expected.push_back(e);
+      step();
+      #2;
+      if (!fpu_lsu_std.valid || fpu_lsu_std.data !== value || fpu_lsu_std.sq_id !== issue.rop.sq_id) begin
+        fail($sformatf("FP store data %p, expected %h", fpu_lsu_std, value));
+      end
+    end
+    repeat (3) step();
+  endtask
+
+  // An FMISC result feeds the next op issued LAT_FMISC cycles later
+  task automatic test_dependent_chain(int length);
+    preg_t last;
+    xlen_t value;
+    value = 64'h3FF0_0000_0000_0000;
+    last = alloc_preg();
+    lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b1, preg: last, data: value};
+    step();
+    for (int n = 0; n < length; n++) begin
+      issue_t  issue;
+      expect_t e;
+      issue                    = '0;
+      issue.valid              = 1'b1;
+      issue.rop.uop.valid      = 1'b1;
+      issue.rop.uop.fu         = FU_FMISC;
+      issue.rop.uop.op         = FP_FSGNJN;
+      issue.rop.uop.size       = SIZE_D;
+      issue.rop.uop.src1_valid = 1'b1;
+      issue.rop.uop.src1       = '{is_fp: 1'b1, idx: 5'd1};
+      issue.rop.uop.src2_valid = 1'b1;
+      issue.rop.uop.src2       = '{is_fp: 1'b1, idx: 5'd1};
+      issue.rop.uop.dst_valid  = 1'b1;
+      issue.rop.uop.dst        = '{is_fp: 1'b1, idx: 5'd1};
+      issue.rop.psrc1          = last;
+      issue.rop.psrc2          = last;
+      issue.rop.pdst           = alloc_preg();
+      alloc_tag(issue.rop.gct, issue.rop.slot);
+      isu_fp_issue = issue;
+      value = {~value[63], value[62:0]};
+      e = '{
+          gct: issue.rop.gct,
+          slot: issue.rop.slot,
+          fp_dst: 1'b1,
+          pdst: issue.rop.pdst,
+          result: value,
+          vector: -2,
+          default: '0
+      };
+      expected.push_back(e);
+      last = issue.rop.pdst;
+      repeat (LAT_FMISC) step();
+    end
+    repeat (3) step();
+  endtask
+
+  // A kill in RF and a flush both remove the op
+  task automatic test_kill_and_flush();
+    issue_t issue;
+    issue               = '0;
+    issue.valid         = 1'b1;
+    issue.rop.uop.valid = 1'b1;
+    issue.rop.uop.fu    = FU_FMISC;
+    issue.rop.uop.op    = FP_FCLASS;
+    alloc_tag(issue.rop.gct, issue.rop.slot);
+    isu_fp_issue = issue;
+    isu_fp_kill  = 1'b1;
+    step();
+    alloc_tag(issue.rop.gct, issue.rop.slot);
+    isu_fp_issue = issue;
+    step();
+    gct_flush.valid = 1'b1;
+    step();
+    repeat (4) step();
+  endtask
+
+  // Reset with ops in flight, then an op in the first cycle after reset
+  task automatic test_reset_in_traffic();
+    vector_t v;
+    v                 = '0;
+    v.marker          = 8'hA5;
+    v.op              = 8'(FP_FMV_F_X);
+    v.size            = 8'd3;
+    v.integer_operand = 64'h0123_4567_89AB_CDEF;
+    v.result          = v.integer_operand;
+    run_vector(v, -3, 1'b1);
+    expected.delete();
+    rst_n = 1'b0;
+    step();
+    step();
+    rst_n = 1'b1;
+    run_vector(v, -4, 1'b1);
+    repeat (4) step();
+    if (expected.size() != 0) fail("op after reset never finished");
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  string files[NUM_FILES] = '{"fsgnj", "fminmax", "fcmp", "fclass", "fmv", "unsupported"};
+
+  initial begin
+    rst_n     = 1'b0;
+    errors    = 0;
+    checked   = 0;
+    next_gct  = '0;
+    next_slot = '0;
+    next_preg = preg_t'(FIRST_PREG);
+    gct_csr   = '0;
+    step();
+    repeat (3) step();
+    rst_n = 1'b1;
+    step();
+
+    foreach (files[i]) begin
+      run_file({"dv/tests/cases/fpu/", files[i], ".hex"});
+    end
+    test_store_data(40);
+    test_dependent_chain(40);
+    test_kill_and_flush();
+    test_reset_in_traffic();
+
+    $display("finishes checked: %0d", checked);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/fxu/tb_fxu.sv

@@ -1,0 +1,2 @@
+rtl/fpu/enc_fpu_misc.sv
+rtl/fpu/enc_fpu.sv

@@ -1,0 +1,1 @@
+rtl/fpu/enc_fpu_chk.sv

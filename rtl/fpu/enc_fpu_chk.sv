@@ -1,0 +1,56 @@
+// Assertions of the floating-point unit, bound into enc_fpu.
+module enc_fpu_chk
+  import enc_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    // Each property reads a few fields of these structs
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input issue_t                   isu_fp_issue_i,
+    input wb_t                      fpu_fxu_wb_o,
+    input std_t                     fpu_lsu_std_o,
+    input finish_t                  fpu_gct_finish_o,
+    input logic    [NUM_LS_PIPES:0] write_valid,
+    input preg_t   [NUM_LS_PIPES:0] write_preg
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  // ==========================================================================
+  // PORTS
+  // ==========================================================================
+  a_int_write_finishes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fpu_fxu_wb_o.valid |-> fpu_gct_finish_o.valid && !fpu_gct_finish_o.exc.valid);
+
+  a_int_write_not_x0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fpu_fxu_wb_o.valid |-> (fpu_fxu_wb_o.preg != '0) && !fpu_fxu_wb_o.is_fp);
+
+  a_fp_preg_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    isu_fp_issue_i.valid |-> (32'(isu_fp_issue_i.rop.psrc1) < NUM_PREG_FP) || !isu_fp_issue_i.rop.uop.src1.is_fp);
+
+  a_finish_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_gct_finish_o.valid |-> !$isunknown(
+      {fpu_gct_finish_o.gct, fpu_gct_finish_o.slot, fpu_gct_finish_o.fflags}
+  ));
+
+  a_std_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_lsu_std_o.valid |-> !$isunknown(
+      fpu_lsu_std_o.sq_id
+  ));
+
+  // ==========================================================================
+  // REGISTER FILE
+  // ==========================================================================
+  for (genvar w = 0; w < NUM_LS_PIPES + 1; w++) begin : g_write
+    for (genvar v = w + 1; v < NUM_LS_PIPES + 1; v++) begin : g_pair
+      a_one_writer :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(write_valid[w] && write_valid[v] && (write_preg[w] == write_preg[v])));
+    end
+  end
+
+endmodule
+
+bind enc_fpu enc_fpu_chk u_chk (.*);

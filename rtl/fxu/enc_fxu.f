@@ -1,0 +1,6 @@
+rtl/fxu/enc_fxu_pkg.sv
+rtl/fxu/enc_fxu_alu.sv
+rtl/fxu/enc_fxu_mul.sv
+rtl/fxu/enc_fxu_div.sv
+rtl/fxu/enc_fxu_finish_queue.sv
+rtl/fxu/enc_fxu.sv

@@ -1,0 +1,613 @@
+// Fixed-point unit: integer register file, two ALU pipes with branch resolution, multiplier and divider.
+module enc_fxu
+  import enc_pkg::*;
+  import enc_fxu_pkg::*;
+(
+    input  logic                           clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The bound checker samples the reset in its disable condition
+    input  logic                           rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // The unit reads only the fields it needs of these broadcasts. The LS and
+    // FP kills are ignored because those ports get operand data only, and the
+    // LSU and FPU drop the op themselves.
+    input  flush_t                         gct_flush_i,
+    input  ren_group_t                     map_rename_i,
+    input  issue_t      [NUM_FX_PIPES-1:0] isu_fx_issue_i,
+    input  issue_t      [NUM_LS_PIPES-1:0] isu_ls_issue_i,
+    input  issue_t                         isu_fp_issue_i,
+    input  logic        [NUM_FX_PIPES-1:0] isu_fx_kill_i,
+    input  logic        [NUM_LS_PIPES-1:0] isu_ls_kill_i,
+    input  logic                           isu_fp_kill_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wb_t         [NUM_LS_PIPES-1:0] lsu_wb_i,
+    input  wb_t                            fpu_fxu_wb_i,
+    output xlen_t       [NUM_LS_PIPES-1:0] fxu_lsu_base_o,
+    output xlen_t                          fxu_fpu_operand_o,
+    output std_t        [NUM_FX_PIPES-1:0] fxu_lsu_std_o,
+    output wakeup_t                        fxu_isu_wakeup_o,
+    output bq_resolve_t [NUM_FX_PIPES-1:0] fxu_isu_resolve_o,
+    output redirect_t                      fxu_redirect_o,
+    output finish_t     [NUM_FX_PIPES-1:0] fxu_gct_finish_o,
+    output sys_req_t                       fxu_gct_sys_o,
+    input  sys_resp_t                      gct_fxu_sys_i
+);
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+  xlen_t prf_q[NUM_PREG_INT];
+  vaddr_t pc_table_q[GCT_DEPTH];
+
+  redirect_t redirect_q;
+  redirect_t redirect_last_q;  // the ISU may still issue in the cycle it sees a redirect
+  logic flush_last_q;
+
+  fxu_result_t [NUM_FX_PIPES-1:0] wb_q;
+
+  // ==========================================================================
+  // REGISTER FILE WRITE PORTS
+  // ==========================================================================
+  logic [NUM_INT_WR-1:0] write_valid;
+  preg_t [NUM_INT_WR-1:0] write_preg;
+  xlen_t [NUM_INT_WR-1:0] write_data;
+  logic [NUM_FX_PIPES-1:0] wb_live;
+
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      wb_live[p] = wb_q[p].valid && !gct_flush_i.valid &&
+          !uop_younger(wb_q[p].gct, wb_q[p].slot, redirect_q);
+      // A flushed op still writes: its register is free until a later
+      // dispatch, and keeping the flush off this enable keeps it off the
+      // bypass path into EX.
+      write_valid[WR_FX0+p] = wb_q[p].valid && wb_q[p].write;
+      write_preg[WR_FX0+p] = wb_q[p].pdst;
+      write_data[WR_FX0+p] = wb_q[p].data;
+    end
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      write_valid[WR_LS0+p] = lsu_wb_i[p].valid && !lsu_wb_i[p].is_fp;
+      write_preg[WR_LS0+p]  = lsu_wb_i[p].preg;
+      write_data[WR_LS0+p]  = lsu_wb_i[p].data;
+    end
+    write_valid[WR_FP] = fpu_fxu_wb_i.valid && !fpu_fxu_wb_i.is_fp;
+    write_preg[WR_FP]  = fpu_fxu_wb_i.preg;
+    write_data[WR_FP]  = fpu_fxu_wb_i.data;
+
+    // Physical register 0 is x0
+    for (int w = 0; w < NUM_INT_WR; w++) begin
+      if (write_preg[w] == '0) begin
+        write_valid[w] = 1'b0;
+      end
+    end
+  end
+
+  // One process per register keeps the file in flops with a write decode
+  // per entry, rather than a memory that synthesis would refuse.
+  assign prf_q[0] = '0;
+
+  for (genvar i = 1; i < NUM_PREG_INT; i++) begin : g_prf
+    always_ff @(posedge clk_i) begin
+      for (int w = 0; w < NUM_INT_WR; w++) begin
+        if (write_valid[w] && (write_preg[w] == preg_t'(i))) begin
+          prf_q[i] <= write_data[w];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // PC TABLE
+  // ==========================================================================
+  always_ff @(posedge clk_i) begin
+    if (map_rename_i.valid) begin
+      pc_table_q[map_rename_i.gct.idx] <= map_rename_i.start_pc;
+    end
+  end
+
+  // ==========================================================================
+  // RF STAGE: READ WITH BYPASS
+  // ==========================================================================
+  logic  [NUM_INT_RD-1:0] read_enable;
+  preg_t [NUM_INT_RD-1:0] read_preg;
+  xlen_t [NUM_INT_RD-1:0] read_data;
+
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      read_enable[RD_FX0_A + 2*p] = isu_fx_issue_i[p].rop.uop.src1_valid && !isu_fx_issue_i[p].rop.uop.src1.is_fp;
+      read_preg[RD_FX0_A+2*p] = isu_fx_issue_i[p].rop.psrc1;
+      read_enable[RD_FX0_B + 2*p] = isu_fx_issue_i[p].rop.uop.src2_valid && !isu_fx_issue_i[p].rop.uop.src2.is_fp;
+      read_preg[RD_FX0_B+2*p] = isu_fx_issue_i[p].rop.psrc2;
+    end
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      read_enable[RD_LS0 + p] = isu_ls_issue_i[p].rop.uop.src1_valid && !isu_ls_issue_i[p].rop.uop.src1.is_fp;
+      read_preg[RD_LS0+p] = isu_ls_issue_i[p].rop.psrc1;
+    end
+    read_enable[RD_FP] = isu_fp_issue_i.rop.uop.src1_valid && !isu_fp_issue_i.rop.uop.src1.is_fp;
+    read_preg[RD_FP]   = isu_fp_issue_i.rop.psrc1;
+  end
+
+  // Destination each WB register will hold in the next cycle
+  logic [NUM_FX_PIPES-1:0] pending_write;
+  preg_t [NUM_FX_PIPES-1:0] pending_preg;
+  logic [NUM_INT_RD-1:0][NUM_FX_PIPES-1:0] bypass_select;
+
+  always_comb begin
+    for (int r = 0; r < NUM_INT_RD; r++) begin
+      for (int p = 0; p < NUM_FX_PIPES; p++) begin
+        bypass_select[r][p] = read_enable[r] && (read_preg[r] != '0) && pending_write[p] &&
+            (pending_preg[p] == read_preg[r]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_INT_RD; r++) begin
+      // Tags past the last register never occur. Zero there keeps the netlist defined.
+      read_data[r] = (32'(read_preg[r]) < NUM_PREG_INT) ? prf_q[read_preg[r]] : '0;
+      for (int w = 0; w < NUM_INT_WR; w++) begin
+        if (write_valid[w] && (write_preg[w] == read_preg[r])) begin
+          read_data[r] = write_data[w];
+        end
+      end
+      if (!read_enable[r] || (read_preg[r] == '0)) begin
+        read_data[r] = '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // RF STAGE: ISSUE FILTER AND PC
+  // ==========================================================================
+  logic [NUM_FX_PIPES-1:0] rf_live;
+  vaddr_t [NUM_FX_PIPES-1:0] rf_pc_base;
+  vaddr_t [NUM_FX_PIPES-1:0] rf_imm_offset;
+  logic [NUM_FX_PIPES-1:0][4:0] rf_link_offset;
+  logic [NUM_FX_PIPES-1:0][4:0] rf_fault_offset;
+  vaddr_t [NUM_FX_PIPES-1:0] rf_jump_expect;
+  vaddr_t [NUM_FX_PIPES-1:0] rf_jump_expect_odd;
+  logic [32:0] rf_imm_less_one;
+
+  // The PC table is read here, but the group base is added to the op's
+  // offsets only in EX, because the issue register arrives late in RF.
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      automatic uop_t uop = isu_fx_issue_i[p].rop.uop;
+      // verilator lint_on UNUSEDSIGNAL
+      rf_live[p] = isu_fx_issue_i[p].valid && !isu_fx_kill_i[p]
+                && !gct_flush_i.valid && !flush_last_q
+                && !uop_younger(isu_fx_issue_i[p].rop.gct, isu_fx_issue_i[p].rop.slot, redirect_q)
+          && !uop_younger(isu_fx_issue_i[p].rop.gct, isu_fx_issue_i[p].rop.slot, redirect_last_q);
+      rf_pc_base[p] = '0;
+      if (32'(isu_fx_issue_i[p].rop.gct.idx) < GCT_DEPTH) begin
+        rf_pc_base[p] = pc_table_q[isu_fx_issue_i[p].rop.gct.idx];
+      end
+      rf_imm_offset[p] = {{(XLEN - 32) {uop.imm[31]}}, uop.imm} + vaddr_t'(uop.pc_offset);
+      rf_link_offset[p] = 5'(uop.pc_offset) + (uop.rvc ? 5'd2 : 5'd4);
+      rf_fault_offset[p] = 5'(uop.pc_offset) + (uop.exc_tval_hi ? 5'd2 : 5'd0);
+      rf_jump_expect[p] = isu_fx_issue_i[p].pred_target - {{(XLEN - 32) {uop.imm[31]}}, uop.imm};
+      // The immediate less one is a short sum, so both values take one wide subtract
+      rf_imm_less_one = {uop.imm[31], uop.imm} - 33'd1;
+      rf_jump_expect_odd[p] = isu_fx_issue_i[p].pred_target
+                            - {{(XLEN - 33) {rf_imm_less_one[32]}}, rf_imm_less_one};
+    end
+  end
+
+  // ==========================================================================
+  // EX STAGE REGISTERS
+  // ==========================================================================
+  logic [NUM_FX_PIPES-1:0] ex_valid_q;
+  issue_t [NUM_FX_PIPES-1:0] ex_issue_q;
+  vaddr_t [NUM_FX_PIPES-1:0] ex_pc_base_q;
+  vaddr_t [NUM_FX_PIPES-1:0] ex_imm_offset_q;
+  logic [NUM_FX_PIPES-1:0][4:0] ex_link_offset_q;
+  logic [NUM_FX_PIPES-1:0][4:0] ex_fault_offset_q;
+  vaddr_t [NUM_FX_PIPES-1:0] ex_jump_expect_q;
+  vaddr_t [NUM_FX_PIPES-1:0] ex_jump_expect_odd_q;
+  xlen_t [NUM_INT_RD-1:0] operand_q;
+  logic [NUM_INT_RD-1:0][NUM_FX_PIPES-1:0] bypass_select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ex_valid_q <= '0;
+    end else begin
+      ex_valid_q <= rf_live;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      if (rf_live[p]) begin
+        ex_issue_q[p]           <= isu_fx_issue_i[p];
+        ex_pc_base_q[p]         <= rf_pc_base[p];
+        ex_imm_offset_q[p]      <= rf_imm_offset[p];
+        ex_link_offset_q[p]     <= rf_link_offset[p];
+        ex_fault_offset_q[p]    <= rf_fault_offset[p];
+        ex_jump_expect_q[p]     <= rf_jump_expect[p];
+        ex_jump_expect_odd_q[p] <= rf_jump_expect_odd[p];
+      end
+    end
+    operand_q       <= read_data;
+    bypass_select_q <= bypass_select;
+  end
+
+  // ==========================================================================
+  // EX STAGE: BYPASS FROM WB
+  // ==========================================================================
+  // The select was found in RF from the destinations due in WB, so only a
+  // registered select and a two-way mux sit in front of the ALU.
+  xlen_t [NUM_INT_RD-1:0] operand;
+
+  always_comb begin
+    for (int r = 0; r < NUM_INT_RD; r++) begin
+      operand[r] = operand_q[r];
+      for (int p = 0; p < NUM_FX_PIPES; p++) begin
+        if (bypass_select_q[r][p]) begin
+          operand[r] = wb_q[p].data;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_ls_base
+    assign fxu_lsu_base_o[p] = operand[RD_LS0+p];
+  end
+
+  assign fxu_fpu_operand_o = operand[RD_FP];
+
+  // ==========================================================================
+  // EX STAGE: EXECUTE
+  // ==========================================================================
+  logic        [NUM_FX_PIPES-1:0] ex_live;
+  xlen_t       [NUM_FX_PIPES-1:0] alu_result;
+  logic        [NUM_FX_PIPES-1:0] branch_taken;
+  vaddr_t      [NUM_FX_PIPES-1:0] branch_target;
+  vaddr_t      [NUM_FX_PIPES-1:0] branch_next_pc;
+  logic        [NUM_FX_PIPES-1:0] branch_mispredict;
+  br_kind_e    [NUM_FX_PIPES-1:0] branch_kind;
+  logic        [NUM_FX_PIPES-1:0] mispredict;
+  fxu_result_t [NUM_FX_PIPES-1:0] ex_result;
+  logic                           sys_valid;
+  logic                           mul_start;
+  logic                           div_start;
+  vaddr_t      [NUM_FX_PIPES-1:0] ex_pc;
+  vaddr_t      [NUM_FX_PIPES-1:0] ex_pc_imm;
+  vaddr_t      [NUM_FX_PIPES-1:0] ex_link;
+  vaddr_t      [NUM_FX_PIPES-1:0] ex_fault_pc;
+
+  // PC SUMS
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      ex_pc[p]       = ex_pc_base_q[p] + vaddr_t'(ex_issue_q[p].rop.uop.pc_offset);
+      ex_pc_imm[p]   = ex_pc_base_q[p] + ex_imm_offset_q[p];
+      ex_link[p]     = ex_pc_base_q[p] + vaddr_t'(ex_link_offset_q[p]);
+      ex_fault_pc[p] = ex_pc_base_q[p] + vaddr_t'(ex_fault_offset_q[p]);
+    end
+  end
+
+  for (genvar p = 0; p < NUM_FX_PIPES; p++) begin : g_alu
+    enc_fxu_alu u_alu (
+        .uop_i            (ex_issue_q[p].rop.uop),
+        .pc_imm_i         (ex_pc_imm[p]),
+        .link_i           (ex_link[p]),
+        .jump_expect_i    (ex_jump_expect_q[p]),
+        .jump_expect_odd_i(ex_jump_expect_odd_q[p]),
+        .src_a_i          (operand[RD_FX0_A+2*p]),
+        .src_b_i          (operand[RD_FX0_B+2*p]),
+        .pred_taken_i     (ex_issue_q[p].pred_taken),
+        .pred_target_i    (ex_issue_q[p].pred_target),
+        .result_o         (alu_result[p]),
+        .taken_o          (branch_taken[p]),
+        .target_o         (branch_target[p]),
+        .next_pc_o        (branch_next_pc[p]),
+        .mispredict_o     (branch_mispredict[p]),
+        .kind_o           (branch_kind[p])
+    );
+  end
+
+  always_comb begin
+    sys_valid = 1'b0;
+    mul_start = 1'b0;
+    div_start = 1'b0;
+
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      automatic uop_t uop = ex_issue_q[p].rop.uop;
+      // verilator lint_on UNUSEDSIGNAL
+      automatic
+      logic
+      fetch_fault = (uop.exc.cause == EXC_INSTR_ACCESS)
+                                 || (uop.exc.cause == EXC_INSTR_PAGE)
+                                 || (uop.exc.cause == EXC_INSTR_MISALIGNED);
+      automatic logic is_branch = (uop.fu == FU_BR);
+
+      ex_live[p] = ex_valid_q[p] && !gct_flush_i.valid &&
+          !uop_younger(ex_issue_q[p].rop.gct, ex_issue_q[p].rop.slot, redirect_q);
+
+      ex_result[p] = '0;
+      ex_result[p].valid = ex_live[p];
+      ex_result[p].pdst = ex_issue_q[p].rop.pdst;
+      ex_result[p].gct = ex_issue_q[p].rop.gct;
+      ex_result[p].slot = ex_issue_q[p].rop.slot;
+      mispredict[p] = 1'b0;
+
+      fxu_lsu_std_o[p] = '0;
+      fxu_lsu_std_o[p].sq_id = ex_issue_q[p].rop.sq_id;
+      fxu_lsu_std_o[p].data = operand[RD_FX0_B+2*p];
+
+      fxu_isu_resolve_o[p] = '0;
+      fxu_isu_resolve_o[p].bq_id = ex_issue_q[p].rop.bq_id;
+      fxu_isu_resolve_o[p].taken = branch_taken[p];
+      fxu_isu_resolve_o[p].target = branch_target[p];
+      fxu_isu_resolve_o[p].mispredict = branch_mispredict[p];
+
+      if (uop.exc.valid) begin
+        // Fetch and decode faults finish here with the carried cause
+        ex_result[p].exc  = uop.exc;
+        ex_result[p].tval = fetch_fault ? ex_fault_pc[p] : xlen_t'(uop.imm);
+      end else begin
+        unique case (uop.fu)
+          FU_ALU: begin
+            ex_result[p].write = uop.dst_valid;
+            ex_result[p].data  = alu_result[p];
+          end
+          FU_BR: begin
+            ex_result[p].write         = uop.dst_valid;
+            ex_result[p].data          = alu_result[p];
+            ex_result[p].taken         = branch_taken[p];
+            ex_result[p].next_pc       = branch_target[p];
+            fxu_isu_resolve_o[p].valid = ex_live[p] && (br_op_e'(uop.op) != BR_JAL);
+            mispredict[p]              = ex_live[p] && branch_mispredict[p];
+          end
+          FU_STD: begin
+            fxu_lsu_std_o[p].valid = ex_live[p];
+          end
+          FU_NONE: begin
+          end
+          FU_SYS, FU_MUL, FU_DIV: begin
+            if (p == 0) begin
+              unique case (uop.fu)
+                FU_SYS: begin
+                  sys_valid          = ex_live[p];
+                  ex_result[p].write = uop.dst_valid && !gct_fxu_sys_i.illegal;
+                  ex_result[p].data  = gct_fxu_sys_i.rdata;
+                  if (gct_fxu_sys_i.illegal) begin
+                    ex_result[p].exc.valid = 1'b1;
+                    ex_result[p].exc.cause = EXC_ILLEGAL;
+                  end
+                end
+                FU_MUL: begin
+                  mul_start          = ex_live[p];
+                  ex_result[p].valid = 1'b0;
+                end
+                default: begin
+                  div_start          = ex_live[p];
+                  ex_result[p].valid = 1'b0;
+                end
+              endcase
+            end else begin
+              ex_result[p].exc.valid = 1'b1;
+              ex_result[p].exc.cause = EXC_ILLEGAL;
+            end
+          end
+          default: begin
+            ex_result[p].exc.valid = 1'b1;
+            ex_result[p].exc.cause = EXC_ILLEGAL;
+          end
+        endcase
+      end
+
+      if (!is_branch || uop.exc.valid) begin
+        fxu_isu_resolve_o[p].valid = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SYSTEM OPS
+  // ==========================================================================
+  logic immediate_csr;
+
+  assign immediate_csr = (sys_op_e'(ex_issue_q[0].rop.uop.op) == SYS_CSRRWI)
+                      || (sys_op_e'(ex_issue_q[0].rop.uop.op) == SYS_CSRRSI)
+                      || (sys_op_e'(ex_issue_q[0].rop.uop.op) == SYS_CSRRCI);
+
+  always_comb begin
+    fxu_gct_sys_o = '0;
+    fxu_gct_sys_o.valid = sys_valid;
+    fxu_gct_sys_o.gct = ex_issue_q[0].rop.gct;
+    fxu_gct_sys_o.slot = ex_issue_q[0].rop.slot;
+    fxu_gct_sys_o.op = sys_op_e'(ex_issue_q[0].rop.uop.op);
+    fxu_gct_sys_o.csr = ex_issue_q[0].rop.uop.imm[11:0];
+    fxu_gct_sys_o.operand  = immediate_csr ? xlen_t'(ex_issue_q[0].rop.uop.imm[16:12])
+                                           : operand[RD_FX0_A];
+    fxu_gct_sys_o.operand2 = operand[RD_FX0_B];
+    fxu_gct_sys_o.rs1_zero = immediate_csr ? (ex_issue_q[0].rop.uop.imm[16:12] == '0)
+                                           : (!ex_issue_q[0].rop.uop.src1_valid
+                                              || (ex_issue_q[0].rop.uop.src1.idx == '0));
+    fxu_gct_sys_o.rs2_zero = !ex_issue_q[0].rop.uop.src2_valid
+                          || (ex_issue_q[0].rop.uop.src2.idx == '0);
+  end
+
+  // ==========================================================================
+  // MULTIPLIER AND DIVIDER
+  // ==========================================================================
+  fxu_tag_t    long_tag;
+  fxu_result_t mul_result;
+  fxu_result_t div_result;
+  logic        mul_stage1_valid;
+  logic        mul_stage2_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the destinations of these tags feed the bypass select
+  fxu_tag_t    mul_stage2_tag;
+  logic        div_writing;
+  fxu_tag_t    div_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
+  logic        div_busy;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        div_slot_free;
+
+  assign long_tag.gct       = ex_issue_q[0].rop.gct;
+  assign long_tag.slot      = ex_issue_q[0].rop.slot;
+  assign long_tag.dst_valid = ex_issue_q[0].rop.uop.dst_valid;
+  assign long_tag.pdst      = ex_issue_q[0].rop.pdst;
+
+  enc_fxu_mul u_mul (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (mul_start),
+      .op_i          (ex_issue_q[0].rop.uop.op),
+      .src_a_i       (operand[RD_FX0_A]),
+      .src_b_i       (operand[RD_FX0_B]),
+      .tag_i         (long_tag),
+      .flush_i       (gct_flush_i.valid),
+      .redirect_i    (redirect_q),
+      .stage1_valid_o(mul_stage1_valid),
+      .stage2_valid_o(mul_stage2_valid),
+      .stage2_tag_o  (mul_stage2_tag),
+      .result_o      (mul_result)
+  );
+
+  // The divider writes two cycles after it claims the slot. Only a
+  // one-cycle op now in RF on FX0 or a product now in stage 1 can land
+  // there. An op without a destination does not block it, because it can
+  // finish through the finish queue instead.
+  assign div_slot_free = !mul_stage1_valid
+                      && !(isu_fx_issue_i[0].valid && isu_fx_issue_i[0].rop.uop.dst_valid
+                           && (isu_fx_issue_i[0].rop.uop.fu != FU_MUL)
+                           && (isu_fx_issue_i[0].rop.uop.fu != FU_DIV));
+
+  enc_fxu_div u_div (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (div_start),
+      .op_i       (ex_issue_q[0].rop.uop.op),
+      .src_a_i    (operand[RD_FX0_A]),
+      .src_b_i    (operand[RD_FX0_B]),
+      .tag_i      (long_tag),
+      .flush_i    (gct_flush_i.valid),
+      .redirect_i (redirect_q),
+      .slot_free_i(div_slot_free),
+      .busy_o     (div_busy),
+      .writing_o  (div_writing),
+      .tag_o      (div_tag),
+      .wakeup_o   (fxu_isu_wakeup_o),
+      .result_o   (div_result)
+  );
+
+  // PENDING WB DESTINATIONS
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      pending_write[p] = ex_valid_q[p] && ex_issue_q[p].rop.uop.dst_valid &&
+          (ex_issue_q[p].rop.uop.fu != FU_MUL) && (ex_issue_q[p].rop.uop.fu != FU_DIV);
+      pending_preg[p] = ex_issue_q[p].rop.pdst;
+    end
+    if (mul_stage2_valid) begin
+      pending_write[0] = mul_stage2_tag.dst_valid;
+      pending_preg[0]  = mul_stage2_tag.pdst;
+    end else if (div_writing) begin
+      pending_write[0] = div_tag.dst_valid;
+      pending_preg[0]  = div_tag.pdst;
+    end
+  end
+
+  // ==========================================================================
+  // WB REGISTERS
+  // ==========================================================================
+  fxu_result_t [NUM_FX_PIPES-1:0] wb_d;
+  fxu_result_t                    late_finish;
+  fxu_result_t [NUM_FX_PIPES-1:0] queued_finish;
+  logic                           finish_queue_full;
+
+  // The ISU reserves FX0's write slot only for ops with a destination, so a
+  // store-data op or a branch without a link can reach WB together with a
+  // product. It then finishes later through the finish queue.
+  always_comb begin
+    wb_d        = ex_result;
+    late_finish = '0;
+    if (mul_result.valid || div_result.valid) begin
+      wb_d[0]     = mul_result.valid ? mul_result : div_result;
+      late_finish = ex_result[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_q <= '0;
+    end else begin
+      wb_q <= wb_d;
+    end
+  end
+
+  enc_fxu_finish_queue u_finish_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (late_finish),
+      .flush_i    (gct_flush_i.valid),
+      .redirect_i (redirect_q),
+      .port_free_i(~wb_live),
+      .pop_o      (queued_finish),
+      .full_o     (finish_queue_full)
+  );
+
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // The write fields of a result do not go to the GCT
+      automatic fxu_result_t finish = wb_live[p] ? wb_q[p] : queued_finish[p];
+      // verilator lint_on UNUSEDSIGNAL
+      fxu_gct_finish_o[p]         = '0;
+      fxu_gct_finish_o[p].valid   = wb_live[p] || queued_finish[p].valid;
+      fxu_gct_finish_o[p].gct     = finish.gct;
+      fxu_gct_finish_o[p].slot    = finish.slot;
+      fxu_gct_finish_o[p].exc     = finish.exc;
+      fxu_gct_finish_o[p].tval    = finish.tval;
+      fxu_gct_finish_o[p].taken   = finish.taken;
+      fxu_gct_finish_o[p].next_pc = finish.next_pc;
+    end
+  end
+
+  // ==========================================================================
+  // REDIRECT
+  // ==========================================================================
+  logic      pick_second;
+  redirect_t redirect_d;
+
+  assign pick_second = mispredict[1] && (!mispredict[0] || uop_older(
+      ex_issue_q[1].rop.gct, ex_issue_q[1].rop.slot, ex_issue_q[0].rop.gct, ex_issue_q[0].rop.slot
+  ));
+
+  always_comb begin
+    automatic int unsigned p = pick_second ? 1 : 0;
+    redirect_d         = '0;
+    redirect_d.valid   = mispredict[0] || mispredict[1];
+    redirect_d.gct     = ex_issue_q[p].rop.gct;
+    redirect_d.slot    = ex_issue_q[p].rop.slot;
+    redirect_d.bq_id   = ex_issue_q[p].rop.bq_id;
+    redirect_d.lq_id   = ex_issue_q[p].rop.lq_id;
+    redirect_d.sq_id   = ex_issue_q[p].rop.sq_id;
+    redirect_d.target  = branch_next_pc[p];
+    redirect_d.br_pc   = ex_pc[p];
+    redirect_d.br_kind = branch_kind[p];
+    redirect_d.taken   = branch_taken[p];
+    redirect_d.meta    = ex_issue_q[p].meta;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_q      <= '0;
+      redirect_last_q <= '0;
+      flush_last_q    <= 1'b0;
+    end else begin
+      redirect_q      <= redirect_d;
+      redirect_last_q <= redirect_q;
+      flush_last_q    <= gct_flush_i.valid;
+    end
+  end
+
+  assign fxu_redirect_o = redirect_q;
+
+endmodule

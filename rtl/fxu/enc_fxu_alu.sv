@@ -1,0 +1,157 @@
+// Integer ALU and branch resolution of one FX pipe, combinational in EX.
+module enc_fxu_alu
+  import enc_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the ALU and branch fields of the micro-op are read here
+    input  uop_t     uop_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  vaddr_t   pc_imm_i,           // op PC plus immediate
+    input  vaddr_t   link_i,             // op PC plus its length
+    input  vaddr_t   jump_expect_i,      // JALR source 1 that hits the prediction
+    input  vaddr_t   jump_expect_odd_i,
+    input  xlen_t    src_a_i,
+    input  xlen_t    src_b_i,
+    input  logic     pred_taken_i,
+    input  vaddr_t   pred_target_i,
+    output xlen_t    result_o,
+    output logic     taken_o,
+    output vaddr_t   target_o,
+    output vaddr_t   next_pc_o,
+    output logic     mispredict_o,
+    output br_kind_e kind_o
+);
+
+  // ==========================================================================
+  // OPERANDS
+  // ==========================================================================
+  xlen_t        imm;
+  xlen_t        operand_b;
+  logic  [31:0] word_a;
+  logic  [ 4:0] word_shamt;
+  logic  [ 5:0] shamt;
+  xlen_t        sum;
+  xlen_t        difference;
+  logic  [31:0] word_sum;
+  logic  [31:0] word_difference;
+
+  assign imm             = {{(XLEN - 32) {uop_i.imm[31]}}, uop_i.imm};
+  assign operand_b       = uop_i.src2_valid ? src_b_i : imm;
+  assign word_a          = src_a_i[31:0];
+  assign shamt           = operand_b[5:0];
+  assign word_shamt      = operand_b[4:0];
+
+  assign sum             = src_a_i + operand_b;
+  assign difference      = src_a_i - operand_b;
+  assign word_sum        = sum[31:0];
+  assign word_difference = difference[31:0];
+
+  // ==========================================================================
+  // ALU
+  // ==========================================================================
+  xlen_t        alu_result;
+  logic  [31:0] word_shift;
+
+  always_comb begin
+    alu_result = sum;
+    word_shift = '0;
+    unique case (alu_op_e'(uop_i.op))
+      ALU_ADD:   alu_result = sum;
+      ALU_SUB:   alu_result = difference;
+      ALU_SLL:   alu_result = src_a_i << shamt;
+      ALU_SLT:   alu_result = {63'b0, $signed(src_a_i) < $signed(operand_b)};
+      ALU_SLTU:  alu_result = {63'b0, src_a_i < operand_b};
+      ALU_XOR:   alu_result = src_a_i ^ operand_b;
+      ALU_SRL:   alu_result = src_a_i >> shamt;
+      ALU_SRA:   alu_result = $unsigned($signed(src_a_i) >>> shamt);
+      ALU_OR:    alu_result = src_a_i | operand_b;
+      ALU_AND:   alu_result = src_a_i & operand_b;
+      ALU_LUI:   alu_result = imm;
+      ALU_AUIPC: alu_result = pc_imm_i;
+      ALU_ADDW:  alu_result = {{32{word_sum[31]}}, word_sum};
+      ALU_SUBW:  alu_result = {{32{word_difference[31]}}, word_difference};
+      ALU_SLLW: begin
+        word_shift = word_a << word_shamt;
+        alu_result = {{32{word_shift[31]}}, word_shift};
+      end
+      ALU_SRLW: begin
+        word_shift = word_a >> word_shamt;
+        alu_result = {{32{word_shift[31]}}, word_shift};
+      end
+      ALU_SRAW: begin
+        word_shift = $unsigned($signed(word_a) >>> word_shamt);
+        alu_result = {{32{word_shift[31]}}, word_shift};
+      end
+      default:   alu_result = sum;
+    endcase
+  end
+
+  // ==========================================================================
+  // BRANCH
+  // ==========================================================================
+  br_op_e branch_op;
+  logic   condition;
+  vaddr_t jump_target;
+  logic   dst_link;
+  logic   src_link;
+
+  assign branch_op   = br_op_e'(uop_i.op);
+  assign jump_target = {sum[XLEN-1:1], 1'b0};
+
+  always_comb begin
+    unique case (branch_op)
+      BR_BEQ:  condition = (src_a_i == src_b_i);
+      BR_BNE:  condition = (src_a_i != src_b_i);
+      BR_BLT:  condition = ($signed(src_a_i) < $signed(src_b_i));
+      BR_BGE:  condition = ($signed(src_a_i) >= $signed(src_b_i));
+      BR_BLTU: condition = (src_a_i < src_b_i);
+      BR_BGEU: condition = (src_a_i >= src_b_i);
+      default: condition = 1'b1;
+    endcase
+  end
+
+  assign taken_o   = condition;
+  assign target_o  = (branch_op == BR_JALR) ? jump_target : pc_imm_i;
+  assign next_pc_o = condition ? target_o : link_i;
+
+  // JAL was checked at decode and never mispredicts here. The relative
+  // target does not wait for the operands, so its compare runs beside the
+  // direction compare.
+  logic relative_match;
+  logic jump_match;
+
+  assign relative_match = (pc_imm_i == pred_target_i);
+  // JALR is checked on its source against the predicted target minus the
+  // immediate (or one more, which bit 0 clearing maps to the same target),
+  // so the compare does not wait for the add
+  assign jump_match = !pred_target_i[0]
+                   && ((src_a_i == jump_expect_i) || (src_a_i == jump_expect_odd_i));
+
+  always_comb begin
+    unique case (branch_op)
+      BR_JAL:  mispredict_o = 1'b0;
+      BR_JALR: mispredict_o = !pred_taken_i || !jump_match;
+      default: mispredict_o = (condition != pred_taken_i) || (condition && !relative_match);
+    endcase
+  end
+
+  // Return-stack hints follow the link-register convention of the ISA
+  assign dst_link = uop_i.dst_valid && !uop_i.dst.is_fp
+                 && ((uop_i.dst.idx == 5'd1) || (uop_i.dst.idx == 5'd5));
+  assign src_link = uop_i.src1_valid && !uop_i.src1.is_fp
+                 && ((uop_i.src1.idx == 5'd1) || (uop_i.src1.idx == 5'd5));
+
+  always_comb begin
+    unique case (branch_op)
+      BR_JAL:  kind_o = dst_link ? BRK_CALL : BRK_JAL;
+      BR_JALR: kind_o = dst_link ? BRK_CALL : (src_link ? BRK_RET : BRK_JALR);
+      default: kind_o = BRK_COND;
+    endcase
+  end
+
+  // ==========================================================================
+  // RESULT
+  // ==========================================================================
+  assign result_o = (uop_i.fu == FU_BR) ? link_i : alu_result;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/fxu/enc_fxu_chk.sv

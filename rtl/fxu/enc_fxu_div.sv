@@ -1,0 +1,306 @@
+// Radix-4 divider of FX0 with early out, one division at a time.
+module enc_fxu_div
+  import enc_pkg::*;
+  import enc_fxu_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        start_i,
+    input  op_t         op_i,
+    input  xlen_t       src_a_i,
+    input  xlen_t       src_b_i,
+    input  fxu_tag_t    tag_i,
+    input  logic        flush_i,
+    input  redirect_t   redirect_i,
+    input  logic        slot_free_i,  // FX0 write port free two cycles from now
+    output logic        busy_o,
+    output logic        writing_o,    // result enters WB at the next edge
+    output fxu_tag_t    tag_o,
+    output wakeup_t     wakeup_o,
+    output fxu_result_t result_o
+);
+
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned PARTIAL_W = XLEN + 3;
+
+  typedef logic [PARTIAL_W-1:0] partial_t;
+
+  typedef enum logic [2:0] {
+    DIV_IDLE,
+    DIV_ABS,
+    DIV_NORM,
+    DIV_ITER,
+    DIV_FIX,
+    DIV_SIGN,
+    DIV_WAIT,
+    DIV_WRITE
+  } div_state_e;
+
+  // ==========================================================================
+  // CONTROL
+  // ==========================================================================
+  div_state_e               state_q;
+  div_state_e               state_d;
+  fxu_tag_t                 tag_q;
+  div_op_e                  op_q;
+  logic       [COUNT_W-1:0] count_q;
+  logic                     abort;
+
+  assign abort = (state_q != DIV_IDLE) && (flush_i || uop_younger(
+      tag_q.gct, tag_q.slot, redirect_i
+  ));
+
+  logic word_op;
+  logic signed_op;
+  logic rem_op;
+
+  assign word_op = is_word(op_q);
+  assign signed_op = is_signed(op_q);
+  assign rem_op    = (op_q == DIV_REM) || (op_q == DIV_REMU) || (op_q == DIV_REMW) || (op_q == DIV_REMUW);
+
+  function automatic logic is_word(div_op_e op);
+    return (op == DIV_DIVW) || (op == DIV_DIVUW) || (op == DIV_REMW) || (op == DIV_REMUW);
+  endfunction
+
+  function automatic logic is_signed(div_op_e op);
+    return (op == DIV_DIV) || (op == DIV_REM) || (op == DIV_DIVW) || (op == DIV_REMW);
+  endfunction
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      DIV_IDLE:  if (start_i) state_d = DIV_ABS;
+      DIV_ABS:   state_d = DIV_NORM;
+      DIV_NORM:  state_d = DIV_ITER;
+      DIV_ITER:  if (count_q <= COUNT_W'(1)) state_d = DIV_FIX;
+      DIV_FIX:   state_d = DIV_SIGN;
+      DIV_SIGN:  state_d = DIV_WAIT;
+      DIV_WAIT:  if (slot_free_i) state_d = DIV_WRITE;
+      DIV_WRITE: state_d = DIV_IDLE;
+      default:   state_d = DIV_IDLE;
+    endcase
+    if (abort) begin
+      state_d = DIV_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DIV_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i && (state_q == DIV_IDLE)) begin
+      tag_q <= tag_i;
+      op_q  <= div_op_e'(op_i);
+    end
+  end
+
+  assign busy_o    = (state_q != DIV_IDLE);
+  assign writing_o = (state_q == DIV_WRITE);
+  assign tag_o     = tag_q;
+
+  // ==========================================================================
+  // OPERANDS AND MAGNITUDES
+  // ==========================================================================
+  // Word forms are extended to 64 bits first, so one datapath serves both
+  xlen_t dividend_q;
+  xlen_t divisor_q;
+  logic negative_quotient_q;
+  logic negative_remainder_q;
+  logic divide_by_zero_q;
+
+  div_op_e start_op;
+  xlen_t start_a;
+  xlen_t start_b;
+
+  assign start_op = div_op_e'(op_i);
+
+  always_comb begin
+    start_a = src_a_i;
+    start_b = src_b_i;
+    if (is_word(start_op)) begin
+      start_a = is_signed(start_op) ? {{32{src_a_i[31]}}, src_a_i[31:0]} : {32'b0, src_a_i[31:0]};
+      start_b = is_signed(start_op) ? {{32{src_b_i[31]}}, src_b_i[31:0]} : {32'b0, src_b_i[31:0]};
+    end
+  end
+
+  // ==========================================================================
+  // NORMALIZATION
+  // ==========================================================================
+  // Leading zeros are skipped two at a time, which is the early out
+  // verilator lint_off UNUSEDSIGNAL
+  // Bit 0 of the count is dropped to keep the shift even
+  logic [COUNT_W:0] leading_zeros;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [COUNT_W:0] leading_even;
+
+  always_comb begin
+    leading_zeros = 7'(XLEN);
+    for (int i = 0; i < XLEN; i++) begin
+      if (dividend_q[i]) begin
+        leading_zeros = 7'(XLEN - 1 - i);
+      end
+    end
+    leading_even = {leading_zeros[COUNT_W:1], 1'b0};
+  end
+
+  // ==========================================================================
+  // ITERATION
+  // ==========================================================================
+  xlen_t          remainder_q;
+  xlen_t          quotient_q;  // dividend bits shift out, quotient digits shift in
+  partial_t       divisor_1_q;
+  partial_t       divisor_2_q;
+  partial_t       divisor_3_q;
+
+  partial_t       shifted;
+  partial_t       minus_1;
+  partial_t       minus_2;
+  partial_t       minus_3;
+  logic     [1:0] digit;
+  // verilator lint_off UNUSEDSIGNAL
+  // A kept remainder is below the divisor, so its top bits are zero
+  partial_t       next_remainder;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign shifted = {1'b0, remainder_q, quotient_q[XLEN-1:XLEN-2]};
+  // Each subtract is split at SPLIT_W with the upper half computed for both
+  // borrows, so an iteration holds about half a 67-bit carry chain
+  localparam int unsigned SPLIT_W = PARTIAL_W / 2;
+  localparam int unsigned UPPER_W = PARTIAL_W - SPLIT_W;
+
+  function automatic partial_t subtract(partial_t minuend, partial_t subtrahend);
+    logic [  SPLIT_W:0] lower;
+    logic [UPPER_W-1:0] upper_no_borrow;
+    logic [UPPER_W-1:0] upper_borrow;
+    lower           = {1'b0, minuend[SPLIT_W-1:0]} - {1'b0, subtrahend[SPLIT_W-1:0]};
+    upper_no_borrow = minuend[PARTIAL_W-1:SPLIT_W] - subtrahend[PARTIAL_W-1:SPLIT_W];
+    upper_borrow    = minuend[PARTIAL_W-1:SPLIT_W] + ~subtrahend[PARTIAL_W-1:SPLIT_W];
+    return {lower[SPLIT_W] ? upper_borrow : upper_no_borrow, lower[SPLIT_W-1:0]};
+  endfunction
+
+  assign minus_1 = subtract(shifted, divisor_1_q);
+  assign minus_2 = subtract(shifted, divisor_2_q);
+  assign minus_3 = subtract(shifted, divisor_3_q);
+
+  always_comb begin
+    if (!minus_3[PARTIAL_W-1]) begin
+      digit          = 2'd3;
+      next_remainder = minus_3;
+    end else if (!minus_2[PARTIAL_W-1]) begin
+      digit          = 2'd2;
+      next_remainder = minus_2;
+    end else if (!minus_1[PARTIAL_W-1]) begin
+      digit          = 2'd1;
+      next_remainder = minus_1;
+    end else begin
+      digit          = 2'd0;
+      next_remainder = shifted;
+    end
+  end
+
+  // ==========================================================================
+  // RESULT
+  // ==========================================================================
+  xlen_t        magnitude;
+  logic         negate;
+  logic  [32:0] low_sum;
+  logic  [31:0] fix_low_q;
+  logic  [31:0] fix_high_q;
+  logic         fix_carry_q;
+  xlen_t        corrected;
+  xlen_t        selected;
+  xlen_t        result_q;
+
+  // The sign correction is split at bit 32 over FIX and SIGN, so each cycle
+  // holds a 32-bit carry chain
+  assign magnitude = rem_op ? remainder_q : quotient_q;
+  assign negate    = rem_op ? negative_remainder_q : negative_quotient_q;
+  assign low_sum   = negate ? ({1'b0, ~magnitude[31:0]} + 33'd1) : {1'b0, magnitude[31:0]};
+  assign corrected = {fix_high_q + 32'(fix_carry_q), fix_low_q};
+
+  always_comb begin
+    if (divide_by_zero_q) begin
+      selected = rem_op ? divisor_q : '1;
+    end else begin
+      selected = corrected;
+    end
+    if (word_op) begin
+      selected = {{32{selected[31]}}, selected[31:0]};
+    end
+  end
+
+  // ==========================================================================
+  // DATAPATH REGISTERS
+  // ==========================================================================
+  // divisor_q holds the original dividend after ABS, because a divide by
+  // zero returns it as the remainder.
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      DIV_IDLE: begin
+        if (start_i) begin
+          dividend_q <= start_a;
+          divisor_q  <= start_b;
+        end
+      end
+      DIV_ABS: begin
+        negative_quotient_q <= signed_op && (dividend_q[XLEN-1] ^ divisor_q[XLEN-1]);
+        negative_remainder_q <= signed_op && dividend_q[XLEN-1];
+        divide_by_zero_q <= (divisor_q == '0);
+        dividend_q <= (signed_op && dividend_q[XLEN-1]) ? (~dividend_q + 1'b1) : dividend_q;
+        divisor_1_q <= {3'b0, (signed_op && divisor_q[XLEN-1]) ? (~divisor_q + 1'b1) : divisor_q};
+        divisor_q <= dividend_q;
+      end
+      DIV_NORM: begin
+        divisor_2_q <= {divisor_1_q[PARTIAL_W-2:0], 1'b0};
+        divisor_3_q <= divisor_1_q + {divisor_1_q[PARTIAL_W-2:0], 1'b0};
+        remainder_q <= '0;
+        quotient_q  <= dividend_q << leading_even;
+        count_q     <= COUNT_W'((7'(XLEN) - leading_even) >> 1);
+      end
+      DIV_ITER: begin
+        if (count_q != '0) begin
+          remainder_q <= next_remainder[XLEN-1:0];
+          quotient_q  <= {quotient_q[XLEN-3:0], digit};
+          count_q     <= count_q - 1'b1;
+        end
+      end
+      DIV_FIX: begin
+        fix_low_q   <= low_sum[31:0];
+        fix_carry_q <= low_sum[32];
+        fix_high_q  <= negate ? ~magnitude[63:32] : magnitude[63:32];
+      end
+      DIV_SIGN: begin
+        result_q <= selected;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // WAKEUP AND WRITE
+  // ==========================================================================
+  // The wakeup goes out in the cycle the write slot is claimed, which is
+  // WAKE_AHEAD cycles before the WB register holds the result.
+  always_comb begin
+    wakeup_o       = '0;
+    wakeup_o.valid = (state_q == DIV_WAIT) && slot_free_i && !abort;
+    wakeup_o.preg  = tag_q.dst_valid ? tag_q.pdst : '0;
+  end
+
+  always_comb begin
+    result_o       = '0;
+    result_o.valid = (state_q == DIV_WRITE) && !abort;
+    result_o.write = result_o.valid && tag_q.dst_valid;
+    result_o.pdst  = tag_q.pdst;
+    result_o.data  = result_q;
+    result_o.gct   = tag_q.gct;
+    result_o.slot  = tag_q.slot;
+  end
+
+endmodule
