@@ -144,6 +144,7 @@ reads ``isu_ls_issue`` and ``isu_fp_issue`` too.
      - Branch outcome into the branch-queue entry, in EX.
    * - ``lsu_wb``
      - Load result in A3, to the integer or FP register file and bypass.
+       FLW data is NaN-boxed (bits 63:32 all ones).
        A load issued in cycle t drives it in t+5, so its consumer issued in
        t+4 executes in t+6 with the data on the bypass.
    * - ``lsu_isu_reject``
@@ -178,7 +179,7 @@ Finish, system ops and flush requests
 -------------------------------------
 
 Each op reports ``finish_t`` once, on the finish bus of its port, when its
-result is written (loads and STAs in A3, STDs in EX, ALU ops in WB). A
+result is written (loads and STAs in A3, ALU ops and STDs in WB; store data reaches the SQ in EX). A
 branch reports ``taken`` and ``next_pc`` when taken. Exceptions carry the
 RISC-V cause and ``tval``.
 
