@@ -94,6 +94,7 @@ elab:
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) $(CORE_F) $(BUILD)/synth
+	$(AREA_SHARE) $(BUILD)/synth/area.rpt | tee $(BUILD)/synth/area_share.txt
 
 -include model/model.mk
 
