@@ -552,7 +552,8 @@ module enc_gct
       state_q     <= state_d;
       next_pc_q   <= next_pc_d;
       next_kind_q <= next_kind_d;
-      complete_q  <= complete_d;
+      // Idle cycles carry zeros, so no field read by the units is unknown
+      complete_q  <= complete_d.valid ? complete_d : '0;
       flush_q     <= flush_d;
 
       // Free entries and empty, as the IDU sees them next cycle
