@@ -32,9 +32,15 @@ module enc_bpu_train
   btb_update_t                    install_update;
   logic                           queue_pop;
 
-  // Not-taken branches the BTB missed are left out, so they cost no slot
+  // Not-taken branches the BTB missed are left out, so they cost no slot.
+  // A correct prediction that would leave the entry as it is costs none
+  // either, because every update takes a search slot of the BTB.
   assign train_push = train_i.valid && (train_i.kind != BRK_NONE)
                       && (train_i.taken || train_i.meta.btb_hit)
+                      && !(train_i.meta.btb_hit && !train_i.mispredict
+                           && ((train_i.kind != BRK_COND)
+                               || (train_i.taken && train_i.meta.btb_ctr == 2'b11)
+                               || (!train_i.taken && train_i.meta.btb_ctr == 2'b00)))
                       && (queue_count_q != (UPDATE_PTR_W + 1)'(UPDATE_DEPTH));
 
   // A JAL found at decode is installed at once, because it never trains

@@ -112,7 +112,9 @@ module enc_idu_group
     logic [ISU_CNT_W:0] score0;
     logic [ISU_CNT_W:0] score1;
     logic               side;
+    logic [1:0][1:0]    mem_side;
 
+    mem_side         = '0;
     steered          = group;
     need             = '0;
     need.branch      = group.br.valid;
@@ -122,8 +124,19 @@ module enc_idu_group
       score1 = {1'b0, isu_free_i[1]} + (ISU_CNT_W + 1)'(need.side[0]);
       unique case (group.uop[s].fu)
         FU_MUL, FU_DIV, FU_SYS: side = 1'b0;
+        FU_LD, FU_STA: begin
+          // Spread the group's memory ops over both load-store ports
+          if (mem_side[0] != mem_side[1]) begin
+            side = (mem_side[0] > mem_side[1]);
+          end else begin
+            side = (score1 > score0);
+          end
+        end
         default:                side = (score1 > score0);
       endcase
+      if (group.uop[s].valid && (group.uop[s].fu == FU_LD || group.uop[s].fu == FU_STA)) begin
+        mem_side[side] = mem_side[side] + 2'd1;
+      end
       if (group.br.valid && group.br.slot == SLOT_W'(s)) begin
         side = branch_side;
       end

@@ -401,6 +401,9 @@ module tb_bpu;
             train.taken        = taken;
             train.target       = branch[index].target;
             train.meta.btb_hit = branch[index].known;
+            train.meta.btb_ctr = branch[index].ctr;
+            train.mispredict   = (branch[index].kind == BRK_COND)
+                                 ? (branch[index].ctr[1] != taken) : !branch[index].known;
             trains++;
           end
           model_train(index, taken, train.valid);
@@ -414,6 +417,9 @@ module tb_bpu;
           train.taken        = taken;
           train.target       = branch[index].target;
           train.meta.btb_hit = branch[index].known;
+          train.meta.btb_ctr = branch[index].ctr;
+          train.mispredict   = (branch[index].kind == BRK_COND)
+                               ? (branch[index].ctr[1] != taken) : !branch[index].known;
           trains++;
           model_train(index, taken, train.valid);
           last_train = cycle;
