@@ -217,16 +217,19 @@ module enc_isu
   // ==========================================================================
   // ISSUE SIDES
   // ==========================================================================
-  logic [ISU_SIDES-1:0][NUM_WAKE_CLASSES-1:0] fx_block;
-  logic [NUM_WAKE_CLASSES-1:0]                fp_block;
+  logic [ISU_SIDES-1:0][NUM_WAKE_CLASSES-1:0] fx_block_next;
+  logic [NUM_WAKE_CLASSES-1:0]                fp_block_next;
   logic [ISU_SIDES-1:0]                       fp_take;
   select_t [ISU_SIDES-1:0]                    fx_select;
   select_t [ISU_SIDES-1:0]                    ls_select;
   select_t [ISU_SIDES-1:0]                    fp_candidate;
-  logic [ISU_SIDES-1:0][ISU_CNT_W-1:0]        used_next;
+  logic [ISU_SIDES-1:0][ISU_CNT_W-1:0]        used_early;
+  logic [ISU_SIDES-1:0][NUM_PORT_CLASSES-1:0] select_free;
 
   for (genvar s = 0; s < ISU_SIDES; s++) begin : g_side
-    enc_isu_side u_side (
+    enc_isu_side #(
+      .SIDE (1'(s))
+    ) u_side (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (gct_flush_i.valid),
@@ -239,14 +242,16 @@ module enc_isu
       .wake_i         (wake),
       .reject_i       (reject_mask),
       .confirm_i      (confirm_mask),
-      .fx_block_i     (fx_block[s]),
-      .fp_block_i     (fp_block),
+      .reject_pipe_i  (lsu_isu_reject_i),
+      .fx_block_next_i (fx_block_next[s]),
+      .fp_block_next_i (fp_block_next),
       .ls_block_i     (lsu_isu_recycle_i[s].valid),
       .fp_take_i      (fp_take[s]),
       .fx_select_o    (fx_select[s]),
       .ls_select_o    (ls_select[s]),
       .fp_select_o    (fp_candidate[s]),
-      .used_next_o    (used_next[s])
+      .used_early_o   (used_early[s]),
+      .select_free_o  (select_free[s])
     );
   end
 
@@ -301,8 +306,8 @@ module enc_isu
     .div_killed_i  (isu_fx_kill_o[0] && (fx0_wake_q == WAKE_DIV)),
     .fdiv_killed_i (isu_fp_kill_o && (fp_wake_q == WAKE_FDIV)),
     .wake_o        (wake),
-    .fx_block_o    (fx_block),
-    .fp_block_o    (fp_block)
+    .fx_block_next_o (fx_block_next),
+    .fp_block_next_o (fp_block_next)
   );
 
   // ==========================================================================
@@ -377,6 +382,34 @@ module enc_isu
                                                            map_rename_i.uop[0];
   assign branch_side_d3 = branch_rop_d3.uop.side;
 
+  // Branch PC: a four-bit add, then the upper bits or their increment. The
+  // increment uses a prefix AND, because a plain add of the 64-bit start
+  // PC was built as a ripple carry that missed the clock.
+  localparam int unsigned PC_LOW_W = 4;
+  localparam int unsigned PC_UP_W  = VADDR_W - PC_LOW_W;
+
+  logic   [PC_LOW_W:0]   branch_pc_low;
+  logic   [PC_UP_W-1:0]  branch_pc_up;
+  logic   [PC_UP_W-1:0]  branch_pc_ones;   // bit i: upper bits i down to 0 all set
+  logic   [PC_UP_W-1:0]  branch_pc_inc;
+  vaddr_t                branch_pc;
+
+  always_comb begin
+    branch_pc_low  = {1'b0, map_rename_i.start_pc[PC_LOW_W-1:0]} + {1'b0, branch_rop_d3.uop.pc_offset};
+    branch_pc_up   = map_rename_i.start_pc[VADDR_W-1:PC_LOW_W];
+    branch_pc_ones = branch_pc_up;
+    for (int d = 1; d < PC_UP_W; d = d * 2) begin
+      for (int i = PC_UP_W - 1; i >= d; i--) begin
+        branch_pc_ones[i] = branch_pc_ones[i] & branch_pc_ones[i-d];
+      end
+    end
+    branch_pc_inc[0] = !branch_pc_up[0];
+    for (int i = 1; i < PC_UP_W; i++) begin
+      branch_pc_inc[i] = branch_pc_up[i] ^ branch_pc_ones[i-1];
+    end
+    branch_pc = {branch_pc_low[PC_LOW_W] ? branch_pc_inc : branch_pc_up, branch_pc_low[PC_LOW_W-1:0]};
+  end
+
   for (genvar s = 0; s < ISU_SIDES; s++) begin : g_bq
     bq_resolve_t [NUM_FX_PIPES-1:0] resolve;
 
@@ -398,7 +431,7 @@ module enc_isu
       .write_gct_i         (map_rename_i.gct),
       .write_slot_i        (map_rename_i.br.slot),
       .write_branch_i      (map_rename_i.br),
-      .write_pc_i          (map_rename_i.start_pc + vaddr_t'(branch_rop_d3.uop.pc_offset)),
+      .write_pc_i          (branch_pc),
       .resolve_i           (resolve),
       .release_i           (gct_complete_i.valid && gct_complete_i.has_branch &&
                             (gct_complete_i.bq_id.side == 1'(s))),
@@ -436,13 +469,25 @@ module enc_isu
   // ==========================================================================
   // FREE ENTRIES
   // ==========================================================================
+  // Entries released by this cycle's picks are added last
+  logic [ISU_SIDES-1:0][ISU_CNT_W-1:0] free_early;
+  logic [ISU_SIDES-1:0][1:0]           released;
+  logic [ISU_SIDES-1:0][ISU_CNT_W-1:0] free_next;
+
+  always_comb begin
+    for (int s = 0; s < ISU_SIDES; s++) begin
+      free_early[s] = ISU_CNT_W'(ISU_DEPTH) - used_early[s] - pending[s];
+      released[s]   = 2'(select_free[s][PORT_FX]) + 2'(select_free[s][PORT_LS]) +
+                      2'(select_free[s][PORT_FP]);
+      free_next[s]  = free_early[s] + ISU_CNT_W'(released[s]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       isu_idu_free_o <= '{default: ISU_CNT_W'(ISU_DEPTH)};
     end else begin
-      for (int s = 0; s < ISU_SIDES; s++) begin
-        isu_idu_free_o[s] <= ISU_CNT_W'(ISU_DEPTH) - used_next[s] - pending[s];
-      end
+      isu_idu_free_o <= free_next;
     end
   end
 

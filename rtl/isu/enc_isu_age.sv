@@ -13,11 +13,34 @@ module enc_isu_age
   output logic [PORTS-1:0][DEPTH-1:0] grant_o
 );
 
-  // older_q[i][j] is set when entry i is older than entry j
-  logic [DEPTH-1:0][DEPTH-1:0] older_q;
-  logic [DEPTH-1:0][DEPTH-1:0] older_d;
-  logic [DEPTH-1:0]            new_entry;
+  localparam int unsigned PAIRS = DEPTH * (DEPTH - 1) / 2;
+
+  // Bit of the pair (i, j), i < j, in the upper triangle
+  function automatic int unsigned pair(int unsigned i, int unsigned j);
+    return i * DEPTH - (i * (i + 1)) / 2 + (j - i - 1);
+  endfunction
+
+  // older_q holds "i is older than j" for i < j only; the lower half is its
+  // complement, which halves the flops
+  logic [PAIRS-1:0]             older_q;
+  logic [PAIRS-1:0]             older_d;
+  logic [DEPTH-1:0][DEPTH-1:0]  older;
+  logic [DEPTH-1:0]             new_entry;
   logic [DEPTH-1:0][SLOT_W-1:0] new_slot;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        if (i < j) begin
+          older[i][j] = older_q[pair(i, j)];
+        end else if (i > j) begin
+          older[i][j] = !older_q[pair(j, i)];
+        end else begin
+          older[i][j] = 1'b0;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // ALLOCATION ORDER
@@ -36,18 +59,17 @@ module enc_isu_age
   end
 
   // A new entry is younger than everything present and than the earlier slots
-  // of its own group, so only its own row and column change.
+  // of its own group, so only the pairs it belongs to change
   always_comb begin
     older_d = older_q;
-    for (int n = 0; n < DEPTH; n++) begin
-      if (new_entry[n]) begin
-        for (int j = 0; j < DEPTH; j++) begin
-          if (j != n) begin
-            older_d[n][j] = new_entry[j] && (new_slot[j] > new_slot[n]);
-            older_d[j][n] = !(new_entry[j] && (new_slot[j] > new_slot[n]));
-          end else begin
-            older_d[n][j] = 1'b0;
-          end
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = i + 1; j < DEPTH; j++) begin
+        if (new_entry[i] && new_entry[j]) begin
+          older_d[pair(i, j)] = new_slot[i] < new_slot[j];
+        end else if (new_entry[i]) begin
+          older_d[pair(i, j)] = 1'b0;
+        end else if (new_entry[j]) begin
+          older_d[pair(i, j)] = 1'b1;
         end
       end
     end
@@ -70,7 +92,7 @@ module enc_isu_age
         logic blocked;
         blocked = 1'b0;
         for (int j = 0; j < DEPTH; j++) begin
-          blocked = blocked | (request_i[p][j] & older_q[j][i]);
+          blocked = blocked | (request_i[p][j] & older[j][i]);
         end
         grant_o[p][i] = request_i[p][i] & !blocked;
       end

@@ -33,16 +33,17 @@ module enc_isu_bq
 
   localparam int unsigned DEPTH = BQ_DEPTH;
 
+  // The outcome overwrites the prediction, which is only read in RF and so
+  // never after the branch reaches EX
   typedef struct packed {
     gct_tag_t          gct;
     logic [SLOT_W-1:0] slot;
     br_kind_e          kind;
-    logic              pred_taken;
-    vaddr_t            pred_target;
+    logic              taken;        // predicted, then resolved
+    vaddr_t            target;       // predicted, then resolved
     bp_meta_t          meta;
     vaddr_t            pc;
-    logic              taken;
-    vaddr_t            target;
+    logic              resolved;
     logic              mispredict;
   } bq_entry_t;
 
@@ -170,18 +171,18 @@ module enc_isu_bq
       entry_q[write_entry].gct         <= write_gct_i;
       entry_q[write_entry].slot        <= write_slot_i;
       entry_q[write_entry].kind        <= write_branch_i.kind;
-      entry_q[write_entry].pred_taken  <= write_branch_i.pred_taken;
-      entry_q[write_entry].pred_target <= write_branch_i.pred_target;
+      entry_q[write_entry].taken       <= write_branch_i.pred_taken;
+      entry_q[write_entry].target      <= write_branch_i.pred_target;
       entry_q[write_entry].meta        <= write_branch_i.meta;
       entry_q[write_entry].pc          <= write_pc_i;
-      entry_q[write_entry].taken       <= 1'b0;
-      entry_q[write_entry].target      <= '0;
+      entry_q[write_entry].resolved    <= 1'b0;
       entry_q[write_entry].mispredict  <= 1'b0;
     end
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
       if (resolve_i[f].valid && valid_q[resolve_entry[f]]) begin
         entry_q[resolve_entry[f]].taken      <= resolve_i[f].taken;
         entry_q[resolve_entry[f]].target     <= resolve_i[f].target;
+        entry_q[resolve_entry[f]].resolved   <= 1'b1;
         entry_q[resolve_entry[f]].mispredict <= resolve_i[f].mispredict;
       end
     end
@@ -190,8 +191,8 @@ module enc_isu_bq
   // ==========================================================================
   // READS
   // ==========================================================================
-  assign issue_pred_taken_o  = entry_q[in_range(issue_index_i)].pred_taken;
-  assign issue_pred_target_o = entry_q[in_range(issue_index_i)].pred_target;
+  assign issue_pred_taken_o  = entry_q[in_range(issue_index_i)].taken;
+  assign issue_pred_target_o = entry_q[in_range(issue_index_i)].target;
   assign issue_meta_o        = entry_q[in_range(issue_index_i)].meta;
 
   always_comb begin
@@ -199,8 +200,8 @@ module enc_isu_bq
     train_o.valid      = release_i;
     train_o.pc         = entry_q[release_entry].pc;
     train_o.kind       = entry_q[release_entry].kind;
-    train_o.taken      = entry_q[release_entry].taken;
-    train_o.target     = entry_q[release_entry].target;
+    train_o.taken      = entry_q[release_entry].resolved && entry_q[release_entry].taken;
+    train_o.target     = entry_q[release_entry].resolved ? entry_q[release_entry].target : '0;
     train_o.mispredict = entry_q[release_entry].mispredict;
     train_o.meta       = entry_q[release_entry].meta;
   end

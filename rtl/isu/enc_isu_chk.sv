@@ -70,6 +70,7 @@ module enc_isu_chk
 
   for (genvar f = 0; f < NUM_FX_PIPES; f++) begin : g_fx
     a_fx_kill : assert property (isu_fx_kill_o[f] |-> isu_fx_issue_o[f].valid);
+    a_fx_dropped : assert property (fx_select[f].valid && fx_select[f].dropped |=> !isu_fx_issue_o[f].valid);
   end
 
   a_fp_kill : assert property (isu_fp_kill_o |-> isu_fp_issue_o.valid);

@@ -83,6 +83,7 @@ package enc_isu_pkg;
   typedef struct packed {
     logic     valid;
     logic     live;      // not removed by a flush in its select cycle
+    logic     dropped;   // carries the load shadow rejected in its select cycle
     entry_t   entry;
     wake_e    wake;
     shadow_t  shadow;

@@ -2,7 +2,9 @@
 module enc_isu_side
   import enc_pkg::*;
   import enc_isu_pkg::*;
-(
+#(
+  parameter logic SIDE = 1'b0
+) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
   input  logic                                  flush_i,
@@ -18,14 +20,16 @@ module enc_isu_side
   input  wake_bus_t [NUM_BUSES-1:0]             wake_i,
   input  shadow_t                               reject_i,
   input  shadow_t                               confirm_i,
-  input  logic      [NUM_WAKE_CLASSES-1:0]      fx_block_i,
-  input  logic      [NUM_WAKE_CLASSES-1:0]      fp_block_i,
+  input  logic      [NUM_LS_PIPES-1:0]          reject_pipe_i,
+  input  logic      [NUM_WAKE_CLASSES-1:0]      fx_block_next_i,
+  input  logic      [NUM_WAKE_CLASSES-1:0]      fp_block_next_i,
   input  logic                                  ls_block_i,
   input  logic                                  fp_take_i,
   output select_t                               fx_select_o,
   output select_t                               ls_select_o,
   output select_t                               fp_select_o,
-  output logic      [ISU_CNT_W-1:0]             used_next_o
+  output logic      [ISU_CNT_W-1:0]             used_early_o,   // entries kept, before select releases
+  output logic      [NUM_PORT_CLASSES-1:0]      select_free_o   // a port's pick leaves its entry now
 );
 
   localparam int unsigned DEPTH = ISU_DEPTH;
@@ -40,10 +44,11 @@ module enc_isu_side
   port_e    [DEPTH-1:0]                port_q;
   wake_e    [DEPTH-1:0]                wake_q;
   logic     [DEPTH-1:0]                at_head_q;
-  logic     [DEPTH-1:0]                head_q;     // group was the head last cycle
+  logic     [NUM_PORT_CLASSES-1:0][DEPTH-1:0] candidate_q;   // may request, ready bits aside
   ren_uop_t [DEPTH-1:0]                rop_q;      // payload, read after select
 
   logic     [DEPTH-1:0]                valid_d;
+  logic     [DEPTH-1:0]                valid_kept;
   logic     [DEPTH-1:0]                issued_d;
   logic     [DEPTH-1:0][NUM_SRC-1:0]   ready_d;
   shadow_t  [DEPTH-1:0][NUM_SRC-1:0]   shadow_d;
@@ -109,13 +114,26 @@ module enc_isu_side
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      all_ready[e]    = 1'b1;
+      all_ready[e]    = &ready_q[e];
       entry_shadow[e] = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         src_rejected[e][s] = |(shadow_q[e][s] & reject_i);
-        all_ready[e]       = all_ready[e] & ready_q[e][s] & !src_rejected[e][s];
         entry_shadow[e]    = entry_shadow[e] | shadow_q[e][s];
       end
+    end
+  end
+
+  // Decided shadow ids per load pipe, from flops only. The reject stays out
+  // of the requests and only drops the pick after select (see below).
+  logic [DEPTH-1:0][NUM_LS_PIPES-1:0] decided;
+  logic [DEPTH-1:0]                   hit_by_reject;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      for (int p = 0; p < NUM_LS_PIPES; p++) begin
+        decided[e][p] = |(entry_shadow[e][p * PHASES +: PHASES] & confirm_i[p * PHASES +: PHASES]);
+      end
+      hit_by_reject[e] = |(decided[e] & reject_pipe_i);
     end
   end
 
@@ -128,14 +146,12 @@ module enc_isu_side
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      logic base;
       removed[e] = flush_i ||
                    (redirect_i.valid &&
                     younger_than(rop_q[e].gct, rop_q[e].slot, redirect_i.gct, redirect_i.slot));
-      base       = valid_q[e] && !issued_q[e] && all_ready[e] && (!at_head_q[e] || head_q[e]);
-      request[PORT_FX][e] = base && (port_q[e] == PORT_FX) && !fx_block_i[wake_q[e]];
-      request[PORT_LS][e] = base && (port_q[e] == PORT_LS) && !ls_block_i;
-      request[PORT_FP][e] = base && (port_q[e] == PORT_FP) && !fp_block_i[wake_q[e]];
+      for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+        request[p][e] = candidate_q[p][e] && all_ready[e];
+      end
     end
   end
 
@@ -150,6 +166,9 @@ module enc_isu_side
   // A flush or redirect is kept out of the select loop. An entry it removes
   // can still win select in that cycle, but every ready op of its port is
   // then younger still, so nothing live loses the port; the pick is dropped.
+  // A load reject is kept out as well, to take it off the wakeup and select
+  // loop. A pick that carries the rejected shadow is dropped, and its port
+  // issues nothing in that cycle even when a younger op was ready.
 
   // ==========================================================================
   // PAYLOAD READ
@@ -161,14 +180,22 @@ module enc_isu_side
       select[p] = '0;
       for (int e = 0; e < DEPTH; e++) begin
         if (grant[p][e]) begin
-          select[p].valid  = 1'b1;
-          select[p].live   = !removed[e];
-          select[p].entry  = ENTRY_W'(e);
-          select[p].wake   = wake_q[e];
-          select[p].shadow = entry_shadow[e] & ~confirm_i;
-          select[p].rop    = rop_q[e];
+          select[p].valid   = 1'b1;
+          select[p].live    = !removed[e] && !hit_by_reject[e];
+          select[p].dropped = hit_by_reject[e];
+          select[p].entry   = ENTRY_W'(e);
+          select[p].wake    = wake_q[e];
+          select[p].shadow  = entry_shadow[e] & ~confirm_i;
+          select[p].rop     = rop_q[e];
         end
       end
+    end
+
+    // A recycle takes the whole LS port, so dropping the pick after select
+    // equals removing every LS request, and keeps the recycle off the select path
+    if (ls_block_i) begin
+      select[PORT_LS].valid = 1'b0;
+      select[PORT_LS].live  = 1'b0;
     end
   end
 
@@ -184,6 +211,14 @@ module enc_isu_side
   assign issued_now[PORT_FX] = select[PORT_FX].live;
   assign issued_now[PORT_LS] = select[PORT_LS].live;
   assign issued_now[PORT_FP] = select[PORT_FP].live && fp_take_i;
+
+  // Released picks never overlap the other valid changes: a removed pick is
+  // not live, an entry in RF cannot be picked and new entries were free.
+  always_comb begin
+    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+      select_free_o[p] = issued_now[p] && !(|select[p].shadow);
+    end
+  end
 
   always_comb begin
     valid_d  = valid_q;
@@ -219,12 +254,8 @@ module enc_isu_side
 
     // An op selected with no shadow can never be cancelled
     for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
-      if (issued_now[p]) begin
-        if (|select[p].shadow) begin
-          issued_d[select[p].entry] = 1'b1;
-        end else begin
-          valid_d[select[p].entry] = 1'b0;
-        end
+      if (issued_now[p] && (|select[p].shadow)) begin
+        issued_d[select[p].entry] = 1'b1;
       end
     end
 
@@ -233,6 +264,8 @@ module enc_isu_side
         valid_d[e] = 1'b0;
       end
     end
+
+    valid_kept = valid_d;
 
     // New entries
     for (int k = 0; k < SLOTS; k++) begin
@@ -243,6 +276,13 @@ module enc_isu_side
           ready_d[e]  = alloc_ready_i[k];
           shadow_d[e] = alloc_shadow_i[k];
         end
+      end
+    end
+
+    // Picks that leave their entry now
+    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+      if (select_free_o[p]) begin
+        valid_d[select[p].entry] = 1'b0;
       end
     end
   end
@@ -269,35 +309,75 @@ module enc_isu_side
     end
   end
 
-  // Class bits are control state and reset; the payload is not
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_q    <= '{default: PORT_FX};
-      wake_q    <= '{default: WAKE_NONE};
-      at_head_q <= '0;
-      head_q    <= '0;
-    end else begin
+  // ==========================================================================
+  // CLASS STATE AND CANDIDATES
+  // ==========================================================================
+  // Everything a request needs besides the ready bits is known a cycle
+  // ahead, so it is registered per entry and port as a candidate bit.
+  port_e [DEPTH-1:0]                       port_d;
+  wake_e [DEPTH-1:0]                       wake_d;
+  logic  [DEPTH-1:0]                       at_head_d;
+  logic  [DEPTH-1:0]                       head_d;     // group is the head now
+  logic  [NUM_PORT_CLASSES-1:0][DEPTH-1:0] candidate_d;
+
+  always_comb begin
+    port_d    = port_q;
+    wake_d    = wake_q;
+    at_head_d = at_head_q;
+    for (int e = 0; e < DEPTH; e++) begin
+      head_d[e] = (rop_q[e].gct == gct_head_i);
+    end
+    for (int k = 0; k < SLOTS; k++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        head_q[e] <= (rop_q[e].gct == gct_head_i);
-      end
-      for (int k = 0; k < SLOTS; k++) begin
-        for (int e = 0; e < DEPTH; e++) begin
-          if (alloc_onehot[k][e]) begin
-            port_q[e]    <= port_of(alloc_rop_i[k].uop);
-            wake_q[e]    <= wake_of(alloc_rop_i[k].uop);
-            at_head_q[e] <= alloc_rop_i[k].uop.at_head || (alloc_rop_i[k].uop.fu == FU_SYS);
-            head_q[e]    <= (alloc_rop_i[k].gct == gct_head_i);
-          end
+        if (alloc_onehot[k][e]) begin
+          port_d[e]    = port_of(alloc_rop_i[k].uop);
+          wake_d[e]    = wake_of(alloc_rop_i[k].uop);
+          at_head_d[e] = alloc_rop_i[k].uop.at_head || (alloc_rop_i[k].uop.fu == FU_SYS);
+          head_d[e]    = (alloc_rop_i[k].gct == gct_head_i);
         end
       end
     end
+
+    for (int e = 0; e < DEPTH; e++) begin
+      logic open;
+      open = valid_d[e] && !issued_d[e] && (!at_head_d[e] || head_d[e]);
+      candidate_d[PORT_FX][e] = open && (port_d[e] == PORT_FX) && !fx_block_next_i[wake_d[e]];
+      candidate_d[PORT_LS][e] = open && (port_d[e] == PORT_LS);
+      candidate_d[PORT_FP][e] = open && (port_d[e] == PORT_FP) && !fp_block_next_i[wake_d[e]];
+    end
   end
+
+  // Class bits are control state and reset; the payload is not
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q      <= '{default: PORT_FX};
+      wake_q      <= '{default: WAKE_NONE};
+      at_head_q   <= '0;
+      candidate_q <= '0;
+    end else begin
+      port_q      <= port_d;
+      wake_q      <= wake_d;
+      at_head_q   <= at_head_d;
+      candidate_q <= candidate_d;
+    end
+  end
+
+  // Every entered op is valid, has no exception and belongs to this side, so
+  // those payload bits are constants and need no flops
+  function automatic ren_uop_t stored_rop(ren_uop_t rop);
+    ren_uop_t stored;
+    stored               = rop;
+    stored.uop.valid     = 1'b1;
+    stored.uop.exc.valid = 1'b0;
+    stored.uop.side      = SIDE;
+    return stored;
+  endfunction
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < SLOTS; k++) begin
       for (int e = 0; e < DEPTH; e++) begin
         if (alloc_onehot[k][e]) begin
-          rop_q[e] <= alloc_rop_i[k];
+          rop_q[e] <= stored_rop(alloc_rop_i[k]);
         end
       end
     end
@@ -306,10 +386,16 @@ module enc_isu_side
   // ==========================================================================
   // OCCUPANCY
   // ==========================================================================
+  // New entries always find room, so they are counted from the slots instead
+  // of the allocation. Select releases are added to the free count later,
+  // which keeps the count off the select path.
   always_comb begin
-    used_next_o = '0;
+    used_early_o = '0;
     for (int e = 0; e < DEPTH; e++) begin
-      used_next_o = used_next_o + ISU_CNT_W'(valid_d[e]);
+      used_early_o = used_early_o + ISU_CNT_W'(valid_kept[e]);
+    end
+    for (int k = 0; k < SLOTS; k++) begin
+      used_early_o = used_early_o + ISU_CNT_W'(alloc_valid_i[k] && !flush_i);
     end
   end
 

@@ -22,8 +22,8 @@ module enc_isu_wake
   input  logic                                              div_killed_i,
   input  logic                                              fdiv_killed_i,
   output wake_bus_t [NUM_BUSES-1:0]                         wake_o,
-  output logic      [ISU_SIDES-1:0][NUM_WAKE_CLASSES-1:0]   fx_block_o,
-  output logic      [NUM_WAKE_CLASSES-1:0]                  fp_block_o
+  output logic      [ISU_SIDES-1:0][NUM_WAKE_CLASSES-1:0]   fx_block_next_o,   // classes blocked next cycle
+  output logic      [NUM_WAKE_CLASSES-1:0]                  fp_block_next_o
 );
 
   localparam int unsigned LINES = NUM_FX_PIPES + NUM_LS_PIPES + 1;
@@ -163,7 +163,7 @@ module enc_isu_wake
 
     // Single-cycle results wake in their select cycle
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
-      if (fx_select_i[f].valid && (fx_select_i[f].wake == WAKE_ALU)) begin
+      if (fx_select_i[f].valid && !fx_select_i[f].dropped && (fx_select_i[f].wake == WAKE_ALU)) begin
         wake_o[f].valid  = 1'b1;
         wake_o[f].is_fp  = fx_select_i[f].rop.uop.dst.is_fp;
         wake_o[f].preg   = fx_select_i[f].rop.pdst;
@@ -246,6 +246,38 @@ module enc_isu_wake
                      (redirect_i.valid && younger_than(fdiv_gct_q, fdiv_slot_q,
                                                        redirect_i.gct, redirect_i.slot));
 
+  logic       div_busy_d;
+  logic       fdiv_busy_d;
+  logic [1:0] div_hold_d;
+  logic [1:0] fdiv_hold_d;
+
+  always_comb begin
+    div_busy_d  = div_busy_q;
+    fdiv_busy_d = fdiv_busy_q;
+    div_hold_d  = div_hold_q;
+    fdiv_hold_d = fdiv_hold_q;
+    if (fx_select_i[0].live && (fx_select_i[0].wake == WAKE_DIV)) begin
+      div_busy_d = 1'b1;
+    end else if (div_gone) begin
+      div_busy_d = 1'b0;
+    end
+    if (fp_select_i.live && (fp_select_i.wake == WAKE_FDIV)) begin
+      fdiv_busy_d = 1'b1;
+    end else if (fdiv_gone) begin
+      fdiv_busy_d = 1'b0;
+    end
+    if (div_wakeup_i.valid) begin
+      div_hold_d = 2'(WAKE_AHEAD - 1);
+    end else if (div_hold_q != '0) begin
+      div_hold_d = div_hold_q - 1'b1;
+    end
+    if (fdiv_wakeup_i.valid) begin
+      fdiv_hold_d = 2'(WAKE_AHEAD - 1);
+    end else if (fdiv_hold_q != '0) begin
+      fdiv_hold_d = fdiv_hold_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       div_busy_q  <= 1'b0;
@@ -257,62 +289,60 @@ module enc_isu_wake
       div_slot_q  <= '0;
       fdiv_slot_q <= '0;
     end else begin
+      div_busy_q  <= div_busy_d;
+      fdiv_busy_q <= fdiv_busy_d;
+      div_hold_q  <= div_hold_d;
+      fdiv_hold_q <= fdiv_hold_d;
       if (fx_select_i[0].live && (fx_select_i[0].wake == WAKE_DIV)) begin
-        div_busy_q <= 1'b1;
         div_gct_q  <= fx_select_i[0].rop.gct;
         div_slot_q <= fx_select_i[0].rop.slot;
-      end else if (div_gone) begin
-        div_busy_q <= 1'b0;
       end
       if (fp_select_i.live && (fp_select_i.wake == WAKE_FDIV)) begin
-        fdiv_busy_q <= 1'b1;
         fdiv_gct_q  <= fp_select_i.rop.gct;
         fdiv_slot_q <= fp_select_i.rop.slot;
-      end else if (fdiv_gone) begin
-        fdiv_busy_q <= 1'b0;
-      end
-      if (div_wakeup_i.valid) begin
-        div_hold_q <= 2'(WAKE_AHEAD - 1);
-      end else if (div_hold_q != '0) begin
-        div_hold_q <= div_hold_q - 1'b1;
-      end
-      if (fdiv_wakeup_i.valid) begin
-        fdiv_hold_q <= 2'(WAKE_AHEAD - 1);
-      end else if (fdiv_hold_q != '0) begin
-        fdiv_hold_q <= fdiv_hold_q - 1'b1;
       end
     end
   end
 
   // The busy bit still covers the announcement cycle, so the announcement
   // itself stays out of the select loop
-  assign div_blocked  = div_busy_q || (div_hold_q != '0);
-  assign fdiv_blocked = fdiv_busy_q || (fdiv_hold_q != '0);
+  assign div_blocked  = div_busy_d || (div_hold_d != '0);
+  assign fdiv_blocked = fdiv_busy_d || (fdiv_hold_d != '0);
 
   // ==========================================================================
   // PORT BLOCKS
   // ==========================================================================
   // While a divide is in flight no two neighbouring write slots are claimed,
   // so the divider always finds a free slot within two cycles to announce into.
+  // The blocks are given for the next cycle, so the sides can register them
+  // per entry and keep them off the start of the select path
+  logic [NUM_WAKE_CLASSES-1:0] fx0_block_d;
+  logic [NUM_WAKE_CLASSES-1:0] fp_block_d;
+
   always_comb begin
-    fx_block_o = '0;
-    fp_block_o = '0;
+    fx0_block_d = '0;
+    fp_block_d  = '0;
 
-    fx_block_o[0][WAKE_ALU] = fx_slot_q[WRITE_ALU] ||
-                              (div_busy_q && (fx_slot_q[WRITE_ALU-1] || fx_slot_q[WRITE_ALU+1]));
-    fx_block_o[0][WAKE_MUL] = fx_slot_q[WRITE_MUL] ||
-                              (div_busy_q && (fx_slot_q[WRITE_MUL-1] || fx_slot_q[WRITE_MUL+1]));
-    fx_block_o[0][WAKE_DIV] = div_blocked;
+    fx0_block_d[WAKE_ALU] = fx_slot_d[WRITE_ALU] ||
+                            (div_busy_d && (fx_slot_d[WRITE_ALU-1] || fx_slot_d[WRITE_ALU+1]));
+    fx0_block_d[WAKE_MUL] = fx_slot_d[WRITE_MUL] ||
+                            (div_busy_d && (fx_slot_d[WRITE_MUL-1] || fx_slot_d[WRITE_MUL+1]));
+    fx0_block_d[WAKE_DIV] = div_blocked;
 
-    // FX1 has neither multiplier nor divider
-    fx_block_o[1][WAKE_MUL] = 1'b1;
-    fx_block_o[1][WAKE_DIV] = 1'b1;
+    fp_block_d[WAKE_FMISC] = fp_slot_d[WRITE_FMISC] ||
+                             (fdiv_busy_d && (fp_slot_d[WRITE_FMISC-1] || fp_slot_d[WRITE_FMISC+1]));
+    fp_block_d[WAKE_FMA]   = fp_slot_d[WRITE_FMA] ||
+                             (fdiv_busy_d && (fp_slot_d[WRITE_FMA-1] || fp_slot_d[WRITE_FMA+1]));
+    fp_block_d[WAKE_FDIV]  = fdiv_blocked;
+  end
 
-    fp_block_o[WAKE_FMISC] = fp_slot_q[WRITE_FMISC] ||
-                             (fdiv_busy_q && (fp_slot_q[WRITE_FMISC-1] || fp_slot_q[WRITE_FMISC+1]));
-    fp_block_o[WAKE_FMA]   = fp_slot_q[WRITE_FMA] ||
-                             (fdiv_busy_q && (fp_slot_q[WRITE_FMA-1] || fp_slot_q[WRITE_FMA+1]));
-    fp_block_o[WAKE_FDIV]  = fdiv_blocked;
+  // FX1 has neither multiplier nor divider
+  always_comb begin
+    fx_block_next_o    = '0;
+    fx_block_next_o[0] = fx0_block_d;
+    fx_block_next_o[1][WAKE_MUL] = 1'b1;
+    fx_block_next_o[1][WAKE_DIV] = 1'b1;
+    fp_block_next_o    = fp_block_d;
   end
 
 endmodule

@@ -149,6 +149,7 @@ module tb_isu;
   int        stat_issue;
   int        stat_kill;
   int        stat_reject;
+  int        stat_dropped;
   int        stat_recycle;
   int        stat_redirect;
   int        stat_flush;
@@ -551,21 +552,39 @@ module tb_isu;
     return 1'b0;
   endfunction
 
+  // A reject decided in cycle t does not take an op out of select. Its
+  // sources count as ready here and rejected_now() tells whether the pick
+  // is dropped.
   function automatic bit sources_ready(op_rec op, int t);
     for (int k = 0; k < 3; k++) begin
       if (op.src_valid[k] && op.producer[k] != null) begin
         op_rec p;
         p = op.producer[k];
-        if (!p.value_ready(t)) return 1'b0;
-        // A reject in this cycle reaches every op woken from that load
-        if (p.wake_class() == CLASS_LOAD) begin
-          int e;
-          e = p.enabling_event(t);
-          if (e >= 0 && p.event_time[e] + LAT_LOAD + 1 == t && p.event_reject[e]) return 1'b0;
-        end
+        if (!p.value_ready(t) && !rejected_source(p, t)) return 1'b0;
       end
     end
     return 1'b1;
+  endfunction
+
+  // Producer whose value the op saw, taken back by a reject decided in t:
+  // a load rejected in t, or a single-cycle op selected in t-1 and killed in t
+  function automatic bit rejected_source(op_rec p, int t);
+    if (p.wake_class() == CLASS_LOAD) begin
+      int e;
+      e = p.enabling_event(t);
+      return (e >= 0) && (p.event_time[e] + LAT_LOAD + 1 == t) && p.event_reject[e];
+    end
+    if (p.wake_class() == CLASS_ALU) begin
+      return (p.sel_last == t - 1) && (p.killed_at == t);
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit rejected_now(op_rec op, int t);
+    for (int k = 0; k < 3; k++) begin
+      if (op.src_valid[k] && op.producer[k] != null && rejected_source(op.producer[k], t)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit eligible(op_rec op, int t, bit redirect_valid, int redirect_seq,
@@ -689,6 +708,13 @@ module tb_isu;
         int p;
         p = port_index(op);
         if (expect_port[p] == null || op.older_than(expect_port[p])) expect_port[p] = op;
+      end
+    end
+    // The oldest pick of a port is dropped when a reject reaches it
+    for (int p = 0; p < 5; p++) begin
+      if (expect_port[p] != null && rejected_now(expect_port[p], now)) begin
+        expect_port[p] = null;
+        stat_dropped++;
       end
     end
   endfunction
@@ -824,6 +850,7 @@ module tb_isu;
       op.rf_pending = 1'b0;
       if (port_kill(p)) begin
         op.kills++;
+        op.killed_at = now;
         stat_kill++;
         if (op.held) op.free_at = -1;
       end else begin
@@ -1165,6 +1192,14 @@ module tb_isu;
   endfunction
 
   // G2: dispatch a new group
+  // The directed review case runs alone until the first pass of its load is
+  // decided, so no other op takes the consumer's port or write slot
+  function automatic bit review_alone();
+    if (review_load == null || review_load.removed) return 1'b0;
+    if (review_load.event_time.size() == 0) return 1'b1;
+    return now <= review_load.event_time[0] + LAT_LOAD + 1;
+  endfunction
+
   function automatic void dispatch(ref op_rec forced [$]);
     grp_rec g;
     d3_group = null;
@@ -1173,6 +1208,7 @@ module tb_isu;
     if (gct_flush.valid || fxu_redirect.valid) return;
     if (gct_q.size() >= GCT_DEPTH) return;
     if (forced.size() == 0 && (groups_sent >= groups_to_send || !pct(pct_dispatch))) return;
+    if (forced.size() == 0 && review_alone()) return;
     if (int_free.size() < 4 || fp_free.size() < 4) return;
     g = make_group(forced);
     if (g == null) return;
@@ -1402,6 +1438,7 @@ module tb_isu;
     stat_issue = 0;
     stat_kill = 0;
     stat_reject = 0;
+    stat_dropped = 0;
     stat_recycle = 0;
     stat_redirect = 0;
     stat_flush = 0;
@@ -1447,8 +1484,8 @@ module tb_isu;
     end
 
     if (name == "review2") check_review2();
-    $display("%s cycles %0d groups %0d issues %0d kills %0d rejects %0d recycles %0d redirects %0d flushes %0d trains %0d resets %0d errors %0d",
-             name, now - start_cycle, groups_done, stat_issue, stat_kill, stat_reject, stat_recycle, stat_redirect,
+    $display("%s cycles %0d groups %0d issues %0d kills %0d rejects %0d dropped %0d recycles %0d redirects %0d flushes %0d trains %0d resets %0d errors %0d",
+             name, now - start_cycle, groups_done, stat_issue, stat_kill, stat_reject, stat_dropped, stat_recycle, stat_redirect,
              stat_flush - stat_reset, stat_train, stat_reset, errors - errors_before);
   endtask
 

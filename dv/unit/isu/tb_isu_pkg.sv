@@ -49,6 +49,7 @@ package tb_isu_pkg;
     bit          held;
     int          free_at = -1;     // cycle at whose end the entry is released
     int          kills;
+    int          killed_at = -1;
     int          issues;
 
     // Load data events: issue or recycle
