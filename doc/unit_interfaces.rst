@@ -202,8 +202,9 @@ serializer come in separate cycles, and ``gct_idu_empty`` stays low between
 them.
 
 ``lsu_gct_order`` names the group of a load that must be refetched. It is
-valid in A3 of the op that finds the violation, the cycle that op reports
-its finish. The GCT
+valid in A3 of the op that finds the violation. That op reports its finish
+in the same cycle, unless the flush names its own group: then it sends no
+finish, so its group waits for the flush. The GCT
 keeps it in its oldest-exception record and flushes when that group is the
 head. ``lsu_gct_side_effect`` is high while the head group has sent an
 access that cannot be repeated. ``lsu_gct_sq_empty`` is high while the SQ

@@ -185,6 +185,20 @@ group, and its PC index sets a bit of the dependence predictor. The
 search does not exclude bytes the load took from a younger store, which
 costs a flush that was not needed.
 
+Together with the load's A1 compare against the SQ, the search covers every
+timing of an STA and a younger load: a load in A1 a cycle or more after the
+STA's A1 finds the STA's address and forwards or is rejected, and a load in
+A1 in the same cycle as the STA or earlier, issued or recycled, is found by
+the search. Since the IDU spreads a group's memory ops over both pipes, an
+STA and a younger load of its own group often meet in the same or
+neighbouring cycles. The GCT marks a slot finished one cycle after its
+finish but takes ``lsu_gct_order`` into its exception record only two
+cycles after it, so a finish sent beside an ordering flush of the op's own
+group would let that group complete with the stale load first. An op whose
+search names its own group therefore does not finish: the flush refetches
+it with its group. A hit on a younger group needs no such hold, since that
+group cannot complete before the STA's own.
+
 The dependence predictor has 256 one-bit entries indexed by PC bits 8:1,
 read in D3 for each load, and is cleared every 16,384 cycles. A flagged
 load that reaches A1 while an older store has no address is rejected in A2
@@ -195,7 +209,8 @@ the loads of its line, and a refill marks the loads of every other line
 of its set, because a refill also stands for the eviction of the line in
 its way. A load in A2
 that finds an overlapping marked younger load sends ``lsu_gct_order`` for
-the younger load's group.
+the younger load's group; when that is its own group it writes back but
+does not finish, as above.
 
 Stores
 ------
@@ -264,7 +279,9 @@ behavioural D-cache (``lsu_dcache_model``) gives set mispredicts, misses
 with MSHRs, refused misses, bank conflicts, snoop invalidations and
 downgrades, refills with and without a separate victim invalidation, and
 random drain and ownership backpressure, and reports any drain into a way
-that does not hold the line in M or E. A second build (``tb_lsu_dcu``) puts
+that does not hold the line in M or E. Like the GCT, the testbench takes an
+ordering flush into its record one cycle later than a finish into its done
+bits. A second build (``tb_lsu_dcu``) puts
 the real ``enc_dcu`` and ``enc_mmu`` with a small AXI memory in its
 place. That memory lets each write-back land and answer on B up to 40
 cycles after its last beat, and fails the test on a read of a line whose
@@ -293,6 +310,13 @@ write-back is still unanswered (review finding 5). Assertions of
    * - ``tb_lsu_review1``
      - STA and younger load to the same bytes issued together (review
        finding 1)
+   * - ``tb_lsu_sta_race``
+     - STA and younger load of its group to the same bytes on the other
+       pipe, the load one cycle ahead, in the same cycle and one cycle
+       behind, issued and recycled, with the STA on either pipe; each timing
+       is counted from the pipes' A1 and must be seen. An STA on pipe 0
+       never meets a recycled load in the same cycle, since the LQ recycles
+       on pipe 1 only beside a recycle on pipe 0
    * - ``tb_lsu_review4``
      - invalidation and refill of the STA's way between its tag read and
        its SQ write (finding 4)
@@ -323,7 +347,9 @@ Results: every test passes on seed 1, and the random tests also pass on
 seeds 1 to 12 (``tb_lsu``), 1 to 18 (``tb_lsu_alias``), 1 to 6
 (``tb_lsu_reset``), 1 to 4 (``tb_lsu_pingpong``) and 1 to 4
 (``tb_lsu_dcu``). The directed tests fail when the logic they target is
-removed: the STA search (``tb_lsu_review1``), the A2 line event check
+removed: the STA search (``tb_lsu_review1``), the finish held back beside
+an ordering flush of the op's own group (``tb_lsu_sta_race``), the A2 line
+event check
 (``tb_lsu_review4``), the forwarding exemption from cache rejects
 (``tb_lsu_review10``), the early ownership request (``tb_lsu_review13``)
 the data-not-ready reject (``tb_lsu_fwd3``) and the load-load search

@@ -544,6 +544,18 @@ module enc_lsu_pipe
     endcase
   end
 
+  // An ordering flush that names the op's own group refetches the op too,
+  // so the op does not finish. The GCT marks a slot finished one cycle after
+  // its finish but records the flush two cycles after it, so a finish beside
+  // the flush would let the group complete before the flush is recorded.
+  logic a3_sta_own_group;
+  logic a3_load_own_group;
+  logic a3_own_group_flush;
+
+  assign a3_sta_own_group   = a3_sta_hit_q.hit && (a3_sta_hit_q.gct == a3_op_q.gct);
+  assign a3_load_own_group  = a3_load_hit_q.hit && (a3_load_hit_q.gct == a3_op_q.gct);
+  assign a3_own_group_flush = a3_sta_own_group || a3_load_own_group;
+
   // Write back, finish and reject
   always_comb begin
     wb_o       = '0;
@@ -553,7 +565,7 @@ module enc_lsu_pipe
     wb_o.data  = a3_result;
 
     finish_o       = '0;
-    finish_o.valid = a3_live && a3_done_q;
+    finish_o.valid = a3_live && a3_done_q && !a3_own_group_flush;
     finish_o.gct   = a3_op_q.gct;
     finish_o.slot  = a3_op_q.slot;
     finish_o.exc   = a3_exc_q;
@@ -570,7 +582,7 @@ module enc_lsu_pipe
     if (a3_live && a3_sta_hit_q.hit) begin
       order_o.valid  = 1'b1;
       order_o.gct    = a3_sta_hit_q.gct;
-      order_o.scalar = (a3_sta_hit_q.gct == a3_op_q.gct);
+      order_o.scalar = a3_sta_own_group;
       train_o        = 1'b1;
     end else if (a3_live && a3_load_hit_q.hit) begin
       order_o.valid  = 1'b1;

@@ -15,6 +15,8 @@ module tb_lsu #(
 
   localparam int unsigned WATCHDOG   = 5000;
   localparam longint unsigned WINDOW = 64'h0000_0000_8000_1000;
+  // Store data delay that sets when the sta_load_race loads are recycled
+  localparam int unsigned RACE_DATA_DELAY = 8;
 
   initial begin
     clk = 1'b0;
@@ -201,6 +203,25 @@ module tb_lsu #(
   assign a3_forwarded[0] = |dut.g_pipe[0].u_pipe.a3_fwd_hit_q;
   assign a3_forwarded[1] = |dut.g_pipe[1].u_pipe.a3_fwd_hit_q;
 
+  logic [NUM_LS_PIPES-1:0]                 own_group_flush;
+  enc_lsu_pkg::ls_op_t [NUM_LS_PIPES-1:0]  a1_op;
+  logic [NUM_LS_PIPES-1:0]                 a1_live;
+  vaddr_t [NUM_LS_PIPES-1:0]               a1_vaddr;
+
+  // An older load in A3 whose search found a younger load of its own group
+  assign own_group_flush[0] = dut.g_pipe[0].u_pipe.a3_load_hit_q.hit
+                              && (dut.g_pipe[0].u_pipe.a3_load_hit_q.gct
+                                  == dut.g_pipe[0].u_pipe.a3_op_q.gct);
+  assign own_group_flush[1] = dut.g_pipe[1].u_pipe.a3_load_hit_q.hit
+                              && (dut.g_pipe[1].u_pipe.a3_load_hit_q.gct
+                                  == dut.g_pipe[1].u_pipe.a3_op_q.gct);
+  assign a1_op[0]           = dut.g_pipe[0].u_pipe.a1_op_q;
+  assign a1_op[1]           = dut.g_pipe[1].u_pipe.a1_op_q;
+  assign a1_live[0]         = dut.g_pipe[0].u_pipe.a1_live;
+  assign a1_live[1]         = dut.g_pipe[1].u_pipe.a1_live;
+  assign a1_vaddr[0]        = dut.g_pipe[0].u_pipe.a1_vaddr_q;
+  assign a1_vaddr[1]        = dut.g_pipe[1].u_pipe.a1_vaddr_q;
+
   // ==========================================================================
   // PROGRAM
   // ==========================================================================
@@ -220,6 +241,7 @@ module tb_lsu #(
     int              addr_delay;     // cycles from dispatch to the earliest issue
     int              data_delay;
     int              pipe;           // -1 for any
+    bit              barrier;        // nothing younger dispatches before it completes
     bit              mispredict;
     bit              expect_exc;
     exc_cause_e      expect_cause;
@@ -269,6 +291,8 @@ module tb_lsu #(
   int unsigned preg_next;
   bit          order_pending;
   order_flush_t order_record;
+  bit          order_staged;          // reported, not yet in the record
+  order_flush_t order_stage;
   int          last_commit_cycle;
   int          errors;
   int          reset_at;
@@ -290,11 +314,14 @@ module tb_lsu #(
   bit          exc_instr[int];        // instructions that took their expected exception
   bit          review4_done;
   int          review4_at;
+  longint unsigned race_line[$];      // lines the sta_load_race test installs
+  bit          race_bin[12];          // relative A1 timings seen, see race_cover
 
   // Pipeline state of the testbench's own stages
   group_c      dispatched_g;          // on idu_dispatch in the current cycle
   uop_c        rf_uop[NUM_LS_PIPES];  // on isu_ls_issue in the current cycle
   bit          random_issue;
+  bit          dispatch_gaps;         // random cycles without dispatch
   bit          redirect_now;
   bit          flush_now;
   int          dispatched_loads_now;
@@ -314,10 +341,19 @@ module tb_lsu #(
     in.addr_delay = 0;
     in.data_delay = 0;
     in.pipe       = -1;
+    in.barrier    = 1'b0;
     in.mispredict = 1'b0;
     in.expect_exc = 1'b0;
     in.expect_cause = EXC_LOAD_ACCESS;
     in.imm        = int'($urandom % 128) - 64;
+    return in;
+  endfunction
+
+  // A branch that nothing younger is dispatched behind until it completes
+  function automatic instr_t barrier_branch();
+    instr_t in;
+    in         = branch_instr(1'b0);
+    in.barrier = 1'b1;
     return in;
   endfunction
 
@@ -408,6 +444,7 @@ module tb_lsu #(
     by_preg.delete();
     dispatched_g  = null;
     order_pending = 1'b0;
+    order_staged  = 1'b0;
     scalar_left   = 0;
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       rf_uop[p] = null;
@@ -518,7 +555,9 @@ module tb_lsu #(
           end
         end
       end
-      if (wb[p].valid && !finish[p].valid) begin
+      // A load whose ordering flush names its own group writes back but
+      // does not finish
+      if (wb[p].valid && !finish[p].valid && !own_group_flush[p]) begin
         fail("write back without finish");
       end
       if (dcu_miss_req[p].valid && dcu_miss_req[p].own) begin
@@ -526,11 +565,17 @@ module tb_lsu #(
       end
     end
 
-    if (order.valid) begin
-      if (!order_pending || gct_older(order.gct, order_record.gct)) begin
-        order_record = order;
+    // The GCT records an ordering flush one cycle later than it marks a
+    // finished slot, since the flush passes its report register first
+    if (order_staged) begin
+      if (!order_pending || gct_older(order_stage.gct, order_record.gct)) begin
+        order_record = order_stage;
       end
       order_pending = 1'b1;
+    end
+    order_staged = order.valid;
+    order_stage  = order;
+    if (order.valid) begin
       order_flushes++;
     end
 
@@ -801,7 +846,7 @@ module tb_lsu #(
     // ------------------------------------------------------------------
     dispatch_slots = 0;
     if (!flush_now && !redirect_now && (next_instr < prog.size()) && (groups.size() < GCT_DEPTH)
-        && (($urandom % 8) != 0)) begin
+        && !barrier_in_flight() && (!dispatch_gaps || (($urandom % 8) != 0))) begin
       group_c      g;
       disp_group_t d;
       int          loads;
@@ -850,6 +895,17 @@ module tb_lsu #(
       dispatched_stores_now = 0;
     end
   endtask
+
+  function automatic bit barrier_in_flight();
+    foreach (groups[g]) begin
+      foreach (groups[g].uops[u]) begin
+        if (prog[groups[g].uops[u].instr].barrier) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   task automatic add_uops(group_c g, ref disp_group_t d, input int index, ref int slot,
                           ref int loads, ref int stores);
@@ -929,6 +985,9 @@ module tb_lsu #(
     if (order_pending && gct_older(gct, order_record.gct)) begin
       order_pending = 1'b0;
     end
+    if (order_staged && gct_older(gct, order_stage.gct)) begin
+      order_staged = 1'b0;
+    end
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       if ((rf_uop[p] != null) && uop_younger(rf_uop[p], gct, slot)) begin
         rf_uop[p] = null;
@@ -969,6 +1028,61 @@ module tb_lsu #(
         for (int i = 0; i < 4; i++) begin
           in = mem_instr(KIND_LOAD, WINDOW + 8'h10, 2);
           in.addr_delay = 20; prog.push_back(in);
+        end
+      end
+      // An STA and a younger load of its group to the same bytes on the
+      // other pipe, the STA from a few cycles ahead to a few cycles behind.
+      // A barrier branch before each pair closes the group, so the pair
+      // shares one, and keeps the pairs apart. The load is first issued,
+      // then recycled after an older store to the same bytes rejected it for
+      // its late data: alone it is recycled on pipe 0, and beside an older
+      // load that the same store rejected, on pipe 1.
+      "sta_load_race": begin
+        int block;
+        block = 0;
+        for (int sta_pipe = 0; sta_pipe < NUM_LS_PIPES; sta_pipe++) begin
+          for (int skew = -2; skew <= 2; skew++) begin
+            longint unsigned addr;
+            addr = WINDOW + 64'h400 + 64'(block * 64);
+            race_line.push_back(addr >> LINE_OFF_W);
+            prog.push_back(barrier_branch());
+            in = mem_instr(KIND_STORE, addr, 3);
+            in.pipe       = sta_pipe;
+            in.addr_delay = 4 + skew;
+            prog.push_back(in);
+            in = mem_instr(KIND_LOAD, addr, 3);
+            in.pipe       = NUM_LS_PIPES - 1 - sta_pipe;
+            in.addr_delay = 4;
+            prog.push_back(in);
+            block++;
+          end
+        end
+        for (int sta_pipe = 0; sta_pipe < NUM_LS_PIPES; sta_pipe++) begin
+          for (int skew = -4; skew <= 8; skew++) begin
+            longint unsigned addr;
+            addr = WINDOW + 64'h400 + 64'(block * 64);
+            race_line.push_back(addr >> LINE_OFF_W);
+            prog.push_back(barrier_branch());
+            in = mem_instr(KIND_STORE, addr, 3);
+            in.pipe       = 0;
+            in.data_delay = RACE_DATA_DELAY;
+            prog.push_back(in);
+            if (sta_pipe == 0) begin
+              in = mem_instr(KIND_LOAD, addr, 3);
+              in.pipe       = 0;
+              in.addr_delay = 2;
+              prog.push_back(in);
+            end
+            in = mem_instr(KIND_STORE, addr, 3);
+            in.pipe       = sta_pipe;
+            in.addr_delay = RACE_DATA_DELAY + skew;
+            prog.push_back(in);
+            in = mem_instr(KIND_LOAD, addr, 3);
+            in.pipe       = 1;
+            in.addr_delay = 2;
+            prog.push_back(in);
+            block++;
+          end
         end
       end
       // Snoop between the STA's tag read and its queue write
@@ -1061,6 +1175,14 @@ module tb_lsu #(
           dcache.install((WINDOW + 8'h10) >> LINE_OFF_W, 0, MESI_E);
         end
       end
+      "sta_load_race": begin
+        // Way 0 is what the set predictor starts with
+        if (cycle == 2) begin
+          foreach (race_line[i]) begin
+            dcache.install(race_line[i], 0, MESI_E);
+          end
+        end
+      end
       "latency": begin
         if (cycle == 2) begin
           dcache.install(WINDOW >> LINE_OFF_W, 0, MESI_E);
@@ -1097,6 +1219,7 @@ module tb_lsu #(
     end
 
     random_issue        = 1'b0;
+    dispatch_gaps       = (test_name != "sta_load_race");
     dcache.pred_by_set  = (test_name != "setpred_pingpong");
     case (test_name)
       "random": begin
@@ -1116,7 +1239,8 @@ module tb_lsu #(
     endcase
 
     case (test_name)
-      "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order": begin
+      "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order",
+      "sta_load_race": begin
         dcache.bank_rate   = 0;
         dcache.refuse_rate = 0;
         dcache.snoop_rate  = 0;
@@ -1152,6 +1276,7 @@ module tb_lsu #(
       cycle++;
       directed_actions();
       step();
+      race_cover();
 
       // Reset in mid-traffic, then dispatch from the first cycle after it
       if (cycle == reset_at) begin
@@ -1187,6 +1312,41 @@ module tb_lsu #(
     end
   end
 
+  // Relative A1 timing of an STA and a younger load of its group to the same
+  // doubleword on the other pipe. Bin: timing + 3 * STA pipe + 6 * recycled,
+  // timing 0 with the load one cycle ahead, 1 beside the STA, 2 one behind.
+  enc_lsu_pkg::ls_op_t [NUM_LS_PIPES-1:0] a1_op_d1;
+  logic [NUM_LS_PIPES-1:0]                 a1_live_d1;
+  vaddr_t [NUM_LS_PIPES-1:0]               a1_vaddr_d1;
+
+  function automatic bit race_pair(enc_lsu_pkg::ls_op_t sta, vaddr_t sta_vaddr,
+                                   enc_lsu_pkg::ls_op_t load, vaddr_t load_vaddr);
+    return !sta.load && load.load && (sta.gct == load.gct) && (load.slot > sta.slot)
+           && ((sta_vaddr >> 3) == (load_vaddr >> 3));
+  endfunction
+
+  task automatic race_cover();
+    for (int s = 0; s < NUM_LS_PIPES; s++) begin
+      int l;
+      l = NUM_LS_PIPES - 1 - s;
+      if (a1_live[s] && a1_live_d1[l]
+          && race_pair(a1_op[s], a1_vaddr[s], a1_op_d1[l], a1_vaddr_d1[l])) begin
+        race_bin[3 * s + 6 * int'(a1_op_d1[l].recycled)] = 1'b1;
+      end
+      if (a1_live[s] && a1_live[l]
+          && race_pair(a1_op[s], a1_vaddr[s], a1_op[l], a1_vaddr[l])) begin
+        race_bin[1 + 3 * s + 6 * int'(a1_op[l].recycled)] = 1'b1;
+      end
+      if (a1_live_d1[s] && a1_live[l]
+          && race_pair(a1_op_d1[s], a1_vaddr_d1[s], a1_op[l], a1_vaddr[l])) begin
+        race_bin[2 + 3 * s + 6 * int'(a1_op[l].recycled)] = 1'b1;
+      end
+    end
+    a1_op_d1    = a1_op;
+    a1_live_d1  = a1_live;
+    a1_vaddr_d1 = a1_vaddr;
+  endtask
+
   // Program index of the oldest instruction not yet completed
   function automatic int committed_instr();
     return (groups.size() > 0) ? groups[0].first_instr : next_instr;
@@ -1206,6 +1366,23 @@ module tb_lsu #(
       "review10":     ok &= (load_fwd_fast >= 2) && (reject_count[1] + reject_count[2] + reject_count[3] == 0);
       "review13":     ok &= (own_early > 0);
       "load_order":   ok &= (order_flushes > 0);
+      "sta_load_race": begin
+        ok &= (order_flushes > 0) && (model.loads_checked > 0);
+        // The LQ recycles on pipe 1 only beside a recycle on pipe 0, so an
+        // STA on pipe 0 never meets a recycled load in the same cycle
+        foreach (race_bin[b]) begin
+          ok &= race_bin[b] || (b == 7);
+        end
+        for (int b = 0; b < 12; b++) begin
+          string timing;
+          string seen;
+          timing = (b % 3 == 0) ? "one cycle ahead"
+                   : ((b % 3 == 1) ? "in the same cycle" : "one cycle behind");
+          seen   = race_bin[b] ? "seen" : ((b == 7) ? "cannot occur" : "not seen");
+          $display("tb: STA on pipe %0d, %s load %s: %s", (b / 3) % 2,
+                   (b >= 6) ? "recycled" : "issued", timing, seen);
+        end
+      end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
       "exceptions":   ok &= (exc_instr.size() == 5);
       "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
