@@ -1,0 +1,257 @@
+#!/usr/bin/env python3
+"""Constrained-random program generator: writes an assembly test and builds its ELF image."""
+
+import argparse
+import os
+import random
+import subprocess
+import sys
+
+# Registers the streams may write. t5 and t6 belong to the trap handler, and
+# s0 holds the base of the 256-byte alias window.
+FREE_REGISTERS = [f"x{n}" for n in (1, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19,
+                                    20, 21, 22, 23, 24, 25, 26, 27, 28, 29)]
+FP_REGISTERS = [f"f{n}" for n in range(32)]
+WINDOW_BYTES = 256
+ALU_OPS = ["add", "sub", "xor", "or", "and", "sll", "srl", "sra", "slt", "sltu",
+           "addw", "subw", "sllw", "srlw", "sraw", "mul", "mulh", "mulhu", "mulw",
+           "div", "divu", "rem", "remu", "divw", "remw"]
+IMM_OPS = ["addi", "xori", "ori", "andi", "slti", "sltiu", "addiw"]
+SHIFT_OPS = ["slli", "srli", "srai"]
+LOADS = [("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4), ("lwu", 4), ("ld", 8)]
+STORES = [("sb", 1), ("sh", 2), ("sw", 4), ("sd", 8)]
+BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+
+
+class Program:
+    """Collects lines and hands out labels."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.label_count = 0
+
+    def emit(self, text):
+        self.lines.append(f"  {text}")
+
+    def label(self, name):
+        self.lines.append(f"{name}:")
+
+    def new_label(self, stem):
+        self.label_count += 1
+        return f".L{stem}_{self.label_count}"
+
+
+class Stream:
+    """One kind of traffic. Subclasses write a short burst each time they are called."""
+
+    weight = 1
+
+    def __init__(self, program):
+        self.program = program
+        self.rng = program.rng
+
+    def register(self):
+        return self.rng.choice(FREE_REGISTERS)
+
+    def generate(self):
+        raise NotImplementedError
+
+
+class DependencyChain(Stream):
+    """Each op reads the result of the one before it."""
+
+    weight = 4
+
+    def generate(self):
+        p = self.program
+        current = self.register()
+        p.emit(f"li {current}, {self.rng.randint(-2**40, 2**40)}")
+        for _ in range(self.rng.randint(3, 10)):
+            target = self.register()
+            kind = self.rng.random()
+            if kind < 0.55:
+                p.emit(f"{self.rng.choice(ALU_OPS)} {target}, {current}, {self.register()}")
+            elif kind < 0.8:
+                p.emit(f"{self.rng.choice(IMM_OPS)} {target}, {current}, "
+                       f"{self.rng.randint(-2048, 2047)}")
+            else:
+                p.emit(f"{self.rng.choice(SHIFT_OPS)} {target}, {current}, "
+                       f"{self.rng.randint(0, 63)}")
+            current = target
+
+
+class AliasStream(Stream):
+    """Stores and loads that overlap inside one 256-byte window."""
+
+    weight = 4
+
+    def generate(self):
+        p = self.program
+        for _ in range(self.rng.randint(3, 8)):
+            if self.rng.random() < 0.5:
+                name, size = self.rng.choice(STORES)
+                offset = self.rng.randrange(0, WINDOW_BYTES, size)
+                p.emit(f"{name} {self.register()}, {offset}(s0)")
+            else:
+                name, size = self.rng.choice(LOADS)
+                offset = self.rng.randrange(0, WINDOW_BYTES, size)
+                p.emit(f"{name} {self.register()}, {offset}(s0)")
+
+
+class BranchStream(Stream):
+    """Forward branches on data, some placed in the last slot of a group."""
+
+    weight = 3
+
+    def generate(self):
+        p = self.program
+        skip = p.new_label("skip")
+        if self.rng.random() < 0.5:
+            # A taken jump ends a group, so the branch two ops later is in slot 2
+            start = p.new_label("group")
+            p.emit(f"j {start}")
+            p.label(start)
+            p.emit(f"addi {self.register()}, {self.register()}, {self.rng.randint(-64, 64)}")
+            p.emit(f"xor {self.register()}, {self.register()}, {self.register()}")
+        p.emit(f"{self.rng.choice(BRANCHES)} {self.register()}, {self.register()}, {skip}")
+        for _ in range(self.rng.randint(1, 4)):
+            p.emit(f"addi {self.register()}, {self.register()}, {self.rng.randint(-100, 100)}")
+        p.label(skip)
+
+
+class LoopStream(Stream):
+    """A short counted loop, so the predictor trains and then mispredicts the exit."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        counter = self.register()
+        top = p.new_label("loop")
+        p.emit(f"li {counter}, {self.rng.randint(2, 12)}")
+        p.label(top)
+        work = self.register()
+        while work == counter:
+            work = self.register()
+        p.emit(f"add {work}, {work}, {counter}")
+        p.emit(f"addi {counter}, {counter}, -1")
+        p.emit(f"bnez {counter}, {top}")
+
+
+class CsrStream(Stream):
+    """CSR writes and reads with architectural side effects only."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        choice = self.rng.randrange(4)
+        value = self.register()
+        if choice == 0:
+            p.emit(f"csrw mscratch, {value}")
+            p.emit(f"csrr {self.register()}, mscratch")
+        elif choice == 1:
+            p.emit(f"csrrwi {self.register()}, frm, {self.rng.randint(0, 4)}")
+        elif choice == 2:
+            p.emit(f"csrrs {self.register()}, fflags, {value}")
+        else:
+            p.emit(f"csrrc {self.register()}, mscratch, {value}")
+
+
+class FpStream(Stream):
+    """Moves and arithmetic in double precision."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        a, b, c = (self.rng.choice(FP_REGISTERS) for _ in range(3))
+        p.emit(f"fcvt.d.l {a}, {self.register()}")
+        p.emit(f"fcvt.d.l {b}, {self.register()}")
+        p.emit(f"{self.rng.choice(['fadd.d', 'fsub.d', 'fmul.d', 'fmin.d', 'fmax.d'])} {c}, {a}, {b}")
+        p.emit(f"fmv.x.d {self.register()}, {c}")
+
+
+class TrapStream(Stream):
+    """Synchronous exceptions that the default handler steps over."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        choice = self.rng.randrange(4)
+        if choice == 0:
+            p.emit("ecall")
+        elif choice == 1:
+            p.emit("ebreak")
+        elif choice == 2:
+            p.emit(".word 0")
+        else:
+            p.emit(f"ld {self.register()}, {self.rng.choice([1, 3, 5, 7])}(s0)")
+        p.emit(f"mv {self.register()}, t6")
+
+
+STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, FpStream,
+           TrapStream]
+
+# The integer profile leaves out every stream that touches the FPU or its CSRs
+PROFILES = {
+    "full": STREAMS,
+    "int": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream],
+}
+
+
+def generate(seed, length, profile="full"):
+    rng = random.Random(seed)
+    program = Program(rng)
+    streams = [kind(program) for kind in PROFILES[profile]]
+    weights = [kind.weight for kind in PROFILES[profile]]
+    p = program
+    p.lines.append('#include "enc_test.h"')
+    p.lines.append("  .text")
+    p.lines.append("  .globl main")
+    p.label("main")
+    p.emit("addi sp, sp, -16")
+    p.emit("sd ra, 8(sp)")
+    p.emit("la s0, alias_window")
+    for register in FREE_REGISTERS:
+        if register != "x1":
+            p.emit(f"li {register}, {rng.randint(-2**63, 2**63 - 1)}")
+    while len(p.lines) < length:
+        rng.choices(streams, weights)[0].generate()
+    p.emit("ld ra, 8(sp)")
+    p.emit("addi sp, sp, 16")
+    p.emit("li a0, 0")
+    p.emit("ret")
+    p.lines.append("  .data")
+    p.lines.append("  .align 8")
+    p.label("alias_window")
+    for _ in range(WINDOW_BYTES // 8):
+        p.lines.append(f"  .dword {rng.getrandbits(64):#x}")
+    return "\n".join(p.lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--length", type=int, default=600)
+    parser.add_argument("--profile", choices=sorted(PROFILES), default="full")
+    parser.add_argument("--out", required=True, help="ELF image to write")
+    parser.add_argument("--cases", required=True, help="folder with crt0.S and link.ld")
+    parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
+    args = parser.parse_args()
+
+    source = os.path.splitext(args.out)[0] + ".S"
+    with open(source, "w") as handle:
+        handle.write(generate(args.seed, args.length, args.profile))
+    command = [args.cc, "-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-nostdlib",
+               "-nostartfiles", f"-I{args.cases}", "-T", os.path.join(args.cases, "link.ld"),
+               "-Wl,--no-warn-rwx-segments", os.path.join(args.cases, "crt0.S"), source,
+               "-o", args.out]
+    result = subprocess.run(command)
+    sys.exit(result.returncode)
+
+
+if __name__ == "__main__":
+    main()

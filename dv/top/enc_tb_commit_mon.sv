@@ -1,0 +1,120 @@
+// Commit monitor, bound into the core, feeding the scoreboard.
+module enc_tb_commit_mon
+  import enc_pkg::*;
+(
+  input logic      clk_i,
+  input logic      rst_ni,
+  input complete_t gct_complete,
+  input flush_t    gct_flush,
+  input drain_t    lsu_dcu_drain,
+  input logic      dcu_lsu_drain_ready,
+  input io_req_t   lsu_dcu_io,
+  input xlen_t     int_prf [NUM_PREG_INT],
+  input xlen_t     fp_prf [NUM_PREG_FP]
+);
+
+  longint unsigned cycle;
+  int unsigned     groups;
+  int unsigned     group_sizes [SLOTS+1];
+  int unsigned     stores_in_group [SLOTS+1];
+  int unsigned     flushes [8];
+  logic            io_valid_q;
+  int unsigned     scalar_mode;
+
+  initial begin
+    if (!$value$plusargs("SCALAR=%d", scalar_mode)) begin
+      scalar_mode = 0;
+    end
+  end
+
+  // ==========================================================================
+  // COMPLETION
+  // ==========================================================================
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle             <= 0;
+      io_valid_q        <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+
+      if (gct_complete.valid) begin
+        automatic int instructions = 0;
+        groups++;
+        for (int s = 0; s < SLOTS; s++) begin
+          instructions += int'(gct_complete.slot[s].live && gct_complete.slot[s].first);
+        end
+        group_sizes[instructions]++;
+        stores_in_group[gct_complete.n_stores]++;
+
+        // mdispctl.SCALAR allows one instruction a group
+        if (scalar_mode != 0 && instructions > 1 && enc_tb_pkg::scoreboard.synced) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "group at %h completes %0d instructions in scalar dispatch",
+              gct_complete.start_pc, instructions));
+        end
+        for (int s = 0; s < SLOTS; s++) begin
+          automatic complete_slot_t slot = gct_complete.slot[s];
+          automatic bit             dst_valid = 1'b0;
+          automatic lreg_t          dst = '0;
+          automatic logic [63:0]    value = '0;
+          if (!(slot.live && slot.first)) begin
+            continue;
+          end
+
+          // Destination of any micro-op of this instruction
+          for (int u = s; u < SLOTS; u++) begin
+            automatic complete_slot_t part = gct_complete.slot[u];
+            if (u != s && (!part.live || part.first)) begin
+              break;
+            end
+            if (part.dst_valid && !dst_valid) begin
+              dst_valid = 1'b1;
+              dst       = part.dst;
+              value     = part.dst.is_fp ? fp_prf[part.pdst[5:0]] : int_prf[part.pdst];
+            end
+          end
+          enc_tb_pkg::scoreboard.commit(cycle, gct_complete.start_pc + 64'(slot.pc_offset),
+                                        dst_valid, dst.is_fp, int'(dst.idx), value);
+        end
+      end
+
+      if (gct_flush.valid) begin
+        flushes[gct_flush.kind]++;
+      end
+
+      // Stores leaving in commit order
+      if (lsu_dcu_drain.valid && dcu_lsu_drain_ready) begin
+        enc_tb_pkg::scoreboard.store(cycle, 1'b0, longint'(lsu_dcu_drain.paddr),
+                                     lsu_dcu_drain.mask, lsu_dcu_drain.data);
+      end
+      io_valid_q <= lsu_dcu_io.valid;
+      if (lsu_dcu_io.valid && !io_valid_q && lsu_dcu_io.write) begin
+        enc_tb_pkg::scoreboard.store(cycle, 1'b1, longint'(lsu_dcu_io.paddr),
+                                     io_mask(lsu_dcu_io.paddr, lsu_dcu_io.size),
+                                     io_lanes(lsu_dcu_io.paddr, lsu_dcu_io.size,
+                                              lsu_dcu_io.data));
+      end
+    end
+  end
+
+  // I/O data is taken as right-aligned and moved to its doubleword lanes
+  function automatic logic [7:0] io_mask(paddr_t paddr, mem_size_e size);
+    return 8'(((1 << (1 << size)) - 1) << paddr[2:0]);
+  endfunction
+
+  function automatic logic [63:0] io_lanes(paddr_t paddr, mem_size_e size, xlen_t data);
+    logic [63:0] value = data & ((size == SIZE_D) ? '1 : ((64'd1 << (8 << size)) - 1));
+    return value << (8 * paddr[2:0]);
+  endfunction
+
+  // Cover points, read from the log
+  final begin
+    $display("MONITOR groups %0d, flushes trap %0d xret %0d refetch %0d scalar %0d order %0d",
+             groups, flushes[FLUSH_TRAP], flushes[FLUSH_XRET], flushes[FLUSH_REFETCH],
+             flushes[FLUSH_SCALAR], flushes[FLUSH_ORDER]);
+    $display("MONITOR groups of 1 %0d, of 2 %0d, of 3 %0d, with 2 or more stores %0d",
+             group_sizes[1], group_sizes[2], group_sizes[3],
+             stores_in_group[2] + stores_in_group[3]);
+  end
+
+endmodule

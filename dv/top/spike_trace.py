@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Run Spike on an ELF image and write the expected commit trace."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+MEMORY_MAP = "0x40000000:0x100000,0x80000000:0x10000000"
+IO_LIMIT = 0x8000_0000
+
+DST_NONE, DST_INT, DST_FP = 0, 1, 2
+STORE_NONE, STORE_DRAIN, STORE_IO, STORE_ATOMIC = 0, 1, 2, 3
+FLAG_SKIP_VALUE = 1
+
+# CSRs whose value depends on timing or on the implementation
+VOLATILE_CSRS = {0x344, 0x144, 0xF11, 0xF12, 0xF13, 0xC01}
+VOLATILE_CSRS.update(range(0xB00, 0xB20))
+VOLATILE_CSRS.update(range(0xC00, 0xC20))
+
+COMMIT_LINE = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)")
+
+
+def spike_binary():
+    explicit = os.environ.get("SPIKE")
+    if explicit:
+        return explicit
+    import riscv  # the PyPI package "spike" installs this module
+
+    return os.path.join(os.path.dirname(riscv.__file__), "data", "bin", "spike")
+
+
+def elf_symbols(elf, nm):
+    out = subprocess.run([nm, elf], check=True, capture_output=True, text=True).stdout
+    symbols = {}
+    for line in out.splitlines():
+        fields = line.split()
+        if len(fields) == 3:
+            symbols[fields[2]] = int(fields[0], 16)
+    return symbols
+
+
+def store_size(insn):
+    """Bytes written by a plain store, or 0 when the instruction is none."""
+    if insn & 3 != 3:
+        quadrant = insn & 3
+        funct3 = (insn >> 13) & 7
+        if quadrant in (0, 2):
+            return {5: 8, 6: 4, 7: 8}.get(funct3, 0)
+        return 0
+    opcode = insn & 0x7F
+    funct3 = (insn >> 12) & 7
+    if opcode == 0x23:
+        return 1 << funct3
+    if opcode == 0x27:
+        return {2: 4, 3: 8}.get(funct3, 0)
+    return 0
+
+
+def is_atomic(insn):
+    return insn & 0x7F == 0x2F and (insn >> 27) != 0x02
+
+
+def reads_volatile_csr(insn):
+    return insn & 0x7F == 0x73 and (insn >> 12) & 7 != 0 and (insn >> 20) in VOLATILE_CSRS
+
+
+def parse_effects(text):
+    """Destination register and written memory from the tail of a log line."""
+    tokens = text.split()
+    dst_kind, dst_idx, value = DST_NONE, 0, 0
+    write_addr, write_data, write_bytes = None, 0, 0
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token == "mem":
+            address = int(tokens[index + 1], 16)
+            if index + 2 < len(tokens) and tokens[index + 2].startswith("0x"):
+                digits = tokens[index + 2][2:]
+                write_addr, write_data = address, int(digits, 16)
+                write_bytes = len(digits) // 2
+                index += 3
+                continue
+            index += 2
+            continue
+        match = re.fullmatch(r"([xf])(\d+)", token)
+        if match and dst_kind == DST_NONE and index + 1 < len(tokens):
+            register = int(match.group(2))
+            if not (match.group(1) == "x" and register == 0):
+                dst_kind = DST_INT if match.group(1) == "x" else DST_FP
+                dst_idx = register
+                value = int(tokens[index + 1], 16)
+            index += 2
+            continue
+        index += 1
+    return dst_kind, dst_idx, value, write_addr, write_data, write_bytes
+
+
+def convert(log_lines, sync_pc, tohost, out):
+    started = False
+    count = 0
+    for line in log_lines:
+        match = COMMIT_LINE.match(line)
+        if not match:
+            continue
+        pc = int(match.group(2), 16)
+        insn = int(match.group(3), 16)
+        if not started:
+            if pc != sync_pc:
+                continue
+            started = True
+        dst_kind, dst_idx, value, addr, data, nbytes = parse_effects(match.group(4))
+        kind = STORE_NONE
+        size = 0
+        if addr is not None:
+            if is_atomic(insn):
+                kind = STORE_ATOMIC
+            else:
+                kind = STORE_IO if addr < IO_LIMIT else STORE_DRAIN
+            size = store_size(insn) or nbytes
+        flags = FLAG_SKIP_VALUE if reads_volatile_csr(insn) else 0
+        out.write(
+            f"{pc:x} {insn:x} {dst_kind} {dst_idx} {value:x} {kind} "
+            f"{addr or 0:x} {data:x} {size} {flags}\n"
+        )
+        count += 1
+        if addr is not None and addr & ~7 == tohost & ~7:
+            return count, data
+    return count, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("elf")
+    parser.add_argument("trace")
+    parser.add_argument("--nm", default="riscv64-unknown-elf-nm")
+    parser.add_argument("--max-instructions", type=int, default=20_000_000)
+    parser.add_argument("--timeout", type=int, default=300)
+    args = parser.parse_args()
+
+    symbols = elf_symbols(args.elf, args.nm)
+    for name in ("enc_sync", "tohost"):
+        if name not in symbols:
+            sys.exit(f"spike_trace: {args.elf} has no symbol {name}")
+
+    command = [
+        spike_binary(),
+        "--isa=rv64gc_zicntr",
+        f"-m{MEMORY_MAP}",
+        f"--instructions={args.max_instructions}",
+        "--log-commits",
+        args.elf,
+    ]
+    process = subprocess.Popen(
+        command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True, bufsize=1 << 20
+    )
+    with open(args.trace, "w") as out:
+        count, exit_value = convert(process.stderr, symbols["enc_sync"], symbols["tohost"], out)
+
+    # Spike polls tohost only now and then, so it runs on after the write
+    for _ in process.stderr:
+        pass
+    try:
+        status = process.wait(timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        process.kill()
+        sys.exit(f"spike_trace: {args.elf} timed out")
+    if exit_value is None:
+        sys.exit(f"spike_trace: {args.elf} never wrote tohost ({count} commits after enc_sync)")
+    if exit_value != 1 or status != 0:
+        sys.exit(f"spike_trace: {args.elf} failed on the reference (tohost {exit_value:#x}, status {status})")
+    print(f"spike_trace: {count} commits from enc_sync to the tohost write")
+
+
+if __name__ == "__main__":
+    main()

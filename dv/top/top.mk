@@ -1,0 +1,142 @@
+# Top-level programs, Spike traces and simulation runs.
+# SIM_RUN (compile and run) and SIM_RANDINIT (random start state of the
+# core's flops) come from the tool include.
+
+DV_BUILD      ?= build/dv
+DV_PROG       := $(DV_BUILD)/prog
+DV_LOGS       := $(DV_BUILD)/logs
+DV_CASES      := dv/tests/cases
+DV_CC         ?= riscv64-unknown-elf-gcc
+DV_PYTHON     ?= python3
+DV_CFLAGS     := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
+                 -nostdlib -nostartfiles -I$(DV_CASES) -T $(DV_CASES)/link.ld \
+                 -Wl,--no-warn-rwx-segments
+DV_CRT0       := $(DV_CASES)/crt0.S
+DV_DEPS       := $(DV_CRT0) $(DV_CASES)/link.ld $(DV_CASES)/enc_test.h
+
+# PROGRAMS
+DV_KERNELS    := sort hash list memcpy
+DV_ISA        := $(patsubst $(DV_CASES)/isa/%.S,%,$(wildcard $(DV_CASES)/isa/*.S))
+DV_SYSTEM     := $(patsubst $(DV_CASES)/system/%.S,%,$(wildcard $(DV_CASES)/system/*.S))
+DV_MEASURE    := ltu_cache ltu_sq branch_restart
+DV_SEEDS      ?= 1 2 3 4 5 6 7 8
+DV_LONG_SEEDS ?= $(shell seq 1 64)
+DV_INT_SEEDS  ?= 1 2 3 4
+DV_GEN        := $(addprefix gen_,$(DV_SEEDS)) $(addprefix gen_int_,$(DV_INT_SEEDS))
+DV_GEN_LONG   := $(addprefix gen_,$(DV_LONG_SEEDS))
+DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(DV_MEASURE) $(DV_GEN)
+
+dv_images = $(foreach name,$(1),$(DV_PROG)/$(name).elf $(DV_PROG)/$(name).trace)
+
+$(DV_PROG):
+	mkdir -p $@
+
+$(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_KERNELS))): $(DV_PROG)/%.elf: \
+    $(DV_CASES)/kernels/%.c $(DV_CASES)/kernels/kernel.h $(DV_DEPS) | $(DV_PROG)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
+
+$(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_ISA))): $(DV_PROG)/%.elf: \
+    $(DV_CASES)/isa/%.S $(DV_DEPS) | $(DV_PROG)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
+
+$(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_SYSTEM))): $(DV_PROG)/%.elf: \
+    $(DV_CASES)/system/%.S $(DV_DEPS) | $(DV_PROG)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
+
+$(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_MEASURE))): $(DV_PROG)/%.elf: \
+    $(DV_CASES)/measure/%.S $(DV_DEPS) | $(DV_PROG)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
+
+# Integer-only random programs (no FPU streams) on their own seeds
+$(DV_PROG)/gen_int_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --out $@ --cases $(DV_CASES) \
+	  --cc $(DV_CC)
+
+$(DV_PROG)/gen_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
+$(DV_PROG)/%.trace: $(DV_PROG)/%.elf dv/top/spike_trace.py
+	$(DV_PYTHON) dv/top/spike_trace.py $< $@
+
+# RUNS
+DV_SIM_SEED   ?= 1
+DV_JOBS       ?= 4
+DV_FILELISTS  := --filelist rtl/enc_core.f --filelist rtl/enc_core_chk_all.f \
+                 --filelist dv/top/tb_enc_core.f
+DV_RUN         = $(DV_PYTHON) dv/top/run_suite.py --sim "$(SIM_RUN)" $(DV_FILELISTS) \
+                 --programs $(DV_PROG) --logs $(DV_LOGS) --jobs $(DV_JOBS) --seed $(DV_SIM_SEED)
+DV_PLUSARGS   := --plusargs "bus_error=+L2_ERRORS"
+
+# Reset runs: in mid-traffic (twice), with a snoop in the first cycle after
+# reset, and from a random start state
+DV_RESET_RUNS := sort@reset memcpy@reset_twice sort@first_access sort@random_init \
+                 gen_int_1@random_init
+DV_RESET_ARGS  = --plusargs "sort@reset=+RESET_AT=2000" \
+                 --plusargs "memcpy@reset_twice=+RESET_AT=1500 +RESET_COUNT=2" \
+                 --plusargs "sort@first_access=+RESET_AT=1000 +L2_SNOOP_AFTER_RESET" \
+                 --sim-options "sort@random_init=$(SIM_RANDINIT)" \
+                 --sim-options "gen_int_1@random_init=$(SIM_RANDINIT)"
+
+.PHONY: dv-programs dv-programs-long dv-test dv-test-long dv-measure dv-reset dv-all
+
+dv-programs: $(call dv_images,$(DV_PROGRAMS))
+
+dv-programs-long: $(call dv_images,$(DV_GEN_LONG))
+
+# Every program in grouped and scalar dispatch
+dv-test: dv-programs
+	$(DV_RUN) $(DV_PLUSARGS) $(DV_PROGRAMS)
+
+dv-test-long: dv-programs-long
+	$(DV_RUN) --tag .long $(DV_GEN_LONG)
+
+# Target figures from grouped-dispatch runs of the kernels and measurement programs
+dv-measure: $(call dv_images,$(DV_KERNELS) $(DV_MEASURE))
+	-$(DV_RUN) --tag .measure --modes grouped $(DV_KERNELS) $(DV_MEASURE)
+	$(DV_PYTHON) dv/top/measure.py --logs $(DV_LOGS)
+
+dv-reset: SEED = $(DV_SIM_SEED)
+dv-reset: $(call dv_images,sort memcpy gen_int_1)
+	$(DV_RUN) --tag .reset $(DV_RESET_ARGS) $(DV_RESET_RUNS)
+
+dv-all: dv-test dv-reset dv-measure
+
+# Result files for the project's test summary, one PASS or FAIL line a run.
+# The summary judges them, so a failing run does not stop the make.
+RESULTS     ?= build/results
+TOP_RESULTS += $(RESULTS)/top.res $(RESULTS)/top_reset.res
+
+$(RESULTS)/top.res: $(call dv_images,$(DV_PROGRAMS)) FORCE
+	@mkdir -p $(RESULTS) $(DV_LOGS)
+	@$(DV_RUN) $(DV_PLUSARGS) $(DV_PROGRAMS) > $(DV_LOGS)/top.txt 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
+	  | tee $@; tail -n 1 $(DV_LOGS)/top.txt
+
+$(RESULTS)/top_reset.res: $(call dv_images,sort memcpy gen_int_1) FORCE
+	@mkdir -p $(RESULTS) $(DV_LOGS)
+	@$(DV_RUN) --tag .reset $(DV_RESET_ARGS) $(DV_RESET_RUNS) > $(DV_LOGS)/top_reset.txt 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_reset.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
+	  | tee $@; tail -n 1 $(DV_LOGS)/top_reset.txt
+
+FORCE:
+
+# L2 model and boundary checker against a small AXI master, no core needed
+.PHONY: dv-selftest dv-verilate
+dv-selftest:
+	mkdir -p $(DV_LOGS)
+	printf '%s\n' rtl/enc_pkg.sv rtl/enc_core_chk.sv > $(DV_LOGS)/selftest.f
+	cat dv/top/tb_enc_tb_l2.f >> $(DV_LOGS)/selftest.f
+	$(SIM_RUN) -f $(DV_LOGS)/selftest.f --top tb_enc_tb_l2 --seed $(DV_SIM_SEED) \
+	  +L2_ERRORS +L2_SNOOP=50 > $(DV_LOGS)/selftest.log 2>&1; \
+	  status=$$?; grep -q '^TEST PASSED$$' $(DV_LOGS)/selftest.log && [ $$status -eq 0 ] \
+	  && echo "PASS l2_selftest" || { echo "FAIL l2_selftest"; exit 1; }
+
+# The same testbench built by Verilator, for line and branch coverage
+DV_VERILATOR_DIR := $(DV_BUILD)/verilator
+dv-verilate:
+	mkdir -p $(DV_VERILATOR_DIR)
+	$(DV_PYTHON) -c "import sys; sys.path.insert(0, 'dv/top'); import run_suite; \
+	  run_suite.flatten(['rtl/enc_core.f', 'rtl/enc_core_chk_all.f', 'dv/top/tb_enc_core.f'], \
+	  '$(DV_VERILATOR_DIR)/files.f')"
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_enc_core -Mdir $(DV_VERILATOR_DIR) -f $(DV_VERILATOR_DIR)/files.f

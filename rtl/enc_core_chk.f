@@ -1,0 +1,1 @@
+rtl/enc_core_chk.sv
