@@ -377,8 +377,10 @@ fetch until it resolves. A non-branch predicted taken redirects to the next
 sequential address. After a redirect, fetch runs sequentially from the new
 address in the next cycle and follows the FTQ once the BPU's first search
 for it completes. A mispredict resolved in EX in cycle 0 reaches F0 in
-cycle 1, D1 in cycle 4 and dispatch in cycle 7, inside the specification's
-limit of 10.
+cycle 1 and D1 in cycle 4. While the instruction buffer and the overflow
+queue are empty, the arriving packet is decoded and grouped straight through
+them, so the first correct-path group dispatches in cycle 5, inside the
+specification's limit of 10.
 
 Traps and interrupts
 --------------------

@@ -17,24 +17,46 @@ Pipeline
      - Work
      - State at the end of the stage
    * - D1
-     - Extract three instructions from the head of the instruction buffer,
-       expand RVC
+     - Extract three instructions from the head of the instruction buffer or
+       from the arriving packet, expand RVC
      - D2 register (three instruction slots)
    * - D2
      - Decode, crack, check predictions, raise a decode redirect
      - overflow queue, redirect register
    * - G1
-     - Form a group from the head of the overflow queue, choose issue sides,
-       count the resources it needs
+     - Form a group from the head of the overflow queue, or from D2's
+       instructions while the queue is empty, choose issue sides, count the
+       resources it needs
      - G2 register
    * - G2
      - Resource check and dispatch
      - (the G2 register is ``idu_dispatch``)
 
-A packet accepted in cycle 3 is extracted in cycle 4, decoded in 5, grouped
-in 6 and dispatched in 7. After a flush or mispredict seen in cycle 1 the IFU
-delivers the first packet in cycle 3, so the first correct-path group leaves
-in cycle 7 when resources allow. The testbench measures exactly this.
+Two bypasses shorten the path when the unit runs dry. D1 extracts from the
+packet that arrives while the buffer holds fewer than two packets, and G1
+groups D2's instructions in D2's cycle while the overflow queue is empty. A
+packet accepted in cycle 3 into an empty unit is then extracted in cycle 3,
+decoded and grouped in 4 and dispatched in 5; with neither bypass it would be
+extracted in 4, decoded in 5, grouped in 6 and dispatched in 7. After a flush
+or mispredict seen in cycle 1 the IFU delivers the first packet in cycle 3,
+so the first correct-path group leaves in cycle 5 when resources allow. The
+testbench measures exactly this.
+
+.. list-table:: Redirect to first dispatch
+   :header-rows: 1
+
+   * - Cycle
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - Work
+     - flush or mispredict seen, IFU F0
+     - IFU F1
+     - packet arrives, D1
+     - D2 and G1
+     - G2, dispatch
 
 Ports
 -----
@@ -82,6 +104,17 @@ packet and, when it continues the head, the next packet. It walks three
 instructions from the current halfword offset, so an instruction may straddle
 the two packets and a group may start in either. Consumed packets are popped,
 up to two a cycle.
+
+While the buffer is empty the arriving packet takes the place of the head,
+and while it holds one packet the arriving packet takes the place of the
+next, so extraction sees in the arrival cycle what it would see a cycle
+later from the buffer. The packet is written all the same and popped in the
+same cycle when it is consumed. Bypassing only the head would leave the tail
+of each packet to be extracted alone while the next one arrives, and the
+groups behind it would be smaller. To keep the continuation check off the
+path from the port, the buffer keeps the chunk that follows the last packet
+rather than the last chunk. ``offset_q`` is zero while the buffer is empty,
+so the start of the walk in the arriving packet is its first halfword.
 
 Extraction stops after an instruction that
 
@@ -203,7 +236,10 @@ Overflow queue and grouping
 
 The overflow queue holds eight decoded instructions. D2 writes up to three
 when at least three entries are free. G1 reads the three oldest and forms a
-group from a prefix of them:
+group from a prefix of them. While the queue is empty, G1 reads the
+instructions that D2 writes in the same cycle instead. D2 still writes all of
+them and G1's pop retires those it grouped, so the rest wait at the head.
+Every rule below applies to both sources:
 
 * at most three micro-ops, and the micro-ops of one instruction stay together
 * the group ends after an instruction predicted taken
@@ -265,11 +301,20 @@ Implementation
      - bound assertions
 
 All storage is in flops. Packet, instruction and group payloads are not
-reset, but their valid bits and the pointers are. Synthesis of the unit alone at
-the slow corner gave about 27,000 cells, 6,000 of them flops, and met the
-2.5 ns clock by an estimate of 8 ps. The longest paths run from the D2
-register through decode and the JAL target check into the overflow queue and
-the redirect register.
+reset, but their valid bits and the pointers are.
+
+Synthesis of the unit alone (gatesyn, effort low, ASAP7 RVT SS, the core's
+constraints with inputs at 40% of the period) gave about 30,600 cells, 6,000
+of them flops, and met the 2.5 ns clock by an estimate of 83 ps (64 ps
+without the bypasses, 30,100 cells). With the OpenROAD wire figures at the
+default effort it met by 50 ps (36 ps without). The longest paths run from
+the D2 register through decode, the JAL target check and group formation
+into the G2 register, from the CSR inputs through decode into the redirect
+register, and from the fetch port through extraction into the buffer
+pointers. In the core the fetch port comes straight from the IFU's output
+register, so the last of these has more room than the unit's constraints
+give it. The period gatesyn reaches with a fast build grew from 2,228 ps to
+2,580 ps: the clock is met by sizing, with less to spare than before.
 
 Verification
 ------------
@@ -302,9 +347,14 @@ tables. Regenerate it with ``python3 dv/unit/idu/gen_idu_cases.py``.
        instruction), fetch bubbles, fetch faults, resource stalls, random
        scalar flushes, ``scalar_mode`` and one reset in mid-traffic. Every
        group is checked against the grouping rules above
+   * - bypasses
+     - the random programs run both bypasses often: with seed 1, D1 takes
+       the arriving packet as the head in about 1,400 cycles and as the next
+       packet in about 1,300, and about 930 of 6,400 groups are formed from
+       D2's instructions
    * - redirect latency
      - cycles from a mispredict to the first dispatch, which must be at most
-       6 (dispatch in cycle 7)
+       4 (dispatch in cycle 5)
    * - design review finding 3
      - a faulting load grouped with a JAL the BTB does not hold. The GCT
        model raises a scalar flush while the load shares its group and a
@@ -333,7 +383,7 @@ the rules allow. Its failures are counted into the testbench's verdict.
      - every line of the unit's RTL (the checker misses only its
        failure branches)
    * - redirect to first dispatch
-     - 6 cycles (cycle 7), 7 cycles from branch resolution against the
+     - 4 cycles (cycle 5), 5 cycles from branch resolution against the
        specification's limit of 10
    * - finding 3
      - one scalar flush, then the trap
@@ -349,3 +399,5 @@ Not yet covered
   checker, written by the same hand as the RTL.
 * The choice of the branch's issue side is not checked beyond the resource
   check.
+* Refetch markers are not counted, so an extraction that refetches where it
+  could wait for the next packet costs time but fails no check.

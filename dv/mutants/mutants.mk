@@ -1,8 +1,8 @@
 # Mutant runs: each row of the table on a copy of the tree in build/.
 # MUTANT_UNITS limits the run to units whose own tests pass.
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 
 .PHONY: mutants
 mutants: dv-programs
 	$(DV_PYTHON) dv/mutants/run.py --sim "$(SIM_RUN)" --units "$(MUTANT_UNITS)" \
-	  --programs $(DV_PROG) --work $(DV_BUILD)/mutants
+	  --programs $(DV_PROG) --work $(DV_BUILD)/mutants --jobs $(DV_JOBS)

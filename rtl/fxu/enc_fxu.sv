@@ -520,7 +520,10 @@ module enc_fxu
   fxu_result_t [NUM_FX_PIPES-1:0] wb_d;
   fxu_result_t                    late_finish;
   fxu_result_t [NUM_FX_PIPES-1:0] queued_finish;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
   logic                           finish_queue_full;
+  // verilator lint_on UNUSEDSIGNAL
 
   // The ISU reserves FX0's write slot only for ops with a destination, so a
   // store-data op or a branch without a link can reach WB together with a

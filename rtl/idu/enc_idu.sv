@@ -180,12 +180,13 @@ module enc_idu
   // ==========================================================================
   // OVERFLOW QUEUE
   // ==========================================================================
-  logic [DECODE_WIDTH-1:0]          oq_head_valid;
+  logic [DECODE_WIDTH-1:0]          queue_head_valid;
+  decoded_inst_t [DECODE_WIDTH-1:0] queue_head;
+  logic                             queue_empty;
+  logic [DECODE_WIDTH-1:0]          oq_head_valid;   // what G1 groups
   decoded_inst_t [DECODE_WIDTH-1:0] oq_head;
   logic [1:0]                       oq_pop;
-  /* verilator lint_off UNUSEDSIGNAL */ // read by the bound checker
   logic [OQ_CNT_W-1:0]              oq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   enc_idu_overflow_queue u_overflow_queue (
     .clk_i        (clk_i),
@@ -194,11 +195,18 @@ module enc_idu
     .write_i      (oq_write),
     .write_inst_i (checked),
     .room_o       (oq_room),
-    .head_valid_o (oq_head_valid),
-    .head_inst_o  (oq_head),
+    .head_valid_o (queue_head_valid),
+    .head_inst_o  (queue_head),
     .pop_i        (oq_pop),
     .count_o      (oq_count)
   );
+
+  // An empty queue lets G1 group what D2 writes in the same cycle. D2 still
+  // writes every instruction and G1's pops retire the grouped ones, so the
+  // rest stay at the head.
+  assign queue_empty   = (oq_count == '0);
+  assign oq_head_valid = queue_empty ? oq_write : queue_head_valid;
+  assign oq_head       = queue_empty ? checked : queue_head;
 
   // ==========================================================================
   // G1 AND G2: GROUPING AND DISPATCH

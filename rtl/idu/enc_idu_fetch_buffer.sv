@@ -23,10 +23,10 @@ module enc_idu_fetch_buffer
   logic [IBUF_IDX_W-1:0]         head_q;
   logic [IBUF_IDX_W-1:0]         tail_q;
   logic [IBUF_IDX_W:0]           count_q;
-  logic [HALF_W-1:0]             offset_q;     // next halfword to extract in the head
+  logic [HALF_W-1:0]             offset_q;        // next halfword to extract in the head
   logic                          prev_valid_q;
-  logic [CHUNK_W-1:0]            prev_chunk_q;
-  logic                          prev_full_q;  // last packet ran to the chunk end
+  logic [CHUNK_W-1:0]            follow_chunk_q;  // chunk after the last packet
+  logic                          prev_full_q;     // last packet ran to the chunk end
   logic [IBUF_IDX_W:0]           count_next;
   logic                          ready_q;
 
@@ -55,7 +55,7 @@ module enc_idu_fetch_buffer
     incoming.pred_target = fetch_i.pred_target;
     incoming.meta        = fetch_i.meta;
     incoming.follows     = prev_valid_q && prev_full_q && (fetch_i.first == 4'd0)
-                           && (fetch_i.pc[VADDR_W-1:4] == prev_chunk_q + 1'b1);
+                           && (fetch_i.pc[VADDR_W-1:4] == follow_chunk_q);
   end
 
   // ==========================================================================
@@ -63,6 +63,10 @@ module enc_idu_fetch_buffer
   // ==========================================================================
   fetch_entry_t                  head_entry;
   fetch_entry_t                  next_entry;
+  fetch_entry_t                  stored_head;
+  logic                          arriving;
+  logic                          empty;
+  logic                          single;
   logic                          have_head;
   logic                          have_next;
   logic                          joined;
@@ -72,16 +76,32 @@ module enc_idu_fetch_buffer
   logic [WINDOW_W-1:0]           start;
   logic [(1 << WINDOW_W)-1:0][15:0] window;
 
-  assign head_entry = entry_q[head_q];
-  assign next_entry = entry_q[head_q + 1'b1];
-  assign have_head  = (count_q != '0);
-  assign have_next  = (count_q > (IBUF_IDX_W + 1)'(1));
-  assign joined     = have_next && next_entry.follows;
-  assign head_end   = WINDOW_W'(head_entry.last);
-  assign next_end   = WINDOW_W'(CHUNK_HALVES) + WINDOW_W'(next_entry.last);
-  assign limit      = joined ? next_end : head_end;
-  assign start      = (offset_q > head_entry.first) ? WINDOW_W'(offset_q)
-                                                    : WINDOW_W'(head_entry.first);
+  // The arriving packet stands in for the head or next packet while the
+  // buffer holds fewer than two, so extraction sees what it would see a cycle
+  // later without the bypass. It is still written at tail_q and retired by
+  // the pops below. The kill is left out: it clears D2 and the pointers.
+  assign stored_head = entry_q[head_q];
+  assign arriving    = fetch_valid_i && ready_q;
+  assign empty       = (count_q == (IBUF_IDX_W + 1)'(0));
+  assign single      = (count_q == (IBUF_IDX_W + 1)'(1));
+  assign head_entry  = empty ? incoming : stored_head;
+  assign next_entry  = single ? incoming : entry_q[head_q + 1'b1];
+  assign have_head   = !empty || arriving;
+  assign have_next   = (count_q > (IBUF_IDX_W + 1)'(1)) || (single && arriving);
+  assign joined      = have_next && next_entry.follows;
+  assign head_end    = WINDOW_W'(head_entry.last);
+  assign next_end    = WINDOW_W'(CHUNK_HALVES) + WINDOW_W'(next_entry.last);
+  assign limit       = joined ? next_end : head_end;
+  // offset_q is zero while the buffer is empty, keep its compare off the port
+  always_comb begin
+    if (empty) begin
+      start = WINDOW_W'(incoming.first);
+    end else if (offset_q > stored_head.first) begin
+      start = WINDOW_W'(offset_q);
+    end else begin
+      start = WINDOW_W'(stored_head.first);
+    end
+  end
 
   // Halfwords past the second chunk read as zero
   always_comb begin
@@ -241,27 +261,27 @@ module enc_idu_fetch_buffer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q       <= '0;
-      tail_q       <= '0;
-      count_q      <= '0;
-      ready_q      <= 1'b0;
-      offset_q     <= '0;
-      prev_valid_q <= 1'b0;
-      prev_chunk_q <= '0;
-      prev_full_q  <= 1'b0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      count_q        <= '0;
+      ready_q        <= 1'b0;
+      offset_q       <= '0;
+      prev_valid_q   <= 1'b0;
+      follow_chunk_q <= '0;
+      prev_full_q    <= 1'b0;
     end else if (kill_i) begin
-      head_q       <= '0;
-      tail_q       <= '0;
-      count_q      <= '0;
-      ready_q      <= 1'b1;
-      offset_q     <= '0;
-      prev_valid_q <= 1'b0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      count_q        <= '0;
+      ready_q        <= 1'b1;
+      offset_q       <= '0;
+      prev_valid_q   <= 1'b0;
     end else begin
       if (push) begin
-        tail_q       <= tail_q + 1'b1;
-        prev_valid_q <= 1'b1;
-        prev_chunk_q <= incoming.chunk;
-        prev_full_q  <= (incoming.last == (HALF_W + 1)'(CHUNK_HALVES)) && !incoming.exc.valid;
+        tail_q         <= tail_q + 1'b1;
+        prev_valid_q   <= 1'b1;
+        follow_chunk_q <= incoming.chunk + 1'b1;
+        prev_full_q    <= (incoming.last == (HALF_W + 1)'(CHUNK_HALVES)) && !incoming.exc.valid;
       end
       if (advance) begin
         head_q   <= head_q + IBUF_IDX_W'(pops);

@@ -269,9 +269,16 @@ module tb_dcu;
     dword_history[key].push_back(entry);
   endfunction
 
+  // A run that keeps failing stops here rather than at the wall clock
+  localparam int unsigned MAX_ERRORS = 20;
+
   function automatic void fail(string message);
     $error("%s", message);
     errors++;
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST FAILED");
+      $finish;
+    end
   endfunction
 
   // Write-backs must carry the reference value of the line

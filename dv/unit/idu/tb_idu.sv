@@ -15,7 +15,7 @@ module tb_idu;
   localparam int unsigned IDLE_LIMIT     = 3_000;    // cycles without dispatch
   localparam int unsigned RANDOM_PROGRAMS = 40;
   localparam int unsigned PROGRAM_LENGTH = 160;      // instructions
-  localparam int unsigned LATENCY_LIMIT  = 6;        // redirect cycle 1, dispatch by cycle 7
+  localparam int unsigned LATENCY_LIMIT  = 4;        // redirect cycle 1, dispatch by cycle 5
   localparam longint unsigned RANDOM_BASE = 64'h0000_0000_4000_0000;
   localparam longint unsigned TRAP_VECTOR = 64'h0000_0000_0900_0000;
 
