@@ -137,6 +137,21 @@ differ:
 * AMO and SC writes are checked through the value of later loads, because
   they do not leave through the store drain.
 
+The monitor also bounds the store drain. Every store that Spike commits as a
+cacheable or I/O write must leave the store queue (the ``lsu_dcu_drain``
+handshake, or the I/O write) within ``+DRAIN_BOUND`` cycles (512) of the
+cycle its group completes, in every program; otherwise the run fails with
+the store's address, PC and completion cycle. The bound comes from the
+drain rule: at most ``SQ_DEPTH`` (16) completed stores wait ahead of a
+store, each drains one a cycle after at most a small fixed number of
+refusals by the load pipes, taken as 16, before it gets priority
+(``urgent``), and a store whose line was taken away waits for one
+ownership round trip through the L2 model (20 cycles plus random
+handshakes and a queued write-back, allowed 200 cycles). 16 x 17 + 200
+rounds up to 512. The monitor prints the largest drain time of the run.
+``+DRAIN_LOG`` prints each commit and each drain with its cycle, and
+``+FETCH_LOG`` (testbench) prints every instruction-fetch read on the bus.
+
 I/O write data is taken to be right-aligned in ``io_req_t.data``.
 
 End of test
@@ -144,7 +159,8 @@ End of test
 
 A test ends when a store to ``tohost`` drains. It passes when the
 scoreboard has no mismatch and the L2 model saw no protocol error. It fails
-on the first mismatch, when no instruction has completed for
+on the first mismatch, when a committed store misses the drain bound, when
+no instruction has completed for
 ``+STALL_CYCLES`` (20,000), or when ``+MAX_CYCLES`` (400,000) pass. The last
 line is ``TEST PASSED`` or ``TEST FAILED``, and a failure also raises
 ``$error`` so the simulator exits with an error.
@@ -199,6 +215,10 @@ begins. ``main`` returns an exit code, which is written to ``tohost`` as
 The default trap handler resumes after the faulting instruction and leaves
 ``mcause`` in ``t6``. Programs keep ``t5`` and ``t6`` free for it.
 
+The programs in ``dv/tests/cases/directed/`` are assembled without RVC, so
+their group boundaries follow from the code: a group ends after a taken
+jump and holds at most three micro-ops, a store taking two.
+
 .. list-table:: Directed programs
    :header-rows: 1
 
@@ -229,6 +249,36 @@ The default trap handler resumes after the faulting instruction and leaves
    * - ``bus_error``
      - SLVERR on a cacheable load, DECERR on an I/O load and an
        instruction fetch with an error, run with ``+L2_ERRORS``
+   * - ``fence_i_smc``
+     - Self-modifying code: stores over a routine already run (in the
+       I-cache) and over a line never fetched, FENCE.I, both run with the
+       new code; a store and FENCE.I at the end of a cold line with the
+       patched code in the next cold line, and a FENCE.I followed by a jump
+       to a cold patched line, so an I-cache fill is in flight while FENCE.I
+       waits (design review finding 8)
+   * - ``scalar_surprise_jal``
+     - A misaligned ``ld`` and a JAL the BTB has never seen in one fetch
+       block, 24 copies each with its own JAL, the load first and in the
+       middle slot, two passes: each load traps once and the program goes on
+       (design review finding 3, with a misaligned load in Bare mode in place
+       of the page fault)
+   * - ``mispredict_slots``
+     - Conditional branches in slot 0, 1 and 2 of a group on random
+       directions, one on loaded data, one behind a store; a mispredicted
+       last-slot branch while an older load in the same group, or in the
+       group before, faults, and the same with the load address from a
+       divide so the redirect comes first. Bare mode, so the load takes a
+       misaligned fault in place of the page fault
+   * - ``exception_slots``
+     - Illegal instruction, misaligned load, ECALL and EBREAK behind 0, 1
+       and 2 ALU ops after a taken jump, a misaligned store in slots 0 and 1
+       and in 1 and 2, two faulting loads in one group, two passes; the
+       handler resumes after each
+   * - ``drain_poll``
+     - One store to a flag, then 3,000 rounds of eight loads to eight flags
+       that each start their own line (all in the flag's bank) with no
+       other store, then FENCE and a load of the flag; with the drain bound
+       it checks that polling loads do not starve the store
 
 Random programs
 ~~~~~~~~~~~~~~~
@@ -342,17 +392,20 @@ when its count is above zero in some run of the suite.
    * - Groups of 1, 2 and 3 instructions
      - every grouped run; only groups of 1 in scalar runs
    * - Trap flush
-     - ``trap``, ``bus_error``, random programs
+     - ``trap``, ``bus_error``, ``exception_slots``, ``mispredict_slots``,
+       ``scalar_surprise_jal``, random programs
    * - xRET flush
      - every program, through the trap handlers
    * - Refetch flush
-     - ``csr``, ``fence``
+     - ``csr``, ``fence``, ``fence_i_smc``
    * - Scalar flush
-     - ``trap`` and random programs in grouped dispatch
+     - ``trap``, ``exception_slots``, ``mispredict_slots``,
+       ``scalar_surprise_jal`` and random programs in grouped dispatch
    * - Ordering flush
      - ``loadstore``, random programs (alias window)
    * - Mispredicted branch in the last slot
-     - ``BranchStream`` in random programs, not yet counted by the monitor
+     - ``mispredict_slots``, ``BranchStream`` in random programs, not yet
+       counted by the monitor
 
 Mutants
 -------
@@ -404,6 +457,15 @@ Results
 The last run covered the RTL as it stood when the unit files first built
 together at the top level. ``make dv-test`` gave 40 passed and 22 failed,
 and ``make dv-reset`` 10 passed and 0 failed. The L2 self-test passed.
+
+The directed programs ``fence_i_smc``, ``scalar_surprise_jal``,
+``mispredict_slots``, ``exception_slots`` and ``drain_poll`` pass in both
+dispatch modes with simulator seeds 1 and 2, and also with
+``+L2_SNOOP=50``. With them ``make test-top`` gives 50 passed and 22
+failed (the known issues below) and 10 reset runs passed. The largest drain
+time in those runs is 109 cycles (``list``), against the bound of 512;
+the flag store of ``drain_poll`` drains 6 cycles (grouped) and 8 cycles
+(scalar) after its group completes.
 
 .. list-table:: Measured targets (grouped dispatch, ``make dv-measure``)
    :header-rows: 1

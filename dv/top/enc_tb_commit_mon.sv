@@ -21,19 +21,39 @@ module enc_tb_commit_mon
   logic            io_valid_q;
   int unsigned     scalar_mode;
 
+  // Drain bound: cycles from the completion of a store's group to its drain.
+  // Up to SQ_DEPTH stores drain one a cycle, each after at most a small fixed
+  // number of refusals (taken as 16) before it gets priority, and a store
+  // whose line was taken away waits for one ownership round trip through
+  // the L2 (20 cycles plus random handshakes and a queued write-back,
+  // allowed 200). 16 x 17 + 200 rounds up to 512.
+  longint unsigned drain_bound;
+  longint unsigned drain_due [$];
+  longint unsigned drain_worst;
+  bit              drain_late;
+  bit              drain_log;
+
   initial begin
     if (!$value$plusargs("SCALAR=%d", scalar_mode)) begin
       scalar_mode = 0;
     end
+    if (!$value$plusargs("DRAIN_BOUND=%d", drain_bound)) begin
+      drain_bound = 512;
+    end
+    drain_log = $test$plusargs("DRAIN_LOG");
   end
 
   // ==========================================================================
   // COMPLETION
   // ==========================================================================
+  int queued;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle             <= 0;
       io_valid_q        <= 1'b0;
+      drain_due.delete();
+      drain_late = 1'b0;
     end else begin
       cycle <= cycle + 1;
 
@@ -73,8 +93,17 @@ module enc_tb_commit_mon
               value     = part.dst.is_fp ? fp_prf[part.pdst[5:0]] : int_prf[part.pdst];
             end
           end
+          if (drain_log) begin
+            $display("MONITOR commit %h at cycle %0d", gct_complete.start_pc
+                     + 64'(slot.pc_offset), cycle);
+          end
+          queued = enc_tb_pkg::scoreboard.stores.size();
           enc_tb_pkg::scoreboard.commit(cycle, gct_complete.start_pc + 64'(slot.pc_offset),
                                         dst_valid, dst.is_fp, int'(dst.idx), value);
+          // A committed store that must leave through the drain or I/O port
+          if (enc_tb_pkg::scoreboard.stores.size() > queued) begin
+            drain_due.push_back(cycle);
+          end
         end
       end
 
@@ -83,6 +112,7 @@ module enc_tb_commit_mon
       end
 
       // Stores leaving in commit order
+      queued = enc_tb_pkg::scoreboard.stores.size();
       if (lsu_dcu_drain.valid && dcu_lsu_drain_ready) begin
         enc_tb_pkg::scoreboard.store(cycle, 1'b0, longint'(lsu_dcu_drain.paddr),
                                      lsu_dcu_drain.mask, lsu_dcu_drain.data);
@@ -93,6 +123,26 @@ module enc_tb_commit_mon
                                      io_mask(lsu_dcu_io.paddr, lsu_dcu_io.size),
                                      io_lanes(lsu_dcu_io.paddr, lsu_dcu_io.size,
                                               lsu_dcu_io.data));
+      end
+      if (enc_tb_pkg::scoreboard.stores.size() < queued && drain_due.size() != 0) begin
+        if (drain_log) begin
+          $display("MONITOR store drained at cycle %0d, %0d cycles after completion", cycle,
+                   cycle - drain_due[0]);
+        end
+        if (cycle - drain_due[0] > drain_worst) begin
+          drain_worst = cycle - drain_due[0];
+        end
+        void'(drain_due.pop_front());
+      end
+
+      // Every committed store leaves within the drain bound
+      if (drain_due.size() != 0 && !drain_late && cycle > drain_due[0] + drain_bound
+          && enc_tb_pkg::scoreboard.stores.size() != 0) begin
+        drain_late = 1'b1;
+        enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+            "store to %h (pc %h) completed at cycle %0d has not drained after %0d cycles",
+            enc_tb_pkg::scoreboard.stores[0].addr, enc_tb_pkg::scoreboard.stores[0].pc,
+            drain_due[0], drain_bound));
       end
     end
   end
@@ -115,6 +165,8 @@ module enc_tb_commit_mon
     $display("MONITOR groups of 1 %0d, of 2 %0d, of 3 %0d, with 2 or more stores %0d",
              group_sizes[1], group_sizes[2], group_sizes[3],
              stores_in_group[2] + stores_in_group[3]);
+    $display("MONITOR store drain within %0d cycles of completion, bound %0d", drain_worst,
+             drain_bound);
   end
 
 endmodule

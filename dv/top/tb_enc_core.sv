@@ -327,6 +327,26 @@ module tb_enc_core;
     end
   end
 
+  // Instruction-fetch reads on the bus, printed with +FETCH_LOG
+  bit fetch_log;
+
+  initial begin
+    fetch_log = $test$plusargs("FETCH_LOG");
+  end
+
+  always @(posedge clk) begin
+    if (fetch_log && rst_n) begin
+      if (axi_arvalid && axi_arready
+          && (axi_arid == AXI_ID_ICACHE0 || axi_arid == AXI_ID_ICACHE1)) begin
+        $display("FETCH cycle %0d read %h id %0d", cycle, axi_araddr, axi_arid);
+      end
+      if (axi_rvalid && axi_rready && axi_rlast
+          && (axi_rid == AXI_ID_ICACHE0 || axi_rid == AXI_ID_ICACHE1)) begin
+        $display("FETCH cycle %0d last beat id %0d", cycle, axi_rid);
+      end
+    end
+  end
+
   // Progress seen by the scoreboard, reset included
   longint unsigned last_progress;
   int unsigned     seen_commits;

@@ -18,13 +18,14 @@ DV_DEPS       := $(DV_CRT0) $(DV_CASES)/link.ld $(DV_CASES)/enc_test.h
 DV_KERNELS    := sort hash list memcpy
 DV_ISA        := $(patsubst $(DV_CASES)/isa/%.S,%,$(wildcard $(DV_CASES)/isa/*.S))
 DV_SYSTEM     := $(patsubst $(DV_CASES)/system/%.S,%,$(wildcard $(DV_CASES)/system/*.S))
+DV_DIRECTED   := $(patsubst $(DV_CASES)/directed/%.S,%,$(wildcard $(DV_CASES)/directed/*.S))
 DV_MEASURE    := ltu_cache ltu_sq branch_restart
 DV_SEEDS      ?= 1 2 3 4 5 6 7 8
 DV_LONG_SEEDS ?= $(shell seq 1 64)
 DV_INT_SEEDS  ?= 1 2 3 4
 DV_GEN        := $(addprefix gen_,$(DV_SEEDS)) $(addprefix gen_int_,$(DV_INT_SEEDS))
 DV_GEN_LONG   := $(addprefix gen_,$(DV_LONG_SEEDS))
-DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(DV_MEASURE) $(DV_GEN)
+DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(DV_DIRECTED) $(DV_MEASURE) $(DV_GEN)
 
 dv_images = $(foreach name,$(1),$(DV_PROG)/$(name).elf $(DV_PROG)/$(name).trace)
 
@@ -41,6 +42,10 @@ $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_ISA))): $(DV_PROG)/%.elf: \
 
 $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_SYSTEM))): $(DV_PROG)/%.elf: \
     $(DV_CASES)/system/%.S $(DV_DEPS) | $(DV_PROG)
+	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
+
+$(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_DIRECTED))): $(DV_PROG)/%.elf: \
+    $(DV_CASES)/directed/%.S $(DV_DEPS) | $(DV_PROG)
 	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
 
 $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_MEASURE))): $(DV_PROG)/%.elf: \
