@@ -29,7 +29,7 @@ First review
      - Loads and STAs record their addresses at the end of A1; the STA
        searches every younger load with a recorded address in A2, in the
        pipe or returned. Snoop and eviction marking covers the same loads.
-     - LSU testbench, test ``finding1_sta_load_same_cycle``
+     - LSU tests ``tb_lsu_review1`` and ``tb_lsu_sta_race``
    * - 2
      - A reject misses woken ops that have not issued yet: a load's consumer
        issues at t+4, its own consumer loses select at t+5 when the reject
@@ -39,15 +39,15 @@ First review
      - Shadow bits on ready bits and issued ops, passed through ALU
        wakeups; a reject clears them and cancels ops in its own cycle. The
        LQ broadcasts the destination again when it reinserts a load.
-     - ISU testbench, test ``finding2_reject_shadow``
+     - ISU testbench ``tb_isu``, directed case ``review2``
    * - 3
      - A page-faulting load followed by a JAL missing from the BTB: after
        the scalar flush the decode redirect cleared the scalar count, the
        two regroup and the load faults again forever.
      - high
      - Only flushes of dispatched groups clear the scalar count.
-     - IDU testbench, test ``finding3_scalar_surprise_jal``; top-level test
-       with a misaligned load (Bare mode)
+     - IDU testbench ``tb_idu`` (finding 3 case); top-level program
+       ``scalar_surprise_jal`` with a misaligned load (Bare mode)
    * - 4
      - A snoop invalidates a line between an STA's tag read and its SQ
        write; the way is refilled with another line and the drain writes
@@ -55,8 +55,8 @@ First review
      - high
      - The DCU broadcasts the set and way of every refill, invalidation and
        downgrade; SQ entries and STAs in flight drop a matching way.
-     - Pipeline model in the coherence models (``make model``); DCU and LSU
-       testbench test ``finding4_stale_way``
+     - Pipeline model (``make model``); LSU tests ``tb_lsu_review4`` and
+       ``tb_lsu_dcu``
    * - 5
      - A miss to a line whose WriteBack is still queued reads the old copy,
        because AXI does not order AR after AW. The same holds for an
@@ -64,8 +64,8 @@ First review
      - high
      - A D-cache miss or I-cache probe that matches the eviction buffer
        holds its read until that entry's write response.
-     - Message model (``make model``); DCU testbench test
-       ``finding5_miss_behind_writeback``
+     - Message model (``make model``); DCU testbench ``tb_dcu`` and
+       ``tb_lsu_dcu``
    * - 6
      - An I/O load in slot 0 goes out at the head, a younger slot faults,
        and the scalar flush repeats the load.
@@ -87,21 +87,21 @@ First review
      - high
      - FENCE.I stops prefetch, drains the SQ and waits for both miss
        buffers to be idle before it invalidates.
-     - Top-level test ``fence_i_miss_in_flight``
+     - Top-level program ``fence_i_smc``; IFU testbench ``tb_ifu``
    * - 9
      - Reset in mid-traffic was undefined on AXI and ACE: a half-sent
        WriteBack and an unanswered snoop are dropped and the L2 hangs.
      - high
      - ``rst_ni`` is also the interface reset; the L2 is reset with the
        core and drops every transaction.
-     - Top-level reset tests (reset in mid-traffic, access in the first
-       cycle after reset)
+     - Top-level reset runs (``sort@reset``, ``hash@reset_twice``,
+       ``memcpy@first_access``, ``list@random_init``)
    * - 10
      - A load whose bytes all come from the SQ still took set-mispredict or
        miss rejects and missed the 4-cycle target.
      - medium
      - Such a load takes no cache reject; only a DTLB miss can reject it.
-     - LSU testbench, test ``finding10_full_forward``
+     - LSU test ``tb_lsu_review10``
    * - 11
      - One DTLB macro cannot serve two load pipes, its valid bits would not
        reset and an ASID-only SFENCE.VMA would search a RAM.
@@ -114,25 +114,27 @@ First review
      - medium
      - Free lists as FIFOs with checkpointed heads, snapshots allowed in a
        1R1W array, per-unit flop budgets, synthesized early.
-     - ``make synth`` area report (see the README)
+     - ``make synth`` area report; the share is over the limit (see the
+       README's known issues)
    * - 13
      - Stores to cold lines asked for ownership only at the SQ head, one
        line every 25 cycles.
      - medium
      - An STA that finds its line absent or in S requests ownership at
        once.
-     - LSU testbench, test ``finding13_early_ownership``; memcpy kernel IPC
+     - LSU test ``tb_lsu_review13``; memcpy kernel IPC
    * - 14
      - The set predictor was read in A1, too late for the data read.
      - low
      - Read in A0 from base and displacement bits that need no carry.
-     - Load-to-use measurement (top level)
+     - Top-level program ``ltu_cache`` (``make dv-measure``)
    * - 15
      - The IPC target has thin margin on the linked-list and sort kernels.
      - medium
      - Per-kernel ceilings stated; IPC measured from the first top-level
        run.
-     - Kernel IPC measurement (top level)
+     - Kernel IPC (``make dv-measure``); the target is missed (see the
+       README)
 
 Second reading
 --------------
@@ -161,14 +163,15 @@ Second reading
      - high
      - Loads and walks use ReadNotSharedDirty; an assertion checks that no
        fill returns IsShared with PassDirty.
-     - DCU bound checker; DCU testbench
+     - DCU bound checker (no fill with IsShared and PassDirty); ``tb_dcu``
    * - R3
      - A polling loop keeps every load pipe on the bank of a completed
        store, the SQ never fills, and the store never drains.
      - high
      - The SQ head counts refusals and after a fixed number drains with
        priority (``urgent``).
-     - LSU testbench, test ``drain_starvation``
+     - Top-level program ``drain_poll`` and the drain-time check on every
+       program
    * - R4
      - During an ASID SFENCE.VMA sweep a fetch hits an unswept L2 TLB set
        and reloads a stale translation into the ITLB.
@@ -183,7 +186,8 @@ Second reading
      - Errored fills are never installed; loads, fetches and walks take
        precise access faults; a completed store that gets an error is
        discarded and recorded. See the interface specification.
-     - DCU testbench error tests; top-level error-response tests
+     - ``tb_dcu`` error cases; top-level program ``bus_error``. The error
+       record for a discarded store is not built yet
    * - R6
      - SFENCE.VMA with an address inside an Sv48 512 GiB page leaves the
        other 1 GiB pieces of that page in the superpage DTLB and ITLB.
