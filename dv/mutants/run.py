@@ -160,7 +160,7 @@ def main():
         else:
             unexpected.append(row["id"])
     print(f"known survivors (listed in the known issues): {survived_known}")
-    print(f"{killed} passed, {len(rows) - killed} failed")
+    print(f"mutants: {killed} killed, {len(rows) - killed} not killed")
     sys.exit(1 if unexpected else 0)
 
 
