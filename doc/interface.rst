@@ -110,8 +110,9 @@ AxLOCK (0), AxQOS, AxREGION or AxUSER, and always drives AxBURST = INCR.
      - in
      - 128
      - Read data. ``rresp[1:0]`` is the AXI response, ``rresp[2]``
-       PassDirty, ``rresp[3]`` IsShared. ``rready_o`` in AXI4 terms is
-       always high once reset is done.
+       PassDirty, ``rresp[3]`` IsShared. ``rready_o`` is high once reset is
+       done, except for up to four cycles while an I-cache line found in
+       the D-cache is being returned and a beat for IDs 6 or 7 arrives.
    * - ``axi_rack_o``
      - out
      - 1
@@ -188,8 +189,7 @@ Requests the core makes
      - I/O store (WSTRB = access bytes)
 
 Line requests are aligned to 64 bytes, ARSIZE/AWSIZE = 16 bytes, beats in
-address order. AxPROT[0] is set for machine-mode I/O accesses, AxPROT[2] for
-instruction fetches. AxBAR is always 00. A given ID has at most one request
+address order. AxPROT and AxBAR are always 000 and 00. A given ID has at most one request
 outstanding, so responses never need reordering inside an ID.
 
 What the core expects of the L2
