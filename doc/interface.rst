@@ -411,7 +411,7 @@ instruction exception.
        the written bit ORed with ``irq_s_ext_i``. SSIP, STIP writable.
    * - 0x305
      - mtvec
-     - ``boot_addr_i`` with MODE 0
+     - 0
      - As stvec.
    * - 0x306, 0x30A, 0x320
      - mcounteren, menvcfg, mcountinhibit
