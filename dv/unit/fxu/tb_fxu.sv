@@ -86,6 +86,7 @@ module tb_fxu;
   reg_check_t              reg_checks    [           $];
   redirect_t               redirects_seen[           $];
   int                      resolves_seen;
+  bq_resolve_t             last_resolve;
   int                      cycle;
   int                      wakeup_cycle;
   preg_t                   wakeup_preg;
@@ -298,6 +299,7 @@ module tb_fxu;
         end
         if (fxu_isu_resolve[p].valid) begin
           resolves_seen++;
+          last_resolve = fxu_isu_resolve[p];
         end
       end
 
@@ -691,6 +693,7 @@ module tb_fxu;
     vaddr_t target;
     vaddr_t correct;
     int     seen_before;
+    int     resolves_before;
     new_group();
     next_slot = SLOT_W'(slot);
     if (slot > 0) begin
@@ -727,6 +730,7 @@ module tb_fxu;
       branch.pred_taken = 1'b1;
     end
     expect_op(branch, 1'b1);
+    resolves_before = resolves_seen;
     isu_fx_issue[pipe] = branch;
     step();
     younger = make_op(FU_ALU, ALU_ADD, 1'b1, random_source(), 1'b0, '0, 32'd7, 1'b1, alloc_preg());
@@ -757,6 +761,16 @@ module tb_fxu;
       end
     end else if (redirects_seen.size() != seen_before) begin
       fail($sformatf("branch pipe %0d slot %0d: unexpected redirect", pipe, slot));
+    end
+    // Every branch but JAL resolves once to the ISU with its outcome
+    if (resolves_seen - resolves_before != ((op != BR_JAL) ? 1 : 0)) begin
+      fail($sformatf("branch pipe %0d slot %0d op %0d: %0d resolves", pipe, slot, op,
+                     resolves_seen - resolves_before));
+    end else if (op != BR_JAL
+                 && (last_resolve.bq_id !== branch.rop.bq_id || last_resolve.taken !== taken
+                     || last_resolve.mispredict !== mispredict
+                     || (taken && last_resolve.target !== target))) begin
+      fail($sformatf("branch pipe %0d slot %0d: resolve %p", pipe, slot, last_resolve));
     end
     drain("branch");
   endtask

@@ -648,6 +648,18 @@ module tb_ifu;
   end
 
   // ==========================================================================
+  // OUTPUTS IN RESET
+  // ==========================================================================
+  // F1 only holds a chunk that F0 issued, so no PMP or line request is made
+  // while reset is held
+  always @(posedge clk) begin
+    if (!rst_n && (pmp.valid || iline.valid)) begin
+      $error("cycle %0d: request in reset (pmp %b, line %b)", cycle, pmp.valid, iline.valid);
+      errors++;
+    end
+  end
+
+  // ==========================================================================
   // WATCHDOG
   // ==========================================================================
   initial begin

@@ -641,6 +641,8 @@ module tb_gct;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     if (free != GCT_IDX_W'(GCT_DEPTH) || !empty) fail("reset counts");
+    // No interrupt line is up and the reserved bits of mip read as zero
+    expect_csr(CSR_MIP, 64'h0, "mip after reset");
 
     test_in_order();
     test_mispredict();
