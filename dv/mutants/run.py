@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import shlex
 import shutil
@@ -46,8 +47,9 @@ def run_test(copy, test, sim, timeout):
     kind, _, name = test.partition(":")
     log = os.path.join(copy, "mutant.log")
     if kind == "unit":
+        benches = glob.glob(f"dv/unit/*/tb_{name}.f")
         lists = ["rtl/common/enc_common.f", f"rtl/{name}/enc_{name}.f",
-                 f"rtl/{name}/enc_{name}_chk.f", f"dv/unit/{name}/tb_{name}.f"]
+                 f"rtl/{name}/enc_{name}_chk.f"] + benches[:1]
         flatten([item for item in lists if os.path.exists(os.path.join(copy, item))],
                 os.path.join(copy, "mutant.f"))
         command = shlex.split(sim) + ["-f", "mutant.f", "--top", f"tb_{name}", "--seed", "1"]
