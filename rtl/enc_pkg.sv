@@ -194,6 +194,7 @@ package enc_pkg;
   localparam logic [11:0] CSR_MCYCLE     = 12'hB00;
   localparam logic [11:0] CSR_MINSTRET   = 12'hB02;
   localparam logic [11:0] CSR_MDISPCTL   = 12'h7C0;  // dispatch-mode control
+  localparam logic [11:0] CSR_MBUSERR    = 12'h7C1;  // bus error record
 
   localparam int unsigned MDISPCTL_SCALAR_BIT = 0;
 
@@ -819,6 +820,18 @@ package enc_pkg;
     logic                        last;
     logic                        err;
   } iline_resp_t;
+
+  // ==========================================================================
+  // BUS ERROR RECORD
+  // ==========================================================================
+  // A completed store or a WriteBack that met an error response, DCU to GCT
+  localparam int unsigned IRQ_BUS_ERR = 16;   // local interrupt, mip/mie bit
+
+  typedef struct packed {
+    logic                        valid;
+    logic                        writeback;  // 0: completed store discarded
+    paddr_t                      paddr;
+  } bus_err_t;
 
   // ==========================================================================
   // HELPERS
