@@ -17,6 +17,7 @@ ELAB_RUN     = gatesyn lint --rules chip --no-latches -D SYNTHESIS \
 # SYNTHESIS
 SYNTH_RUN    = gatesyn tools/synth.tcl
 AREA_SHARE   = python3 tools/area_share.py
+UNIT_SLACK   = python3 tools/slack_per_unit.py
 
 # EQUIVALENCE
 EQ_RUN       = eqcheck --config

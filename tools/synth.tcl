@@ -43,4 +43,5 @@ synthesize -effort low
 report_cell_usage > $out_dir/area.rpt
 report_design_area > $out_dir/design_area.rpt
 report_checks > $out_dir/timing.rpt
+report_checks -as_given -group_path_count 1000000 -format end > $out_dir/endpoints.rpt
 write_netlist $out_dir/enc_core.v
