@@ -95,6 +95,7 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) $(CORE_F) $(BUILD)/synth
 	$(AREA_SHARE) $(BUILD)/synth/area.rpt | tee $(BUILD)/synth/area_share.txt
+	$(UNIT_SLACK) $(BUILD)/synth/endpoints.rpt | tee $(BUILD)/synth/unit_slack.txt
 
 -include model/model.mk
 
