@@ -24,12 +24,12 @@ Pipeline
    * - D3
      - ``map_rename`` writes the entries, reads the ready table for their
        sources and clears it for their destinations, and writes the
-       branch-queue payload.
+       branch-queue payload and the group's row of the payload arrays.
    * - IS
-     - Request, age-matrix select, payload read, wakeup broadcast of
-       single-cycle results, write-port claim.
+     - Request, age-matrix select, payload array read, wakeup broadcast
+       of single-cycle results, write-port claim.
    * - RF
-     - Issue registers valid. An op that consumed a load speculatively is
+     - Issue registers and payload rows valid. An op that consumed a load speculatively is
        killed here if that load is rejected in this cycle.
 
 An entry written in D3 can be selected in the next cycle. A dependent ALU op
@@ -389,60 +389,61 @@ in Verilator (``--binary --timing --assert``). A build that
 still takes rejected requests out of select fails the load test, so the
 model tells the two select rules apart.
 
+Payload arrays
+--------------
+
+An entry keeps only what wakeup, select and kill need: the group tag and
+slot, the three source tags with their register types, the destination
+tag and type, and the branch-queue id. The rest of the micro-op (the
+decoded fields, the immediate and the LQ and SQ ids) is written at D3 into
+payload arrays, one row per group indexed by GCT entry, with the three
+slots side by side. Every issue port (FX0, FX1, LS0, LS1 and FP) has its
+own copy, so each copy needs one read and one write a cycle and maps to
+1R1W register-file macros (seven ``fakeregfile_32x46`` a copy).
+
+A port reads its copy with the picked entry's GCT index at the end of IS,
+and the row arrives in RF together with the issue register, which holds
+the tag and the slot. The slot then selects one third of the row. A group
+that is flushed and dispatched again under the same GCT index rewrites its
+row in D3, before any of its ops can be picked, and a pick whose group
+was removed is never live, so a row is never read for an op it does not
+hold.
+
 Timing and area
 ---------------
 
-The unit alone is synthesized at the ASAP7 slow corner (RVT, low effort)
-with a 2.5 ns clock and 100 ps of uncertainty. Inputs that leave a register
-in their own unit arrive at 200 ps: ``gct_flush``, ``fxu_redirect``,
-``gct_complete``, ``map_rename`` and ``lsu_isu_reject``. All other inputs
-arrive, and all outputs leave, at 1,000 ps.
+``make synth`` synthesizes the whole core at the ASAP7 slow corner with a
+2.5 ns clock and prints the standard-cell area of every unit and the worst
+setup slack of the endpoints inside it.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Figure (``make synth``)
      - Value
    * - Registers
-     - 12,022
-   * - Cell area (um2)
-     - 11,868
-   * - Slack by the layout estimate of synthesis
-     - +11 ps
-   * - Spare time of a build for speed, by the estimate
-     - 880 ps
-   * - Worst path in the netlist path report
-     - -108 ps
-   * - Worst path from ``lsu_isu_reject``
-     - +200 ps
-   * - Worst path from ``lsu_isu_recycle``
-     - +505 ps
+     - 6,305
+   * - Standard-cell area (um2)
+     - 7,606
+   * - Payload macros
+     - 35 (2,884 um2)
+   * - Worst setup slack of an endpoint in the unit
+     - -370 ps
 
-Synthesis trades spare time for area until its own estimate, which counts
-the buffers left to layout, just meets the clock. The netlist path report
-leaves those buffers out, so its figure moves by about 100 ps between
-builds of the same logic and is read as a trend. Its worst path runs
-from a ready bit through request, age select, the FX0 pick and the source
-compare into a shadow bit, which is the wakeup and select loop without the
-reject.
-
-The registers are mostly the entry payload (40 entries of about 150 bits),
-the branch queues, the issue registers and the ready tables. The payload
-stays in flops. A side writes up to three entries and reads up to three
-(FX, LS and FP) in a cycle, which no 1R1W array serves, and a side's payload
-is below the 4,096 bits from which the RAM wrapper uses a macro. The
-7,000-register budget needs the payload moved to arrays that are written
-once per group in D3, indexed by GCT entry, and read at select, with one
-copy per issue port. The read would start from the selected entry's group
-tag and slot at the end of IS and deliver the payload in RF, after the
-issue register would have. We have not made that change, because it moves
-the payload's arrival in RF and needs five arrays.
+Moving the payload out of the entries took the unit from 12,022 registers
+and 9,833 um2 of standard cells to the figures above. The macros add more
+area than the cells they replace (about 650 um2 net), which the
+standard-cell budget of the area plan accepts. The worst paths are still
+the wakeup and select loop (a ready bit through request, age select, the
+pick and the source compare into a shadow bit) and the branch redirect
+into the age matrix and the allocation. The payload read starts with 910
+ps to spare.
 
 Known limits
 ------------
 
-* The unit has 12,022 registers against the 7,000 of the area plan (see
-  above).
+* The wakeup and select loop and the redirect paths miss 2.5 ns in the
+  whole-core synthesis (see above).
 * A load reject idles the port of a dropped pick for a cycle.
 * The pred fields of a branch's issue payload come from a branch-queue read
   in RF, after the issue register, not from a flop.

@@ -17,7 +17,7 @@ module enc_ram_1r1w #(
 `ifdef SYNTHESIS
   // Arrays up to MACRO_MIN_BITS stay in flops
   localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS && DEPTH % 64 == 0);
+  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS) && ((DEPTH % 64 == 0) || (DEPTH == 32));
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -14,8 +14,8 @@ module enc_ram_1r1w_tiles #(
 );
 
   // MACRO SHAPE
-  localparam int unsigned MACRO_DEPTH = (DEPTH % 128 == 0) ? 128 : 64;
-  localparam int unsigned MACRO_WIDTH = 64;
+  localparam int unsigned MACRO_DEPTH = (DEPTH % 128 == 0) ? 128 : (DEPTH % 64 == 0) ? 64 : 32;
+  localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
   localparam int unsigned ROWS        = DEPTH / MACRO_DEPTH;
   localparam int unsigned COLS        = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned MADDR_W     = $clog2(MACRO_DEPTH);
@@ -56,6 +56,18 @@ module enc_ram_1r1w_tiles #(
 
       if (MACRO_DEPTH == 128) begin : g_128x64
         fakeregfile_128x64 u_macro (
+          .rclk      (clk_i),
+          .wclk      (clk_i),
+          .ren_in    (row_re),
+          .raddr_in  (raddr_i[MADDR_W-1:0]),
+          .rdata_out (rd),
+          .wen_in    (row_we),
+          .waddr_in  (waddr_i[MADDR_W-1:0]),
+          .wdata_in  (wdata_pad[col*MACRO_WIDTH +: MACRO_WIDTH]),
+          .wmask_in  ({MACRO_WIDTH{1'b1}})
+        );
+      end else if (MACRO_DEPTH == 32) begin : g_32x46
+        fakeregfile_32x46 u_macro (
           .rclk      (clk_i),
           .wclk      (clk_i),
           .ren_in    (row_re),

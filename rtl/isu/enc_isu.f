@@ -4,4 +4,5 @@ rtl/isu/enc_isu_side.sv
 rtl/isu/enc_isu_ready.sv
 rtl/isu/enc_isu_wake.sv
 rtl/isu/enc_isu_bq.sv
+rtl/isu/enc_isu_payload.sv
 rtl/isu/enc_isu.sv

@@ -227,9 +227,7 @@ module enc_isu
   logic [ISU_SIDES-1:0][NUM_PORT_CLASSES-1:0] select_free;
 
   for (genvar s = 0; s < ISU_SIDES; s++) begin : g_side
-    enc_isu_side #(
-      .SIDE (1'(s))
-    ) u_side (
+    enc_isu_side u_side (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (gct_flush_i.valid),
@@ -263,8 +261,8 @@ module enc_isu
   always_comb begin
     fp_take = '0;
     if (fp_candidate[0].valid && fp_candidate[1].valid) begin
-      if (younger_than(fp_candidate[1].rop.gct, fp_candidate[1].rop.slot,
-                       fp_candidate[0].rop.gct, fp_candidate[0].rop.slot)) begin
+      if (younger_than(fp_candidate[1].tag.gct, fp_candidate[1].tag.slot,
+                       fp_candidate[0].tag.gct, fp_candidate[0].tag.slot)) begin
         fp_take[0] = 1'b1;
       end else begin
         fp_take[1] = 1'b1;
@@ -280,9 +278,12 @@ module enc_isu
   // ==========================================================================
   // WAKEUP
   // ==========================================================================
-  issue_t  [NUM_FX_PIPES-1:0] fx_issue_q;
-  issue_t  [NUM_LS_PIPES-1:0] ls_issue_q;
-  issue_t                     fp_issue_q;
+  logic     [NUM_FX_PIPES-1:0] fx_valid_q;
+  logic     [NUM_LS_PIPES-1:0] ls_valid_q;
+  logic                        fp_valid_q;
+  isu_tag_t [NUM_FX_PIPES-1:0] fx_tag_q;
+  isu_tag_t [NUM_LS_PIPES-1:0] ls_tag_q;
+  isu_tag_t                    fp_tag_q;
   shadow_t [NUM_FX_PIPES-1:0] fx_shadow_q;
   shadow_t [NUM_LS_PIPES-1:0] ls_shadow_q;
   shadow_t                    fp_shadow_q;
@@ -313,55 +314,109 @@ module enc_isu
   // ==========================================================================
   // ISSUE REGISTERS
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic issue_t to_issue(select_t select, logic flush);
-    issue_t issue;
-    issue       = '0;
-    issue.valid = select.live && !flush;
-    issue.rop   = select.rop;
-    return issue;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int f = 0; f < NUM_FX_PIPES; f++) begin
-        fx_issue_q[f].valid <= 1'b0;
-      end
-      for (int p = 0; p < NUM_LS_PIPES; p++) begin
-        ls_issue_q[p].valid <= 1'b0;
-      end
-      fp_issue_q.valid <= 1'b0;
-      fx_shadow_q      <= '0;
-      ls_shadow_q      <= '0;
-      fp_shadow_q      <= '0;
-      fx0_wake_q       <= WAKE_NONE;
-      fp_wake_q        <= WAKE_NONE;
+      fx_valid_q  <= '0;
+      ls_valid_q  <= '0;
+      fp_valid_q  <= 1'b0;
+      fx_shadow_q <= '0;
+      ls_shadow_q <= '0;
+      fp_shadow_q <= '0;
+      fx0_wake_q  <= WAKE_NONE;
+      fp_wake_q   <= WAKE_NONE;
     end else begin
       for (int f = 0; f < NUM_FX_PIPES; f++) begin
-        fx_issue_q[f]  <= to_issue(fx_select[f], gct_flush_i.valid);
+        fx_valid_q[f]  <= fx_select[f].live && !gct_flush_i.valid;
         fx_shadow_q[f] <= fx_select[f].shadow;
       end
       for (int p = 0; p < NUM_LS_PIPES; p++) begin
-        ls_issue_q[p]  <= to_issue(ls_select[p], gct_flush_i.valid);
+        ls_valid_q[p]  <= ls_select[p].live && !gct_flush_i.valid;
         ls_shadow_q[p] <= ls_select[p].shadow;
       end
-      fp_issue_q  <= to_issue(fp_select, gct_flush_i.valid);
+      fp_valid_q  <= fp_select.live && !gct_flush_i.valid;
       fp_shadow_q <= fp_select.shadow;
       fx0_wake_q  <= fx_select[0].wake;
       fp_wake_q   <= fp_select.wake;
     end
   end
 
-  always_comb begin
-    for (int p = 0; p < NUM_LS_PIPES; p++) begin
-      isu_ls_issue_o[p] = ls_issue_q[p];
-      isu_ls_kill_o[p]  = ls_issue_q[p].valid && (|(ls_shadow_q[p] & reject_mask));
-    end
-    isu_fp_issue_o = fp_issue_q;
-    isu_fp_kill_o  = fp_issue_q.valid && (|(fp_shadow_q & reject_mask));
+  // Tags follow the payload read and need no reset
+  always_ff @(posedge clk_i) begin
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
-      isu_fx_kill_o[f] = fx_issue_q[f].valid && (|(fx_shadow_q[f] & reject_mask));
+      fx_tag_q[f] <= fx_select[f].tag;
+    end
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      ls_tag_q[p] <= ls_select[p].tag;
+    end
+    fp_tag_q <= fp_select.tag;
+  end
+
+  // ==========================================================================
+  // PAYLOAD ARRAYS
+  // ==========================================================================
+  // Every port has its own copy, written together at rename and read with
+  // the picked entry's group in the select cycle
+  localparam int unsigned PORTS = NUM_FX_PIPES + NUM_LS_PIPES + 1;
+  localparam int unsigned PORT_FP_INDEX = NUM_FX_PIPES + NUM_LS_PIPES;
+
+  isu_payload_t [SLOTS-1:0]              write_payload;
+  logic         [PORTS-1:0]              read_valid;
+  logic         [PORTS-1:0][GCT_IDX_W-1:0] read_index;
+  logic         [PORTS-1:0][SLOT_W-1:0]  read_slot_rf;
+  isu_payload_t [PORTS-1:0]              payload_rf;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      write_payload[k] = payload_of(map_rename_i.uop[k]);
+    end
+    for (int f = 0; f < NUM_FX_PIPES; f++) begin
+      read_valid[f]   = fx_select[f].valid;
+      read_index[f]   = fx_select[f].tag.gct.idx;
+      read_slot_rf[f] = fx_tag_q[f].slot;
+    end
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      read_valid[NUM_FX_PIPES + p]   = ls_select[p].valid;
+      read_index[NUM_FX_PIPES + p]   = ls_select[p].tag.gct.idx;
+      read_slot_rf[NUM_FX_PIPES + p] = ls_tag_q[p].slot;
+    end
+    read_valid[PORT_FP_INDEX]   = fp_select.valid;
+    read_index[PORT_FP_INDEX]   = fp_select.tag.gct.idx;
+    read_slot_rf[PORT_FP_INDEX] = fp_tag_q.slot;
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_payload
+    enc_isu_payload u_payload (
+      .clk_i           (clk_i),
+      .write_valid_i   (map_rename_i.valid),
+      .write_index_i   (map_rename_i.gct.idx),
+      .write_payload_i (write_payload),
+      .read_valid_i    (read_valid[port]),
+      .read_index_i    (read_index[port]),
+      .read_slot_rf_i  (read_slot_rf[port]),
+      .payload_rf_o    (payload_rf[port])
+    );
+  end
+
+  issue_t [NUM_FX_PIPES-1:0] fx_issue;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FX_PIPES; f++) begin
+      fx_issue[f]       = '0;
+      fx_issue[f].valid = fx_valid_q[f];
+      fx_issue[f].rop   = rop_of(fx_tag_q[f], payload_rf[f]);
+    end
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      isu_ls_issue_o[p]       = '0;
+      isu_ls_issue_o[p].valid = ls_valid_q[p];
+      isu_ls_issue_o[p].rop   = rop_of(ls_tag_q[p], payload_rf[NUM_FX_PIPES + p]);
+      isu_ls_kill_o[p]        = ls_valid_q[p] && (|(ls_shadow_q[p] & reject_mask));
+    end
+    isu_fp_issue_o       = '0;
+    isu_fp_issue_o.valid = fp_valid_q;
+    isu_fp_issue_o.rop   = rop_of(fp_tag_q, payload_rf[PORT_FP_INDEX]);
+    isu_fp_kill_o        = fp_valid_q && (|(fp_shadow_q & reject_mask));
+    for (int f = 0; f < NUM_FX_PIPES; f++) begin
+      isu_fx_kill_o[f] = fx_valid_q[f] && (|(fx_shadow_q[f] & reject_mask));
     end
   end
 
@@ -436,7 +491,7 @@ module enc_isu
       .release_i           (gct_complete_i.valid && gct_complete_i.has_branch &&
                             (gct_complete_i.bq_id.side == 1'(s))),
       .release_index_i     (gct_complete_i.bq_id.idx),
-      .issue_index_i       (fx_issue_q[s].rop.bq_id.idx),
+      .issue_index_i       (fx_tag_q[s].bq_id.idx),
       .issue_pred_taken_o  (bq_pred_taken[s]),
       .issue_pred_target_o (bq_pred_target[s]),
       .issue_meta_o        (bq_meta[s]),
@@ -449,8 +504,8 @@ module enc_isu
   // Branch prediction is read from the branch queue in RF
   always_comb begin
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
-      isu_fx_issue_o[f] = fx_issue_q[f];
-      if ((fx_issue_q[f].rop.uop.fu == FU_BR) && (fx_issue_q[f].rop.uop.op != op_t'(BR_JAL))) begin
+      isu_fx_issue_o[f] = fx_issue[f];
+      if ((fx_issue[f].rop.uop.fu == FU_BR) && (fx_issue[f].rop.uop.op != op_t'(BR_JAL))) begin
         isu_fx_issue_o[f].pred_taken  = bq_pred_taken[f];
         isu_fx_issue_o[f].pred_target = bq_pred_target[f];
         isu_fx_issue_o[f].meta        = bq_meta[f];

@@ -51,7 +51,7 @@ module enc_isu_chk
   a_fp_one_side : assert property (!(fp_take[0] && fp_take[1]));
 
   a_fx1_alu_only : assert property (
-    fx_select[1].valid |-> !(fx_select[1].rop.uop.fu inside {FU_MUL, FU_DIV, FU_SYS}));
+    isu_fx_issue_o[1].valid |-> !(isu_fx_issue_o[1].rop.uop.fu inside {FU_MUL, FU_DIV, FU_SYS}));
 
   a_flush_quiet : assert property (
     gct_flush_i.valid |=> !isu_fx_issue_o[0].valid && !isu_fx_issue_o[1].valid &&

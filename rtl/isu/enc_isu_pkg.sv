@@ -79,6 +79,26 @@ package enc_isu_pkg;
     logic [SLOT_W-1:0] slot;
   } wake_record_t;
 
+  // Fields an entry keeps for wakeup, select and kill. The rest of the
+  // micro-op sits in the payload arrays and is read after select.
+  typedef struct packed {
+    gct_tag_t             gct;
+    logic [SLOT_W-1:0]    slot;
+    preg_t                psrc1;
+    preg_t                psrc2;
+    preg_t                psrc3;
+    logic [NUM_SRC-1:0]   src_fp;
+    preg_t                pdst;
+    logic                 dst_fp;
+    bq_id_t               bq_id;
+  } isu_tag_t;
+
+  typedef struct packed {
+    uop_t                 uop;
+    lsq_id_t              lq_id;
+    lsq_id_t              sq_id;
+  } isu_payload_t;
+
   // Selection handed from a side to the wakeup logic and the issue registers
   typedef struct packed {
     logic     valid;
@@ -87,7 +107,7 @@ package enc_isu_pkg;
     entry_t   entry;
     wake_e    wake;
     shadow_t  shadow;
-    ren_uop_t rop;
+    isu_tag_t tag;
   } select_t;
 
   // ==========================================================================
@@ -133,6 +153,45 @@ package enc_isu_pkg;
   function automatic logic younger_than(gct_tag_t gct, logic [SLOT_W-1:0] slot,
                                         gct_tag_t ref_gct, logic [SLOT_W-1:0] ref_slot);
     return gct_older(ref_gct, gct) || ((gct == ref_gct) && (slot > ref_slot));
+  endfunction
+
+  function automatic isu_tag_t tag_of(ren_uop_t rop);
+    isu_tag_t tag;
+    tag.gct       = rop.gct;
+    tag.slot      = rop.slot;
+    tag.psrc1     = rop.psrc1;
+    tag.psrc2     = rop.psrc2;
+    tag.psrc3     = rop.psrc3;
+    tag.src_fp[0] = rop.uop.src1.is_fp;
+    tag.src_fp[1] = rop.uop.src2.is_fp;
+    tag.src_fp[2] = rop.uop.src3.is_fp;
+    tag.pdst      = rop.pdst;
+    tag.dst_fp    = rop.uop.dst.is_fp;
+    tag.bq_id     = rop.bq_id;
+    return tag;
+  endfunction
+
+  function automatic isu_payload_t payload_of(ren_uop_t rop);
+    isu_payload_t payload;
+    payload.uop   = rop.uop;
+    payload.lq_id = rop.lq_id;
+    payload.sq_id = rop.sq_id;
+    return payload;
+  endfunction
+
+  function automatic ren_uop_t rop_of(isu_tag_t tag, isu_payload_t payload);
+    ren_uop_t rop;
+    rop.uop   = payload.uop;
+    rop.gct   = tag.gct;
+    rop.slot  = tag.slot;
+    rop.psrc1 = tag.psrc1;
+    rop.psrc2 = tag.psrc2;
+    rop.psrc3 = tag.psrc3;
+    rop.pdst  = tag.pdst;
+    rop.lq_id = payload.lq_id;
+    rop.sq_id = payload.sq_id;
+    rop.bq_id = tag.bq_id;
+    return rop;
   endfunction
 
   function automatic logic src_is_ready(logic valid, lreg_t lreg, preg_t preg);

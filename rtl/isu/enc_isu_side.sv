@@ -2,9 +2,7 @@
 module enc_isu_side
   import enc_pkg::*;
   import enc_isu_pkg::*;
-#(
-  parameter logic SIDE = 1'b0
-) (
+(
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
   input  logic                                  flush_i,
@@ -45,7 +43,7 @@ module enc_isu_side
   wake_e    [DEPTH-1:0]                wake_q;
   logic     [DEPTH-1:0]                at_head_q;
   logic     [NUM_PORT_CLASSES-1:0][DEPTH-1:0] candidate_q;   // may request, ready bits aside
-  ren_uop_t [DEPTH-1:0]                rop_q;      // payload, read after select
+  isu_tag_t [DEPTH-1:0]                tag_q;      // payload lives in the arrays
 
   logic     [DEPTH-1:0]                valid_d;
   logic     [DEPTH-1:0]                valid_kept;
@@ -93,12 +91,10 @@ module enc_isu_side
     for (int e = 0; e < DEPTH; e++) begin
       preg_t [NUM_SRC-1:0] tag;
       logic  [NUM_SRC-1:0] tag_fp;
-      tag[0]    = rop_q[e].psrc1;
-      tag[1]    = rop_q[e].psrc2;
-      tag[2]    = rop_q[e].psrc3;
-      tag_fp[0] = rop_q[e].uop.src1.is_fp;
-      tag_fp[1] = rop_q[e].uop.src2.is_fp;
-      tag_fp[2] = rop_q[e].uop.src3.is_fp;
+      tag[0]    = tag_q[e].psrc1;
+      tag[1]    = tag_q[e].psrc2;
+      tag[2]    = tag_q[e].psrc3;
+      tag_fp    = tag_q[e].src_fp;
       for (int s = 0; s < NUM_SRC; s++) begin
         src_match[e][s]       = 1'b0;
         src_wake_shadow[e][s] = '0;
@@ -148,7 +144,7 @@ module enc_isu_side
     for (int e = 0; e < DEPTH; e++) begin
       removed[e] = flush_i ||
                    (redirect_i.valid &&
-                    younger_than(rop_q[e].gct, rop_q[e].slot, redirect_i.gct, redirect_i.slot));
+                    younger_than(tag_q[e].gct, tag_q[e].slot, redirect_i.gct, redirect_i.slot));
       for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
         request[p][e] = candidate_q[p][e] && all_ready[e];
       end
@@ -186,7 +182,7 @@ module enc_isu_side
           select[p].entry   = ENTRY_W'(e);
           select[p].wake    = wake_q[e];
           select[p].shadow  = entry_shadow[e] & ~confirm_i;
-          select[p].rop     = rop_q[e];
+          select[p].tag     = tag_q[e];
         end
       end
     end
@@ -325,7 +321,7 @@ module enc_isu_side
     wake_d    = wake_q;
     at_head_d = at_head_q;
     for (int e = 0; e < DEPTH; e++) begin
-      head_d[e] = (rop_q[e].gct == gct_head_i);
+      head_d[e] = (tag_q[e].gct == gct_head_i);
     end
     for (int k = 0; k < SLOTS; k++) begin
       for (int e = 0; e < DEPTH; e++) begin
@@ -347,7 +343,7 @@ module enc_isu_side
     end
   end
 
-  // Class bits are control state and reset; the payload is not
+  // Class bits are control state and reset; the tags are not
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_q      <= '{default: PORT_FX};
@@ -362,22 +358,11 @@ module enc_isu_side
     end
   end
 
-  // Every entered op is valid, has no exception and belongs to this side, so
-  // those payload bits are constants and need no flops
-  function automatic ren_uop_t stored_rop(ren_uop_t rop);
-    ren_uop_t stored;
-    stored               = rop;
-    stored.uop.valid     = 1'b1;
-    stored.uop.exc.valid = 1'b0;
-    stored.uop.side      = SIDE;
-    return stored;
-  endfunction
-
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < SLOTS; k++) begin
       for (int e = 0; e < DEPTH; e++) begin
         if (alloc_onehot[k][e]) begin
-          rop_q[e] <= stored_rop(alloc_rop_i[k]);
+          tag_q[e] <= tag_of(alloc_rop_i[k]);
         end
       end
     end

@@ -61,12 +61,12 @@ module enc_isu_wake
       insert[l]        = 1'b0;
       insert_stage[l]  = 0;
       insert_record[l] = '0;
-      insert_record[l].is_fp  = line_select[l].rop.uop.dst.is_fp;
-      insert_record[l].preg   = line_select[l].rop.pdst;
+      insert_record[l].is_fp  = line_select[l].tag.dst_fp;
+      insert_record[l].preg   = line_select[l].tag.pdst;
       insert_record[l].cancel = line_select[l].shadow;
       insert_record[l].aged   = 1'b1;
-      insert_record[l].gct    = line_select[l].rop.gct;
-      insert_record[l].slot   = line_select[l].rop.slot;
+      insert_record[l].gct    = line_select[l].tag.gct;
+      insert_record[l].slot   = line_select[l].tag.slot;
       if (line_select[l].live) begin
         unique case (line_select[l].wake)
           WAKE_MUL: begin
@@ -165,8 +165,8 @@ module enc_isu_wake
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
       if (fx_select_i[f].valid && !fx_select_i[f].dropped && (fx_select_i[f].wake == WAKE_ALU)) begin
         wake_o[f].valid  = 1'b1;
-        wake_o[f].is_fp  = fx_select_i[f].rop.uop.dst.is_fp;
-        wake_o[f].preg   = fx_select_i[f].rop.pdst;
+        wake_o[f].is_fp  = fx_select_i[f].tag.dst_fp;
+        wake_o[f].preg   = fx_select_i[f].tag.pdst;
         wake_o[f].shadow = fx_select_i[f].shadow;
       end
     end
@@ -294,12 +294,12 @@ module enc_isu_wake
       div_hold_q  <= div_hold_d;
       fdiv_hold_q <= fdiv_hold_d;
       if (fx_select_i[0].live && (fx_select_i[0].wake == WAKE_DIV)) begin
-        div_gct_q  <= fx_select_i[0].rop.gct;
-        div_slot_q <= fx_select_i[0].rop.slot;
+        div_gct_q  <= fx_select_i[0].tag.gct;
+        div_slot_q <= fx_select_i[0].tag.slot;
       end
       if (fp_select_i.live && (fp_select_i.wake == WAKE_FDIV)) begin
-        fdiv_gct_q  <= fp_select_i.rop.gct;
-        fdiv_slot_q <= fp_select_i.rop.slot;
+        fdiv_gct_q  <= fp_select_i.tag.gct;
+        fdiv_slot_q <= fp_select_i.tag.slot;
       end
     end
   end
