@@ -76,12 +76,12 @@ module enc_isu_bq
   logic [BQ_IDX_W-1:0]                    write_entry;
   logic [NUM_FX_PIPES-1:0][BQ_IDX_W-1:0]  resolve_entry;
 
-  assign release_entry = in_range(release_index_i);
+  assign release_entry = release_index_i;
   assign write_entry   = in_range(write_index_i);
 
   always_comb begin
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
-      resolve_entry[f] = in_range(resolve_i[f].bq_id.idx);
+      resolve_entry[f] = resolve_i[f].bq_id.idx;
     end
   end
 
@@ -179,7 +179,7 @@ module enc_isu_bq
       entry_q[write_entry].mispredict  <= 1'b0;
     end
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
-      if (resolve_i[f].valid && valid_q[resolve_entry[f]]) begin
+      if (resolve_i[f].valid && valid_q[in_range(resolve_entry[f])]) begin
         entry_q[resolve_entry[f]].taken      <= resolve_i[f].taken;
         entry_q[resolve_entry[f]].target     <= resolve_i[f].target;
         entry_q[resolve_entry[f]].resolved   <= 1'b1;
@@ -198,12 +198,12 @@ module enc_isu_bq
   always_comb begin
     train_o            = '0;
     train_o.valid      = release_i;
-    train_o.pc         = entry_q[release_entry].pc;
-    train_o.kind       = entry_q[release_entry].kind;
-    train_o.taken      = entry_q[release_entry].resolved && entry_q[release_entry].taken;
-    train_o.target     = entry_q[release_entry].resolved ? entry_q[release_entry].target : '0;
-    train_o.mispredict = entry_q[release_entry].mispredict;
-    train_o.meta       = entry_q[release_entry].meta;
+    train_o.pc         = entry_q[in_range(release_entry)].pc;
+    train_o.kind       = entry_q[in_range(release_entry)].kind;
+    train_o.taken      = entry_q[in_range(release_entry)].resolved && entry_q[in_range(release_entry)].taken;
+    train_o.target     = entry_q[in_range(release_entry)].resolved ? entry_q[in_range(release_entry)].target : '0;
+    train_o.mispredict = entry_q[in_range(release_entry)].mispredict;
+    train_o.meta       = entry_q[in_range(release_entry)].meta;
   end
 
 endmodule
