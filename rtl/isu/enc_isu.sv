@@ -105,12 +105,17 @@ module enc_isu
   // ==========================================================================
   // D3 ENTRY WRITE
   // ==========================================================================
-  localparam int unsigned READS = SLOTS * NUM_SRC;
+  // The third source only ever names an FP register (FMA addend), so the
+  // integer table has two read ports a slot
+  localparam int unsigned READS     = SLOTS * NUM_SRC;
+  localparam int unsigned INT_SRC   = 2;
+  localparam int unsigned INT_READS = SLOTS * INT_SRC;
 
   logic    [SLOTS-1:0]              d3_enter;
   preg_t   [READS-1:0]              read_preg;
-  logic    [READS-1:0]              int_ready;
-  shadow_t [READS-1:0]              int_shadow;
+  preg_t   [INT_READS-1:0]          int_read_preg;
+  logic    [INT_READS-1:0]          int_ready;
+  shadow_t [INT_READS-1:0]          int_shadow;
   logic    [READS-1:0]              fp_ready;
   shadow_t [READS-1:0]              fp_shadow;
   logic    [SLOTS-1:0]              int_clear;
@@ -133,6 +138,8 @@ module enc_isu
       read_preg[k * NUM_SRC + 0] = rop.psrc1;
       read_preg[k * NUM_SRC + 1] = rop.psrc2;
       read_preg[k * NUM_SRC + 2] = rop.psrc3;
+      int_read_preg[k * INT_SRC + 0] = rop.psrc1;
+      int_read_preg[k * INT_SRC + 1] = rop.psrc2;
       clear_preg[k] = rop.pdst;
       int_clear[k]  = map_rename_i.valid && rop.uop.valid && rop.uop.dst_valid && !rop.uop.dst.is_fp;
       fp_clear[k]   = map_rename_i.valid && rop.uop.valid && rop.uop.dst_valid && rop.uop.dst.is_fp;
@@ -154,8 +161,12 @@ module enc_isu
       for (int s = 0; s < NUM_SRC; s++) begin
         int unsigned r;
         r = k * NUM_SRC + s;
-        alloc_ready[k][s]  = src_lreg[s].is_fp ? fp_ready[r] : int_ready[r];
-        alloc_shadow[k][s] = src_lreg[s].is_fp ? fp_shadow[r] : int_shadow[r];
+        alloc_ready[k][s]  = fp_ready[r];
+        alloc_shadow[k][s] = fp_shadow[r];
+        if ((s < INT_SRC) && !src_lreg[s].is_fp) begin
+          alloc_ready[k][s]  = int_ready[k * INT_SRC + s];
+          alloc_shadow[k][s] = int_shadow[k * INT_SRC + s];
+        end
         if (src_is_ready(src_valid[s], src_lreg[s], read_preg[r])) begin
           alloc_ready[k][s]  = 1'b1;
           alloc_shadow[k][s] = '0;
@@ -181,7 +192,7 @@ module enc_isu
   enc_isu_ready #(
     .NUM_REGS (NUM_PREG_INT),
     .IS_FP    (1'b0),
-    .READS    (READS)
+    .READS    (INT_READS)
   ) u_ready_int (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -191,7 +202,7 @@ module enc_isu
     .confirm_i     (confirm_mask),
     .clear_valid_i (int_clear),
     .clear_preg_i  (clear_preg),
-    .read_preg_i   (read_preg),
+    .read_preg_i   (int_read_preg),
     .read_ready_o  (int_ready),
     .read_shadow_o (int_shadow)
   );

@@ -10,6 +10,7 @@ module enc_isu_chk
   input flush_t                               gct_flush_i,
   input gct_tag_t                             gct_head_i,
   input disp_group_t                          idu_dispatch_i,
+  input ren_group_t                           map_rename_i,
   input logic [ISU_SIDES-1:0][ISU_CNT_W-1:0]  isu_idu_free_o,
   input logic [ISU_SIDES-1:0][BQ_IDX_W-1:0]   isu_idu_bq_free_o,
   input issue_t [NUM_FX_PIPES-1:0]            isu_fx_issue_o,
@@ -48,6 +49,13 @@ module enc_isu_chk
   // ==========================================================================
   // SELECT
   // ==========================================================================
+  // The integer ready table has no read port for a third source
+  for (genvar k = 0; k < SLOTS; k++) begin : g_src3
+    a_src3_fp : assert property (
+      map_rename_i.valid && map_rename_i.uop[k].uop.valid && map_rename_i.uop[k].uop.src3_valid
+      |-> map_rename_i.uop[k].uop.src3.is_fp);
+  end
+
   a_fp_one_side : assert property (!(fp_take[0] && fp_take[1]));
 
   a_fx1_alu_only : assert property (
