@@ -45,3 +45,19 @@ report_design_area > $out_dir/design_area.rpt
 report_checks > $out_dir/timing.rpt
 report_checks -as_given -group_path_count 1000000 -format end > $out_dir/endpoints.rpt
 write_netlist $out_dir/enc_core.v
+
+# WORST PATH OF EACH UNIT
+# The endpoint report lists the worst first, so the first line of a unit is its worst.
+set reported {}
+set handle [open $out_dir/endpoints.rpt r]
+while {[gets $handle line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack} $line -> pin]} {
+    continue
+  }
+  if {![regexp {^u_([a-z]+)[./]} $pin -> unit] || [lsearch -exact $reported $unit] >= 0} {
+    continue
+  }
+  lappend reported $unit
+  report_checks -as_given -to $pin > $out_dir/path_$unit.rpt
+}
+close $handle
