@@ -401,6 +401,12 @@ slots side by side. Every issue port (FX0, FX1, LS0, LS1 and FP) has its
 own copy, so each copy needs one read and one write a cycle and maps to
 1R1W register-file macros (seven ``fakeregfile_32x46`` a copy).
 
+The rows are written for every group renamed in D3, including one that a
+flush or mispredict removes in that cycle. Such a group is younger than
+everything left in flight, so its row is never read, and the write enable
+comes from a flop of its own instead of loading the rename valid with the
+35 macro enables.
+
 A port reads its copy with the picked entry's GCT index at the end of IS,
 and the row arrives in RF together with the issue register, which holds
 the tag and the slot. The slot then selects one third of the row. A group
@@ -428,16 +434,15 @@ setup slack of the endpoints inside it.
    * - Payload macros
      - 35 (2,884 um2)
    * - Worst setup slack of an endpoint in the unit
-     - -370 ps
+     - -125 ps
 
 Moving the payload out of the entries took the unit from 12,022 registers
 and 9,833 um2 of standard cells to the figures above. The macros add more
 area than the cells they replace (about 650 um2 net), which the
 standard-cell budget of the area plan accepts. The worst paths are still
 the wakeup and select loop (a ready bit through request, age select, the
-pick and the source compare into a shadow bit) and the branch redirect
-into the age matrix and the allocation. The payload read starts with 910
-ps to spare.
+pick and the source compare into a shadow bit). The payload read starts
+with 910 ps to spare.
 
 Known limits
 ------------

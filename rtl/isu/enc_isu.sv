@@ -370,6 +370,20 @@ module enc_isu
   localparam int unsigned PORTS = NUM_FX_PIPES + NUM_LS_PIPES + 1;
   localparam int unsigned PORT_FP_INDEX = NUM_FX_PIPES + NUM_LS_PIPES;
 
+  // The rows are written for every group renamed in D3, even one that a
+  // flush or mispredict removes in that cycle. Such a group is younger than
+  // everything left, so its row is dead, and the enable comes from a flop of
+  // its own instead of loading the rename valid net with 35 macro pins.
+  logic                                  payload_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_write_q <= 1'b0;
+    end else begin
+      payload_write_q <= idu_dispatch_i.valid && !gct_flush_i.valid && !fxu_redirect_i.valid;
+    end
+  end
+
   isu_payload_t [SLOTS-1:0]              write_payload;
   logic         [PORTS-1:0]              read_valid;
   logic         [PORTS-1:0][GCT_IDX_W-1:0] read_index;
@@ -398,7 +412,7 @@ module enc_isu
   for (genvar port = 0; port < PORTS; port++) begin : g_payload
     enc_isu_payload u_payload (
       .clk_i           (clk_i),
-      .write_valid_i   (map_rename_i.valid),
+      .write_valid_i   (payload_write_q),
       .write_index_i   (map_rename_i.gct.idx),
       .write_payload_i (write_payload),
       .read_valid_i    (read_valid[port]),

@@ -11,6 +11,7 @@ module enc_isu_chk
   input gct_tag_t                             gct_head_i,
   input disp_group_t                          idu_dispatch_i,
   input ren_group_t                           map_rename_i,
+  input logic                                 payload_write_q,
   input logic [ISU_SIDES-1:0][ISU_CNT_W-1:0]  isu_idu_free_o,
   input logic [ISU_SIDES-1:0][BQ_IDX_W-1:0]   isu_idu_bq_free_o,
   input issue_t [NUM_FX_PIPES-1:0]            isu_fx_issue_o,
@@ -49,6 +50,9 @@ module enc_isu_chk
   // ==========================================================================
   // SELECT
   // ==========================================================================
+  // Every renamed group writes its payload row
+  a_payload_written : assert property (map_rename_i.valid |-> payload_write_q);
+
   // The integer ready table has no read port for a third source
   for (genvar k = 0; k < SLOTS; k++) begin : g_src3
     a_src3_fp : assert property (
