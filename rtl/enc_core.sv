@@ -14,6 +14,8 @@ module enc_core
   input  logic                   irq_s_ext_i,
   input  logic                   irq_m_timer_i,
   input  logic                   irq_m_soft_i,
+  input  logic                   irq_s_timer_i,
+  input  logic                   irq_s_soft_i,
   input  logic [63:0]            time_i,
 
   // AXI4 AW WITH ACE
@@ -177,6 +179,8 @@ module enc_core
   logic                        lsu_gct_sq_empty;
   order_flush_t                lsu_gct_order;
   logic                        lsu_gct_side_effect;
+  vaddr_t                      fxu_gct_head_pc;
+  bus_err_t                    dcu_gct_bus_err;
 
   // MMU
   tlb_req_t   [NUM_LS_PIPES-1:0]  lsu_mmu_req;
@@ -333,6 +337,8 @@ module enc_core
     .irq_s_ext_i            (irq_s_ext_i),
     .irq_m_timer_i          (irq_m_timer_i),
     .irq_m_soft_i           (irq_m_soft_i),
+    .irq_s_timer_i          (irq_s_timer_i),
+    .irq_s_soft_i           (irq_s_soft_i),
     .time_i                 (time_i),
     .idu_dispatch_i         (idu_dispatch),
     .map_rename_i           (map_rename),
@@ -340,6 +346,7 @@ module enc_core
     .gct_idu_empty_o        (gct_idu_empty),
     .gct_map_tail_o         (gct_map_tail),
     .gct_head_o             (gct_head),
+    .fxu_gct_head_pc_i      (fxu_gct_head_pc),
     .fxu_gct_finish_i       (fxu_gct_finish),
     .lsu_gct_finish_i       (lsu_gct_finish),
     .fpu_gct_finish_i       (fpu_gct_finish),
@@ -355,6 +362,7 @@ module enc_core
     .mmu_gct_sfence_done_i  (mmu_gct_sfence_done),
     .gct_ifu_fence_i_o      (gct_ifu_fence_i),
     .ifu_gct_fence_i_done_i (ifu_gct_fence_i_done),
+    .dcu_gct_bus_err_i      (dcu_gct_bus_err),
     .gct_complete_o         (gct_complete),
     .gct_flush_o            (gct_flush),
     .gct_csr_o              (gct_csr)
@@ -367,6 +375,7 @@ module enc_core
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .gct_flush_i        (gct_flush),
+    .gct_head_i         (gct_head),
     .map_rename_i       (map_rename),
     .isu_fx_issue_i     (isu_fx_issue),
     .isu_ls_issue_i     (isu_ls_issue),
@@ -384,7 +393,8 @@ module enc_core
     .fxu_redirect_o     (fxu_redirect),
     .fxu_gct_finish_o   (fxu_gct_finish),
     .fxu_gct_sys_o      (fxu_gct_sys),
-    .gct_fxu_sys_i      (gct_fxu_sys)
+    .gct_fxu_sys_i      (gct_fxu_sys),
+    .fxu_gct_head_pc_o  (fxu_gct_head_pc)
   );
 
   enc_fpu u_fpu (
@@ -477,6 +487,9 @@ module enc_core
     .ifu_mmu_pmp_i          (ifu_mmu_pmp),
     .mmu_ifu_pmp_fault_o    (mmu_ifu_pmp_fault)
   );
+
+  // The D-cache does not report bus errors to the completion table yet
+  assign dcu_gct_bus_err = '0;
 
   enc_dcu u_dcu (
     .clk_i                  (clk_i),

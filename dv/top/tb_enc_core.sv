@@ -141,6 +141,8 @@ module tb_enc_core;
     .irq_s_ext_i    (1'b0),
     .irq_m_timer_i  (1'b0),
     .irq_m_soft_i   (1'b0),
+    .irq_s_timer_i  (1'b0),
+    .irq_s_soft_i   (1'b0),
     .time_i         (time_count),
     .axi_awvalid_o  (axi_awvalid),
     .axi_awready_i  (axi_awready),

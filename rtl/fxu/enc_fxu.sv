@@ -13,6 +13,7 @@ module enc_fxu
     // FP kills are ignored because those ports get operand data only, and the
     // LSU and FPU drop the op themselves.
     input  flush_t                         gct_flush_i,
+    input  gct_tag_t                       gct_head_i,
     input  ren_group_t                     map_rename_i,
     input  issue_t      [NUM_FX_PIPES-1:0] isu_fx_issue_i,
     input  issue_t      [NUM_LS_PIPES-1:0] isu_ls_issue_i,
@@ -31,7 +32,8 @@ module enc_fxu
     output redirect_t                      fxu_redirect_o,
     output finish_t     [NUM_FX_PIPES-1:0] fxu_gct_finish_o,
     output sys_req_t                       fxu_gct_sys_o,
-    input  sys_resp_t                      gct_fxu_sys_i
+    input  sys_resp_t                      gct_fxu_sys_i,
+    output vaddr_t                         fxu_gct_head_pc_o
 );
 
   // ==========================================================================
@@ -102,6 +104,17 @@ module enc_fxu
   always_ff @(posedge clk_i) begin
     if (map_rename_i.valid) begin
       pc_table_q[map_rename_i.gct.idx] <= map_rename_i.start_pc;
+    end
+  end
+
+  // The completion table reads its head group's start pc here and keeps no
+  // copy; the select is written out so no index past the table is read
+  always_comb begin
+    fxu_gct_head_pc_o = pc_table_q[0];
+    for (int e = 1; e < GCT_DEPTH; e++) begin
+      if (gct_head_i.idx == GCT_IDX_W'(e)) begin
+        fxu_gct_head_pc_o = pc_table_q[e];
+      end
     end
   end
 

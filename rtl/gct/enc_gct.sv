@@ -16,6 +16,8 @@ module enc_gct
   input  logic                              irq_s_ext_i,
   input  logic                              irq_m_timer_i,
   input  logic                              irq_m_soft_i,
+  input  logic                              irq_s_timer_i,
+  input  logic                              irq_s_soft_i,
   input  logic [63:0]                       time_i,
 
   // DISPATCH AND RENAME
@@ -28,6 +30,7 @@ module enc_gct
   output logic                              gct_idu_empty_o,
   output gct_tag_t                          gct_map_tail_o,
   output gct_tag_t                          gct_head_o,
+  input  vaddr_t                            fxu_gct_head_pc_i,  // start pc of the head group
 
   // FINISH AND FLUSH REQUESTS
   // Branch outcome fields of finishes and redirects serve other units
@@ -50,6 +53,7 @@ module enc_gct
   input  logic                              mmu_gct_sfence_done_i,
   output logic                              gct_ifu_fence_i_o,
   input  logic                              ifu_gct_fence_i_done_i,
+  input  bus_err_t                          dcu_gct_bus_err_i,
 
   // BROADCASTS
   output complete_t                         gct_complete_o,
@@ -91,8 +95,7 @@ module enc_gct
   logic                             fence_done_q;
   head_state_e                      state_q;
   head_state_e                      state_d;
-  vaddr_t                           next_pc_q;
-  vaddr_t                           next_pc_d;
+  vaddr_t                           next_pc;
   flush_kind_e                      next_kind_q;
   flush_kind_e                      next_kind_d;
 
@@ -106,6 +109,8 @@ module enc_gct
 
   // Head view
   gct_entry_t                       head_entry;
+  vaddr_t                           head_pc;
+  vaddr_t                           head_next_pc;
   logic [SLOTS-1:0]                 head_live;
   logic [SLOTS-1:0]                 head_done;
   logic                             head_renamed;
@@ -115,6 +120,7 @@ module enc_gct
   logic                             head_ready;
   logic                             head_sys;
   logic                             head_multi;
+  logic                             head_youngest;
   logic                             exc_at_head;
   logic [3:0]                       exc_offset;
 
@@ -126,6 +132,7 @@ module enc_gct
   logic                             fence_done_set;
   logic                             trap;
   logic                             trap_irq;
+  logic                             irq_take;
   logic [4:0]                       trap_code;
   vaddr_t                           trap_epc;
   xlen_t                            trap_tval;
@@ -141,6 +148,15 @@ module enc_gct
   vaddr_t                           sepc;
   logic                             irq_valid;
   logic [4:0]                       irq_code;
+  logic                             irq_wake;
+
+  // Start pc of the next group when the table is empty
+  vaddr_t                           resume_pc_q;
+  vaddr_t                           resume_pc_d;
+  logic                             target_valid_q;
+  logic                             target_valid_d;
+  vaddr_t                           target_pc_q;
+  vaddr_t                           target_pc_d;
   logic [SLOT_W-1:0]                retire_count;
   logic [4:0]                       retire_fflags;
   logic                             retire_fp_dirty;
@@ -183,7 +199,12 @@ module enc_gct
     end
   end
 
-  assign head_valid  = (head_q != tail_q);
+  assign head_valid    = (head_q != tail_q);
+  assign head_youngest = (gct_next(head_q) == tail_q);
+
+  // The FXU's PC table holds the start pc of every renamed group
+  assign head_pc      = fxu_gct_head_pc_i;
+  assign head_next_pc = head_pc + VADDR_W'(head_entry.length);
 
   // A mispredict on the head group clears its live bits only at the end of
   // this cycle, so the group waits one cycle rather than complete untrimmed
@@ -209,6 +230,16 @@ module enc_gct
     end
   end
 
+  // Restart pc after a serializer at the head
+  always_comb begin
+    next_pc = head_next_pc;
+    if (sys_op_q == SYS_MRET) begin
+      next_pc = mepc;
+    end else if (sys_op_q == SYS_SRET) begin
+      next_pc = sepc;
+    end
+  end
+
   // ==========================================================================
   // HEAD CONTROL
   // ==========================================================================
@@ -219,48 +250,51 @@ module enc_gct
     trap           = 1'b0;
     trap_irq       = 1'b0;
     trap_code      = '0;
-    trap_epc       = head_entry.start_pc;
+    irq_take       = 1'b0;
+    trap_epc       = head_valid ? head_pc : resume_pc_q;
     trap_tval      = '0;
     mret           = 1'b0;
     sret           = 1'b0;
     flush_d        = '0;
     state_d        = state_q;
-    next_pc_d      = next_pc_q;
     next_kind_d    = next_kind_q;
 
     case (state_q)
       HEAD_RUN: begin
-        // Refetch target of a serializer at the head, kept whatever follows
+        // Refetch kind of a serializer at the head, kept whatever follows
         next_kind_d = (sys_op_q inside {SYS_MRET, SYS_SRET}) ? FLUSH_XRET : FLUSH_REFETCH;
-        next_pc_d   = head_entry.start_pc + VADDR_W'(head_entry.length);
-        if (sys_op_q == SYS_MRET) begin
-          next_pc_d = mepc;
-        end else if (sys_op_q == SYS_SRET) begin
-          next_pc_d = sepc;
-        end
 
-        if (head_valid && irq_valid && !lsu_gct_side_effect_i && !head_entry.serial) begin
-          // Interrupt before the head group completes; it restarts there. A
-          // serializer at the head may already have written a CSR or sent
-          // an atomic access, so the interrupt waits for its completion.
+        // Interrupt before the head group, or at the resume pc of an empty
+        // table. A serializer at the head may already have written a CSR or
+        // sent an atomic access, so the interrupt waits for its completion.
+        // The cycle after a flush takes none, because the selected interrupt
+        // still reflects the privilege and enables before the trap or return.
+        if (head_valid) begin
+          irq_take = irq_valid && head_renamed && !lsu_gct_side_effect_i && !head_entry.serial;
+        end else begin
+          irq_take = irq_valid;
+        end
+        irq_take = irq_take && !flush_q.valid;
+
+        if (irq_take) begin
           trap      = 1'b1;
           trap_irq  = 1'b1;
           trap_code = irq_code;
-        end else if (exc_at_head) begin
+        end else if (exc_at_head && head_renamed) begin
           if (exc_q.cause == EXC_FLUSH_ORDER) begin
             flush_d.valid  = 1'b1;
             flush_d.kind   = FLUSH_ORDER;
-            flush_d.pc     = head_entry.start_pc;
+            flush_d.pc     = head_pc;
             flush_d.scalar = exc_q.scalar;
           end else if (head_multi) begin
             flush_d.valid  = 1'b1;
             flush_d.kind   = FLUSH_SCALAR;
-            flush_d.pc     = head_entry.start_pc;
+            flush_d.pc     = head_pc;
             flush_d.scalar = 1'b1;
           end else begin
             trap      = 1'b1;
             trap_code = 5'(exc_q.cause);
-            trap_epc  = head_entry.start_pc + VADDR_W'(exc_offset);
+            trap_epc  = head_pc + VADDR_W'(exc_offset);
             trap_tval = exc_q.tval_is_pc ? trap_epc + (exc_q.tval_hi ? 64'd2 : 64'd0) : exc_q.tval;
           end
         end else if (head_ready && head_sys) begin
@@ -282,6 +316,11 @@ module enc_gct
               mret        = (sys_op_q == SYS_MRET);
               sret        = (sys_op_q == SYS_SRET);
               state_d     = HEAD_FLUSH;
+            end
+            SYS_WFI: begin
+              // Woken by any interrupt pending and enabled in mie, whatever
+              // the global enables; a taken one follows at the next pc
+              do_complete = irq_wake;
             end
             SYS_CSRRW, SYS_CSRRS, SYS_CSRRC, SYS_CSRRWI, SYS_CSRRSI, SYS_CSRRCI: begin
               do_complete = 1'b1;
@@ -322,7 +361,7 @@ module enc_gct
         // Refetch after the serializer completed in the cycle before
         flush_d.valid = 1'b1;
         flush_d.kind  = next_kind_q;
-        flush_d.pc    = next_pc_q;
+        flush_d.pc    = resume_pc_q;
         state_d       = HEAD_RUN;
       end
     endcase
@@ -338,7 +377,7 @@ module enc_gct
     retire_fp_dirty  = 1'b0;
     complete_d.valid      = do_complete;
     complete_d.gct        = head_q;
-    complete_d.start_pc   = head_entry.start_pc;
+    complete_d.start_pc   = head_pc;
     complete_d.has_branch = head_entry.has_branch;
     complete_d.bq_id      = head_entry.bq_id;
     for (int k = 0; k < SLOTS; k++) begin
@@ -388,7 +427,6 @@ module enc_gct
           if (finish[b].valid && !finish[b].exc.valid && finish[b].gct.idx == GCT_IDX_W'(e)
               && finish[b].slot == SLOT_W'(k) && in_flight(finish[b].gct, head_q, tail_q)) begin
             done_d[e][k] = 1'b1;
-            fflags_d[e]  = fflags_d[e] | finish[b].fflags;
           end
         end
       end
@@ -413,6 +451,19 @@ module enc_gct
       for (int k = 0; k < SLOTS; k++) begin
         if (SLOT_W'(k) > fxu_redirect_i.slot) begin
           live_d[fxu_redirect_i.gct.idx][k] = 1'b0;
+        end
+      end
+    end
+
+    // Flags accrue only from slots still live after this cycle's trim
+    for (int b = 0; b < FINISH_BUSES; b++) begin
+      for (int e = 0; e < GCT_DEPTH; e++) begin
+        for (int k = 0; k < SLOTS; k++) begin
+          if (finish[b].valid && !finish[b].exc.valid && finish[b].gct.idx == GCT_IDX_W'(e)
+              && finish[b].slot == SLOT_W'(k) && in_flight(finish[b].gct, head_q, tail_q)
+              && live_d[e][k]) begin
+            fflags_d[e] = fflags_d[e] | finish[b].fflags;
+          end
         end
       end
     end
@@ -442,6 +493,46 @@ module enc_gct
     end
     if (flush_d.valid) begin
       tail_d = head_d;
+    end
+  end
+
+  // ==========================================================================
+  // RESUME PC
+  // ==========================================================================
+  // The youngest group's successor is its taken target when a branch of it
+  // finished taken or a mispredict made it the youngest, else the pc after it
+  always_comb begin
+    target_valid_d = target_valid_q;
+    target_pc_d    = target_pc_q;
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      if (fxu_gct_finish_i[p].valid && fxu_gct_finish_i[p].taken && !fxu_gct_finish_i[p].exc.valid
+          && gct_next(fxu_gct_finish_i[p].gct) == tail_q
+          && in_flight(fxu_gct_finish_i[p].gct, head_q, tail_q)) begin
+        target_valid_d = 1'b1;
+        target_pc_d    = fxu_gct_finish_i[p].next_pc;
+      end
+    end
+    if (dispatch) begin
+      target_valid_d = 1'b0;
+    end
+    if (redirect) begin
+      target_valid_d = 1'b1;
+      target_pc_d    = fxu_redirect_i.target;
+    end
+    if (flush_d.valid) begin
+      target_valid_d = 1'b0;
+    end
+  end
+
+  always_comb begin
+    resume_pc_d = resume_pc_q;
+    if (do_complete && head_sys) begin
+      resume_pc_d = next_pc;
+    end else if (do_complete) begin
+      resume_pc_d = (head_youngest && target_valid_q) ? target_pc_q : head_next_pc;
+    end
+    if (flush_d.valid) begin
+      resume_pc_d = flush_d.pc;
     end
   end
 
@@ -491,6 +582,9 @@ module enc_gct
     .irq_s_ext_i    (irq_s_ext_i),
     .irq_m_timer_i  (irq_m_timer_i),
     .irq_m_soft_i   (irq_m_soft_i),
+    .irq_s_timer_i  (irq_s_timer_i),
+    .irq_s_soft_i   (irq_s_soft_i),
+    .bus_err_i      (dcu_gct_bus_err_i),
     .csr_addr_i     (sys_csr_q),
     .sys_i          (fxu_gct_sys_i),
     .sys_o          (gct_fxu_sys_o),
@@ -514,6 +608,7 @@ module enc_gct
     .fp_dirty_i     (retire_fp_dirty),
     .irq_valid_o    (irq_valid),
     .irq_code_o     (irq_code),
+    .irq_wake_o     (irq_wake),
     .csr_o          (gct_csr_o)
   );
 
@@ -537,12 +632,19 @@ module enc_gct
       sfence_info_q <= '0;
       fence_done_q  <= 1'b0;
       state_q       <= HEAD_RUN;
-      next_pc_q     <= '0;
       next_kind_q   <= FLUSH_REFETCH;
       complete_q    <= '0;
       flush_q       <= '0;
       sfence_q      <= '0;
+      // Every way to enable an interrupt completes a serializer first, which
+      // sets the resume pc, so its reset value is never used
+      resume_pc_q    <= '0;
+      target_valid_q <= 1'b0;
+      target_pc_q    <= '0;
     end else begin
+      resume_pc_q    <= resume_pc_d;
+      target_valid_q <= target_valid_d;
+      target_pc_q    <= target_pc_d;
       live_q      <= live_d;
       done_q      <= done_d;
       renamed_q   <= renamed_d;
@@ -550,7 +652,6 @@ module enc_gct
       head_q      <= head_d;
       tail_q      <= tail_d;
       state_q     <= state_d;
-      next_pc_q   <= next_pc_d;
       next_kind_q <= next_kind_d;
       // Idle cycles carry zeros, so no field read by the units is unknown
       complete_q  <= complete_d.valid ? complete_d : '0;
@@ -605,7 +706,6 @@ module enc_gct
   // Entry payload is not reset; live and done bits guard it
   always_ff @(posedge clk_i) begin
     if (dispatch) begin
-      entry_q[tail_q.idx].start_pc   <= idu_dispatch_i.start_pc;
       entry_q[tail_q.idx].length     <= idu_dispatch_i.length;
       entry_q[tail_q.idx].serial     <= idu_dispatch_i.serial;
       entry_q[tail_q.idx].has_branch <= idu_dispatch_i.br.valid;

@@ -10,6 +10,9 @@ module enc_gct_csr
   input  logic                irq_s_ext_i,
   input  logic                irq_m_timer_i,
   input  logic                irq_m_soft_i,
+  input  logic                irq_s_timer_i,
+  input  logic                irq_s_soft_i,
+  input  bus_err_t            bus_err_i,
 
   // SYSTEM OP IN EX
   // The address comes from the dispatched op; the tag, slot, address and
@@ -49,6 +52,7 @@ module enc_gct_csr
   // INTERRUPTS
   output logic                irq_valid_o,
   output logic [4:0]          irq_code_o,
+  output logic                irq_wake_o,
 
   output csr_state_t          csr_o
 );
@@ -59,8 +63,9 @@ module enc_gct_csr
   localparam xlen_t MISA_VALUE    = 64'h8000_0000_0014_112D;  // RV64 IMAFDCSU
   localparam xlen_t SSTATUS_MASK  = 64'h8000_0003_000D_E762;
   localparam logic [15:0] MEDELEG_MASK = 16'hB3FF;
+  localparam int unsigned IRQ_W        = IRQ_BUS_ERR + 1;
   localparam logic [11:0] SUP_IRQ_MASK = 12'h222;             // SSI, STI, SEI
-  localparam logic [11:0] MIE_MASK     = 12'hAAA;
+  localparam logic [IRQ_W-1:0] MIE_MASK = 17'h1_0AAA;         // standard six and the bus error
 
   // ==========================================================================
   // REGISTERS
@@ -81,7 +86,7 @@ module enc_gct_csr
   logic                  tsr_q;
   logic [15:0]           medeleg_q;
   logic [11:0]           mideleg_q;
-  logic [11:0]           irq_enable_q;   // mie
+  logic [IRQ_W-1:0]      irq_enable_q;   // mie
   logic                  ssip_q;
   logic                  stip_q;
   logic                  seip_q;
@@ -110,12 +115,16 @@ module enc_gct_csr
   logic [4:0]            fflags_q;
   logic [2:0]            frm_q;
   logic                  scalar_q;
+  bus_err_t              bus_err_q;      // mbuserr
+  logic                  bus_err_seen_q; // record was valid when the clearing write read it
 
   // ==========================================================================
   // READ VIEWS
   // ==========================================================================
   xlen_t        mstatus;
   logic [11:0]  irq_pending;
+  logic [IRQ_W-1:0] mip;
+  logic [IRQ_W-1:0] sup_delegated;
   xlen_t        rdata;
   logic         exists;
   logic         pmp_csr;
@@ -151,6 +160,8 @@ module enc_gct_csr
   logic s_ext_q;
   logic m_timer_q;
   logic m_soft_q;
+  logic s_timer_q;
+  logic s_soft_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,16 +169,23 @@ module enc_gct_csr
       s_ext_q   <= 1'b0;
       m_timer_q <= 1'b0;
       m_soft_q  <= 1'b0;
+      s_timer_q <= 1'b0;
+      s_soft_q  <= 1'b0;
     end else begin
       m_ext_q   <= irq_m_ext_i;
       s_ext_q   <= irq_s_ext_i;
       m_timer_q <= irq_m_timer_i;
       m_soft_q  <= irq_m_soft_i;
+      s_timer_q <= irq_s_timer_i;
+      s_soft_q  <= irq_s_soft_i;
     end
   end
 
+  // Each supervisor bit reads as the written bit ORed with its input
   assign irq_pending = {m_ext_q, 1'b0, seip_q | s_ext_q, 1'b0, m_timer_q, 1'b0,
-                        stip_q, 1'b0, m_soft_q, 1'b0, ssip_q, 1'b0};
+                        stip_q | s_timer_q, 1'b0, m_soft_q, 1'b0, ssip_q | s_soft_q, 1'b0};
+  assign mip           = {bus_err_q.valid, 4'b0, irq_pending};
+  assign sup_delegated = IRQ_W'(mideleg_q);
 
   // ==========================================================================
   // READ AND CHECK
@@ -199,7 +217,7 @@ module enc_gct_csr
                   || (mcounteren_q[2] && (priv_q == PRIV_S || scounteren_q[2]));
       end
       CSR_SSTATUS:       rdata = mstatus & SSTATUS_MASK;
-      CSR_SIE:           rdata = XLEN'(irq_enable_q & mideleg_q);
+      CSR_SIE:           rdata = XLEN'(irq_enable_q & sup_delegated);
       CSR_STVEC:         rdata = stvec_q;
       CSR_SCOUNTEREN:    rdata = XLEN'(scounteren_q);
       CSR_SENVCFG:       rdata = XLEN'(senvcfg_fiom_q);
@@ -227,10 +245,11 @@ module enc_gct_csr
       CSR_MEPC:          rdata = mepc_q;
       CSR_MCAUSE:        rdata = mcause_q;
       CSR_MTVAL:         rdata = mtval_q;
-      CSR_MIP:           rdata = XLEN'(irq_pending);
+      CSR_MIP:           rdata = XLEN'(mip);
       CSR_MCYCLE:        rdata = mcycle_q;
       CSR_MINSTRET:      rdata = minstret_q;
       CSR_MDISPCTL:      rdata = XLEN'(scalar_q);
+      CSR_MBUSERR:       rdata = {bus_err_q.valid, bus_err_q.writeback, 14'b0, bus_err_q.paddr};
       default: begin
         rdata  = mmu_rdata_i;
         exists = pmp_csr;
@@ -300,6 +319,16 @@ module enc_gct_csr
     end
   end
 
+  // A write clears the bus error record only when the record it read was
+  // valid, so a record that arrives between the read and the write survives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_err_seen_q <= 1'b0;
+    end else if (write) begin
+      bus_err_seen_q <= bus_err_q.valid;
+    end
+  end
+
   // PMP registers live in the MMU, read in EX and written a cycle later
   assign write_pmp       = write_q && ((write_addr_q == CSR_PMPCFG0)
                                        || (write_addr_q == CSR_PMPCFG2)
@@ -313,42 +342,55 @@ module enc_gct_csr
   // ==========================================================================
   // The selected interrupt is registered. Its one-cycle lag after a change of
   // mstatus, mie or the privilege cannot be seen: a serializer holds off
-  // interrupts until it completes, and a trap or return empties the table.
-  logic [11:0] irq_ready;
-  logic        m_enabled;
-  logic        s_enabled;
-  logic        irq_valid;
-  logic [4:0]  irq_code;
-  logic        irq_valid_q;
-  logic [4:0]  irq_code_q;
-  logic        delegate;
-  logic        exc_delegate;
-  logic        irq_delegate;
-  logic        irq_delegate_q;
-  logic [15:0] irq_delegated;                  // mideleg widened to the code range
-  vaddr_t      irq_pc;
-  vaddr_t      irq_pc_q;
+  // interrupts until its refetch, and the cycle after a trap or return takes
+  // none.
+  logic [IRQ_W-1:0] m_ready;
+  logic [IRQ_W-1:0] s_ready;
+  logic             m_enabled;
+  logic             s_enabled;
+  logic             irq_valid;
+  logic [4:0]       irq_code;
+  logic             irq_valid_q;
+  logic [4:0]       irq_code_q;
+  logic             irq_wake_q;
+  logic             delegate;
+  logic             exc_delegate;
+  logic             irq_delegate;
+  logic             irq_delegate_q;
+  vaddr_t           irq_pc;
+  vaddr_t           irq_pc_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  xlen_t       exc_tvec;                       // bit 1 always reads zero
-  xlen_t       irq_tvec;
+  xlen_t            exc_tvec;                  // bit 1 always reads zero
+  xlen_t            irq_tvec;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_enabled = (priv_q != PRIV_M) || mie_q;
   assign s_enabled = (priv_q == PRIV_U) || (priv_q == PRIV_S && sie_q);
-  assign irq_ready = irq_pending & irq_enable_q &
-                     ((~mideleg_q & {12{m_enabled}}) | (mideleg_q & {12{s_enabled}}));
+  assign m_ready   = mip & irq_enable_q & ~sup_delegated & {IRQ_W{m_enabled}};
+  assign s_ready   = mip & irq_enable_q & sup_delegated & {IRQ_W{s_enabled}};
 
+  // Interrupts to M go before those delegated to S. The bus error interrupt
+  // follows the standard machine interrupts.
   always_comb begin
-    irq_valid = 1'b1;
-    if (irq_ready[IRQ_MEI])      irq_code = 5'(IRQ_MEI);
-    else if (irq_ready[IRQ_MSI]) irq_code = 5'(IRQ_MSI);
-    else if (irq_ready[IRQ_MTI]) irq_code = 5'(IRQ_MTI);
-    else if (irq_ready[IRQ_SEI]) irq_code = 5'(IRQ_SEI);
-    else if (irq_ready[IRQ_SSI]) irq_code = 5'(IRQ_SSI);
-    else if (irq_ready[IRQ_STI]) irq_code = 5'(IRQ_STI);
+    irq_valid    = 1'b1;
+    irq_delegate = 1'b0;
+    if (m_ready[IRQ_MEI])          irq_code = 5'(IRQ_MEI);
+    else if (m_ready[IRQ_MSI])     irq_code = 5'(IRQ_MSI);
+    else if (m_ready[IRQ_MTI])     irq_code = 5'(IRQ_MTI);
+    else if (m_ready[IRQ_BUS_ERR]) irq_code = 5'(IRQ_BUS_ERR);
+    else if (m_ready[IRQ_SEI])     irq_code = 5'(IRQ_SEI);
+    else if (m_ready[IRQ_SSI])     irq_code = 5'(IRQ_SSI);
+    else if (m_ready[IRQ_STI])     irq_code = 5'(IRQ_STI);
     else begin
-      irq_valid = 1'b0;
-      irq_code  = '0;
+      irq_delegate = 1'b1;
+      if (s_ready[IRQ_SEI])        irq_code = 5'(IRQ_SEI);
+      else if (s_ready[IRQ_SSI])   irq_code = 5'(IRQ_SSI);
+      else if (s_ready[IRQ_STI])   irq_code = 5'(IRQ_STI);
+      else begin
+        irq_valid    = 1'b0;
+        irq_delegate = 1'b0;
+        irq_code     = '0;
+      end
     end
   end
 
@@ -358,25 +400,26 @@ module enc_gct_csr
       irq_code_q     <= '0;
       irq_delegate_q <= 1'b0;
       irq_pc_q       <= '0;
+      irq_wake_q     <= 1'b0;
     end else begin
       irq_valid_q    <= irq_valid;
       irq_code_q     <= irq_code;
       irq_delegate_q <= irq_delegate;
       irq_pc_q       <= irq_pc;
+      irq_wake_q     <= ((mip & irq_enable_q) != '0);
     end
   end
 
   assign irq_valid_o = irq_valid_q;
   assign irq_code_o  = irq_code_q;
+  assign irq_wake_o  = irq_wake_q;
 
   // ==========================================================================
   // TRAP TARGET
   // ==========================================================================
   // The exception target is formed from registers alone, and the interrupt
   // target is registered, so the decision to trap only selects between them.
-  assign irq_delegated = 16'(mideleg_q);
-  assign exc_delegate  = (priv_q != PRIV_M) && medeleg_q[exc_code_i];
-  assign irq_delegate = (priv_q != PRIV_M) && irq_delegated[irq_code[3:0]];
+  assign exc_delegate = (priv_q != PRIV_M) && medeleg_q[exc_code_i];
   assign delegate     = trap_irq_i ? irq_delegate_q : exc_delegate;
   assign exc_tvec     = exc_delegate ? stvec_q : mtvec_q;
   assign irq_tvec     = irq_delegate ? stvec_q : mtvec_q;
@@ -477,7 +520,15 @@ module enc_gct_csr
       fflags_q          <= '0;
       frm_q             <= '0;
       scalar_q          <= 1'b0;
+      bus_err_q         <= '0;
     end else begin
+      // Bus error record: the first one is kept until software clears it
+      if (write_q && write_addr_q == CSR_MBUSERR && bus_err_seen_q) begin
+        bus_err_q <= bus_err_i.valid ? bus_err_i : '0;
+      end else if (!bus_err_q.valid && bus_err_i.valid) begin
+        bus_err_q <= bus_err_i;
+      end
+
       // Counters; a CSR write replaces the increment
       if (!inhibit_cycle_q) begin
         mcycle_q <= mcycle_next;
@@ -522,7 +573,7 @@ module enc_gct_csr
             mxr_q  <= write_data_q[19];
           end
           CSR_SIE: begin
-            irq_enable_q <= (irq_enable_q & ~mideleg_q) | (write_data_q[11:0] & mideleg_q);
+            irq_enable_q <= (irq_enable_q & ~sup_delegated) | (write_data_q[IRQ_W-1:0] & sup_delegated);
           end
           CSR_STVEC:      stvec_q <= {write_data_q[63:2], 1'b0, write_data_q[0]};
           CSR_SCOUNTEREN: scounteren_q <= write_data_q[2:0];
@@ -563,7 +614,7 @@ module enc_gct_csr
           end
           CSR_MEDELEG:       medeleg_q <= write_data_q[15:0] & MEDELEG_MASK;
           CSR_MIDELEG:       mideleg_q <= write_data_q[11:0] & SUP_IRQ_MASK;
-          CSR_MIE:           irq_enable_q <= write_data_q[11:0] & MIE_MASK;
+          CSR_MIE:           irq_enable_q <= write_data_q[IRQ_W-1:0] & MIE_MASK;
           CSR_MTVEC:         mtvec_q <= {write_data_q[63:2], 1'b0, write_data_q[0]};
           CSR_MCOUNTEREN:    mcounteren_q <= write_data_q[2:0];
           CSR_MENVCFG:       menvcfg_fiom_q <= write_data_q[0];

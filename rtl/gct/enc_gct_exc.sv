@@ -28,18 +28,27 @@ module enc_gct_exc
   output exc_record_t                     exc_o
 );
 
-  // Reports are registered for one cycle before they are compared with the
-  // record, to keep the finish buses off the comparison tree. A slot that
-  // reports an exception is never marked done, so its group cannot complete
-  // while the report is in that register.
-  localparam int unsigned REPORTS = FINISH_BUSES + 2;
+  // Finish and ordering reports are registered for one cycle before they are
+  // compared with the record, to keep the buses off the comparison tree. A
+  // slot that reports an exception is never marked done, so its group cannot
+  // complete while the report is in that register. The FX finish buses carry
+  // only system-op verdicts and faults carried from decode, which the two
+  // direct reports below already give, so they are not taken here.
+  localparam int unsigned FINISH_REPORTS = NUM_LS_PIPES + 1;
+  localparam int unsigned FIRST_LS_BUS   = NUM_FX_PIPES;
 
-  exc_record_t report [REPORTS];
-  exc_record_t report_q [REPORTS];
-  exc_record_t level_one [4];
-  exc_record_t level_two [2];
-  exc_record_t oldest;
-  exc_record_t exc_q;
+  exc_record_t       report [FINISH_REPORTS];
+  exc_record_t       report_q [FINISH_REPORTS];
+  logic              order_valid_q;
+  gct_tag_t          order_gct_q;
+  logic              order_scalar_q;
+  exc_record_t       order_report;
+  exc_record_t       dispatch_report;
+  exc_record_t       level_one [2];
+  exc_record_t       level_two;
+  exc_record_t       oldest;
+  exc_record_t       exc_d;
+  exc_record_t       exc_q;
 
   // ==========================================================================
   // HELPERS
@@ -80,44 +89,45 @@ module enc_gct_exc
   // ==========================================================================
   // REPORTS
   // ==========================================================================
+  // Load-store and FP finish buses
   always_comb begin
-    // Illegal system op, ECALL and EBREAK found in EX
-    report[0] = sys_report_i;
-
-    // Finish buses
-    for (int b = 0; b < FINISH_BUSES; b++) begin
-      report[1+b]       = '0;
-      report[1+b].valid = finish_i[b].valid && finish_i[b].exc.valid
-                       && in_flight(finish_i[b].gct, head_i, tail_i)
-                       && slot_live(finish_i[b].gct.idx, finish_i[b].slot);
-      report[1+b].gct   = finish_i[b].gct;
-      report[1+b].slot  = finish_i[b].slot;
-      report[1+b].cause = finish_i[b].exc.cause;
-      report[1+b].tval  = finish_i[b].tval;
+    for (int r = 0; r < FINISH_REPORTS; r++) begin
+      automatic int unsigned b = (r < NUM_LS_PIPES) ? FIRST_LS_BUS + r : FINISH_BUSES - 1;
+      report[r]       = '0;
+      report[r].valid = finish_i[b].valid && finish_i[b].exc.valid
+                     && in_flight(finish_i[b].gct, head_i, tail_i)
+                     && slot_live(finish_i[b].gct.idx, finish_i[b].slot);
+      report[r].gct   = finish_i[b].gct;
+      report[r].slot  = finish_i[b].slot;
+      report[r].cause = finish_i[b].exc.cause;
+      report[r].tval  = finish_i[b].tval;
     end
+  end
 
-    // Ordering violation refetches from the load's group start, and a fetch
-    // or decode exception arrives with its group. They share one report:
-    // when both come, the dispatched group is younger than the load's and
-    // is removed by whatever removes the ordering record.
-    report[REPORTS-1]        = '0;
-    report[REPORTS-1].valid  = order_i.valid && in_flight(order_i.gct, head_i, tail_i);
-    report[REPORTS-1].gct    = order_i.gct;
-    report[REPORTS-1].cause  = EXC_FLUSH_ORDER;
-    report[REPORTS-1].scalar = order_i.scalar;
-    if (!report[REPORTS-1].valid) begin
-      for (int k = SLOTS - 1; k >= 0; k--) begin
-        if (dispatch_i && dispatch_group_i.uop[k].valid && dispatch_group_i.uop[k].exc.valid) begin
-          report[REPORTS-1]            = '0;
-          report[REPORTS-1].valid      = 1'b1;
-          report[REPORTS-1].gct        = tail_i;
-          report[REPORTS-1].slot       = SLOT_W'(k);
-          report[REPORTS-1].cause      = dispatch_group_i.uop[k].exc.cause;
-          report[REPORTS-1].tval       = XLEN'(dispatch_group_i.uop[k].imm);
-          report[REPORTS-1].tval_is_pc = dispatch_group_i.uop[k].exc.cause inside
-                                         {EXC_INSTR_MISALIGNED, EXC_INSTR_ACCESS, EXC_INSTR_PAGE};
-          report[REPORTS-1].tval_hi    = dispatch_group_i.uop[k].exc_tval_hi;
-        end
+  // Ordering violation: refetch from the start of the load's group
+  always_comb begin
+    order_report        = '0;
+    order_report.valid  = order_valid_q;
+    order_report.gct    = order_gct_q;
+    order_report.cause  = EXC_FLUSH_ORDER;
+    order_report.scalar = order_scalar_q;
+  end
+
+  // Fetch or decode exception carried by the dispatched group. That group is
+  // the youngest, so it takes the record only when nothing older holds it.
+  always_comb begin
+    dispatch_report = '0;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      if (dispatch_i && dispatch_group_i.uop[k].valid && dispatch_group_i.uop[k].exc.valid) begin
+        dispatch_report            = '0;
+        dispatch_report.valid      = 1'b1;
+        dispatch_report.gct        = tail_i;
+        dispatch_report.slot       = SLOT_W'(k);
+        dispatch_report.cause      = dispatch_group_i.uop[k].exc.cause;
+        dispatch_report.tval       = XLEN'(dispatch_group_i.uop[k].imm);
+        dispatch_report.tval_is_pc = dispatch_group_i.uop[k].exc.cause inside
+                                     {EXC_INSTR_MISALIGNED, EXC_INSTR_ACCESS, EXC_INSTR_PAGE};
+        dispatch_report.tval_hi    = dispatch_group_i.uop[k].exc_tval_hi;
       end
     end
   end
@@ -125,15 +135,21 @@ module enc_gct_exc
   // ==========================================================================
   // COMPARISON TREE
   // ==========================================================================
-  // The record sits at the low end and keeps ties
+  // The record sits at the low end and keeps ties. A system op runs alone at
+  // the head with nothing else in flight, so its report (illegal, ECALL,
+  // EBREAK) is written without a compare.
   always_comb begin
-    level_one[0] = pick(exc_q, report_q[0]);
-    level_one[1] = pick(report_q[1], report_q[2]);
-    level_one[2] = pick(report_q[3], report_q[4]);
-    level_one[3] = pick(report_q[5], report_q[6]);
-    level_two[0] = pick(level_one[0], level_one[1]);
-    level_two[1] = pick(level_one[2], level_one[3]);
-    oldest       = pick(level_two[0], level_two[1]);
+    level_one[0] = pick(exc_q, order_report);
+    level_one[1] = pick(report_q[0], report_q[1]);
+    level_two    = pick(level_one[0], level_one[1]);
+    oldest       = pick(level_two, report_q[FINISH_REPORTS-1]);
+    if (sys_report_i.valid) begin
+      exc_d = sys_report_i;
+    end else if (oldest.valid) begin
+      exc_d = oldest;
+    end else begin
+      exc_d = dispatch_report;
+    end
   end
 
   // ==========================================================================
@@ -141,14 +157,23 @@ module enc_gct_exc
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      exc_q <= '0;
-      for (int r = 0; r < REPORTS; r++) begin
+      exc_q          <= '0;
+      order_valid_q  <= 1'b0;
+      order_gct_q    <= '0;
+      order_scalar_q <= 1'b0;
+      for (int r = 0; r < FINISH_REPORTS; r++) begin
         report_q[r] <= '0;
       end
     end else begin
-      exc_q <= trimmed(oldest);
-      for (int r = 0; r < REPORTS; r++) begin
+      exc_q <= trimmed(exc_d);
+      for (int r = 0; r < FINISH_REPORTS; r++) begin
         report_q[r] <= trimmed(report[r]);
+      end
+      order_valid_q <= order_i.valid && in_flight(order_i.gct, head_i, tail_i) && !flush_i
+                    && !(redirect_i.valid && gct_older(redirect_i.gct, order_i.gct));
+      if (order_i.valid) begin
+        order_gct_q    <= order_i.gct;
+        order_scalar_q <= order_i.scalar;
       end
     end
   end

@@ -20,7 +20,6 @@ package enc_gct_pkg;
   } gct_slot_t;
 
   typedef struct packed {
-    vaddr_t                 start_pc;
     logic [3:0]             length;
     logic                   serial;
     logic                   has_branch;

@@ -34,11 +34,13 @@ module tb_fxu;
   finish_t     [NUM_FX_PIPES-1:0] fxu_gct_finish;
   sys_req_t                       fxu_gct_sys;
   sys_resp_t                      gct_fxu_sys;
+  vaddr_t                         fxu_gct_head_pc;
 
   enc_fxu u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .gct_flush_i      (gct_flush),
+      .gct_head_i       ('0),
       .map_rename_i     (map_rename),
       .isu_fx_issue_i   (isu_fx_issue),
       .isu_ls_issue_i   (isu_ls_issue),
@@ -56,7 +58,8 @@ module tb_fxu;
       .fxu_redirect_o   (fxu_redirect),
       .fxu_gct_finish_o (fxu_gct_finish),
       .fxu_gct_sys_o    (fxu_gct_sys),
-      .gct_fxu_sys_i    (gct_fxu_sys)
+      .gct_fxu_sys_i    (gct_fxu_sys),
+      .fxu_gct_head_pc_o(fxu_gct_head_pc)
   );
 
   // ==========================================================================

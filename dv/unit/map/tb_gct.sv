@@ -15,6 +15,10 @@ module tb_gct;
   logic                       irq_s_ext;
   logic                       irq_m_timer;
   logic                       irq_m_soft;
+  logic                       irq_s_timer;
+  logic                       irq_s_soft;
+  bus_err_t                   bus_err;
+  vaddr_t                     head_pc;
   logic [63:0]                time_value;
   disp_group_t                dispatch;
   ren_group_t                 rename;
@@ -50,6 +54,8 @@ module tb_gct;
     .irq_s_ext_i            (irq_s_ext),
     .irq_m_timer_i          (irq_m_timer),
     .irq_m_soft_i           (irq_m_soft),
+    .irq_s_timer_i          (irq_s_timer),
+    .irq_s_soft_i           (irq_s_soft),
     .time_i                 (time_value),
     .idu_dispatch_i         (dispatch),
     .map_rename_i           (rename),
@@ -57,6 +63,7 @@ module tb_gct;
     .gct_idu_empty_o        (empty),
     .gct_map_tail_o         (tail),
     .gct_head_o             (head),
+    .fxu_gct_head_pc_i      (head_pc),
     .fxu_gct_finish_i       (fx_finish),
     .lsu_gct_finish_i       (ls_finish),
     .fpu_gct_finish_i       (fp_finish),
@@ -72,10 +79,20 @@ module tb_gct;
     .mmu_gct_sfence_done_i  (sfence_done),
     .gct_ifu_fence_i_o      (fence_i),
     .ifu_gct_fence_i_done_i (fence_i_done),
+    .dcu_gct_bus_err_i      (bus_err),
     .gct_complete_o         (complete),
     .gct_flush_o            (flush),
     .gct_csr_o              (csr)
   );
+
+  // PC table of the FXU, written at rename
+  vaddr_t pc_table [GCT_DEPTH];
+
+  always @(posedge clk) begin
+    if (rename.valid) pc_table[rename.gct.idx] <= rename.start_pc;
+  end
+
+  assign head_pc = pc_table[head.idx];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -142,6 +159,8 @@ module tb_gct;
     rename.valid = 1'b1;
     rename.gct   = tag;
     rename.br    = g.br;
+    rename.start_pc = g.start_pc;
+    rename.length   = g.length;
     for (int k = 0; k < SLOTS; k++) begin
       rename.uop[k].uop  = g.uop[k];
       rename.uop[k].pdst = PREG_W'(g.uop[k].dst_valid ? 40 + k : 0);
@@ -588,18 +607,602 @@ module tb_gct;
     expect_csr(CSR_MEPC, BASE_PC + 64'hB00, "interrupt epc");
     flushes.delete();
 
-    // A serializer at the head completes before the interrupt is taken
+    // A serializer at the head completes before the interrupt is taken, which
+    // then comes with the table empty and restarts after the serializer
     csr_write(CSR_MSTATUS, 64'h8);
     flushes.delete();
+    completions.delete();
     irq_m_timer = 1'b1;
     system_op(SYS_CSRRS, CSR_MSCRATCH, '0, 1'b1, value, illegal, BASE_PC + 64'hB40);
-    if (flushes.size() != 0) fail("interrupt taken over a serializer");
-    send_group(group_of(1, BASE_PC + 64'hB44), tag);
-    tick(5);
     irq_m_timer = 1'b0;
+    if (completions.size() != 1) fail("serializer did not complete before the interrupt");
     expect_flush(FLUSH_TRAP, 64'h8000_4000 + 64'd28, 1'b0, "interrupt after a serializer");
     expect_csr(CSR_MEPC, BASE_PC + 64'hB44, "epc after a serializer");
     flushes.delete();
+    completions.delete();
+  endtask
+
+  // ==========================================================================
+  // PRIVILEGE, DELEGATION AND TRAPS FROM MSTATUS
+  // ==========================================================================
+  localparam xlen_t MSTATUS_SIE  = 64'h2;
+  localparam xlen_t MSTATUS_MIE  = 64'h8;
+  localparam xlen_t MSTATUS_MPP_S = 64'h800;
+  localparam xlen_t MSTATUS_MPRV = 64'h2_0000;
+  localparam xlen_t MSTATUS_TVM  = 64'h10_0000;
+  localparam xlen_t MSTATUS_TW   = 64'h20_0000;
+  localparam xlen_t MSTATUS_TSR  = 64'h40_0000;
+  localparam vaddr_t M_VECTOR    = 64'h8000_4000;
+  localparam vaddr_t S_VECTOR    = 64'h8000_6000;
+
+  localparam vaddr_t RETURN_PC   = BASE_PC + 64'h1F40;
+
+  // Back to M through an ECALL, which no test delegates
+  task automatic to_machine();
+    xlen_t value;
+    bit    illegal;
+    if (csr.priv != PRIV_M) begin
+      system_op(SYS_ECALL, '0, '0, 1'b1, value, illegal, BASE_PC + 64'h1F80);
+      if (csr.priv != PRIV_M) fail("ECALL did not return to M");
+    end
+    flushes.delete();
+  endtask
+
+  // Enter a privilege through MRET to RETURN_PC with the given mstatus. Only
+  // the return flush is dropped, so an interrupt taken at once stays queued.
+  task automatic enter_mode(priv_e priv, xlen_t status);
+    xlen_t value;
+    bit    illegal;
+    to_machine();
+    csr_write(CSR_MEPC, RETURN_PC);
+    csr_write(CSR_MSTATUS, status | (xlen_t'(priv) << 11));
+    flushes.delete();
+    system_op(SYS_MRET, '0, '0, 1'b1, value, illegal, BASE_PC + 64'h1F00);
+    if (illegal) fail($sformatf("mret to %s illegal", priv.name()));
+    if (flushes.size() == 0 || flushes[0].kind != FLUSH_XRET || flushes[0].pc != RETURN_PC) begin
+      fail($sformatf("mret to %s: no return flush", priv.name()));
+    end else begin
+      void'(flushes.pop_front());
+    end
+    if (flushes.size() == 0 && csr.priv != priv) fail($sformatf("mret to %s", priv.name()));
+  endtask
+
+  // One op at the head from a lower mode that must trap with cause 2
+  task automatic expect_illegal_op(sys_op_e op, logic [11:0] address, priv_e target, string what);
+    xlen_t value;
+    bit    illegal;
+    system_op(op, address, '0, 1'b1, value, illegal, BASE_PC + 64'h1E00);
+    if (!illegal) fail($sformatf("%s: accepted", what));
+    expect_flush(FLUSH_TRAP, (target == PRIV_S) ? S_VECTOR : M_VECTOR, 1'b0, what);
+    if (csr.priv != target) fail($sformatf("%s: trap went to %s", what, csr.priv.name()));
+  endtask
+
+  task automatic expect_legal_op(sys_op_e op, logic [11:0] address, string what);
+    xlen_t value;
+    bit    illegal;
+    system_op(op, address, '0, 1'b1, value, illegal, BASE_PC + 64'h1D00);
+    if (illegal) fail($sformatf("%s: illegal", what));
+    flushes.delete();
+  endtask
+
+  task automatic test_mstatus_traps();
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_STVEC, S_VECTOR);
+    csr_write(CSR_MEDELEG, '0);
+    flushes.delete();
+
+    // TVM: satp and SFENCE.VMA trap in S, stay legal in M
+    enter_mode(PRIV_S, MSTATUS_TVM);
+    expect_illegal_op(SYS_CSRRS, CSR_SATP, PRIV_M, "satp read in S with TVM");
+    enter_mode(PRIV_S, MSTATUS_TVM);
+    expect_illegal_op(SYS_SFENCE_VMA, '0, PRIV_M, "SFENCE.VMA in S with TVM");
+    expect_legal_op(SYS_CSRRS, CSR_SATP, "satp read in M with TVM");
+    enter_mode(PRIV_S, 64'h0);
+    expect_legal_op(SYS_CSRRS, CSR_SATP, "satp read in S without TVM");
+    expect_illegal_op(SYS_CSRRS, CSR_MSTATUS, PRIV_M, "mstatus read in S");
+
+    // TSR: SRET traps in S
+    enter_mode(PRIV_S, MSTATUS_TSR);
+    expect_illegal_op(SYS_SRET, '0, PRIV_M, "SRET in S with TSR");
+
+    // TW: WFI traps below M; in U it traps whatever TW says
+    enter_mode(PRIV_S, MSTATUS_TW);
+    expect_illegal_op(SYS_WFI, '0, PRIV_M, "WFI in S with TW");
+    enter_mode(PRIV_U, 64'h0);
+    expect_illegal_op(SYS_WFI, '0, PRIV_M, "WFI in U");
+    enter_mode(PRIV_U, 64'h0);
+    expect_illegal_op(SYS_SFENCE_VMA, '0, PRIV_M, "SFENCE.VMA in U");
+    enter_mode(PRIV_U, 64'h0);
+    expect_illegal_op(SYS_CSRRS, CSR_SSTATUS, PRIV_M, "sstatus read in U");
+
+    // Illegal instructions from U go to S when delegated
+    csr_write(CSR_MEDELEG, 64'h4);
+    enter_mode(PRIV_U, 64'h0);
+    expect_illegal_op(SYS_SRET, '0, PRIV_S, "SRET in U delegated");
+    expect_csr(CSR_SCAUSE, 64'd2, "delegated illegal cause");
+    to_machine();
+    csr_write(CSR_MEDELEG, '0);
+    flushes.delete();
+  endtask
+
+  // Page faults with their address, delegated by medeleg from U and S only
+  task automatic test_page_fault_delegation();
+    gct_tag_t    tag;
+    disp_group_t g;
+    csr_write(CSR_MEDELEG, 64'hB000);
+    flushes.delete();
+
+    enter_mode(PRIV_U, 64'h0);
+    g = group_of(1, BASE_PC + 64'h1100);
+    g.uop[0].fu = FU_LD;
+    send_group(g, tag);
+    finish_slot(tag, 0, EXC_LOAD_PAGE, 1'b1, 64'h0000_7FFF_1234_5678, 2);
+    tick(4);
+    expect_flush(FLUSH_TRAP, S_VECTOR, 1'b0, "load page fault from U");
+    if (csr.priv != PRIV_S) fail("load page fault not delegated to S");
+    expect_csr(CSR_SCAUSE, 64'd13, "scause of a load page fault");
+    expect_csr(CSR_STVAL, 64'h0000_7FFF_1234_5678, "stval holds the faulting address");
+    expect_csr(CSR_SEPC, BASE_PC + 64'h1100, "sepc of a load page fault");
+    expect_csr(CSR_SSTATUS, 64'h0000_0002_0000_0000, "SPP is U after a trap from U");
+
+    // From S the store page fault stays in S, with SPP set
+    g = group_of(1, BASE_PC + 64'h1140);
+    g.uop[0].fu = FU_STA;
+    send_group(g, tag);
+    finish_slot(tag, 0, EXC_STORE_PAGE, 1'b1, 64'hFFFF_FFFF_8000_0010, 3);
+    tick(4);
+    expect_flush(FLUSH_TRAP, S_VECTOR, 1'b0, "store page fault from S");
+    expect_csr(CSR_SCAUSE, 64'd15, "scause of a store page fault");
+    expect_csr(CSR_STVAL, 64'hFFFF_FFFF_8000_0010, "stval of a store page fault");
+
+    // SRET returns to S; an instruction page fault there is delegated too
+    begin
+      xlen_t value;
+      bit    illegal;
+      system_op(SYS_SRET, '0, '0, 1'b1, value, illegal, BASE_PC + 64'h1180);
+    end
+    flushes.delete();
+    if (csr.priv != PRIV_S) fail("SRET with SPP set did not return to S");
+    g = group_of(1, BASE_PC + 64'h11C0);
+    g.uop[0].fu        = FU_NONE;
+    g.uop[0].exc.valid = 1'b1;
+    g.uop[0].exc.cause = EXC_INSTR_PAGE;
+    send_group(g, tag);
+    tick(3);
+    expect_flush(FLUSH_TRAP, S_VECTOR, 1'b0, "fetch page fault from S");
+    expect_csr(CSR_STVAL, BASE_PC + 64'h11C0, "stval of a fetch page fault");
+    expect_csr(CSR_SCAUSE, 64'd12, "scause of a fetch page fault");
+
+    // In M the same cause is never delegated
+    to_machine();
+    g = group_of(1, BASE_PC + 64'h1200);
+    g.uop[0].fu = FU_LD;
+    send_group(g, tag);
+    finish_slot(tag, 0, EXC_LOAD_PAGE, 1'b1, 64'h4000_0000, 2);
+    tick(4);
+    expect_flush(FLUSH_TRAP, M_VECTOR, 1'b0, "load page fault in M");
+    expect_csr(CSR_MTVAL, 64'h4000_0000, "mtval of a load page fault");
+    expect_csr(CSR_MCAUSE, 64'd13, "mcause of a load page fault");
+    csr_write(CSR_MEDELEG, '0);
+    flushes.delete();
+  endtask
+
+  // Translation state: MPRV, satp modes and the refetch that drops younger groups
+  task automatic test_translation_state();
+    gct_tag_t    tags [2];
+    xlen_t       value;
+    bit          illegal;
+    csr_write(CSR_MSTATUS, MSTATUS_MPP_S | MSTATUS_MPRV);
+    if (csr.ls_priv != PRIV_S || csr.priv != PRIV_M) fail("MPRV with MPP = S");
+    csr_write(CSR_MSTATUS, MSTATUS_MPRV);
+    if (csr.ls_priv != PRIV_U) fail("MPRV with MPP = U");
+    // MRET to S clears MPRV
+    enter_mode(PRIV_S, MSTATUS_MPRV);
+    if (csr.ls_priv != PRIV_S) fail("MRET below M kept MPRV");
+    to_machine();
+    expect_csr(CSR_MSTATUS, 64'h0000_000A_0000_0800, "MPRV cleared by MRET to S");
+
+    csr_write(CSR_SATP, 64'h9000_8000_0012_3456);
+    expect_csr(CSR_SATP, 64'h9000_8000_0012_3456, "satp Sv48");
+    if (csr.satp_mode != SATP_MODE_SV48 || csr.satp_asid != 16'h0008 || csr.satp_ppn != 44'h123456)
+      fail("satp fields sent");
+    csr_write(CSR_SATP, 64'hA000_0000_0000_0001);
+    expect_csr(CSR_SATP, 64'h9000_8000_0012_3456, "satp Sv57 write ignored");
+    csr_write(CSR_SATP, 64'h0);
+    expect_csr(CSR_SATP, 64'h0, "satp Bare");
+
+    // A group behind a satp write never completes: the refetch removes it
+    flushes.delete();
+    completions.delete();
+    send_group(sys_group(SYS_CSRRW, CSR_SATP, 0, BASE_PC + 64'h1300), tags[0]);
+    send_group(group_of(2, BASE_PC + 64'h1304), tags[1]);
+    finish_slot(tags[1], 0);
+    finish_slot(tags[1], 1, EXC_ILLEGAL, 1'b0, '0, 1);
+    tick();
+    sys_req.valid    = 1'b1;
+    sys_req.gct      = tags[0];
+    sys_req.op       = SYS_CSRRW;
+    sys_req.csr      = CSR_SATP;
+    sys_req.operand  = 64'h8000_0000_0000_0042;
+    sys_req.rs2_zero = 1'b1;
+    tick();
+    finish_slot(tags[0], 0);
+    tick(6);
+    if (completions.size() != 1 || completions[0].gct != tags[0])
+      fail("younger group completed behind a satp write");
+    expect_flush(FLUSH_REFETCH, BASE_PC + 64'h1304, 1'b0, "refetch after a satp write");
+    if (!empty) fail("table not empty after the satp refetch");
+    if (csr.satp_mode != SATP_MODE_SV39) fail("satp write not applied");
+    csr_write(CSR_SATP, 64'h0);
+    completions.delete();
+    flushes.delete();
+  endtask
+
+  // ==========================================================================
+  // INTERRUPTS
+  // ==========================================================================
+  task automatic expect_trap_cause(xlen_t cause, vaddr_t target, vaddr_t epc, string what);
+    expect_flush(FLUSH_TRAP, target, 1'b0, what);
+    if (target == S_VECTOR) begin
+      expect_csr(CSR_SCAUSE, cause, {what, ": scause"});
+      expect_csr(CSR_SEPC, epc, {what, ": sepc"});
+    end else begin
+      expect_csr(CSR_MCAUSE, cause, {what, ": mcause"});
+      expect_csr(CSR_MEPC, epc, {what, ": mepc"});
+    end
+    flushes.delete();
+  endtask
+
+  localparam xlen_t IRQ_FLAG = 64'h8000_0000_0000_0000;
+
+  // Interrupts with nothing in flight restart at the pc after the last group
+  task automatic test_interrupt_empty_table();
+    gct_tag_t    tag;
+    gct_tag_t    younger;
+    disp_group_t g;
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_MIE, 64'h8);
+    flushes.delete();
+
+    // Plain group: the next pc is its start plus its length
+    send_group(group_of(3, BASE_PC + 64'h1400), tag);
+    finish_slot(tag, 0);
+    finish_slot(tag, 1, EXC_ILLEGAL, 1'b0, '0, 1);
+    tick();
+    finish_slot(tag, 2);
+    tick(4);
+    if (!empty) fail("table not empty before the interrupt");
+    csr_write(CSR_MSTATUS, MSTATUS_MIE);
+    flushes.delete();
+    // The CSR op itself leaves the table empty; raise the line after it
+    irq_m_soft = 1'b1;
+    tick(6);
+    irq_m_soft = 1'b0;
+    expect_trap_cause(IRQ_FLAG | 64'd3, M_VECTOR, BASE_PC + 64'd4, "interrupt after a CSR op");
+    csr_write(CSR_MSTATUS, MSTATUS_MIE);
+    flushes.delete();
+
+    // Group ending in a taken branch: the next pc is the target
+    g = group_of(2, BASE_PC + 64'h1500);
+    g.uop[1].fu = FU_BR;
+    send_group(g, tag);
+    finish_slot(tag, 0);
+    fx_finish[1]         = '0;
+    fx_finish[1].valid   = 1'b1;
+    fx_finish[1].gct     = tag;
+    fx_finish[1].slot    = 2'd1;
+    fx_finish[1].taken   = 1'b1;
+    fx_finish[1].next_pc = 64'h8000_9000;
+    tick(5);
+    if (!empty) fail("branch group did not complete");
+    expect_no_flush("branch group");
+    irq_m_soft = 1'b1;
+    tick(4);
+    irq_m_soft = 1'b0;
+    expect_trap_cause(IRQ_FLAG | 64'd3, M_VECTOR, 64'h8000_9000, "interrupt after a taken branch");
+
+    // A mispredict makes its group the youngest: the next pc is the redirect target
+    csr_write(CSR_MSTATUS, MSTATUS_MIE);
+    flushes.delete();
+    g = group_of(3, BASE_PC + 64'h1600);
+    g.uop[0].fu = FU_BR;
+    g.br.valid  = 1'b1;
+    send_group(g, tag);
+    send_group(group_of(1, BASE_PC + 64'h1610), younger);
+    redirect.valid  = 1'b1;
+    redirect.gct    = tag;
+    redirect.slot   = '0;
+    redirect.target = 64'h8000_A000;
+    finish_slot(tag, 0);
+    tick();
+    tick(4);
+    if (!empty) fail("mispredicted group did not complete");
+    expect_no_flush("mispredicted group");
+    irq_m_soft = 1'b1;
+    tick(4);
+    irq_m_soft = 1'b0;
+    expect_trap_cause(IRQ_FLAG | 64'd3, M_VECTOR, 64'h8000_A000, "interrupt after a mispredict");
+    csr_write(CSR_MIE, 64'h0);
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+    completions.delete();
+  endtask
+
+  // Priority, delegation to S and the enables of each mode
+  task automatic test_interrupt_priority();
+    gct_tag_t tag;
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_STVEC, S_VECTOR);
+    csr_write(CSR_MIDELEG, '1);
+    expect_csr(CSR_MIDELEG, 64'h222, "mideleg holds SSI, STI and SEI only");
+    csr_write(CSR_MIE, 64'h1_0AAA);
+    expect_csr(CSR_MIE, 64'h1_0AAA, "mie with the bus error enable");
+    flushes.delete();
+
+    // In M with MIE off nothing is taken; the S inputs still show in mip
+    irq_s_timer = 1'b1;
+    irq_s_soft  = 1'b1;
+    irq_s_ext   = 1'b1;
+    tick(3);
+    expect_csr(CSR_MIP, 64'h222, "mip with the three S inputs");
+    expect_csr(CSR_SIP, 64'h222, "sip through mideleg");
+    expect_no_flush("delegated interrupts in M");
+
+    // In S with SIE off the delegated ones wait; in U they are taken in the
+    // order SEI, SSI, STI
+    enter_mode(PRIV_S, 64'h0);
+    send_group(group_of(1, BASE_PC + 64'h1700), tag);
+    finish_slot(tag, 0);
+    tick(4);
+    expect_no_flush("delegated interrupt in S with SIE off");
+    enter_mode(PRIV_U, 64'h0);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd9, S_VECTOR, RETURN_PC, "SEI first");
+    irq_s_ext = 1'b0;
+    enter_mode(PRIV_U, 64'h0);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd1, S_VECTOR, RETURN_PC, "SSI before STI");
+    irq_s_soft = 1'b0;
+    enter_mode(PRIV_U, 64'h0);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd5, S_VECTOR, RETURN_PC, "STI");
+    irq_s_timer = 1'b0;
+    to_machine();
+    csr_write(CSR_MSTATUS, 64'h0);
+
+    // Interrupts to M go first, in the order MEI, MSI, MTI, bus error, and
+    // in S they are taken whatever MIE says
+    csr_write(CSR_MIDELEG, 64'h20);
+    flushes.delete();
+    irq_s_timer = 1'b1;
+    irq_s_ext   = 1'b1;
+    irq_m_timer = 1'b1;
+    irq_m_soft  = 1'b1;
+    irq_m_ext   = 1'b1;
+    bus_err     = '{valid: 1'b1, writeback: 1'b1, paddr: 48'h8000_1240};
+    tick();
+    bus_err     = '0;
+    enter_mode(PRIV_S, MSTATUS_SIE);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd11, M_VECTOR, RETURN_PC, "MEI first");
+    irq_m_ext = 1'b0;
+    enter_mode(PRIV_S, MSTATUS_SIE);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd3, M_VECTOR, RETURN_PC, "MSI second");
+    irq_m_soft = 1'b0;
+    enter_mode(PRIV_S, MSTATUS_SIE);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd7, M_VECTOR, RETURN_PC, "MTI third");
+    irq_m_timer = 1'b0;
+    enter_mode(PRIV_S, MSTATUS_SIE);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd16, M_VECTOR, RETURN_PC, "bus error after MTI");
+    expect_csr(CSR_MBUSERR, 64'hC000_0000_8000_1240, "bus error record");
+    csr_write(CSR_MBUSERR, 64'h0);
+    enter_mode(PRIV_S, MSTATUS_SIE);
+    tick(2);
+    // SEI is not delegated now, so it goes to M ahead of the delegated STI
+    expect_trap_cause(IRQ_FLAG | 64'd9, M_VECTOR, RETURN_PC, "SEI to M before STI to S");
+    irq_s_ext = 1'b0;
+    enter_mode(PRIV_S, MSTATUS_SIE);
+    tick(2);
+    expect_trap_cause(IRQ_FLAG | 64'd5, S_VECTOR, RETURN_PC, "STI to S");
+    irq_s_timer = 1'b0;
+    to_machine();
+    csr_write(CSR_MIDELEG, '0);
+    csr_write(CSR_MIE, '0);
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+  endtask
+
+  // WFI waits for mip & mie, completes first, and a taken interrupt follows it
+  task automatic test_wfi();
+    gct_tag_t tag;
+    xlen_t    value;
+    bit       illegal;
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_MIE, 64'h80);
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+    completions.delete();
+
+    // Globally disabled: WFI waits for the line, then completes without a trap
+    system_op(SYS_WFI, '0, '0, 1'b1, value, illegal, BASE_PC + 64'h1800);
+    tick(20);
+    if (completions.size() != 0) fail("WFI completed with nothing pending");
+    irq_m_timer = 1'b1;
+    tick(5);
+    if (completions.size() != 1) fail("WFI not woken by a pending enabled interrupt");
+    expect_no_flush("WFI woken with MIE off");
+    irq_m_timer = 1'b0;
+    completions.delete();
+
+    // Enabled: WFI completes, then the trap names the instruction after it
+    csr_write(CSR_MSTATUS, MSTATUS_MIE);
+    flushes.delete();
+    system_op(SYS_WFI, '0, '0, 1'b1, value, illegal, BASE_PC + 64'h1840);
+    tick(10);
+    if (completions.size() != 1 || flushes.size() != 0) fail("WFI did not wait");
+    completions.delete();
+    irq_m_timer = 1'b1;
+    tick(6);
+    irq_m_timer = 1'b0;
+    if (completions.size() != 1) fail("woken WFI did not complete first");
+    expect_trap_cause(IRQ_FLAG | 64'd7, M_VECTOR, BASE_PC + 64'h1844, "interrupt after WFI");
+
+    // A pending line that is not enabled in mie does not wake it
+    csr_write(CSR_MSTATUS, 64'h0);
+    csr_write(CSR_MIE, 64'h8);
+    flushes.delete();
+    completions.delete();
+    irq_m_timer = 1'b1;
+    send_group(sys_group(SYS_WFI, '0, 0, BASE_PC + 64'h1880), tag);
+    wait_head(tag);
+    sys_req.valid = 1'b1;
+    sys_req.gct   = tag;
+    sys_req.op    = SYS_WFI;
+    tick();
+    finish_slot(tag, 0);
+    tick(10);
+    if (completions.size() != 0) fail("WFI woken by an interrupt disabled in mie");
+    irq_m_soft = 1'b1;
+    tick(5);
+    if (completions.size() != 1) fail("WFI not woken by MSI");
+    irq_m_soft  = 1'b0;
+    irq_m_timer = 1'b0;
+    csr_write(CSR_MIE, '0);
+    completions.delete();
+    flushes.delete();
+  endtask
+
+  // Interrupt between the one-instruction groups of a scalar replay
+  task automatic test_interrupt_scalar();
+    gct_tag_t tag;
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_MIE, 64'h800);
+    csr_write(CSR_MSTATUS, MSTATUS_MIE);
+    flushes.delete();
+    send_group(group_of(3, BASE_PC + 64'h1900), tag);
+    finish_slot(tag, 1, EXC_LOAD_ACCESS, 1'b1, 64'h10, 2);
+    tick(4);
+    expect_flush(FLUSH_SCALAR, BASE_PC + 64'h1900, 1'b1, "scalar replay");
+    // First instruction alone completes, the second is interrupted
+    send_group(group_of(1, BASE_PC + 64'h1900), tag);
+    finish_slot(tag, 0);
+    tick(4);
+    send_group(group_of(1, BASE_PC + 64'h1904), tag);
+    irq_m_ext = 1'b1;
+    tick(4);
+    irq_m_ext = 1'b0;
+    expect_trap_cause(IRQ_FLAG | 64'd11, M_VECTOR, BASE_PC + 64'h1904, "interrupt in scalar replay");
+    csr_write(CSR_MIE, '0);
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+    completions.delete();
+  endtask
+
+  // ==========================================================================
+  // FP FLAGS AND BUS ERROR RECORD
+  // ==========================================================================
+  task automatic test_fflags();
+    gct_tag_t    tags [2];
+    disp_group_t g;
+    csr_write(CSR_MSTATUS, 64'h2000);
+    csr_write(CSR_FFLAGS, 64'h0);
+    csr_write(CSR_MSTATUS, 64'h2000);
+    expect_csr(CSR_MSTATUS, 64'h0000_000A_0000_2000, "FS initial");
+
+    // Flags from a trimmed slot and from a flushed group are dropped
+    g = group_of(3, BASE_PC + 64'h1A00);
+    g.uop[0].fu = FU_BR;
+    g.br.valid  = 1'b1;
+    g.uop[1].fu = FU_FMISC;
+    g.uop[2].fu = FU_FMISC;
+    send_group(g, tags[0]);
+    fp_finish        = '0;
+    fp_finish.valid  = 1'b1;
+    fp_finish.gct    = tags[0];
+    fp_finish.slot   = 2'd1;
+    fp_finish.fflags = 5'h10;
+    redirect.valid   = 1'b1;
+    redirect.gct     = tags[0];
+    redirect.slot    = '0;
+    finish_slot(tags[0], 0);
+    tick(5);
+    expect_csr(CSR_FFLAGS, 64'h0, "flags of a trimmed slot");
+    expect_csr(CSR_MSTATUS, 64'h0000_000A_0000_2000, "FS after a trimmed FP op");
+
+    // Flags accrue in order at completion and set FS dirty
+    g = group_of(2, BASE_PC + 64'h1A40);
+    g.uop[0].fu = FU_FMISC;
+    g.uop[1].fu = FU_FMISC;
+    send_group(g, tags[0]);
+    fp_finish        = '0;
+    fp_finish.valid  = 1'b1;
+    fp_finish.gct    = tags[0];
+    fp_finish.slot   = 2'd1;
+    fp_finish.fflags = 5'h01;
+    tick();
+    fp_finish        = '0;
+    fp_finish.valid  = 1'b1;
+    fp_finish.gct    = tags[0];
+    fp_finish.slot   = 2'd0;
+    fp_finish.fflags = 5'h04;
+    tick(4);
+    expect_csr(CSR_FFLAGS, 64'h05, "flags at completion");
+    expect_csr(CSR_MSTATUS, 64'h8000_000A_0000_6000, "FS dirty after flags");
+
+    // A group removed by a trap leaves no flag
+    csr_write(CSR_FFLAGS, 64'h0);
+    send_group(group_of(2, BASE_PC + 64'h1A80), tags[0]);
+    fp_finish        = '0;
+    fp_finish.valid  = 1'b1;
+    fp_finish.gct    = tags[0];
+    fp_finish.slot   = 2'd1;
+    fp_finish.fflags = 5'h08;
+    finish_slot(tags[0], 0, EXC_LOAD_ACCESS, 1'b1, '0, 2);
+    tick(5);
+    expect_csr(CSR_FFLAGS, 64'h0, "flags of a group removed by a trap");
+
+    // FS off makes the FP CSRs illegal
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+    expect_illegal_op(SYS_CSRRS, CSR_FCSR, PRIV_M, "fcsr with FS off");
+    flushes.delete();
+    completions.delete();
+  endtask
+
+  task automatic test_bus_error();
+    xlen_t value;
+    bit    illegal;
+    expect_csr(CSR_MBUSERR, 64'h0, "no bus error after reset");
+    // First record kept, a second one dropped until the clear
+    bus_err = '{valid: 1'b1, writeback: 1'b0, paddr: 48'h8123_4560};
+    tick();
+    bus_err = '{valid: 1'b1, writeback: 1'b1, paddr: 48'h8000_0040};
+    tick();
+    bus_err = '0;
+    expect_csr(CSR_MBUSERR, 64'h8000_0000_8123_4560, "first bus error kept");
+    expect_csr(CSR_MIP, 64'h1_0000, "bus error pending in mip");
+    csr_write(CSR_MIP, 64'h0);
+    expect_csr(CSR_MIP, 64'h1_0000, "mip bit 16 is read-only");
+    csr_write(CSR_MBUSERR, 64'h1234);
+    expect_csr(CSR_MBUSERR, 64'h0, "record cleared by a write");
+    expect_csr(CSR_MIP, 64'h0, "bus error interrupt cleared");
+    // A record that arrives in the cycle of the read survives the clear
+    bus_err = '{valid: 1'b1, writeback: 1'b1, paddr: 48'hFFFF_FFFF_FFC0};
+    system_op(SYS_CSRRW, CSR_MBUSERR, 64'h0, 1'b0, value, illegal);
+    bus_err = '0;
+    expect_csr(CSR_MBUSERR, 64'hC000_FFFF_FFFF_FFC0, "record arriving at the read");
+    csr_write(CSR_MBUSERR, 64'h0);
+    // Never delegated, and only M reaches the register
+    csr_write(CSR_MIDELEG, 64'h1_0000);
+    expect_csr(CSR_MIDELEG, 64'h0, "bus error not delegable");
+    enter_mode(PRIV_S, 64'h0);
+    expect_illegal_op(SYS_CSRRS, CSR_MBUSERR, PRIV_M, "mbuserr from S");
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+    completions.delete();
   endtask
 
   task automatic test_reset_in_traffic();
@@ -630,6 +1233,9 @@ module tb_gct;
     irq_s_ext   = 1'b0;
     irq_m_timer = 1'b0;
     irq_m_soft  = 1'b0;
+    irq_s_timer = 1'b0;
+    irq_s_soft  = 1'b0;
+    bus_err     = '0;
     time_value  = 64'd1000;
     sq_empty    = 1'b1;
     side_effect = 1'b0;
@@ -655,6 +1261,15 @@ module tb_gct;
     test_fences();
     test_csr_warl();
     test_interrupt();
+    test_mstatus_traps();
+    test_page_fault_delegation();
+    test_translation_state();
+    test_interrupt_empty_table();
+    test_interrupt_priority();
+    test_wfi();
+    test_interrupt_scalar();
+    test_fflags();
+    test_bus_error();
     test_reset_in_traffic();
 
     if (errors == 0) $display("TEST PASSED");
