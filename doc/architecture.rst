@@ -145,9 +145,10 @@ found in a larger group raises a scalar flush before anything is sent.
 Completion and flushes
 ----------------------
 
-The GCT is a circular queue of 24 groups. An entry holds the start PC, the
-instruction lengths, per-slot finish and kill bits, the destinations, and
-whether the group has loads, stores or a branch. One record holds the oldest
+The GCT is a circular queue of 24 groups. An entry holds the instruction
+lengths, per-slot finish and kill bits, the destinations, and whether the
+group has loads, stores or a branch. The start PCs live only in the FXU's PC
+table, which the GCT reads at its head. One record holds the oldest
 exception in flight (group, slot, cause, 64-bit tval). The head group
 completes when every live slot has finished, one group a cycle. Completion
 writes the architected mapper, frees the replaced registers, commits the

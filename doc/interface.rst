@@ -4,8 +4,8 @@ Interface specification
 The core has one clock, one active-low reset, a handful of configuration and
 interrupt inputs, and one AXI4 master with the ACE snoop channels that ends at
 its private L2. Everything software sees of it is the RISC-V privileged
-architecture (machine and supervisor modes, Sv39 and Sv48) plus one custom
-CSR. This page gives what a testbench or an integrator needs: the ports, the
+architecture (machine and supervisor modes, Sv39 and Sv48) plus two custom
+CSRs. This page gives what a testbench or an integrator needs: the ports, the
 bus rules, the CSR map, the memory map and the outcome wherever two requests
 meet on one address or resource.
 
@@ -62,13 +62,30 @@ Clock, reset, configuration and interrupts
      - in
      - 1
      - Machine software interrupt, level, drives ``mip.MSIP``.
+   * - ``irq_s_timer_i``
+     - in
+     - 1
+     - Supervisor timer interrupt, level, ORed into ``mip.STIP``.
+   * - ``irq_s_soft_i``
+     - in
+     - 1
+     - Supervisor software interrupt, level, ORed into ``mip.SSIP``.
    * - ``time_i``
      - in
      - 64
      - Platform time, read by the ``time`` CSR. Sampled every cycle.
 
-The interrupt inputs are synchronous to ``clk_i``. An interrupt is taken at a
-group boundary, at the earliest two cycles after the input rises.
+The interrupt inputs are synchronous to ``clk_i`` and are levels: an input
+must stay high until software clears its source. An interrupt is taken at a
+group boundary, at the earliest two cycles after the input rises, whether
+or not any instruction is in flight, and its epc is the next instruction
+that has not completed. Interrupts that trap to M go first, in the order
+MEI, MSI, MTI, bus error (16), SEI, SSI, STI, and then those delegated to S
+in mideleg, in the order SEI, SSI, STI. An interrupt to M is enabled below M
+or with mstatus.MIE set, one delegated to S in U or in S with mstatus.SIE
+set. WFI completes once any bit of mip is set together with its bit in mie,
+whatever the global enables, and an interrupt taken then names the
+instruction after the WFI.
 
 AXI4 master with ACE
 ~~~~~~~~~~~~~~~~~~~~
@@ -292,16 +309,26 @@ a line and never completes a store.
      - The store is marked and takes a precise store access fault when its
        group reaches the head.
    * - Ownership for a completed store at the SQ head
-     - The store is discarded, ``mcause``-style data is kept in the bus
-       error record and the bus error interrupt is raised (see the known
-       issues for its state).
+     - The store is discarded, and its physical address is written to the
+       bus error record.
    * - WriteBack
-     - The line is dropped and the bus error record is written.
+     - The line is dropped, and the line's physical address is written to
+       the bus error record with the WriteBack bit set.
    * - I/O load
      - Precise load access fault.
    * - I/O store
      - Precise store access fault (I/O stores wait for their response at
        the head of the completion table).
+
+An error that no instruction can take precisely goes to the bus error
+record, the custom CSR mbuserr. It holds the first record not yet read:
+bit 63 valid, bit 62 set for a WriteBack and clear for a discarded store,
+and bits 47:0 the physical address. Later errors are dropped while it is
+valid. Any write clears it, unless the record was not valid when the
+writing instruction read it, in which case a record that arrived in the
+meantime is kept. While the record is valid, ``mip`` bit 16 is set, and the
+bus error interrupt (code 16) is taken when ``mie`` bit 16 and the machine
+enables allow. It is never delegated.
 
 Memory map
 ----------
@@ -368,7 +395,7 @@ instruction exception.
    * - 0x104, 0x144
      - sie, sip
      - 0
-     - Views of mie/mip through mideleg.
+     - Views of mie/mip through mideleg. sip.SSIP writable when delegated.
    * - 0x105
      - stvec
      - 0
@@ -407,8 +434,11 @@ instruction exception.
    * - 0x304, 0x344
      - mie, mip
      - 0
-     - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP reads as
-       the written bit ORed with ``irq_s_ext_i``. SSIP, STIP writable.
+     - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP, STIP
+       and SSIP read as the written bit ORed with ``irq_s_ext_i``,
+       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. Bit 16 is
+       the bus error interrupt: read-only in mip, set while mbuserr is
+       valid; writable in mie.
    * - 0x305
      - mtvec
      - 0
@@ -442,13 +472,19 @@ instruction exception.
      - Custom, machine read/write. Bit 0 SCALAR: dispatch one instruction
        per group. Other bits read zero. A write ends with a refetch, so the
        next instruction is the first dispatched in the new mode.
+   * - 0x7C1
+     - mbuserr
+     - 0
+     - Custom, machine read/write. Bus error record: bit 63 valid, bit 62
+       WriteBack, bits 47:0 physical address, other bits zero. A write of
+       any value clears it (see Error responses).
 
 A CSR write and every instruction that changes fetch, translation or
 privilege (FENCE.I, SFENCE.VMA, MRET, SRET, a trap) ends with a refetch of
 the next instruction. CSR reads of ``cycle`` and ``instret`` return the
 count before the reading instruction.
 
-The register header ``sw/enc_csr.h`` gives the custom CSR's address and
+The register header ``sw/enc_csr.h`` gives the custom CSRs' addresses and
 fields for software.
 
 Where requests meet

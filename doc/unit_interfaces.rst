@@ -210,6 +210,17 @@ head. ``lsu_gct_side_effect`` is high while the head group has sent an
 access that cannot be repeated. ``lsu_gct_sq_empty`` is high while the SQ
 holds no store.
 
+``fxu_gct_head_pc`` is the start PC of the group at ``gct_head``, read
+combinationally from the FXU's PC table, which ``map_rename`` writes in D3.
+The GCT uses it only once the head group is renamed. The GCT takes no
+exception from the FX finish buses, because the system-op request and the
+dispatched group already report every one of them.
+
+``dcu_gct_bus_err`` is valid for one cycle for each discarded store or
+failed WriteBack, with the physical address and whether it was a
+WriteBack. The GCT keeps the first one in mbuserr and drops the others
+while that record is valid.
+
 Memory side
 -----------
 

@@ -7,6 +7,16 @@
 #define ENC_MDISPCTL_SCALAR_SHIFT   0
 #define ENC_MDISPCTL_SCALAR         (1UL << ENC_MDISPCTL_SCALAR_SHIFT)
 
+/* Custom machine CSR: bus error record, cleared by any write */
+#define ENC_CSR_MBUSERR             0x7C1
+#define ENC_MBUSERR_VALID           (1UL << 63)
+#define ENC_MBUSERR_WRITEBACK       (1UL << 62)
+#define ENC_MBUSERR_PADDR_MASK      0x0000FFFFFFFFFFFFUL
+
+/* Local interrupt of the bus error record: mip, mie and mcause code */
+#define ENC_IRQ_BUS_ERR             16
+#define ENC_MIP_BUS_ERR             (1UL << ENC_IRQ_BUS_ERR)
+
 /* Machine CSRs */
 #define ENC_CSR_MSTATUS             0x300
 #define ENC_CSR_MISA                0x301

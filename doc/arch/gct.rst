@@ -18,15 +18,17 @@ at the tail, and ``map_rename`` adds the physical destinations and the
 branch-queue entry in D3. Only the live, done and renamed bits and the
 accrued flags are reset.
 
+The entry holds no start PC. The FXU keeps the start PC of every renamed
+group in its PC table, indexed by GCT entry, and reads the head's entry for
+the GCT on ``fxu_gct_head_pc``. The GCT uses that PC only once the head is
+renamed, which every completion, trap and flush at the head waits for.
+
 .. list-table::
    :header-rows: 1
 
    * - Field
      - Bits
      - Written
-   * - start PC
-     - 64
-     - G2
    * - group length in bytes, serializer
      - 4 + 1
      - G2
@@ -38,7 +40,7 @@ accrued flags are reset.
      - D3
    * - accrued FP flags
      - 5
-     - each finish
+     - each finish of a live slot
    * - per slot: live, done
      - 2
      - G2, finish, mispredict
@@ -70,9 +72,13 @@ The head group completes when it is renamed, all its live slots are done,
 no exception is recorded for it, and any serializer in it has finished its
 work at the head. ``gct_complete`` is registered and carries the group's
 start PC, ``n_loads`` and ``n_stores`` of its live slots, the branch-queue
-entry, and per slot the fields the mapper and the commit monitor use. The
-accrued flags go into fflags at completion, and mstatus.FS becomes dirty
-when a live slot wrote an FP register or a flag was raised. minstret adds
+entry, and per slot the fields the mapper and the commit monitor use.
+
+FP flags come with each finish and are ORed into the entry only for a slot
+that is still live after the same cycle's mispredict trim, so an op removed
+by a mispredict or a flush leaves no flag. The entry's flags go into fflags
+at completion, in program order, and mstatus.FS becomes dirty when a live
+slot wrote an FP register or a flag was raised. minstret adds
 the live first micro-ops one cycle later, which keeps the completion
 decision off the counter's add. No CSR read can tell, because a system op
 reaches EX at least three cycles after the group before it completed.
@@ -92,15 +98,26 @@ Oldest exception
 One record holds the oldest exception in flight: group, slot, cause, 64-bit
 tval, whether tval is the PC (fetch faults and EBREAK), whether the fault
 was on the second half of a straddling instruction, and the scalar flag of
-an ordering violation. Reports come from the finish buses, from the
-system-op request (illegal, ECALL, EBREAK), from ``lsu_gct_order`` (cause
-``EXC_FLUSH_ORDER`` on slot 0 of the load's group) and from fetch or decode
-exceptions carried by the dispatched group. Reports are registered for one
-cycle and then compared with the record in a tree, oldest by tag and then by
-slot, the record keeping a tie. Because a reporting slot is never marked
-done, its group cannot complete while the report is in that register. A
-mispredict removes a record or report younger than the branch's slot, and
-every GCT flush removes all of them.
+an ordering violation. Each exception is reported once:
+
+* The two load-store finish buses and the FP finish bus report with their
+  tval. Each report is registered for one cycle and then compared with the
+  record in a tree, oldest by tag and then by slot, the record keeping a
+  tie. Because a reporting slot is never marked done, its group cannot
+  complete while the report is in that register.
+* ``lsu_gct_order`` is registered as a tag and a scalar flag and enters the
+  tree as cause ``EXC_FLUSH_ORDER`` on slot 0 of the load's group.
+* The system-op request reports illegal, ECALL and EBREAK straight into the
+  record. The op runs alone at the head with nothing else in flight, so
+  there is nothing to compare.
+* A fetch or decode exception carried by the dispatched group goes straight
+  into the record when the tree holds nothing, because that group is the
+  youngest.
+
+The FX finish buses carry only system-op verdicts and carried faults, which
+the last two reports already give, so the GCT does not take their
+exceptions. A mispredict removes a record or report younger than the
+branch's slot, and every GCT flush removes all of them.
 
 Flushes
 -------
@@ -201,27 +218,83 @@ work when that group is otherwise done:
      - trap through the exception record
      - trap
    * - WFI
-     - none (treated as a no-op for now)
+     - waits until an interrupt is pending and enabled in mie
      - completion
 
 Interrupts
 ----------
 
-An interrupt is taken before the head group completes when it is pending
-and enabled, the head state is idle, the head group has not sent an access
-that cannot be repeated (``lsu_gct_side_effect``) and the head group does
-not hold a serializer. A serializer may already have written a CSR or sent
-an atomic access, so the interrupt waits until it completes. mepc is the
-head group's start PC. Priority is
-MEI, MSI, MTI, SEI, SSI, STI. An interrupt waits while no group is in
-flight, because the GCT has no PC then.
+We take an interrupt at a group boundary, whatever the table holds. With a
+group at the head, the interrupt goes before that group completes and mepc
+is its start PC. With the table empty, mepc is the resume PC, the start PC
+of the next group the IDU will dispatch. A group dispatched in that cycle
+is dropped by the trap's flush.
+
+The resume PC is set by every flush to the flush's PC and by every
+completion to the PC after the completed group. That is the start plus the
+length, unless the group is the youngest and its successor is known to be
+elsewhere. One register keeps that successor for the youngest group: the
+target of one of its branches that finished taken, or the target of a
+mispredict that left it the youngest. A dispatch clears it. A serializer's
+completion sets the resume PC to its refetch PC (mepc or sepc for MRET and
+SRET), which the refetch flush then uses.
+
+An interrupt is held off in these cases:
+
+* The head group is not yet renamed, because its start PC is not in the
+  FXU's table yet.
+* The head group holds a serializer. It may already have written a CSR or
+  sent an atomic access, so the interrupt waits for its completion.
+* The head group has sent an access that cannot be repeated
+  (``lsu_gct_side_effect``).
+* The head state is not idle, which covers the cycle between a
+  serializer's completion and its refetch.
+* A flush left in the cycle before.
 
 The interrupt inputs are registered, and the selected interrupt with its
 target is registered again, so a trap starts no earlier than two cycles
-after an input rises. The second register lags a change of mstatus, mie or
-the privilege by one cycle. This cannot be seen, because those change only
-at a serializer, which holds off interrupts until it completes, or at a trap
-or return, which empties the table.
+after an input rises. The second register lags a change of mstatus, mie,
+mideleg or the privilege by one cycle. That is never seen, because those
+change only at a serializer, which holds interrupts off until its refetch,
+or at a trap or return, whose flush blocks the next cycle.
+
+Interrupts that trap to M go before those delegated to S. Each group is in
+the order of the privileged architecture, and the bus error interrupt comes
+after the standard machine interrupts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Interrupt
+     - Code
+     - Target
+   * - 1 to 7
+     - MEI, MSI, MTI, bus error, SEI, SSI, STI
+     - 11, 3, 7, 16, 9, 1, 5
+     - M, when not delegated in mideleg, below M or with MIE set
+   * - 8 to 10
+     - SEI, SSI, STI
+     - 9, 1, 5
+     - S, when delegated, in U or in S with SIE set
+
+An interrupt is ready when its mip and mie bits are both set and its target
+is enabled. WFI at the head completes once any mip bit is set together with
+its mie bit, whatever the global enables, so a woken WFI completes first and
+the interrupt that follows names the instruction after it (design review
+finding 7). The same wake condition is registered with the selected
+interrupt.
+
+Bus error record
+----------------
+
+``dcu_gct_bus_err`` reports a completed store that was discarded or a
+WriteBack that failed. The first report is kept in mbuserr until software
+writes the register, and later ones are dropped while it is valid. A write
+clears the record only when the record that the writing instruction read
+was valid, so a report that arrives between the read and the write is
+kept. mip bit 16 is set while the record is valid, and the interrupt is
+never delegated.
 
 CSR file
 --------
@@ -245,7 +318,7 @@ CSR file
    * - sie, sip
      - 0x104, 0x144
      - views of mie and mip masked by mideleg; sip.SSIP writable when
-       delegated
+       delegated, bit 16 never shown
    * - stvec, mtvec
      - 0x105, 0x305
      - base and mode; bit 1 reads zero, so modes 2 and 3 become 0 and 1
@@ -289,11 +362,13 @@ CSR file
      - SSI, STI and SEI
    * - mie
      - 0x304
-     - the six standard enables
+     - the six standard enables and bit 16, the bus error enable
    * - mip
      - 0x344
-     - MEIP, MTIP and MSIP from the inputs; SEIP is the written bit or
-       ``irq_s_ext_i``; SSIP, STIP and SEIP writable
+     - MEIP, MTIP and MSIP from the inputs; SEIP, STIP and SSIP read as the
+       written bit ORed with ``irq_s_ext_i``, ``irq_s_timer_i`` and
+       ``irq_s_soft_i``; bit 16 set while mbuserr is valid; SSIP, STIP and
+       SEIP writable
    * - mcountinhibit
      - 0x320
      - CY and IR
@@ -307,6 +382,10 @@ CSR file
    * - mdispctl
      - 0x7C0
      - bit 0 SCALAR, sent as ``gct_csr.scalar_mode``
+   * - mbuserr
+     - 0x7C1
+     - bit 63 valid, bit 62 WriteBack, bits 47:0 physical address; a write
+       of any value clears it
 
 An access is illegal when the CSR does not exist, the privilege is below the
 address's level, a read-only CSR is written, or one of the rules above
@@ -326,14 +405,16 @@ range, that no group is dispatched into a full table, that a group completes
 only with every live slot done, that every completion names the tag after
 the previous one (flushes never move the head), that the FENCE.I request is
 held until done, and that a system op only comes with a group in flight and
-names the CSR address kept at dispatch.
+names the CSR address kept at dispatch. For interrupts it checks that none
+is taken in the cycle after a flush or over a serializer at the head, and
+that WFI completes only with an interrupt pending and enabled.
 
 Tests
 -----
 
 ``tb_gct`` is a directed test of the GCT alone. Its expected values are
 worked out by hand from the rules on this page and the privileged
-architecture.
+architecture. It models the FXU's PC table from ``map_rename``.
 
 .. list-table::
    :header-rows: 1
@@ -365,17 +446,48 @@ architecture.
        writer's own count, mdispctl, read-only and FS checks, FS dirty
    * - timer interrupt with vectored mtvec
      - target base plus 28, mcause, mepc; held while a CSR op is at the
-       head and taken on the next group
-   * - reset with groups in flight
-     - empty table and M mode, a group dispatched right after completes
+       head and taken after it with the table empty
+   * - TVM, TSR and TW in S; WFI, SFENCE.VMA and sstatus in U
+     - each traps as illegal to M, or to S when medeleg delegates cause 2
+   * - load, store and fetch page faults from U, S and M with medeleg
+     - scause 13, 15 and 12 with the faulting address in stval, sepc, SPP;
+       the same cause in M goes to M with mtval
+   * - MPRV with MPP, satp in Sv48 and an unsupported mode
+     - load-store privilege, MPRV cleared by MRET to S, satp fields, the
+       ignored write, and a group behind a satp write removed by the
+       refetch without completing
+   * - interrupt with the table empty after a CSR op, a taken branch and a
+       mispredict
+     - epc is the pc after the CSR op, the branch target and the redirect
+       target
+   * - every interrupt pending in M, S and U with and without mideleg
+     - none in M with MIE off, none delegated in S with SIE off; order SEI,
+       SSI, STI in S; MEI, MSI, MTI, bus error, SEI to M before STI to S;
+       mip and sip values
+   * - WFI with MIE off, with MIE on, and with an interrupt not enabled in
+       mie
+     - waits, completes without a trap, completes before the trap whose
+       epc is the next instruction, ignores the disabled line
+   * - interrupt during the scalar replay of a group
+     - epc is the start of the interrupted one-instruction group
+   * - FP flags of a trimmed slot, of two slots, and of a trapped group
+     - only live completed slots accrue, FS dirty at completion, FCSR
+       illegal with FS off
+   * - bus error reports
+     - first record kept, a second dropped, mip bit 16 read-only, clear by
+       a write, a report in the cycle of the read survives, mideleg bit 16
+       stays zero, mbuserr illegal in S
 
-Both tests pass in the simulator and in a Verilator build with assertions.
+``tb_gct`` passes in the simulator. The top-level programs
+``priv_delegation``, ``mstatus_traps`` and ``irq_wfi`` run the same rules
+against Spike in both dispatch modes. They reach interrupts only through
+software writes of mip, which Spike models, so no external input is
+driven there.
 
 Synthesis
 ---------
 
-The unit alone was synthesized at the ASAP7 slow corner under the project
-constraints (inputs at 40% of the 2.5 ns period):
+From the whole-core run of ``make synth`` at the ASAP7 slow corner:
 
 .. list-table::
    :header-rows: 1
@@ -383,25 +495,23 @@ constraints (inputs at 40% of the 2.5 ns period):
    * - Measure
      - Result
    * - Registers
-     - 5,714 (the plan's budget is 4,400)
-   * - Area
-     - 3,505 um2
-   * - Clock, estimate with wires and clock tree
-     - met with 82 ps to spare
-   * - Clock, timing report without that estimate
-     - met with 56 ps to spare
+     - 3,514 (the plan's budget is 4,400)
+   * - Standard-cell area
+     - 2,365 um2, 4.3% of the core
+   * - map, isu and gct share of standard-cell area
+     - 25.9% (the limit is 20%)
 
-The start PCs (1,536 flops) duplicate the FXU's PC table, and the seven
-registered exception reports add about 560 flops. The latest path is the
-system-op answer, from ``fxu_gct_sys`` through the illegal check back to
-``gct_fxu_sys``, which the interface makes combinational within EX.
+Reading the start PC from the FXU's table took 1,536 flops out, and taking
+each exception report once took out the registered FX reports and the
+registered system-op and dispatch reports. The run reports the core's worst
+path only, which lies in the D-cache, so this page gives no path of the unit.
 
 Limits
 ------
 
-* WFI completes as a no-op, so it never waits for an interrupt.
 * An illegal CSR access reports mtval zero, because the GCT does not see the
   instruction bits.
-* Interrupts are not taken while the table is empty.
 * Only the FIOM bit of menvcfg and senvcfg is held.
 * The hpm counters do not exist, and their addresses are illegal.
+* The D-cache does not drive ``dcu_gct_bus_err`` yet, so the bus error
+  record is shown only in ``tb_gct``.

@@ -18,7 +18,12 @@ module enc_gct_chk
   input  logic [11:0]                sys_csr,
   input  logic [11:0]                sys_csr_kept,
   input  logic                       fence_i_req,
-  input  logic                       fence_i_done
+  input  logic                       fence_i_done,
+  input  logic                       trap_irq,
+  input  logic                       last_flush,
+  input  logic                       wfi_complete,
+  input  logic                       irq_wake,
+  input  logic                       head_serial
 );
 
   // Assertions read rst_ni only to disable themselves
@@ -90,6 +95,21 @@ module enc_gct_chk
     sys_valid |-> occupancy(head_q, tail_q) != 0)
     else $error("gct: system op with no group in flight");
 
+  // ==========================================================================
+  // INTERRUPTS AND WFI
+  // ==========================================================================
+  a_irq_not_after_flush : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trap_irq |-> !last_flush)
+    else $error("gct: interrupt taken in the cycle after a flush");
+
+  a_irq_not_over_serializer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trap_irq && occupancy(head_q, tail_q) != 0 |-> !head_serial)
+    else $error("gct: interrupt taken over a serializer at the head");
+
+  a_wfi_woken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wfi_complete |-> irq_wake)
+    else $error("gct: WFI completed with no interrupt pending and enabled");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -111,5 +131,10 @@ bind enc_gct enc_gct_chk u_chk (
   .sys_csr        (fxu_gct_sys_i.csr),
   .sys_csr_kept   (sys_csr_q),
   .fence_i_req    (gct_ifu_fence_i_o),
-  .fence_i_done   (ifu_gct_fence_i_done_i)
+  .fence_i_done   (ifu_gct_fence_i_done_i),
+  .trap_irq       (trap_irq),
+  .last_flush     (flush_q.valid),
+  .wfi_complete   (do_complete && head_sys && sys_op_q == SYS_WFI),
+  .irq_wake       (irq_wake),
+  .head_serial    (head_entry.serial)
 );
