@@ -80,7 +80,9 @@ First review
      - high
      - An interrupt that finds a woken WFI at the head lets it complete
        first.
-     - Comes with interrupts and WFI; not tested yet
+     - GCT testbench ``tb_gct`` (WFI with MIE on: the woken WFI completes
+       and mepc names the next instruction); WFI wake on both sides of the
+       top-level program ``irq_wfi``
    * - 8
      - A fill started before FENCE.I lands after the invalidation and
        brings back stale code.
