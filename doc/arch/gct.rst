@@ -109,7 +109,10 @@ an ordering violation. Each exception is reported once:
   tree as cause ``EXC_FLUSH_ORDER`` on slot 0 of the load's group.
 * The system-op request reports illegal, ECALL and EBREAK straight into the
   record. The op runs alone at the head with nothing else in flight, so
-  there is nothing to compare.
+  there is nothing to compare. An illegal CSR access gets its instruction
+  bits as tval, rebuilt from the address, rs1 and rd fields kept at
+  dispatch and the op. The decoder finds every other illegal system
+  instruction and carries its bits.
 * A fetch or decode exception carried by the dispatched group goes straight
   into the record when the tree holds nothing, because that group is the
   youngest.
@@ -434,7 +437,8 @@ architecture. It models the FXU's PC table from ``map_rename``.
    * - ordering violation behind an unfinished older group
      - no flush until the older group completes, then ``FLUSH_ORDER``
    * - load access fault at offset 6, ECALL, MRET to U, CSR access from U
-     - trap targets, mepc, mcause, mtval, privilege, mstatus
+     - trap targets, mepc, mcause, mtval (the fault address, then the
+       illegal access's instruction bits), privilege, mstatus
    * - ECALL from U delegated to S, SRET, SRET from U
      - stvec target, scause, sepc, sstatus, privilege, illegal SRET to M
    * - decode exception and fetch page fault on a second half
@@ -509,8 +513,6 @@ path only, which lies in the D-cache, so this page gives no path of the unit.
 Limits
 ------
 
-* An illegal CSR access reports mtval zero, because the GCT does not see the
-  instruction bits.
 * Only the FIOM bit of menvcfg and senvcfg is held.
 * The hpm counters do not exist, and their addresses are illegal.
 * The D-cache does not drive ``dcu_gct_bus_err`` yet, so the bus error

@@ -88,6 +88,9 @@ module enc_gct
   // Serializer at the head
   logic                             sys_valid_q;
   logic [11:0]                      sys_csr_q;
+  logic [4:0]                       sys_rs1_q;     // register fields of a CSR access,
+  logic [4:0]                       sys_rd_q;      // for the tval of an illegal one
+  logic [2:0]                       sys_funct3;
   gct_tag_t                         sys_gct_q;
   sys_op_e                          sys_op_q;
   logic                             sys_wrote_q;
@@ -539,13 +542,29 @@ module enc_gct
   // ==========================================================================
   // OLDEST EXCEPTION
   // ==========================================================================
+  localparam logic [6:0] OPCODE_SYSTEM = 7'h73;
+
+  always_comb begin
+    case (fxu_gct_sys_i.op)
+      SYS_CSRRW:  sys_funct3 = 3'd1;
+      SYS_CSRRS:  sys_funct3 = 3'd2;
+      SYS_CSRRC:  sys_funct3 = 3'd3;
+      SYS_CSRRWI: sys_funct3 = 3'd5;
+      SYS_CSRRSI: sys_funct3 = 3'd6;
+      SYS_CSRRCI: sys_funct3 = 3'd7;
+      default:    sys_funct3 = 3'd0;
+    endcase
+  end
+
   always_comb begin
     sys_report       = '0;
     sys_report.valid = sys_traps;
     sys_report.gct   = fxu_gct_sys_i.gct;
     sys_report.slot  = fxu_gct_sys_i.slot;
     if (gct_fxu_sys_o.illegal) begin
+      // Only CSR accesses are found illegal here; the decoder takes the rest
       sys_report.cause = EXC_ILLEGAL;
+      sys_report.tval  = XLEN'({sys_csr_q, sys_rs1_q, sys_funct3, sys_rd_q, OPCODE_SYSTEM});
     end else if (fxu_gct_sys_i.op == SYS_ECALL) begin
       sys_report.cause = exc_cause_e'(5'(EXC_ECALL_U) + 5'(gct_csr_o.priv));
     end else begin
@@ -694,10 +713,14 @@ module enc_gct
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sys_csr_q <= '0;
+      sys_rs1_q <= '0;
+      sys_rd_q  <= '0;
     end else begin
       for (int k = 0; k < SLOTS; k++) begin
         if (dispatch && idu_dispatch_i.uop[k].valid && idu_dispatch_i.uop[k].fu == FU_SYS) begin
           sys_csr_q <= idu_dispatch_i.uop[k].imm[11:0];
+          sys_rs1_q <= idu_dispatch_i.uop[k].imm[16:12];
+          sys_rd_q  <= idu_dispatch_i.uop[k].dst.idx;
         end
       end
     end

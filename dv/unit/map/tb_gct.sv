@@ -441,6 +441,7 @@ module tb_gct;
     expect_flush(FLUSH_TRAP, 64'h8000_4000, 1'b0, "illegal csr in U");
     if (csr.priv != PRIV_M) fail("trap did not return to M");
     expect_csr(CSR_MCAUSE, 64'd2, "illegal cause");
+    expect_csr(CSR_MTVAL, 64'h3000_22F3, "instruction bits of the illegal access");
     expect_csr(CSR_MSTATUS, 64'h0000_000A_0000_0080, "mstatus after trap from U");
     flushes.delete();
   endtask

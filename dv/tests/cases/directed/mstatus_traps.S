@@ -80,6 +80,16 @@ main:
   ENC_CHECK(t6, 8, 13)
   csrr a5, mstatus
 
+  # An illegal CSR access in M leaves its instruction bits in mtval
+  li t6, 0
+  csrw mhartid, a5
+  ENC_CHECK(t6, 2, 14)
+  csrr a6, mtval
+  li t6, 0
+  csrrs a7, cycle, s11
+  ENC_CHECK(t6, 2, 15)
+  csrr a6, mtval
+
   mv ra, s11
   li a0, 0
   ret
