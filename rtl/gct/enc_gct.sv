@@ -152,6 +152,9 @@ module enc_gct
   logic                             irq_valid;
   logic [4:0]                       irq_code;
   logic                             irq_wake;
+  logic [SLOT_W-1:0]                retire_count;
+  logic [4:0]                       retire_fflags;
+  logic                             retire_fp_dirty;
 
   // Start pc of the next group when the table is empty
   vaddr_t                           resume_pc_q;
@@ -160,9 +163,6 @@ module enc_gct
   logic                             target_valid_d;
   vaddr_t                           target_pc_q;
   vaddr_t                           target_pc_d;
-  logic [SLOT_W-1:0]                retire_count;
-  logic [4:0]                       retire_fflags;
-  logic                             retire_fp_dirty;
 
   // ==========================================================================
   // INPUT EVENTS
@@ -322,7 +322,7 @@ module enc_gct
             end
             SYS_WFI: begin
               // Woken by any interrupt pending and enabled in mie, whatever
-              // the global enables; a taken one follows at the next pc
+              // the global enables. A taken one follows at the next pc.
               do_complete = irq_wake;
             end
             SYS_CSRRW, SYS_CSRRS, SYS_CSRRC, SYS_CSRRWI, SYS_CSRRSI, SYS_CSRRCI: begin

@@ -522,7 +522,7 @@ module enc_gct_csr
       scalar_q          <= 1'b0;
       bus_err_q         <= '0;
     end else begin
-      // Bus error record: the first one is kept until software clears it
+      // Bus error record, kept until software clears it
       if (write_q && write_addr_q == CSR_MBUSERR && bus_err_seen_q) begin
         bus_err_q <= bus_err_i.valid ? bus_err_i : '0;
       end else if (!bus_err_q.valid && bus_err_i.valid) begin
