@@ -474,6 +474,9 @@ architecture. It models the FXU's PC table from ``map_rename``.
        epc is the next instruction, ignores the disabled line
    * - interrupt during the scalar replay of a group
      - epc is the start of the interrupted one-instruction group
+   * - interrupt while the head group has sent an access that cannot be
+       repeated
+     - no trap until the group completes, then epc is the next group
    * - FP flags of a trimmed slot, of two slots, and of a trapped group
      - only live completed slots accrue, FS dirty at completion, FCSR
        illegal with FS off

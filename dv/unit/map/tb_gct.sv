@@ -1076,6 +1076,34 @@ module tb_gct;
     flushes.delete();
   endtask
 
+  // A head group that sent an access which cannot be repeated completes first
+  task automatic test_interrupt_side_effect();
+    gct_tag_t tag;
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_MIE, 64'h800);
+    csr_write(CSR_MSTATUS, MSTATUS_MIE);
+    flushes.delete();
+    completions.delete();
+    send_group(group_of(2, BASE_PC + 64'h1C00), tag);
+    side_effect = 1'b1;
+    irq_m_ext   = 1'b1;
+    tick(6);
+    expect_no_flush("interrupt over a head group with a side effect");
+    finish_slot(tag, 0);
+    finish_slot(tag, 1, EXC_ILLEGAL, 1'b0, '0, 2);
+    tick();
+    wait_head(gct_next(tag));
+    side_effect = 1'b0;
+    tick(4);
+    irq_m_ext = 1'b0;
+    if (completions.size() != 1) fail("group with a side effect did not complete");
+    expect_trap_cause(IRQ_FLAG | 64'd11, M_VECTOR, BASE_PC + 64'h1C08, "interrupt after a side effect");
+    csr_write(CSR_MIE, '0);
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+    completions.delete();
+  endtask
+
   // Interrupt between the one-instruction groups of a scalar replay
   task automatic test_interrupt_scalar();
     gct_tag_t tag;
@@ -1269,6 +1297,7 @@ module tb_gct;
     test_interrupt_priority();
     test_wfi();
     test_interrupt_scalar();
+    test_interrupt_side_effect();
     test_fflags();
     test_bus_error();
     test_reset_in_traffic();
