@@ -502,11 +502,11 @@ From the whole-core run of ``make synth`` at the ASAP7 slow corner:
    * - Measure
      - Result
    * - Registers
-     - 3,514 (the plan's budget is 4,400)
+     - 3,524 (the plan's budget is 4,400)
    * - Standard-cell area
-     - 2,365 um2, 4.3% of the core
+     - 2,384 um2, 4.3% of the core
    * - map, isu and gct share of standard-cell area
-     - 25.9% (the limit is 20%)
+     - 26.0% (the limit is 20%)
 
 Reading the start PC from the FXU's table took 1,536 flops out, and taking
 each exception report once took out the registered FX reports and the
