@@ -1,69 +1,298 @@
 Memory management unit (enc_mmu)
 ================================
 
-This first part of the MMU translates in Bare mode and checks physical
-memory protection (PMP). It answers the load pipes and fetch through the
-same interfaces the DTLBs, the ITLB and the walkers will use, so those can
-be added behind them without a change at the ports. The unit is
-``enc_mmu`` with one combinational checker, ``enc_mmu_pmp_check``,
-instantiated for each load pipe and for fetch. Local types are in
-``enc_mmu_pkg``.
+The MMU translates the virtual addresses of loads, stores and fetch in Sv39
+and Sv48, and checks physical memory protection (PMP) on every access the
+core makes. It holds these structures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Organisation
+     - Pages
+     - Storage
+     - Replacement
+   * - DTLB, one copy per load pipe
+     - 64 entries, 32 sets of 2 ways, index VA bits 16:12
+     - 4 KiB
+     - 1R1W array per copy, valid and global bits in flops (shared)
+     - invalid way first, else a round-robin bit per set
+   * - Superpage DTLB
+     - 16 entries, fully associative
+     - 2 MiB, 1 GiB, pieces of 512 GiB
+     - flops, two lookup ports
+     - invalid entry first, else a 4-bit round-robin pointer
+   * - L2 TLB
+     - 512 entries, 128 sets of 4 ways, index VA bits 18:12
+     - 4 KiB
+     - 1R1W array, valid and global bits in flops
+     - invalid way first, else a 2-bit round-robin counter per set
+   * - PTE cache
+     - 16 non-leaf entries, fully associative
+     - table pointers of every level
+     - flops
+     - invalid entry first, else a 4-bit round-robin pointer
+   * - Walkers
+     - 2, each with one PTE read in flight
+     -
+     - flops
+     -
+   * - PMP
+     - 16 entries
+     -
+     - flops
+     -
+
+The ITLB (32 entries, fully associative, 4 KiB, 2 MiB, 1 GiB pages and
+pieces of 512 GiB) sits in the IFU as ``enc_ifu_itlb`` and is filled from
+the MMU. Every lower-numbered invalid entry is taken before any valid one is
+replaced, and where two entries match the lowest-numbered way or entry is
+used. ASIDs are 16 bits wide, and every entry carries its ASID and global
+bit.
+
+Translation is on for an access when ``satp.MODE`` is Sv39 or Sv48 and the
+effective privilege is S or U. The effective privilege of a load or store is
+``gct_csr.ls_priv``, which the GCT derives from ``mstatus.MPRV`` and
+``MPP``. Fetch uses ``gct_csr.priv``. With translation off the physical
+address is the virtual address.
 
 Load pipes
 ----------
 
-A request on ``lsu_mmu_req`` in A0 is registered, checked in A1 and
-answered on ``mmu_lsu_resp`` in A2 from a register.
+Each pipe sends ``lsu_mmu_req`` in A0. The DTLB copy of that pipe is read at
+the end of A0, and in A1 the MMU compares both ways, the superpage DTLB and
+the two fault records, and checks the leaf. The result is registered and
+sent on ``mmu_lsu_resp`` in A2. PMP is checked in A2 on the registered
+physical address, and its fault is merged into ``exc`` in the same cycle,
+so ``exc`` is later in A2 than the other fields. A DTLB hit therefore adds
+no cycle and the load-to-use latency stays 4 cycles.
 
-.. list-table::
+.. list-table:: ``mmu_lsu_resp`` in A2
    :header-rows: 1
 
    * - Field
      - Value
    * - ``valid``
      - the request was valid in A0
-   * - ``paddr``
-     - virtual address bits 47:0
-   * - ``io``
-     - ``paddr`` below 0x8000_0000
    * - ``miss``
-     - never set
+     - translation on, no DTLB, superpage DTLB or fault-record hit, and no
+       earlier fault
+   * - ``paddr``
+     - physical address (the virtual address bits 47:0 with translation
+       off)
    * - ``exc``
-     - load or store access fault, see below
+     - page or access fault, see the fault priority below
+   * - ``io``
+     - ``paddr`` is below 0x8000_0000
 
-An access faults when any of virtual address bits 63:48 is set (the Bare
-range check), when the PMP refuses it at the effective load-store
-privilege (``gct_csr.ls_priv``), or when ``satp`` selects Sv39 or Sv48 and
-that privilege is not M. The last case stands until the TLBs and walkers
-are built, so that no access runs untranslated by mistake.
-``mmu_lsu_fill`` stays low and the walker request is idle.
+An access with ``miss`` set is rejected by the LSU for a TLB miss, and the
+MMU takes its virtual page into the miss slot of that pipe at the end of A2.
+The slot is free when it is empty or when its own request ends in that
+cycle. A miss that finds its slot taken is not queued, and its load waits
+for the end of the request in the slot.
+
+``mmu_lsu_fill`` is high for one cycle whenever a request from a load-pipe
+slot ends, whether it filled a DTLB or ended in a fault, and once at the end
+of every SFENCE.VMA. Every load rejected for a TLB miss recycles on it. The
+DTLB arrays are written at the end of that cycle, so the recycled load,
+which reaches A1 at least four cycles later, finds the entry. A fault
+result is written into one of two fault records, and the recycled load then
+takes the fault. The records are cleared by ``gct_flush`` and by
+SFENCE.VMA.
+
+Misses and the L2 TLB
+---------------------
+
+There are three miss slots: fetch, LS0 and LS1. A pending slot asks for an
+L2 TLB lookup, and one lookup starts a cycle, with fetch first, then LS0,
+then LS1.
+
+.. list-table:: Miss timing from the A2 of a missing load (cycle 0)
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 0
+     - miss answered, slot written at the end of the cycle
+   * - 1 (M0)
+     - lookup chosen, L2 TLB set read
+   * - 2 (M1)
+     - tag compare of 4 ways, PTE cache and walk-join compare
+   * - 3 (M2)
+     - L2 TLB hit: DTLB fill and ``mmu_lsu_fill``
+   * - 3
+     - L2 TLB miss: the walk starts, or the slot joins a walk in flight
+
+The L2 TLB hit latency is therefore three cycles from the A2 of the miss to
+the fill, when the slot wins its lookup at once. On an L2 TLB miss the slot
+joins a walk in flight for the same page and ASID. Otherwise it takes a
+free walker, and with both walkers busy it waits until one ends and looks up
+the L2 TLB again.
+
+Page walks
+----------
+
+A walker starts at the level the PTE cache allows. Every non-leaf PTE it
+reads is written into the PTE cache. It issues one PTE read at a time on
+``mmu_lsu_walk_req``. The LSU reads the doubleword through LS1 as a cached
+load (a D-cache miss goes out as ReadNotSharedDirty) and answers on
+``lsu_mmu_walk_resp`` with the walker's ``id``. The response is checked in
+the cycle after it arrives, and the next read goes out in the cycle after
+that. The PTE address is PMP-checked as an S-mode read on both of its
+granules before the read is sent. A PMP refusal, a PTE address above 48
+bits or ``err`` in the response ends the walk with an access fault.
+
+.. list-table:: Walk latency
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - from the L2 TLB miss (M1) to the first PTE request
+     - 1
+   * - each level read: request accepted to response
+     - the LS1 read latency, R
+   * - response to the next request, or to the fill stage
+     - 2
+   * - fill stage to ``mmu_lsu_fill`` and the DTLB write
+     - 1
+
+A walk of n levels thus ends n x (R + 2) + 2 cycles after M1, and the fill
+is in the cycle after that. An Sv39 walk with a PTE cache miss has three
+levels, an Sv48 walk four, and a PTE cache hit removes the levels above
+the entry it found.
+
+The walk ends with a page fault, which is not cached, when a PTE has V
+clear, has R clear and W set, has any of bits 63:54 set, is a non-leaf PTE
+at level 0, or is a non-leaf PTE with D, A or U set. A leaf ends it with a
+page fault when A is clear or the superpage is misaligned (PPN bits below
+its level not zero). A leaf whose PPN has any of bits 43:36 set ends it with
+an access fault. Otherwise the walk fills:
+
+* the L2 TLB, for a 4 KiB page;
+* the DTLB of both pipes or the superpage DTLB, when a load-pipe slot is
+  among its requesters;
+* the ITLB, when the fetch slot is among its requesters.
+
+The global bit of the entry is set when any PTE on the path has G set. A
+512 GiB Sv48 page is entered as the 1 GiB piece that holds the address,
+marked as a piece. A leaf with D clear is entered, and a store through it
+takes a page fault. The hardware never writes A or D.
+
+Checks on a hit and fault priority
+----------------------------------
+
+An access raises the first fault of this list. The MMU reports the cause
+for the access's kind (instruction, load or store). Misalignment is found
+by the LSU before the MMU.
+
+#. Translation on and the address not canonical: page fault. Sv39 requires
+   bits 63:39 equal to bit 38 and Sv48 bits 63:48 equal to bit 47.
+#. Translation off and any of bits 63:48 set: access fault.
+#. A fault record of the page: the recorded page or access fault.
+#. The leaf refuses the access: page fault. A load needs R, or X with
+   ``mstatus.MXR``. A store needs W and D. Fetch needs X. U mode needs U
+   set. S mode may not fetch from a page with U set, and may load or store
+   there only with ``mstatus.SUM``.
+#. PMP refuses any 4-byte granule of the access at the effective
+   privilege: access fault.
+
+Faults are precise. The LSU reports the virtual address as ``tval``, and
+the GCT writes it into ``mtval`` or ``stval``.
+
+A write to ``satp`` or to the ``mstatus`` fields that change translation
+(SUM, MXR, MPRV, MPP) ends with a refetch, so every younger access is
+translated under the new state. The MMU reads ``gct_csr`` for each lookup.
+Entries are tagged with their ASID and not with the mode, so software must
+fence after it reuses an ASID with another mode or table, as the privileged
+architecture requires.
 
 Fetch
 -----
 
-``mmu_ifu_pmp_fault`` is combinational from ``ifu_mmu_pmp``. It is high
-when the PMP refuses execution at ``gct_csr.priv`` or the address is below
-0x8000_0000, since fetch from I/O space is an access fault. An
-``ifu_mmu_itlb_req`` is answered in the next cycle on
-``mmu_ifu_itlb_fill`` with a 4 KiB page whose PPN is the virtual address,
-R, W, X and G set and U equal to the current mode being U, so the IFU's
-permission check passes. The fill carries an instruction access fault for
-an address above bit 47 or a translated mode below M.
+The IFU looks up the ITLB with the fetch address and sends
+``ifu_mmu_itlb_req`` on a miss. It holds the request, and may change its
+address, until a fill for the page it wants arrives. The MMU takes the
+request into the fetch slot when the slot is empty and no fence is running.
+A non-canonical address is answered at once with an instruction page fault.
+With translation off the fill is a 4 KiB page equal to the address with R,
+W, X and G set and U equal to the mode being U, so the IFU's checks pass.
+
+.. list-table:: ``mmu_ifu_itlb_fill``, one cycle
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``vaddr``
+     - the address the slot took
+   * - ``ppn``, ``size``
+     - the page; ``PAGE_512G`` means a marked 1 GiB piece
+   * - ``r``, ``w``, ``x``, ``u``, ``g``
+     - the leaf's bits, ``g`` including the path
+   * - ``asid``
+     - ASID the walk used
+   * - ``exc``
+     - instruction page fault or access fault from the walk; nothing is
+       installed then
+
+``mmu_ifu_pmp_fault`` is combinational from ``ifu_mmu_pmp``, which names a
+16-byte fetch chunk. It is high when the PMP refuses execution on the first
+granule at ``gct_csr.priv``, or the address is below 0x8000_0000.
+``mmu_ifu_pmp_granule_fault`` gives the result of each of the four
+granules, so the IFU can end a packet before the first refused granule.
 
 SFENCE.VMA
 ----------
 
-Nothing is cached yet, so ``mmu_gct_sfence_done`` is high in the cycle
-after ``gct_mmu_sfence.valid``, and ``mmu_ifu_sfence`` passes the request
-on in that cycle for the ITLB.
+``gct_mmu_sfence`` is valid for one cycle with the operands of the
+instruction. The GCT sends it once the SQ is empty, and waits for
+``mmu_gct_sfence_done``, which is high for one cycle.
 
-PMP registers
--------------
+.. list-table:: Entries removed
+   :header-rows: 1
+
+   * - Form
+     - TLB entries removed
+   * - no address, no ASID
+     - all
+   * - no address, ASID
+     - entries of that ASID without the global bit
+   * - address, no ASID
+     - entries whose page holds the address
+   * - address and ASID
+     - entries whose page holds the address, of that ASID, without the
+       global bit
+
+An entry marked as a piece of a 512 GiB page holds the address when VA bits
+47:39 match, so one fence removes every piece of the page. Every form
+empties the PTE cache and both fault records.
+
+The fence runs in this order:
+
+#. In the cycle after the request the flop TLBs are cleared in one step,
+   ``mmu_ifu_sfence`` passes the request to the ITLB, and every L2 TLB
+   lookup and walk in flight is marked discarded, together with its fills.
+#. A fence with no address and no ASID clears every DTLB and L2 TLB valid
+   bit in that cycle. A fence with an address reads its one DTLB set and its
+   one L2 TLB set and clears the matching ways a cycle later. A fence with
+   an ASID and no address sweeps the 128 L2 TLB sets and the 32 DTLB sets,
+   one set of each a cycle, and takes 129 cycles.
+#. The fence waits until no walk has a PTE read outstanding, then raises
+   ``mmu_gct_sfence_done`` and ``mmu_lsu_fill``.
+
+From the request until done, no L2 TLB lookup and no walk starts, and load
+pipe requests are answered with ``miss``. This closes the window of review
+case R4, in which a fetch could reload a stale translation from a set that
+the sweep has not reached yet.
+
+PMP
+---
 
 The registers are written over ``gct_mmu_csr`` at the end of the cycle in
 which ``we`` is high. ``mmu_gct_csr_rdata`` is combinational from
 ``gct_mmu_csr.addr`` and reads zero for any other address. The GCT decides
-which addresses are legal, so the odd ``pmpcfg`` numbers never reach the MMU.
+which addresses are legal, so the odd ``pmpcfg`` numbers never reach the
+MMU.
 
 .. list-table::
    :header-rows: 1
@@ -109,42 +338,85 @@ which addresses are legal, so the odd ``pmpcfg`` numbers never reach the MMU.
 A write to ``pmpaddr`` i is also ignored while entry i+1 is locked and in
 TOR mode. Reset clears every register.
 
-PMP check
----------
+Each entry matches a 4-byte granule on address bits 47:2 in its own mode.
+TOR matches ``pmpaddr[i-1] <= a < pmpaddr[i]`` (0 below entry 0), NA4 the
+one word, and NAPOT the naturally aligned range given by the trailing ones
+of ``pmpaddr``. The lowest-numbered matching entry decides. M mode passes an
+unlocked entry whatever its bits, and a locked entry binds M mode too. A
+granule that no entry matches passes in M mode and fails in S and U modes.
 
-Each entry matches on the access address bits 47:2 in its own mode: TOR
-matches ``pmpaddr[i-1] <= a < pmpaddr[i]`` (0 below entry 0), NA4 the one
-word, and NAPOT the naturally aligned range given by the trailing ones of
-``pmpaddr``. The lowest-numbered matching entry decides. M mode passes an
-unlocked entry whatever its bits, and a locked entry binds M mode too. An
-access that no entry matches passes in M mode and fails in S and U modes,
-as sixteen entries are implemented.
+Every granule that an access touches is checked, and the access is refused
+when any one is refused. A doubleword load, store or AMO and every PTE read
+cover two granules, and smaller aligned accesses one. The load pipes send
+``lsu_mmu_req.size`` for this.
 
-Only the first byte of an access is checked. The load pipes send aligned
-accesses of at most 8 bytes, so an access can straddle entries only when an
-entry's range ends inside a doubleword, which only TOR and NA4 entries with
-a 4-byte boundary can do.
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Timing and meaning
+   * - ``gct_csr_i``
+     - in
+     - privilege, effective load-store privilege, ``satp``, SUM, MXR;
+       read in A1 and at slot capture
+   * - ``gct_flush_i``
+     - in
+     - clears the fault records; walks and lookups go on
+   * - ``gct_mmu_csr_i``, ``mmu_gct_csr_rdata_o``
+     - in, out
+     - PMP register write at the end of the cycle, read combinational
+   * - ``gct_mmu_sfence_i``
+     - in
+     - one-cycle fence request with ``has_addr``, ``has_asid``, ``vaddr``,
+       ``asid``
+   * - ``mmu_gct_sfence_done_o``
+     - out
+     - one cycle, when the fence has ended
+   * - ``mmu_ifu_sfence_o``
+     - out
+     - the request, one cycle after it arrived, for the ITLB
+   * - ``lsu_mmu_req_i[p]``
+     - in
+     - A0: ``valid``, ``vaddr``, ``store`` (store, SC or AMO), ``size``
+   * - ``mmu_lsu_resp_o[p]``
+     - out
+     - A2, as in the table above
+   * - ``mmu_lsu_fill_o``
+     - out
+     - one cycle, a load-pipe request ended or a fence ended
+   * - ``mmu_lsu_walk_req_o``, ``lsu_mmu_walk_ready_i``
+     - out, in
+     - PTE read, valid/ready, ``paddr`` doubleword aligned, ``id`` the
+       walker; the request is held until ready
+   * - ``lsu_mmu_walk_resp_i``
+     - in
+     - one cycle, ``data``, ``err`` and the ``id`` of the request; at most
+       one read per walker is outstanding, answered in any order
+   * - ``ifu_mmu_itlb_req_i``
+     - in
+     - ITLB miss, held until a fill for its page
+   * - ``mmu_ifu_itlb_fill_o``
+     - out
+     - one cycle, as in the table above
+   * - ``ifu_mmu_pmp_i``, ``mmu_ifu_pmp_fault_o``
+     - in, out
+     - fetch chunk check, combinational
+   * - ``mmu_ifu_pmp_granule_fault_o``
+     - out
+     - four bits, one per granule of the chunk, combinational
 
 Verification
 ------------
 
-``tb_mmu`` drives the CSR bus, both load pipes and the fetch check, and
-compares every answer with its own PMP model written from the privileged
-specification. Directed cases cover reset (M passes, S fails), TOR, NA4
-and NAPOT entries in priority order, locking that binds M mode and ignores
-writes, the TOR lock of the entry below, the reserved R=0 W=1 encoding,
-the Bare range check, a translated mode in S and in M, the I/O fetch fault,
-SFENCE.VMA and the Bare ITLB fill. Then 60 rounds each write random
-addresses and configurations to all sixteen entries after a reset and
-check 20 random accesses in random modes on both pipes and fetch. The test
-passes on seeds 1 to 3 with 2,438 checks, and ``enc_mmu_chk`` checks that
-every request is answered in A2 and that the walker channel stays idle.
-
-Synthesis of ``enc_mmu`` alone at the slow corner, with ports at 0.5 ns,
-gives about 13,000 cells and 1,350 flops and meets 2.5 ns by the estimate
-with 11 ps to spare. The longest path is the combinational fetch check
-from the PMP registers to ``mmu_ifu_pmp_fault``, which the IFU must take
-early in its cycle.
-
-Not built yet: the DTLBs, the superpage DTLB, the L2 TLB, the walkers, the
-PTE cache and SFENCE.VMA by address or ASID.
+``tb_mmu`` drives the CSR bus, both load pipes, fetch, the SFENCE.VMA
+handshake and the walker read port from a memory model with page tables.
+It compares every PMP answer with its own model written from the
+privileged specification. ``enc_mmu_chk`` checks that every request is
+answered in A2, that a miss is never answered while translation is off,
+that the walker request holds until ready, and that the fence ends with
+done.
