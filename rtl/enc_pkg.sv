@@ -617,6 +617,7 @@ package enc_pkg;
     vaddr_t  vaddr;
     logic    store;     // store, SC or AMO
     logic    exec;      // walker-free check only, unused by the load pipes
+    mem_size_e size;    // granules the PMP checks
   } tlb_req_t;
 
   typedef struct packed {
@@ -648,6 +649,7 @@ package enc_pkg;
     logic              u;
     logic              g;
     exc_t              exc;   // page or access fault found by the walk
+    logic [ASID_W-1:0] asid;  // ASID the walk used
   } itlb_fill_t;
 
   // Fetch PMP check, IFU to MMU, combinational
@@ -660,12 +662,14 @@ package enc_pkg;
   typedef struct packed {
     logic    valid;
     paddr_t  paddr;
+    logic    id;        // walker
   } walk_req_t;
 
   typedef struct packed {
     logic    valid;
     xlen_t   data;
     logic    err;
+    logic    id;
   } walk_resp_t;
 
   // ==========================================================================

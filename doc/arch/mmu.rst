@@ -93,8 +93,8 @@ cycle. A miss that finds its slot taken is not queued, and its load waits
 for the end of the request in the slot.
 
 ``mmu_lsu_fill`` is high for one cycle whenever a request from a load-pipe
-slot ends, whether it filled a DTLB or ended in a fault, and once at the end
-of every SFENCE.VMA. Every load rejected for a TLB miss recycles on it. The
+slot ends, whether it filled a DTLB or ended in a fault, and once after
+every SFENCE.VMA. Every load rejected for a TLB miss recycles on it. The
 DTLB arrays are written at the end of that cycle, so the recycled load,
 which reaches A1 at least four cycles later, finds the entry. A fault
 result is written into one of two fault records, and the recycled load then
@@ -157,10 +157,10 @@ bits or ``err`` in the response ends the walk with an access fault.
    * - fill stage to ``mmu_lsu_fill`` and the DTLB write
      - 1
 
-A walk of n levels thus ends n x (R + 2) + 2 cycles after M1, and the fill
-is in the cycle after that. An Sv39 walk with a PTE cache miss has three
-levels, an Sv48 walk four, and a PTE cache hit removes the levels above
-the entry it found.
+With a free walker and no wait for the lookup, a walk of n levels ends with
+the fill n x (R + 2) + 4 cycles after the A2 of the miss. An Sv39 walk with
+a PTE cache miss has three levels, an Sv48 walk four, and a PTE cache hit
+removes the levels above the entry it found.
 
 The walk ends with a page fault, which is not cached, when a PTE has V
 clear, has R clear and W set, has any of bits 63:54 set, is a non-leaf PTE
@@ -238,8 +238,6 @@ W, X and G set and U equal to the mode being U, so the IFU's checks pass.
 ``mmu_ifu_pmp_fault`` is combinational from ``ifu_mmu_pmp``, which names a
 16-byte fetch chunk. It is high when the PMP refuses execution on the first
 granule at ``gct_csr.priv``, or the address is below 0x8000_0000.
-``mmu_ifu_pmp_granule_fault`` gives the result of each of the four
-granules, so the IFU can end a packet before the first refused granule.
 
 SFENCE.VMA
 ----------
@@ -276,9 +274,13 @@ The fence runs in this order:
    bit in that cycle. A fence with an address reads its one DTLB set and its
    one L2 TLB set and clears the matching ways a cycle later. A fence with
    an ASID and no address sweeps the 128 L2 TLB sets and the 32 DTLB sets,
-   one set of each a cycle, and takes 129 cycles.
+   one set of each a cycle.
 #. The fence waits until no walk has a PTE read outstanding, then raises
-   ``mmu_gct_sfence_done`` and ``mmu_lsu_fill``.
+   ``mmu_gct_sfence_done``, and ``mmu_lsu_fill`` a cycle later.
+
+With no PTE read outstanding, done comes 2 cycles after the request for a
+fence without an ASID or with an address, and 129 cycles after it for an
+ASID fence without an address.
 
 From the request until done, no L2 TLB lookup and no walk starts, and load
 pipe requests are answered with ``miss``. This closes the window of review
@@ -392,7 +394,8 @@ Ports
    * - ``mmu_lsu_walk_req_o``, ``lsu_mmu_walk_ready_i``
      - out, in
      - PTE read, valid/ready, ``paddr`` doubleword aligned, ``id`` the
-       walker; the request is held until ready
+       walker; the request is held until ready unless a fence discards
+       the walk
    * - ``lsu_mmu_walk_resp_i``
      - in
      - one cycle, ``data``, ``err`` and the ``id`` of the request; at most
@@ -406,9 +409,6 @@ Ports
    * - ``ifu_mmu_pmp_i``, ``mmu_ifu_pmp_fault_o``
      - in, out
      - fetch chunk check, combinational
-   * - ``mmu_ifu_pmp_granule_fault_o``
-     - out
-     - four bits, one per granule of the chunk, combinational
 
 Verification
 ------------

@@ -192,6 +192,7 @@ module enc_lsu_pipe
     mmu_req_o.vaddr = a0_vaddr;
     mmu_req_o.store = !a0_op.load;
     mmu_req_o.exec  = 1'b0;
+    mmu_req_o.size  = a0_op.size;
 
     dcu_req_o       = '0;
     dcu_req_o.valid = a0_op.valid && !a0_misaligned;

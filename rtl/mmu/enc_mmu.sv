@@ -1,4 +1,4 @@
-// Memory management unit: Bare-mode translation, PMP registers and checks.
+// Memory management unit: DTLBs, L2 TLB, page walks, SFENCE.VMA and PMP.
 module enc_mmu
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -8,7 +8,7 @@ module enc_mmu
 
   // BROADCASTS
   // verilator lint_off UNUSEDSIGNAL
-  // Only privilege and translation mode matter until the TLBs are built
+  // The CSR state and flush carry fields for other units
   input  csr_state_t                        gct_csr_i,
   input  flush_t                            gct_flush_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -25,11 +25,8 @@ module enc_mmu
   output tlb_resp_t [NUM_LS_PIPES-1:0]      mmu_lsu_resp_o,
   output logic                              mmu_lsu_fill_o,
   output walk_req_t                         mmu_lsu_walk_req_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // Walker reads come with the table walkers
   input  logic                              lsu_mmu_walk_ready_i,
   input  walk_resp_t                        lsu_mmu_walk_resp_i,
-  // verilator lint_on UNUSEDSIGNAL
 
   // FETCH
   input  itlb_req_t                         ifu_mmu_itlb_req_i,
@@ -104,64 +101,305 @@ module enc_mmu
   end
 
   // ==========================================================================
-  // LOAD PIPE TRANSLATION
+  // SFENCE.VMA
   // ==========================================================================
-  // Translated modes fault until the TLBs and walkers are built, so no
-  // access ever runs untranslated by mistake.
-  logic ls_translated;
-  logic fetch_translated;
+  fence_op_t             fence;
+  logic                  fence_busy;
+  logic                  fence_done;
+  logic                  dtlb_sweep_read;
+  logic [DTLB_SET_W-1:0] dtlb_sweep_set;
+  logic                  l2_sweep_read;
+  logic [L2_SET_W-1:0]   l2_sweep_set;
+  logic                  walkers_idle;
 
-  assign ls_translated    = (gct_csr_i.satp_mode != SATP_MODE_BARE)
-                            && (gct_csr_i.ls_priv != PRIV_M);
-  assign fetch_translated = (gct_csr_i.satp_mode != SATP_MODE_BARE)
-                            && (gct_csr_i.priv != PRIV_M);
+  enc_mmu_fence u_fence (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .gct_mmu_sfence_i (gct_mmu_sfence_i),
+    .walkers_idle_i   (walkers_idle),
+    .fence_o          (fence),
+    .busy_o           (fence_busy),
+    .dtlb_read_o      (dtlb_sweep_read),
+    .dtlb_set_o       (dtlb_sweep_set),
+    .l2_read_o        (l2_sweep_read),
+    .l2_set_o         (l2_sweep_set),
+    .done_o           (fence_done),
+    .ifu_sfence_o     (mmu_ifu_sfence_o)
+  );
+
+  assign mmu_gct_sfence_done_o = fence_done;
+
+  // ==========================================================================
+  // MISSES, WALKS AND THE FILL STAGE
+  // ==========================================================================
+  logic [NUM_LS_PIPES-1:0] ls_miss;
+  vpn_t [NUM_LS_PIPES-1:0] ls_miss_vpn;
+  logic                    fill_valid;
+  result_e                 fill_result;
+  leaf_t                   fill_leaf;
+  logic [NUM_SLOTS-1:0]    fill_slots;
+  vaddr_t                  fill_vaddr;
+
+  enc_mmu_miss u_miss (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .gct_csr_i            (gct_csr_i),
+    .fence_i              (fence),
+    .fence_busy_i         (fence_busy),
+    .fence_kill_i         (gct_mmu_sfence_i.valid),
+    .l2_sweep_read_i      (l2_sweep_read),
+    .l2_sweep_set_i       (l2_sweep_set),
+    .walkers_idle_o       (walkers_idle),
+    .ls_miss_i            (ls_miss),
+    .ls_miss_vpn_i        (ls_miss_vpn),
+    .ifu_mmu_itlb_req_i   (ifu_mmu_itlb_req_i),
+    .pmp_cfg_i            (pmp_cfg_q),
+    .pmp_addr_i           (pmp_addr_q),
+    .mmu_lsu_walk_req_o   (mmu_lsu_walk_req_o),
+    .lsu_mmu_walk_ready_i (lsu_mmu_walk_ready_i),
+    .lsu_mmu_walk_resp_i  (lsu_mmu_walk_resp_i),
+    .fill_valid_o         (fill_valid),
+    .fill_result_o        (fill_result),
+    .fill_leaf_o          (fill_leaf),
+    .fill_slots_o         (fill_slots),
+    .fill_vaddr_o         (fill_vaddr)
+  );
+
+  logic fill_ls;
+  logic fill_ls_leaf;
+
+  assign fill_ls      = fill_valid && (|fill_slots[NUM_SLOTS-1:SLOT_LS0]);
+  assign fill_ls_leaf = fill_ls && (fill_result == RESULT_LEAF);
+
+  // Loads waiting on a miss recycle at every end of a load-pipe request. The
+  // end of a fence is announced a cycle late, so that a load answered in A1
+  // of the fence's last cycle is in the LQ when it comes.
+  logic fence_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_done_q <= 1'b0;
+    end else begin
+      fence_done_q <= fence_done;
+    end
+  end
+
+  assign mmu_lsu_fill_o = fill_ls || fence_done_q;
+
+  // ==========================================================================
+  // DTLBS
+  // ==========================================================================
+  tlb_req_t [NUM_LS_PIPES-1:0]              a1_req_q;
+  logic     [NUM_LS_PIPES-1:0]              a0_valid;
+  logic     [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set;
+  vpn_t     [NUM_LS_PIPES-1:0]              a1_vpn;
+  logic     [NUM_LS_PIPES-1:0]              dtlb_hit;
+  ppn_t     [NUM_LS_PIPES-1:0]              dtlb_ppn;
+  perm_t    [NUM_LS_PIPES-1:0]              dtlb_perm;
+  logic     [NUM_LS_PIPES-1:0]              stlb_hit;
+  ppn_t     [NUM_LS_PIPES-1:0]              stlb_ppn;
+  perm_t    [NUM_LS_PIPES-1:0]              stlb_perm;
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      a0_valid[p] = lsu_mmu_req_i[p].valid;
+      a0_set[p]   = lsu_mmu_req_i[p].vaddr[12 +: DTLB_SET_W];
+      a1_vpn[p]   = a1_req_q[p].vaddr[PADDR_W-1:12];
+    end
+  end
+
+  enc_mmu_dtlb u_dtlb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .a0_valid_i   (a0_valid),
+    .a0_set_i     (a0_set),
+    .a1_vpn_i     (a1_vpn),
+    .a1_asid_i    (gct_csr_i.satp_asid),
+    .a1_hit_o     (dtlb_hit),
+    .a1_ppn_o     (dtlb_ppn),
+    .a1_perm_o    (dtlb_perm),
+    .fill_valid_i (fill_ls_leaf && (fill_leaf.size == PAGE_4K)),
+    .fill_leaf_i  (fill_leaf),
+    .fence_i      (fence),
+    .sweep_read_i (dtlb_sweep_read),
+    .sweep_set_i  (dtlb_sweep_set)
+  );
+
+  enc_mmu_stlb u_stlb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .a1_vpn_i     (a1_vpn),
+    .a1_asid_i    (gct_csr_i.satp_asid),
+    .a1_hit_o     (stlb_hit),
+    .a1_ppn_o     (stlb_ppn),
+    .a1_perm_o    (stlb_perm),
+    .fill_valid_i (fill_ls_leaf && (fill_leaf.size != PAGE_4K)),
+    .fill_leaf_i  (fill_leaf),
+    .fence_i      (fence)
+  );
+
+  // ==========================================================================
+  // FAULT RECORDS
+  // ==========================================================================
+  // A walk that ends in a fault fills nothing, so the fault waits here for
+  // the recycled access.
+  typedef struct packed {
+    logic  valid;
+    logic  access;
+    vpn_t  vpn;
+    asid_t asid;
+  } record_t;
+
+  record_t [NUM_RECORDS-1:0] record_q;
+  logic                      record_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q      <= '0;
+      record_next_q <= 1'b0;
+    end else if (gct_flush_i.valid || fence_busy) begin
+      record_q      <= '0;
+    end else if (fill_ls && (fill_result != RESULT_LEAF)) begin
+      record_q[record_next_q] <= '{
+        valid:  1'b1,
+        access: (fill_result == RESULT_ACCESS_FAULT),
+        vpn:    fill_leaf.vpn,
+        asid:   fill_leaf.asid
+      };
+      record_next_q <= !record_next_q;
+    end
+  end
+
+  // ==========================================================================
+  // LOAD PIPES
+  // ==========================================================================
+  logic ls_translated;
+  logic sv48;
+
+  assign ls_translated = (gct_csr_i.satp_mode != SATP_MODE_BARE) && (gct_csr_i.ls_priv != PRIV_M);
+  assign sv48          = (gct_csr_i.satp_mode == SATP_MODE_SV48);
 
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
-    // verilator lint_off UNUSEDSIGNAL
-    // The exec flag is for checks without a walk, never set by the load pipes
-    tlb_req_t  a1_req_q;
-    // verilator lint_on UNUSEDSIGNAL
-    logic      a1_allow;
-    logic      a1_range_fault;
-    tlb_resp_t a2_resp_q;
-    paddr_t    a1_paddr;
+    typedef struct packed {
+      logic       valid;
+      logic       miss;
+      paddr_t     paddr;
+      exc_t       exc;
+      logic       store;
+      mem_size_e  size;
+      priv_e      priv;
+    } a2_state_t;
+
+    a2_state_t a1_next;
+    a2_state_t a2_q;
+    logic      a1_record_hit;
+    logic      a1_record_access;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        a1_req_q <= '0;
+        a1_req_q[p] <= '0;
       end else begin
-        a1_req_q <= lsu_mmu_req_i[p];
+        a1_req_q[p] <= lsu_mmu_req_i[p];
       end
     end
 
-    assign a1_paddr       = a1_req_q.vaddr[PADDR_W-1:0];
-    assign a1_range_fault = |a1_req_q.vaddr[VADDR_W-1:PADDR_W];
+    always_comb begin
+      a1_record_hit    = 1'b0;
+      a1_record_access = 1'b0;
+      for (int r = 0; r < NUM_RECORDS; r++) begin
+        if (record_q[r].valid && (record_q[r].vpn == a1_vpn[p])
+            && (record_q[r].asid == gct_csr_i.satp_asid)) begin
+          a1_record_hit    = 1'b1;
+          a1_record_access = record_q[r].access;
+        end
+      end
+    end
 
-    enc_mmu_pmp_check u_pmp (
+    // A1: translation and leaf checks in priority order
+    always_comb begin
+      logic  hit;
+      ppn_t  ppn;
+      perm_t perm;
+      hit  = dtlb_hit[p] || stlb_hit[p];
+      ppn  = dtlb_hit[p] ? dtlb_ppn[p] : stlb_ppn[p];
+      perm = dtlb_hit[p] ? dtlb_perm[p] : stlb_perm[p];
+
+      a1_next           = '0;
+      a1_next.valid     = a1_req_q[p].valid;
+      a1_next.store     = a1_req_q[p].store;
+      a1_next.size      = a1_req_q[p].size;
+      a1_next.priv      = gct_csr_i.ls_priv;
+      a1_next.paddr     = a1_req_q[p].vaddr[PADDR_W-1:0];
+      a1_next.exc.cause = a1_req_q[p].store ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+      if (!ls_translated) begin
+        a1_next.exc.valid = |a1_req_q[p].vaddr[VADDR_W-1:PADDR_W];
+        a1_next.exc.cause = a1_req_q[p].store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+      end else if (!canonical(a1_req_q[p].vaddr, sv48)) begin
+        a1_next.exc.valid = 1'b1;
+      end else if (a1_record_hit) begin
+        a1_next.exc.valid = 1'b1;
+        if (a1_record_access) begin
+          a1_next.exc.cause = a1_req_q[p].store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+        end
+      end else if (fence_busy || !hit) begin
+        a1_next.miss = 1'b1;
+      end else begin
+        a1_next.paddr     = {ppn, a1_req_q[p].vaddr[11:0]};
+        a1_next.exc.valid = !leaf_allows(perm, a1_req_q[p].store, gct_csr_i.ls_priv,
+                                         gct_csr_i.sum, gct_csr_i.mxr);
+      end
+      a1_next.exc.valid = a1_next.exc.valid && a1_req_q[p].valid;
+      a1_next.miss      = a1_next.miss && a1_req_q[p].valid;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        a2_q <= '0;
+      end else begin
+        a2_q <= a1_next;
+      end
+    end
+
+    // A2: PMP on every granule of the access
+    logic allow_low;
+    logic allow_high;
+
+    enc_mmu_pmp_check u_pmp_low (
       .cfg_i    (pmp_cfg_q),
       .addr_i   (pmp_addr_q),
-      .paddr_i  (a1_paddr),
-      .priv_i   (gct_csr_i.ls_priv),
-      .access_i (a1_req_q.store ? ACCESS_WRITE : ACCESS_READ),
-      .allow_o  (a1_allow)
+      .paddr_i  (a2_q.paddr),
+      .priv_i   (a2_q.priv),
+      .access_i (a2_q.store ? ACCESS_WRITE : ACCESS_READ),
+      .allow_o  (allow_low)
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        a2_resp_q <= '0;
-      end else begin
-        a2_resp_q           <= '0;
-        a2_resp_q.valid     <= a1_req_q.valid;
-        a2_resp_q.miss      <= 1'b0;
-        a2_resp_q.paddr     <= a1_paddr;
-        a2_resp_q.io        <= (a1_paddr < IO_LIMIT);
-        a2_resp_q.exc.valid <= a1_req_q.valid
-                               && (a1_range_fault || ls_translated || !a1_allow);
-        a2_resp_q.exc.cause <= a1_req_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    enc_mmu_pmp_check u_pmp_high (
+      .cfg_i    (pmp_cfg_q),
+      .addr_i   (pmp_addr_q),
+      .paddr_i  (a2_q.paddr | paddr_t'(4)),
+      .priv_i   (a2_q.priv),
+      .access_i (a2_q.store ? ACCESS_WRITE : ACCESS_READ),
+      .allow_o  (allow_high)
+    );
+
+    always_comb begin
+      logic pmp_fault;
+      pmp_fault = !allow_low || ((a2_q.size == SIZE_D) && !allow_high);
+
+      mmu_lsu_resp_o[p]       = '0;
+      mmu_lsu_resp_o[p].valid = a2_q.valid;
+      mmu_lsu_resp_o[p].miss  = a2_q.miss;
+      mmu_lsu_resp_o[p].paddr = a2_q.paddr;
+      mmu_lsu_resp_o[p].io    = (a2_q.paddr < IO_LIMIT);
+      mmu_lsu_resp_o[p].exc   = a2_q.exc;
+      if (a2_q.valid && !a2_q.exc.valid && !a2_q.miss && pmp_fault) begin
+        mmu_lsu_resp_o[p].exc.valid = 1'b1;
+        mmu_lsu_resp_o[p].exc.cause = a2_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
       end
     end
 
-    assign mmu_lsu_resp_o[p] = a2_resp_q;
+    assign ls_miss[p]     = a2_q.valid && a2_q.miss;
+    assign ls_miss_vpn[p] = a2_q.paddr[PADDR_W-1:12];
   end
 
   // ==========================================================================
@@ -182,51 +420,21 @@ module enc_mmu
   assign mmu_ifu_pmp_fault_o = ifu_mmu_pmp_i.valid
                                && (!fetch_allow || (ifu_mmu_pmp_i.paddr < IO_LIMIT));
 
-  // Bare-mode ITLB fill one cycle after the miss. The page carries every
-  // permission and the U bit of the current mode, so the fetch checks pass.
-  itlb_fill_t itlb_fill_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      itlb_fill_q <= '0;
-    end else begin
-      itlb_fill_q           <= '0;
-      itlb_fill_q.valid     <= ifu_mmu_itlb_req_i.valid;
-      itlb_fill_q.vaddr     <= ifu_mmu_itlb_req_i.vaddr;
-      itlb_fill_q.ppn       <= ifu_mmu_itlb_req_i.vaddr[PADDR_W-1:12];
-      itlb_fill_q.size      <= PAGE_4K;
-      itlb_fill_q.r         <= 1'b1;
-      itlb_fill_q.w         <= 1'b1;
-      itlb_fill_q.x         <= 1'b1;
-      itlb_fill_q.u         <= (gct_csr_i.priv == PRIV_U);
-      itlb_fill_q.g         <= 1'b1;
-      itlb_fill_q.exc.valid <= ifu_mmu_itlb_req_i.valid
-                               && (fetch_translated
-                                   || |ifu_mmu_itlb_req_i.vaddr[VADDR_W-1:PADDR_W]);
-      itlb_fill_q.exc.cause <= EXC_INSTR_ACCESS;
-    end
+  always_comb begin
+    mmu_ifu_itlb_fill_o           = '0;
+    mmu_ifu_itlb_fill_o.valid     = fill_valid && fill_slots[SLOT_FETCH];
+    mmu_ifu_itlb_fill_o.vaddr     = fill_vaddr;
+    mmu_ifu_itlb_fill_o.ppn       = fill_leaf.ppn;
+    mmu_ifu_itlb_fill_o.size      = fill_leaf.size;
+    mmu_ifu_itlb_fill_o.r         = fill_leaf.perm.r;
+    mmu_ifu_itlb_fill_o.w         = fill_leaf.perm.w;
+    mmu_ifu_itlb_fill_o.x         = fill_leaf.perm.x;
+    mmu_ifu_itlb_fill_o.u         = fill_leaf.perm.u;
+    mmu_ifu_itlb_fill_o.g         = fill_leaf.g;
+    mmu_ifu_itlb_fill_o.asid      = fill_leaf.asid;
+    mmu_ifu_itlb_fill_o.exc.valid = fill_result != RESULT_LEAF;
+    mmu_ifu_itlb_fill_o.exc.cause = (fill_result == RESULT_ACCESS_FAULT) ? EXC_INSTR_ACCESS
+                                                                          : EXC_INSTR_PAGE;
   end
-
-  assign mmu_ifu_itlb_fill_o = itlb_fill_q;
-
-  // ==========================================================================
-  // SFENCE AND IDLE CHANNELS
-  // ==========================================================================
-  // Nothing is cached yet, so SFENCE.VMA is done in the next cycle; the IFU
-  // still gets it for its ITLB.
-  sfence_t sfence_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sfence_q <= '0;
-    end else begin
-      sfence_q <= gct_mmu_sfence_i;
-    end
-  end
-
-  assign mmu_gct_sfence_done_o = sfence_q.valid;
-  assign mmu_ifu_sfence_o      = sfence_q;
-  assign mmu_lsu_fill_o        = 1'b0;
-  assign mmu_lsu_walk_req_o    = '0;
 
 endmodule

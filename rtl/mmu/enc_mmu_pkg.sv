@@ -1,8 +1,11 @@
-// Memory management unit types for the PMP registers and checks.
+// Memory management unit types: PMP, TLB entries, walks and fences.
 package enc_mmu_pkg;
 
   import enc_pkg::*;
 
+  // ==========================================================================
+  // PMP
+  // ==========================================================================
   // pmpaddr holds address bits 55:2 as the privileged specification gives
   // them for RV64; only bits 47:2 of an access are ever nonzero.
   localparam int unsigned PMP_ADDR_W = 54;
@@ -29,5 +32,171 @@ package enc_mmu_pkg;
     ACCESS_WRITE,
     ACCESS_EXEC
   } access_e;
+
+  // ==========================================================================
+  // SIZES
+  // ==========================================================================
+  localparam int unsigned VPN_W        = 36;   // VA bits 47:12
+  localparam int unsigned PTE_PPN_W    = 44;
+  localparam int unsigned LEVEL_W      = 2;
+  localparam int unsigned VPN_PART_W   = 9;
+
+  localparam int unsigned DTLB_SETS    = 32;
+  localparam int unsigned DTLB_SET_W   = 5;
+  localparam int unsigned DTLB_WAYS    = 2;
+  localparam int unsigned DTLB_TAG_W   = VPN_W - DTLB_SET_W;
+
+  localparam int unsigned STLB_SIZE    = 16;
+  localparam int unsigned STLB_IDX_W   = 4;
+
+  localparam int unsigned L2_SETS      = 128;
+  localparam int unsigned L2_SET_W     = 7;
+  localparam int unsigned L2_WAYS      = 4;
+  localparam int unsigned L2_WAY_W     = 2;
+  localparam int unsigned L2_TAG_W     = VPN_W - L2_SET_W;
+
+  localparam int unsigned PTEC_SIZE    = 16;
+  localparam int unsigned PTEC_IDX_W   = 4;
+
+  localparam int unsigned NUM_WALKERS  = 2;
+  localparam int unsigned NUM_RECORDS  = 2;    // walk faults kept for the load pipes
+
+  // Miss slots, in lookup priority order
+  localparam int unsigned NUM_SLOTS    = 3;
+  localparam int unsigned SLOT_FETCH   = 0;
+  localparam int unsigned SLOT_LS0     = 1;
+
+  typedef logic [VPN_W-1:0]  vpn_t;
+  typedef logic [ASID_W-1:0] asid_t;
+  typedef logic [PPN_W-1:0]  ppn_t;
+
+  // ==========================================================================
+  // ENTRIES
+  // ==========================================================================
+  // Leaf permissions; A is always set in a cached entry
+  typedef struct packed {
+    logic r;
+    logic w;
+    logic x;
+    logic u;
+    logic d;
+  } perm_t;
+
+  // 4 KiB entry in a DTLB array; valid and global bits are flops
+  typedef struct packed {
+    logic [DTLB_TAG_W-1:0] tag;
+    asid_t                 asid;
+    ppn_t                  ppn;
+    perm_t                 perm;
+  } dtlb_entry_t;
+
+  // 4 KiB entry in the L2 TLB array
+  typedef struct packed {
+    logic [L2_TAG_W-1:0]   tag;
+    asid_t                 asid;
+    ppn_t                  ppn;
+    perm_t                 perm;
+  } l2_entry_t;
+
+  // Superpage entry; a piece is 1 GiB of a 512 GiB page
+  typedef struct packed {
+    logic        valid;
+    logic        g;
+    logic        piece;
+    logic        giga;       // 1 GiB, else 2 MiB
+    vpn_t        vpn;
+    asid_t       asid;
+    ppn_t        ppn;
+    perm_t       perm;
+  } stlb_entry_t;
+
+  // Non-leaf PTE: the table at level-1 for every address under vpn
+  typedef struct packed {
+    logic               valid;
+    logic               g;
+    logic [LEVEL_W-1:0] level;
+    vpn_t               vpn;
+    asid_t              asid;
+    ppn_t               ppn;
+  } ptec_entry_t;
+
+  // Translation found by the L2 TLB or a walk
+  typedef struct packed {
+    vpn_t        vpn;
+    asid_t       asid;
+    ppn_t        ppn;
+    page_size_e  size;
+    perm_t       perm;
+    logic        g;
+  } leaf_t;
+
+  typedef enum logic [1:0] {
+    RESULT_LEAF,
+    RESULT_PAGE_FAULT,
+    RESULT_ACCESS_FAULT
+  } result_e;
+
+  // ==========================================================================
+  // WALKS AND FENCES
+  // ==========================================================================
+  // Walk start: the root or the table the PTE cache found
+  typedef struct packed {
+    logic               valid;
+    vpn_t               vpn;
+    asid_t              asid;
+    logic [LEVEL_W-1:0] level;
+    logic [PTE_PPN_W-1:0] table_ppn;
+    logic               g;
+  } walk_start_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [LEVEL_W-1:0] level;
+    vpn_t               vpn;
+    asid_t              asid;
+    ppn_t               ppn;
+    logic               g;
+  } ptec_write_t;
+
+  // SFENCE.VMA as the TLBs see it
+  typedef struct packed {
+    logic    start;          // first cycle: flop TLBs and full clears
+    logic    has_addr;
+    logic    has_asid;
+    vpn_t    vpn;
+    asid_t   asid;
+  } fence_op_t;
+
+  // An entry of a 4 KiB page goes when the fence names it
+  // verilator lint_off UNUSEDSIGNAL
+  // The start bit is not part of the match
+  function automatic logic fence_hits(fence_op_t f, vpn_t vpn, asid_t asid, logic g);
+    logic page;
+    logic space;
+    page  = !f.has_addr || (vpn == f.vpn);
+    space = !f.has_asid || ((asid == f.asid) && !g);
+    return page && space;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Leaf permission check for a load or store at privilege priv
+  function automatic logic leaf_allows(perm_t perm, logic store, priv_e priv,
+                                       logic sum, logic mxr);
+    logic mode_ok;
+    logic kind_ok;
+    mode_ok = (priv == PRIV_U) ? perm.u : (!perm.u || sum);
+    kind_ok = store ? (perm.w && perm.d) : (perm.r || (mxr && perm.x));
+    return mode_ok && kind_ok;
+  endfunction
+
+  // Sv39 requires bits 63:39 equal to bit 38, Sv48 bits 63:48 equal to bit 47
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic canonical(vaddr_t va, logic sv48);
+    if (sv48) begin
+      return (va[63:47] == '0) || (va[63:47] == '1);
+    end
+    return (va[63:38] == '0) || (va[63:38] == '1);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage
