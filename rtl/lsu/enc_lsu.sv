@@ -45,10 +45,7 @@ module enc_lsu
   output tlb_req_t  [NUM_LS_PIPES-1:0]      lsu_mmu_req_o,
   input  tlb_resp_t [NUM_LS_PIPES-1:0]      mmu_lsu_resp_i,
   input  logic                              mmu_lsu_fill_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Walker reads come with the table walkers
   input  walk_req_t                         mmu_lsu_walk_req_i,
-  // verilator lint_on UNUSEDSIGNAL
   output logic                              lsu_mmu_walk_ready_o,
   output walk_resp_t                        lsu_mmu_walk_resp_o,
 
@@ -131,6 +128,10 @@ module enc_lsu
   ls_op_t     [NUM_LS_PIPES-1:0]                 recycle_op;
   vaddr_t     [NUM_LS_PIPES-1:0]                 recycle_vaddr;
   logic       [NUM_LS_PIPES-1:0][SETPRED_HASH_W-1:0] recycle_hash;
+  ls_op_t     [NUM_LS_PIPES-1:0]                 pipe_op;
+  vaddr_t     [NUM_LS_PIPES-1:0]                 pipe_vaddr;
+  logic       [NUM_LS_PIPES-1:0][SETPRED_HASH_W-1:0] pipe_hash;
+  walk_outcome_t [NUM_LS_PIPES-1:0]              walk_outcome;
   addr_rec_t  [NUM_LS_PIPES-1:0]                 lq_addr;
   addr_rec_t  [NUM_LS_PIPES-1:0]                 sq_addr;
   page_rec_t  [NUM_LS_PIPES-1:0]                 lq_page;
@@ -165,9 +166,9 @@ module enc_lsu
       .issue_i          (isu_ls_issue_i[p]),
       .kill_i           (isu_ls_kill_i[p]),
       .base_i           (fxu_lsu_base_i[p]),
-      .recycle_op_i     (recycle_op[p]),
-      .recycle_vaddr_i  (recycle_vaddr[p]),
-      .recycle_hash_i   (recycle_hash[p]),
+      .recycle_op_i     (pipe_op[p]),
+      .recycle_vaddr_i  (pipe_vaddr[p]),
+      .recycle_hash_i   (pipe_hash[p]),
       .mmu_req_o        (lsu_mmu_req_o[p]),
       .mmu_resp_i       (mmu_lsu_resp_i[p]),
       .mmu_fill_i       (mmu_lsu_fill_i),
@@ -182,6 +183,7 @@ module enc_lsu
       .lq_page_o        (lq_page[p]),
       .sq_page_o        (sq_page[p]),
       .outcome_o        (outcome[p]),
+      .walk_outcome_o   (walk_outcome[p]),
       .lq_flagged_i     (lq_flagged),
       .fwd_req_o        (fwd_req[p]),
       .fwd_sq_id_o      (fwd_sq_id[p]),
@@ -209,6 +211,52 @@ module enc_lsu
   end
 
   // ==========================================================================
+  // PTE READS OF THE WALKERS
+  // ==========================================================================
+  // A PTE read takes LS1 the way a recycled load does. The LQ picks nothing
+  // for LS1 in the cycle the read claims it, and the ISU wakes nothing for
+  // it.
+  localparam int unsigned WALK_PIPE = NUM_LS_PIPES - 1;
+
+  recycle_t [NUM_LS_PIPES-1:0]     lq_recycle;
+  logic                            walk_claim;
+  logic                            walk_is;
+  ls_op_t                          walk_op;
+  vaddr_t                          walk_vaddr;
+  logic [SETPRED_HASH_W-1:0]       walk_hash;
+
+  enc_lsu_walk u_walk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .mmu_lsu_walk_req_i   (mmu_lsu_walk_req_i),
+    .lsu_mmu_walk_ready_o (lsu_mmu_walk_ready_o),
+    .lsu_mmu_walk_resp_o  (lsu_mmu_walk_resp_o),
+    .claim_o              (walk_claim),
+    .is_o                 (walk_is),
+    .op_o                 (walk_op),
+    .vaddr_o              (walk_vaddr),
+    .hash_o               (walk_hash),
+    .outcome_i            (walk_outcome),
+    .dcu_event_i          (dcu_lsu_event_i)
+  );
+
+  always_comb begin
+    lsu_isu_recycle_o = lq_recycle;
+    pipe_op           = recycle_op;
+    pipe_vaddr        = recycle_vaddr;
+    pipe_hash         = recycle_hash;
+    if (walk_is) begin
+      lsu_isu_recycle_o[WALK_PIPE]       = '0;
+      lsu_isu_recycle_o[WALK_PIPE].valid = 1'b1;
+    end
+    if (walk_op.valid) begin
+      pipe_op[WALK_PIPE]    = walk_op;
+      pipe_vaddr[WALK_PIPE] = walk_vaddr;
+      pipe_hash[WALK_PIPE]  = walk_hash;
+    end
+  end
+
+  // ==========================================================================
   // LOAD QUEUE
   // ==========================================================================
   enc_lsu_lq u_lq (
@@ -233,12 +281,13 @@ module enc_lsu
     .load_hit_o       (load_hit),
     .dcu_event_i      (dcu_lsu_event_i),
     .mmu_fill_i       (mmu_lsu_fill_i),
+    .walk_claim_i     (walk_claim),
     .sq_data_valid_i  (sq_data_valid),
     .sq_noaddr_id_i   (sq_noaddr_id),
     .sq_head_i        (sq_head),
     .flagged_o        (lq_flagged),
     .lq_head_o        (lq_head),
-    .recycle_o        (lsu_isu_recycle_o),
+    .recycle_o        (lq_recycle),
     .recycle_op_o     (recycle_op),
     .recycle_vaddr_o  (recycle_vaddr),
     .recycle_hash_o   (recycle_hash)
@@ -300,11 +349,9 @@ module enc_lsu
   // ==========================================================================
   // IDLE CHANNELS
   // ==========================================================================
-  // I/O, atomics and walker reads finish with access faults or stay idle
-  // until those paths are built.
+  // I/O and atomics finish with access faults or stay idle until those
+  // paths are built.
   assign lsu_gct_side_effect_o = 1'b0;
-  assign lsu_mmu_walk_ready_o  = 1'b0;
-  assign lsu_mmu_walk_resp_o   = '0;
   assign lsu_dcu_io_o          = '0;
   assign lsu_dcu_atomic_o      = '0;
 

@@ -69,8 +69,11 @@ module enc_lsu_chk
     a_reject_or_result: assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_isu_reject_o[p] |-> !lsu_wb_o[p].valid && !lsu_gct_finish_o[p].valid);
 
+    // A PTE read, announced four cycles before its A2 with no destination,
+    // carries its physical address and asks the MMU nothing
     a_tag_after_translation: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_dcu_tag_o[p].valid |-> mmu_lsu_resp_i[p].valid);
+      lsu_dcu_tag_o[p].valid |-> mmu_lsu_resp_i[p].valid
+      || $past(lsu_isu_recycle_o[p].valid && !lsu_isu_recycle_o[p].dst_valid, 4));
 
     a_miss_line_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_dcu_miss_o[p].valid |-> (lsu_dcu_miss_o[p].paddr[LINE_OFF_W-1:0] == '0));

@@ -40,6 +40,7 @@ module enc_lsu_lq
   input  line_event_t                            dcu_event_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                                   mmu_fill_i,
+  input  logic                                   walk_claim_i,   // a PTE read takes LS1 in IS
   input  sq_vec_t                                sq_data_valid_i,
   input  lsq_id_t                                sq_noaddr_id_i,
   input  lsq_id_t                                sq_head_i,
@@ -289,7 +290,7 @@ module enc_lsu_lq
     pick[0].valid = |ready && !flushing;
     ready_rest    = ready & ~(lq_vec_t'(1) << pick[0].idx);
     pick[1].idx   = first_from(ready_rest, head_q.idx);
-    pick[1].valid = |ready_rest && !flushing;
+    pick[1].valid = |ready_rest && !flushing && !walk_claim_i;
   end
 
   // A redirect may remove the entry between IS and A0, so A0 checks again

@@ -48,6 +48,7 @@ module enc_lsu_pipe
   output page_rec_t               lq_page_o,
   output page_rec_t               sq_page_o,
   output outcome_t                outcome_o,
+  output walk_outcome_t           walk_outcome_o,
   input  lq_vec_t                 lq_flagged_i,
 
   // STORE QUEUE FORWARDING
@@ -111,7 +112,8 @@ module enc_lsu_pipe
     end else begin
       younger = !lsq_before(op.sq_id, kill.sq_id, kill.sq_head);
     end
-    return kill.flush || (kill.redirect && younger);
+    // A walker's PTE read belongs to no instruction
+    return !op.walk && (kill.flush || (kill.redirect && younger));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -188,7 +190,7 @@ module enc_lsu_pipe
 
   always_comb begin
     mmu_req_o       = '0;
-    mmu_req_o.valid = a0_op.valid && !a0_misaligned;
+    mmu_req_o.valid = a0_op.valid && !a0_misaligned && !a0_op.walk;
     mmu_req_o.vaddr = a0_vaddr;
     mmu_req_o.store = !a0_op.load;
     mmu_req_o.exec  = 1'b0;
@@ -244,7 +246,7 @@ module enc_lsu_pipe
   // Address records; a misaligned store counts as addressed with no bytes
   always_comb begin
     lq_addr_o       = '0;
-    lq_addr_o.valid = a1_live && a1_op_q.load && !a1_misaligned_q;
+    lq_addr_o.valid = a1_live && a1_op_q.load && !a1_op_q.walk && !a1_misaligned_q;
     lq_addr_o.idx   = a1_op_q.lq_id.idx;
     lq_addr_o.vaddr = a1_vaddr_q;
     lq_addr_o.mask  = a1_mask_q;
@@ -260,7 +262,7 @@ module enc_lsu_pipe
     sq_addr_o.expose = 1'b0;
   end
 
-  assign fwd_req_o   = a1_op_q.valid && a1_op_q.load;
+  assign fwd_req_o   = a1_op_q.valid && a1_op_q.load && !a1_op_q.walk;
   assign fwd_sq_id_o = a1_op_q.sq_id;
   assign fwd_dw_o    = a1_vaddr_q[3 +: DW_ADDR_W];
   assign fwd_mask_o  = a1_mask_q;
@@ -303,7 +305,8 @@ module enc_lsu_pipe
   end
 
   assign a2_live = a2_op_q.valid && !killed(a2_op_q, kill_now);
-  assign a2_ppn  = mmu_resp_i.paddr[PADDR_W-1:12];
+  // A PTE read carries its physical address
+  assign a2_ppn  = a2_op_q.walk ? a2_vaddr_q[PADDR_W-1:12] : mmu_resp_i.paddr[PADDR_W-1:12];
 
   assign fwd_cand_a2_o  = a2_cand_q;
   assign fwd_sq_id_a2_o = a2_op_q.sq_id;
@@ -319,7 +322,7 @@ module enc_lsu_pipe
   always_comb begin
     dcu_tag_o       = '0;
     dcu_tag_o.valid = a2_op_q.valid && !a2_misaligned_q;
-    dcu_tag_o.tag   = mmu_resp_i.paddr[PADDR_W-1:12];
+    dcu_tag_o.tag   = a2_ppn;
   end
 
   // Outcome of the access
@@ -338,7 +341,18 @@ module enc_lsu_pipe
     a2_load_ok = 1'b0;
     a2_own_req = 1'b0;
 
-    if (a2_op_q.load) begin
+    if (a2_op_q.walk) begin
+      if (!dcu_resp_i.hit) begin
+        a2_done   = 1'b0;
+        a2_reason = REJ_MISS;
+      end else if (dcu_resp_i.set_mispredict) begin
+        a2_done   = 1'b0;
+        a2_reason = REJ_SET_MISPREDICT;
+      end else if (dcu_resp_i.bank_conflict) begin
+        a2_done   = 1'b0;
+        a2_reason = REJ_BANK_CONFLICT;
+      end
+    end else if (a2_op_q.load) begin
       if (a2_misaligned_q) begin
         a2_exc = '{valid: 1'b1, cause: EXC_LOAD_MISALIGNED};
       end else if (a2_op_q.fill_err) begin
@@ -390,7 +404,7 @@ module enc_lsu_pipe
   // Page records at the end of A2
   always_comb begin
     lq_page_o           = '0;
-    lq_page_o.valid     = a2_live && a2_op_q.load && !a2_misaligned_q;
+    lq_page_o.valid     = a2_live && a2_op_q.load && !a2_op_q.walk && !a2_misaligned_q;
     lq_page_o.idx       = a2_op_q.lq_id.idx;
     lq_page_o.ppn       = a2_ppn;
 
@@ -527,7 +541,7 @@ module enc_lsu_pipe
 
   always_comb begin
     outcome_o           = '0;
-    outcome_o.valid     = a3_live && a3_op_q.load;
+    outcome_o.valid     = a3_live && a3_op_q.load && !a3_op_q.walk;
     outcome_o.idx       = a3_op_q.lq_id.idx;
     outcome_o.done      = a3_done_q;
     outcome_o.reason    = a3_reason_q;
@@ -543,6 +557,16 @@ module enc_lsu_pipe
       REJ_TLB_MISS: outcome_o.ready_now = mmu_fill_i;
       default: outcome_o.ready_now = 1'b0;
     endcase
+
+    walk_outcome_o           = '0;
+    walk_outcome_o.valid     = a3_live && a3_op_q.walk;
+    walk_outcome_o.id        = a3_op_q.walk_id;
+    walk_outcome_o.done      = a3_done_q;
+    walk_outcome_o.reason    = a3_reason_q;
+    walk_outcome_o.ready_now = outcome_o.ready_now;
+    walk_outcome_o.mshr      = dcu_miss_i.mshr;
+    walk_outcome_o.err       = outcome_o.fill_err;
+    walk_outcome_o.data      = a3_cache_data_q;
   end
 
   // An ordering flush that names the op's own group refetches the op too,
@@ -566,14 +590,14 @@ module enc_lsu_pipe
     wb_o.data  = a3_result;
 
     finish_o       = '0;
-    finish_o.valid = a3_live && a3_done_q && !a3_own_group_flush;
+    finish_o.valid = a3_live && a3_done_q && !a3_op_q.walk && !a3_own_group_flush;
     finish_o.gct   = a3_op_q.gct;
     finish_o.slot  = a3_op_q.slot;
     finish_o.exc   = a3_exc_q;
     finish_o.tval  = a3_exc_q.valid ? a3_vaddr_q : '0;
   end
 
-  assign reject_o = a3_live && a3_op_q.load && !a3_done_q;
+  assign reject_o = a3_live && a3_op_q.load && !a3_op_q.walk && !a3_done_q;
 
   // Ordering violations found in A2
   always_comb begin

@@ -59,6 +59,8 @@ package enc_lsu_pkg;
     lsq_id_t           lq_id;
     lsq_id_t           sq_id;
     logic              fill_err;    // recycled after a failed fill
+    logic              walk;        // PTE read of a table walker
+    logic              walk_id;
   } ls_op_t;
 
   // Static part of a load queue entry, written in D3
@@ -116,6 +118,18 @@ package enc_lsu_pkg;
     logic [LSQ_IDX_W-1:0]  block_idx;   // store whose data is awaited
     logic                  fill_err;    // its fill ended with a bus error
   } outcome_t;
+
+  // PTE read outcome at the end of A3
+  typedef struct packed {
+    logic                  valid;
+    logic                  id;
+    logic                  done;
+    reject_e               reason;
+    logic                  ready_now;
+    logic [MSHR_ID_W-1:0]  mshr;
+    logic                  err;
+    xlen_t                 data;
+  } walk_outcome_t;
 
   // Search of younger loads by a store address (A2) or an older load (A2)
   typedef struct packed {
