@@ -32,23 +32,10 @@ module enc_ifu
     input  logic                     lsu_gct_sq_empty_i
 );
 
-  // ==========================================================================
-  // TRANSLATION
-  // ==========================================================================
-  // Only Bare mode is built, so the fetch address is the physical address.
-  // The ITLB goes between F0 and F1 and reads gct_csr_i, its fill and SFENCE.
-  assign ifu_mmu_itlb_req_o = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // inputs of the ITLB and prefetch, not built yet
-  csr_state_t unused_csr;
-  itlb_fill_t unused_fill;
-  sfence_t    unused_sfence;
+  /* verilator lint_off UNUSEDSIGNAL */  // input of prefetch, not built yet
   prefetch_t  unused_prefetch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_csr      = gct_csr_i;
-  assign unused_fill     = mmu_ifu_itlb_fill_i;
-  assign unused_sfence   = mmu_ifu_sfence_i;
   assign unused_prefetch = bpu_ifu_prefetch_i;
 
   // ==========================================================================
@@ -192,6 +179,8 @@ module enc_ifu
   logic          fetch_past;
   logic          skip_taken;
   logic          f0_issue;
+  logic          f0_want;
+  logic          f0_known;
   logic          fault_deliver;
   /* verilator lint_off UNUSEDSIGNAL */  // the arrays are read by chunk
   vaddr_t        f0_pc;
@@ -211,12 +200,42 @@ module enc_ifu
 
   always_comb begin
     if (restart) begin
-      f0_issue = !restart_stop && !fill_busy && !fence_block;
+      f0_want = !restart_stop && !fill_busy && !fence_block;
     end else begin
-      f0_issue = started_q && !resteer && !fault_deliver && !stop_q && !miss_wait_q && !fence_block
-                 && !fill_busy && (!f1_valid_q || f1_move) && !skip_taken;
+      f0_want = started_q && !resteer && !fault_deliver && !stop_q && !miss_wait_q && !fence_block
+                && !fill_busy && (!f1_valid_q || f1_move) && !skip_taken;
     end
   end
+
+  assign f0_issue = f0_want && f0_known;
+
+  // ==========================================================================
+  // F0: ITLB
+  // ==========================================================================
+  // The lookup sits in F0, ahead of the array read, because set bit 12 of
+  // the I-cache lies above the page offset and must come from the
+  // physical address.
+  logic             f0_translate;
+  logic [PPN_W-1:0] f0_ppn;
+  logic             f0_page_fault;
+  exc_cause_e       f0_cause;
+
+  enc_ifu_itlb u_itlb (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .gct_csr_i           (gct_csr_i),
+      .pc_i                (f0_pc),
+      .translate_o         (f0_translate),
+      .known_o             (f0_known),
+      .ppn_o               (f0_ppn),
+      .fault_o             (f0_page_fault),
+      .cause_o             (f0_cause),
+      .want_i              (f0_want),
+      .clear_i             (restart),
+      .ifu_mmu_itlb_req_o  (ifu_mmu_itlb_req_o),
+      .mmu_ifu_itlb_fill_i (mmu_ifu_itlb_fill_i),
+      .mmu_ifu_sfence_i    (mmu_ifu_sfence_i)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,7 +304,7 @@ module enc_ifu
   enc_ifu_array u_array (
       .clk_i            (clk_i),
       .read_i           (f0_issue),
-      .read_row_i       (f0_pc[IC_TAG_LO-1:CHUNK_OFF_W]),
+      .read_row_i       ({f0_ppn[0], f0_pc[11:CHUNK_OFF_W]}),
       .tag_write_i      (tag_write),
       .tag_write_data_i (tag_write_data),
       .data_write_i     (data_fill),
@@ -330,8 +349,14 @@ module enc_ifu
   chunk_data_t               f1_data;
   logic                      f1_fault;
 
+  logic             f1_translate_q;
+  logic [PPN_W-1:0] f1_ppn_q;
+  logic             f1_page_fault_q;
+  exc_cause_e       f1_page_cause_q;
+  exc_cause_e       f1_cause;
+
   assign f1_move = f1_valid_q && (!f2_valid_q || f2_consume);
-  assign f1_paddr = {f1_chunk_q[PADDR_W-CHUNK_OFF_W-1:0], CHUNK_OFF_W'(0)};
+  assign f1_paddr = {f1_ppn_q, f1_chunk_q[11-CHUNK_OFF_W:0], CHUNK_OFF_W'(0)};
 
   assign ifu_mmu_pmp_o.valid = f1_valid_q;
   assign ifu_mmu_pmp_o.paddr = f1_paddr;
@@ -348,9 +373,11 @@ module enc_ifu
     end
   end
 
-  // Bare mode: bits above the physical address, I/O space and PMP all fault
-  assign f1_fault = (f1_chunk_q[CHUNK_W-1:PADDR_W-CHUNK_OFF_W] != '0)
-                    || (f1_paddr < IO_LIMIT) || mmu_ifu_pmp_fault_i;
+  // Without translation, bits above the physical address fault. A page
+  // fault comes before the access faults of I/O space and PMP.
+  assign f1_fault = (!f1_translate_q && (f1_chunk_q[CHUNK_W-1:PADDR_W-CHUNK_OFF_W] != '0))
+                    || f1_page_fault_q || (f1_paddr < IO_LIMIT) || mmu_ifu_pmp_fault_i;
+  assign f1_cause = f1_page_fault_q ? f1_page_cause_q : EXC_INSTR_ACCESS;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,7 +403,11 @@ module enc_ifu
 
   always_ff @(posedge clk_i) begin
     if (f0_issue) begin
-      f1_chunk_q <= f0_pc[VADDR_W-1:CHUNK_OFF_W];
+      f1_chunk_q      <= f0_pc[VADDR_W-1:CHUNK_OFF_W];
+      f1_translate_q  <= f0_translate;
+      f1_ppn_q        <= f0_ppn;
+      f1_page_fault_q <= f0_page_fault;
+      f1_page_cause_q <= f0_cause;
     end
   end
 
@@ -387,6 +418,8 @@ module enc_ifu
   chunk_t                    f2_next_q;
   logic                      f2_hit_q;
   logic                      f2_fault_q;
+  exc_cause_e                f2_cause_q;
+  line_t                     f2_line_q;
   logic                      f2_filled_q;
   chunk_data_t               f2_data_q;
   logic        [IC_WAYS-1:0] f2_way_valid_q;
@@ -417,6 +450,8 @@ module enc_ifu
       f2_next_q      <= f1_chunk_q + 1'b1;
       f2_hit_q       <= f1_way_hit != '0;
       f2_fault_q     <= f1_fault;
+      f2_cause_q     <= f1_cause;
+      f2_line_q      <= f1_paddr[PADDR_W-1:LINE_OFF_W];
       f2_data_q      <= f1_data;
       f2_way_valid_q <= f1_way_valid;
     end
@@ -444,7 +479,7 @@ module enc_ifu
                                                      : bpu_ifu_ftq_i;
   assign out_free = !out_valid_q || idu_ifu_fetch_ready_i;
   assign chunk_match = (f2_chunk_q == expect_pc_q[VADDR_W-1:CHUNK_OFF_W]);
-  assign f2_line = f2_chunk_q[PADDR_W-CHUNK_OFF_W-1:LINE_CHUNK_W];
+  assign f2_line = f2_line_q;
 
   always_comb begin
     for (int index = 0; index < NUM_MISS; index++) begin
@@ -530,7 +565,7 @@ module enc_ifu
     packet.first = expect_pc_q[CHUNK_OFF_W-1:0];
     packet.last = 5'd16;
     packet.exc.valid = fault;
-    packet.exc.cause = EXC_INSTR_ACCESS;
+    packet.exc.cause = f2_fault_q ? f2_cause_q : EXC_INSTR_ACCESS;
     packet.pred_kind = check_entry.br_kind;
     packet.pred_target = check_entry.target;
     packet.meta = check_entry.meta;
