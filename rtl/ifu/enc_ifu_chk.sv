@@ -86,8 +86,9 @@ module enc_ifu_chk
   a_alloc_free :
   assert property (miss_alloc |-> miss_free && (fence_state_q == FENCE_IDLE));
 
-  a_no_itlb :
-  assert property (!ifu_mmu_itlb_req_o.valid);
+  // A chunk goes to F1 only with its translation known
+  a_itlb_miss_holds :
+  assert property (ifu_mmu_itlb_req_o.valid |-> !f0_issue);
 
   // ==========================================================================
   // FENCE.I

@@ -390,8 +390,13 @@ module enc_lsu_pipe
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_MISALIGNED};
       end else if (mmu_resp_i.exc.valid) begin
         a2_exc = mmu_resp_i.exc;
-      end else if (mmu_resp_i.io || mmu_resp_i.miss || (a2_op_q.op != op_t'(MEM_STORE))) begin
-        // I/O stores, SC and AMOs are not built yet; no TLB misses in Bare mode
+      end else if (mmu_resp_i.miss) begin
+        // The SQ holds no retry state, so an STA that misses the DTLB has
+        // its group refetched at the head, by which time the walk has
+        // filled the DTLB.
+        a2_exc = '{valid: 1'b1, cause: EXC_FLUSH_ORDER};
+      end else if (mmu_resp_i.io || (a2_op_q.op != op_t'(MEM_STORE))) begin
+        // I/O stores, SC and AMOs are not built yet
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
       end else begin
         a2_sta_ok  = 1'b1;
