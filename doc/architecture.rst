@@ -346,17 +346,24 @@ MMU
 ---
 
 Each load pipe looks up its own copy of the 4 KiB DTLB (64 x 2-way) and the
-shared superpage DTLB (16, flops) in A1. The ITLB (32, flops) holds 4 KiB,
-2 MiB and 1 GiB pages; an Sv48 512 GiB page is entered as the 1 GiB piece
-that was touched, marked so that a fence by address covers the whole page.
-A miss looks up the shared L2 TLB (512 x 4-way) and then walks, two walks at
-a time, through load pipe LS1 as cached loads after the PTE cache (16
-non-leaf entries) has skipped the levels it can. A PTE with A clear, or D
-clear on a store, raises a page fault. PMP (16 entries) checks every
-physical access. SFENCE.VMA drains the SQ and invalidates by ASID and
-address; with one ASID and no address it clears the flop TLBs in one cycle
-and sweeps the L2 TLB and DTLB sets one a cycle, with lookups and walks
-blocked until the sweep ends.
+shared superpage DTLB (16, flops) in A1, so a hit adds no cycle. The ITLB
+(32, flops) holds 4 KiB, 2 MiB and 1 GiB pages and is looked up in F0,
+ahead of the I-cache read, because the I-cache's set bit 12 comes from the
+physical address. An Sv48 512 GiB page is entered as the 1 GiB piece that
+was touched, marked so that a fence by address covers the whole page. A
+miss looks up the shared L2 TLB (512 x 4-way, 3 cycles from the miss to the
+fill on a hit) and then walks, two walks at a time. A miss to a page being
+walked joins that walk. The walkers read PTEs through load pipe LS1 as
+cached loads, after the PTE cache (16 non-leaf entries) has skipped the
+levels it can. A rejected load recycles when its walk ends, and an STA that
+misses has its group refetched at the head. A PTE with A clear, or D clear
+on a store, raises a page fault. PMP (16 entries) checks every granule of
+every physical access. Valid and global bits of the array TLBs are flops,
+so reset needs no walk of the L2 TLB and a full fence clears them in one
+cycle. SFENCE.VMA drains the SQ and invalidates by ASID and address. With
+one ASID and no address it clears the flop TLBs in one cycle and sweeps the
+L2 TLB and DTLB sets one a cycle, with lookups and walks blocked and walks
+in flight discarded until it ends (review case R4).
 
 Front end
 ---------
@@ -399,8 +406,8 @@ Reset
 
 ``rst_ni`` is asserted asynchronously and released through the synchronizer
 wrapper. It also resets the AXI and ACE interface. Control state is reset;
-RAM contents are not, so the units walk the I-cache and D-cache tags, the
-BTB and predictor tables and the L2 TLB clear. Fetch starts when every walk
+RAM contents are not, so the units walk the I-cache and D-cache tags and
+the BTB and predictor tables clear. Fetch starts when every walk
 is done, and no AXI request leaves before the D-cache tags are clear.
 
 Unit notes

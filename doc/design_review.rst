@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written by reviewers who saw only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan against the
-requirements added the cases R1 to R6. Each row gives the failing case, its
+requirements added the cases R1 to R6, and the design of the translation
+path added R7 to R9. Each row gives the failing case, its
 severity, what we changed, and the test or run that covers it. A row whose
 test comes with a later feature says so.
 
@@ -108,7 +109,7 @@ First review
      - medium
      - One DTLB copy per load pipe, valid and global bits in flops, ASID
        sweeps one set a cycle.
-     - Comes with the TLBs; not tested yet
+     - MMU testbench ``tb_mmu`` (second pipe's copy, ASID fence)
    * - 12
      - map, isu and gct estimated at 21 to 30% of standard-cell area.
      - medium
@@ -178,7 +179,9 @@ Second reading
      - high
      - L2 TLB lookups and new walks are blocked until the sweep ends;
        lookups and walks in flight are discarded with their fills.
-     - Comes with the TLBs; not tested yet
+     - ``tb_mmu``: a fetch miss to a remapped page during an ASID sweep
+       gets the new translation, and a page whose walk a fence discarded
+       misses afterwards
    * - R5
      - Bus errors had no defined outcome; a completed store whose ownership
        request keeps failing never drains and the next FENCE hangs.
@@ -194,4 +197,31 @@ Second reading
      - high
      - Entries that are pieces of a 512 GiB page are marked; a fence with an
        address compares only VA bits 47:39 on them.
-     - Comes with the TLBs; not tested yet
+     - ``tb_mmu`` (superpage DTLB) and ``tb_ifu_itlb`` (ITLB): the other
+       piece misses after a fence by address
+   * - R7
+     - The I-cache's set index reaches bit 12, above the page offset. With
+       translation, a fill writes the set of the physical address while
+       fetch reads the set of the virtual one, and a page whose two bit 12
+       differ misses forever.
+     - high
+     - The ITLB is looked up in F0 and its bit 12 indexes the array read.
+     - Top-level ``sort`` in S mode with Sv39, ``loadstore`` in U mode with
+       Sv48
+   * - R8
+     - A walk that ends in a page fault fills no TLB. The load that missed
+       recycles, misses again and walks again, forever.
+     - high
+     - The fault of a walk is kept in a fault record (two for the load
+       pipes, one in the ITLB) that answers the recycled access; a flush,
+       a restart of fetch or a fence clears it.
+     - ``tb_mmu`` (A clear, invalid PTE, PMP and bus error on PTE reads);
+       ``tb_ifu_itlb``
+   * - R9
+     - A fill writes a way between a lookup's array read and its compare.
+       The new valid bit meets the old entry, which a fence had removed,
+       and the stale translation hits.
+     - high
+     - The valid and global bits are sampled with the array read in the
+       DTLB and the L2 TLB.
+     - No test forces the race; it was found by reading the RTL

@@ -322,7 +322,34 @@ Memory map
 
 Physical addresses are 48 bits. In Bare mode an address with any bit above
 bit 47 set takes an access fault. PMP applies to every physical access
-including walker reads.
+including walker reads, and an access is refused when any 4-byte granule it
+touches is refused.
+
+Address translation
+-------------------
+
+Translation follows the privileged architecture for Sv39 and Sv48 and is on
+for S and U mode when ``satp`` selects one of them. Loads and stores use
+the effective privilege that ``mstatus.MPRV`` and ``MPP`` give. ASIDs are
+16 bits. Software sees these rules:
+
+* The hardware never sets A or D. A leaf with A clear, or with D clear on a
+  store, raises a page fault.
+* A non-canonical address raises a page fault. Sv39 requires bits 63:39
+  equal to bit 38, and Sv48 bits 63:48 equal to bit 47.
+* A PTE with any of bits 63:54 set, and a non-leaf PTE with D, A or U set,
+  raises a page fault. A leaf whose physical page lies above 48 bits raises
+  an access fault.
+* PTE reads are cached reads of the D-cache. They are checked by PMP as
+  S-mode reads, and an error answer or a PMP refusal raises an access fault
+  of the access that caused the walk.
+* Translations, including those of 2 MiB, 1 GiB and 512 GiB pages, and
+  non-leaf PTEs are cached until an SFENCE.VMA removes them. A fence with an
+  ASID keeps global entries. A fence with an address removes the whole
+  512 GiB page that holds it. Software must fence after it changes a PTE,
+  or after it reuses an ASID with another table or mode.
+* Faulting walks are not cached. A fault raised by a walk is reported with
+  the virtual address in ``mtval`` or ``stval``.
 
 Reset
 -----

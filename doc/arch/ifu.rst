@@ -6,9 +6,8 @@ chunk to the IDU as a fetch packet, with the first and last valid bytes,
 the prediction of the taken branch inside it and the metadata of its FTQ
 entry. F0 guesses the chunk stream ahead of the FTQ and F2 checks every
 chunk against it, so fetch can start at a redirect address before the BPU
-has predicted anything. Only Bare mode is built. The fetch address is the
-physical address, PMP is checked through the MMU and fetch from the I/O
-region faults.
+has predicted anything. The ITLB translates the fetch address in F0, PMP
+is checked through the MMU and fetch from the I/O region faults.
 
 Pipeline
 --------
@@ -155,7 +154,7 @@ Ports
      - FENCE.I
    * - ``ifu_mmu_itlb_req_o``, ``mmu_ifu_itlb_fill_i``, ``mmu_ifu_sfence_i``, ``gct_csr_i``
      - out, in, in, in
-     - ITLB, not built. The request is held at zero.
+     - ITLB (``enc_ifu_itlb``) in F0, as the MMU specification describes
    * - ``bpu_ifu_prefetch_i``
      - in
      - not used yet
@@ -163,8 +162,6 @@ Ports
 Left for later
 --------------
 
-* The 32-entry ITLB. It sits between F0 and F1 and reads ``gct_csr_i`` for
-  the translation mode and privilege.
 * Prefetch from the BPU's hints through the second miss buffer, with tag
   probes in idle cycles.
 

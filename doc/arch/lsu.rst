@@ -253,11 +253,13 @@ Exceptions and parts not built yet
    * - I/O store, SC, AMO
      - store access fault
    * - TLB miss on an STA
-     - store access fault (no TLB yet)
+     - internal ordering-flush cause, so the group is refetched at the head
+       after the walk
 
-The I/O, atomic and walker channels are driven idle. ``lsu_dcu_io``,
-``lsu_dcu_atomic``, ``lsu_mmu_walk_ready`` and ``lsu_mmu_walk_resp`` are
-zero, and ``lsu_gct_side_effect`` is low.
+The I/O and atomic channels are driven idle. ``lsu_dcu_io`` and
+``lsu_dcu_atomic`` are zero, and ``lsu_gct_side_effect`` is low. The PTE
+reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, as the MMU
+specification describes.
 ``gct_head`` and ``gct_csr`` are not used yet.
 
 Verification
@@ -378,7 +380,7 @@ to reach.
 Known weaknesses:
 
 * LR, SC, AMOs and I/O accesses finish with access faults.
-* An STA that misses the TLB finishes with a store access fault.
+* An STA that misses the TLB has its group refetched.
 * The STA search flushes loads that took the bytes from a younger store.
 * Snoops reach the LSU only from the behavioural D-cache, since the real
   one takes none yet.

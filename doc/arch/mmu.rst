@@ -86,8 +86,12 @@ no cycle and the load-to-use latency stays 4 cycles.
    * - ``io``
      - ``paddr`` is below 0x8000_0000
 
-An access with ``miss`` set is rejected by the LSU for a TLB miss, and the
+A load with ``miss`` set is rejected by the LSU for a TLB miss, and the
 MMU takes its virtual page into the miss slot of that pipe at the end of A2.
+An STA with ``miss`` set finishes with the internal cause of an ordering
+flush, so its group is refetched once it reaches the head of the GCT. The
+walk goes on meanwhile and has normally filled the DTLB when the STA comes
+back. The SQ would otherwise need its own retry state.
 The slot is free when it is empty or when its own request ends in that
 cycle. A miss that finds its slot taken is not queued, and its load waits
 for the end of the request in the slot.
@@ -139,7 +143,17 @@ reads is written into the PTE cache. It issues one PTE read at a time on
 load (a D-cache miss goes out as ReadNotSharedDirty) and answers on
 ``lsu_mmu_walk_resp`` with the walker's ``id``. The response is checked in
 the cycle after it arrives, and the next read goes out in the cycle after
-that. The PTE address is PMP-checked as an S-mode read on both of its
+that.
+
+In the LSU a PTE read claims LS1 one cycle before IS, in place of a
+recycled load, and is announced on ``lsu_isu_recycle`` with no destination.
+It enters A0 two cycles after IS with its physical address and asks the
+MMU nothing. A D-cache hit answers in A3, and the response reaches the MMU
+one cycle later. A miss goes to the DCU as a load miss and the read is
+sent again when its MSHR's fill completes. A set mispredict or a bank
+conflict sends it again at once, and a fill that ends with an error
+answers with ``err``. PTE reads are not killed by flushes and never search
+the SQ or the LQ. The PTE address is PMP-checked as an S-mode read on both of its
 granules before the read is sent. A PMP refusal, a PTE address above 48
 bits or ``err`` in the response ends the walk with an access fault.
 
@@ -210,8 +224,13 @@ architecture requires.
 Fetch
 -----
 
-The IFU looks up the ITLB with the fetch address and sends
-``ifu_mmu_itlb_req`` on a miss. It holds the request, and may change its
+The ITLB (``enc_ifu_itlb``) is looked up in F0, ahead of the I-cache array
+read, because set bit 12 of the I-cache lies above the page offset and is
+taken from the physical address. A hit gives the PPN and the X and U checks
+at once, so a hit adds no cycle. A non-canonical address or a refused leaf
+gives an instruction page fault, which travels with the chunk and comes
+before the access faults of I/O space and PMP. On a miss F0 does not
+issue, and the IFU sends ``ifu_mmu_itlb_req``. It holds the request, and may change its
 address, until a fill for the page it wants arrives. The MMU takes the
 request into the fetch slot when the slot is empty and no fence is running.
 A non-canonical address is answered at once with an instruction page fault.
@@ -234,6 +253,10 @@ W, X and G set and U equal to the mode being U, so the IFU's checks pass.
    * - ``exc``
      - instruction page fault or access fault from the walk; nothing is
        installed then
+The ITLB keeps the fault of a failed fill in one record, which answers the
+next lookup of that page with the fault. A restart of fetch or a fence
+clears the record. ``mmu_ifu_sfence`` removes ITLB entries by the rules of
+the next section in the cycle it arrives.
 
 ``mmu_ifu_pmp_fault`` is combinational from ``ifu_mmu_pmp``, which names a
 16-byte fetch chunk. It is high when the PMP refuses execution on the first
@@ -414,9 +437,52 @@ Verification
 ------------
 
 ``tb_mmu`` drives the CSR bus, both load pipes, fetch, the SFENCE.VMA
-handshake and the walker read port from a memory model with page tables.
-It compares every PMP answer with its own model written from the
-privileged specification. ``enc_mmu_chk`` checks that every request is
-answered in A2, that a miss is never answered while translation is off,
-that the walker request holds until ready, and that the fence ends with
-done.
+handshake and the walker read port. The read port is answered from a
+memory model with page tables, with a latency of its own for each read, so
+the two walkers' answers pass each other. Every PMP answer is compared with
+a model written from the privileged specification, and every translated
+access and ITLB fill with a reference walk of the same tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``tb_mmu``
+     - PMP cases and random PMP rounds as before, every doubleword granule
+       case, leaf checks (R, W, X, U with SUM and MXR, A, D, reserved bits,
+       misaligned superpage, canonical form in Sv39 and Sv48), the fault
+       records, PMP on the translated address, PMP refusal and a bus error
+       on a PTE read, the four fence forms, global entries and another ASID,
+       the pieces of a 512 GiB page (R6), both walkers busy with a third miss
+       waiting, a join, a fence during a walk, a fetch miss during an ASID
+       sweep (R4), and random tables in Sv39 and Sv48. It also checks the L2
+       TLB hit latency of 3 cycles and the walk latency formula.
+   * - ``tb_mmu_lsu``
+     - the MMU with the real LSU and D-cache: PTE reads through LS1 with
+       D-cache misses, fetch misses and loads on both pipes at once, and
+       fences, against a walk of the AXI memory's tables
+   * - ``tb_ifu_itlb``
+     - ITLB lookups in every mode, X and U checks, superpages, the fault
+       record, every fence form, pieces of a 512 GiB page and replacement
+
+On seed 1 ``tb_mmu`` makes 2,079 checks and ``tb_mmu_lsu`` 93, with no
+error; ``tb_mmu`` also passes on seeds 2 and 3. ``enc_mmu_chk`` checks that
+every request is answered in A2, that an M-mode access never misses, that
+a miss carries no fault, that a PTE read stays on the port until taken
+and is doubleword aligned, that done is one cycle long and that no ITLB
+fill follows a fence request.
+
+The top-level programs ``sort`` in S mode with Sv39 and ``loadstore`` in U
+mode with Sv48 matched Spike on every commit, with the mode-switching start
+code of the top-level environment.
+
+Limits
+------
+
+* An STA that misses the DTLB costs a refetch of its group.
+* Synthesis of the new MMU has not been run, so its timing and area are
+  not known. The longest paths to watch are the A1 compare of the DTLB
+  arrays and the superpage CAM into the leaf checks, and the ITLB CAM in
+  F0 ahead of the I-cache index.
+* ``mmu_ifu_pmp_fault`` checks the first granule of a fetch chunk only.
