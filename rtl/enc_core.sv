@@ -188,7 +188,7 @@ module enc_core
   itlb_req_t                      ifu_mmu_itlb_req;
   itlb_fill_t                     mmu_ifu_itlb_fill;
   pmp_req_t                       ifu_mmu_pmp;
-  logic                           mmu_ifu_pmp_fault;
+  logic [FETCH_GRANULES-1:0]      mmu_ifu_pmp_fault;
 
   // LSU to D-cache
   dc_req_a0_t     [NUM_LS_PIPES-1:0]  lsu_dcu_req;

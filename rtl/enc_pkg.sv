@@ -652,11 +652,13 @@ package enc_pkg;
     logic [ASID_W-1:0] asid;  // ASID the walk used
   } itlb_fill_t;
 
-  // Fetch PMP check, IFU to MMU, combinational
+  // Fetch PMP check, IFU to MMU, combinational; answered per 4-byte granule
   typedef struct packed {
     logic    valid;
     paddr_t  paddr;
   } pmp_req_t;
+
+  localparam int unsigned FETCH_GRANULES = FETCH_BYTES / 4;
 
   // Walker PTE read through LS1
   typedef struct packed {

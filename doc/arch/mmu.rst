@@ -259,8 +259,13 @@ clears the record. ``mmu_ifu_sfence`` removes ITLB entries by the rules of
 the next section in the cycle it arrives.
 
 ``mmu_ifu_pmp_fault`` is combinational from ``ifu_mmu_pmp``, which names a
-16-byte fetch chunk. It is high when the PMP refuses execution on the first
-granule at ``gct_csr.priv``, or the address is below 0x8000_0000.
+16-byte fetch chunk, and has one bit for each 4-byte granule of the chunk.
+A bit is high when the PMP refuses execution of its granule at
+``gct_csr.priv``, or the chunk is below 0x8000_0000. The IFU faults a packet
+whose first granule is refused. When a later granule is refused, it ends
+the packet before that granule and fetches the chunk again from there, so
+the fault is taken by the instruction that reaches the granule and by no
+instruction before it.
 
 SFENCE.VMA
 ----------
@@ -431,7 +436,7 @@ Ports
      - one cycle, as in the table above
    * - ``ifu_mmu_pmp_i``, ``mmu_ifu_pmp_fault_o``
      - in, out
-     - fetch chunk check, combinational
+     - fetch chunk check, combinational, one fault bit per granule
 
 Verification
 ------------
@@ -485,4 +490,5 @@ Limits
   not known. The longest paths to watch are the A1 compare of the DTLB
   arrays and the superpage CAM into the leaf checks, and the ITLB CAM in
   F0 ahead of the I-cache index.
-* ``mmu_ifu_pmp_fault`` checks the first granule of a fetch chunk only.
+* An I-cache line is filled even when some of its granules are refused to
+  fetch, because PMP is judged when the bytes are delivered.

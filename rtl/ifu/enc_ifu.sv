@@ -23,7 +23,7 @@ module enc_ifu
     input  itlb_fill_t               mmu_ifu_itlb_fill_i,
     input  sfence_t                  mmu_ifu_sfence_i,
     output pmp_req_t                 ifu_mmu_pmp_o,
-    input  logic                     mmu_ifu_pmp_fault_i,
+    input  logic [FETCH_GRANULES-1:0] mmu_ifu_pmp_fault_i,
     output iline_req_t               ifu_dcu_iline_o,
     input  logic                     dcu_ifu_iline_ready_i,
     input  iline_resp_t              dcu_ifu_iline_i,
@@ -374,9 +374,10 @@ module enc_ifu
   end
 
   // Without translation, bits above the physical address fault. A page
-  // fault comes before the access faults of I/O space and PMP.
+  // fault comes before the access faults of I/O space and PMP, and PMP is
+  // judged per granule in F2.
   assign f1_fault = (!f1_translate_q && (f1_chunk_q[CHUNK_W-1:PADDR_W-CHUNK_OFF_W] != '0))
-                    || f1_page_fault_q || (f1_paddr < IO_LIMIT) || mmu_ifu_pmp_fault_i;
+                    || f1_page_fault_q || (f1_paddr < IO_LIMIT);
   assign f1_cause = f1_page_fault_q ? f1_page_cause_q : EXC_INSTR_ACCESS;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,6 +419,7 @@ module enc_ifu
   chunk_t                    f2_next_q;
   logic                      f2_hit_q;
   logic                      f2_fault_q;
+  logic [FETCH_GRANULES-1:0] f2_pmp_fault_q;
   exc_cause_e                f2_cause_q;
   line_t                     f2_line_q;
   logic                      f2_filled_q;
@@ -450,6 +452,7 @@ module enc_ifu
       f2_next_q      <= f1_chunk_q + 1'b1;
       f2_hit_q       <= f1_way_hit != '0;
       f2_fault_q     <= f1_fault;
+      f2_pmp_fault_q <= mmu_ifu_pmp_fault_i;
       f2_cause_q     <= f1_cause;
       f2_line_q      <= f1_paddr[PADDR_W-1:LINE_OFF_W];
       f2_data_q      <= f1_data;
@@ -489,7 +492,25 @@ module enc_ifu
     end
   end
 
-  assign fault = f2_fault_q || (!f2_hit_q && (miss_error_hit != '0));
+  // PMP: a refused first granule faults the packet, a refused later one
+  // cuts the packet before it, and the chunk is fetched again from there
+  logic [FETCH_GRANULES-1:0] pmp_ahead;
+  logic                      pmp_first;
+  logic                      pmp_cut;
+  logic [4:0]                pmp_cut_at;
+
+  always_comb begin
+    pmp_ahead  = f2_pmp_fault_q & ({FETCH_GRANULES{1'b1}} << expect_pc_q[CHUNK_OFF_W-1:2]);
+    pmp_first  = pmp_ahead[expect_pc_q[CHUNK_OFF_W-1:2]];
+    pmp_cut_at = 5'd16;
+    for (int g = FETCH_GRANULES - 1; g >= 0; g--) begin
+      if (pmp_ahead[g]) begin
+        pmp_cut_at = 5'(4 * g);
+      end
+    end
+  end
+
+  assign fault = f2_fault_q || pmp_first || (!f2_hit_q && (miss_error_hit != '0));
   assign deliver       = !restart && f2_valid_q && chunk_match && (f2_hit_q || fault)
                          && check_known && out_free;
   assign fault_deliver = deliver && fault;
@@ -566,6 +587,7 @@ module enc_ifu
     packet.last = 5'd16;
     packet.exc.valid = fault;
     packet.exc.cause = f2_fault_q ? f2_cause_q : EXC_INSTR_ACCESS;
+    pmp_cut = 1'b0;
     packet.pred_kind = check_entry.br_kind;
     packet.pred_target = check_entry.target;
     packet.meta = check_entry.meta;
@@ -604,6 +626,14 @@ module enc_ifu
         packet_final = 1'b1;
       end
     end
+
+    if (!fault && (pmp_cut_at < packet.last)) begin
+      pmp_cut            = 1'b1;
+      packet.last        = pmp_cut_at;
+      packet.pred_taken  = 1'b0;
+      packet_final       = 1'b0;
+      tail_next          = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -628,7 +658,9 @@ module enc_ifu
         out_valid_q    <= 1'b1;
         tail_pending_q <= tail_next;
         tail_last_q    <= tail_last_next;
-        if (packet_final) begin
+        if (pmp_cut) begin
+          expect_pc_q <= {f2_chunk_q, pmp_cut_at[CHUNK_OFF_W-1:0]};
+        end else if (packet_final) begin
           check_ptr_q <= check_ptr_q + 1'b1;
           expect_pc_q <= check_entry.taken ? check_entry.target : check_entry.end_pc;
         end else begin

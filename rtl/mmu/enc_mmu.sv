@@ -32,7 +32,7 @@ module enc_mmu
   input  itlb_req_t                         ifu_mmu_itlb_req_i,
   output itlb_fill_t                        mmu_ifu_itlb_fill_o,
   input  pmp_req_t                          ifu_mmu_pmp_i,
-  output logic                              mmu_ifu_pmp_fault_o
+  output logic [FETCH_GRANULES-1:0]         mmu_ifu_pmp_fault_o
 );
 
   // ==========================================================================
@@ -405,20 +405,22 @@ module enc_mmu
   // ==========================================================================
   // FETCH
   // ==========================================================================
-  logic fetch_allow;
+  // Every granule of the chunk; fetch from I/O space is refused as well
+  for (genvar g = 0; g < FETCH_GRANULES; g++) begin : g_fetch
+    logic allow;
 
-  enc_mmu_pmp_check u_pmp_fetch (
-    .cfg_i    (pmp_cfg_q),
-    .addr_i   (pmp_addr_q),
-    .paddr_i  (ifu_mmu_pmp_i.paddr),
-    .priv_i   (gct_csr_i.priv),
-    .access_i (ACCESS_EXEC),
-    .allow_o  (fetch_allow)
-  );
+    enc_mmu_pmp_check u_pmp_fetch (
+      .cfg_i    (pmp_cfg_q),
+      .addr_i   (pmp_addr_q),
+      .paddr_i  (ifu_mmu_pmp_i.paddr | paddr_t'(4 * g)),
+      .priv_i   (gct_csr_i.priv),
+      .access_i (ACCESS_EXEC),
+      .allow_o  (allow)
+    );
 
-  // Fetch from I/O space is refused as well
-  assign mmu_ifu_pmp_fault_o = ifu_mmu_pmp_i.valid
-                               && (!fetch_allow || (ifu_mmu_pmp_i.paddr < IO_LIMIT));
+    assign mmu_ifu_pmp_fault_o[g] = ifu_mmu_pmp_i.valid
+                                    && (!allow || (ifu_mmu_pmp_i.paddr < IO_LIMIT));
+  end
 
   always_comb begin
     mmu_ifu_itlb_fill_o           = '0;

@@ -14,6 +14,8 @@ module tb_ifu;
   localparam logic [63:0] BOOT_ADDR = 64'h8000_0100;
   localparam logic [63:0] IO_TARGET = 64'h4000_0120;
   localparam logic [3:0] PMP_PAGE = 4'hE;
+  // In this page PMP refuses bytes 8 to 15 of the chunks at offset 0x30
+  localparam logic [3:0] GRANULE_PAGE = 4'hD;
   localparam logic [3:0] ERROR_PAGE = 4'hF;
   localparam int unsigned LATENCY_AT = 2500;
   localparam int unsigned RANDOM_AT = 4000;
@@ -42,7 +44,7 @@ module tb_ifu;
   itlb_fill_t    itlb_fill;
   sfence_t       sfence;
   pmp_req_t      pmp;
-  logic          pmp_fault;
+  logic [FETCH_GRANULES-1:0] pmp_fault;
   iline_req_t    iline;
   logic          iline_ready;
   iline_resp_t   iline_resp;
@@ -100,7 +102,21 @@ module tb_ifu;
     end
   endtask
 
-  assign pmp_fault = pmp.valid && ({16'b0, pmp.paddr} >= MEM_BASE) && (pmp.paddr[15:12] == PMP_PAGE);
+  // Offset of the first refused granule of a chunk, 16 when there is none
+  function automatic int granule_cut(logic [63:0] chunk);
+    if ((chunk >= MEM_BASE) && (chunk[15:12] == GRANULE_PAGE) && (chunk[7:4] == 4'h3)) begin
+      return 8;
+    end
+    return 16;
+  endfunction
+
+  always_comb begin
+    for (int g = 0; g < FETCH_GRANULES; g++) begin
+      pmp_fault[g] = pmp.valid && ({16'b0, pmp.paddr} >= MEM_BASE)
+                     && ((pmp.paddr[15:12] == PMP_PAGE)
+                         || (4 * g >= granule_cut({16'b0, pmp.paddr})));
+    end
+  end
 
   // ==========================================================================
   // EXPECTED PACKETS
@@ -121,6 +137,7 @@ module tb_ifu;
   int      cycle;
   int      packets;
   int      fault_packets;
+  int      cut_packets;
   int      pred_packets;
 
   // Cut one FTQ entry into the chunks the IDU must see
@@ -143,8 +160,17 @@ module tb_ifu;
       item.last        = ((stop - chunk) > 64'd16) ? 16 : int'(stop - chunk);
       item.pred        = entry.taken && (entry.br_pc[63:4] == chunk[63:4]);
       item.pred_offset = int'(entry.br_pc[3:0]);
-      item.exc         = fetch_fault(chunk);
+      item.exc         = fetch_fault(chunk) || (item.first >= granule_cut(chunk));
       item.serial      = entry.meta.ghist;
+      if (!item.exc && (granule_cut(chunk) < item.last)) begin
+        // Cut before the refused granule, then a fault from there
+        item.last  = granule_cut(chunk);
+        item.pred  = 1'b0;
+        cut_packets++;
+        expected.push_back(item);
+        item.first = granule_cut(chunk);
+        item.exc   = 1'b1;
+      end
       expected.push_back(item);
       if (item.exc) begin
         expect_stopped = 1'b1;
@@ -340,6 +366,7 @@ module tb_ifu;
     errors            = 0;
     packets           = 0;
     fault_packets     = 0;
+    cut_packets       = 0;
     pred_packets      = 0;
     cycle             = 0;
     line_requests     = 0;
@@ -628,6 +655,11 @@ module tb_ifu;
     $display("packets while the IDU is always ready: %0d in %0d cycles", stream_packets,
              RANDOM_AT - LATENCY_AT);
     $display("FTQ offers refused during the tag walks: %0d", walk_probes);
+    $display("packets cut before a refused PMP granule: %0d", cut_packets);
+    if (cut_packets == 0) begin
+      $error("no packet was cut before a refused PMP granule");
+      errors++;
+    end
 
     // Each probe loses three cycles to the redirect; the rest stream one chunk a cycle
     if (stream_packets < int'(RANDOM_AT - LATENCY_AT) - 4 * int'((RANDOM_AT - LATENCY_AT) / 100)) begin

@@ -48,7 +48,7 @@ module tb_mmu;
   itlb_req_t                      itlb_req;
   itlb_fill_t                     itlb_fill;
   pmp_req_t                       fetch_pmp;
-  logic                           fetch_fault;
+  logic [FETCH_GRANULES-1:0]      fetch_fault;
 
   enc_mmu dut (
     .clk_i                  (clk),
@@ -618,17 +618,21 @@ module tb_mmu;
     end
   endtask
 
+  // A 16-byte chunk, answered per granule
   task automatic fetch(longint unsigned paddr);
-    bit want;
+    logic [FETCH_GRANULES-1:0] want;
+    paddr = paddr & ~64'hf;
     @(posedge clk);
     fetch_pmp.valid <= 1'b1;
     fetch_pmp.paddr <= paddr[PADDR_W-1:0];
     @(negedge clk);
-    want = !ref_pmp.granule(paddr, int'(gct_csr.priv), 2) || (paddr < 64'h8000_0000);
+    for (int g = 0; g < FETCH_GRANULES; g++) begin
+      want[g] = !ref_pmp.granule(paddr + 4 * g, int'(gct_csr.priv), 2) || (paddr < 64'h8000_0000);
+    end
     checks++;
     if (fetch_fault != want) begin
       errors++;
-      $error("fetch %012h: fault %0d, expected %0d", paddr, fetch_fault, want);
+      $error("fetch %012h: fault %b, expected %b", paddr, fetch_fault, want);
     end
     @(posedge clk);
     fetch_pmp <= '0;
