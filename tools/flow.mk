@@ -16,6 +16,7 @@ ELAB_RUN     = gatesyn lint --rules chip --no-latches -D SYNTHESIS \
 
 # SYNTHESIS
 SYNTH_RUN    = gatesyn tools/synth.tcl
+SYNTH_UNIT_RUN = gatesyn tools/synth_unit.tcl
 AREA_SHARE   = python3 tools/area_share.py
 
 # EQUIVALENCE
