@@ -10,7 +10,7 @@ UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth model mutants clean test-units test-top summary
+.PHONY: all lint test elab synth synth-unit model mutants clean test-units test-top summary
 
 all: lint test elab
 
@@ -96,6 +96,15 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) $(CORE_F) $(BUILD)/synth
 	$(AREA_SHARE) $(BUILD)/synth/area.rpt | tee $(BUILD)/synth/area_share.txt
+
+# One unit alone with the port budget of syn/unit_constraints.sdc, for
+# example make synth-unit UNIT=mmu
+UNIT ?= mmu
+synth-unit:
+	@mkdir -p $(BUILD)/synth_$(UNIT)
+	@printf -- '-f rtl/common/enc_common.f\n-f rtl/$(UNIT)/enc_$(UNIT).f\n' > $(BUILD)/synth_$(UNIT)/files.f
+	$(SYNTH_UNIT_RUN) enc_$(UNIT) $(BUILD)/synth_$(UNIT)/files.f syn/unit_constraints.sdc \
+	  $(BUILD)/synth_$(UNIT) 2>&1 | tee $(BUILD)/synth_$(UNIT)/synth.log
 
 -include model/model.mk
 

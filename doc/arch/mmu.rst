@@ -478,6 +478,15 @@ a miss carries no fault, that a PTE read stays on the port until taken
 and is doubleword aligned, that done is one cycle long and that no ITLB
 fill follows a fence request.
 
+``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
+with 500 ps on each side of its ports. It gives 47,784 cells, 6,516 of them
+flops, and an area of 10,704 square microns, and meets 2.5 ns by the
+layout estimate with 9 ps to spare. The longest path is the combinational
+fetch check from ``ifu_mmu_pmp`` to ``mmu_ifu_pmp_fault``, now four granule
+checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 66 ps to spare, and
+the longest path between flops (the M1 lookup into a walker's start) 198
+ps.
+
 The top-level programs ``sort`` in S mode with Sv39 and ``loadstore`` in U
 mode with Sv48 matched Spike on every commit, with the mode-switching start
 code of the top-level environment.
@@ -486,9 +495,7 @@ Limits
 ------
 
 * An STA that misses the DTLB costs a refetch of its group.
-* Synthesis of the new MMU has not been run, so its timing and area are
-  not known. The longest paths to watch are the A1 compare of the DTLB
-  arrays and the superpage CAM into the leaf checks, and the ITLB CAM in
-  F0 ahead of the I-cache index.
+* The ITLB CAM in F0 ahead of the I-cache index has not been timed, since
+  the IFU has not been synthesized with it.
 * An I-cache line is filled even when some of its granules are refused to
   fetch, because PMP is judged when the bytes are delivered.
