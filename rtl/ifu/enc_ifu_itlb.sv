@@ -2,42 +2,42 @@
 module enc_ifu_itlb
   import enc_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Only privilege and satp are read
-  input  csr_state_t            gct_csr_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
+    // Only privilege and satp are read
+    input csr_state_t gct_csr_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // LOOKUP IN F0
-  input  vaddr_t                pc_i,
-  output logic                  translate_o,
-  output logic                  known_o,      // hit, recorded fault or no translation
-  output logic [PPN_W-1:0]      ppn_o,
-  output logic                  fault_o,
-  output exc_cause_e            cause_o,
+    // LOOKUP IN F0
+    input  vaddr_t                 pc_i,
+    output logic                   translate_o,
+    output logic                   known_o,      // hit, recorded fault or no translation
+    output logic       [PPN_W-1:0] ppn_o,
+    output logic                   fault_o,
+    output exc_cause_e             cause_o,
 
-  // MISS AND FILL
-  input  logic                  want_i,       // F0 would issue this address
-  input  logic                  clear_i,      // restart: forget the recorded fault
-  output itlb_req_t             ifu_mmu_itlb_req_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // Fetch needs only X and U of a leaf
-  input  itlb_fill_t            mmu_ifu_itlb_fill_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  sfence_t               mmu_ifu_sfence_i
+    // MISS AND FILL
+    input  logic       want_i,               // F0 would issue this address
+    input  logic       clear_i,              // restart: forget the recorded fault
+    output itlb_req_t  ifu_mmu_itlb_req_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Fetch needs only X and U of a leaf
+    input  itlb_fill_t mmu_ifu_itlb_fill_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  sfence_t    mmu_ifu_sfence_i
 );
 
-  localparam int unsigned ENTRIES   = 32;
-  localparam int unsigned IDX_W     = 5;
-  localparam int unsigned VPN_W     = PPN_W;
-  localparam int unsigned PART_W    = 9;
+  localparam int unsigned ENTRIES = 32;
+  localparam int unsigned IDX_W = 5;
+  localparam int unsigned VPN_W = PPN_W;
+  localparam int unsigned PART_W = 9;
 
   typedef struct packed {
     logic              valid;
     logic              g;
-    logic              piece;      // 1 GiB of a 512 GiB page
+    logic              piece;  // 1 GiB of a 512 GiB page
     page_size_e        size;
     logic [VPN_W-1:0]  vpn;
     logic [ASID_W-1:0] asid;
@@ -47,7 +47,7 @@ module enc_ifu_itlb
   } entry_t;
 
   entry_t [ENTRIES-1:0] entry_q;
-  logic [IDX_W-1:0]     victim_q;
+  logic   [  IDX_W-1:0] victim_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Each size compares its own part of the page number
@@ -66,18 +66,18 @@ module enc_ifu_itlb
   // ==========================================================================
   // LOOKUP
   // ==========================================================================
-  logic             sv48;
-  logic             canonical;
-  logic [VPN_W-1:0] vpn;
-  logic             hit;
+  logic               sv48;
+  logic               canonical;
+  logic   [VPN_W-1:0] vpn;
+  logic               hit;
   // verilator lint_off UNUSEDSIGNAL
   // The tag part of the hit entry is not needed past the compare
-  entry_t           hit_entry;
+  entry_t             hit_entry;
   // verilator lint_on UNUSEDSIGNAL
 
   assign translate_o = (gct_csr_i.satp_mode != SATP_MODE_BARE) && (gct_csr_i.priv != PRIV_M);
-  assign sv48        = (gct_csr_i.satp_mode == SATP_MODE_SV48);
-  assign vpn         = pc_i[PADDR_W-1:12];
+  assign sv48 = (gct_csr_i.satp_mode == SATP_MODE_SV48);
+  assign vpn = pc_i[PADDR_W-1:12];
   assign canonical   = sv48 ? ((pc_i[63:47] == '0) || (pc_i[63:47] == '1))
                             : ((pc_i[63:38] == '0) || (pc_i[63:38] == '1));
 
@@ -86,8 +86,9 @@ module enc_ifu_itlb
     hit       = 1'b0;
     hit_entry = entry_q[0];
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (entry_q[i].valid && page_match(entry_q[i], vpn, 1'b0)
-          && (entry_q[i].g || (entry_q[i].asid == gct_csr_i.satp_asid))) begin
+      if (entry_q[i].valid && page_match(
+              entry_q[i], vpn, 1'b0
+          ) && (entry_q[i].g || (entry_q[i].asid == gct_csr_i.satp_asid))) begin
         hit       = 1'b1;
         hit_entry = entry_q[i];
       end
@@ -96,11 +97,11 @@ module enc_ifu_itlb
 
   // A walk that ended in a fault fills nothing; its fault waits here for the
   // fetch that asked for it.
-  logic                   record_valid_q;
-  logic [VPN_W-1:0]       record_vpn_q;
-  logic [ASID_W-1:0]      record_asid_q;
-  exc_cause_e             record_cause_q;
-  logic                   record_hit;
+  logic                    record_valid_q;
+  logic       [ VPN_W-1:0] record_vpn_q;
+  logic       [ASID_W-1:0] record_asid_q;
+  exc_cause_e              record_cause_q;
+  logic                    record_hit;
 
   assign record_hit = record_valid_q && (record_vpn_q == vpn)
                       && (record_asid_q == gct_csr_i.satp_asid);
@@ -118,8 +119,7 @@ module enc_ifu_itlb
         cause_o = record_cause_q;
       end else if (hit) begin
         // S mode never runs code from a user page
-        fault_o = !hit_entry.x
-                  || ((gct_csr_i.priv == PRIV_U) ? !hit_entry.u : hit_entry.u);
+        fault_o = !hit_entry.x || ((gct_csr_i.priv == PRIV_U) ? !hit_entry.u : hit_entry.u);
         case (hit_entry.size)
           PAGE_4K: ppn_o = hit_entry.ppn;
           PAGE_2M: ppn_o = {hit_entry.ppn[PPN_W-1:PART_W], vpn[PART_W-1:0]};
@@ -140,10 +140,10 @@ module enc_ifu_itlb
   // ==========================================================================
   // FILL AND FENCE
   // ==========================================================================
-  logic [IDX_W-1:0]     fill_idx;
-  logic                 all_valid;
-  logic [ENTRIES-1:0]   fence_clear;
-  logic                 fill;
+  logic [  IDX_W-1:0] fill_idx;
+  logic               all_valid;
+  logic [ENTRIES-1:0] fence_clear;
+  logic               fill;
 
   assign fill = mmu_ifu_itlb_fill_i.valid && !mmu_ifu_itlb_fill_i.exc.valid;
 
@@ -162,8 +162,8 @@ module enc_ifu_itlb
     for (int i = 0; i < ENTRIES; i++) begin
       logic page;
       logic space;
-      page  = !mmu_ifu_sfence_i.has_addr
-              || page_match(entry_q[i], mmu_ifu_sfence_i.vaddr[PADDR_W-1:12], entry_q[i].piece);
+      page = !mmu_ifu_sfence_i.has_addr ||
+          page_match(entry_q[i], mmu_ifu_sfence_i.vaddr[PADDR_W-1:12], entry_q[i].piece);
       space = !mmu_ifu_sfence_i.has_asid
               || ((entry_q[i].asid == mmu_ifu_sfence_i.asid) && !entry_q[i].g);
       fence_clear[i] = mmu_ifu_sfence_i.valid && page && space;
@@ -182,15 +182,15 @@ module enc_ifu_itlb
       end
       if (fill) begin
         entry_q[fill_idx] <= '{
-          valid: 1'b1,
-          g:     mmu_ifu_itlb_fill_i.g,
-          piece: (mmu_ifu_itlb_fill_i.size == PAGE_512G),
-          size:  mmu_ifu_itlb_fill_i.size,
-          vpn:   mmu_ifu_itlb_fill_i.vaddr[PADDR_W-1:12],
-          asid:  mmu_ifu_itlb_fill_i.asid,
-          ppn:   mmu_ifu_itlb_fill_i.ppn,
-          x:     mmu_ifu_itlb_fill_i.x,
-          u:     mmu_ifu_itlb_fill_i.u
+            valid: 1'b1,
+            g: mmu_ifu_itlb_fill_i.g,
+            piece: (mmu_ifu_itlb_fill_i.size == PAGE_512G),
+            size: mmu_ifu_itlb_fill_i.size,
+            vpn: mmu_ifu_itlb_fill_i.vaddr[PADDR_W-1:12],
+            asid: mmu_ifu_itlb_fill_i.asid,
+            ppn: mmu_ifu_itlb_fill_i.ppn,
+            x: mmu_ifu_itlb_fill_i.x,
+            u: mmu_ifu_itlb_fill_i.u
         };
         if (all_valid) begin
           victim_q <= victim_q + 1'b1;

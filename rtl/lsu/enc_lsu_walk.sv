@@ -3,36 +3,36 @@ module enc_lsu_walk
   import enc_pkg::*;
   import enc_lsu_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // MMU
-  input  walk_req_t                             mmu_lsu_walk_req_i,
-  output logic                                  lsu_mmu_walk_ready_o,
-  output walk_resp_t                            lsu_mmu_walk_resp_o,
+    // MMU
+    input  walk_req_t  mmu_lsu_walk_req_i,
+    output logic       lsu_mmu_walk_ready_o,
+    output walk_resp_t lsu_mmu_walk_resp_o,
 
-  // PIPE SLOT: claimed a cycle before IS, the read enters A0 two cycles
-  // after IS
-  output logic                                  claim_o,
-  output logic                                  is_o,
-  output ls_op_t                                op_o,
-  output vaddr_t                                vaddr_o,
-  output logic [SETPRED_HASH_W-1:0]             hash_o,
-  input  walk_outcome_t [NUM_LS_PIPES-1:0]      outcome_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Only fills that complete an MSHR matter here
-  input  line_event_t                           dcu_event_i
-  // verilator lint_on UNUSEDSIGNAL
+    // PIPE SLOT: claimed a cycle before IS, the read enters A0 two cycles
+    // after IS
+    output logic                               claim_o,
+    output logic                               is_o,
+    output ls_op_t                             op_o,
+    output vaddr_t                             vaddr_o,
+    output logic          [SETPRED_HASH_W-1:0] hash_o,
+    input  walk_outcome_t [  NUM_LS_PIPES-1:0] outcome_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only fills that complete an MSHR matter here
+    input  line_event_t                        dcu_event_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned NUM_READS = 2;   // one per walker
+  localparam int unsigned NUM_READS = 2;  // one per walker
 
   typedef enum logic [2:0] {
     READ_EMPTY,
-    READ_READY,     // wants a pipe slot
-    READ_PIPE,      // between IS and A3
-    READ_MISS,      // waits for its MSHR's fill
-    READ_ERROR      // fill failed, error answer pending
+    READ_READY,  // wants a pipe slot
+    READ_PIPE,   // between IS and A3
+    READ_MISS,   // waits for its MSHR's fill
+    READ_ERROR   // fill failed, error answer pending
   } read_state_e;
 
   typedef struct packed {
@@ -46,11 +46,11 @@ module enc_lsu_walk
     logic id;
   } stage_t;
 
-  read_t [NUM_READS-1:0] read_q;
-  stage_t                is_q;
-  stage_t                rf_q;
-  stage_t                a0_q;
-  walk_resp_t            resp_q;
+  read_t      [NUM_READS-1:0] read_q;
+  stage_t                     is_q;
+  stage_t                     rf_q;
+  stage_t                     a0_q;
+  walk_resp_t                 resp_q;
 
   // ==========================================================================
   // REQUESTS
@@ -101,7 +101,7 @@ module enc_lsu_walk
     op_o.walk     = 1'b1;
     op_o.walk_id  = a0_q.id;
     vaddr_o       = VADDR_W'(read_q[a0_q.id].paddr);
-    hash_o        = read_q[a0_q.id].paddr[LINE_OFF_W +: SETPRED_HASH_W];
+    hash_o        = read_q[a0_q.id].paddr[LINE_OFF_W+:SETPRED_HASH_W];
   end
 
   // ==========================================================================

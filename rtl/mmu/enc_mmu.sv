@@ -3,36 +3,36 @@ module enc_mmu
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // BROADCASTS
-  // verilator lint_off UNUSEDSIGNAL
-  // The CSR state and flush carry fields for other units
-  input  csr_state_t                        gct_csr_i,
-  input  flush_t                            gct_flush_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // BROADCASTS
+    // verilator lint_off UNUSEDSIGNAL
+    // The CSR state and flush carry fields for other units
+    input csr_state_t gct_csr_i,
+    input flush_t     gct_flush_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // CSR BUS AND SFENCE
-  input  csr_bus_t                          gct_mmu_csr_i,
-  output xlen_t                             mmu_gct_csr_rdata_o,
-  input  sfence_t                           gct_mmu_sfence_i,
-  output logic                              mmu_gct_sfence_done_o,
-  output sfence_t                           mmu_ifu_sfence_o,
+    // CSR BUS AND SFENCE
+    input  csr_bus_t gct_mmu_csr_i,
+    output xlen_t    mmu_gct_csr_rdata_o,
+    input  sfence_t  gct_mmu_sfence_i,
+    output logic     mmu_gct_sfence_done_o,
+    output sfence_t  mmu_ifu_sfence_o,
 
-  // LOAD PIPES
-  input  tlb_req_t  [NUM_LS_PIPES-1:0]      lsu_mmu_req_i,
-  output tlb_resp_t [NUM_LS_PIPES-1:0]      mmu_lsu_resp_o,
-  output logic                              mmu_lsu_fill_o,
-  output walk_req_t                         mmu_lsu_walk_req_o,
-  input  logic                              lsu_mmu_walk_ready_i,
-  input  walk_resp_t                        lsu_mmu_walk_resp_i,
+    // LOAD PIPES
+    input  tlb_req_t   [NUM_LS_PIPES-1:0] lsu_mmu_req_i,
+    output tlb_resp_t  [NUM_LS_PIPES-1:0] mmu_lsu_resp_o,
+    output logic                          mmu_lsu_fill_o,
+    output walk_req_t                     mmu_lsu_walk_req_o,
+    input  logic                          lsu_mmu_walk_ready_i,
+    input  walk_resp_t                    lsu_mmu_walk_resp_i,
 
-  // FETCH
-  input  itlb_req_t                         ifu_mmu_itlb_req_i,
-  output itlb_fill_t                        mmu_ifu_itlb_fill_o,
-  input  pmp_req_t                          ifu_mmu_pmp_i,
-  output logic [FETCH_GRANULES-1:0]         mmu_ifu_pmp_fault_o
+    // FETCH
+    input  itlb_req_t                       ifu_mmu_itlb_req_i,
+    output itlb_fill_t                      mmu_ifu_itlb_fill_o,
+    input  pmp_req_t                        ifu_mmu_pmp_i,
+    output logic       [FETCH_GRANULES-1:0] mmu_ifu_pmp_fault_o
 );
 
   // ==========================================================================
@@ -40,8 +40,8 @@ module enc_mmu
   // ==========================================================================
   localparam int unsigned CFG_PER_CSR = XLEN / 8;
 
-  pmp_cfg_t [NUM_PMP-1:0]                  pmp_cfg_q;
-  logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0]  pmp_addr_q;
+  pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_q;
+  logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_q;
 
   function automatic pmp_cfg_t legal_cfg(logic [7:0] value);
     pmp_cfg_t cfg;
@@ -78,7 +78,7 @@ module enc_mmu
     end else begin
       for (int i = 0; i < NUM_PMP; i++) begin
         if (cfg_write[i]) begin
-          pmp_cfg_q[i] <= legal_cfg(gct_mmu_csr_i.wdata[(i % CFG_PER_CSR)*8 +: 8]);
+          pmp_cfg_q[i] <= legal_cfg(gct_mmu_csr_i.wdata[(i%CFG_PER_CSR)*8+:8]);
         end
         if (addr_write[i]) begin
           pmp_addr_q[i] <= gct_mmu_csr_i.wdata[PMP_ADDR_W-1:0];
@@ -92,7 +92,7 @@ module enc_mmu
     mmu_gct_csr_rdata_o = '0;
     for (int i = 0; i < NUM_PMP; i++) begin
       if (gct_mmu_csr_i.addr == ((i < CFG_PER_CSR) ? CSR_PMPCFG0 : CSR_PMPCFG2)) begin
-        mmu_gct_csr_rdata_o[(i % CFG_PER_CSR)*8 +: 8] = pmp_cfg_q[i];
+        mmu_gct_csr_rdata_o[(i%CFG_PER_CSR)*8+:8] = pmp_cfg_q[i];
       end
       if (gct_mmu_csr_i.addr == CSR_PMPADDR0 + 12'(i)) begin
         mmu_gct_csr_rdata_o = XLEN'(pmp_addr_q[i]);
@@ -103,28 +103,28 @@ module enc_mmu
   // ==========================================================================
   // SFENCE.VMA
   // ==========================================================================
-  fence_op_t             fence;
-  logic                  fence_busy;
-  logic                  fence_done;
-  logic                  dtlb_sweep_read;
-  logic [DTLB_SET_W-1:0] dtlb_sweep_set;
-  logic                  l2_sweep_read;
-  logic [L2_SET_W-1:0]   l2_sweep_set;
-  logic                  walkers_idle;
+  fence_op_t                  fence;
+  logic                       fence_busy;
+  logic                       fence_done;
+  logic                       dtlb_sweep_read;
+  logic      [DTLB_SET_W-1:0] dtlb_sweep_set;
+  logic                       l2_sweep_read;
+  logic      [  L2_SET_W-1:0] l2_sweep_set;
+  logic                       walkers_idle;
 
   enc_mmu_fence u_fence (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .gct_mmu_sfence_i (gct_mmu_sfence_i),
-    .walkers_idle_i   (walkers_idle),
-    .fence_o          (fence),
-    .busy_o           (fence_busy),
-    .dtlb_read_o      (dtlb_sweep_read),
-    .dtlb_set_o       (dtlb_sweep_set),
-    .l2_read_o        (l2_sweep_read),
-    .l2_set_o         (l2_sweep_set),
-    .done_o           (fence_done),
-    .ifu_sfence_o     (mmu_ifu_sfence_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .gct_mmu_sfence_i(gct_mmu_sfence_i),
+      .walkers_idle_i  (walkers_idle),
+      .fence_o         (fence),
+      .busy_o          (fence_busy),
+      .dtlb_read_o     (dtlb_sweep_read),
+      .dtlb_set_o      (dtlb_sweep_set),
+      .l2_read_o       (l2_sweep_read),
+      .l2_set_o        (l2_sweep_set),
+      .done_o          (fence_done),
+      .ifu_sfence_o    (mmu_ifu_sfence_o)
   );
 
   assign mmu_gct_sfence_done_o = fence_done;
@@ -132,37 +132,37 @@ module enc_mmu
   // ==========================================================================
   // MISSES, WALKS AND THE FILL STAGE
   // ==========================================================================
-  logic [NUM_LS_PIPES-1:0] ls_miss;
-  vpn_t [NUM_LS_PIPES-1:0] ls_miss_vpn;
-  logic                    fill_valid;
-  result_e                 fill_result;
-  leaf_t                   fill_leaf;
-  logic [NUM_SLOTS-1:0]    fill_slots;
-  vaddr_t                  fill_vaddr;
+  logic    [NUM_LS_PIPES-1:0] ls_miss;
+  vpn_t    [NUM_LS_PIPES-1:0] ls_miss_vpn;
+  logic                       fill_valid;
+  result_e                    fill_result;
+  leaf_t                      fill_leaf;
+  logic    [   NUM_SLOTS-1:0] fill_slots;
+  vaddr_t                     fill_vaddr;
 
   enc_mmu_miss u_miss (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .gct_csr_i            (gct_csr_i),
-    .fence_i              (fence),
-    .fence_busy_i         (fence_busy),
-    .fence_kill_i         (gct_mmu_sfence_i.valid),
-    .l2_sweep_read_i      (l2_sweep_read),
-    .l2_sweep_set_i       (l2_sweep_set),
-    .walkers_idle_o       (walkers_idle),
-    .ls_miss_i            (ls_miss),
-    .ls_miss_vpn_i        (ls_miss_vpn),
-    .ifu_mmu_itlb_req_i   (ifu_mmu_itlb_req_i),
-    .pmp_cfg_i            (pmp_cfg_q),
-    .pmp_addr_i           (pmp_addr_q),
-    .mmu_lsu_walk_req_o   (mmu_lsu_walk_req_o),
-    .lsu_mmu_walk_ready_i (lsu_mmu_walk_ready_i),
-    .lsu_mmu_walk_resp_i  (lsu_mmu_walk_resp_i),
-    .fill_valid_o         (fill_valid),
-    .fill_result_o        (fill_result),
-    .fill_leaf_o          (fill_leaf),
-    .fill_slots_o         (fill_slots),
-    .fill_vaddr_o         (fill_vaddr)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .gct_csr_i           (gct_csr_i),
+      .fence_i             (fence),
+      .fence_busy_i        (fence_busy),
+      .fence_kill_i        (gct_mmu_sfence_i.valid),
+      .l2_sweep_read_i     (l2_sweep_read),
+      .l2_sweep_set_i      (l2_sweep_set),
+      .walkers_idle_o      (walkers_idle),
+      .ls_miss_i           (ls_miss),
+      .ls_miss_vpn_i       (ls_miss_vpn),
+      .ifu_mmu_itlb_req_i  (ifu_mmu_itlb_req_i),
+      .pmp_cfg_i           (pmp_cfg_q),
+      .pmp_addr_i          (pmp_addr_q),
+      .mmu_lsu_walk_req_o  (mmu_lsu_walk_req_o),
+      .lsu_mmu_walk_ready_i(lsu_mmu_walk_ready_i),
+      .lsu_mmu_walk_resp_i (lsu_mmu_walk_resp_i),
+      .fill_valid_o        (fill_valid),
+      .fill_result_o       (fill_result),
+      .fill_leaf_o         (fill_leaf),
+      .fill_slots_o        (fill_slots),
+      .fill_vaddr_o        (fill_vaddr)
   );
 
   logic fill_ls;
@@ -189,53 +189,53 @@ module enc_mmu
   // ==========================================================================
   // DTLBS
   // ==========================================================================
-  tlb_req_t [NUM_LS_PIPES-1:0]              a1_req_q;
-  logic     [NUM_LS_PIPES-1:0]              a0_valid;
+  tlb_req_t [NUM_LS_PIPES-1:0]                 a1_req_q;
+  logic     [NUM_LS_PIPES-1:0]                 a0_valid;
   logic     [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set;
-  vpn_t     [NUM_LS_PIPES-1:0]              a1_vpn;
-  logic     [NUM_LS_PIPES-1:0]              dtlb_hit;
-  ppn_t     [NUM_LS_PIPES-1:0]              dtlb_ppn;
-  perm_t    [NUM_LS_PIPES-1:0]              dtlb_perm;
-  logic     [NUM_LS_PIPES-1:0]              stlb_hit;
-  ppn_t     [NUM_LS_PIPES-1:0]              stlb_ppn;
-  perm_t    [NUM_LS_PIPES-1:0]              stlb_perm;
+  vpn_t     [NUM_LS_PIPES-1:0]                 a1_vpn;
+  logic     [NUM_LS_PIPES-1:0]                 dtlb_hit;
+  ppn_t     [NUM_LS_PIPES-1:0]                 dtlb_ppn;
+  perm_t    [NUM_LS_PIPES-1:0]                 dtlb_perm;
+  logic     [NUM_LS_PIPES-1:0]                 stlb_hit;
+  ppn_t     [NUM_LS_PIPES-1:0]                 stlb_ppn;
+  perm_t    [NUM_LS_PIPES-1:0]                 stlb_perm;
 
   always_comb begin
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       a0_valid[p] = lsu_mmu_req_i[p].valid;
-      a0_set[p]   = lsu_mmu_req_i[p].vaddr[12 +: DTLB_SET_W];
+      a0_set[p]   = lsu_mmu_req_i[p].vaddr[12+:DTLB_SET_W];
       a1_vpn[p]   = a1_req_q[p].vaddr[PADDR_W-1:12];
     end
   end
 
   enc_mmu_dtlb u_dtlb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .a0_valid_i   (a0_valid),
-    .a0_set_i     (a0_set),
-    .a1_vpn_i     (a1_vpn),
-    .a1_asid_i    (gct_csr_i.satp_asid),
-    .a1_hit_o     (dtlb_hit),
-    .a1_ppn_o     (dtlb_ppn),
-    .a1_perm_o    (dtlb_perm),
-    .fill_valid_i (fill_ls_leaf && (fill_leaf.size == PAGE_4K)),
-    .fill_leaf_i  (fill_leaf),
-    .fence_i      (fence),
-    .sweep_read_i (dtlb_sweep_read),
-    .sweep_set_i  (dtlb_sweep_set)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .a0_valid_i  (a0_valid),
+      .a0_set_i    (a0_set),
+      .a1_vpn_i    (a1_vpn),
+      .a1_asid_i   (gct_csr_i.satp_asid),
+      .a1_hit_o    (dtlb_hit),
+      .a1_ppn_o    (dtlb_ppn),
+      .a1_perm_o   (dtlb_perm),
+      .fill_valid_i(fill_ls_leaf && (fill_leaf.size == PAGE_4K)),
+      .fill_leaf_i (fill_leaf),
+      .fence_i     (fence),
+      .sweep_read_i(dtlb_sweep_read),
+      .sweep_set_i (dtlb_sweep_set)
   );
 
   enc_mmu_stlb u_stlb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .a1_vpn_i     (a1_vpn),
-    .a1_asid_i    (gct_csr_i.satp_asid),
-    .a1_hit_o     (stlb_hit),
-    .a1_ppn_o     (stlb_ppn),
-    .a1_perm_o    (stlb_perm),
-    .fill_valid_i (fill_ls_leaf && (fill_leaf.size != PAGE_4K)),
-    .fill_leaf_i  (fill_leaf),
-    .fence_i      (fence)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .a1_vpn_i    (a1_vpn),
+      .a1_asid_i   (gct_csr_i.satp_asid),
+      .a1_hit_o    (stlb_hit),
+      .a1_ppn_o    (stlb_ppn),
+      .a1_perm_o   (stlb_perm),
+      .fill_valid_i(fill_ls_leaf && (fill_leaf.size != PAGE_4K)),
+      .fill_leaf_i (fill_leaf),
+      .fence_i     (fence)
   );
 
   // ==========================================================================
@@ -244,9 +244,9 @@ module enc_mmu
   // A walk that ends in a fault fills nothing, so the fault waits here for
   // the recycled access.
   typedef struct packed {
-    logic  valid;
-    logic  access;
-    vpn_t  vpn;
+    logic valid;
+    logic access;
+    vpn_t vpn;
     asid_t asid;
   } record_t;
 
@@ -258,13 +258,13 @@ module enc_mmu
       record_q      <= '0;
       record_next_q <= 1'b0;
     end else if (gct_flush_i.valid || fence_busy) begin
-      record_q      <= '0;
+      record_q <= '0;
     end else if (fill_ls && (fill_result != RESULT_LEAF)) begin
       record_q[record_next_q] <= '{
-        valid:  1'b1,
-        access: (fill_result == RESULT_ACCESS_FAULT),
-        vpn:    fill_leaf.vpn,
-        asid:   fill_leaf.asid
+          valid: 1'b1,
+          access : (fill_result == RESULT_ACCESS_FAULT),
+          vpn: fill_leaf.vpn,
+          asid: fill_leaf.asid
       };
       record_next_q <= !record_next_q;
     end
@@ -281,13 +281,13 @@ module enc_mmu
 
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
     typedef struct packed {
-      logic       valid;
-      logic       miss;
-      paddr_t     paddr;
-      exc_t       exc;
-      logic       store;
-      mem_size_e  size;
-      priv_e      priv;
+      logic      valid;
+      logic      miss;
+      paddr_t    paddr;
+      exc_t      exc;
+      logic      store;
+      mem_size_e size;
+      priv_e     priv;
     } a2_state_t;
 
     a2_state_t a1_next;
@@ -320,9 +320,9 @@ module enc_mmu
       logic  hit;
       ppn_t  ppn;
       perm_t perm;
-      hit  = dtlb_hit[p] || stlb_hit[p];
-      ppn  = dtlb_hit[p] ? dtlb_ppn[p] : stlb_ppn[p];
-      perm = dtlb_hit[p] ? dtlb_perm[p] : stlb_perm[p];
+      hit               = dtlb_hit[p] || stlb_hit[p];
+      ppn               = dtlb_hit[p] ? dtlb_ppn[p] : stlb_ppn[p];
+      perm              = dtlb_hit[p] ? dtlb_perm[p] : stlb_perm[p];
 
       a1_next           = '0;
       a1_next.valid     = a1_req_q[p].valid;
@@ -344,9 +344,9 @@ module enc_mmu
       end else if (fence_busy || !hit) begin
         a1_next.miss = 1'b1;
       end else begin
-        a1_next.paddr     = {ppn, a1_req_q[p].vaddr[11:0]};
-        a1_next.exc.valid = !leaf_allows(perm, a1_req_q[p].store, gct_csr_i.ls_priv,
-                                         gct_csr_i.sum, gct_csr_i.mxr);
+        a1_next.paddr = {ppn, a1_req_q[p].vaddr[11:0]};
+        a1_next.exc.valid =
+            !leaf_allows(perm, a1_req_q[p].store, gct_csr_i.ls_priv, gct_csr_i.sum, gct_csr_i.mxr);
       end
       a1_next.exc.valid = a1_next.exc.valid && a1_req_q[p].valid;
       a1_next.miss      = a1_next.miss && a1_req_q[p].valid;
@@ -365,26 +365,26 @@ module enc_mmu
     logic allow_high;
 
     enc_mmu_pmp_check u_pmp_low (
-      .cfg_i    (pmp_cfg_q),
-      .addr_i   (pmp_addr_q),
-      .paddr_i  (a2_q.paddr),
-      .priv_i   (a2_q.priv),
-      .access_i (a2_q.store ? ACCESS_WRITE : ACCESS_READ),
-      .allow_o  (allow_low)
+        .cfg_i   (pmp_cfg_q),
+        .addr_i  (pmp_addr_q),
+        .paddr_i (a2_q.paddr),
+        .priv_i  (a2_q.priv),
+        .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
+        .allow_o (allow_low)
     );
 
     enc_mmu_pmp_check u_pmp_high (
-      .cfg_i    (pmp_cfg_q),
-      .addr_i   (pmp_addr_q),
-      .paddr_i  (a2_q.paddr | paddr_t'(4)),
-      .priv_i   (a2_q.priv),
-      .access_i (a2_q.store ? ACCESS_WRITE : ACCESS_READ),
-      .allow_o  (allow_high)
+        .cfg_i   (pmp_cfg_q),
+        .addr_i  (pmp_addr_q),
+        .paddr_i (a2_q.paddr | paddr_t'(4)),
+        .priv_i  (a2_q.priv),
+        .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
+        .allow_o (allow_high)
     );
 
     always_comb begin
       logic pmp_fault;
-      pmp_fault = !allow_low || ((a2_q.size == SIZE_D) && !allow_high);
+      pmp_fault               = !allow_low || ((a2_q.size == SIZE_D) && !allow_high);
 
       mmu_lsu_resp_o[p]       = '0;
       mmu_lsu_resp_o[p].valid = a2_q.valid;
@@ -410,12 +410,12 @@ module enc_mmu
     logic allow;
 
     enc_mmu_pmp_check u_pmp_fetch (
-      .cfg_i    (pmp_cfg_q),
-      .addr_i   (pmp_addr_q),
-      .paddr_i  (ifu_mmu_pmp_i.paddr | paddr_t'(4 * g)),
-      .priv_i   (gct_csr_i.priv),
-      .access_i (ACCESS_EXEC),
-      .allow_o  (allow)
+        .cfg_i   (pmp_cfg_q),
+        .addr_i  (pmp_addr_q),
+        .paddr_i (ifu_mmu_pmp_i.paddr | paddr_t'(4 * g)),
+        .priv_i  (gct_csr_i.priv),
+        .access_i(ACCESS_EXEC),
+        .allow_o (allow)
     );
 
     assign mmu_ifu_pmp_fault_o[g] = ifu_mmu_pmp_i.valid
@@ -423,17 +423,17 @@ module enc_mmu
   end
 
   always_comb begin
-    mmu_ifu_itlb_fill_o           = '0;
-    mmu_ifu_itlb_fill_o.valid     = fill_valid && fill_slots[SLOT_FETCH];
-    mmu_ifu_itlb_fill_o.vaddr     = fill_vaddr;
-    mmu_ifu_itlb_fill_o.ppn       = fill_leaf.ppn;
-    mmu_ifu_itlb_fill_o.size      = fill_leaf.size;
-    mmu_ifu_itlb_fill_o.r         = fill_leaf.perm.r;
-    mmu_ifu_itlb_fill_o.w         = fill_leaf.perm.w;
-    mmu_ifu_itlb_fill_o.x         = fill_leaf.perm.x;
-    mmu_ifu_itlb_fill_o.u         = fill_leaf.perm.u;
-    mmu_ifu_itlb_fill_o.g         = fill_leaf.g;
-    mmu_ifu_itlb_fill_o.asid      = fill_leaf.asid;
+    mmu_ifu_itlb_fill_o = '0;
+    mmu_ifu_itlb_fill_o.valid = fill_valid && fill_slots[SLOT_FETCH];
+    mmu_ifu_itlb_fill_o.vaddr = fill_vaddr;
+    mmu_ifu_itlb_fill_o.ppn = fill_leaf.ppn;
+    mmu_ifu_itlb_fill_o.size = fill_leaf.size;
+    mmu_ifu_itlb_fill_o.r = fill_leaf.perm.r;
+    mmu_ifu_itlb_fill_o.w = fill_leaf.perm.w;
+    mmu_ifu_itlb_fill_o.x = fill_leaf.perm.x;
+    mmu_ifu_itlb_fill_o.u = fill_leaf.perm.u;
+    mmu_ifu_itlb_fill_o.g = fill_leaf.g;
+    mmu_ifu_itlb_fill_o.asid = fill_leaf.asid;
     mmu_ifu_itlb_fill_o.exc.valid = fill_result != RESULT_LEAF;
     mmu_ifu_itlb_fill_o.exc.cause = (fill_result == RESULT_ACCESS_FAULT) ? EXC_INSTR_ACCESS
                                                                           : EXC_INSTR_PAGE;

@@ -3,29 +3,29 @@ module enc_mmu_dtlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // LOOKUP: set read in A0, compare in A1
-  input  logic [NUM_LS_PIPES-1:0]             a0_valid_i,
-  input  logic [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set_i,
-  input  vpn_t [NUM_LS_PIPES-1:0]             a1_vpn_i,
-  input  asid_t                               a1_asid_i,
-  output logic [NUM_LS_PIPES-1:0]             a1_hit_o,
-  output ppn_t [NUM_LS_PIPES-1:0]             a1_ppn_o,
-  output perm_t [NUM_LS_PIPES-1:0]            a1_perm_o,
+    // LOOKUP: set read in A0, compare in A1
+    input  logic  [NUM_LS_PIPES-1:0]                 a0_valid_i,
+    input  logic  [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set_i,
+    input  vpn_t  [NUM_LS_PIPES-1:0]                 a1_vpn_i,
+    input  asid_t                                    a1_asid_i,
+    output logic  [NUM_LS_PIPES-1:0]                 a1_hit_o,
+    output ppn_t  [NUM_LS_PIPES-1:0]                 a1_ppn_o,
+    output perm_t [NUM_LS_PIPES-1:0]                 a1_perm_o,
 
-  // FILL
-  input  logic                                fill_valid_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Every fill here is a 4 KiB page
-  input  leaf_t                               fill_leaf_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // FILL
+    input logic  fill_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Every fill here is a 4 KiB page
+    input leaf_t fill_leaf_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // FENCE: start, then set reads through copy 0
-  input  fence_op_t                           fence_i,
-  input  logic                                sweep_read_i,
-  input  logic [DTLB_SET_W-1:0]               sweep_set_i
+    // FENCE: start, then set reads through copy 0
+    input fence_op_t                  fence_i,
+    input logic                       sweep_read_i,
+    input logic      [DTLB_SET_W-1:0] sweep_set_i
 );
 
   localparam int unsigned ENTRY_W = $bits(dtlb_entry_t);
@@ -39,14 +39,14 @@ module enc_mmu_dtlb
   // ==========================================================================
   // VALID, GLOBAL AND REPLACEMENT BITS
   // ==========================================================================
-  way_vec_t [DTLB_SETS-1:0] valid_q;
-  way_vec_t [DTLB_SETS-1:0] global_q;
-  logic     [DTLB_SETS-1:0] victim_q;
+  way_vec_t    [ DTLB_SETS-1:0] valid_q;
+  way_vec_t    [ DTLB_SETS-1:0] global_q;
+  logic        [ DTLB_SETS-1:0] victim_q;
 
   // Fill way: the first invalid way, else the set's round-robin bit
-  logic [DTLB_SET_W-1:0] fill_set;
-  logic                  fill_way;
-  dtlb_entry_t           fill_entry;
+  logic        [DTLB_SET_W-1:0] fill_set;
+  logic                         fill_way;
+  dtlb_entry_t                  fill_entry;
 
   assign fill_set = fill_leaf_i.vpn[DTLB_SET_W-1:0];
 
@@ -73,7 +73,7 @@ module enc_mmu_dtlb
   // ==========================================================================
   logic [NUM_LS_PIPES-1:0][DTLB_WAYS*ENTRY_W-1:0] rdata;
   logic [NUM_LS_PIPES-1:0]                        read_en;
-  logic [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0]        read_set;
+  logic [NUM_LS_PIPES-1:0][       DTLB_SET_W-1:0] read_set;
 
   always_comb begin
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
@@ -91,19 +91,19 @@ module enc_mmu_dtlb
       logic [ENTRY_W-1:0] way_rdata;
 
       enc_ram_1r1w #(
-        .DEPTH (RAM_DEPTH),
-        .WIDTH (ENTRY_W)
+          .DEPTH(RAM_DEPTH),
+          .WIDTH(ENTRY_W)
       ) u_array (
-        .clk_i   (clk_i),
-        .re_i    (read_en[p]),
-        .raddr_i (RAM_ADDR_W'(read_set[p])),
-        .rdata_o (way_rdata),
-        .we_i    (fill_valid_i && (fill_way == 1'(w))),
-        .waddr_i (RAM_ADDR_W'(fill_set)),
-        .wdata_i (fill_entry)
+          .clk_i  (clk_i),
+          .re_i   (read_en[p]),
+          .raddr_i(RAM_ADDR_W'(read_set[p])),
+          .rdata_o(way_rdata),
+          .we_i   (fill_valid_i && (fill_way == 1'(w))),
+          .waddr_i(RAM_ADDR_W'(fill_set)),
+          .wdata_i(fill_entry)
       );
 
-      assign rdata[p][w*ENTRY_W +: ENTRY_W] = way_rdata;
+      assign rdata[p][w*ENTRY_W+:ENTRY_W] = way_rdata;
     end
   end
 
@@ -154,9 +154,9 @@ module enc_mmu_dtlb
   // FENCE
   // ==========================================================================
   // A set read for the fence is compared in the next cycle on copy 0
-  logic                  sweep_cmp_q;
-  logic [DTLB_SET_W-1:0] sweep_set_q;
-  way_vec_t              sweep_clear;
+  logic                      sweep_cmp_q;
+  logic     [DTLB_SET_W-1:0] sweep_set_q;
+  way_vec_t                  sweep_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,9 +174,8 @@ module enc_mmu_dtlb
     dtlb_entry_t [DTLB_WAYS-1:0] row;
     row = rdata[0];
     for (int w = 0; w < DTLB_WAYS; w++) begin
-      sweep_clear[w] = sweep_cmp_q
-                       && fence_hits(fence_i, {row[w].tag, sweep_set_q}, row[w].asid,
-                                     a1_global_q[0][w]);
+      sweep_clear[w] = sweep_cmp_q &&
+          fence_hits(fence_i, {row[w].tag, sweep_set_q}, row[w].asid, a1_global_q[0][w]);
     end
   end
 

@@ -3,23 +3,23 @@ module enc_mmu_fence
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  sfence_t                 gct_mmu_sfence_i,
-  input  logic                    walkers_idle_i,
+    input sfence_t gct_mmu_sfence_i,
+    input logic    walkers_idle_i,
 
-  // TO THE TLBS
-  output fence_op_t               fence_o,
-  output logic                    busy_o,
-  output logic                    dtlb_read_o,
-  output logic [DTLB_SET_W-1:0]   dtlb_set_o,
-  output logic                    l2_read_o,
-  output logic [L2_SET_W-1:0]     l2_set_o,
+    // TO THE TLBS
+    output fence_op_t                  fence_o,
+    output logic                       busy_o,
+    output logic                       dtlb_read_o,
+    output logic      [DTLB_SET_W-1:0] dtlb_set_o,
+    output logic                       l2_read_o,
+    output logic      [  L2_SET_W-1:0] l2_set_o,
 
-  // HANDSHAKES
-  output logic                    done_o,
-  output sfence_t                 ifu_sfence_o
+    // HANDSHAKES
+    output logic    done_o,
+    output sfence_t ifu_sfence_o
 );
 
   typedef enum logic [1:0] {
@@ -28,13 +28,13 @@ module enc_mmu_fence
     FENCE_DRAIN
   } fence_state_e;
 
-  fence_state_e        state_q;
-  sfence_t             request_q;
-  logic                first_q;
-  logic [L2_SET_W-1:0] set_q;
+  fence_state_e                state_q;
+  sfence_t                     request_q;
+  logic                        first_q;
+  logic         [L2_SET_W-1:0] set_q;
 
-  logic sweep_all;
-  logic last_read;
+  logic                        sweep_all;
+  logic                        last_read;
 
   // An ASID fence without an address reads every set; one with an address
   // reads its own set once; a full fence reads nothing.
@@ -92,12 +92,11 @@ module enc_mmu_fence
 
   assign busy_o      = gct_mmu_sfence_i.valid || (state_q != FENCE_IDLE);
   assign l2_read_o   = sweeping;
-  assign l2_set_o    = request_q.has_addr ? request_q.vaddr[12 +: L2_SET_W] : set_q;
+  assign l2_set_o    = request_q.has_addr ? request_q.vaddr[12+:L2_SET_W] : set_q;
   assign dtlb_read_o = sweeping && (request_q.has_addr || (set_q < L2_SET_W'(DTLB_SETS)));
-  assign dtlb_set_o  = request_q.has_addr ? request_q.vaddr[12 +: DTLB_SET_W]
-                                          : set_q[DTLB_SET_W-1:0];
+  assign dtlb_set_o  = request_q.has_addr ? request_q.vaddr[12+:DTLB_SET_W] : set_q[DTLB_SET_W-1:0];
 
-  assign done_o = (state_q == FENCE_DRAIN) && walkers_idle_i;
+  assign done_o      = (state_q == FENCE_DRAIN) && walkers_idle_i;
 
   always_comb begin
     ifu_sfence_o       = request_q;

@@ -3,28 +3,28 @@ module enc_mmu_l2tlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // LOOKUP: set read in M0, compare in M1
-  input  logic                    m0_valid_i,
-  input  logic [L2_SET_W-1:0]     m0_set_i,
-  input  vpn_t                    m1_vpn_i,
-  input  asid_t                   m1_asid_i,
-  output logic                    m1_hit_o,
-  output leaf_t                   m1_leaf_o,
+    // LOOKUP: set read in M0, compare in M1
+    input  logic                 m0_valid_i,
+    input  logic  [L2_SET_W-1:0] m0_set_i,
+    input  vpn_t                 m1_vpn_i,
+    input  asid_t                m1_asid_i,
+    output logic                 m1_hit_o,
+    output leaf_t                m1_leaf_o,
 
-  // FILL
-  input  logic                    fill_valid_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Every fill here is a 4 KiB page
-  input  leaf_t                   fill_leaf_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // FILL
+    input logic  fill_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Every fill here is a 4 KiB page
+    input leaf_t fill_leaf_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // FENCE
-  input  fence_op_t               fence_i,
-  input  logic                    sweep_read_i,
-  input  logic [L2_SET_W-1:0]     sweep_set_i
+    // FENCE
+    input fence_op_t                fence_i,
+    input logic                     sweep_read_i,
+    input logic      [L2_SET_W-1:0] sweep_set_i
 );
 
   localparam int unsigned ENTRY_W = $bits(l2_entry_t);
@@ -34,13 +34,13 @@ module enc_mmu_l2tlb
   // ==========================================================================
   // VALID, GLOBAL AND REPLACEMENT BITS
   // ==========================================================================
-  way_vec_t [L2_SETS-1:0]               valid_q;
-  way_vec_t [L2_SETS-1:0]               global_q;
-  logic     [L2_SETS-1:0][L2_WAY_W-1:0] victim_q;
+  way_vec_t  [ L2_SETS-1:0]               valid_q;
+  way_vec_t  [ L2_SETS-1:0]               global_q;
+  logic      [ L2_SETS-1:0][L2_WAY_W-1:0] victim_q;
 
-  logic [L2_SET_W-1:0] fill_set;
-  logic [L2_WAY_W-1:0] fill_way;
-  l2_entry_t           fill_entry;
+  logic      [L2_SET_W-1:0]               fill_set;
+  logic      [L2_WAY_W-1:0]               fill_way;
+  l2_entry_t                              fill_entry;
 
   assign fill_set = fill_leaf_i.vpn[L2_SET_W-1:0];
 
@@ -65,9 +65,9 @@ module enc_mmu_l2tlb
   // ==========================================================================
   // ARRAY
   // ==========================================================================
-  logic                re;
-  logic [L2_SET_W-1:0] read_set;
-  l2_entry_t [L2_WAYS-1:0] row;
+  logic                     re;
+  logic      [L2_SET_W-1:0] read_set;
+  l2_entry_t [ L2_WAYS-1:0] row;
 
   assign re       = m0_valid_i || sweep_read_i;
   assign read_set = sweep_read_i ? sweep_set_i : m0_set_i;
@@ -76,16 +76,16 @@ module enc_mmu_l2tlb
     logic [ENTRY_W-1:0] way_rdata;
 
     enc_ram_1r1w #(
-      .DEPTH (L2_SETS),
-      .WIDTH (ENTRY_W)
+        .DEPTH(L2_SETS),
+        .WIDTH(ENTRY_W)
     ) u_array (
-      .clk_i   (clk_i),
-      .re_i    (re),
-      .raddr_i (read_set),
-      .rdata_o (way_rdata),
-      .we_i    (fill_valid_i && (fill_way == L2_WAY_W'(w))),
-      .waddr_i (fill_set),
-      .wdata_i (fill_entry)
+        .clk_i  (clk_i),
+        .re_i   (re),
+        .raddr_i(read_set),
+        .rdata_o(way_rdata),
+        .we_i   (fill_valid_i && (fill_way == L2_WAY_W'(w))),
+        .waddr_i(fill_set),
+        .wdata_i(fill_entry)
     );
 
     assign row[w] = way_rdata;
@@ -128,9 +128,9 @@ module enc_mmu_l2tlb
   // ==========================================================================
   // FENCE
   // ==========================================================================
-  logic                sweep_cmp_q;
-  logic [L2_SET_W-1:0] sweep_set_q;
-  way_vec_t            sweep_clear;
+  logic                    sweep_cmp_q;
+  logic     [L2_SET_W-1:0] sweep_set_q;
+  way_vec_t                sweep_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,9 +146,8 @@ module enc_mmu_l2tlb
 
   always_comb begin
     for (int w = 0; w < L2_WAYS; w++) begin
-      sweep_clear[w] = sweep_cmp_q
-                       && fence_hits(fence_i, {row[w].tag, sweep_set_q}, row[w].asid,
-                                     m1_global_q[w]);
+      sweep_clear[w] = sweep_cmp_q &&
+          fence_hits(fence_i, {row[w].tag, sweep_set_q}, row[w].asid, m1_global_q[w]);
     end
   end
 

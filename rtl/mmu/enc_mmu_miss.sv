@@ -3,51 +3,51 @@ module enc_mmu_miss
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Only privilege and satp are read
-  input  csr_state_t                            gct_csr_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
+    // Only privilege and satp are read
+    input csr_state_t gct_csr_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // FENCE
-  input  fence_op_t                             fence_i,
-  input  logic                                  fence_busy_i,
-  input  logic                                  fence_kill_i,
-  input  logic                                  l2_sweep_read_i,
-  input  logic [L2_SET_W-1:0]                   l2_sweep_set_i,
-  output logic                                  walkers_idle_o,
+    // FENCE
+    input  fence_op_t                fence_i,
+    input  logic                     fence_busy_i,
+    input  logic                     fence_kill_i,
+    input  logic                     l2_sweep_read_i,
+    input  logic      [L2_SET_W-1:0] l2_sweep_set_i,
+    output logic                     walkers_idle_o,
 
-  // MISSES
-  input  logic [NUM_LS_PIPES-1:0]               ls_miss_i,
-  input  vpn_t [NUM_LS_PIPES-1:0]               ls_miss_vpn_i,
-  input  itlb_req_t                             ifu_mmu_itlb_req_i,
+    // MISSES
+    input logic      [NUM_LS_PIPES-1:0] ls_miss_i,
+    input vpn_t      [NUM_LS_PIPES-1:0] ls_miss_vpn_i,
+    input itlb_req_t                    ifu_mmu_itlb_req_i,
 
-  // PMP OF THE PTE READS
-  input  pmp_cfg_t [NUM_PMP-1:0]                pmp_cfg_i,
-  input  logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
+    // PMP OF THE PTE READS
+    input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
+    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
 
-  // PTE READS THROUGH LS1
-  output walk_req_t                             mmu_lsu_walk_req_o,
-  input  logic                                  lsu_mmu_walk_ready_i,
-  input  walk_resp_t                            lsu_mmu_walk_resp_i,
+    // PTE READS THROUGH LS1
+    output walk_req_t  mmu_lsu_walk_req_o,
+    input  logic       lsu_mmu_walk_ready_i,
+    input  walk_resp_t lsu_mmu_walk_resp_i,
 
-  // FILL STAGE
-  output logic                                  fill_valid_o,
-  output result_e                               fill_result_o,
-  output leaf_t                                 fill_leaf_o,
-  output logic [NUM_SLOTS-1:0]                  fill_slots_o,
-  output vaddr_t                                fill_vaddr_o
+    // FILL STAGE
+    output logic                    fill_valid_o,
+    output result_e                 fill_result_o,
+    output leaf_t                   fill_leaf_o,
+    output logic    [NUM_SLOTS-1:0] fill_slots_o,
+    output vaddr_t                  fill_vaddr_o
 );
 
   typedef enum logic [2:0] {
     SLOT_EMPTY,
-    SLOT_PEND,      // waits for an L2 TLB lookup
-    SLOT_LOOKUP,    // lookup in M0 or M1, or its fill in flight
-    SLOT_WAIT,      // L2 TLB miss with both walkers busy
-    SLOT_WALK,      // attached to a walker
-    SLOT_READY      // fetch answered without a walk
+    SLOT_PEND,    // waits for an L2 TLB lookup
+    SLOT_LOOKUP,  // lookup in M0 or M1, or its fill in flight
+    SLOT_WAIT,    // L2 TLB miss with both walkers busy
+    SLOT_WALK,    // attached to a walker
+    SLOT_READY    // fetch answered without a walk
   } slot_state_e;
 
   typedef struct packed {
@@ -62,9 +62,9 @@ module enc_mmu_miss
   slot_t [NUM_SLOTS-1:0] slot_q;
 
   // Fetch answer without a walk
-  vaddr_t  fetch_vaddr_q;
+  vaddr_t fetch_vaddr_q;
   result_e fetch_result_q;
-  leaf_t   fetch_leaf_q;
+  leaf_t fetch_leaf_q;
 
   logic [NUM_WALKERS-1:0] walker_idle;
 
@@ -105,19 +105,19 @@ module enc_mmu_miss
   // ==========================================================================
   // M1: L2 TLB, PTE CACHE AND JOIN
   // ==========================================================================
-  logic        m1_live;
-  logic        l2_hit;
-  leaf_t       l2_leaf;
-  logic        ptec_hit;
+  logic                       m1_live;
+  logic                       l2_hit;
+  leaf_t                      l2_leaf;
+  logic                       ptec_hit;
   // verilator lint_off UNUSEDSIGNAL
   // The slot's state and walker, and the entry's valid bit and tag, are not
   // needed past the lookup
-  slot_t       m1_slot;
-  ptec_entry_t ptec_entry;
+  slot_t                      m1_slot;
+  ptec_entry_t                ptec_entry;
   // verilator lint_on UNUSEDSIGNAL
 
   // Slot reads by index, kept inside the three slots
-  logic [L2_SET_W-1:0] m0_set;
+  logic        [L2_SET_W-1:0] m0_set;
 
   always_comb begin
     m1_slot = slot_q[0];
@@ -133,52 +133,52 @@ module enc_mmu_miss
   end
   assign m1_live = m1_valid_q && !fence_busy_i;
 
-  leaf_t       fill_leaf_q;
-  result_e     fill_result_q;
-  logic        fill_valid_q;
-  logic        fill_from_walk_q;
-  logic [NUM_SLOTS-1:0] fill_slots_q;
-  vaddr_t      fill_vaddr_q;
+  leaf_t                   fill_leaf_q;
+  result_e                 fill_result_q;
+  logic                    fill_valid_q;
+  logic                    fill_from_walk_q;
+  logic    [NUM_SLOTS-1:0] fill_slots_q;
+  vaddr_t                  fill_vaddr_q;
 
   enc_mmu_l2tlb u_l2tlb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .m0_valid_i   (m0_valid),
-    .m0_set_i     (m0_set),
-    .m1_vpn_i     (m1_slot.vpn),
-    .m1_asid_i    (m1_slot.asid),
-    .m1_hit_o     (l2_hit),
-    .m1_leaf_o    (l2_leaf),
-    .fill_valid_i (fill_valid_q && fill_from_walk_q && (fill_result_q == RESULT_LEAF)
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .m0_valid_i(m0_valid),
+      .m0_set_i(m0_set),
+      .m1_vpn_i(m1_slot.vpn),
+      .m1_asid_i(m1_slot.asid),
+      .m1_hit_o(l2_hit),
+      .m1_leaf_o(l2_leaf),
+      .fill_valid_i (fill_valid_q && fill_from_walk_q && (fill_result_q == RESULT_LEAF)
                    && (fill_leaf_q.size == PAGE_4K)),
-    .fill_leaf_i  (fill_leaf_q),
-    .fence_i      (fence_i),
-    .sweep_read_i (l2_sweep_read_i),
-    .sweep_set_i  (l2_sweep_set_i)
+      .fill_leaf_i(fill_leaf_q),
+      .fence_i(fence_i),
+      .sweep_read_i(l2_sweep_read_i),
+      .sweep_set_i(l2_sweep_set_i)
   );
 
   ptec_write_t [NUM_WALKERS-1:0] ptec_write;
 
   enc_mmu_ptec u_ptec (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .vpn_i   (m1_slot.vpn),
-    .asid_i  (m1_slot.asid),
-    .hit_o   (ptec_hit),
-    .entry_o (ptec_entry),
-    .write_i (ptec_write),
-    .clear_i (fence_i.start)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vpn_i  (m1_slot.vpn),
+      .asid_i (m1_slot.asid),
+      .hit_o  (ptec_hit),
+      .entry_o(ptec_entry),
+      .write_i(ptec_write),
+      .clear_i(fence_i.start)
   );
 
   // A miss joins a walk for the same page, else takes the first idle walker
-  logic [NUM_WALKERS-1:0] walker_joinable;
-  vpn_t  [NUM_WALKERS-1:0] walker_vpn;
-  asid_t [NUM_WALKERS-1:0] walker_asid;
-  logic                   join_hit;
-  logic                   join_walker;
-  logic                   free_hit;
-  logic                   free_walker;
-  walk_start_t            start;
+  logic        [NUM_WALKERS-1:0] walker_joinable;
+  vpn_t        [NUM_WALKERS-1:0] walker_vpn;
+  asid_t       [NUM_WALKERS-1:0] walker_asid;
+  logic                          join_hit;
+  logic                          join_walker;
+  logic                          free_hit;
+  logic                          free_walker;
+  walk_start_t                   start;
 
   always_comb begin
     join_hit    = 1'b0;
@@ -234,27 +234,27 @@ module enc_mmu_miss
     end
 
     enc_mmu_walker u_walker (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (walker_start),
-      .kill_i       (fence_kill_i),
-      .idle_o       (walker_idle[w]),
-      .joinable_o   (walker_joinable[w]),
-      .vpn_o        (walker_vpn[w]),
-      .asid_o       (walker_asid[w]),
-      .pmp_cfg_i    (pmp_cfg_i),
-      .pmp_addr_i   (pmp_addr_i),
-      .read_valid_o (walker_read_valid[w]),
-      .read_paddr_o (walker_read_paddr[w]),
-      .read_ready_i (walker_read_ready[w]),
-      .resp_valid_i (lsu_mmu_walk_resp_i.valid && (lsu_mmu_walk_resp_i.id == w[0])),
-      .resp_data_i  (lsu_mmu_walk_resp_i.data),
-      .resp_err_i   (lsu_mmu_walk_resp_i.err),
-      .ptec_write_o (ptec_write[w]),
-      .done_o       (walker_done[w]),
-      .result_o     (walker_result[w]),
-      .leaf_o       (walker_leaf[w]),
-      .take_i       (walker_take[w])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (walker_start),
+        .kill_i      (fence_kill_i),
+        .idle_o      (walker_idle[w]),
+        .joinable_o  (walker_joinable[w]),
+        .vpn_o       (walker_vpn[w]),
+        .asid_o      (walker_asid[w]),
+        .pmp_cfg_i   (pmp_cfg_i),
+        .pmp_addr_i  (pmp_addr_i),
+        .read_valid_o(walker_read_valid[w]),
+        .read_paddr_o(walker_read_paddr[w]),
+        .read_ready_i(walker_read_ready[w]),
+        .resp_valid_i(lsu_mmu_walk_resp_i.valid && (lsu_mmu_walk_resp_i.id == w[0])),
+        .resp_data_i (lsu_mmu_walk_resp_i.data),
+        .resp_err_i  (lsu_mmu_walk_resp_i.err),
+        .ptec_write_o(ptec_write[w]),
+        .done_o      (walker_done[w]),
+        .result_o    (walker_result[w]),
+        .leaf_o      (walker_leaf[w]),
+        .take_i      (walker_take[w])
     );
   end
 
@@ -296,11 +296,11 @@ module enc_mmu_miss
   // FILL STAGE
   // ==========================================================================
   // One result a cycle: an L2 TLB hit, then a fetch answer, then walker 0
-  logic                 fill_load;
-  result_e              fill_result;
-  leaf_t                fill_leaf;
-  logic [NUM_SLOTS-1:0] fill_slots;
-  logic                 fill_from_walk;
+  logic                    fill_load;
+  result_e                 fill_result;
+  leaf_t                   fill_leaf;
+  logic    [NUM_SLOTS-1:0] fill_slots;
+  logic                    fill_from_walk;
 
   always_comb begin
     fill_load      = 1'b0;
@@ -311,8 +311,8 @@ module enc_mmu_miss
     walker_take    = '0;
     if (!fence_busy_i) begin
       if (m1_live && l2_hit) begin
-        fill_load              = 1'b1;
-        fill_slots[m1_slot_q]  = 1'b1;
+        fill_load             = 1'b1;
+        fill_slots[m1_slot_q] = 1'b1;
       end else if (slot_q[SLOT_FETCH].state == SLOT_READY) begin
         fill_load              = 1'b1;
         fill_result            = fetch_result_q;
@@ -370,7 +370,7 @@ module enc_mmu_miss
   logic fetch_take;
   logic any_walker_idle;
 
-  assign sv48            = (gct_csr_i.satp_mode == SATP_MODE_SV48);
+  assign sv48 = (gct_csr_i.satp_mode == SATP_MODE_SV48);
   assign translate_fetch = (gct_csr_i.satp_mode != SATP_MODE_BARE) && (gct_csr_i.priv != PRIV_M);
   assign fetch_take      = ifu_mmu_itlb_req_i.valid && !fence_busy_i
                            && (slot_q[SLOT_FETCH].state == SLOT_EMPTY);
@@ -383,14 +383,14 @@ module enc_mmu_miss
       fetch_result_q <= RESULT_LEAF;
       fetch_leaf_q   <= '0;
     end else if (fetch_take) begin
-      fetch_vaddr_q       <= ifu_mmu_itlb_req_i.vaddr;
-      fetch_leaf_q        <= '0;
-      fetch_leaf_q.vpn    <= ifu_mmu_itlb_req_i.vaddr[PADDR_W-1:12];
-      fetch_leaf_q.asid   <= gct_csr_i.satp_asid;
-      fetch_leaf_q.ppn    <= ifu_mmu_itlb_req_i.vaddr[PADDR_W-1:12];
-      fetch_leaf_q.size   <= PAGE_4K;
-      fetch_leaf_q.perm   <= '{r: 1'b1, w: 1'b1, x: 1'b1, u: (gct_csr_i.priv == PRIV_U), d: 1'b1};
-      fetch_leaf_q.g      <= 1'b1;
+      fetch_vaddr_q     <= ifu_mmu_itlb_req_i.vaddr;
+      fetch_leaf_q      <= '0;
+      fetch_leaf_q.vpn  <= ifu_mmu_itlb_req_i.vaddr[PADDR_W-1:12];
+      fetch_leaf_q.asid <= gct_csr_i.satp_asid;
+      fetch_leaf_q.ppn  <= ifu_mmu_itlb_req_i.vaddr[PADDR_W-1:12];
+      fetch_leaf_q.size <= PAGE_4K;
+      fetch_leaf_q.perm <= '{r: 1'b1, w: 1'b1, x: 1'b1, u: (gct_csr_i.priv == PRIV_U), d: 1'b1};
+      fetch_leaf_q.g    <= 1'b1;
       if (translate_fetch) begin
         fetch_result_q <= RESULT_PAGE_FAULT;
       end else if (|ifu_mmu_itlb_req_i.vaddr[VADDR_W-1:PADDR_W]) begin
@@ -431,7 +431,7 @@ module enc_mmu_miss
           slot_q[m1_slot_q].state  <= SLOT_WALK;
           slot_q[m1_slot_q].walker <= free_walker;
         end else begin
-          slot_q[m1_slot_q].state  <= SLOT_WAIT;
+          slot_q[m1_slot_q].state <= SLOT_WAIT;
         end
       end
 

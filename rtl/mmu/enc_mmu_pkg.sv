@@ -36,39 +36,39 @@ package enc_mmu_pkg;
   // ==========================================================================
   // SIZES
   // ==========================================================================
-  localparam int unsigned VPN_W        = 36;   // VA bits 47:12
-  localparam int unsigned PTE_PPN_W    = 44;
-  localparam int unsigned LEVEL_W      = 2;
-  localparam int unsigned VPN_PART_W   = 9;
+  localparam int unsigned VPN_W = 36;  // VA bits 47:12
+  localparam int unsigned PTE_PPN_W = 44;
+  localparam int unsigned LEVEL_W = 2;
+  localparam int unsigned VPN_PART_W = 9;
 
-  localparam int unsigned DTLB_SETS    = 32;
-  localparam int unsigned DTLB_SET_W   = 5;
-  localparam int unsigned DTLB_WAYS    = 2;
-  localparam int unsigned DTLB_TAG_W   = VPN_W - DTLB_SET_W;
+  localparam int unsigned DTLB_SETS = 32;
+  localparam int unsigned DTLB_SET_W = 5;
+  localparam int unsigned DTLB_WAYS = 2;
+  localparam int unsigned DTLB_TAG_W = VPN_W - DTLB_SET_W;
 
-  localparam int unsigned STLB_SIZE    = 16;
-  localparam int unsigned STLB_IDX_W   = 4;
+  localparam int unsigned STLB_SIZE = 16;
+  localparam int unsigned STLB_IDX_W = 4;
 
-  localparam int unsigned L2_SETS      = 128;
-  localparam int unsigned L2_SET_W     = 7;
-  localparam int unsigned L2_WAYS      = 4;
-  localparam int unsigned L2_WAY_W     = 2;
-  localparam int unsigned L2_TAG_W     = VPN_W - L2_SET_W;
+  localparam int unsigned L2_SETS = 128;
+  localparam int unsigned L2_SET_W = 7;
+  localparam int unsigned L2_WAYS = 4;
+  localparam int unsigned L2_WAY_W = 2;
+  localparam int unsigned L2_TAG_W = VPN_W - L2_SET_W;
 
-  localparam int unsigned PTEC_SIZE    = 16;
-  localparam int unsigned PTEC_IDX_W   = 4;
+  localparam int unsigned PTEC_SIZE = 16;
+  localparam int unsigned PTEC_IDX_W = 4;
 
-  localparam int unsigned NUM_WALKERS  = 2;
-  localparam int unsigned NUM_RECORDS  = 2;    // walk faults kept for the load pipes
+  localparam int unsigned NUM_WALKERS = 2;
+  localparam int unsigned NUM_RECORDS = 2;  // walk faults kept for the load pipes
 
   // Miss slots, in lookup priority order
-  localparam int unsigned NUM_SLOTS    = 3;
-  localparam int unsigned SLOT_FETCH   = 0;
-  localparam int unsigned SLOT_LS0     = 1;
+  localparam int unsigned NUM_SLOTS = 3;
+  localparam int unsigned SLOT_FETCH = 0;
+  localparam int unsigned SLOT_LS0 = 1;
 
-  typedef logic [VPN_W-1:0]  vpn_t;
+  typedef logic [VPN_W-1:0] vpn_t;
   typedef logic [ASID_W-1:0] asid_t;
-  typedef logic [PPN_W-1:0]  ppn_t;
+  typedef logic [PPN_W-1:0] ppn_t;
 
   // ==========================================================================
   // ENTRIES
@@ -92,22 +92,22 @@ package enc_mmu_pkg;
 
   // 4 KiB entry in the L2 TLB array
   typedef struct packed {
-    logic [L2_TAG_W-1:0]   tag;
-    asid_t                 asid;
-    ppn_t                  ppn;
-    perm_t                 perm;
+    logic [L2_TAG_W-1:0] tag;
+    asid_t               asid;
+    ppn_t                ppn;
+    perm_t               perm;
   } l2_entry_t;
 
   // Superpage entry; a piece is 1 GiB of a 512 GiB page
   typedef struct packed {
-    logic        valid;
-    logic        g;
-    logic        piece;
-    logic        giga;       // 1 GiB, else 2 MiB
-    vpn_t        vpn;
-    asid_t       asid;
-    ppn_t        ppn;
-    perm_t       perm;
+    logic  valid;
+    logic  g;
+    logic  piece;
+    logic  giga;   // 1 GiB, else 2 MiB
+    vpn_t  vpn;
+    asid_t asid;
+    ppn_t  ppn;
+    perm_t perm;
   } stlb_entry_t;
 
   // Non-leaf PTE: the table at level-1 for every address under vpn
@@ -122,12 +122,12 @@ package enc_mmu_pkg;
 
   // Translation found by the L2 TLB or a walk
   typedef struct packed {
-    vpn_t        vpn;
-    asid_t       asid;
-    ppn_t        ppn;
-    page_size_e  size;
-    perm_t       perm;
-    logic        g;
+    vpn_t       vpn;
+    asid_t      asid;
+    ppn_t       ppn;
+    page_size_e size;
+    perm_t      perm;
+    logic       g;
   } leaf_t;
 
   typedef enum logic [1:0] {
@@ -141,12 +141,12 @@ package enc_mmu_pkg;
   // ==========================================================================
   // Walk start: the root or the table the PTE cache found
   typedef struct packed {
-    logic               valid;
-    vpn_t               vpn;
-    asid_t              asid;
-    logic [LEVEL_W-1:0] level;
+    logic                 valid;
+    vpn_t                 vpn;
+    asid_t                asid;
+    logic [LEVEL_W-1:0]   level;
     logic [PTE_PPN_W-1:0] table_ppn;
-    logic               g;
+    logic                 g;
   } walk_start_t;
 
   typedef struct packed {
@@ -160,11 +160,11 @@ package enc_mmu_pkg;
 
   // SFENCE.VMA as the TLBs see it
   typedef struct packed {
-    logic    start;          // first cycle: flop TLBs and full clears
-    logic    has_addr;
-    logic    has_asid;
-    vpn_t    vpn;
-    asid_t   asid;
+    logic  start;     // first cycle: flop TLBs and full clears
+    logic  has_addr;
+    logic  has_asid;
+    vpn_t  vpn;
+    asid_t asid;
   } fence_op_t;
 
   // An entry of a 4 KiB page goes when the fence names it
@@ -180,8 +180,7 @@ package enc_mmu_pkg;
   // verilator lint_on UNUSEDSIGNAL
 
   // Leaf permission check for a load or store at privilege priv
-  function automatic logic leaf_allows(perm_t perm, logic store, priv_e priv,
-                                       logic sum, logic mxr);
+  function automatic logic leaf_allows(perm_t perm, logic store, priv_e priv, logic sum, logic mxr);
     logic mode_ok;
     logic kind_ok;
     mode_ok = (priv == PRIV_U) ? perm.u : (!perm.u || sum);

@@ -3,15 +3,15 @@ module enc_mmu_pmp_check
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  pmp_cfg_t [NUM_PMP-1:0]                  cfg_i,
-  input  logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0]  addr_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Bits 1:0 sit inside the four-byte granule
-  input  paddr_t                                  paddr_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  priv_e                                   priv_i,
-  input  access_e                                 access_i,
-  output logic                                    allow_o
+    input  pmp_cfg_t [NUM_PMP-1:0]                 cfg_i,
+    input  logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] addr_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Bits 1:0 sit inside the four-byte granule
+    input  paddr_t                                 paddr_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  priv_e                                  priv_i,
+    input  access_e                                access_i,
+    output logic                                   allow_o
 );
 
   logic [PMP_ADDR_W-1:0] word;

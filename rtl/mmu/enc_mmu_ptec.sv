@@ -3,24 +3,24 @@ module enc_mmu_ptec
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // LOOKUP IN M1
-  input  vpn_t                              vpn_i,
-  input  asid_t                             asid_i,
-  output logic                              hit_o,
-  output ptec_entry_t                       entry_o,
+    // LOOKUP IN M1
+    input  vpn_t        vpn_i,
+    input  asid_t       asid_i,
+    output logic        hit_o,
+    output ptec_entry_t entry_o,
 
-  // WRITES FROM THE WALKERS, LOWER WALKER FIRST
-  input  ptec_write_t [NUM_WALKERS-1:0]     write_i,
+    // WRITES FROM THE WALKERS, LOWER WALKER FIRST
+    input ptec_write_t [NUM_WALKERS-1:0] write_i,
 
-  // FENCE: every form empties the cache
-  input  logic                              clear_i
+    // FENCE: every form empties the cache
+    input logic clear_i
 );
 
-  ptec_entry_t [PTEC_SIZE-1:0] entry_q;
-  logic [PTEC_IDX_W-1:0]       victim_q;
+  ptec_entry_t [ PTEC_SIZE-1:0] entry_q;
+  logic        [PTEC_IDX_W-1:0] victim_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Each level compares its own prefix
@@ -41,8 +41,8 @@ module enc_mmu_ptec
 
   always_comb begin
     for (int i = 0; i < PTEC_SIZE; i++) begin
-      match[i] = entry_q[i].valid && prefix_match(entry_q[i].level, entry_q[i].vpn, vpn_i)
-                 && (entry_q[i].g || (entry_q[i].asid == asid_i));
+      match[i] = entry_q[i].valid && prefix_match(entry_q[i].level, entry_q[i].vpn, vpn_i) &&
+          (entry_q[i].g || (entry_q[i].asid == asid_i));
     end
   end
 
@@ -62,9 +62,9 @@ module enc_mmu_ptec
   // ==========================================================================
   // WRITE
   // ==========================================================================
-  ptec_write_t           write;
-  logic [PTEC_IDX_W-1:0] write_idx;
-  logic                  all_valid;
+  ptec_write_t                  write;
+  logic        [PTEC_IDX_W-1:0] write_idx;
+  logic                         all_valid;
 
   always_comb begin
     write = write_i[NUM_WALKERS-1];
@@ -96,12 +96,12 @@ module enc_mmu_ptec
       end
     end else if (write.valid) begin
       entry_q[write_idx] <= '{
-        valid: 1'b1,
-        g:     write.g,
-        level: write.level,
-        vpn:   write.vpn,
-        asid:  write.asid,
-        ppn:   write.ppn
+          valid: 1'b1,
+          g: write.g,
+          level: write.level,
+          vpn: write.vpn,
+          asid: write.asid,
+          ppn: write.ppn
       };
       if (all_valid) begin
         victim_q <= victim_q + 1'b1;

@@ -3,26 +3,26 @@ module enc_mmu_stlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // LOOKUP IN A1
-  input  vpn_t  [NUM_LS_PIPES-1:0]            a1_vpn_i,
-  input  asid_t                               a1_asid_i,
-  output logic  [NUM_LS_PIPES-1:0]            a1_hit_o,
-  output ppn_t  [NUM_LS_PIPES-1:0]            a1_ppn_o,
-  output perm_t [NUM_LS_PIPES-1:0]            a1_perm_o,
+    // LOOKUP IN A1
+    input  vpn_t  [NUM_LS_PIPES-1:0] a1_vpn_i,
+    input  asid_t                    a1_asid_i,
+    output logic  [NUM_LS_PIPES-1:0] a1_hit_o,
+    output ppn_t  [NUM_LS_PIPES-1:0] a1_ppn_o,
+    output perm_t [NUM_LS_PIPES-1:0] a1_perm_o,
 
-  // FILL
-  input  logic                                fill_valid_i,
-  input  leaf_t                               fill_leaf_i,
+    // FILL
+    input logic  fill_valid_i,
+    input leaf_t fill_leaf_i,
 
-  // FENCE
-  input  fence_op_t                           fence_i
+    // FENCE
+    input fence_op_t fence_i
 );
 
-  stlb_entry_t [STLB_SIZE-1:0] entry_q;
-  logic [STLB_IDX_W-1:0]       victim_q;
+  stlb_entry_t [ STLB_SIZE-1:0] entry_q;
+  logic        [STLB_IDX_W-1:0] victim_q;
 
   // ==========================================================================
   // LOOKUP
@@ -44,16 +44,15 @@ module enc_mmu_stlb
       a1_perm_o[p] = '0;
       // Lowest entry first
       for (int i = STLB_SIZE - 1; i >= 0; i--) begin
-        if (entry_q[i].valid && page_match(entry_q[i], a1_vpn_i[p])
-            && (entry_q[i].g || (entry_q[i].asid == a1_asid_i))) begin
+        if (entry_q[i].valid && page_match(
+                entry_q[i], a1_vpn_i[p]
+            ) && (entry_q[i].g || (entry_q[i].asid == a1_asid_i))) begin
           a1_hit_o[p]  = 1'b1;
           a1_perm_o[p] = entry_q[i].perm;
           if (entry_q[i].giga) begin
-            a1_ppn_o[p] = {entry_q[i].ppn[PPN_W-1:2*VPN_PART_W],
-                           a1_vpn_i[p][2*VPN_PART_W-1:0]};
+            a1_ppn_o[p] = {entry_q[i].ppn[PPN_W-1:2*VPN_PART_W], a1_vpn_i[p][2*VPN_PART_W-1:0]};
           end else begin
-            a1_ppn_o[p] = {entry_q[i].ppn[PPN_W-1:VPN_PART_W],
-                           a1_vpn_i[p][VPN_PART_W-1:0]};
+            a1_ppn_o[p] = {entry_q[i].ppn[PPN_W-1:VPN_PART_W], a1_vpn_i[p][VPN_PART_W-1:0]};
           end
         end
       end
@@ -84,9 +83,9 @@ module enc_mmu_stlb
   // ==========================================================================
   // FILL
   // ==========================================================================
-  logic [STLB_IDX_W-1:0] fill_idx;
-  logic                  all_valid;
-  stlb_entry_t           fill_entry;
+  logic        [STLB_IDX_W-1:0] fill_idx;
+  logic                         all_valid;
+  stlb_entry_t                  fill_entry;
 
   always_comb begin
     fill_idx  = victim_q;

@@ -3,35 +3,35 @@ module enc_mmu_walker
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // START AND DISCARD
-  input  walk_start_t                           start_i,
-  input  logic                                  kill_i,
-  output logic                                  idle_o,
-  output logic                                  joinable_o,
-  output vpn_t                                  vpn_o,
-  output asid_t                                 asid_o,
+    // START AND DISCARD
+    input  walk_start_t start_i,
+    input  logic        kill_i,
+    output logic        idle_o,
+    output logic        joinable_o,
+    output vpn_t        vpn_o,
+    output asid_t       asid_o,
 
-  // PMP OF THE PTE READS
-  input  pmp_cfg_t [NUM_PMP-1:0]                pmp_cfg_i,
-  input  logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
+    // PMP OF THE PTE READS
+    input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
+    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
 
-  // PTE READ
-  output logic                                  read_valid_o,
-  output paddr_t                                read_paddr_o,
-  input  logic                                  read_ready_i,
-  input  logic                                  resp_valid_i,
-  input  xlen_t                                 resp_data_i,
-  input  logic                                  resp_err_i,
+    // PTE READ
+    output logic   read_valid_o,
+    output paddr_t read_paddr_o,
+    input  logic   read_ready_i,
+    input  logic   resp_valid_i,
+    input  xlen_t  resp_data_i,
+    input  logic   resp_err_i,
 
-  // RESULTS
-  output ptec_write_t                           ptec_write_o,
-  output logic                                  done_o,
-  output result_e                               result_o,
-  output leaf_t                                 leaf_o,
-  input  logic                                  take_i
+    // RESULTS
+    output ptec_write_t ptec_write_o,
+    output logic        done_o,
+    output result_e     result_o,
+    output leaf_t       leaf_o,
+    input  logic        take_i
 );
 
   typedef enum logic [2:0] {
@@ -57,23 +57,23 @@ module enc_mmu_walker
     logic                 v;
   } pte_t;
 
-  walk_state_e          state_q;
-  vpn_t                 vpn_q;
-  asid_t                asid_q;
-  logic [LEVEL_W-1:0]   level_q;
-  logic [PTE_PPN_W-1:0] table_q;
-  logic                 g_q;
-  logic                 killed_q;
+  walk_state_e                 state_q;
+  vpn_t                        vpn_q;
+  asid_t                       asid_q;
+  logic        [  LEVEL_W-1:0] level_q;
+  logic        [PTE_PPN_W-1:0] table_q;
+  logic                        g_q;
+  logic                        killed_q;
   // verilator lint_off UNUSEDSIGNAL
   // The bits reserved for software are ignored
-  pte_t                 pte_q;
+  pte_t                        pte_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                 err_q;
-  result_e              result_q;
-  leaf_t                leaf_q;
+  logic                        err_q;
+  result_e                     result_q;
+  leaf_t                       leaf_q;
 
   function automatic logic [VPN_PART_W-1:0] vpn_part(vpn_t vpn, logic [LEVEL_W-1:0] level);
-    return vpn[level*VPN_PART_W +: VPN_PART_W];
+    return vpn[level*VPN_PART_W+:VPN_PART_W];
   endfunction
 
   assign idle_o     = (state_q == WALK_IDLE);
@@ -95,21 +95,21 @@ module enc_mmu_walker
 
   // Page table reads are checked as S-mode reads on both granules
   enc_mmu_pmp_check u_pmp_low (
-    .cfg_i    (pmp_cfg_i),
-    .addr_i   (pmp_addr_i),
-    .paddr_i  (pte_paddr),
-    .priv_i   (PRIV_S),
-    .access_i (ACCESS_READ),
-    .allow_o  (allow_low)
+      .cfg_i   (pmp_cfg_i),
+      .addr_i  (pmp_addr_i),
+      .paddr_i (pte_paddr),
+      .priv_i  (PRIV_S),
+      .access_i(ACCESS_READ),
+      .allow_o (allow_low)
   );
 
   enc_mmu_pmp_check u_pmp_high (
-    .cfg_i    (pmp_cfg_i),
-    .addr_i   (pmp_addr_i),
-    .paddr_i  (pte_paddr | paddr_t'(4)),
-    .priv_i   (PRIV_S),
-    .access_i (ACCESS_READ),
-    .allow_o  (allow_high)
+      .cfg_i   (pmp_cfg_i),
+      .addr_i  (pmp_addr_i),
+      .paddr_i (pte_paddr | paddr_t'(4)),
+      .priv_i  (PRIV_S),
+      .access_i(ACCESS_READ),
+      .allow_o (allow_high)
   );
 
   assign pte_allow = allow_low && allow_high && !pte_out_of_range;
@@ -139,7 +139,7 @@ module enc_mmu_walker
     endcase
     invalid = !pte_q.v || (!pte_q.r && pte_q.w) || (|pte_q.reserved);
 
-    check_next   = 1'b0;
+    check_next = 1'b0;
     check_result = RESULT_PAGE_FAULT;
     if (err_q) begin
       check_result = RESULT_ACCESS_FAULT;
@@ -164,7 +164,7 @@ module enc_mmu_walker
     ppn = pte_q.ppn[PPN_W-1:0];
     for (int level = 1; level <= 3; level++) begin
       if (level_q >= LEVEL_W'(level)) begin
-        ppn[(level-1)*VPN_PART_W +: VPN_PART_W] = vpn_q[(level-1)*VPN_PART_W +: VPN_PART_W];
+        ppn[(level-1)*VPN_PART_W+:VPN_PART_W] = vpn_q[(level-1)*VPN_PART_W+:VPN_PART_W];
       end
     end
     check_leaf_value      = '0;
@@ -177,14 +177,14 @@ module enc_mmu_walker
   end
 
   always_comb begin
-    ptec_write_o       = '0;
+    ptec_write_o = '0;
     ptec_write_o.valid = (state_q == WALK_CHECK) && check_next && !killed_q && !kill_i
                          && !(|pte_q.ppn[PTE_PPN_W-1:PPN_W]);
     ptec_write_o.level = level_q;
-    ptec_write_o.vpn   = vpn_q;
-    ptec_write_o.asid  = asid_q;
-    ptec_write_o.ppn   = pte_q.ppn[PPN_W-1:0];
-    ptec_write_o.g     = path_g;
+    ptec_write_o.vpn = vpn_q;
+    ptec_write_o.asid = asid_q;
+    ptec_write_o.ppn = pte_q.ppn[PPN_W-1:0];
+    ptec_write_o.g = path_g;
   end
 
   // ==========================================================================
