@@ -154,7 +154,9 @@ sent again when its MSHR's fill completes. A set mispredict or a bank
 conflict sends it again at once, and a fill that ends with an error
 answers with ``err``. PTE reads are not killed by flushes and never search
 the SQ or the LQ. The PTE address is PMP-checked as an S-mode read on both of its
-granules before the read is sent. A PMP refusal, a PTE address above 48
+granules before the read is sent. A walk discarded by a fence waits for
+the answer of a read already taken, even one taken in the cycle of the
+fence, so no late answer reaches the next walk of that walker. A PMP refusal, a PTE address above 48
 bits or ``err`` in the response ends the walk with an access fault.
 
 .. list-table:: Walk latency
@@ -460,7 +462,7 @@ access and ITLB fill with a reference walk of the same tables.
        records, PMP on the translated address, PMP refusal and a bus error
        on a PTE read, the four fence forms, global entries and another ASID,
        the pieces of a 512 GiB page (R6), both walkers busy with a third miss
-       waiting, a join, a fence during a walk, a fetch miss during an ASID
+       waiting, a join, a fence during a walk and in the cycle a PTE read is taken, a fetch miss during an ASID
        sweep (R4), and random tables in Sv39 and Sv48. It also checks the L2
        TLB hit latency of 3 cycles and the walk latency formula.
    * - ``tb_mmu_lsu``
@@ -471,7 +473,7 @@ access and ITLB fill with a reference walk of the same tables.
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
 
-On seed 1 ``tb_mmu`` makes 2,079 checks and ``tb_mmu_lsu`` 93, with no
+On seed 1 ``tb_mmu`` makes 2,081 checks and ``tb_mmu_lsu`` 93, with no
 error; ``tb_mmu`` also passes on seeds 2 and 3. ``enc_mmu_chk`` checks that
 every request is answered in A2, that an M-mode access never misses, that
 a miss carries no fault, that a PTE read stays on the port until taken

@@ -218,7 +218,12 @@ module enc_mmu_walker
           end
         end
         WALK_ISSUE: begin
-          if (kill_i) begin
+          // A read taken in the cycle of the kill is still answered, so the
+          // walker waits for that answer before it takes a new walk
+          if (kill_i && read_valid_o && read_ready_i) begin
+            state_q  <= WALK_WAIT;
+            killed_q <= 1'b1;
+          end else if (kill_i) begin
             state_q <= WALK_IDLE;
           end else if (!pte_allow) begin
             state_q  <= WALK_DONE;

@@ -990,6 +990,36 @@ module tb_mmu;
     walk_latency_max = 6;
     expect_miss(0, 64'h0000_0000_3000_3000, 1'b1, "page of a discarded walk");
 
+    // A fence in the cycle a PTE read is taken: its late answer must not
+    // reach the walk that follows on the same walker
+    walk_latency_min = 30;
+    walk_latency_max = 30;
+    map(root48, 1, 64'h0000_0000_3000_5000, 64'h8600_5000, 0, PTE_V | PTE_RWXAD);
+    map(root48, 1, 64'h0000_0000_3000_6000, 64'h8600_6000, 0, PTE_V | PTE_RWXAD);
+    fork
+      begin
+        tlb_resp_t answer;
+        lookup(0, 64'h0000_0000_3000_5000, 1'b0, 3, answer);
+      end
+      begin
+        @(negedge clk);
+        while (!(walk_req.valid && walk_ready)) begin
+          @(negedge clk);
+        end
+        sfence          = '0;
+        sfence.valid    = 1'b1;
+        @(negedge clk);
+        sfence          = '0;
+        while (!sfence_done) begin
+          @(negedge clk);
+        end
+      end
+    join
+    walk_latency_min = 2;
+    walk_latency_max = 6;
+    xaccess(0, 64'h0000_0000_3000_6000, 1'b0, 3, misses);
+    xaccess(1, 64'h0000_0000_3000_5000, 1'b0, 3, misses);
+
     // Review case R4: a fetch miss during an ASID sweep waits for its end
     map(root48, 1, 64'h0000_0000_3000_4000, 64'h8600_4000, 0, PTE_V | PTE_RWXAD);
     check_itlb(64'h0000_0000_3000_4000);
