@@ -1,4 +1,4 @@
-// ITLB: 32 fully associative entries of 4 KiB, 2 MiB and 1 GiB, looked up in F0.
+// ITLB of 32 fully associative 4 KiB, 2 MiB and 1 GiB entries, looked up in F0.
 module enc_ifu_itlb
   import enc_pkg::*;
 (
@@ -20,7 +20,7 @@ module enc_ifu_itlb
 
     // MISS AND FILL
     input  logic       want_i,               // F0 would issue this address
-    input  logic       clear_i,              // restart: forget the recorded fault
+    input  logic       clear_i,              // restart forgets the recorded fault
     output itlb_req_t  ifu_mmu_itlb_req_o,
     // verilator lint_off UNUSEDSIGNAL
     // Fetch needs only X and U of a leaf
@@ -95,8 +95,8 @@ module enc_ifu_itlb
     end
   end
 
-  // A walk that ended in a fault fills nothing; its fault waits here for the
-  // fetch that asked for it.
+  // A walk that ended in a fault fills nothing, so its fault waits here for
+  // the fetch that asked for it.
   logic                    record_valid_q;
   logic       [ VPN_W-1:0] record_vpn_q;
   logic       [ASID_W-1:0] record_asid_q;

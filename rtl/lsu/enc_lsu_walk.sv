@@ -11,8 +11,7 @@ module enc_lsu_walk
     output logic       lsu_mmu_walk_ready_o,
     output walk_resp_t lsu_mmu_walk_resp_o,
 
-    // PIPE SLOT: claimed a cycle before IS, the read enters A0 two cycles
-    // after IS
+    // PIPE SLOT, CLAIMED A CYCLE BEFORE IS
     output logic                               claim_o,
     output logic                               is_o,
     output ls_op_t                             op_o,
@@ -118,7 +117,7 @@ module enc_lsu_walk
     end
   end
 
-  // One answer a cycle: a read done in A3, else a failed fill
+  // One answer a cycle, a read done in A3 before a failed fill
   logic error_pending;
   logic error_id;
 

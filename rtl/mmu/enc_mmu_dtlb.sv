@@ -1,4 +1,4 @@
-// 4 KiB DTLB: one array copy per load pipe, shared valid and global bits.
+// 4 KiB DTLB with one array copy per load pipe and shared valid and global bits.
 module enc_mmu_dtlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -6,7 +6,7 @@ module enc_mmu_dtlb
     input logic clk_i,
     input logic rst_ni,
 
-    // LOOKUP: set read in A0, compare in A1
+    // LOOKUP, SET READ IN A0 AND COMPARE IN A1
     input  logic  [NUM_LS_PIPES-1:0]                 a0_valid_i,
     input  logic  [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set_i,
     input  vpn_t  [NUM_LS_PIPES-1:0]                 a1_vpn_i,
@@ -22,7 +22,7 @@ module enc_mmu_dtlb
     input leaf_t fill_leaf_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    // FENCE: start, then set reads through copy 0
+    // FENCE AND ITS SET READS THROUGH COPY 0
     input fence_op_t                  fence_i,
     input logic                       sweep_read_i,
     input logic      [DTLB_SET_W-1:0] sweep_set_i
@@ -43,7 +43,7 @@ module enc_mmu_dtlb
   way_vec_t    [ DTLB_SETS-1:0] global_q;
   logic        [ DTLB_SETS-1:0] victim_q;
 
-  // Fill way: the first invalid way, else the set's round-robin bit
+  // First invalid way, else the set's round-robin bit
   logic        [DTLB_SET_W-1:0] fill_set;
   logic                         fill_way;
   dtlb_entry_t                  fill_entry;

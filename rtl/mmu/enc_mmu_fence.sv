@@ -1,4 +1,4 @@
-// SFENCE.VMA sequencer: clears, set reads of the array TLBs and the drain.
+// SFENCE.VMA sequencer for the clears, the set reads of the array TLBs and the drain.
 module enc_mmu_fence
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -36,8 +36,8 @@ module enc_mmu_fence
   logic                        sweep_all;
   logic                        last_read;
 
-  // An ASID fence without an address reads every set; one with an address
-  // reads its own set once; a full fence reads nothing.
+  // An ASID fence without an address reads every set, and one with an
+  // address reads its own set once. A full fence reads nothing.
   assign sweep_all = request_q.has_asid && !request_q.has_addr;
   assign last_read = !sweep_all || (set_q == L2_SET_W'(L2_SETS - 1));
 

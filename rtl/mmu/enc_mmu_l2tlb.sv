@@ -1,4 +1,4 @@
-// L2 TLB: 512 entries of 4 KiB pages, 128 sets of 4 ways, shared by all misses.
+// Shared L2 TLB of 512 4 KiB entries in 128 sets of 4 ways.
 module enc_mmu_l2tlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -6,7 +6,7 @@ module enc_mmu_l2tlb
     input logic clk_i,
     input logic rst_ni,
 
-    // LOOKUP: set read in M0, compare in M1
+    // LOOKUP, SET READ IN M0 AND COMPARE IN M1
     input  logic                 m0_valid_i,
     input  logic  [L2_SET_W-1:0] m0_set_i,
     input  vpn_t                 m1_vpn_i,

@@ -295,7 +295,7 @@ module enc_mmu_miss
   // ==========================================================================
   // FILL STAGE
   // ==========================================================================
-  // One result a cycle: an L2 TLB hit, then a fetch answer, then walker 0
+  // One result a cycle, an L2 TLB hit first, then a fetch answer, then walker 0
   logic                    fill_load;
   result_e                 fill_result;
   leaf_t                   fill_leaf;
@@ -435,7 +435,7 @@ module enc_mmu_miss
         end
       end
 
-      // New misses; a load-pipe slot is free again in the cycle it ends
+      // New misses, a load-pipe slot being free again in the cycle it ends
       if (fetch_take) begin
         slot_q[SLOT_FETCH].vpn  <= ifu_mmu_itlb_req_i.vaddr[PADDR_W-1:12];
         slot_q[SLOT_FETCH].asid <= gct_csr_i.satp_asid;

@@ -7,7 +7,7 @@ package enc_mmu_pkg;
   // PMP
   // ==========================================================================
   // pmpaddr holds address bits 55:2 as the privileged specification gives
-  // them for RV64; only bits 47:2 of an access are ever nonzero.
+  // them for RV64, though only bits 47:2 of an access are ever nonzero.
   localparam int unsigned PMP_ADDR_W = 54;
 
   typedef enum logic [1:0] {
@@ -73,7 +73,7 @@ package enc_mmu_pkg;
   // ==========================================================================
   // ENTRIES
   // ==========================================================================
-  // Leaf permissions; A is always set in a cached entry
+  // Leaf permissions, A being set in every cached entry
   typedef struct packed {
     logic r;
     logic w;
@@ -82,7 +82,7 @@ package enc_mmu_pkg;
     logic d;
   } perm_t;
 
-  // 4 KiB entry in a DTLB array; valid and global bits are flops
+  // 4 KiB entry in a DTLB array, whose valid and global bits are flops
   typedef struct packed {
     logic [DTLB_TAG_W-1:0] tag;
     asid_t                 asid;
@@ -98,7 +98,7 @@ package enc_mmu_pkg;
     perm_t               perm;
   } l2_entry_t;
 
-  // Superpage entry; a piece is 1 GiB of a 512 GiB page
+  // Superpage entry, a piece being 1 GiB of a 512 GiB page
   typedef struct packed {
     logic  valid;
     logic  g;
@@ -110,7 +110,7 @@ package enc_mmu_pkg;
     perm_t perm;
   } stlb_entry_t;
 
-  // Non-leaf PTE: the table at level-1 for every address under vpn
+  // Non-leaf PTE pointing to the table at level-1 for every address under vpn
   typedef struct packed {
     logic               valid;
     logic               g;
@@ -139,7 +139,7 @@ package enc_mmu_pkg;
   // ==========================================================================
   // WALKS AND FENCES
   // ==========================================================================
-  // Walk start: the root or the table the PTE cache found
+  // Walk start at the root or at the table the PTE cache found
   typedef struct packed {
     logic                 valid;
     vpn_t                 vpn;
@@ -160,7 +160,7 @@ package enc_mmu_pkg;
 
   // SFENCE.VMA as the TLBs see it
   typedef struct packed {
-    logic  start;     // first cycle: flop TLBs and full clears
+    logic  start;     // first cycle, flop TLBs and full clears
     logic  has_addr;
     logic  has_asid;
     vpn_t  vpn;

@@ -1,4 +1,4 @@
-// PTE cache: 16 non-leaf PTEs that let a walk skip the levels above them.
+// PTE cache of 16 non-leaf PTEs that let a walk skip the levels above them.
 module enc_mmu_ptec
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -15,7 +15,7 @@ module enc_mmu_ptec
     // WRITES FROM THE WALKERS, LOWER WALKER FIRST
     input ptec_write_t [NUM_WALKERS-1:0] write_i,
 
-    // FENCE: every form empties the cache
+    // EVERY FENCE EMPTIES THE CACHE
     input logic clear_i
 );
 
@@ -36,7 +36,7 @@ module enc_mmu_ptec
   // ==========================================================================
   // LOOKUP
   // ==========================================================================
-  // The deepest table wins: level 1 before 2 before 3, then the lowest entry
+  // The deepest table wins, then the lowest entry
   logic [PTEC_SIZE-1:0] match;
 
   always_comb begin

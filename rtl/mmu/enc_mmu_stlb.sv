@@ -1,4 +1,4 @@
-// Superpage DTLB: 16 fully associative entries of 2 MiB and 1 GiB in flops.
+// Superpage DTLB of 16 fully associative 2 MiB and 1 GiB entries in flops.
 module enc_mmu_stlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;

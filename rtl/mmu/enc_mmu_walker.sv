@@ -1,4 +1,4 @@
-// Page table walker: one PTE read in flight, from the start level to the leaf.
+// Page table walker with one PTE read in flight, from the start level to the leaf.
 module enc_mmu_walker
   import enc_pkg::*;
   import enc_mmu_pkg::*;
