@@ -490,9 +490,11 @@ checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 66 ps to spare, and
 the longest path between flops (the M1 lookup into a walker's start) 198
 ps.
 
-The top-level programs ``sort`` in S mode with Sv39 and ``loadstore`` in U
-mode with Sv48 matched Spike on every commit, with the mode-switching start
-code of the top-level environment.
+With the start code that runs programs in S and U mode, the top-level
+programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
+``bus_error`` and ``gen_int_1`` matched Spike on every commit in S and U
+mode with Bare, Sv39 and Sv48 translation, in grouped and scalar dispatch
+(72 runs on seed 1).
 
 Limits
 ------
