@@ -4,14 +4,23 @@ module enc_fpu_chk
 (
     // verilator lint_off UNUSEDSIGNAL
     // Each property reads a few fields of these structs
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input issue_t                   isu_fp_issue_i,
-    input wb_t                      fpu_fxu_wb_o,
-    input std_t                     fpu_lsu_std_o,
-    input finish_t                  fpu_gct_finish_o,
-    input logic    [NUM_LS_PIPES:0] write_valid,
-    input preg_t   [NUM_LS_PIPES:0] write_preg
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input issue_t                     isu_fp_issue_i,
+    input flush_t                     gct_flush_i,
+    input redirect_t                  fxu_redirect_i,
+    input wb_t                        fpu_fxu_wb_o,
+    input std_t                       fpu_lsu_std_o,
+    input finish_t                    fpu_gct_finish_o,
+    input logic      [NUM_LS_PIPES:0] write_valid,
+    input preg_t     [NUM_LS_PIPES:0] write_preg,
+    input logic                       fma_finishing,
+    input logic                       div_finishing,
+    input logic                       short_reserved,
+    input logic                       late_push,
+    input logic                       late_full,
+    input logic                       div_busy,
+    input wakeup_t                    fpu_isu_wakeup_o
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -39,6 +48,25 @@ module enc_fpu_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_lsu_std_o.valid |-> !$isunknown(
       fpu_lsu_std_o.sq_id
   ));
+
+  // ==========================================================================
+  // WRITE SLOTS
+  // ==========================================================================
+  a_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {fma_finishing, div_finishing, short_reserved}
+  ));
+
+  a_late_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_push |-> !late_full);
+
+  // A flush or an older mispredict may cancel the announced result
+  a_div_wakeup_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fpu_isu_wakeup_o.valid |=> div_finishing || gct_flush_i.valid || fxu_redirect_i.valid);
+
+  a_div_wakeup_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_isu_wakeup_o.valid |-> div_busy);
 
   // ==========================================================================
   // REGISTER FILE

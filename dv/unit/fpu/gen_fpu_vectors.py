@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write FP test vectors for the short FP pipe from SoftFloat (softfloatpy)."""
+"""Write FP test vectors for every FPU operation from SoftFloat (softfloatpy)."""
 
 import argparse
 import pathlib
@@ -17,6 +17,9 @@ BOX = 0xFFFF_FFFF_0000_0000
 QNAN_S = 0x7FC0_0000
 QNAN_D = 0x7FF8_0000_0000_0000
 FLAG_NV = 0x10
+RM_DYN = 7
+ROUNDING = [sf.RoundingMode.NEAR_EVEN, sf.RoundingMode.MIN_MAG, sf.RoundingMode.MIN,
+            sf.RoundingMode.MAX, sf.RoundingMode.NEAR_MAX_MAG]
 
 
 def fp_op_codes():
@@ -69,6 +72,23 @@ class Format:
                   exp_ones - 1, top | (exp_ones - 1),                    # largest normals
                   ((1 << (e - 1)) - 1) << m, top | (((1 << (e - 1)) - 1) << m)]  # +1, -1
         return values
+
+    def bias(self):
+        return (1 << (self.exp_bits - 1)) - 1
+
+    def make(self, sign, exp, mant):
+        return (sign << (self.width - 1)) | (exp << self.man_bits) | (mant & ((1 << self.man_bits) - 1))
+
+    def near(self, rng, exp):
+        """A value with a random mantissa and an exponent field near exp."""
+        exp = min(max(exp + rng.randrange(-2, 3), 0), (1 << self.exp_bits) - 2)
+        return self.make(rng.randrange(2), exp, rng.getrandbits(self.man_bits))
+
+    def few_bits(self, rng, exp):
+        """An odd mantissa of about half the width, so products can land on a tie."""
+        half = self.man_bits // 2 + 1
+        mant = (rng.getrandbits(half) | 1) << (self.man_bits - half)
+        return self.make(rng.randrange(2), exp, mant)
 
     def random_value(self, rng):
         choice = rng.randrange(4)
@@ -166,6 +186,146 @@ def reference(fmt, name, reg_a, reg_b, integer):
 
 
 # ============================================================================
+# ARITHMETIC AND CONVERSIONS
+# ============================================================================
+FMA_OPS = ["FP_FADD", "FP_FSUB", "FP_FMUL", "FP_FMADD", "FP_FMSUB", "FP_FNMSUB", "FP_FNMADD"]
+TO_INT = {"FP_FCVT_W_F": ("i32", 32, True), "FP_FCVT_WU_F": ("ui32", 32, False),
+          "FP_FCVT_L_F": ("i64", 64, True), "FP_FCVT_LU_F": ("ui64", 64, False)}
+FROM_INT = {"FP_FCVT_F_W": ("i32", sf.Int32, 32, True), "FP_FCVT_F_WU": ("ui32", sf.UInt32, 32, False),
+            "FP_FCVT_F_L": ("i64", sf.Int64, 64, True), "FP_FCVT_F_LU": ("ui64", sf.UInt64, 64, False)}
+
+
+def bits_of(value):
+    return int.from_bytes(value.to_bytes(), "big")
+
+
+def negate(fmt, bits):
+    return bits ^ (1 << (fmt.width - 1))
+
+
+def arithmetic(fmt, name, a, b, c, integer, rm):
+    """Result bits (unboxed for FP results) and flags of one rounding op."""
+    prefix = "f64_" if fmt.double else "f32_"
+    other = Format(not fmt.double)
+    sf.set_rounding_mode(ROUNDING[rm])
+    sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
+    sf.set_exception_flags(0)
+    if name in ("FP_FADD", "FP_FSUB", "FP_FMUL", "FP_FDIV"):
+        fn = {"FP_FADD": "add", "FP_FSUB": "sub", "FP_FMUL": "mul", "FP_FDIV": "div"}[name]
+        result = getattr(sf, prefix + fn)(fmt.soft(a), fmt.soft(b))
+    elif name == "FP_FSQRT":
+        result = getattr(sf, prefix + "sqrt")(fmt.soft(a))
+    elif name in FMA_OPS:
+        neg_product = name in ("FP_FNMSUB", "FP_FNMADD")
+        neg_addend = name in ("FP_FMSUB", "FP_FNMADD")
+        x = negate(fmt, a) if neg_product else a
+        z = negate(fmt, c) if neg_addend else c
+        result = getattr(sf, prefix + "mul_add")(fmt.soft(x), fmt.soft(b), fmt.soft(z))
+    elif name == "FP_FCVT_F_F":
+        fn = "f32_to_f64" if fmt.double else "f64_to_f32"
+        result = getattr(sf, fn)(other.soft(a))
+    elif name in TO_INT:
+        kind, width, signed = TO_INT[name]
+        value = getattr(sf, prefix + "to_" + kind)(fmt.soft(a), ROUNDING[rm], True).to_int()
+        value &= (1 << width) - 1
+        if width == 32 and value >> 31:
+            value |= BOX
+        return value, int(sf.get_exception_flags()), False
+    else:
+        kind, cls, width, signed = FROM_INT[name]
+        value = integer & ((1 << width) - 1)
+        if signed and value >> (width - 1):
+            value -= 1 << width
+        result = getattr(sf, kind + "_to_" + ("f64" if fmt.double else "f32"))(cls.from_int(value))
+    return bits_of(result), int(sf.get_exception_flags()), True
+
+
+def arithmetic_operands(fmt, name, rng, index):
+    """Operands a, b, c for one vector: special pairs first, then crafted classes."""
+    specials = fmt.specials()
+    bias = fmt.bias()
+    emax = (1 << fmt.exp_bits) - 2
+    if name == "FP_FCVT_F_F":
+        fmt = Format(not fmt.double)     # operands in the source format
+        specials = fmt.specials()
+        bias = fmt.bias()
+        emax = (1 << fmt.exp_bits) - 2
+    if index < len(specials) ** 2:
+        a, b = specials[index // len(specials)], specials[index % len(specials)]
+        return a, b, rng.choice(specials + [fmt.random_value(rng)])
+    kind = rng.randrange(8)
+    if kind == 0:                                   # random bits and specials
+        return fmt.random_value(rng), fmt.random_value(rng), fmt.random_value(rng)
+    if kind == 1:                                   # near cancellation
+        a = fmt.near(rng, rng.randrange(1, emax))
+        b = fmt.make(rng.randrange(2), bias, rng.getrandbits(fmt.man_bits))
+        ea = (a >> fmt.man_bits) & ((1 << fmt.exp_bits) - 1)
+        c = negate(fmt, a) ^ rng.getrandbits(4)
+        if name in ("FP_FADD", "FP_FSUB"):
+            b = fmt.near(rng, ea) if rng.randrange(2) else (negate(fmt, a) ^ rng.getrandbits(3))
+        return a, b, c
+    if kind == 2:                                   # overflow boundary
+        a = fmt.near(rng, emax - rng.randrange(3))
+        b = fmt.near(rng, bias + rng.randrange(3))
+        return a, b, fmt.near(rng, emax)
+    if kind == 3:                                   # underflow boundary
+        a = fmt.near(rng, rng.randrange(1, 6))
+        b = fmt.make(rng.randrange(2), bias - rng.randrange(0, 3), ((1 << fmt.man_bits) - 1) ^ rng.getrandbits(3))
+        c = fmt.near(rng, 1) if rng.randrange(2) else rng.getrandbits(fmt.man_bits)
+        return a, b, c
+    if kind == 4:                                   # products on a tie
+        a = fmt.few_bits(rng, bias + rng.randrange(-3, 4))
+        b = fmt.few_bits(rng, bias + rng.randrange(-3, 4))
+        return a, b, (0 if rng.randrange(2) else fmt.near(rng, bias - fmt.man_bits - 1))
+    if kind == 5:                                   # sums on a tie
+        ea = rng.randrange(fmt.man_bits + 2, emax)
+        a = fmt.make(rng.randrange(2), ea, rng.getrandbits(fmt.man_bits))
+        half = fmt.make(rng.randrange(2), ea - fmt.man_bits - 1, 0)
+        one = fmt.make(0, bias, 0)
+        if name in ("FP_FADD", "FP_FSUB"):
+            return a, half, a
+        return a, one, half
+    if kind == 6:                                   # subnormals
+        sub = rng.getrandbits(fmt.man_bits) | (rng.randrange(2) << (fmt.width - 1))
+        return sub, fmt.random_value(rng), (rng.getrandbits(fmt.man_bits) if rng.randrange(2) else fmt.random_value(rng))
+    # near one and integer-valued
+    return (fmt.near(rng, bias + rng.randrange(0, 70)), fmt.near(rng, bias),
+            fmt.near(rng, bias + rng.randrange(-60, 60)))
+
+
+def arithmetic_vectors(name, fmt, rng, count):
+    """Rounding ops: every rounding mode, dynamic rounding and reserved frm values."""
+    out = []
+    for i in range(count):
+        a, b, c = arithmetic_operands(fmt, name, rng, i)
+        integer = rng.getrandbits(64)
+        if rng.randrange(4) == 0:
+            integer = rng.choice([0, 1, MASK64, 1 << 63, (1 << 63) - 1, 1 << 31, (1 << 31) - 1,
+                                  0xFFFF_FFFF, rng.getrandbits(24), rng.getrandbits(54)])
+        rm = i % 6
+        frm = rng.randrange(5)
+        if rm == 5:
+            rm = RM_DYN
+        if i % 97 == 96:
+            rm, frm = RM_DYN, rng.randrange(5, 8)
+        source_fmt = Format(not fmt.double) if name == "FP_FCVT_F_F" else fmt
+        reg_a = register_value(source_fmt, rng, a)
+        reg_b = register_value(fmt, rng, b)
+        reg_c = register_value(fmt, rng, c)
+        if rm == RM_DYN and frm > 4:
+            out.append((rm, frm, reg_a, reg_b, reg_c, integer, 0, 0, 1))
+            continue
+        op_fmt = source_fmt if name in ("FP_FCVT_F_F",) else fmt
+        value, flags, is_float = arithmetic(
+            fmt, name, op_fmt.unbox(reg_a), fmt.unbox(reg_b), fmt.unbox(reg_c), integer,
+            frm if rm == RM_DYN else rm)
+        if is_float:
+            value = fmt.box(value)
+        out.append((rm, frm, reg_a, reg_b, reg_c, integer, value, flags, 0))
+    return out
+
+
+# ============================================================================
 # VECTOR FILES
 # ============================================================================
 GROUPS = {
@@ -174,9 +334,13 @@ GROUPS = {
     "fcmp": ["FP_FEQ", "FP_FLT", "FP_FLE"],
     "fclass": ["FP_FCLASS"],
     "fmv": ["FP_FMV_X_F", "FP_FMV_F_X"],
-    "unsupported": ["FP_FADD", "FP_FMUL", "FP_FMADD", "FP_FDIV", "FP_FSQRT", "FP_FCVT_F_F",
-                    "FP_FCVT_W_F", "FP_FCVT_F_L"],
+    "fadd": ["FP_FADD", "FP_FSUB", "FP_FMUL"],
+    "fma": ["FP_FMADD", "FP_FMSUB", "FP_FNMSUB", "FP_FNMADD"],
+    "fdiv": ["FP_FDIV", "FP_FSQRT"],
+    "fcvt": ["FP_FCVT_F_F", "FP_FCVT_W_F", "FP_FCVT_WU_F", "FP_FCVT_L_F", "FP_FCVT_LU_F",
+             "FP_FCVT_F_W", "FP_FCVT_F_WU", "FP_FCVT_F_L", "FP_FCVT_F_LU"],
 }
+ARITHMETIC = {"fadd", "fma", "fdiv", "fcvt"}
 
 
 def register_value(fmt, rng, bits):
@@ -202,14 +366,17 @@ def vectors(name, fmt, rng, count):
         reg_a = register_value(fmt, rng, a_bits)
         reg_b = register_value(fmt, rng, b_bits)
         integer = rng.getrandbits(64)
-        out.append((reg_a, reg_b, integer) + reference(fmt, name, reg_a, reg_b, integer))
+        result, flags, illegal = reference(fmt, name, reg_a, reg_b, integer)
+        out.append((0, 0, reg_a, reg_b, 0, integer, result, flags, illegal))
     return out
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=400, help="vectors per op and precision")
+    parser.add_argument("--count", type=int, default=400, help="short-pipe vectors per op and precision")
+    parser.add_argument("--arith-count", type=int, default=1200,
+                        help="rounding-op vectors per op and precision")
     args = parser.parse_args()
 
     codes = fp_op_codes()
@@ -220,9 +387,13 @@ def main():
         for name in names:
             for double in (False, True):
                 fmt = Format(double)
-                count = 40 if group == "unsupported" else args.count
-                for reg_a, reg_b, integer, result, flags, illegal in vectors(name, fmt, rng, count):
-                    lines.append(f"a5{codes[name]:02x}{fmt.size:02x}{reg_a:016x}{reg_b:016x}"
+                if group in ARITHMETIC:
+                    rows = arithmetic_vectors(name, fmt, rng, args.arith_count)
+                else:
+                    rows = vectors(name, fmt, rng, args.count)
+                for rm, frm, reg_a, reg_b, reg_c, integer, result, flags, illegal in rows:
+                    lines.append(f"a5{codes[name]:02x}{fmt.size:02x}{rm:02x}{frm:02x}"
+                                 f"{reg_a:016x}{reg_b:016x}{reg_c:016x}"
                                  f"{integer:016x}{result & MASK64:016x}{flags:02x}{illegal:02x}")
         (OUTPUT / f"{group}.hex").write_text("\n".join(lines) + "\n")
         print(f"{group}.hex: {len(lines)} vectors")

@@ -1,0 +1,295 @@
+// Divide and square root by restoring digit recurrence, two bits a cycle.
+module enc_fpu_divsqrt
+  import enc_pkg::*;
+  import enc_fpu_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              start_i,
+    input  fp_op_e            op_i,
+    input  logic              double_i,
+    input  round_mode_e       rm_i,
+    input  logic              illegal_i,    // finishes as an illegal instruction
+    input  xlen_t             src_a_i,
+    input  xlen_t             src_b_i,
+    input  fpu_tag_t          tag_i,
+    input  logic              flush_i,
+    input  redirect_t         redirect_i,
+    input  logic              slot_free_i,  // FP write port free two cycles from now
+    output logic              busy_o,
+    output wakeup_t           wakeup_o,
+    output logic              done_o,       // result in the WB register at the next edge
+    output fpu_tag_t          tag_o,
+    output xlen_t             result_o,
+    output logic        [4:0] fflags_o,
+    output logic              illegal_o
+);
+
+  localparam int unsigned REM_W = SIG_W + 5;
+  localparam int unsigned ROOT_W = SIG_W + 1;  // result bits plus a guard bit
+  localparam int unsigned RADICAND_W = 2 * ROOT_W;
+  localparam int unsigned STEPS = 2;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned CYCLES_D = ROOT_W / STEPS;
+  localparam int unsigned CYCLES_S = 13;
+
+  typedef enum logic [2:0] {
+    DS_IDLE,
+    DS_ITER,
+    DS_ROUND,
+    DS_WAIT,
+    DS_WRITE
+  } ds_state_e;
+
+  // ==========================================================================
+  // CONTROL
+  // ==========================================================================
+  ds_state_e                 state_q;
+  ds_state_e                 state_d;
+  logic        [COUNT_W-1:0] count_q;
+  fpu_tag_t                  tag_q;
+  logic                      sqrt_q;
+  logic                      double_q;
+  round_mode_e               rm_q;
+  logic                      illegal_q;
+  logic                      abort;
+  logic                      start;
+  logic                      start_special;
+
+  assign start = start_i && (state_q == DS_IDLE);
+  assign abort = (state_q != DS_IDLE) && (flush_i || op_younger(tag_q.gct, tag_q.slot, redirect_i));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      DS_IDLE:  if (start) state_d = start_special ? DS_WAIT : DS_ITER;
+      DS_ITER:  if (count_q == COUNT_W'(1)) state_d = DS_ROUND;
+      DS_ROUND: state_d = DS_WAIT;
+      DS_WAIT:  if (slot_free_i) state_d = DS_WRITE;
+      DS_WRITE: state_d = DS_IDLE;
+      default:  state_d = DS_IDLE;
+    endcase
+    if (abort) begin
+      state_d = DS_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DS_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      tag_q     <= tag_i;
+      sqrt_q    <= (op_i == FP_FSQRT);
+      double_q  <= double_i;
+      rm_q      <= rm_i;
+      illegal_q <= illegal_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      count_q <= double_i ? COUNT_W'(CYCLES_D) : COUNT_W'(CYCLES_S);
+    end else if (state_q == DS_ITER) begin
+      count_q <= count_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // OPERANDS AND SPECIAL CASES
+  // ==========================================================================
+  fp_value_t                  a;
+  fp_value_t                  b;
+  logic                       start_sign;
+  fp_exp_t                    start_exponent;
+  logic      [     REM_W-1:0] start_remainder;
+  logic      [RADICAND_W-1:0] start_radicand;
+  xlen_t                      special_result;
+  logic      [           4:0] special_fflags;
+
+  assign a = normalize(unpack(src_a_i, double_i));
+  assign b = normalize(unpack(src_b_i, double_i));
+
+  always_comb begin
+    logic  a_less;
+    logic  odd;
+    xlen_t nan;
+    xlen_t infinity;
+    xlen_t zero;
+
+    a_less          = 1'b0;
+    odd             = 1'b0;
+    start_sign      = a.sign;
+    start_exponent  = '0;
+    start_remainder = '0;
+    nan             = double_i ? CANONICAL_NAN_D : CANONICAL_NAN_S;
+    infinity        = double_i ? 64'h7FF0_0000_0000_0000 : 64'hFFFF_FFFF_7F80_0000;
+    zero            = double_i ? 64'h0 : 64'hFFFF_FFFF_0000_0000;
+    start_special   = 1'b1;
+    special_result  = nan;
+    special_fflags  = '0;
+    start_radicand  = '0;
+
+    if (op_i == FP_FSQRT) begin
+      odd             = a.exponent[0];
+      start_sign      = a.sign;
+      start_exponent  = ((a.exponent - fp_exp_t'(odd)) >>> 1) + bias_of(double_i);
+      start_remainder = '0;
+      start_radicand  = {odd ? {a.significand, 1'b0} : {1'b0, a.significand}, ROOT_W'(0)};
+      if (a.is_nan) begin
+        special_fflags[FLAG_NV] = a.is_snan;
+      end else if (a.is_zero) begin
+        special_result = zero;
+        special_result[double_i?63 : 31] = a.sign;
+      end else if (a.sign) begin
+        special_fflags[FLAG_NV] = 1'b1;
+      end else if (a.is_inf) begin
+        special_result = infinity;
+      end else begin
+        start_special = 1'b0;
+      end
+    end else begin
+      a_less          = (a.significand < b.significand);
+      start_sign      = a.sign ^ b.sign;
+      start_exponent  = a.exponent - b.exponent - fp_exp_t'(a_less) + bias_of(double_i);
+      start_remainder = a_less ? REM_W'({a.significand, 1'b0}) : REM_W'(a.significand);
+      if (a.is_nan || b.is_nan) begin
+        special_fflags[FLAG_NV] = a.is_snan || b.is_snan;
+      end else if ((a.is_inf && b.is_inf) || (a.is_zero && b.is_zero)) begin
+        special_fflags[FLAG_NV] = 1'b1;
+      end else if (a.is_inf || b.is_zero) begin
+        special_result = infinity;
+        special_result[double_i?63 : 31] = start_sign;
+        special_fflags[FLAG_DZ] = b.is_zero && !a.is_inf;
+      end else if (a.is_zero || b.is_inf) begin
+        special_result = zero;
+        special_result[double_i?63 : 31] = start_sign;
+      end else begin
+        start_special = 1'b0;
+      end
+    end
+
+    if (illegal_i) begin
+      start_special  = 1'b1;
+      special_fflags = '0;
+    end
+  end
+
+  // ==========================================================================
+  // RECURRENCE
+  // ==========================================================================
+  logic                     sign_q;
+  fp_exp_t                  exponent_q;
+  fp_sig_t                  divisor_q;
+  logic    [     REM_W-1:0] remainder_q;
+  logic    [    ROOT_W-1:0] root_q;
+  logic    [RADICAND_W-1:0] radicand_q;
+  logic    [     REM_W-1:0] remainder_d;
+  logic    [    ROOT_W-1:0] root_d;
+  logic    [RADICAND_W-1:0] radicand_d;
+
+  // A divide step subtracts the divisor and doubles the remainder. A root
+  // step brings down two radicand bits and subtracts 4 * root + 1.
+  always_comb begin
+    remainder_d = remainder_q;
+    root_d      = root_q;
+    radicand_d  = radicand_q;
+    for (int s = 0; s < STEPS; s++) begin
+      logic [REM_W-1:0] partial;
+      logic [REM_W-1:0] trial;
+      logic [  REM_W:0] difference;
+      logic             bit_set;
+      if (sqrt_q) begin
+        partial    = {remainder_d[REM_W-3:0], radicand_d[RADICAND_W-1-:2]};
+        trial      = REM_W'({root_d, 2'b01});
+        radicand_d = radicand_d << 2;
+      end else begin
+        partial = remainder_d;
+        trial   = REM_W'(divisor_q);
+      end
+      difference = {1'b0, partial} - {1'b0, trial};
+      bit_set    = !difference[REM_W];
+      root_d     = {root_d[ROOT_W-2:0], bit_set};
+      if (sqrt_q) begin
+        remainder_d = bit_set ? difference[REM_W-1:0] : partial;
+      end else begin
+        remainder_d = (bit_set ? difference[REM_W-1:0] : partial) << 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      sign_q      <= start_sign;
+      exponent_q  <= start_exponent;
+      divisor_q   <= b.significand;
+      remainder_q <= start_remainder;
+      root_q      <= '0;
+      radicand_q  <= start_radicand;
+    end else if (state_q == DS_ITER) begin
+      remainder_q <= remainder_d;
+      root_q      <= root_d;
+      radicand_q  <= radicand_d;
+    end
+  end
+
+  // ==========================================================================
+  // ROUND
+  // ==========================================================================
+  logic  [ROUND_W-1:0] round_significand;
+  xlen_t               rounded;
+  logic  [        4:0] rounded_fflags;
+
+  assign round_significand = double_q ? {root_q, (ROUND_W - ROOT_W)'(0)}
+                                      : {root_q[2*CYCLES_S-1:0], (ROUND_W - 2 * CYCLES_S)'(0)};
+
+  enc_fpu_round u_round (
+      .double_i     (double_q),
+      .rm_i         (rm_q),
+      .sign_i       (sign_q),
+      .exponent_i   (exponent_q),
+      .significand_i(round_significand),
+      .sticky_i     (remainder_q != '0),
+      .result_o     (rounded),
+      .fflags_o     (rounded_fflags)
+  );
+
+  xlen_t       result_q;
+  logic  [4:0] fflags_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      result_q <= special_result;
+      fflags_q <= special_fflags;
+    end else if (state_q == DS_ROUND) begin
+      result_q <= rounded;
+      fflags_q <= rounded_fflags;
+    end
+  end
+
+  // ==========================================================================
+  // WAKEUP AND WRITE
+  // ==========================================================================
+  // The wakeup goes out when the write slot is claimed, WAKE_AHEAD cycles
+  // before the result is in the WB register. A trapping op announces too,
+  // because the announcement is what frees the divider in the ISU.
+  always_comb begin
+    wakeup_o       = '0;
+    wakeup_o.valid = (state_q == DS_WAIT) && slot_free_i && !abort;
+    wakeup_o.is_fp = 1'b1;
+    wakeup_o.preg  = tag_q.pdst;
+  end
+
+  assign busy_o    = (state_q != DS_IDLE);
+  assign done_o    = (state_q == DS_WRITE) && !abort;
+  assign tag_o     = tag_q;
+  assign result_o  = result_q;
+  assign fflags_o  = fflags_q;
+  assign illegal_o = illegal_q;
+
+endmodule
