@@ -1,7 +1,8 @@
-# Synthesis of the core for area and timing reports.
-# Arguments: the top file list and the output folder.
+# Synthesis of the core, or of one unit alone, for area and timing reports.
+# Arguments: the file list, the output folder and optionally the top module.
 set file_list [lindex $argv 0]
 set out_dir   [lindex $argv 1]
+set top       [expr {[llength $argv] > 2 ? [lindex $argv 2] : "enc_core"}]
 set lib_dir   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # FILE LIST
@@ -34,8 +35,10 @@ foreach macro [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
-read_rtl -top enc_core -define SYNTHESIS=1 [read_file_list $file_list]
-set_keep_hierarchy enc_bpu enc_ifu enc_idu enc_map enc_isu enc_gct enc_fxu enc_fpu enc_lsu enc_dcu enc_mmu
+read_rtl -top $top -define SYNTHESIS=1 [read_file_list $file_list]
+if {$top eq "enc_core"} {
+  set_keep_hierarchy enc_bpu enc_ifu enc_idu enc_map enc_isu enc_gct enc_fxu enc_fpu enc_lsu enc_dcu enc_mmu
+}
 set_design_rules -same_polarity
 read_sdc syn/constraints.sdc
 
@@ -43,4 +46,5 @@ synthesize -effort low
 report_cell_usage > $out_dir/area.rpt
 report_design_area > $out_dir/design_area.rpt
 report_checks > $out_dir/timing.rpt
-write_netlist $out_dir/enc_core.v
+report_checks -group_count 40 -format end > $out_dir/endpoints.rpt
+write_netlist $out_dir/$top.v
