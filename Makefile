@@ -10,7 +10,7 @@ UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth model mutants clean test-units test-top summary
+.PHONY: all lint test elab synth synth-unit model mutants clean test-units test-top summary
 
 all: lint test elab
 
@@ -95,6 +95,14 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) $(CORE_F) $(BUILD)/synth
 	$(AREA_SHARE) $(BUILD)/synth/area.rpt | tee $(BUILD)/synth/area_share.txt
+
+# One unit alone under the core constraints (e.g. make synth-unit UNIT=fpu)
+UNIT ?= fpu
+synth-unit:
+	@mkdir -p $(BUILD)/synth_$(UNIT)
+	@printf -- 'rtl/enc_pkg.sv\n-f rtl/$(UNIT)/enc_$(UNIT).f\n' > $(BUILD)/synth_$(UNIT)/files.f
+	$(SYNTH_RUN) $(BUILD)/synth_$(UNIT)/files.f $(BUILD)/synth_$(UNIT) enc_$(UNIT)
+	@grep -m1 -i slack $(BUILD)/synth_$(UNIT)/timing.rpt
 
 -include model/model.mk
 

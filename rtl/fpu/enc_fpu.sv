@@ -42,6 +42,7 @@ module enc_fpu
     exc_t              exc;
     xlen_t             tval;
     logic [4:0]        fflags;
+    int_round_t        int_round;
   } fpu_result_t;
 
   // ==========================================================================
@@ -59,6 +60,8 @@ module enc_fpu
   preg_t [NUM_FP_WR-1:0] write_preg;
   xlen_t [NUM_FP_WR-1:0] write_data;
   logic wb_live;
+  xlen_t wb_data;
+  logic [4:0] wb_fflags;
 
   assign wb_live = wb_q.valid && !(gct_flush_i.valid || op_younger(
       wb_q.gct, wb_q.slot, fxu_redirect_i
@@ -72,7 +75,7 @@ module enc_fpu
     end
     write_valid[NUM_LS_PIPES] = wb_live && wb_q.write_fp;
     write_preg[NUM_LS_PIPES]  = wb_q.pdst;
-    write_data[NUM_LS_PIPES]  = wb_q.data;
+    write_data[NUM_LS_PIPES]  = wb_data;
   end
 
   always_ff @(posedge clk_i) begin
@@ -200,6 +203,7 @@ module enc_fpu
   xlen_t             cvt_result;
   logic        [4:0] cvt_fflags;
   logic              cvt_supported;
+  int_round_t        cvt_int_round;
   fpu_result_t       ex_result;
 
   enc_fpu_misc u_misc (
@@ -221,7 +225,8 @@ module enc_fpu
       .int_operand_i(fxu_fpu_operand_i),
       .result_o     (cvt_result),
       .fflags_o     (cvt_fflags),
-      .supported_o  (cvt_supported)
+      .supported_o  (cvt_supported),
+      .int_round_o  (cvt_int_round)
   );
 
   always_comb begin
@@ -249,6 +254,7 @@ module enc_fpu
       ex_result.write_int = ex_rop_q.uop.dst_valid && !ex_rop_q.uop.dst.is_fp;
       ex_result.data      = cvt_supported ? cvt_result : misc_result;
       ex_result.fflags    = cvt_supported ? cvt_fflags : misc_fflags;
+      ex_result.int_round = cvt_int_round;
     end else begin
       ex_result.exc.valid = 1'b1;
       ex_result.exc.cause = EXC_ILLEGAL;
@@ -525,6 +531,20 @@ module enc_fpu
     end
   end
 
+  // Integer to FP conversions finish their rounding here
+  xlen_t       int_rounded;
+  logic  [4:0] int_rounded_fflags;
+
+  enc_fpu_int_round u_int_round (
+      .int_round_i (wb_q.int_round),
+      .magnitude_i (wb_q.data),
+      .result_o    (int_rounded),
+      .fflags_o    (int_rounded_fflags)
+  );
+
+  assign wb_data   = wb_q.int_round.valid ? int_rounded : wb_q.data;
+  assign wb_fflags = wb_q.int_round.valid ? int_rounded_fflags : wb_q.fflags;
+
   always_comb begin
     fpu_fxu_wb_o            = '0;
     fpu_fxu_wb_o.valid      = wb_live && wb_q.write_int;
@@ -537,7 +557,7 @@ module enc_fpu
     fpu_gct_finish_o.slot   = wb_q.slot;
     fpu_gct_finish_o.exc    = wb_q.exc;
     fpu_gct_finish_o.tval   = wb_q.tval;
-    fpu_gct_finish_o.fflags = wb_q.fflags;
+    fpu_gct_finish_o.fflags = wb_fflags;
   end
 
 endmodule

@@ -10,7 +10,8 @@ module enc_fpu_cvt
     input  xlen_t             int_operand_i,  // integer source from the FXU
     output xlen_t             result_o,
     output logic        [4:0] fflags_o,
-    output logic              supported_o
+    output logic              supported_o,
+    output int_round_t        int_round_o     // E1 half of an integer to FP conversion
 );
 
   localparam int unsigned FIX_W = 2 * XLEN;
@@ -31,16 +32,13 @@ module enc_fpu_cvt
   // ==========================================================================
   // FP RESULTS: BETWEEN FORMATS AND FROM INTEGERS
   // ==========================================================================
-  fp_value_t               source;
-  xlen_t                   integer_value;
-  logic                    integer_negative;
-  xlen_t                   integer_magnitude;
-  lzc_t                    integer_shift;
-  logic                    round_sign;
-  fp_exp_t                 round_exponent;
-  logic      [ROUND_W-1:0] round_significand;
-  xlen_t                   rounded;
-  logic      [        4:0] rounded_fflags;
+  fp_value_t       source;
+  xlen_t           integer_value;
+  logic            integer_negative;
+  xlen_t           integer_magnitude;
+  lzc_t            integer_shift;
+  xlen_t           rounded;
+  logic      [4:0] rounded_fflags;
 
   assign source = normalize(unpack(src_i, !double_i));
 
@@ -56,28 +54,28 @@ module enc_fpu_cvt
   assign integer_magnitude = integer_negative ? (~integer_value + 1'b1) : integer_value;
   assign integer_shift = leading_zeros({integer_magnitude, 1'b1, (LZC_W - XLEN - 1)'(0)});
 
-  always_comb begin
-    if (from_int) begin
-      round_sign        = integer_negative;
-      round_exponent    = fp_exp_t'(XLEN - 1) - fp_exp_t'(integer_shift) + bias_of(double_i);
-      round_significand = integer_magnitude << integer_shift;
-    end else begin
-      round_sign        = source.sign;
-      round_exponent    = source.exponent + bias_of(double_i);
-      round_significand = {source.significand, (ROUND_W - SIG_W)'(0)};
-    end
-  end
-
   enc_fpu_round u_round (
       .double_i     (double_i),
       .rm_i         (rm_i),
-      .sign_i       (round_sign),
-      .exponent_i   (round_exponent),
-      .significand_i(round_significand),
+      .sign_i       (source.sign),
+      .exponent_i   (source.exponent + bias_of(double_i)),
+      .significand_i({source.significand, (ROUND_W - SIG_W)'(0)}),
       .sticky_i     (1'b0),
       .result_o     (rounded),
       .fflags_o     (rounded_fflags)
   );
+
+  // The integer operand arrives late in E1, so only the magnitude and its
+  // leading zeros are found here. The shift and rounding follow in WB.
+  always_comb begin
+    int_round_o           = '0;
+    int_round_o.valid     = from_int;
+    int_round_o.is_double = double_i;
+    int_round_o.rm        = rm_i;
+    int_round_o.sign      = integer_negative;
+    int_round_o.is_zero   = (integer_magnitude == '0);
+    int_round_o.shift     = integer_shift;
+  end
 
   xlen_t       float_result;
   logic  [4:0] float_fflags;
@@ -86,10 +84,8 @@ module enc_fpu_cvt
     float_result = rounded;
     float_fflags = rounded_fflags;
     if (from_int) begin
-      if (integer_magnitude == '0) begin
-        float_result = double_i ? '0 : 64'hFFFF_FFFF_0000_0000;
-        float_fflags = '0;
-      end
+      float_result = integer_magnitude;
+      float_fflags = '0;
     end else if (source.is_nan) begin
       float_result          = double_i ? CANONICAL_NAN_D : CANONICAL_NAN_S;
       float_fflags          = '0;

@@ -35,6 +35,7 @@ module enc_fpu_divsqrt
 
   typedef enum logic [2:0] {
     DS_IDLE,
+    DS_NORM,
     DS_ITER,
     DS_ROUND,
     DS_WAIT,
@@ -62,7 +63,8 @@ module enc_fpu_divsqrt
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      DS_IDLE:  if (start) state_d = start_special ? DS_WAIT : DS_ITER;
+      DS_IDLE:  if (start) state_d = start_special ? DS_WAIT : DS_NORM;
+      DS_NORM:  state_d = DS_ITER;
       DS_ITER:  if (count_q == COUNT_W'(1)) state_d = DS_ROUND;
       DS_ROUND: state_d = DS_WAIT;
       DS_WAIT:  if (slot_free_i) state_d = DS_WRITE;
@@ -93,8 +95,8 @@ module enc_fpu_divsqrt
   end
 
   always_ff @(posedge clk_i) begin
-    if (start) begin
-      count_q <= double_i ? COUNT_W'(CYCLES_D) : COUNT_W'(CYCLES_S);
+    if (state_q == DS_NORM) begin
+      count_q <= double_q ? COUNT_W'(CYCLES_D) : COUNT_W'(CYCLES_S);
     end else if (state_q == DS_ITER) begin
       count_q <= count_q - 1'b1;
     end
@@ -103,72 +105,55 @@ module enc_fpu_divsqrt
   // ==========================================================================
   // OPERANDS AND SPECIAL CASES
   // ==========================================================================
-  fp_value_t                  a;
-  fp_value_t                  b;
-  logic                       start_sign;
-  fp_exp_t                    start_exponent;
-  logic      [     REM_W-1:0] start_remainder;
-  logic      [RADICAND_W-1:0] start_radicand;
-  xlen_t                      special_result;
-  logic      [           4:0] special_fflags;
+  // The operands are normalized in the cycle after E1, off the E1 path
+  fp_value_t       start_a;
+  fp_value_t       start_b;
+  xlen_t           special_result;
+  logic      [4:0] special_fflags;
+  fp_value_t       a_q;
+  fp_value_t       b_q;
 
-  assign a = normalize(unpack(src_a_i, double_i));
-  assign b = normalize(unpack(src_b_i, double_i));
+  assign start_a = unpack(src_a_i, double_i);
+  assign start_b = unpack(src_b_i, double_i);
 
   always_comb begin
-    logic  a_less;
-    logic  odd;
     xlen_t nan;
     xlen_t infinity;
     xlen_t zero;
-
-    a_less          = 1'b0;
-    odd             = 1'b0;
-    start_sign      = a.sign;
-    start_exponent  = '0;
-    start_remainder = '0;
-    nan             = double_i ? CANONICAL_NAN_D : CANONICAL_NAN_S;
-    infinity        = double_i ? 64'h7FF0_0000_0000_0000 : 64'hFFFF_FFFF_7F80_0000;
-    zero            = double_i ? 64'h0 : 64'hFFFF_FFFF_0000_0000;
-    start_special   = 1'b1;
-    special_result  = nan;
-    special_fflags  = '0;
-    start_radicand  = '0;
+    logic  sign;
+    nan            = double_i ? CANONICAL_NAN_D : CANONICAL_NAN_S;
+    infinity       = double_i ? 64'h7FF0_0000_0000_0000 : 64'hFFFF_FFFF_7F80_0000;
+    zero           = double_i ? 64'h0 : 64'hFFFF_FFFF_0000_0000;
+    start_special  = 1'b1;
+    special_result = nan;
+    special_fflags = '0;
+    sign           = start_a.sign ^ start_b.sign;
 
     if (op_i == FP_FSQRT) begin
-      odd             = a.exponent[0];
-      start_sign      = a.sign;
-      start_exponent  = ((a.exponent - fp_exp_t'(odd)) >>> 1) + bias_of(double_i);
-      start_remainder = '0;
-      start_radicand  = {odd ? {a.significand, 1'b0} : {1'b0, a.significand}, ROOT_W'(0)};
-      if (a.is_nan) begin
-        special_fflags[FLAG_NV] = a.is_snan;
-      end else if (a.is_zero) begin
+      if (start_a.is_nan) begin
+        special_fflags[FLAG_NV] = start_a.is_snan;
+      end else if (start_a.is_zero) begin
         special_result = zero;
-        special_result[double_i?63 : 31] = a.sign;
-      end else if (a.sign) begin
+        special_result[double_i?63 : 31] = start_a.sign;
+      end else if (start_a.sign) begin
         special_fflags[FLAG_NV] = 1'b1;
-      end else if (a.is_inf) begin
+      end else if (start_a.is_inf) begin
         special_result = infinity;
       end else begin
         start_special = 1'b0;
       end
     end else begin
-      a_less          = (a.significand < b.significand);
-      start_sign      = a.sign ^ b.sign;
-      start_exponent  = a.exponent - b.exponent - fp_exp_t'(a_less) + bias_of(double_i);
-      start_remainder = a_less ? REM_W'({a.significand, 1'b0}) : REM_W'(a.significand);
-      if (a.is_nan || b.is_nan) begin
-        special_fflags[FLAG_NV] = a.is_snan || b.is_snan;
-      end else if ((a.is_inf && b.is_inf) || (a.is_zero && b.is_zero)) begin
+      if (start_a.is_nan || start_b.is_nan) begin
+        special_fflags[FLAG_NV] = start_a.is_snan || start_b.is_snan;
+      end else if ((start_a.is_inf && start_b.is_inf) || (start_a.is_zero && start_b.is_zero)) begin
         special_fflags[FLAG_NV] = 1'b1;
-      end else if (a.is_inf || b.is_zero) begin
+      end else if (start_a.is_inf || start_b.is_zero) begin
         special_result = infinity;
-        special_result[double_i?63 : 31] = start_sign;
-        special_fflags[FLAG_DZ] = b.is_zero && !a.is_inf;
-      end else if (a.is_zero || b.is_inf) begin
+        special_result[double_i?63 : 31] = sign;
+        special_fflags[FLAG_DZ] = start_b.is_zero && !start_a.is_inf;
+      end else if (start_a.is_zero || start_b.is_inf) begin
         special_result = zero;
-        special_result[double_i?63 : 31] = start_sign;
+        special_result[double_i?63 : 31] = sign;
       end else begin
         start_special = 1'b0;
       end
@@ -177,6 +162,44 @@ module enc_fpu_divsqrt
     if (illegal_i) begin
       start_special  = 1'b1;
       special_fflags = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      a_q <= start_a;
+      b_q <= start_b;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The classes were used at the start
+  fp_value_t                  a;
+  fp_value_t                  b;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                       norm_sign;
+  fp_exp_t                    norm_exponent;
+  logic      [     REM_W-1:0] norm_remainder;
+  logic      [RADICAND_W-1:0] norm_radicand;
+
+  assign a = normalize(a_q);
+  assign b = normalize(b_q);
+
+  always_comb begin
+    logic a_less;
+    logic odd;
+    a_less        = (a.significand < b.significand);
+    odd           = a.exponent[0];
+    norm_radicand = '0;
+    if (sqrt_q) begin
+      norm_sign      = a.sign;
+      norm_exponent  = ((a.exponent - fp_exp_t'(odd)) >>> 1) + bias_of(double_q);
+      norm_remainder = '0;
+      norm_radicand  = {odd ? {a.significand, 1'b0} : {1'b0, a.significand}, ROOT_W'(0)};
+    end else begin
+      norm_sign      = a.sign ^ b.sign;
+      norm_exponent  = a.exponent - b.exponent - fp_exp_t'(a_less) + bias_of(double_q);
+      norm_remainder = a_less ? REM_W'({a.significand, 1'b0}) : REM_W'(a.significand);
     end
   end
 
@@ -224,13 +247,13 @@ module enc_fpu_divsqrt
   end
 
   always_ff @(posedge clk_i) begin
-    if (start) begin
-      sign_q      <= start_sign;
-      exponent_q  <= start_exponent;
+    if (state_q == DS_NORM) begin
+      sign_q      <= norm_sign;
+      exponent_q  <= norm_exponent;
       divisor_q   <= b.significand;
-      remainder_q <= start_remainder;
+      remainder_q <= norm_remainder;
       root_q      <= '0;
-      radicand_q  <= start_radicand;
+      radicand_q  <= norm_radicand;
     end else if (state_q == DS_ITER) begin
       remainder_q <= remainder_d;
       root_q      <= root_d;

@@ -73,16 +73,27 @@ module enc_fpu_fma
 
   // Addition runs as src1 * 1 + src2
   always_comb begin
-    e1_a = normalize(unpack(e1_src_a_i, e1_double_i));
-    e1_b = e1_add_only ? VALUE_ONE : normalize(unpack(e1_src_b_i, e1_double_i));
+    e1_a = unpack(e1_src_a_i, e1_double_i);
+    e1_b = e1_add_only ? VALUE_ONE : unpack(e1_src_b_i, e1_double_i);
     if (e1_add_only) begin
-      e1_c = normalize(unpack(e1_src_b_i, e1_double_i));
+      e1_c = unpack(e1_src_b_i, e1_double_i);
     end else if (e1_mul_only) begin
       e1_c = VALUE_ZERO;
     end else begin
-      e1_c = normalize(unpack(e1_src_c_i, e1_double_i));
+      e1_c = unpack(e1_src_c_i, e1_double_i);
     end
   end
+
+  // Subnormal factors enter the multiplier as they are, to keep the
+  // normalizing shift off the E1 path. The product takes the shift in E2,
+  // beside the addend alignment. The addend needs no normalizing.
+  lzc_t       e1_zeros_a;
+  lzc_t       e1_zeros_b;
+  logic [6:0] e1_product_shift;
+
+  assign e1_zeros_a = leading_zeros({e1_a.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)});
+  assign e1_zeros_b = leading_zeros({e1_b.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)});
+  assign e1_product_shift = (e1_a.is_zero || e1_b.is_zero) ? '0 : 7'(e1_zeros_a + e1_zeros_b);
 
   fma_ctrl_t       e1_ctrl;
   logic            e1_product_zero;
@@ -91,7 +102,8 @@ module enc_fpu_fma
   logic      [7:0] e1_align;
 
   assign e1_product_zero = e1_a.is_zero || e1_b.is_zero;
-  assign e1_product_exponent = e1_a.exponent + e1_b.exponent;
+  assign e1_product_exponent = e1_a.exponent + e1_b.exponent
+                             - fp_exp_t'(e1_zeros_a) - fp_exp_t'(e1_zeros_b);
   assign e1_distance = e1_product_exponent - e1_c.exponent + fp_exp_t'(ALIGN_EQUAL);
 
   always_comb begin
@@ -163,6 +175,7 @@ module enc_fpu_fma
   fma_ctrl_t                    e2_ctrl_q;
   logic      [ SIG_W+LOW_W-1:0] e2_product_low_q;
   logic      [SIG_W+HIGH_W-1:0] e2_product_high_q;
+  logic      [             6:0] e2_product_shift_q;
   fp_sig_t                      e2_addend_q;
   logic      [             7:0] e2_align_q;
 
@@ -176,11 +189,12 @@ module enc_fpu_fma
 
   always_ff @(posedge clk_i) begin
     if (e1_valid_i) begin
-      e2_ctrl_q         <= e1_ctrl;
-      e2_product_low_q  <= e1_product_low;
-      e2_product_high_q <= e1_product_high;
-      e2_addend_q       <= e1_c.significand;
-      e2_align_q        <= e1_align;
+      e2_ctrl_q          <= e1_ctrl;
+      e2_product_low_q   <= e1_product_low;
+      e2_product_high_q  <= e1_product_high;
+      e2_product_shift_q <= e1_product_shift;
+      e2_addend_q        <= e1_c.significand;
+      e2_align_q         <= e1_align;
     end
   end
 
@@ -193,25 +207,40 @@ module enc_fpu_fma
   logic                 e2_lost;
   logic [   WINDOW_W:0] e2_sum;
 
-  assign e2_product = PRODUCT_W'(e2_product_low_q) + (PRODUCT_W'(e2_product_high_q) << LOW_W);
+  // Neither shifted partial product passes bit 105, because the shift only
+  // removes leading zeros of the factors
+  assign e2_product = (PRODUCT_W'(e2_product_low_q) << e2_product_shift_q)
+                    + ((PRODUCT_W'(e2_product_high_q) << LOW_W) << e2_product_shift_q);
   assign e2_aligned = {e2_addend_q, WINDOW_W'(0)} >> e2_align_q;
   assign e2_addend_window = e2_aligned[ALIGN_W-1-:WINDOW_W];
-  assign e2_lost = (e2_aligned[SIG_W-1:0] != '0);
+  // An addend shifted past the whole window is only sticky
+  assign e2_lost = (e2_align_q > 8'(WINDOW_W)) ? (e2_addend_q != '0)
+                                               : (e2_aligned[SIG_W-1:0] != '0);
 
   // Addend bits lost below the window borrow one from the difference, and
-  // the remainder shows up as sticky in E3
+  // the remainder shows up as sticky in E3. The reverse difference is formed
+  // beside it, so E3 needs no negation. It is only taken without lost bits,
+  // because the addend is then far below the product.
+  logic [WINDOW_W-1:0] e2_magnitude;
+  logic                e2_negative;
+
   always_comb begin
-    logic [WINDOW_W:0] product_window;
-    logic [WINDOW_W:0] addend_window;
+    logic [  WINDOW_W:0] product_window;
+    logic [  WINDOW_W:0] addend_window;
+    logic [WINDOW_W-1:0] reverse;
     product_window = (WINDOW_W + 1)'({e2_product, 2'b00});
     addend_window = e2_ctrl_q.subtract ? {1'b1, ~e2_addend_window} : {1'b0, e2_addend_window};
     e2_sum = product_window + addend_window + (WINDOW_W + 1)'(e2_ctrl_q.subtract && !e2_lost);
+    reverse = e2_addend_window + ~product_window[WINDOW_W-1:0] + 1'b1;
+    e2_negative = e2_ctrl_q.subtract && e2_sum[WINDOW_W];
+    e2_magnitude = e2_negative ? reverse : e2_sum[WINDOW_W-1:0];
   end
 
-  logic                   e3_valid_q;
-  fma_ctrl_t              e3_ctrl_q;
-  logic      [WINDOW_W:0] e3_sum_q;
-  logic                   e3_lost_q;
+  logic                     e3_valid_q;
+  fma_ctrl_t                e3_ctrl_q;
+  logic      [WINDOW_W-1:0] e3_magnitude_q;
+  logic                     e3_negative_q;
+  logic                     e3_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +253,8 @@ module enc_fpu_fma
   always_ff @(posedge clk_i) begin
     if (e2_valid_q) begin
       e3_ctrl_q <= e2_ctrl_q;
-      e3_sum_q  <= e2_sum;
+      e3_magnitude_q <= e2_magnitude;
+      e3_negative_q <= e2_negative;
       e3_lost_q <= e2_lost;
     end
   end
@@ -232,8 +262,6 @@ module enc_fpu_fma
   // ==========================================================================
   // E3: NORMALIZE AND ROUND
   // ==========================================================================
-  logic                 e3_negative;
-  logic  [WINDOW_W-1:0] e3_magnitude;
   logic                 e3_exact_zero;
   lzc_t                 e3_shift;
   logic  [WINDOW_W-1:0] e3_normalized;
@@ -241,12 +269,10 @@ module enc_fpu_fma
   xlen_t                e3_rounded;
   logic  [         4:0] e3_rounded_fflags;
 
-  assign e3_negative = e3_sum_q[WINDOW_W];
-  assign e3_magnitude = e3_negative ? (~e3_sum_q[WINDOW_W-1:0] + 1'b1) : e3_sum_q[WINDOW_W-1:0];
-  assign e3_exact_zero = (e3_magnitude == '0) && !e3_lost_q;
-  assign e3_shift = leading_zeros({e3_magnitude, 1'b1, (LZC_W - WINDOW_W - 1)'(0)});
-  assign e3_normalized = e3_magnitude << e3_shift;
-  assign e3_sign = e3_negative ? e3_ctrl_q.sign_addend : e3_ctrl_q.sign_product;
+  assign e3_exact_zero = (e3_magnitude_q == '0) && !e3_lost_q;
+  assign e3_shift = leading_zeros({e3_magnitude_q, 1'b1, (LZC_W - WINDOW_W - 1)'(0)});
+  assign e3_normalized = e3_magnitude_q << e3_shift;
+  assign e3_sign = e3_negative_q ? e3_ctrl_q.sign_addend : e3_ctrl_q.sign_product;
 
   enc_fpu_round u_round (
       .double_i     (e3_ctrl_q.is_double),

@@ -52,6 +52,16 @@ package enc_fpu_pkg;
     logic    is_snan;
   } fp_value_t;
 
+  // Integer converted to FP, normalized in E1 and rounded in WB
+  typedef struct packed {
+    logic        valid;
+    logic        is_double;
+    round_mode_e rm;
+    logic        sign;
+    logic        is_zero;
+    lzc_t        shift;      // leading zeros of the magnitude
+  } int_round_t;
+
   // Identity of an op held past its issue pipe
   typedef struct packed {
     gct_tag_t          gct;
