@@ -30,6 +30,11 @@ module enc_fpu
   localparam int unsigned RD_A = 0;
   localparam int unsigned RD_B = 1;
   localparam int unsigned RD_C = 2;
+  localparam int unsigned DOUBLE_MISC = 0;
+  localparam int unsigned DOUBLE_CVT = 1;
+  localparam int unsigned DOUBLE_FMA = 2;
+  localparam int unsigned DOUBLE_DIV = 3;
+  localparam int unsigned NUM_DOUBLE = 4;
 
   typedef struct packed {
     logic              valid;
@@ -43,6 +48,7 @@ module enc_fpu
     xlen_t             tval;
     logic [4:0]        fflags;
     int_round_t        int_round;
+    fp_round_t         fp_round;
   } fpu_result_t;
 
   // ==========================================================================
@@ -111,9 +117,9 @@ module enc_fpu
 
   always_comb begin
     for (int r = 0; r < NUM_FP_RD; r++) begin
-      read_raw[r] = prf_q[read_preg[r][FP_PREG_W-1:0]];
+      read_raw[r] = read_enable[r] ? prf_q[read_preg[r][FP_PREG_W-1:0]] : '0;
       for (int w = 0; w < NUM_FP_WR; w++) begin
-        read_hit[r][w] = write_valid[w] && (write_preg[w] == read_preg[r]);
+        read_hit[r][w] = read_enable[r] && write_valid[w] && (write_preg[w] == read_preg[r]);
       end
     end
   end
@@ -138,17 +144,18 @@ module enc_fpu
   // ==========================================================================
   // E1 STAGE
   // ==========================================================================
-  logic                                       ex_valid_q;
+  logic ex_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // The branch and load-queue identifiers of the renamed op are not needed
-  ren_uop_t                                   ex_rop_q;
+  ren_uop_t ex_rop_q;
   // verilator lint_on UNUSEDSIGNAL
-  xlen_t       [NUM_FP_RD-1:0]                ex_raw_q;
-  logic        [NUM_FP_RD-1:0]                ex_enable_q;
-  logic        [NUM_FP_RD-1:0][NUM_FP_WR-1:0] ex_hit_q;
-  xlen_t       [NUM_FP_WR-1:0]                ex_write_data_q;
-  round_mode_e                                ex_rm_q;
-  logic                                       ex_rm_illegal_q;
+  xlen_t [NUM_FP_RD-1:0] ex_raw_q;
+  logic [NUM_FP_RD-1:0][NUM_FP_WR-1:0] ex_hit_q;
+  xlen_t [NUM_FP_WR-1:0] ex_write_data_q;
+  round_mode_e ex_rm_q;
+  logic [NUM_DOUBLE-1:0] ex_double_q;  // one copy of the format bit per datapath
+  fma_op_t ex_fma_op_q;
+  logic ex_rm_illegal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,10 +169,11 @@ module enc_fpu
     if (rf_live) begin
       ex_rop_q        <= rf_rop;
       ex_raw_q        <= read_raw;
-      ex_enable_q     <= read_enable;
       ex_hit_q        <= read_hit;
       ex_write_data_q <= write_data;
       ex_rm_q         <= rf_rm;
+      ex_double_q     <= {NUM_DOUBLE{rf_rop.uop.size == SIZE_D}};
+      ex_fma_op_q     <= fma_op_of(fp_op_e'(rf_rop.uop.op));
       ex_rm_illegal_q <= rf_uses_rm && (rf_rm > RM_RMM);
     end
   end
@@ -180,21 +188,16 @@ module enc_fpu
           ex_operand[r] = ex_write_data_q[w];
         end
       end
-      if (!ex_enable_q[r]) begin
-        ex_operand[r] = '0;
-      end
     end
   end
 
   logic   ex_live;
   fp_op_e ex_op;
-  logic   ex_double;
 
   assign ex_live = ex_valid_q && !(gct_flush_i.valid || op_younger(
       ex_rop_q.gct, ex_rop_q.slot, fxu_redirect_i
   ));
   assign ex_op = fp_op_e'(ex_rop_q.uop.op);
-  assign ex_double = (ex_rop_q.uop.size == SIZE_D);
 
   // Short pipe
   xlen_t             misc_result;
@@ -208,7 +211,7 @@ module enc_fpu
 
   enc_fpu_misc u_misc (
       .op_i         (ex_op),
-      .double_i     (ex_double),
+      .double_i     (ex_double_q[DOUBLE_MISC]),
       .src_a_i      (ex_operand[RD_A]),
       .src_b_i      (ex_operand[RD_B]),
       .int_operand_i(fxu_fpu_operand_i),
@@ -219,7 +222,7 @@ module enc_fpu
 
   enc_fpu_cvt u_cvt (
       .op_i         (ex_op),
-      .double_i     (ex_double),
+      .double_i     (ex_double_q[DOUBLE_CVT]),
       .rm_i         (ex_rm_q),
       .src_i        (ex_operand[RD_A]),
       .int_operand_i(fxu_fpu_operand_i),
@@ -274,6 +277,7 @@ module enc_fpu
   fma_slot_t         fma_e2_q;
   fma_slot_t         fma_e3_q;
   xlen_t             fma_result;
+  fp_round_t         fma_round;
   logic        [4:0] fma_fflags;
   fpu_result_t       fma_done;
 
@@ -303,14 +307,15 @@ module enc_fpu
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .e1_valid_i (fma_start),
-      .e1_op_i    (ex_op),
-      .e1_double_i(ex_double),
+      .e1_op_i    (ex_fma_op_q),
+      .e1_double_i(ex_double_q[DOUBLE_FMA]),
       .e1_rm_i    (ex_rm_q),
       .e1_src_a_i (ex_operand[RD_A]),
       .e1_src_b_i (ex_operand[RD_B]),
       .e1_src_c_i (ex_operand[RD_C]),
       .e3_result_o(fma_result),
-      .e3_fflags_o(fma_fflags)
+      .e3_fflags_o(fma_fflags),
+      .e3_round_o (fma_round)
   );
 
   always_comb begin
@@ -325,6 +330,8 @@ module enc_fpu
     fma_done.exc.cause = EXC_ILLEGAL;
     fma_done.data = fma_result;
     fma_done.fflags = fma_e3_q.illegal ? 5'd0 : fma_fflags;
+    fma_done.fp_round = fma_round;
+    fma_done.fp_round.valid = fma_round.valid && !fma_e3_q.illegal;
   end
 
   // ==========================================================================
@@ -356,7 +363,7 @@ module enc_fpu
       .rst_ni     (rst_ni),
       .start_i    (ex_live && (ex_rop_q.uop.fu == FU_FDIV)),
       .op_i       (ex_op),
-      .double_i   (ex_double),
+      .double_i   (ex_double_q[DOUBLE_DIV]),
       .rm_i       (ex_rm_q),
       .illegal_i  (ex_rm_illegal_q),
       .src_a_i    (ex_operand[RD_A]),
@@ -536,14 +543,38 @@ module enc_fpu
   logic  [4:0] int_rounded_fflags;
 
   enc_fpu_int_round u_int_round (
-      .int_round_i (wb_q.int_round),
-      .magnitude_i (wb_q.data),
-      .result_o    (int_rounded),
-      .fflags_o    (int_rounded_fflags)
+      .int_round_i(wb_q.int_round),
+      .inverted_i  (wb_q.data),
+      .result_o   (int_rounded),
+      .fflags_o   (int_rounded_fflags)
   );
 
-  assign wb_data   = wb_q.int_round.valid ? int_rounded : wb_q.data;
-  assign wb_fflags = wb_q.int_round.valid ? int_rounded_fflags : wb_q.fflags;
+  // FMA results finish their rounding here
+  xlen_t       fp_rounded;
+  logic  [4:0] fp_rounded_fflags;
+
+  enc_fpu_round u_round (
+      .double_i     (wb_q.fp_round.is_double),
+      .rm_i         (wb_q.fp_round.rm),
+      .sign_i       (wb_q.fp_round.sign),
+      .exponent_i   (wb_q.fp_round.exponent),
+      .significand_i(wb_q.data),
+      .sticky_i     (wb_q.fp_round.sticky),
+      .result_o     (fp_rounded),
+      .fflags_o     (fp_rounded_fflags)
+  );
+
+  always_comb begin
+    wb_data   = wb_q.data;
+    wb_fflags = wb_q.fflags;
+    if (wb_q.int_round.valid) begin
+      wb_data   = int_rounded;
+      wb_fflags = int_rounded_fflags;
+    end else if (wb_q.fp_round.valid) begin
+      wb_data   = fp_rounded;
+      wb_fflags = fp_rounded_fflags;
+    end
+  end
 
   always_comb begin
     fpu_fxu_wb_o            = '0;

@@ -14,8 +14,6 @@ module enc_fpu_cvt
     output int_round_t        int_round_o     // E1 half of an integer to FP conversion
 );
 
-  localparam int unsigned FIX_W = 2 * XLEN;
-
   logic to_int;
   logic from_int;
   logic word;
@@ -33,14 +31,37 @@ module enc_fpu_cvt
   // FP RESULTS: BETWEEN FORMATS AND FROM INTEGERS
   // ==========================================================================
   fp_value_t       source;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the sign, exponent and significand of the widened value are read
+  fp_value_t       widened;
+  // verilator lint_on UNUSEDSIGNAL
   xlen_t           integer_value;
   logic            integer_negative;
-  xlen_t           integer_magnitude;
+  xlen_t           integer_inverted;
   lzc_t            integer_shift;
   xlen_t           rounded;
   logic      [4:0] rounded_fflags;
+  xlen_t           widened_result;
 
-  assign source = normalize(unpack(src_i, !double_i));
+  assign source = unpack(src_i, !double_i);
+
+  // Single to double is exact, so it only normalizes a subnormal. Double to
+  // single rounds, and a subnormal double is far below the single range.
+  assign widened = normalize(source);
+  assign widened_result = {
+    widened.sign, 11'(widened.exponent + fp_exp_t'(BIAS_D)), widened.significand[SIG_W-2:0]
+  };
+
+  enc_fpu_round u_round (
+      .double_i     (1'b0),
+      .rm_i         (rm_i),
+      .sign_i       (source.sign),
+      .exponent_i   (source.exponent + fp_exp_t'(BIAS_S)),
+      .significand_i({source.significand, (ROUND_W - SIG_W)'(0)}),
+      .sticky_i     (1'b0),
+      .result_o     (rounded),
+      .fflags_o     (rounded_fflags)
+  );
 
   always_comb begin
     integer_value = int_operand_i;
@@ -50,30 +71,20 @@ module enc_fpu_cvt
     end
   end
 
+  // The integer operand arrives late in E1, so only its inverted form and
+  // the leading zeros of that are found here. The increment of a negative
+  // value, the shift and the rounding follow in WB.
   assign integer_negative = !unsigned_op && integer_value[XLEN-1];
-  assign integer_magnitude = integer_negative ? (~integer_value + 1'b1) : integer_value;
-  assign integer_shift = leading_zeros({integer_magnitude, 1'b1, (LZC_W - XLEN - 1)'(0)});
+  assign integer_inverted = integer_value ^ {XLEN{integer_negative}};
+  assign integer_shift = leading_zeros({integer_inverted, 1'b1, (LZC_W - XLEN - 1)'(0)});
 
-  enc_fpu_round u_round (
-      .double_i     (double_i),
-      .rm_i         (rm_i),
-      .sign_i       (source.sign),
-      .exponent_i   (source.exponent + bias_of(double_i)),
-      .significand_i({source.significand, (ROUND_W - SIG_W)'(0)}),
-      .sticky_i     (1'b0),
-      .result_o     (rounded),
-      .fflags_o     (rounded_fflags)
-  );
-
-  // The integer operand arrives late in E1, so only the magnitude and its
-  // leading zeros are found here. The shift and rounding follow in WB.
   always_comb begin
     int_round_o           = '0;
     int_round_o.valid     = from_int;
     int_round_o.is_double = double_i;
     int_round_o.rm        = rm_i;
     int_round_o.sign      = integer_negative;
-    int_round_o.is_zero   = (integer_magnitude == '0);
+    int_round_o.is_zero   = (integer_value == '0);
     int_round_o.shift     = integer_shift;
   end
 
@@ -81,10 +92,10 @@ module enc_fpu_cvt
   logic  [4:0] float_fflags;
 
   always_comb begin
-    float_result = rounded;
-    float_fflags = rounded_fflags;
+    float_result = double_i ? widened_result : rounded;
+    float_fflags = double_i ? 5'd0 : rounded_fflags;
     if (from_int) begin
-      float_result = integer_magnitude;
+      float_result = integer_inverted;
       float_fflags = '0;
     end else if (source.is_nan) begin
       float_result          = double_i ? CANONICAL_NAN_D : CANONICAL_NAN_S;
@@ -102,56 +113,96 @@ module enc_fpu_cvt
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
   // Infinities fall out of the exponent range check
-  fp_value_t             value;
+  fp_value_t            value;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [FIX_W-1:0] fixed;
-  logic      [ XLEN-1:0] integer_part;
-  logic                  guard;
-  logic                  rest;
-  logic      [   XLEN:0] magnitude;
-  logic                  too_large;
-  logic                  invalid;
-  xlen_t                 int_result;
-  logic      [      4:0] int_fflags;
+  logic      [XLEN-1:0] integer_part;
+  logic                 guard;
+  logic                 rest;
+  logic                 too_large;
+  logic                 invalid;
+  xlen_t                int_result;
+  logic      [     4:0] int_fflags;
 
   assign value = unpack(src_i, double_i);
 
-  // Place the leading bit at 2^exponent in a 64.64 fixed-point value
+  // Place the leading bit at 2^exponent and keep the integer bits
   always_comb begin
-    fixed = '0;
-    if (value.exponent >= fp_exp_t'(-1) && value.exponent <= fp_exp_t'(XLEN - 1)) begin
-      fixed = {value.significand, (FIX_W - SIG_W)'(0)} >> (7'(XLEN - 1) - value.exponent[6:0]);
+    integer_part = '0;
+    if (value.exponent >= fp_exp_t'(0) && value.exponent <= fp_exp_t'(XLEN - 1)) begin
+      integer_part = {value.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - value.exponent[5:0]);
     end
-    integer_part = fixed[FIX_W-1:XLEN];
-    guard        = fixed[XLEN-1];
-    rest         = (fixed[XLEN-2:0] != '0) || ((value.exponent < fp_exp_t'(-1)) && !value.is_zero);
   end
 
-  assign magnitude = {1'b0, integer_part} + (XLEN + 1)'(round_up(
-      rm_i, value.sign, integer_part[0], guard, rest
-  ));
+  // The rounding bits come straight from the significand, beside the shift
+  logic lsb;
 
   always_comb begin
+    fp_exp_t point;  // significand bit of weight one half
+    point = fp_exp_t'(SIG_W - 2) - value.exponent;
+    lsb   = 1'b0;
+    guard = 1'b0;
+    rest  = 1'b0;
+    for (int k = 0; k < SIG_W; k++) begin
+      lsb   = lsb || (value.significand[k] && (fp_exp_t'(k) == point + fp_exp_t'(1)));
+      guard = guard || (value.significand[k] && (fp_exp_t'(k) == point));
+      rest  = rest || (value.significand[k] && (fp_exp_t'(k) < point));
+    end
+  end
+
+  // The range is checked on the truncated value and the increment, so the
+  // check runs beside the add. A negative result adds the complement of the
+  // increment to the inverted value, so it needs no second carry chain.
+  logic increment;
+  logic ones_low31;
+  logic ones_low32;
+  logic ones_low63;
+  logic ones_all;
+
+  assign increment  = round_up(rm_i, value.sign, lsb, guard, rest);
+  assign ones_low31 = (integer_part[30:0] == '1);
+  assign ones_low32 = ones_low31 && integer_part[31];
+  assign ones_low63 = (integer_part[62:0] == '1);
+  assign ones_all   = ones_low63 && integer_part[63];
+
+  always_comb begin
+    logic upper_zero;
+    logic nonzero;
+    upper_zero = (integer_part[63:32] == '0);
+    nonzero    = (integer_part != '0) || increment;
     unique case (op_i)
-      FP_FCVT_W_F:
-      too_large = value.sign ? (magnitude > 65'h8000_0000) : (magnitude > 65'h7FFF_FFFF);
-      FP_FCVT_WU_F: too_large = value.sign ? (magnitude != '0) : (magnitude > 65'hFFFF_FFFF);
-      FP_FCVT_L_F:
-      too_large = value.sign ? (magnitude > 65'h0_8000_0000_0000_0000)
-                             : (magnitude > 65'h0_7FFF_FFFF_FFFF_FFFF);
-      default: too_large = value.sign ? (magnitude != '0) : magnitude[XLEN];
+      FP_FCVT_W_F: begin
+        if (value.sign) begin
+          too_large = !upper_zero
+                   || (integer_part[31] && ((integer_part[30:0] != '0) || increment));
+        end else begin
+          too_large = !upper_zero || integer_part[31] || (ones_low31 && increment);
+        end
+      end
+      FP_FCVT_WU_F: too_large = value.sign ? nonzero : (!upper_zero || (ones_low32 && increment));
+      FP_FCVT_L_F: begin
+        if (value.sign) begin
+          too_large = integer_part[63] && ((integer_part[62:0] != '0) || increment);
+        end else begin
+          too_large = integer_part[63] || (ones_low63 && increment);
+        end
+      end
+      default: too_large = value.sign ? nonzero : (ones_all && increment);
     endcase
   end
+
+  xlen_t signed_result;
+
+  assign signed_result = XLEN'(prefix_add(
+      add_t'(xlen_t'(integer_part ^ {XLEN{value.sign}})), '0, increment ^ value.sign
+  ));
 
   assign invalid = value.is_nan || (value.exponent > fp_exp_t'(XLEN - 1)) || too_large;
 
   // NaN converts like positive overflow
   always_comb begin
-    logic  high;
-    xlen_t signed_result;
-    high          = value.is_nan || !value.sign;
-    signed_result = value.sign ? (~magnitude[XLEN-1:0] + 1'b1) : magnitude[XLEN-1:0];
-    int_fflags    = '0;
+    logic high;
+    high       = value.is_nan || !value.sign;
+    int_fflags = '0;
     if (invalid) begin
       int_fflags[FLAG_NV] = 1'b1;
       unique case (op_i)

@@ -28,7 +28,7 @@ module enc_fpu_divsqrt
   localparam int unsigned REM_W = SIG_W + 5;
   localparam int unsigned ROOT_W = SIG_W + 1;  // result bits plus a guard bit
   localparam int unsigned RADICAND_W = 2 * ROOT_W;
-  localparam int unsigned STEPS = 2;
+  localparam int unsigned STEPS = 2;  // digits a cycle
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned CYCLES_D = ROOT_W / STEPS;
   localparam int unsigned CYCLES_S = 13;
@@ -181,6 +181,7 @@ module enc_fpu_divsqrt
   fp_exp_t                    norm_exponent;
   logic      [     REM_W-1:0] norm_remainder;
   logic      [RADICAND_W-1:0] norm_radicand;
+  logic                       norm_adjust;
 
   assign a = normalize(a_q);
   assign b = normalize(b_q);
@@ -191,6 +192,7 @@ module enc_fpu_divsqrt
     a_less        = (a.significand < b.significand);
     odd           = a.exponent[0];
     norm_radicand = '0;
+    norm_adjust   = 1'b0;
     if (sqrt_q) begin
       norm_sign      = a.sign;
       norm_exponent  = ((a.exponent - fp_exp_t'(odd)) >>> 1) + bias_of(double_q);
@@ -198,7 +200,8 @@ module enc_fpu_divsqrt
       norm_radicand  = {odd ? {a.significand, 1'b0} : {1'b0, a.significand}, ROOT_W'(0)};
     end else begin
       norm_sign      = a.sign ^ b.sign;
-      norm_exponent  = a.exponent - b.exponent - fp_exp_t'(a_less) + bias_of(double_q);
+      norm_exponent  = a.exponent - b.exponent + bias_of(double_q);
+      norm_adjust    = a_less;
       norm_remainder = a_less ? REM_W'({a.significand, 1'b0}) : REM_W'(a.significand);
     end
   end
@@ -208,6 +211,7 @@ module enc_fpu_divsqrt
   // ==========================================================================
   logic                     sign_q;
   fp_exp_t                  exponent_q;
+  logic                     adjust_q;  // quotient below one, taken off the exponent in ITER
   fp_sig_t                  divisor_q;
   logic    [     REM_W-1:0] remainder_q;
   logic    [    ROOT_W-1:0] root_q;
@@ -216,45 +220,93 @@ module enc_fpu_divsqrt
   logic    [    ROOT_W-1:0] root_d;
   logic    [RADICAND_W-1:0] radicand_d;
 
-  // A divide step subtracts the divisor and doubles the remainder. A root
-  // step brings down two radicand bits and subtracts 4 * root + 1.
+  // Two digits a cycle. The second digit is formed for both values of the
+  // first at once, so a single carry-propagate add sits in the loop.
+  // Divide: with R the remainder and d the divisor, the first digit tests
+  // R - d, the second 2R - d or 2R - 3d. Root: with Q the root, the first
+  // digit tests P1 - (4Q + 1), the second P2 - (8Q + 1) or
+  // P2 - 16Q - 8Q - 9, where P1 and P2 bring down two and four radicand bits.
+  localparam int unsigned SPEC_W = REM_W + 4;
+  typedef logic signed [SPEC_W-1:0] spec_t;
+
   always_comb begin
-    remainder_d = remainder_q;
-    root_d      = root_q;
-    radicand_d  = radicand_q;
-    for (int s = 0; s < STEPS; s++) begin
-      logic [REM_W-1:0] partial;
-      logic [REM_W-1:0] trial;
-      logic [  REM_W:0] difference;
-      logic             bit_set;
-      if (sqrt_q) begin
-        partial    = {remainder_d[REM_W-3:0], radicand_d[RADICAND_W-1-:2]};
-        trial      = REM_W'({root_d, 2'b01});
-        radicand_d = radicand_d << 2;
-      end else begin
-        partial = remainder_d;
-        trial   = REM_W'(divisor_q);
-      end
-      difference = {1'b0, partial} - {1'b0, trial};
-      bit_set    = !difference[REM_W];
-      root_d     = {root_d[ROOT_W-2:0], bit_set};
-      if (sqrt_q) begin
-        remainder_d = bit_set ? difference[REM_W-1:0] : partial;
-      end else begin
-        remainder_d = (bit_set ? difference[REM_W-1:0] : partial) << 1;
-      end
+    spec_t              remainder;
+    spec_t              divisor;
+    spec_t              root;
+    spec_t              first;
+    spec_t              second_low;
+    spec_t              second_high;
+    spec_t              keep_low;
+    spec_t              keep_high;
+    logic  [       1:0] upper_bits;
+    logic  [       1:0] lower_bits;
+    logic               digit_high;
+    logic               digit_low;
+    spec_t              next;
+    spec_t              minuend;
+    spec_t              subtrahend;
+    spec_t              low_term;
+    spec_t              high_term;
+    spec_t              high_extra;
+    spec_t              high_sum;
+    logic  [SPEC_W-2:0] high_carry;
+
+    remainder  = spec_t'(remainder_q);
+    divisor    = spec_t'(divisor_q);
+    root       = spec_t'(root_q);
+    upper_bits = radicand_q[RADICAND_W-1-:2];
+    lower_bits = radicand_q[RADICAND_W-3-:2];
+    if (sqrt_q) begin
+      minuend    = (remainder <<< 2) | spec_t'(upper_bits);
+      subtrahend = (root <<< 2) | spec_t'(1);
+      keep_low   = (remainder <<< 4) | (spec_t'(upper_bits) <<< 2) | spec_t'(lower_bits);
+      low_term   = (root <<< 3) | spec_t'(1);
+      high_term    = (root <<< 4) | spec_t'(9);
+      high_extra   = root <<< 3;
+    end else begin
+      minuend    = remainder;
+      subtrahend = divisor;
+      keep_low   = remainder <<< 1;
+      low_term   = divisor;
+      high_term  = divisor;
+      high_extra = divisor <<< 1;
     end
+
+    // Each difference is a + ~b + 1, the three-term one after a carry-save row
+    first = spec_t'(prefix_add(add_t'(minuend), add_t'(spec_t'(~subtrahend)), 1'b1));
+    second_low = spec_t'(prefix_add(add_t'(keep_low), add_t'(spec_t'(~low_term)), 1'b1));
+    high_sum = keep_low ^ ~high_term ^ ~high_extra;
+    high_carry = (SPEC_W - 1)'((keep_low & ~high_term) | (keep_low & ~high_extra)
+                             | (~high_term & ~high_extra));
+    second_high = spec_t'(prefix_add(add_t'(high_sum), add_t'({high_carry, 1'b1}), 1'b1));
+    keep_high = sqrt_q ? ((first <<< 2) | spec_t'(lower_bits)) : (first <<< 1);
+
+    digit_high = !first[SPEC_W-1];
+    if (digit_high) begin
+      digit_low = !second_high[SPEC_W-1];
+      next      = digit_low ? second_high : keep_high;
+    end else begin
+      digit_low = !second_low[SPEC_W-1];
+      next      = digit_low ? second_low : keep_low;
+    end
+
+    remainder_d = sqrt_q ? REM_W'(next) : REM_W'(next <<< 1);
+    root_d      = {root_q[ROOT_W-3:0], digit_high, digit_low};
+    radicand_d  = radicand_q << 4;
   end
 
   always_ff @(posedge clk_i) begin
     if (state_q == DS_NORM) begin
       sign_q      <= norm_sign;
       exponent_q  <= norm_exponent;
+      adjust_q    <= norm_adjust;
       divisor_q   <= b.significand;
       remainder_q <= norm_remainder;
       root_q      <= '0;
       radicand_q  <= norm_radicand;
     end else if (state_q == DS_ITER) begin
+      exponent_q  <= exponent_q - fp_exp_t'(adjust_q);
+      adjust_q    <= 1'b0;
       remainder_q <= remainder_d;
       root_q      <= root_d;
       radicand_q  <= radicand_d;

@@ -6,14 +6,15 @@ module enc_fpu_fma
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              e1_valid_i,
-    input  fp_op_e            e1_op_i,
+    input  fma_op_t           e1_op_i,
     input  logic              e1_double_i,
     input  round_mode_e       e1_rm_i,
     input  xlen_t             e1_src_a_i,
     input  xlen_t             e1_src_b_i,
     input  xlen_t             e1_src_c_i,
-    output xlen_t             e3_result_o,
-    output logic        [4:0] e3_fflags_o
+    output xlen_t             e3_result_o,  // final value, or the significand to round
+    output logic        [4:0] e3_fflags_o,
+    output fp_round_t         e3_round_o
 );
 
   localparam int unsigned PRODUCT_W = 2 * SIG_W;
@@ -60,15 +61,18 @@ module enc_fpu_fma
   logic      e1_add_only;
   logic      e1_negate_product;
   logic      e1_negate_addend;
+  // verilator lint_off UNUSEDSIGNAL
+  // The exponents are taken from the fields directly
   fp_value_t e1_a;
   fp_value_t e1_b;
   fp_value_t e1_c;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    e1_mul_only       = (e1_op_i == FP_FMUL);
-    e1_add_only       = (e1_op_i == FP_FADD) || (e1_op_i == FP_FSUB);
-    e1_negate_product = (e1_op_i == FP_FNMSUB) || (e1_op_i == FP_FNMADD);
-    e1_negate_addend  = (e1_op_i == FP_FSUB) || (e1_op_i == FP_FMSUB) || (e1_op_i == FP_FNMADD);
+    e1_mul_only       = e1_op_i.mul_only;
+    e1_add_only       = e1_op_i.add_only;
+    e1_negate_product = e1_op_i.negate_product;
+    e1_negate_addend  = e1_op_i.negate_addend;
   end
 
   // Addition runs as src1 * 1 + src2
@@ -84,6 +88,18 @@ module enc_fpu_fma
     end
   end
 
+  // The datapath takes the significands without the NaN-box check, because
+  // an unboxed single operand only leads to the canonical NaN
+  fp_sig_t e1_sig_a;
+  fp_sig_t e1_sig_b;
+  fp_sig_t e1_sig_c;
+
+  always_comb begin
+    e1_sig_a = raw_significand(e1_src_a_i, e1_double_i);
+    e1_sig_b = e1_add_only ? VALUE_ONE.significand : raw_significand(e1_src_b_i, e1_double_i);
+    e1_sig_c = raw_significand(e1_add_only ? e1_src_b_i : e1_src_c_i, e1_double_i);
+  end
+
   // Subnormal factors enter the multiplier as they are, to keep the
   // normalizing shift off the E1 path. The product takes the shift in E2,
   // beside the addend alignment. The addend needs no normalizing.
@@ -91,20 +107,36 @@ module enc_fpu_fma
   lzc_t       e1_zeros_b;
   logic [6:0] e1_product_shift;
 
-  assign e1_zeros_a = leading_zeros({e1_a.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)});
-  assign e1_zeros_b = leading_zeros({e1_b.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)});
+  assign e1_zeros_a = leading_zeros({e1_sig_a, 1'b1, (LZC_W - SIG_W - 1)'(0)});
+  assign e1_zeros_b = leading_zeros({e1_sig_b, 1'b1, (LZC_W - SIG_W - 1)'(0)});
   assign e1_product_shift = (e1_a.is_zero || e1_b.is_zero) ? '0 : 7'(e1_zeros_a + e1_zeros_b);
 
   fma_ctrl_t       e1_ctrl;
   logic            e1_product_zero;
-  fp_exp_t         e1_product_exponent;
   fp_exp_t         e1_distance;
   logic      [7:0] e1_align;
 
+  // Exponent sums on the biased fields, each as one multi-operand add
+  fp_exp_t         e1_field_a;
+  fp_exp_t         e1_field_b;
+  fp_exp_t         e1_field_c;
+  fp_exp_t         e1_top_product;
+
+  always_comb begin
+    e1_field_a = biased_exponent(e1_src_a_i, e1_double_i);
+    e1_field_b = e1_add_only ? bias_of(e1_double_i) : biased_exponent(e1_src_b_i, e1_double_i);
+    e1_field_c = biased_exponent(e1_add_only ? e1_src_b_i : e1_src_c_i, e1_double_i);
+  end
+
   assign e1_product_zero = e1_a.is_zero || e1_b.is_zero;
-  assign e1_product_exponent = e1_a.exponent + e1_b.exponent
-                             - fp_exp_t'(e1_zeros_a) - fp_exp_t'(e1_zeros_b);
-  assign e1_distance = e1_product_exponent - e1_c.exponent + fp_exp_t'(ALIGN_EQUAL);
+  assign e1_distance = e1_field_a + e1_field_b - e1_field_c - fp_exp_t'(e1_zeros_a)
+                     - fp_exp_t'(e1_zeros_b) + fp_exp_t'(ALIGN_EQUAL) - bias_of(
+      e1_double_i
+  );
+  assign e1_top_product = e1_field_a + e1_field_b - fp_exp_t'(e1_zeros_a) - fp_exp_t'(e1_zeros_b)
+                        + fp_exp_t'(TOP_OFFSET) - bias_of(
+      e1_double_i
+  );
 
   always_comb begin
     logic    any_nan;
@@ -123,21 +155,21 @@ module enc_fpu_fma
     e1_ctrl.both_zero    = e1_product_zero && e1_c.is_zero;
 
     // Alignment of the addend against the product
-    top                  = e1_product_exponent + fp_exp_t'(TOP_OFFSET);
+    top                  = e1_top_product;
     if (e1_c.is_zero) begin
       e1_align = 8'(ALIGN_MAX);
     end else if (e1_product_zero) begin
       e1_align = 8'(ALIGN_EQUAL);
-      top      = e1_c.exponent + fp_exp_t'(TOP_OFFSET);
+      top      = e1_field_c + fp_exp_t'(TOP_OFFSET);
     end else if (e1_distance < 0) begin
       e1_align = '0;
-      top      = e1_c.exponent;
+      top      = e1_field_c;
     end else if (e1_distance > fp_exp_t'(ALIGN_MAX)) begin
       e1_align = 8'(ALIGN_MAX);
     end else begin
       e1_align = e1_distance[7:0];
     end
-    e1_ctrl.top_exponent = top + bias_of(e1_double_i);
+    e1_ctrl.top_exponent = top;
 
     // Special cases
     any_nan              = e1_a.is_nan || e1_b.is_nan || e1_c.is_nan;
@@ -168,8 +200,23 @@ module enc_fpu_fma
   logic [ SIG_W+LOW_W-1:0] e1_product_low;
   logic [SIG_W+HIGH_W-1:0] e1_product_high;
 
-  assign e1_product_low  = e1_a.significand * e1_b.significand[LOW_W-1:0];
-  assign e1_product_high = e1_a.significand * e1_b.significand[SIG_W-1:LOW_W];
+  enc_fpu_multiplier #(
+      .A_W(SIG_W),
+      .B_W(LOW_W)
+  ) u_multiply_low (
+      .a_i      (e1_sig_a),
+      .b_i      (e1_sig_b[LOW_W-1:0]),
+      .product_o(e1_product_low)
+  );
+
+  enc_fpu_multiplier #(
+      .A_W(SIG_W),
+      .B_W(HIGH_W)
+  ) u_multiply_high (
+      .a_i      (e1_sig_a),
+      .b_i      (e1_sig_b[SIG_W-1:LOW_W]),
+      .product_o(e1_product_high)
+  );
 
   logic                         e2_valid_q;
   fma_ctrl_t                    e2_ctrl_q;
@@ -193,7 +240,7 @@ module enc_fpu_fma
       e2_product_low_q   <= e1_product_low;
       e2_product_high_q  <= e1_product_high;
       e2_product_shift_q <= e1_product_shift;
-      e2_addend_q        <= e1_c.significand;
+      e2_addend_q        <= e1_mul_only ? '0 : e1_sig_c;
       e2_align_q         <= e1_align;
     end
   end
@@ -201,16 +248,22 @@ module enc_fpu_fma
   // ==========================================================================
   // E2: ALIGN AND ADD
   // ==========================================================================
-  logic [PRODUCT_W-1:0] e2_product;
-  logic [  ALIGN_W-1:0] e2_aligned;
-  logic [ WINDOW_W-1:0] e2_addend_window;
-  logic                 e2_lost;
-  logic [   WINDOW_W:0] e2_sum;
+  logic [ ALIGN_W-1:0] e2_aligned;
+  logic [WINDOW_W-1:0] e2_addend_window;
+  logic                e2_lost;
+  logic [  WINDOW_W:0] e2_sum;
 
   // Neither shifted partial product passes bit 105, because the shift only
   // removes leading zeros of the factors
-  assign e2_product = (PRODUCT_W'(e2_product_low_q) << e2_product_shift_q)
-                    + ((PRODUCT_W'(e2_product_high_q) << LOW_W) << e2_product_shift_q);
+  logic [  WINDOW_W:0] e2_low_window;
+  logic [  WINDOW_W:0] e2_high_window;
+
+  assign e2_low_window = (WINDOW_W + 1)'({
+    PRODUCT_W'(e2_product_low_q) << e2_product_shift_q, 2'b00
+  });
+  assign e2_high_window = (WINDOW_W + 1)'({
+    (PRODUCT_W'(e2_product_high_q) << LOW_W) << e2_product_shift_q, 2'b00
+  });
   assign e2_aligned = {e2_addend_q, WINDOW_W'(0)} >> e2_align_q;
   assign e2_addend_window = e2_aligned[ALIGN_W-1-:WINDOW_W];
   // An addend shifted past the whole window is only sticky
@@ -220,18 +273,42 @@ module enc_fpu_fma
   // Addend bits lost below the window borrow one from the difference, and
   // the remainder shows up as sticky in E3. The reverse difference is formed
   // beside it, so E3 needs no negation. It is only taken without lost bits,
-  // because the addend is then far below the product.
+  // because the addend is then far below the product. Both sums reduce their
+  // three terms with a carry-save row first.
   logic [WINDOW_W-1:0] e2_magnitude;
   logic                e2_negative;
 
   always_comb begin
-    logic [  WINDOW_W:0] product_window;
     logic [  WINDOW_W:0] addend_window;
+    logic [  WINDOW_W:0] forward_sum;
+    logic [WINDOW_W-1:0] forward_carry;
+    logic [WINDOW_W-1:0] reverse_sum;
+    logic [WINDOW_W-2:0] reverse_carry;
+    logic [WINDOW_W-1:0] low_inverted;
+    logic [WINDOW_W-1:0] high_inverted;
     logic [WINDOW_W-1:0] reverse;
-    product_window = (WINDOW_W + 1)'({e2_product, 2'b00});
+
     addend_window = e2_ctrl_q.subtract ? {1'b1, ~e2_addend_window} : {1'b0, e2_addend_window};
-    e2_sum = product_window + addend_window + (WINDOW_W + 1)'(e2_ctrl_q.subtract && !e2_lost);
-    reverse = e2_addend_window + ~product_window[WINDOW_W-1:0] + 1'b1;
+    forward_sum = e2_low_window ^ e2_high_window ^ addend_window;
+    forward_carry = (e2_low_window[WINDOW_W-1:0] & e2_high_window[WINDOW_W-1:0])
+                  | (e2_low_window[WINDOW_W-1:0] & addend_window[WINDOW_W-1:0])
+                  | (e2_high_window[WINDOW_W-1:0] & addend_window[WINDOW_W-1:0]);
+    e2_sum = (WINDOW_W + 1)'(prefix_add(
+      add_t'(forward_sum),
+      add_t'({
+        forward_carry[WINDOW_W-1:0], 1'b0
+      }),
+      e2_ctrl_q.subtract && !e2_lost
+    ));
+
+    low_inverted = ~e2_low_window[WINDOW_W-1:0];
+    high_inverted = ~e2_high_window[WINDOW_W-1:0];
+    reverse_sum = e2_addend_window ^ low_inverted ^ high_inverted;
+    reverse_carry = (e2_addend_window[WINDOW_W-2:0] & low_inverted[WINDOW_W-2:0])
+                  | (e2_addend_window[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0])
+                  | (low_inverted[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0]);
+    reverse = WINDOW_W'(prefix_add(add_t'(reverse_sum), add_t'({reverse_carry, 1'b1}), 1'b1));
+
     e2_negative = e2_ctrl_q.subtract && e2_sum[WINDOW_W];
     e2_magnitude = e2_negative ? reverse : e2_sum[WINDOW_W-1:0];
   end
@@ -260,30 +337,19 @@ module enc_fpu_fma
   end
 
   // ==========================================================================
-  // E3: NORMALIZE AND ROUND
+  // E3: NORMALIZE
   // ==========================================================================
-  logic                 e3_exact_zero;
-  lzc_t                 e3_shift;
-  logic  [WINDOW_W-1:0] e3_normalized;
-  logic                 e3_sign;
-  xlen_t                e3_rounded;
-  logic  [         4:0] e3_rounded_fflags;
+  // The normalized sum is rounded in WB, where the register file write and
+  // the bypass registers leave most of the cycle free
+  logic                e3_exact_zero;
+  lzc_t                e3_shift;
+  logic [WINDOW_W-1:0] e3_normalized;
+  logic                e3_sign;
 
   assign e3_exact_zero = (e3_magnitude_q == '0) && !e3_lost_q;
   assign e3_shift = leading_zeros({e3_magnitude_q, 1'b1, (LZC_W - WINDOW_W - 1)'(0)});
   assign e3_normalized = e3_magnitude_q << e3_shift;
   assign e3_sign = e3_negative_q ? e3_ctrl_q.sign_addend : e3_ctrl_q.sign_product;
-
-  enc_fpu_round u_round (
-      .double_i     (e3_ctrl_q.is_double),
-      .rm_i         (e3_ctrl_q.rm),
-      .sign_i       (e3_sign),
-      .exponent_i   (e3_ctrl_q.top_exponent - fp_exp_t'(e3_shift)),
-      .significand_i(e3_normalized[WINDOW_W-1-:ROUND_W]),
-      .sticky_i     ((e3_normalized[WINDOW_W-ROUND_W-1:0] != '0) || e3_lost_q),
-      .result_o     (e3_rounded),
-      .fflags_o     (e3_rounded_fflags)
-  );
 
   // An exact zero takes the sign of like-signed zero terms, or else depends
   // on the rounding mode. A plain multiply keeps the sign of its product.
@@ -297,14 +363,22 @@ module enc_fpu_fma
       zero_sign = (e3_ctrl_q.rm == RM_RDN);
     end
 
-    e3_result_o = e3_rounded;
-    e3_fflags_o = e3_rounded_fflags;
+    e3_result_o          = e3_normalized[WINDOW_W-1-:ROUND_W];
+    e3_fflags_o          = '0;
+    e3_round_o           = '0;
+    e3_round_o.valid     = 1'b1;
+    e3_round_o.is_double = e3_ctrl_q.is_double;
+    e3_round_o.rm        = e3_ctrl_q.rm;
+    e3_round_o.sign      = e3_sign;
+    e3_round_o.exponent  = e3_ctrl_q.top_exponent - fp_exp_t'(e3_shift);
+    e3_round_o.sticky    = (e3_normalized[WINDOW_W-ROUND_W-1:0] != '0) || e3_lost_q;
     if (e3_ctrl_q.special) begin
-      e3_result_o = e3_ctrl_q.special_result;
-      e3_fflags_o = e3_ctrl_q.special_fflags;
+      e3_result_o      = e3_ctrl_q.special_result;
+      e3_fflags_o      = e3_ctrl_q.special_fflags;
+      e3_round_o.valid = 1'b0;
     end else if (e3_exact_zero) begin
       e3_result_o = e3_ctrl_q.is_double ? {zero_sign, 63'd0} : {32'hFFFF_FFFF, zero_sign, 31'd0};
-      e3_fflags_o = '0;
+      e3_round_o.valid = 1'b0;
     end
   end
 

@@ -1,4 +1,4 @@
-// Normalizing and rounding of an integer magnitude into single or double format, in WB.
+// Normalizing and rounding of an integer into single or double format, in WB.
 module enc_fpu_int_round
   import enc_pkg::*;
   import enc_fpu_pkg::*;
@@ -7,14 +7,18 @@ module enc_fpu_int_round
     // The valid bit selects this result in the parent
     input  int_round_t       int_round_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  xlen_t            magnitude_i,
+    input  xlen_t            inverted_i,   // the integer, inverted when negative
     output xlen_t            result_o,
     output logic       [4:0] fflags_o
 );
 
   localparam int unsigned KEEP_S = 24;
 
-  // An integer never reaches the subnormal or the overflow range
+  // The increment moves the leading one up a place only when it carries
+  // through every bit below it, and then the sum shares no bit with the
+  // inverted value
+  xlen_t             magnitude;
+  logic              shift_back;
   xlen_t             normalized;
   logic  [SIG_W-1:0] kept;
   logic              guard;
@@ -23,7 +27,11 @@ module enc_fpu_int_round
   logic              carry;
   logic  [     10:0] exponent;
 
-  assign normalized = magnitude_i << int_round_i.shift;
+  assign magnitude  = XLEN'(prefix_add(add_t'(inverted_i), '0, int_round_i.sign));
+  assign shift_back = int_round_i.sign && ((magnitude & inverted_i) == '0);
+
+  // An integer never reaches the subnormal or the overflow range
+  assign normalized = magnitude << (int_round_i.shift - lzc_t'(shift_back));
 
   always_comb begin
     if (int_round_i.is_double) begin
@@ -37,11 +45,11 @@ module enc_fpu_int_round
     end
   end
 
-  assign sum = {1'b0, kept} + (SIG_W + 1)'(round_up(
-      int_round_i.rm, int_round_i.sign, kept[0], guard, rest
+  assign sum = (SIG_W + 1)'(prefix_add(
+      add_t'(kept), '0, round_up(int_round_i.rm, int_round_i.sign, kept[0], guard, rest)
   ));
   assign carry = int_round_i.is_double ? sum[SIG_W] : sum[KEEP_S];
-  assign exponent = 11'(XLEN - 1) - 11'(int_round_i.shift) + 11'(carry)
+  assign exponent = 11'(XLEN - 1) - 11'(int_round_i.shift) + 11'(shift_back) + 11'(carry)
                   + (int_round_i.is_double ? 11'(BIAS_D) : 11'(BIAS_S));
 
   always_comb begin

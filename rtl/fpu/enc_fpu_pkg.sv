@@ -11,6 +11,8 @@ package enc_fpu_pkg;
   localparam int unsigned ROUND_W = 64;  // significand handed to rounding
   localparam int unsigned LZC_W = 256;  // width of the shared leading-zero tree
   localparam int unsigned LZC_COUNT_W = 9;
+  localparam int unsigned ADD_W = 256;  // width of the shared prefix adder
+  localparam int unsigned ADD_LEVELS = 8;
 
   localparam int unsigned BIAS_S = 127;
   localparam int unsigned BIAS_D = 1023;
@@ -38,6 +40,7 @@ package enc_fpu_pkg;
   typedef logic signed [EXP_W-1:0] fp_exp_t;
   typedef logic [SIG_W-1:0] fp_sig_t;
   typedef logic [LZC_COUNT_W-1:0] lzc_t;
+  typedef logic [ADD_W-1:0] add_t;
 
   // Operand in the common format. A single value keeps its 24 significant
   // bits at the top of the significand. The leading significand bit has the
@@ -52,15 +55,35 @@ package enc_fpu_pkg;
     logic    is_snan;
   } fp_value_t;
 
-  // Integer converted to FP, normalized in E1 and rounded in WB
+  // Integer converted to FP: the inverted value of a negative integer and the
+  // leading zeros of the inverted value come from E1, the rest is done in WB
   typedef struct packed {
     logic        valid;
     logic        is_double;
     round_mode_e rm;
     logic        sign;
     logic        is_zero;
-    lzc_t        shift;      // leading zeros of the magnitude
+    lzc_t        shift;      // leading zeros of the inverted value
   } int_round_t;
+
+  // Normalized FMA result, rounded in WB. The significand travels in the
+  // data field of the WB register.
+  typedef struct packed {
+    logic        valid;
+    logic        is_double;
+    round_mode_e rm;
+    logic        sign;
+    fp_exp_t     exponent;   // biased, of significand bit 63
+    logic        sticky;
+  } fp_round_t;
+
+  // FMA operation, decoded in RF
+  typedef struct packed {
+    logic mul_only;
+    logic add_only;        // src1 * 1 + src2
+    logic negate_product;
+    logic negate_addend;
+  } fma_op_t;
 
   // Identity of an op held past its issue pipe
   typedef struct packed {
@@ -117,6 +140,27 @@ package enc_fpu_pkg;
     return f;
   endfunction
 
+  // Biased exponent field, a subnormal reading as one
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic fp_exp_t biased_exponent(xlen_t value, logic double);
+    if (double) begin
+      return fp_exp_t'({value[62:53], value[52] || (value[62:52] == '0)});
+    end
+    return fp_exp_t'({value[30:24], value[23] || (value[30:23] == '0)});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Significand taken without the NaN-box check. A datapath may use it where
+  // an unboxed operand can only lead to a NaN result decided elsewhere.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic fp_sig_t raw_significand(xlen_t value, logic double);
+    if (double) begin
+      return {value[62:52] != '0, value[51:0]};
+    end
+    return {value[30:23] != '0, value[22:0], PAD_S'(0)};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Leading zeros from bit LZC_W-1, as a balanced tree of pairs
   function automatic lzc_t leading_zeros(logic [LZC_W-1:0] value);
     logic [LZC_W-1:0]                  all_zero;
@@ -132,6 +176,41 @@ package enc_fpu_pkg;
       end
     end
     return all_zero[0] ? lzc_t'(LZC_W) : {1'b0, count[0]};
+  endfunction
+
+  function automatic fma_op_t fma_op_of(fp_op_e op);
+    fma_op_t decoded;
+    decoded.mul_only       = (op == FP_FMUL);
+    decoded.add_only       = (op == FP_FADD) || (op == FP_FSUB);
+    decoded.negate_product = (op == FP_FNMSUB) || (op == FP_FNMADD);
+    decoded.negate_addend  = (op == FP_FSUB) || (op == FP_FMSUB) || (op == FP_FNMADD);
+    return decoded;
+  endfunction
+
+  // Sum of two operands and a carry-in through a Sklansky prefix tree. The
+  // wide adders are written out this way so that their carry path stays
+  // logarithmic at any synthesis effort; unused upper bits are trimmed.
+  function automatic add_t prefix_add(add_t a, add_t b, logic carry_in);
+    add_t propagate;
+    add_t group_generate;
+    add_t group_propagate;
+    add_t sum;
+    propagate         = a ^ b;
+    group_generate    = a & b;
+    group_propagate   = propagate;
+    group_generate[0] = group_generate[0] || (propagate[0] && carry_in);
+    for (int level = 0; level < ADD_LEVELS; level++) begin
+      for (int i = 0; i < ADD_W; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          logic [ADD_LEVELS-1:0] j;
+          j                  = ADD_LEVELS'(((i >> level) << level) - 1);
+          group_generate[i]  = group_generate[i] || (group_propagate[i] && group_generate[j]);
+          group_propagate[i] = group_propagate[i] && group_propagate[j];
+        end
+      end
+    end
+    sum = propagate ^ {group_generate[ADD_W-2:0], carry_in};
+    return sum;
   endfunction
 
   // Shift the leading one of a subnormal significand up to the hidden bit

@@ -67,7 +67,7 @@ module enc_fpu_round
 
   assign inexact = guard || rest;
   assign increment = round_up(rm_i, sign_i, kept[0], guard, rest);
-  assign rounded = {1'b0, kept} + (KEEP_D + 1)'(increment);
+  assign rounded = (KEEP_D + 1)'(prefix_add(add_t'(kept), '0, increment));
   assign carry = double_i ? rounded[KEEP_D] : rounded[KEEP_S];
   assign hidden = carry || (double_i ? rounded[KEEP_D-1] : rounded[KEEP_S-1]);
   assign final_exponent = work_exponent + fp_exp_t'(carry);

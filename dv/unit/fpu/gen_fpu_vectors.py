@@ -5,6 +5,7 @@ import argparse
 import pathlib
 import random
 import re
+import struct
 
 import softfloatpy as sf
 
@@ -253,7 +254,12 @@ def arithmetic_operands(fmt, name, rng, index):
     if index < len(specials) ** 2:
         a, b = specials[index // len(specials)], specials[index % len(specials)]
         return a, b, rng.choice(specials + [fmt.random_value(rng)])
-    kind = rng.randrange(8)
+    kind = rng.randrange(9 if name in TO_INT else 8)
+    if kind == 8:                                   # integer range limits
+        edge = rng.choice([1 << 31, (1 << 31) - 1, 1 << 32, (1 << 32) - 1, 1 << 63, 1 << 64, 0, 1])
+        value = rng.choice([1, -1]) * (edge + rng.choice([-1, -0.75, -0.5, -0.25, 0, 0.25, 0.5, 0.75]))
+        packed = struct.pack(">d", value) if fmt.double else struct.pack(">f", value)
+        return int.from_bytes(packed, "big"), 0, 0
     if kind == 0:                                   # random bits and specials
         return fmt.random_value(rng), fmt.random_value(rng), fmt.random_value(rng)
     if kind == 1:                                   # near cancellation
