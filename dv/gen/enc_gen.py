@@ -160,17 +160,79 @@ class CsrStream(Stream):
 
 
 class FpStream(Stream):
-    """Moves and arithmetic in double precision."""
+    """Dependent chains of FP arithmetic, conversions, divides and square roots in both
+    precisions, with static and dynamic rounding."""
 
-    weight = 1
+    weight = 2
+    ROUNDING = ["rne", "rtz", "rdn", "rup", "rmm", None]
+    TO_INT = ["w", "wu", "l", "lu"]
+
+    def fp_register(self):
+        return self.rng.choice(FP_REGISTERS)
+
+    def rounding(self):
+        mode = self.rng.choice(self.ROUNDING)
+        return f", {mode}" if mode else ""
+
+    def from_integer(self, target, suffix, source):
+        """Integer to FP; a word into double is exact and takes no rounding mode."""
+        kind = self.rng.choice(self.TO_INT)
+        exact = suffix == "d" and kind in ("w", "wu")
+        self.program.emit(f"fcvt.{suffix}.{kind} {target}, {source}"
+                          f"{'' if exact else self.rounding()}")
+
+    def seed_value(self, target, suffix):
+        """A start value: an integer converted, or raw bits that may be NaN or subnormal."""
+        p = self.program
+        if self.rng.random() < 0.6:
+            self.from_integer(target, suffix, self.register())
+        else:
+            move = "fmv.d.x" if suffix == "d" else "fmv.w.x"
+            p.emit(f"{move} {target}, {self.register()}")
 
     def generate(self):
         p = self.program
-        a, b, c = (self.rng.choice(FP_REGISTERS) for _ in range(3))
-        p.emit(f"fcvt.d.l {a}, {self.register()}")
-        p.emit(f"fcvt.d.l {b}, {self.register()}")
-        p.emit(f"{self.rng.choice(['fadd.d', 'fsub.d', 'fmul.d', 'fmin.d', 'fmax.d'])} {c}, {a}, {b}")
-        p.emit(f"fmv.x.d {self.register()}, {c}")
+        suffix = self.rng.choice(["s", "d"])
+        if self.rng.random() < 0.3:
+            p.emit(f"csrwi frm, {self.rng.randint(0, 4)}")
+        current = self.fp_register()
+        other = self.fp_register()
+        self.seed_value(current, suffix)
+        self.seed_value(other, suffix)
+        for _ in range(self.rng.randint(3, 8)):
+            target = self.fp_register()
+            kind = self.rng.random()
+            if kind < 0.25:
+                op = self.rng.choice(["fadd", "fsub", "fmul", "fdiv"])
+                p.emit(f"{op}.{suffix} {target}, {current}, {other}{self.rounding()}")
+            elif kind < 0.5:
+                op = self.rng.choice(["fmadd", "fmsub", "fnmsub", "fnmadd"])
+                p.emit(f"{op}.{suffix} {target}, {current}, {other}, "
+                       f"{self.rng.choice([current, other, self.fp_register()])}{self.rounding()}")
+            elif kind < 0.6:
+                p.emit(f"fsqrt.{suffix} {target}, {current}{self.rounding()}")
+            elif kind < 0.7:
+                # Change precision; widening is exact and takes no rounding mode
+                if suffix == "d":
+                    p.emit(f"fcvt.s.d {target}, {current}{self.rounding()}")
+                    suffix = "s"
+                else:
+                    p.emit(f"fcvt.d.s {target}, {current}")
+                    suffix = "d"
+                other = target
+            elif kind < 0.85:
+                # Through an integer register and back
+                middle = self.register()
+                kind_int = self.rng.choice(self.TO_INT)
+                p.emit(f"fcvt.{kind_int}.{suffix} {middle}, {current}{self.rounding()}")
+                self.from_integer(target, suffix, middle)
+            else:
+                op = self.rng.choice(["fmin", "fmax", "fsgnj", "fsgnjn", "fsgnjx"])
+                p.emit(f"{op}.{suffix} {target}, {current}, {other}")
+            current = target
+        move = "fmv.x.d" if suffix == "d" else "fmv.x.w"
+        p.emit(f"{move} {self.register()}, {current}")
+        p.emit(f"frflags {self.register()}")
 
 
 class TrapStream(Stream):
