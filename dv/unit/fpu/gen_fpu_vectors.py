@@ -401,7 +401,8 @@ def main():
                     lines.append(f"a5{codes[name]:02x}{fmt.size:02x}{rm:02x}{frm:02x}"
                                  f"{reg_a:016x}{reg_b:016x}{reg_c:016x}"
                                  f"{integer:016x}{result & MASK64:016x}{flags:02x}{illegal:02x}")
-        (OUTPUT / f"{group}.hex").write_text("\n".join(lines) + "\n")
+        header = "// Written by dv/unit/fpu/gen_fpu_vectors.py from SoftFloat; regenerate, do not edit\n"
+        (OUTPUT / f"{group}.hex").write_text(header + "\n".join(lines) + "\n")
         print(f"{group}.hex: {len(lines)} vectors")
 
 

@@ -7,6 +7,9 @@ module tb_fpu;
   localparam int unsigned FIRST_PREG = 8;
   localparam int unsigned NUM_FILES = 9;
   localparam int unsigned DIV_TIMEOUT = 100;
+  // Issue to dependent issue of a divide or square root on normal operands
+  localparam int unsigned DIV_LATENCY_D = 33;
+  localparam int unsigned DIV_LATENCY_S = 19;
 
   typedef struct packed {
     logic [7:0]  marker;
@@ -80,6 +83,37 @@ module tb_fpu;
     xlen_t data;
     int    vector;
   } fp_check_t;
+
+  // x / x and the square root of x, for x = 2.25
+  typedef struct {
+    string     name;
+    fp_op_e    op;
+    mem_size_e size;
+    xlen_t     operand;
+    xlen_t     result;
+    int        latency;
+  } divider_case_t;
+
+  localparam divider_case_t DIVIDER_CASES[4] = '{
+      '{"FDIV.D", FP_FDIV, SIZE_D, 64'h4002_0000_0000_0000, 64'h3FF0_0000_0000_0000, DIV_LATENCY_D},
+      '{
+          "FSQRT.D",
+          FP_FSQRT,
+          SIZE_D,
+          64'h4002_0000_0000_0000,
+          64'h3FF8_0000_0000_0000,
+          DIV_LATENCY_D
+      },
+      '{"FDIV.S", FP_FDIV, SIZE_W, 64'hFFFF_FFFF_4010_0000, 64'hFFFF_FFFF_3F80_0000, DIV_LATENCY_S},
+      '{
+          "FSQRT.S",
+          FP_FSQRT,
+          SIZE_W,
+          64'hFFFF_FFFF_4010_0000,
+          64'hFFFF_FFFF_3FC0_0000,
+          DIV_LATENCY_S
+      }
+  };
 
   expect_t                expected                                              [$];
   fp_check_t              fp_checks                                             [$];
@@ -705,6 +739,60 @@ module tb_fpu;
     return u_dut.div_busy;
   endfunction
 
+  // The divider announces a fixed number of cycles after issue when its
+  // write slot is free
+  task automatic test_divider_latency();
+    foreach (DIVIDER_CASES[i]) begin
+      issue_t  issue;
+      expect_t e;
+      int      issued_at;
+      int      latency;
+      preg_t   source;
+      source = alloc_preg();
+      lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b1, preg: source, data: DIVIDER_CASES[i].operand};
+      step();
+      issue                    = '0;
+      issue.valid              = 1'b1;
+      issue.rop.uop.valid      = 1'b1;
+      issue.rop.uop.fu         = FU_FDIV;
+      issue.rop.uop.op         = DIVIDER_CASES[i].op;
+      issue.rop.uop.size       = DIVIDER_CASES[i].size;
+      issue.rop.uop.src1_valid = 1'b1;
+      issue.rop.uop.src1       = '{is_fp: 1'b1, idx: 5'd1};
+      issue.rop.uop.src2_valid = 1'b1;
+      issue.rop.uop.src2       = '{is_fp: 1'b1, idx: 5'd2};
+      issue.rop.uop.dst_valid  = 1'b1;
+      issue.rop.uop.dst        = '{is_fp: 1'b1, idx: 5'd3};
+      issue.rop.psrc1          = source;
+      issue.rop.psrc2          = source;
+      issue.rop.pdst           = alloc_preg();
+      alloc_tag(issue.rop.gct, issue.rop.slot);
+      isu_fp_issue = issue;
+      issued_at = cycle;
+      e = '{
+          gct: issue.rop.gct,
+          slot: issue.rop.slot,
+          fp_dst: 1'b1,
+          pdst: issue.rop.pdst,
+          result: DIVIDER_CASES[i].result,
+          vector: -8,
+          divider: 1'b1,
+          default: '0
+      };
+      expected.push_back(e);
+      step();
+      wait_divider();
+      latency = wakeup_cycle - issued_at + 2;
+      $display("%s latency: %0d cycles", DIVIDER_CASES[i].name, latency);
+      if (latency != DIVIDER_CASES[i].latency) begin
+        fail(
+            $sformatf(
+            "%s latency %0d, expected %0d", DIVIDER_CASES[i].name, latency, DIVIDER_CASES[i].latency
+            ));
+      end
+    end
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -742,6 +830,7 @@ module tb_fpu;
     test_fma_chain(40);
     test_mixed_traffic(3000);
     test_long_flushes();
+    test_divider_latency();
     test_kill_and_flush();
     test_reset_in_traffic();
 
