@@ -1,54 +1,93 @@
 Floating-point unit (enc_fpu)
 =============================
 
-The FPU holds the FP physical register file and executes the ops of the FP
-issue port. This first part has the register file, the data paths of FP
-loads and stores, and the short pipe for moves, sign injection, classify,
-compares and min/max in single and double precision. The FMA, divide and
-square root, and the conversions come later. Until then those ops finish
-with an illegal-instruction exception, so a program that uses them traps
-instead of computing a wrong value.
+The FPU holds the FP physical register file and executes every op of the FP
+issue port in single and double precision. It has three datapaths behind one
+register read stage and one write port:
+
+* the short pipe for moves, sign injection, classify, compares, min/max and
+  all conversions, with a latency of two cycles;
+* the fused multiply-add pipe for FMADD, FMSUB, FNMADD, FNMSUB, FADD, FSUB and
+  FMUL, with a latency of four cycles and one op a cycle;
+* the divider for FDIV and FSQRT, one op at a time, which announces its
+  result to the ISU ahead of the write and never holds up the other two.
+
+Every op finishes to the GCT with its exception and fflags. The GCT accrues
+the flags at completion in program order and sets mstatus.FS to Dirty.
 
 Pipeline
 --------
 
-An op issued in cycle t is in RF in t+1, in E1 in t+2 and in WB in t+3.
+An op selected in cycle t is in RF in t+1 and in E1 in t+2. The latency is
+counted from issue to the issue of a dependent op.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Work
+     - Short pipe
+     - FMA pipe
+     - Divider
    * - RF
-     - read sources 1 and 2 with bypass, kill, flush and redirect check
+     - register read, bypass compares, frm, kill and flush check
+     - same
+     - same
    * - E1
-     - short-pipe datapath, store data to the SQ, integer operand from the
-       FXU
+     - bypass mux, datapath, store data to the SQ
+     - unpack, exponent sums, two partial products
+     - operands captured, special cases
+   * - E2
+     - WB: write and finish
+     - product normalize shift, addend align, add
+     - normalize, then two digits a cycle
+   * - E3
+     -
+     - leading-zero count and normalize shift
+     -
    * - WB
-     - FP register write or integer write on ``fpu_fxu_wb``, finish with
-       fflags
+     -
+     - rounding, write and finish (t+5)
+     - write and finish
 
-A consumer issued ``LAT_FMISC`` (2) cycles after the op is in RF during the
-op's WB and takes the result from the RF bypass, on either register file.
-The result is written one cycle earlier than the ISU's write-slot
-reservation assumes. This is safe while every op of the port has the same
-latency, but the FMA must follow the ISU's slot numbering when it is added.
+.. list-table::
+   :header-rows: 1
 
-Register file
--------------
+   * - Op class
+     - Latency
+   * - Short pipe (``LAT_FMISC``)
+     - 2
+   * - FMA pipe (``LAT_FMA``), one op a cycle
+     - 4
+   * - FDIV.D, FSQRT.D
+     - 33
+   * - FDIV.S, FSQRT.S
+     - 19
+   * - FDIV, FSQRT with a NaN, infinite or zero operand, or a divisor of zero
+     - 4
 
-``prf_q`` holds 64 registers of 64 bits in flops. Unlike the integer file,
-register 0 is an ordinary register (f0). It has three write ports (LS0 and
-LS1 when ``lsu_wb.is_fp`` is set, and the unit's own WB) and two read ports.
-A read in RF takes the data of a write to the same register in that cycle,
-so an FP load in A3 feeds a consumer issued four cycles after the load.
+The divider latencies hold when its write slot is free at once. Otherwise the
+announcement waits a cycle or two, because the ISU keeps a free slot next to
+every reserved one while the divider is busy. The ISU selects the next divide
+two cycles after the announcement at the earliest. Subnormal inputs and outputs
+take no extra cycle anywhere.
 
-Single-precision values live NaN-boxed, with the upper 32 bits all ones.
-An operand of a single-precision op that is not properly boxed reads as the
-canonical NaN (0x7FC00000). Single-precision results are written boxed. The
-FPU cannot tell an FLW from an FLD on ``lsu_wb``, so the LSU must box FLW
-data. FSW and FSD send the register as stored, and the LSU writes the bytes
-of the access size.
+Register file and bypass
+------------------------
+
+``prf_q`` holds 64 registers of 64 bits in flops. Register 0 is an ordinary
+register (f0). There are three write ports (LS0 and LS1 when ``lsu_wb.is_fp``
+is set, and the unit's own WB) and three read ports, the third for the addend
+of the FMA.
+
+The bypass is split across two stages to keep the register read alone in
+front of the E1 flops. RF compares each source with the three writes of the
+cycle and registers the hits along with the write data. E1 then picks the
+operand with a four-way mux. A disabled read gives zero.
+
+Single-precision values live NaN-boxed. An operand of a single-precision op
+that is not properly boxed reads as the canonical NaN (0x7FC00000). Results
+are written boxed. The LSU boxes FLW data, and FSW and FSD send the register
+as stored.
 
 Short pipe
 ----------
@@ -60,55 +99,159 @@ Short pipe
      - Result
      - Flags
    * - FSGNJ, FSGNJN, FSGNJX
-     - magnitude of source 1 with the sign from the rule, boxed for S
+     - magnitude of source 1 with the sign from the rule
      - none
    * - FMIN, FMAX
-     - the smaller or larger value with -0 below +0, the other operand if
-       one is NaN, the canonical NaN if both are
+     - -0 below +0, the other operand if one is NaN, the canonical NaN if
+       both are
      - NV on a signaling NaN
-   * - FEQ
-     - 1 when equal (+0 equals -0), 0 on any NaN
-     - NV on a signaling NaN
-   * - FLT, FLE
-     - 1 when less (or equal), 0 on any NaN
-     - NV on any NaN
+   * - FEQ / FLT, FLE
+     - 1 when equal / less (or equal), 0 on any NaN
+     - NV on a signaling NaN / on any NaN
    * - FCLASS
-     - one-hot class mask of source 1 (10 bits)
+     - one-hot class mask of source 1
      - none
-   * - FMV.X.W, FMV.X.D
-     - source 1 bits, sign-extended from bit 31 for W, no box check
+   * - FMV.X.W, FMV.X.D, FMV.W.X, FMV.D.X
+     - the bits, sign-extended from bit 31 or boxed for W
      - none
-   * - FMV.W.X, FMV.D.X
-     - integer operand, boxed for W
-     - none
+   * - FCVT.S.D, FCVT.D.S
+     - rounded to single / exact, NaN becomes the canonical NaN
+     - NV on a signaling NaN, OF, UF, NX
+   * - FCVT.{W,WU,L,LU}.{S,D}
+     - rounded integer, W and WU results sign-extended from bit 31
+     - NV out of range or NaN, else NX
+   * - FCVT.{S,D}.{W,WU,L,LU}
+     - rounded FP value
+     - NX
 
-FEQ, FLT, FLE, FCLASS and FMV.X.* write the integer register file through
-``fpu_fxu_wb``, which the FXU treats as a write port of its own. The integer
-source of FMV.W.X and FMV.D.X comes from the FXU on ``fxu_fpu_operand`` in
-E1. The flags go to the GCT in the finish of every op and accrue there at
-completion.
+An out-of-range or NaN input to an FP-to-integer conversion gives the largest
+value of the type when positive or NaN and the smallest when negative. A
+negative input that rounds to zero gives zero with NX and no NV for the
+unsigned types. The range is checked on the truncated value and the rounding
+increment, so the check runs beside the add.
 
-Store data
-----------
+The integer source of FMV and FCVT from an integer comes from the FXU on
+``fxu_fpu_operand`` late in E1. For an integer-to-FP conversion E1 only
+inverts a negative value and counts the leading zeros of the inverted value.
+The increment, the normalizing shift and the rounding follow in WB, in
+``enc_fpu_int_round``, before the register file write and the bypass
+registers. The increment moves the leading one up by a place exactly when
+the sum shares no bit with the inverted value, which corrects the count.
 
-An ``FU_STD`` op with FP data takes source 2 and drives ``fpu_lsu_std`` in
-E1, with the op's ``sq_id``. It finishes in WB.
+Integer results go to the FXU on ``fpu_fxu_wb``, which the FXU treats as a
+write port of its own.
 
-Not yet built
--------------
+Fused multiply-add
+------------------
 
-``FU_FMA``, ``FU_FDIV`` and the ``FU_FMISC`` conversions (FCVT between
-formats and between integer and FP) finish in WB with ``EXC_ILLEGAL``, a
-tval of zero and no register write. ``fpu_isu_wakeup`` stays idle until the
-divider exists. ``gct_csr_i`` (the rounding mode) is unused for now because
-none of the built ops rounds. Source 3 is not read yet.
+The FMA computes the exact sum of the product and the addend in a 163-bit
+window and rounds once. FADD and FSUB run as source 1 times one plus source
+2, and FMUL runs with a zero addend that keeps the product's sign on an exact
+zero.
+
+* E1 takes the significands without normalizing them, so a subnormal factor
+  costs nothing on the multiplier path. ``enc_fpu_multiplier`` forms the two
+  partial products of the 53-bit multiplicand with the low 27 and the high 26
+  multiplier bits, each as a carry-save tree with a prefix add. Beside it, E1
+  counts the leading zeros of both factors and forms the alignment of the
+  addend and the window's exponent as multi-operand sums of the biased
+  exponent fields. Special operands are resolved here.
+* E2 shifts both partial products left by the two leading-zero counts, which
+  normalizes the product, and shifts the addend right into the window. The
+  window has the addend at its top when its exponent is 56 above the product's, then a
+  two-bit gap, the 106-bit product and two low bits. An addend too far above
+  the product clamps to the top, where the product can only reach the sticky
+  bit, and an addend shifted out of the window is sticky alone. A carry-save
+  row and a prefix adder form the sum, and a second adder forms the reverse
+  difference beside it, so E3 needs no negation. Addend bits lost below the
+  window borrow one from the difference and show up as sticky.
+* E3 counts the leading zeros of the magnitude and shifts it up.
+* WB rounds the 64-bit significand in ``enc_fpu_round`` with the sticky bit,
+  and the rounded value goes to the register file write and the bypass
+  registers in the same cycle. Specials and exact zeros skip the rounding.
+
+An exact zero takes the sign of two like-signed zero terms, or is -0 in RDN
+and +0 otherwise.
+
+Divide and square root
+----------------------
+
+``enc_fpu_divsqrt`` is a restoring digit recurrence that retires two
+quotient or root bits a cycle. The second digit is formed for both values of
+the first at once (2R - d or 2R - 3d for a divide, and the matching terms of
+the root), so one carry-propagate add sits in the loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycles
+     - Work
+   * - start (E1)
+     - 1
+     - capture the operands, resolve special cases
+   * - NORM
+     - 1
+     - normalize subnormal operands, initial remainder and exponent
+   * - ITER
+     - 27 (D), 13 (S)
+     - 54 or 26 result bits, the last one a guard bit
+   * - ROUND
+     - 1
+     - round with the remainder as sticky
+   * - WAIT
+     - 1 or more
+     - announce on ``fpu_isu_wakeup`` when the write slot two cycles ahead
+       is free
+   * - WRITE
+     - 1
+     - result into the WB register
+
+The divider writes two cycles after the announcement (``WAKE_AHEAD``). The
+slot is free when no FMA op is in E2 and no short-pipe op with a reserved
+slot is in RF. An op with a bad dynamic rounding mode also passes through the
+divider and announces, because the announcement is what frees the divider in
+the ISU. A flush, or a mispredict older than the op, drops it in any state.
+
+Write slots and late finishes
+-----------------------------
+
+The ISU reserves the write slot of every short op with a destination and of
+every FMA op, and both pipes write one cycle ahead of the ISU's numbering, so
+they never meet. The divider takes only a free slot.
+
+FP store data and short ops without a destination reserve nothing. When such
+a finish meets an FMA or divider result in WB, it waits in a four-entry
+buffer and leaves in the next free slot. The port issues one op a cycle and
+results are at most two cycles apart in latency, so at most three finishes
+wait at once. Entries are dropped by a flush or an older mispredict.
+
+Rounding, flags and NaNs
+------------------------
+
+* The rounding mode is the instruction's, or frm when it is dynamic. frm is
+  read in RF. A dynamic mode with frm of 5, 6 or 7 finishes the op with an
+  illegal-instruction exception, no write and a tval of zero.
+* ``enc_fpu_round`` rounds at the precision of the format, denormalizes
+  results below the normal range and detects tininess after rounding. UF is
+  raised only with NX. An overflow gives infinity or the largest finite value
+  according to the mode, with OF and NX.
+* Every NaN result is the canonical NaN. NV is raised by signaling NaN
+  inputs and by invalid operations (infinity times zero, even with a quiet
+  NaN addend, infinity minus infinity, zero over zero, infinity over
+  infinity, the root of a negative value).
+* DZ is raised by a finite nonzero value over zero.
+* Wide adds and increments are written as a Sklansky prefix tree
+  (``prefix_add``) so that their carry path stays short at any synthesis
+  effort.
 
 Flushes
 -------
 
 An op is dropped when ``gct_flush`` is high or ``fxu_redirect`` names an
-older branch, in every stage. In RF it is also checked against the flush
-and redirect of the cycle before, and ``isu_fp_kill`` drops it.
+older branch, in every stage of every pipe and in the late-finish buffer. In
+RF it is also checked against the flush and redirect of the cycle before, and
+``isu_fp_kill`` drops it.
 
 Ports
 -----
@@ -121,7 +264,7 @@ Ports
      - Use
    * - ``gct_csr_i``
      - in
-     - CSR state (unused until the rounding ops)
+     - frm, read in RF
    * - ``gct_flush_i``, ``fxu_redirect_i``
      - in
      - drop ops in flight
@@ -142,41 +285,54 @@ Ports
      - FP store data in E1
    * - ``fpu_isu_wakeup_o``
      - out
-     - idle
+     - divider announcement, ``WAKE_AHEAD`` cycles before its write
    * - ``fpu_gct_finish_o``
      - out
-     - finish with fflags, one per op
+     - finish with exception and fflags, one per op
 
 Synthesis
 ---------
 
-The unit alone was synthesized at the ASAP7 slow corner under the project
-constraints, at the project's default effort: 24,505 cells, 4,428 of them
-registers, and 3,426 um2. The layout estimate meets the 2.5 ns clock with no
-margin. The worst netlist path (-76 ps) runs from the issue register, which
-the constraints place at 40% of the cycle, through the RF bypass compare into
-the operand register.
+``make synth-unit UNIT=fpu`` synthesizes the unit alone at the ASAP7 slow
+corner under the project constraints (2.5 ns clock, inputs arriving and
+outputs due at 40% of the cycle) at the project's default effort. The result
+is 52,497 cells, 5,900 of them registers, and 6,920 um2. The worst netlist
+path has a slack of +42 ps and runs from the format bit in E1 through the
+multiplier into the E2 partial-product register. The layout estimate meets
+the clock with 28 ps to spare, on the path from the WB register through the
+rounding to the fflags of ``fpu_gct_finish_o``.
+
+Three choices carry the timing:
+
+* no normalizing shift before the multiplier, and the rounding of FMA
+  results and of integer conversions in WB;
+* the register read alone in RF, with the bypass mux in E1;
+* explicit carry-save trees and prefix adders in the multiplier, the FMA
+  adder, the divider loop and every rounding increment.
 
 Assertions
 ----------
 
-The bound checker ``enc_fpu_chk`` asserts that every integer write comes
-with a finish without exception and never targets x0, that FP source tags
-are below 64, that finishes and store data carry known tags, and that no two
-write ports write one register in a cycle.
+The bound checker ``enc_fpu_chk`` asserts that every integer write comes with
+a finish without exception and never targets x0, that FP source tags are
+below 64, that finishes and store data carry known tags, that no two write
+ports write one register in a cycle, that at most one of the FMA, the
+divider and a reserved short op finishes in a cycle, that the late-finish
+buffer never overflows, and that an announcement is followed by the divider's
+write unless a flush or a mispredict intervenes.
 
 Tests
 -----
 
-A script in the unit's testbench folder (``gen_fpu_vectors.py``) writes the
-vectors with SoftFloat through softfloatpy. The compares and their flags
-come from SoftFloat itself, and min/max, classify, sign injection, the moves
-and NaN boxing from the RISC-V rules, decided with SoftFloat's predicates.
-Each op is covered in both precisions with every pair of 18 special values
-(zeros, infinities, quiet and signaling NaNs, subnormals, the smallest and
-largest normals, one), then random values, equal pairs, and about one
-single-precision operand in twelve left unboxed. Regenerate with
+``gen_fpu_vectors.py`` writes the vectors with SoftFloat through softfloatpy,
+tininess after rounding. Regenerate them with
 ``python3 dv/unit/fpu/gen_fpu_vectors.py`` after a change to ``fp_op_e``.
+Each rounding op is covered in both precisions for the five static modes and
+the dynamic mode, with every pair of 18 special values first and then
+operands aimed at cancellation, the overflow and underflow boundaries, ties
+in products and sums, subnormals, integer range limits and values near one.
+One vector in 97 uses a reserved frm and must finish as illegal. About one
+single-precision operand in twelve is left unboxed.
 
 .. list-table::
    :header-rows: 1
@@ -199,52 +355,38 @@ single-precision operand in twelve left unboxed. Regenerate with
    * - ``fmv.hex``
      - FMV.X.W/D, FMV.W/D.X
      - 1,600
-   * - ``unsupported.hex``
-     - FADD, FMUL, FMADD, FDIV, FSQRT and conversions, expected illegal
-     - 640
+   * - ``fadd.hex``
+     - FADD, FSUB, FMUL
+     - 7,200
+   * - ``fma.hex``
+     - FMADD, FMSUB, FNMSUB, FNMADD
+     - 9,600
+   * - ``fdiv.hex``
+     - FDIV, FSQRT
+     - 4,800
+   * - ``fcvt.hex``
+     - all conversions
+     - 21,600
 
-Each line of a vector file is one vector of 90 hex digits, most significant
-field first:
+A vector line holds, most significant first: the marker A5, the
+``fp_op_e`` code, the size (2 for S, 3 for D), the instruction's rounding
+mode, frm, the register values of sources 1, 2 and 3, the integer operand,
+the expected result, the expected fflags and 01 when the op must finish as
+illegal.
 
-.. list-table::
-   :header-rows: 1
+``tb_fpu`` loads the operands through the LS write ports, in the op's RF
+cycle (bypass) or before, issues the vectors of a file one a cycle (one at a
+time for the divider) and matches every finish to its op by tag: result,
+destination, fflags and exception. Besides the vectors it checks FP store
+data, a chain of 40 dependent short ops issued ``LAT_FMISC`` apart, a chain
+of 40 dependent FMAs issued ``LAT_FMA`` apart, 3,000 cycles of mixed FMA,
+short, store-data and divide ops under the ISU's slot rules (which delays
+about a hundred store finishes), the divider latencies of the table above, a
+flushed FMA in E2 and a flushed square root mid-recurrence, a killed and a
+flushed short op, and a reset with an op in flight. It passed on seeds 1 to 3.
 
-   * - Field
-     - Hex digits
-     - Meaning
-   * - marker
-     - 2
-     - A5, so the testbench finds the end of the file
-   * - op
-     - 2
-     - ``fp_op_e`` code, read from the shared package
-   * - size
-     - 2
-     - 2 for S, 3 for D
-   * - a, b
-     - 16 each
-     - FP register contents of sources 1 and 2
-   * - integer operand
-     - 16
-     - source of FMV.W.X and FMV.D.X
-   * - result
-     - 16
-     - FP register contents or integer result
-   * - fflags
-     - 2
-     - expected flags
-   * - illegal
-     - 2
-     - 01 when the op must finish as illegal
-
-``tb_fpu`` loads both operands through the LS write ports, in the op's RF
-cycle (bypass) or the cycle before, issues one op a cycle and checks every
-finish in order: result, destination, fflags and exception. It also checks
-FP store data, a chain of 40 dependent ops issued ``LAT_FMISC`` cycles
-apart, a killed and a flushed op that must not finish, and a reset with an
-op in flight followed by an op in the first cycle after it. It ends with
-``TEST PASSED`` or ``TEST FAILED`` under a watchdog, runs under ``make
-test``, and builds in Verilator with ``--binary --timing --assert``. It
-passed on seeds 1 to 4 in both. Faults planted by hand were all caught:
-FLT flagging only signaling NaNs, NaN boxing ignored, min and max swapped
-for opposite signs, no RF bypass, and a wrong subnormal class.
+The top-level FP program and the random programs gen_1 to gen_24 pass
+against Spike in grouped and scalar dispatch. The random generator's FP
+stream builds dependent chains of arithmetic, FMA, divides, square roots and
+conversions in both precisions, through integer registers and back, with
+static rounding modes, the dynamic mode and frm writes.
