@@ -451,6 +451,44 @@ count before the reading instruction.
 The register header ``sw/enc_csr.h`` gives the custom CSR's address and
 fields for software.
 
+Floating point
+--------------
+
+The F and D extensions are implemented in hardware with the rounding,
+exception and NaN rules of the RISC-V unprivileged architecture. Software
+sees the following.
+
+* Every rounding mode works, and the dynamic mode takes frm. An instruction
+  with a dynamic rounding mode while frm holds 5, 6 or 7 raises an illegal
+  instruction exception with an mtval of zero.
+* Tininess is detected after rounding. Subnormal inputs and results are
+  handled in hardware at full speed.
+* Every NaN result is the canonical NaN. A single-precision operand whose
+  upper 32 bits are not all ones reads as the canonical NaN.
+* The flags of an instruction reach fflags when its group completes, in
+  program order. An instruction that is flushed leaves no flag.
+* With mstatus.FS Off every FP instruction and every access to fflags, frm
+  and fcsr is illegal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Latency (cycles, issue to dependent issue)
+   * - FMADD, FMSUB, FNMADD, FNMSUB, FADD, FSUB, FMUL (S, D), pipelined
+     - 4
+   * - moves, sign injection, compares, FMIN, FMAX, FCLASS, FCVT
+     - 2
+   * - FDIV.D, FSQRT.D
+     - 33
+   * - FDIV.S, FSQRT.S
+     - 19
+   * - FDIV, FSQRT with a NaN, infinite or zero operand, or a zero divisor
+     - 4
+
+One divide or square root runs at a time, beside the other FP ops. Its
+latency can grow by a cycle or two when the FP write port is busy.
+
 Where requests meet
 -------------------
 
