@@ -132,7 +132,7 @@ module enc_fpu
       rf_rop.gct, rf_rop.slot, redirect_last_q
   );
 
-  // Dynamic rounding reads frm here; a reserved frm makes the op illegal
+  // Dynamic rounding reads frm here, and a reserved frm makes the op illegal
   always_comb begin
     rf_uses_rm = (rf_rop.uop.fu == FU_FMA) || (rf_rop.uop.fu == FU_FDIV)
               || ((rf_rop.uop.fu == FU_FMISC) && (fp_op_e'(rf_rop.uop.op) inside {

@@ -1,4 +1,4 @@
-// Conversions between the FP formats and between integers and FP, in one cycle.
+// Conversions between the FP formats and between integers and FP, in the short pipe.
 module enc_fpu_cvt
   import enc_pkg::*;
   import enc_fpu_pkg::*;

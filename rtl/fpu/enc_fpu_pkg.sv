@@ -44,7 +44,7 @@ package enc_fpu_pkg;
 
   // Operand in the common format. A single value keeps its 24 significant
   // bits at the top of the significand. The leading significand bit has the
-  // weight 2^exponent; it is zero for a subnormal until normalized.
+  // weight 2^exponent. It is zero for a subnormal until normalized.
   typedef struct packed {
     logic    sign;
     fp_exp_t exponent;
@@ -189,7 +189,7 @@ package enc_fpu_pkg;
 
   // Sum of two operands and a carry-in through a Sklansky prefix tree. The
   // wide adders are written out this way so that their carry path stays
-  // logarithmic at any synthesis effort; unused upper bits are trimmed.
+  // logarithmic at any synthesis effort. Unused upper bits are trimmed.
   function automatic add_t prefix_add(add_t a, add_t b, logic carry_in);
     add_t propagate;
     add_t group_generate;
