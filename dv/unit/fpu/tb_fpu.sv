@@ -94,26 +94,42 @@ module tb_fpu;
     int        latency;
   } divider_case_t;
 
-  localparam divider_case_t DIVIDER_CASES[4] = '{
-      '{"FDIV.D", FP_FDIV, SIZE_D, 64'h4002_0000_0000_0000, 64'h3FF0_0000_0000_0000, DIV_LATENCY_D},
-      '{
-          "FSQRT.D",
-          FP_FSQRT,
-          SIZE_D,
-          64'h4002_0000_0000_0000,
-          64'h3FF8_0000_0000_0000,
-          DIV_LATENCY_D
-      },
-      '{"FDIV.S", FP_FDIV, SIZE_W, 64'hFFFF_FFFF_4010_0000, 64'hFFFF_FFFF_3F80_0000, DIV_LATENCY_S},
-      '{
-          "FSQRT.S",
-          FP_FSQRT,
-          SIZE_W,
-          64'hFFFF_FFFF_4010_0000,
-          64'hFFFF_FFFF_3FC0_0000,
-          DIV_LATENCY_S
-      }
-  };
+  divider_case_t divider_cases[4];
+
+  initial begin
+    divider_cases[0] = '{
+        "FDIV.D",
+        FP_FDIV,
+        SIZE_D,
+        64'h4002_0000_0000_0000,
+        64'h3FF0_0000_0000_0000,
+        DIV_LATENCY_D
+    };
+    divider_cases[1] = '{
+        "FSQRT.D",
+        FP_FSQRT,
+        SIZE_D,
+        64'h4002_0000_0000_0000,
+        64'h3FF8_0000_0000_0000,
+        DIV_LATENCY_D
+    };
+    divider_cases[2] = '{
+        "FDIV.S",
+        FP_FDIV,
+        SIZE_W,
+        64'hFFFF_FFFF_4010_0000,
+        64'hFFFF_FFFF_3F80_0000,
+        DIV_LATENCY_S
+    };
+    divider_cases[3] = '{
+        "FSQRT.S",
+        FP_FSQRT,
+        SIZE_W,
+        64'hFFFF_FFFF_4010_0000,
+        64'hFFFF_FFFF_3FC0_0000,
+        DIV_LATENCY_S
+    };
+  end
 
   expect_t                expected                                              [$];
   fp_check_t              fp_checks                                             [$];
@@ -742,21 +758,21 @@ module tb_fpu;
   // The divider announces a fixed number of cycles after issue when its
   // write slot is free
   task automatic test_divider_latency();
-    foreach (DIVIDER_CASES[i]) begin
+    foreach (divider_cases[i]) begin
       issue_t  issue;
       expect_t e;
       int      issued_at;
       int      latency;
       preg_t   source;
       source = alloc_preg();
-      lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b1, preg: source, data: DIVIDER_CASES[i].operand};
+      lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b1, preg: source, data: divider_cases[i].operand};
       step();
       issue                    = '0;
       issue.valid              = 1'b1;
       issue.rop.uop.valid      = 1'b1;
       issue.rop.uop.fu         = FU_FDIV;
-      issue.rop.uop.op         = DIVIDER_CASES[i].op;
-      issue.rop.uop.size       = DIVIDER_CASES[i].size;
+      issue.rop.uop.op         = divider_cases[i].op;
+      issue.rop.uop.size       = divider_cases[i].size;
       issue.rop.uop.src1_valid = 1'b1;
       issue.rop.uop.src1       = '{is_fp: 1'b1, idx: 5'd1};
       issue.rop.uop.src2_valid = 1'b1;
@@ -774,7 +790,7 @@ module tb_fpu;
           slot: issue.rop.slot,
           fp_dst: 1'b1,
           pdst: issue.rop.pdst,
-          result: DIVIDER_CASES[i].result,
+          result: divider_cases[i].result,
           vector: -8,
           divider: 1'b1,
           default: '0
@@ -783,11 +799,11 @@ module tb_fpu;
       step();
       wait_divider();
       latency = wakeup_cycle - issued_at + 2;
-      $display("%s latency: %0d cycles", DIVIDER_CASES[i].name, latency);
-      if (latency != DIVIDER_CASES[i].latency) begin
+      $display("%s latency: %0d cycles", divider_cases[i].name, latency);
+      if (latency != divider_cases[i].latency) begin
         fail(
             $sformatf(
-            "%s latency %0d, expected %0d", DIVIDER_CASES[i].name, latency, DIVIDER_CASES[i].latency
+            "%s latency %0d, expected %0d", divider_cases[i].name, latency, divider_cases[i].latency
             ));
       end
     end
