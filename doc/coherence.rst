@@ -86,55 +86,37 @@ cycle after each B handshake.
 Snoop responses
 ---------------
 
-Snoops are to be looked up through the line pipe against the tags, the
-MSHRs and the eviction buffer. The snoop path is not built yet and
-ACREADY stays low, so the table below is the specification that the
-message model checks and the RTL will follow. CRRESP is {WasUnique, IsShared, PassDirty, Error,
-DataTransfer}. The table gives our answer and next state. WasUnique is set
-whenever we held the line in E or M.
+Snoops take the line pipe like fills, one at a time, ahead of every other
+line pipe op. The LP1 step compares the tags, reads the line state, the
+MSHRs and the eviction buffer, sets the new state and, when data is sent,
+reads the line from all eight banks. The answers, the CR and CD timing and
+the holds are given in the interface specification (section Snoop
+responses). The reasoning behind the table:
 
-.. list-table::
-   :header-rows: 1
+* We never hold SharedDirty, so a line in M that is read by another cache
+  passes its dirtiness to the L2 (PassDirty) and stays as a clean S copy.
+* In S the L2 has a clean copy of the line, so we never send data from S.
+* ReadOnce and CleanShared leave us unique. We still answer IsShared for
+  ReadOnce, because we keep a copy, and the L2 ignores it for these two.
+* WasUnique tells the L2 that no other cache needs a snoop for the line.
 
-   * - Snoop
-     - In S
-     - In E
-     - In M
-   * - ReadOnce
-     - IsShared, stay S
-     - data, IsShared, stay E
-     - data, IsShared, stay M
-   * - ReadShared, ReadClean, ReadNotSharedDirty
-     - IsShared, stay S
-     - data, IsShared, go to S
-     - data, PassDirty, IsShared, go to S
-   * - ReadUnique, CleanInvalid
-     - go to I
-     - data, go to I
-     - data, PassDirty, go to I
-   * - CleanShared
-     - IsShared, stay S
-     - IsShared, stay E
-     - data, PassDirty, IsShared, go to E
-   * - MakeInvalid
-     - go to I
-     - go to I
-     - go to I, data dropped
-
-A line in I answers with all bits clear. A victim still in the eviction
-buffer answers like M, except that it stays "owed": after ReadOnce it
-answers IsShared (the L2 must still store its WriteBack), and after any
-other snoop it stops answering (its live bit is cleared) and later snoops
-see it as I.
+A victim in the eviction buffer answers like a line in M that is leaving
+the cache. Its WriteBack still goes out, whatever the snoop, because the
+entry also holds back our own misses to the line until B (finding 5 of the
+design review). After ReadOnce the entry keeps answering with IsShared, so
+the L2 still stores the WriteBack, which carries the only dirty copy. After
+any other snoop the entry stops answering (its live bit is cleared), and
+the L2 drops the WriteBack when it arrives.
 
 What the core expects of the L2
 -------------------------------
 
 * Transactions to one line are ordered at the L2, one at a time.
 * After sending the R data of our read, the L2 sends no snoop for that line
-  until it has our RACK.
-* After accepting the AW of our WriteBack, the L2 sends no snoop for that
-  line until the B handshake and our WACK.
+  until it has our RACK. After a B response to our WriteBack it sends no
+  snoop for that line until our WACK.
+* The L2 never makes an R beat or a B response wait for our answer to a
+  snoop.
 * The L2 stores a WriteBack only while it records us as the unique holder of
   the line. A WriteBack from a core that a snoop has since taken the line
   from completes with OKAY and is not stored.
@@ -149,17 +131,23 @@ Races and their outcomes
 
 Snoop against a fill
   The L2 answers our read only after any snoop it ordered earlier, so a
-  snoop that reaches us while our MSHR waits finds the line in I and is
-  answered with all bits clear. Once R has been sent no snoop arrives
-  before RACK, so the fill is installed before the next snoop is looked up.
+  snoop that reaches us while our MSHR waits for R finds the line absent
+  and is answered with all bits clear.
+
+Snoop against an arrived fill
+  RACK leaves in the cycle after the last R beat, before the fill has been
+  through the line pipe, so the L2 may snoop the line while its data still
+  sits in the MSHR. Such a snoop is held until the fill's LP1 step and is
+  then answered from the installed state. The fill may itself wait for a
+  free eviction buffer entry, which is why the L2 must not hold B back for
+  a snoop answer.
 
 Snoop against an upgrade
   A snoop that invalidates a line in S while its CleanUnique is in flight
   leaves the MSHR without data. When the CleanUnique answer arrives the
   line pipe looks the line up again. If the line is gone the MSHR sends
   ReadUnique on the same ID and nothing is installed. The same path covers
-  a line in S that is evicted by a fill while its CleanUnique is in flight,
-  which is how the unit testbench exercises it.
+  a line in S that is evicted by a fill while its CleanUnique is in flight.
 
 Snoop against an eviction
   The victim answers from the eviction buffer as described above. Its
@@ -172,27 +160,48 @@ Miss against an eviction
   B has arrived (the entry is freed on B). The L2 then returns the written
   data.
 
+Snoop against a store drain
+  A drain into the snooped set is refused in the cycle of the snoop's LP1
+  step, so the snoop's bank read and state change are one step. A drain
+  accepted before that step is part of the data sent. After an
+  invalidation or downgrade the way is no longer in E or M and every later
+  drain to it is refused. The line event drops the way captured by SQ
+  entries and by an STA between its tag read and its SQ write (finding 4
+  of the design review), and the store asks for ownership again.
+
+Snoop against a performed load
+  The invalidation event marks every load to the line whose address is
+  recorded, in the pipe or returned. An older load to the same bytes that
+  executes later flushes from the marked younger load, which keeps two
+  loads to one address in order against another core's store.
+
 Snoop against an LR reservation
-  A snoop to the reserved line is held for up to 128 cycles, then answered,
-  which clears the reservation.
+  A snoop to the reserved line waits for the SC, a clear or an eviction
+  that ends the reservation, or for 128 cycles, and is then answered. An
+  answer that leaves the line in S or I ends the reservation, so a later
+  SC fails. ReadOnce and CleanShared keep it. A constrained LR/SC loop of
+  the RISC-V ISA reaches its SC well within 128 cycles once its line is
+  owned, so it succeeds under any snoop load.
 
 Snoop against an AMO or SC
   Snoops and evictions to the line are held from the AMO read (ATOM_LOCK)
-  until its write (ATOM_WRITE), and from the moment an SC finds its
-  reservation valid until its data is in the bank. Without this an AMO
-  increment can be lost and an SC can report success for a write that
-  lands after another core has taken the line. These holds do not count
-  against the 128-cycle limit. The RTL already keeps a fill from choosing
-  the locked line as its victim and does the SC check and write in one
-  line-pipe step. The snoop holds come with the snoop path.
+  until its write (ATOM_WRITE) is in the bank. An SC checks its
+  reservation and writes the bank in one LP1 step, and a snoop takes the
+  line pipe only between steps, so nothing falls between the two. Without
+  this an AMO increment can be lost and an SC can report success for a
+  write that lands after another core has taken the line. The AMO hold
+  does not count against the 128-cycle limit, and the locked way is never
+  chosen as a fill victim.
 
 Bus errors
   An errored fill is never installed. Its MSHR ends with a line event that
-  has ``err`` set, so the LSU can raise a precise access fault for loads
-  and walks. A store or AMO whose ownership request fails is discarded and
-  reported through the error record. An errored ReadOnce is passed to the
-  IFU with ``err`` on its beats. A WriteBack error loses the line and sets
-  the sticky write-back error.
+  has ``err`` set, so the LSU can raise a precise access fault for loads,
+  walks and atomics. When the SQ head's ownership request started or
+  joined the MSHR, the store is already completed, so it is discarded and
+  reported to the bus error record. An errored ReadOnce is passed to the
+  IFU with ``err`` on its beats. A WriteBack error loses the line and is
+  reported to the bus error record. Every case frees its MSHR or eviction
+  buffer entry, so nothing waits on it.
 
 Store drain against polling loads
   A drain marked ``urgent`` takes its bank ahead of both load pipes, which

@@ -121,7 +121,8 @@ AxLOCK (0), AxQOS, AxREGION or AxUSER, and always drives AxBURST = INCR.
      - in/out
      - 48
      - Snoop address from the L2. ``ace_acready_o`` is low while the core is
-       in reset and until the D-cache tags are clear.
+       in reset, until the D-cache tags are clear and while a snoop is in
+       the core.
    * - ``ace_cr*`` (valid, ready, resp)
      - out/in
      - 5
@@ -207,6 +208,15 @@ What the core expects of the L2
   ReadNotSharedDirty: absent; for CleanUnique: S or already invalid).
   CleanUnique that crosses an invalidating snoop completes with the line
   absent, and the core then repeats the ownership request as ReadUnique.
+* The L2 never holds back an R beat or a B response until the core has
+  answered a snoop. The core's answer to a snoop can wait for a fill that has
+  already arrived, and such a fill can wait for a free eviction buffer entry,
+  which only a B response frees.
+* The L2 stores a WriteBack only while it records the core as the unique
+  holder of the line. A WriteBack whose line a snoop has taken since it was
+  queued completes with OKAY and is not stored.
+* ReadOnce and CleanShared leave a unique holder unique, whatever IsShared
+  says. Every other snoop answered with IsShared leaves the core in S.
 * ReadNotSharedDirty never returns IsShared and PassDirty together. The core
   asserts that it does not (a MESI cache cannot hold SharedDirty).
 * ReadUnique and CleanUnique return IsShared = 0. A line granted with
@@ -218,57 +228,85 @@ What the core expects of the L2
 Snoop responses
 ~~~~~~~~~~~~~~~
 
-The core answers every snoop type it can receive from the state of the line
-in the D-cache, its MSHRs and its eviction buffer. CRRESP bits: [0]
-DataTransfer, [1] Error (always 0), [2] PassDirty, [3] IsShared, [4]
-WasUnique.
+The core takes one snoop at a time. ``ace_acready_o`` is high while no snoop
+is in the core and the reset walk is done, and it falls in the cycle after
+the AC handshake. The snoop looks up the tags, the line states, the MSHRs
+and the eviction buffer through the D-cache line pipe, which gives snoops
+priority over its other work. It stays in the core until both its CR
+handshake and, with DataTransfer, its last CD handshake are done, and
+``ace_acready_o`` rises again in the next cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Snoop
+   * - Event
+     - Cycle, counted from the AC handshake (cycle 0)
+   * - snoop enters the line pipe
+     - 1, or 2 when the line pipe is finishing an op, later while held
+   * - ``ace_crvalid_o`` rises
+     - two cycles after the snoop enters the line pipe (3 at the earliest)
+   * - first CD beat valid
+     - one cycle after ``ace_crvalid_o`` rises, then one beat per CD handshake
+   * - ``ace_acready_o`` rises
+     - one cycle after the later of the CR handshake and the last CD handshake
+
+CR and CD are independent: CD beats do not wait for CRREADY. A snoop is
+held before the line pipe in three cases, and is answered from the state the
+line has when the hold ends:
+
+* its line has an MSHR whose fill has arrived (RACK sent) but is not yet in
+  the cache. The hold ends when the fill's line pipe step is done.
+* its line is reserved by an LR. The hold ends when the reservation ends
+  (SC, clear, eviction) or after 128 cycles, whichever comes first.
+* its line is locked by an AMO between its read and its write. The hold
+  ends when the write is in the bank.
+
+The L2 sends only the eight snoop types below, with ACADDR aligned to the
+line. The core ignores ACADDR[5:0] and ACPROT and sends the whole line on CD
+in four beats in address order. CRRESP bits: [0] DataTransfer, [1] Error
+(always 0), [2] PassDirty, [3] IsShared, [4] WasUnique. WasUnique is set
+whenever the line was held in E or M or found in the eviction buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Snoop (ACSNOOP)
      - Line in M
      - Line in E
      - Line in S
-     - Line absent
-   * - ReadOnce
-     - data, stays M, IsShared=0
-     - data, stays E
-     - data, stays S
-     - no data
-   * - ReadShared, ReadClean, ReadNotSharedDirty
-     - data with PassDirty, to S
-     - data, to S
-     - data, stays S
-     - no data
-   * - ReadUnique
-     - data with PassDirty, to I
+   * - ReadOnce (0000)
+     - data, IsShared, stays M
+     - data, IsShared, stays E
+     - IsShared, stays S
+   * - ReadShared (0001), ReadClean (0010), ReadNotSharedDirty (0011)
+     - data, PassDirty, IsShared, to S
+     - data, IsShared, to S
+     - IsShared, stays S
+   * - ReadUnique (0111), CleanInvalid (1001)
+     - data, PassDirty, to I
      - data, to I
-     - data, to I
-     - no data
-   * - CleanShared
-     - data with PassDirty, to E
-     - stays E
-     - stays S
-     - no data
-   * - CleanInvalid
-     - data with PassDirty, to I
+     - to I
+   * - CleanShared (1000)
+     - data, PassDirty, IsShared, to E
+     - IsShared, stays E
+     - IsShared, stays S
+   * - MakeInvalid (1101)
+     - to I, data dropped
      - to I
      - to I
-     - no data
-   * - MakeInvalid
-     - to I, no data
-     - to I
-     - to I
-     - no data
 
-A line in M that is snooped by ReadShared, ReadClean or ReadNotSharedDirty
-passes its data with PassDirty = 1 and IsShared = 1 and is kept in S, so the
-duty to write the line back moves to the L2. Every response to a line that
-stays valid sets IsShared, and WasUnique is set when the line was in E or M.
-A line in the eviction buffer answers as M and is then dropped from
-it when the snoop invalidates it; the WriteBack still goes out if it had
-started. The exact state machine and every race are in the coherence notes.
+A line that is absent is answered with all bits clear. A line in the
+eviction buffer answers as follows, and its WriteBack is never cancelled:
+
+* ReadOnce: data and IsShared. The entry keeps answering, because the L2
+  must still store its WriteBack.
+* MakeInvalid: no data. The entry stops answering.
+* Every other snoop: data and PassDirty, IsShared clear. The entry stops
+  answering, and later snoops find the line absent.
+
+Each snoop that invalidates or downgrades a line in the cache sends a line
+event (``LINE_INVAL`` or ``LINE_DOWNGRADE``, with set, way and new state) to
+the LSU in the cycle after its line pipe step, like a refill.
 
 Error responses
 ---------------
@@ -291,17 +329,30 @@ a line and never completes a store.
    * - Ownership for a store not yet completed (STA in flight)
      - The store is marked and takes a precise store access fault when its
        group reaches the head.
+   * - Ownership for an LR or an AMO
+     - The atomic step ends with ``err`` and the instruction takes a
+       precise store/AMO access fault.
    * - Ownership for a completed store at the SQ head
-     - The store is discarded, ``mcause``-style data is kept in the bus
-       error record and the bus error interrupt is raised (see the known
-       issues for its state).
+     - The store is discarded. The bus error record is written with the
+       line address and the bus error interrupt is raised.
    * - WriteBack
-     - The line is dropped and the bus error record is written.
+     - The line is lost. The bus error record is written with the line
+       address and the write-back flag, and the bus error interrupt is
+       raised.
    * - I/O load
      - Precise load access fault.
    * - I/O store
      - Precise store access fault (I/O stores wait for their response at
        the head of the completion table).
+
+The D-cache reports the two imprecise cases to the completion table on
+``dcu_gct_bus_err`` (``bus_err_t``), valid for one cycle per error. A
+completed store is known to be one when the SQ head's ownership request
+(``lsu_dcu_own``) started or joined the failing MSHR. When a WriteBack error
+and a store error arrive in the same cycle, the store error is reported in
+the next cycle. Neither case stops any other request: the MSHR or eviction
+buffer entry is freed, the LSU drops the store when the line event with
+``err`` names the line of its SQ head, and the SQ moves on.
 
 Memory map
 ----------
@@ -477,26 +528,43 @@ where the order is free, the testbench must accept either.
        no load uses it, when the SQ is full, or after the head store has
        been refused a fixed number of times, so every completed store
        becomes visible in bounded time.
-   * - Snoop against a fill to the same line
-     - The snoop is answered with the line absent while the fill is
-       outstanding; the fill installs after the RACK obligation, which the
+   * - Snoop against an MSHR waiting for R
+     - The snoop is answered from the cache as if the miss did not exist:
+       absent for ReadNotSharedDirty and ReadUnique, S or absent for
+       CleanUnique. The fill installs after the RACK obligation, which the
        L2 rule above orders.
    * - Snoop against an upgrade (CleanUnique)
-     - An invalidating snoop that arrives first makes the line absent; the
+     - An invalidating snoop that arrives first makes the line absent. The
        CleanUnique result is then not trusted and ownership is requested
-       again as ReadUnique.
+       again as ReadUnique on the same ID.
+   * - Snoop against a fill that has arrived
+     - The snoop waits until the fill is in the cache and is answered from
+       the installed state.
    * - Snoop against an eviction
-     - A line in the eviction buffer answers with its data as M and is
-       then marked clean; its WriteBack is either not sent or, when it had
-       started, completes and is harmless because the L2 saw the newer
-       owner.
+     - A line in the eviction buffer answers with its data as in the snoop
+       response table. Its WriteBack is never cancelled, and the L2 does not
+       store it when the snoop took the line.
+   * - Snoop against a store about to drain
+     - No drain is accepted into the snooped set in the cycle of the snoop's
+       line pipe step. A drain accepted earlier is in the data the snoop
+       returns. After an invalidation or downgrade the line is not in E or
+       M, so the drain is refused, the line event drops the way captured by
+       the SQ entry and by an STA between its tag read and its SQ write,
+       and the store asks for ownership again (design review finding 4).
+   * - Snoop against a younger load that has performed
+     - The invalidation event marks every load to the line whose address is
+       recorded. An older load to the same bytes that executes later
+       flushes from the marked load's group, so the two loads stay in
+       order.
    * - Snoop against an LR reservation
-     - A snoop to a reserved line is held for up to 128 cycles, then
-       answered; an answer that takes the line clears the reservation.
+     - A snoop to the reserved line is held until the reservation ends or
+       for 128 cycles, then answered. An answer that leaves the line in S or
+       I ends the reservation, so the SC fails.
    * - Snoop against an AMO or SC
-     - Snoops and evictions to the line are held from the AMO's read (or
-       the SC's reservation check) until its write is in the bank, so the
-       read-modify-write is atomic.
+     - Snoops and evictions to the line are held from the AMO's read until
+       its write is in the bank, so the read-modify-write is atomic. The SC
+       checks its reservation and writes the bank in one line pipe step, so
+       no snoop falls between them.
    * - I/O loads and stores
      - One at a time, in program order, only at the head of the completion
        table and alone in their group; an I/O load waits for the response of
