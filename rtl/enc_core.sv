@@ -208,6 +208,11 @@ module enc_core
   logic                               dcu_lsu_atomic_ready;
   atomic_resp_t                       dcu_lsu_atomic_resp;
 
+  // D-cache to the bus error record
+  /* verilator lint_off UNUSEDSIGNAL */  // the completion table's error record reads it
+  bus_err_t                           dcu_gct_bus_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // I-cache lines through the D-cache
   iline_req_t   ifu_dcu_iline;
   logic         dcu_ifu_iline_ready;
@@ -554,7 +559,8 @@ module enc_core
     .ace_cdvalid_o          (ace_cdvalid_o),
     .ace_cdready_i          (ace_cdready_i),
     .ace_cddata_o           (ace_cddata_o),
-    .ace_cdlast_o           (ace_cdlast_o)
+    .ace_cdlast_o           (ace_cdlast_o),
+    .dcu_gct_bus_err_o      (dcu_gct_bus_err)
   );
 
 endmodule

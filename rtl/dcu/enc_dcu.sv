@@ -84,7 +84,10 @@ module enc_dcu
   output logic                               ace_cdvalid_o,
   input  logic                               ace_cdready_i,
   output logic [AXI_DATA_W-1:0]              ace_cddata_o,
-  output logic                               ace_cdlast_o
+  output logic                               ace_cdlast_o,
+
+  // Bus error record
+  output bus_err_t                           dcu_gct_bus_err_o
 );
 
   localparam int unsigned PIPES = NUM_LS_PIPES;
@@ -92,19 +95,6 @@ module enc_dcu
   // ==========================================================================
   // DECLARATIONS
   // ==========================================================================
-  typedef struct packed {
-    line_op_e                 op;
-    logic [DC_SET_W-1:0]      set;
-    logic [DC_WAY_W-1:0]      way;          // FILL victim
-    line_addr_t               line;
-    logic [MSHR_ID_W-1:0]     mshr;
-    logic                     err;
-    logic                     shared;
-    logic                     dirty;
-    miss_kind_e               kind;
-    logic                     buf_id;
-  } line_stage_t;
-
   // Reset walk
   logic                                     walk_active_q;
   logic [DC_SET_W-1:0]                      walk_set_q;
@@ -115,35 +105,33 @@ module enc_dcu
   logic  [DC_SETS-1:0][PLRU_W-1:0]          plru_q;
   logic  [SETPRED_N-1:0][DC_WAY_W-1:0]      setpred_q;
 
-  // Tag copies
-  logic [PIPES-1:0]                         tag_req;
+  // Arrays
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker only
   logic [PIPES-1:0]                         tag_we;
   logic [PIPES-1:0][DC_SET_W-1:0]           tag_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TAG_ROW_W-1:0]                     tag_wdata;
   logic [PIPES-1:0][TAG_ROW_W-1:0]          tag_rdata;
-
-  // Data banks
-  logic [DC_BANKS-1:0]                      bank_req;
-  logic [DC_BANKS-1:0]                      bank_we;
-  logic [DC_BANKS-1:0][ROW_W-1:0]           bank_row;
-  logic [DC_BANKS-1:0][DW_BYTES-1:0]        bank_mask;
-  logic [DC_BANKS-1:0][XLEN-1:0]            bank_wdata;
   logic [DC_BANKS-1:0][XLEN-1:0]            bank_rdata;
 
   // Line pipe
   line_stage_t                              lp0;
   line_stage_t                              lp1_q;
+  logic                                     lp_idle;
+  logic                                     lp0_take_snoop;
   logic                                     lp0_take_fill;
   logic                                     lp0_take_own;
   logic                                     lp0_take_iline;
   logic                                     lp0_take_atomic;
   logic                                     lp0_bank_use;
   logic                                     lp1_bank_use;
-  logic                                     lp1_tag_write;
+  logic                                     lp1_fill;
+  mesi_e                                    lp1_fill_state;
   logic [DC_WAYS-1:0]                       lp1_hit_ways;
   logic                                     lp1_hit;
   logic [DC_WAY_W-1:0]                      lp1_hit_way;
   mesi_e                                    lp1_hit_state;
+  logic                                     lp1_read_line;
   line_event_t                              event_d;
   line_event_t                              event_q;
 
@@ -154,6 +142,7 @@ module enc_dcu
   logic                                     alloc_free;
   logic [MSHR_ID_W-1:0]                     alloc_id;
   logic [NUM_MSHR-1:0]                      mshr_valid;
+  logic [NUM_MSHR-1:0]                      mshr_arrived;
   line_addr_t [NUM_MSHR-1:0]                mshr_line;
   logic                                     fill_req;
   logic [MSHR_ID_W-1:0]                     fill_id;
@@ -173,8 +162,11 @@ module enc_dcu
   logic                                     evb_push;
   logic                                     evb_free;
   logic [NUM_EVB-1:0]                       evb_valid;
+  logic [NUM_EVB-1:0]                       evb_live;
   line_addr_t [NUM_EVB-1:0]                 evb_line;
+  logic [LINE_BITS-1:0]                     evb_rdata;
   logic                                     wb_error;
+  line_addr_t                               wb_error_line;
 
   // I-cache hit sender
   logic                                     iline_capture_q;
@@ -206,6 +198,18 @@ module enc_dcu
   logic                                     lock_valid;
   logic [DC_SET_W-1:0]                      lock_set;
   logic [DC_WAY_W-1:0]                      lock_way;
+  line_addr_t                               lock_line;
+  logic                                     reserved;
+  line_addr_t                               reserved_line;
+
+  // Snoops
+  line_addr_t                               snoop_line;
+  logic                                     snoop_state_we;
+  mesi_e                                    snoop_state;
+  logic                                     snoop_bank_read;
+  logic                                     snoop_evb_kill;
+  logic [EVB_IDX_W-1:0]                     snoop_evb_idx;
+  logic [EVB_IDX_W-1:0]                     snoop_evb_read_idx;
 
   // I/O access
   logic                                     io_read;
@@ -221,9 +225,6 @@ module enc_dcu
 
   // Drain
   logic [DC_SET_W-1:0]                      drain_set;
-  logic [DC_BANK_W-1:0]                     drain_bank;
-  logic                                     drain_bank_free;
-  logic                                     drain_guard;
   logic                                     drain_owned;
   logic                                     drain_fire;
 
@@ -276,11 +277,9 @@ module enc_dcu
   // LP0 reads copy 0 of the tags and, for a fill, the victim's data on the
   // edge that ends it. LP1 writes on the next edge. A new op only enters LP0
   // while LP1 is empty, because the tag RAMs have one port.
-  logic                  lp_idle;
   logic [DC_SET_W-1:0]   fill_set;
   logic [DC_WAYS-1:0]    fill_set_valid;
   logic [DC_WAY_W-1:0]   fill_victim;
-  logic                  fill_victim_dirty;
 
   assign lp_idle  = walk_done && (lp1_q.op == LP_NONE);
   assign fill_set = fill_line[DC_SET_W-1:0];
@@ -299,13 +298,14 @@ module enc_dcu
         fill_victim = DC_WAY_W'(w);
       end
     end
-    fill_victim_dirty = (state_q[fill_set][fill_victim] == MESI_M);
   end
 
-  assign lp0_take_fill  = lp_idle && fill_req
-                          && (fill_err || fill_kind == MISS_UPGRADE
-                              || !fill_victim_dirty || evb_free);
-  assign lp0_take_own   = lp_idle && !lp0_take_fill && lsu_dcu_own_i.valid;
+  // A fill that installs waits for a free eviction buffer entry whatever its
+  // victim, so the victim's state stays off this path.
+  assign lp0_take_fill  = lp_idle && !lp0_take_snoop && fill_req
+                          && (fill_err || fill_kind == MISS_UPGRADE || evb_free);
+  assign lp0_take_own   = lp_idle && !lp0_take_snoop && !lp0_take_fill && lsu_dcu_own_i.valid;
+
   always_comb begin
     atomic_wait = 1'b0;
     for (int i = 0; i < NUM_MSHR; i++) begin
@@ -314,18 +314,21 @@ module enc_dcu
     end
   end
 
-  assign lp0_take_atomic = lp_idle && !lp0_take_fill && !lp0_take_own
+  assign lp0_take_atomic = lp_idle && !lp0_take_snoop && !lp0_take_fill && !lp0_take_own
                            && lsu_dcu_atomic_i.valid && !atomic_wait;
-  assign lp0_take_iline = lp_idle && !lp0_take_fill && !lp0_take_own && !lp0_take_atomic
-                          && ifu_dcu_iline_i.valid
-                          && !iline_capture_q && !iline_send_q
-                          && !iline_busy[ifu_dcu_iline_i.buf_id];
+  assign lp0_take_iline  = lp_idle && !lp0_take_snoop && !lp0_take_fill && !lp0_take_own
+                           && !lp0_take_atomic && ifu_dcu_iline_i.valid
+                           && !iline_capture_q && !iline_send_q
+                           && !iline_busy[ifu_dcu_iline_i.buf_id];
 
   always_comb begin
     lp0        = '0;
     lp0.op     = LP_NONE;
     lp0.kind   = MISS_READ;
-    if (lp0_take_fill) begin
+    if (lp0_take_snoop) begin
+      lp0.op     = LP_SNOOP;
+      lp0.line   = snoop_line;
+    end else if (lp0_take_fill) begin
       lp0.op     = (fill_kind == MISS_UPGRADE && !fill_err) ? LP_UPGRADE : LP_FILL;
       lp0.line   = fill_line;
       lp0.way    = fill_victim;
@@ -384,12 +387,10 @@ module enc_dcu
     lp1_hit_state = state_q[lp1_q.set][lp1_hit_way];
   end
 
-  logic  lp1_fill;
-  mesi_e lp1_fill_state;
-
   assign lp1_fill      = (lp1_q.op == LP_FILL) && !lp1_q.err;
-  assign lp1_tag_write = lp1_fill;
-  assign lp1_bank_use  = lp1_fill || (lp1_q.op == LP_ILINE) || (lp1_q.op == LP_ATOMIC);
+  assign lp1_bank_use  = lp1_fill || (lp1_q.op == LP_ILINE) || (lp1_q.op == LP_ATOMIC)
+                         || (lp1_q.op == LP_SNOOP);
+  assign lp1_read_line = ((lp1_q.op == LP_ILINE) && lp1_hit) || snoop_bank_read;
 
   always_comb begin
     if (lp1_q.kind == MISS_READ && lp1_q.shared) begin
@@ -425,13 +426,18 @@ module enc_dcu
 
   // Ownership and MSHR outcomes of LP1
   logic                 own_join;
+  logic [MSHR_ID_W-1:0] own_join_id;
   logic                 own_need_alloc;
   logic                 own_alloc;
 
   always_comb begin
-    own_join = 1'b0;
+    own_join    = 1'b0;
+    own_join_id = '0;
     for (int i = 0; i < NUM_MSHR; i++) begin
-      own_join |= mshr_valid[i] && (mshr_line[i] == lp1_q.line);
+      if (mshr_valid[i] && (mshr_line[i] == lp1_q.line)) begin
+        own_join    = 1'b1;
+        own_join_id = MSHR_ID_W'(i);
+      end
     end
   end
 
@@ -476,6 +482,12 @@ module enc_dcu
         event_d.valid      = lp1_hit && (lp1_hit_state inside {MESI_E, MESI_M});
         event_d.way        = lp1_hit_way;
         event_d.state      = lp1_hit_state;
+      end
+      LP_SNOOP: begin
+        event_d.valid      = snoop_state_we && (snoop_state inside {MESI_S, MESI_I});
+        event_d.kind       = (snoop_state == MESI_I) ? LINE_INVAL : LINE_DOWNGRADE;
+        event_d.way        = lp1_hit_way;
+        event_d.state      = snoop_state;
       end
       default: begin
         event_d.valid      = 1'b0;
@@ -541,145 +553,51 @@ module enc_dcu
   end
 
   // ==========================================================================
-  // LOAD PIPES A0: SET PREDICTION AND ARRAY GRANTS
+  // ARRAYS AND STORE DRAIN
   // ==========================================================================
-  logic [DC_BANKS-1:0] load_bank_use;
-
   always_comb begin
-    load_bank_use = '0;
     for (int p = 0; p < PIPES; p++) begin
       a0_pred_way[p] = setpred_q[lsu_dcu_req_i[p].hash];
-
-      a0_tag_grant[p] = walk_done && !lp1_tag_write && !(p == 0 && lp0.op != LP_NONE);
-
-      a0_bank_grant[p] = lsu_dcu_req_i[p].sta
-                         || (!lp0_bank_use && !lp1_bank_use
-                             && !load_bank_use[lsu_dcu_req_i[p].bank]
-                             && !(lsu_dcu_drain_i.valid && lsu_dcu_drain_i.urgent
-                                  && drain_guard && drain_owned
-                                  && drain_bank == lsu_dcu_req_i[p].bank));
-
-      if (lsu_dcu_req_i[p].valid && !lsu_dcu_req_i[p].sta && a0_bank_grant[p]
-          && a0_tag_grant[p]) begin
-        load_bank_use[lsu_dcu_req_i[p].bank] = 1'b1;
-      end
     end
   end
 
-  // ==========================================================================
-  // STORE DRAIN
-  // ==========================================================================
-  assign drain_set  = lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W];
-  assign drain_bank = lsu_dcu_drain_i.paddr[3 +: DC_BANK_W];
-
-  // The line pipe owns a way from its LP0 read until the LSU has seen its
-  // event, so a drain to that way waits.
-  assign drain_guard = !((lp0.op == LP_FILL && lp0.set == drain_set
-                          && lp0.way == lsu_dcu_drain_i.way)
-                      || (lp1_q.op == LP_FILL && lp1_q.set == drain_set
-                          && lp1_q.way == lsu_dcu_drain_i.way)
-                      || (event_q.valid && event_q.set == drain_set
-                          && event_q.way == lsu_dcu_drain_i.way));
-
+  assign drain_set   = lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W];
   assign drain_owned = state_q[drain_set][lsu_dcu_drain_i.way] inside {MESI_E, MESI_M};
 
-  assign drain_bank_free = !lp0_bank_use && !lp1_bank_use
-                           && (lsu_dcu_drain_i.urgent || !load_bank_use[drain_bank]);
-
-  assign dcu_lsu_drain_ready_o = walk_done && lsu_dcu_drain_i.valid && drain_bank_free
-                                 && drain_guard && drain_owned;
-  assign drain_fire            = dcu_lsu_drain_ready_o;
-
-  // ==========================================================================
-  // ARRAY PORTS
-  // ==========================================================================
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      tag_req[p]  = 1'b0;
-      tag_we[p]   = 1'b0;
-      tag_addr[p] = lsu_dcu_req_i[p].set;
-      if (walk_active_q) begin
-        tag_req[p]  = 1'b1;
-        tag_we[p]   = 1'b1;
-        tag_addr[p] = walk_set_q;
-      end else if (lp1_tag_write) begin
-        tag_req[p]  = 1'b1;
-        tag_we[p]   = 1'b1;
-        tag_addr[p] = lp1_q.set;
-      end else if (p == 0 && lp0.op != LP_NONE) begin
-        tag_req[p]  = 1'b1;
-        tag_addr[p] = lp0.set;
-      end else if (lsu_dcu_req_i[p].valid) begin
-        tag_req[p]  = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < DC_BANKS; b++) begin
-      bank_req[b]   = 1'b0;
-      bank_we[b]    = 1'b0;
-      bank_row[b]   = '0;
-      bank_mask[b]  = '1;
-      bank_wdata[b] = fill_data[b*XLEN +: XLEN];
-      if (lp1_fill) begin
-        bank_req[b] = 1'b1;
-        bank_we[b]  = 1'b1;
-        bank_row[b] = {lp1_q.set, lp1_q.way};
-      end else if (lp1_q.op == LP_ILINE) begin
-        bank_req[b] = lp1_hit;
-        bank_row[b] = {lp1_q.set, lp1_hit_way};
-      end else if (lp1_q.op == LP_ATOMIC) begin
-        bank_req[b]   = (atomic_bank_read || atomic_bank_write) && atomic_bank == DC_BANK_W'(b);
-        bank_we[b]    = atomic_bank_write;
-        bank_row[b]   = atomic_row;
-        bank_mask[b]  = atomic_mask;
-        bank_wdata[b] = atomic_wdata;
-      end else if (lp0_bank_use) begin
-        bank_req[b] = fill_victim_dirty;
-        bank_row[b] = {lp0.set, lp0.way};
-      end else if (drain_fire && drain_bank == DC_BANK_W'(b)
-                   && (lsu_dcu_drain_i.urgent || !load_bank_use[b])) begin
-        bank_req[b]   = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_row[b]   = {drain_set, lsu_dcu_drain_i.way};
-        bank_mask[b]  = lsu_dcu_drain_i.mask;
-        bank_wdata[b] = lsu_dcu_drain_i.data;
-      end else begin
-        for (int p = PIPES - 1; p >= 0; p--) begin
-          if (lsu_dcu_req_i[p].valid && !lsu_dcu_req_i[p].sta && a0_bank_grant[p]
-              && a0_tag_grant[p] && lsu_dcu_req_i[p].bank == DC_BANK_W'(b)) begin
-            bank_req[b] = 1'b1;
-            bank_row[b] = {lsu_dcu_req_i[p].set, a0_pred_way[p]};
-          end
-        end
-      end
-    end
-  end
-
-  enc_dcu_data u_data (
-    .clk_i        (clk_i),
-    .bank_req_i   (bank_req),
-    .bank_we_i    (bank_we),
-    .bank_row_i   (bank_row),
-    .bank_mask_i  (bank_mask),
-    .bank_wdata_i (bank_wdata),
-    .bank_rdata_o (bank_rdata)
+  enc_dcu_array u_array (
+    .clk_i           (clk_i),
+    .walk_active_i   (walk_active_q),
+    .walk_set_i      (walk_set_q),
+    .req_i           (lsu_dcu_req_i),
+    .pred_way_i      (a0_pred_way),
+    .tag_grant_o     (a0_tag_grant),
+    .bank_grant_o    (a0_bank_grant),
+    .lp0_i           (lp0),
+    .lp0_bank_use_i  (lp0_bank_use),
+    .lp1_i           (lp1_q),
+    .lp1_bank_use_i  (lp1_bank_use),
+    .lp1_fill_i      (lp1_fill),
+    .lp1_read_line_i (lp1_read_line),
+    .lp1_hit_way_i   (lp1_hit_way),
+    .tag_wdata_i     (tag_wdata),
+    .fill_data_i     (fill_data),
+    .event_i         (event_q),
+    .atomic_read_i   (atomic_bank_read),
+    .atomic_write_i  (atomic_bank_write),
+    .atomic_row_i    (atomic_row),
+    .atomic_bank_i   (atomic_bank),
+    .atomic_mask_i   (atomic_mask),
+    .atomic_wdata_i  (atomic_wdata),
+    .drain_i         (lsu_dcu_drain_i),
+    .drain_owned_i   (drain_owned),
+    .drain_fire_o    (drain_fire),
+    .tag_we_o        (tag_we),
+    .tag_addr_o      (tag_addr),
+    .tag_rdata_o     (tag_rdata),
+    .bank_rdata_o    (bank_rdata)
   );
 
-  for (genvar p = 0; p < PIPES; p++) begin : g_tag_copy
-    enc_ram_1p #(
-      .DEPTH (DC_SETS),
-      .WIDTH (TAG_ROW_W)
-    ) u_tags (
-      .clk_i   (clk_i),
-      .req_i   (tag_req[p]),
-      .we_i    (tag_we[p]),
-      .addr_i  (tag_addr[p]),
-      .wdata_i (tag_wdata),
-      .rdata_o (tag_rdata[p])
-    );
-  end
+  assign dcu_lsu_drain_ready_o = drain_fire;
 
   // ==========================================================================
   // LOAD PIPES A1 TO A3
@@ -694,7 +612,7 @@ module enc_dcu
       .tag_rdata_i     (tag_rdata[p]),
       .bank_rdata_i    (bank_rdata),
       .state_i         (state_q),
-      .tag_write_i     (lp1_tag_write),
+      .tag_write_i     (lp1_fill),
       .tag_write_set_i (lp1_q.set),
       .tag_i           (lsu_dcu_tag_i[p]),
       .resp_o          (dcu_lsu_resp_o[p]),
@@ -728,16 +646,16 @@ module enc_dcu
       logic [MSHR_ID_W-1:0] join_id;
 
       line    = lsu_dcu_miss_i[p].paddr[PADDR_W-1:LINE_OFF_W];
-      joins    = 1'b0;
+      joins   = 1'b0;
       join_id = '0;
       for (int i = 0; i < NUM_MSHR; i++) begin
         if (mshr_valid[i] && mshr_line[i] == line) begin
-          joins    = 1'b1;
+          joins   = 1'b1;
           join_id = MSHR_ID_W'(i);
         end
       end
       if (taken && taken_line == line) begin
-        joins    = 1'b1;
+        joins   = 1'b1;
         join_id = alloc_id;
       end
 
@@ -800,6 +718,9 @@ module enc_dcu
       if (atomic_bank_write) begin
         state_q[lp1_q.set][lp1_hit_way] <= MESI_M;
       end
+      if (snoop_state_we) begin
+        state_q[lp1_q.set][lp1_hit_way] <= snoop_state;
+      end
     end
   end
 
@@ -816,6 +737,7 @@ module enc_dcu
     .alloc_free_o      (alloc_free),
     .alloc_id_o        (alloc_id),
     .entry_valid_o     (mshr_valid),
+    .entry_arrived_o   (mshr_arrived),
     .entry_line_o      (mshr_line),
     .fill_req_o        (fill_req),
     .fill_id_o         (fill_id),
@@ -862,42 +784,92 @@ module enc_dcu
   );
 
   enc_dcu_evict u_evict (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .walk_done_i   (walk_done),
-    .push_i        (evb_push),
-    .push_line_i   (victim_line),
-    .push_data_i   (victim_data),
-    .free_o        (evb_free),
-    .entry_valid_o (evb_valid),
-    .entry_line_o  (evb_line),
-    .wb_error_o    (wb_error),
-    .io_write_i    (io_write),
-    .io_addr_i     (io_addr),
-    .io_size_i     (io_size),
-    .io_wdata_i    (io_wdata),
-    .io_wstrb_i    (io_wstrb),
-    .io_b_valid_o  (io_b_valid),
-    .io_b_err_o    (io_b_err),
-    .axi_awvalid_o (axi_awvalid_o),
-    .axi_awready_i (axi_awready_i),
-    .axi_awid_o    (axi_awid_o),
-    .axi_awaddr_o  (axi_awaddr_o),
-    .axi_awlen_o   (axi_awlen_o),
-    .axi_awsize_o  (axi_awsize_o),
-    .axi_awcache_o (axi_awcache_o),
-    .axi_awsnoop_o (axi_awsnoop_o),
-    .axi_awdomain_o (axi_awdomain_o),
-    .axi_wvalid_o  (axi_wvalid_o),
-    .axi_wready_i  (axi_wready_i),
-    .axi_wdata_o   (axi_wdata_o),
-    .axi_wstrb_o   (axi_wstrb_o),
-    .axi_wlast_o   (axi_wlast_o),
-    .axi_bvalid_i  (axi_bvalid_i),
-    .axi_bready_o  (axi_bready_o),
-    .axi_bid_i     (axi_bid_i),
-    .axi_bresp_i   (axi_bresp_i),
-    .axi_wack_o    (axi_wack_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .walk_done_i     (walk_done),
+    .push_i          (evb_push),
+    .push_line_i     (victim_line),
+    .push_data_i     (victim_data),
+    .free_o          (evb_free),
+    .entry_valid_o   (evb_valid),
+    .entry_live_o    (evb_live),
+    .entry_line_o    (evb_line),
+    .kill_i          (snoop_evb_kill),
+    .kill_idx_i      (snoop_evb_idx),
+    .read_idx_i      (snoop_evb_read_idx),
+    .read_data_o     (evb_rdata),
+    .wb_error_o      (wb_error),
+    .wb_error_line_o (wb_error_line),
+    .io_write_i      (io_write),
+    .io_addr_i       (io_addr),
+    .io_size_i       (io_size),
+    .io_wdata_i      (io_wdata),
+    .io_wstrb_i      (io_wstrb),
+    .io_b_valid_o    (io_b_valid),
+    .io_b_err_o      (io_b_err),
+    .axi_awvalid_o   (axi_awvalid_o),
+    .axi_awready_i   (axi_awready_i),
+    .axi_awid_o      (axi_awid_o),
+    .axi_awaddr_o    (axi_awaddr_o),
+    .axi_awlen_o     (axi_awlen_o),
+    .axi_awsize_o    (axi_awsize_o),
+    .axi_awcache_o   (axi_awcache_o),
+    .axi_awsnoop_o   (axi_awsnoop_o),
+    .axi_awdomain_o  (axi_awdomain_o),
+    .axi_wvalid_o    (axi_wvalid_o),
+    .axi_wready_i    (axi_wready_i),
+    .axi_wdata_o     (axi_wdata_o),
+    .axi_wstrb_o     (axi_wstrb_o),
+    .axi_wlast_o     (axi_wlast_o),
+    .axi_bvalid_i    (axi_bvalid_i),
+    .axi_bready_o    (axi_bready_o),
+    .axi_bid_i       (axi_bid_i),
+    .axi_bresp_i     (axi_bresp_i),
+    .axi_wack_o      (axi_wack_o)
+  );
+
+  // ==========================================================================
+  // SNOOPS
+  // ==========================================================================
+  enc_dcu_snoop u_snoop (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .walk_done_i     (walk_done),
+    .ace_acvalid_i   (ace_acvalid_i),
+    .ace_acready_o   (ace_acready_o),
+    .ace_acaddr_i    (ace_acaddr_i),
+    .ace_acsnoop_i   (ace_acsnoop_i),
+    .ace_crvalid_o   (ace_crvalid_o),
+    .ace_crready_i   (ace_crready_i),
+    .ace_crresp_o    (ace_crresp_o),
+    .ace_cdvalid_o   (ace_cdvalid_o),
+    .ace_cdready_i   (ace_cdready_i),
+    .ace_cddata_o    (ace_cddata_o),
+    .ace_cdlast_o    (ace_cdlast_o),
+    .mshr_valid_i    (mshr_valid),
+    .mshr_arrived_i  (mshr_arrived),
+    .mshr_line_i     (mshr_line),
+    .reserved_i      (reserved),
+    .reserved_line_i (reserved_line),
+    .lock_i          (lock_valid),
+    .lock_line_i     (lock_line),
+    .lp_idle_i       (lp_idle),
+    .take_o          (lp0_take_snoop),
+    .line_o          (snoop_line),
+    .lp1_snoop_i     (lp1_q.op == LP_SNOOP),
+    .hit_i           (lp1_hit),
+    .hit_state_i     (lp1_hit_state),
+    .evb_valid_i     (evb_valid),
+    .evb_live_i      (evb_live),
+    .evb_line_i      (evb_line),
+    .state_we_o      (snoop_state_we),
+    .state_o         (snoop_state),
+    .bank_read_o     (snoop_bank_read),
+    .evb_kill_o      (snoop_evb_kill),
+    .evb_idx_o       (snoop_evb_idx),
+    .evb_read_idx_o  (snoop_evb_read_idx),
+    .bank_rdata_i    (bank_rdata),
+    .evb_rdata_i     (evb_rdata)
   );
 
   // ==========================================================================
@@ -924,6 +896,11 @@ module enc_dcu
     .lock_valid_o    (lock_valid),
     .lock_set_o      (lock_set),
     .lock_way_o      (lock_way),
+    .lock_line_o     (lock_line),
+    .reserved_o      (reserved),
+    .reserved_line_o (reserved_line),
+    .snoop_take_i    (snoop_state_we && (snoop_state inside {MESI_S, MESI_I})),
+    .snoop_line_i    (lp1_q.line),
     .evict_i         (lp1_fill && state_q[lp1_q.set][lp1_q.way] != MESI_I),
     .evict_line_i    (victim_line),
     .fill_err_i      (event_d.valid && event_d.err),
@@ -954,6 +931,67 @@ module enc_dcu
   );
 
   // ==========================================================================
+  // BUS ERRORS
+  // ==========================================================================
+  // An MSHR that the SQ head's ownership request started or joined serves a
+  // completed store, which is lost when the MSHR ends with an error.
+  logic [NUM_MSHR-1:0]  head_store_q;
+  logic                 store_error;
+  logic                 store_error_pending_q;
+  line_addr_t           store_error_line_q;
+  logic                 head_mark;
+  logic [MSHR_ID_W-1:0] head_mark_id;
+
+  assign head_mark    = (lp1_q.op == LP_OWN) && !(lp1_hit && lp1_hit_state inside {MESI_E, MESI_M})
+                        && (own_join || own_alloc);
+  assign head_mark_id = own_join ? own_join_id : alloc_id;
+  always_comb begin
+    store_error = 1'b0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      store_error |= (lp1_q.op == LP_FILL) && lp1_q.err && head_store_q[i]
+                     && (lp1_q.mshr == MSHR_ID_W'(i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_store_q          <= '0;
+      store_error_pending_q <= 1'b0;
+      store_error_line_q    <= '0;
+    end else begin
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (alloc_valid && alloc_free && alloc_id == MSHR_ID_W'(i)) begin
+          head_store_q[i] <= 1'b0;
+        end
+        if (head_mark && head_mark_id == MSHR_ID_W'(i)) begin
+          head_store_q[i] <= 1'b1;
+        end
+      end
+
+      // A WriteBack error takes the output first, and a store error waits
+      if (store_error_pending_q && !wb_error) begin
+        store_error_pending_q <= 1'b0;
+      end
+      if (store_error && !(store_error_pending_q && wb_error)) begin
+        store_error_pending_q <= 1'b1;
+        store_error_line_q    <= lp1_q.line;
+      end
+    end
+  end
+
+  always_comb begin
+    dcu_gct_bus_err_o = '0;
+    if (wb_error) begin
+      dcu_gct_bus_err_o.valid     = 1'b1;
+      dcu_gct_bus_err_o.writeback = 1'b1;
+      dcu_gct_bus_err_o.paddr     = {wb_error_line, {LINE_OFF_W{1'b0}}};
+    end else if (store_error_pending_q) begin
+      dcu_gct_bus_err_o.valid     = 1'b1;
+      dcu_gct_bus_err_o.paddr     = {store_error_line_q, {LINE_OFF_W{1'b0}}};
+    end
+  end
+
+  // ==========================================================================
   // FIXED AXI ATTRIBUTES
   // ==========================================================================
   assign axi_arburst_o  = BURST_INCR;
@@ -965,23 +1003,8 @@ module enc_dcu
   assign axi_awprot_o   = 3'b000;
   assign axi_awbar_o    = BAR_NORMAL;
 
-  // ==========================================================================
-  // CHANNELS NOT BUILT YET
-  // ==========================================================================
-  // Snoops are not answered yet: ACREADY stays low, so the L2 must not snoop
-  // this core.
-  assign ace_acready_o          = 1'b0;
-  assign ace_crvalid_o          = 1'b0;
-  assign ace_crresp_o           = '0;
-  assign ace_cdvalid_o          = 1'b0;
-  assign ace_cddata_o           = '0;
-  assign ace_cdlast_o           = 1'b0;
-
-  // The snoop inputs are read once the snoop path is built. The write-back
-  // error waits for a port to the error record.
-  logic unused_inputs;
-  assign unused_inputs = ^{ace_acvalid_i, ace_acaddr_i,
-                           ace_acsnoop_i, ace_acprot_i, ace_crready_i, ace_cdready_i,
-                           wb_error};
+  // Snoops carry no protection check, so ACPROT is not used
+  logic unused_acprot;
+  assign unused_acprot = ^ace_acprot_i;
 
 endmodule

@@ -27,10 +27,17 @@ module enc_dcu_atomic
   output logic [XLEN-1:0]                    bank_wdata_o,
   input  logic [DC_BANKS-1:0][XLEN-1:0]      bank_rdata_i,
 
-  // Line held between the AMO read and its write
+  // Line held between the AMO read and its write, and the reservation
   output logic                               lock_valid_o,
   output logic [DC_SET_W-1:0]                lock_set_o,
   output logic [DC_WAY_W-1:0]                lock_way_o,
+  output line_addr_t                         lock_line_o,
+  output logic                               reserved_o,
+  output line_addr_t                         reserved_line_o,
+
+  // Snoop that leaves a line in S or I
+  input  logic                               snoop_take_i,
+  input  line_addr_t                         snoop_line_i,
 
   // Fill events that end an ownership request of this unit
   input  logic                               evict_i,
@@ -73,6 +80,7 @@ module enc_dcu_atomic
   logic                  reserved_q;
   line_addr_t            reserved_line_q;
   logic                  lock_q;
+  line_addr_t            lock_line_q;
   logic [DC_SET_W-1:0]   lock_set_q;
   logic [DC_WAY_W-1:0]   lock_way_q;
   logic                  error_q;
@@ -95,11 +103,15 @@ module enc_dcu_atomic
       reserved_q      <= 1'b0;
       reserved_line_q <= '0;
       lock_q          <= 1'b0;
+      lock_line_q     <= '0;
       lock_set_q      <= '0;
       lock_way_q      <= '0;
       error_q         <= 1'b0;
     end else begin
       if (evict_i && reserved_q && evict_line_i == reserved_line_q) begin
+        reserved_q <= 1'b0;
+      end
+      if (snoop_take_i && reserved_q && snoop_line_i == reserved_line_q) begin
         reserved_q <= 1'b0;
       end
       if (fill_err_i && req_i.valid && reads_line && fill_err_line_i == line) begin
@@ -113,8 +125,9 @@ module enc_dcu_atomic
             reserved_line_q <= line;
           end
           ATOM_LOCK: begin
-            lock_q     <= owned;
-            lock_set_q <= set;
+            lock_q      <= owned;
+            lock_line_q <= line;
+            lock_set_q  <= set;
             lock_way_q <= hit_way_i;
           end
           ATOM_WRITE: begin
@@ -131,6 +144,9 @@ module enc_dcu_atomic
   assign lock_valid_o = lock_q;
   assign lock_set_o   = lock_set_q;
   assign lock_way_o   = lock_way_q;
+  assign lock_line_o  = lock_line_q;
+  assign reserved_o      = reserved_q;
+  assign reserved_line_o = reserved_line_q;
 
   // ==========================================================================
   // BANK ACCESS

@@ -45,7 +45,21 @@ module enc_dcu_chk
   input  logic [3:0]                         axi_rresp_i,
   input  logic                               axi_rlast_i,
   input  logic                               axi_rack_o,
-  input  logic                               ace_acready_o
+  input  logic                               ace_acvalid_i,
+  input  logic                               ace_acready_o,
+  input  logic [3:0]                         ace_acsnoop_i,
+  input  logic                               ace_crvalid_o,
+  input  logic                               ace_crready_i,
+  input  logic [4:0]                         ace_crresp_o,
+  input  logic                               ace_cdvalid_o,
+  input  logic                               ace_cdready_i,
+  input  logic [AXI_DATA_W-1:0]              ace_cddata_o,
+  input  logic                               ace_cdlast_o,
+  input  logic                               lock_valid,
+  input  logic                               atomic_bank_write,
+  input  logic                               snoop_state_we,
+  input  logic                               drain_fire,
+  input  bus_err_t                           dcu_gct_bus_err_o
 );
 
   default clocking cb @(posedge clk_i);
@@ -92,7 +106,38 @@ module enc_dcu_chk
   quiet_during_walk: assert property (
     walk_active_q |-> !axi_arvalid_o && !axi_awvalid_o && !dcu_lsu_drain_ready_o);
 
-  no_snoop_accept: assert property (!ace_acready_o);
+  no_snoop_during_walk: assert property (walk_active_q |-> !ace_acready_o);
+
+  // ==========================================================================
+  // SNOOP CHANNELS
+  // ==========================================================================
+  ac_known_snoop: assert property (
+    ace_acvalid_i && ace_acready_o |->
+      ace_acsnoop_i inside {SNOOP_READ_ONCE, SNOOP_READ_SHARED, SNOOP_READ_CLEAN,
+                            SNOOP_READ_NSD, SNOOP_READ_UNIQUE, SNOOP_CLEAN_SHARED,
+                            SNOOP_CLEAN_INVALID, SNOOP_MAKE_INVALID});
+
+  cr_stable: assert property (
+    ace_crvalid_o && !ace_crready_i |=> ace_crvalid_o && $stable(ace_crresp_o));
+
+  cd_stable: assert property (
+    ace_cdvalid_o && !ace_cdready_i |=>
+      ace_cdvalid_o && $stable(ace_cddata_o) && $stable(ace_cdlast_o));
+
+  one_snoop_in_flight: assert property (
+    ace_acvalid_i && ace_acready_o |=> !ace_acready_o);
+
+  cr_error_clear: assert property (ace_crvalid_o |-> !ace_crresp_o[CR_ERROR]);
+
+  cr_pass_dirty_has_data: assert property (
+    ace_crvalid_o && ace_crresp_o[CR_PASS_DIRTY] |-> ace_crresp_o[CR_DATA_TRANSFER]);
+
+  // A snoop never changes a line in the cycle a drain or an AMO writes it
+  snoop_alone_in_lp1: assert property (
+    snoop_state_we |-> !drain_fire && !atomic_bank_write);
+
+  bus_err_has_address: assert property (
+    dcu_gct_bus_err_o.valid |-> dcu_gct_bus_err_o.paddr[LINE_OFF_W-1:0] == '0);
 
   // ==========================================================================
   // LINE STATES

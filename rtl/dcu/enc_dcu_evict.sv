@@ -13,12 +13,18 @@ module enc_dcu_evict
   input  logic [LINE_BITS-1:0]                push_data_i,
   output logic                                free_o,
 
-  // Entries seen by the miss hold
+  // Entries seen by the miss hold and by snoops
   output logic [NUM_EVB-1:0]                  entry_valid_o,
+  output logic [NUM_EVB-1:0]                  entry_live_o,
   output line_addr_t [NUM_EVB-1:0]            entry_line_o,
+  input  logic                                kill_i,
+  input  logic [EVB_IDX_W-1:0]                kill_idx_i,
+  input  logic [EVB_IDX_W-1:0]                read_idx_i,
+  output logic [LINE_BITS-1:0]                read_data_o,
 
-  // Sticky write-back error
+  // WriteBack that met an error response
   output logic                                wb_error_o,
+  output line_addr_t                          wb_error_line_o,
 
   // I/O writes, one at a time
   input  logic                                io_write_i,
@@ -55,6 +61,7 @@ module enc_dcu_evict
   // ENTRIES
   // ==========================================================================
   logic [NUM_EVB-1:0]                         valid_q;
+  logic [NUM_EVB-1:0]                         live_q;     // still answers snoops
   logic [NUM_EVB-1:0]                         sent_q;
   line_addr_t [NUM_EVB-1:0]                   line_q;
   logic [NUM_EVB-1:0][LINE_BEATS-1:0][AXI_DATA_W-1:0] data_q;
@@ -75,7 +82,9 @@ module enc_dcu_evict
 
   assign free_o        = push_free;
   assign entry_valid_o = valid_q;
+  assign entry_live_o  = live_q;
   assign entry_line_o  = line_q;
+  assign read_data_o   = data_q[read_idx_i];
 
   // ==========================================================================
   // AW CHANNEL
@@ -184,13 +193,23 @@ module enc_dcu_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
-      sent_q     <= '0;
-      line_q     <= '0;
-      axi_wack_o <= 1'b0;
-      wb_error_o <= 1'b0;
+      valid_q         <= '0;
+      live_q          <= '0;
+      sent_q          <= '0;
+      line_q          <= '0;
+      axi_wack_o      <= 1'b0;
+      wb_error_o      <= 1'b0;
+      wb_error_line_o <= '0;
     end else begin
       axi_wack_o <= b_fire;
+      wb_error_o <= b_fire && (axi_bid_i < AXI_ID_W'(NUM_EVB)) && axi_bresp_i[RESP_ERROR];
+      if (b_fire) begin
+        wb_error_line_o <= line_q[axi_bid_i[EVB_IDX_W-1:0]];
+      end
+
+      if (kill_i) begin
+        live_q[kill_idx_i] <= 1'b0;
+      end
 
       if (aw_load && !aw_pick_io) begin
         sent_q[aw_idx] <= 1'b1;
@@ -198,14 +217,13 @@ module enc_dcu_evict
 
       if (b_fire && (axi_bid_i < AXI_ID_W'(NUM_EVB))) begin
         valid_q[axi_bid_i[EVB_IDX_W-1:0]] <= 1'b0;
+        live_q[axi_bid_i[EVB_IDX_W-1:0]]  <= 1'b0;
         sent_q[axi_bid_i[EVB_IDX_W-1:0]]  <= 1'b0;
-        if (axi_bresp_i[RESP_ERROR]) begin
-          wb_error_o <= 1'b1;
-        end
       end
 
       if (push_i && push_free) begin
         valid_q[push_idx] <= 1'b1;
+        live_q[push_idx]  <= 1'b1;
         sent_q[push_idx]  <= 1'b0;
         line_q[push_idx]  <= push_line_i;
       end

@@ -16,6 +16,7 @@ module enc_dcu_mshr
 
   // Entries seen by the lookups in the top
   output logic [NUM_MSHR-1:0]                 entry_valid_o,
+  output logic [NUM_MSHR-1:0]                 entry_arrived_o,
   output line_addr_t [NUM_MSHR-1:0]           entry_line_o,
 
   // Completed misses towards the line pipe
@@ -110,7 +111,8 @@ module enc_dcu_mshr
   end
 
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_view
-    assign entry_valid_o[i] = entry_q[i].valid;
+    assign entry_valid_o[i]   = entry_q[i].valid;
+    assign entry_arrived_o[i] = entry_q[i].arrived;
     assign entry_line_o[i]  = entry_q[i].line;
   end
 
@@ -335,33 +337,61 @@ module enc_dcu_mshr
   // ==========================================================================
   // FILL REQUEST
   // ==========================================================================
+  // The pick is registered so that the line pipe starts from flops. It takes
+  // the last beat of this cycle into account, so a fill loses no cycle.
+  typedef struct packed {
+    logic                                     valid;
+    logic [MSHR_ID_W-1:0]                     id;
+    line_addr_t                               line;
+    miss_kind_e                               kind;
+    logic                                     err;
+    logic                                     shared;
+    logic                                     dirty;
+  } fill_pick_t;
+
+  fill_pick_t pick_d;
+  fill_pick_t pick_q;
+
   always_comb begin
-    fill_req_o = 1'b0;
-    fill_id_o  = '0;
+    pick_d      = '0;
+    pick_d.kind = MISS_READ;
     for (int i = NUM_MSHR - 1; i >= 0; i--) begin
-      if (entry_q[i].valid && entry_q[i].arrived && !entry_q[i].in_pipe) begin
-        fill_req_o = 1'b1;
-        fill_id_o  = MSHR_ID_W'(i);
+      logic last_beat;
+      last_beat = r_fire && r_is_mshr && axi_rlast_i && (axi_rid_i == AXI_ID_W'(i));
+      if (entry_q[i].valid && !entry_q[i].in_pipe && (entry_q[i].arrived || last_beat)
+          && !(fill_take_i && pick_q.id == MSHR_ID_W'(i))) begin
+        pick_d.valid  = 1'b1;
+        pick_d.id     = MSHR_ID_W'(i);
+        pick_d.line   = entry_q[i].line;
+        pick_d.kind   = entry_q[i].kind;
+        pick_d.err    = entry_q[i].err || (last_beat && r_error);
+        pick_d.shared = last_beat ? axi_rresp_i[RRESP_IS_SHARED] : entry_q[i].shared;
+        pick_d.dirty  = last_beat ? axi_rresp_i[RRESP_PASS_DIRTY] : entry_q[i].dirty;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q      <= '0;
+      pick_q.kind <= MISS_READ;
+    end else begin
+      pick_q <= pick_d;
+    end
+  end
+
+  assign fill_req_o    = pick_q.valid;
+  assign fill_id_o     = pick_q.id;
+  assign fill_line_o   = pick_q.line;
+  assign fill_kind_o   = pick_q.kind;
+  assign fill_err_o    = pick_q.err;
+  assign fill_shared_o = pick_q.shared;
+  assign fill_dirty_o  = pick_q.dirty;
+
   // Six entries behind a 3-bit index: select by compare, not by index
   always_comb begin
-    fill_line_o      = '0;
-    fill_kind_o      = MISS_READ;
-    fill_err_o       = 1'b0;
-    fill_shared_o    = 1'b0;
-    fill_dirty_o     = 1'b0;
     fill_read_data_o = '0;
     for (int i = 0; i < NUM_MSHR; i++) begin
-      if (fill_id_o == MSHR_ID_W'(i)) begin
-        fill_line_o   = entry_q[i].line;
-        fill_kind_o   = entry_q[i].kind;
-        fill_err_o    = entry_q[i].err;
-        fill_shared_o = entry_q[i].shared;
-        fill_dirty_o  = entry_q[i].dirty;
-      end
       if (fill_read_id_i == MSHR_ID_W'(i)) begin
         fill_read_data_o = data_q[i];
       end

@@ -16,6 +16,8 @@ package enc_dcu_pkg;
   localparam int unsigned BEAT_W      = $clog2(LINE_BEATS);
   localparam int unsigned EVB_IDX_W   = $clog2(NUM_EVB);
   localparam int unsigned DW_BYTES    = XLEN / 8;
+  localparam int unsigned SNOOP_HOLD_CYCLES = 128;   // LR reservation hold
+  localparam int unsigned SNOOP_HOLD_W      = $clog2(SNOOP_HOLD_CYCLES);
 
   typedef logic [LINE_W-1:0] line_addr_t;
 
@@ -38,6 +40,26 @@ package enc_dcu_pkg;
   localparam logic [2:0] SIZE_BEAT               = 3'd4;       // 16 bytes
   localparam logic [7:0] LEN_LINE                = 8'(LINE_BEATS - 1);
 
+  // ACSNOOP of the snoops the L2 sends
+  typedef enum logic [3:0] {
+    SNOOP_READ_ONCE      = 4'b0000,
+    SNOOP_READ_SHARED    = 4'b0001,
+    SNOOP_READ_CLEAN     = 4'b0010,
+    SNOOP_READ_NSD       = 4'b0011,
+    SNOOP_READ_UNIQUE    = 4'b0111,
+    SNOOP_CLEAN_SHARED   = 4'b1000,
+    SNOOP_CLEAN_INVALID  = 4'b1001,
+    SNOOP_MAKE_INVALID   = 4'b1101
+  } snoop_e;
+
+  // CRRESP bits
+  localparam int unsigned CR_DATA_TRANSFER = 0;
+  localparam int unsigned CR_ERROR         = 1;
+  localparam int unsigned CR_PASS_DIRTY    = 2;
+  localparam int unsigned CR_IS_SHARED     = 3;
+  localparam int unsigned CR_WAS_UNIQUE    = 4;
+  localparam int unsigned CR_RESP_W        = 5;
+
   // RRESP[3:2] and the error bit of RRESP[1:0] and BRESP
   localparam int unsigned RRESP_IS_SHARED  = 3;
   localparam int unsigned RRESP_PASS_DIRTY = 2;
@@ -59,7 +81,21 @@ package enc_dcu_pkg;
     LP_UPGRADE,
     LP_OWN,
     LP_ILINE,
-    LP_ATOMIC
+    LP_ATOMIC,
+    LP_SNOOP
   } line_op_e;
+
+  typedef struct packed {
+    line_op_e                 op;
+    logic [DC_SET_W-1:0]      set;
+    logic [DC_WAY_W-1:0]      way;          // FILL victim
+    line_addr_t               line;
+    logic [MSHR_ID_W-1:0]     mshr;
+    logic                     err;
+    logic                     shared;
+    logic                     dirty;
+    miss_kind_e               kind;
+    logic                     buf_id;
+  } line_stage_t;
 
 endpackage
