@@ -7,4 +7,5 @@ rtl/dcu/enc_dcu_load.sv
 rtl/dcu/enc_dcu_atomic.sv
 rtl/dcu/enc_dcu_io.sv
 rtl/dcu/enc_dcu_snoop.sv
+rtl/dcu/enc_dcu_line.sv
 rtl/dcu/enc_dcu.sv

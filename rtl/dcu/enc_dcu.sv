@@ -120,20 +120,16 @@ module enc_dcu
   logic                                     lp_idle;
   logic                                     lp0_take_snoop;
   logic                                     lp0_take_fill;
-  logic                                     lp0_take_own;
-  logic                                     lp0_take_iline;
-  logic                                     lp0_take_atomic;
   logic                                     lp0_bank_use;
   logic                                     lp1_bank_use;
   logic                                     lp1_fill;
   mesi_e                                    lp1_fill_state;
-  logic [DC_WAYS-1:0]                       lp1_hit_ways;
   logic                                     lp1_hit;
   logic [DC_WAY_W-1:0]                      lp1_hit_way;
   mesi_e                                    lp1_hit_state;
   logic                                     lp1_read_line;
-  line_event_t                              event_d;
-  line_event_t                              event_q;
+  logic [LINE_BITS-1:0]                     victim_data;
+  line_addr_t                               victim_line;
 
   // MSHR interface
   logic                                     alloc_valid;
@@ -168,12 +164,7 @@ module enc_dcu
   logic                                     wb_error;
   line_addr_t                               wb_error_line;
 
-  // I-cache hit sender
-  logic                                     iline_capture_q;
-  logic                                     iline_send_q;
-  logic [BEAT_W-1:0]                        iline_beat_q;
-  logic                                     iline_buf_q;
-  logic [LINE_BITS-1:0]                     iline_data_q;
+  logic                                     iline_send;
 
   // Load pipes
   logic [PIPES-1:0]                         a2_hit;
@@ -187,7 +178,6 @@ module enc_dcu
   logic [PIPES-1:0][DC_WAY_W-1:0]           a0_pred_way;
 
   // Atomics
-  logic                                     atomic_wait;
   logic                                     atomic_need_line;
   logic                                     atomic_bank_read;
   logic                                     atomic_bank_write;
@@ -223,7 +213,8 @@ module enc_dcu
   logic                                     io_b_valid;
   logic                                     io_b_err;
 
-  // Drain
+  // Drain and line events
+  line_event_t                              event_q;
   logic [DC_SET_W-1:0]                      drain_set;
   logic                                     drain_owned;
   logic                                     drain_fire;
@@ -231,14 +222,6 @@ module enc_dcu
   // ==========================================================================
   // HELPERS
   // ==========================================================================
-  function automatic logic [DC_WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
-    logic [DC_WAY_W-1:0] way;
-    way[2] = tree[0];
-    way[1] = tree[1 + way[2]];
-    way[0] = tree[3 + {way[2], way[1]}];
-    return way;
-  endfunction
-
   function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree,
                                                    logic [DC_WAY_W-1:0] way);
     logic [PLRU_W-1:0] next;
@@ -247,11 +230,6 @@ module enc_dcu
     next[1 + way[2]] = ~way[1];
     next[3 + {way[2], way[1]}] = ~way[0];
     return next;
-  endfunction
-
-  function automatic logic [DC_TAG_W-1:0] row_tag(logic [TAG_ROW_W-1:0] row,
-                                                  logic [DC_WAY_W-1:0] way);
-    return row[way*DC_TAG_W +: DC_TAG_W];
   endfunction
 
   // ==========================================================================
@@ -272,285 +250,80 @@ module enc_dcu
   assign walk_done = !walk_active_q;
 
   // ==========================================================================
-  // LINE PIPE SELECT (LP0)
+  // LINE PIPE
   // ==========================================================================
-  // LP0 reads copy 0 of the tags and, for a fill, the victim's data on the
-  // edge that ends it. LP1 writes on the next edge. A new op only enters LP0
-  // while LP1 is empty, because the tag RAMs have one port.
-  logic [DC_SET_W-1:0]   fill_set;
-  logic [DC_WAYS-1:0]    fill_set_valid;
-  logic [DC_WAY_W-1:0]   fill_victim;
-
-  assign lp_idle  = walk_done && (lp1_q.op == LP_NONE);
-  assign fill_set = fill_line[DC_SET_W-1:0];
-
-  always_comb begin
-    for (int w = 0; w < DC_WAYS; w++) begin
-      fill_set_valid[w] = (state_q[fill_set][w] != MESI_I);
-    end
-    fill_victim = plru_victim(plru_q[fill_set]);
-    // The line of an AMO between its read and its write is never the victim
-    if (lock_valid && lock_set == fill_set && lock_way == fill_victim) begin
-      fill_victim[0] = ~fill_victim[0];
-    end
-    for (int w = DC_WAYS - 1; w >= 0; w--) begin
-      if (!fill_set_valid[w]) begin
-        fill_victim = DC_WAY_W'(w);
-      end
-    end
-  end
-
-  // A fill that installs waits for a free eviction buffer entry whatever its
-  // victim, so the victim's state stays off this path.
-  assign lp0_take_fill  = lp_idle && !lp0_take_snoop && fill_req
-                          && (fill_err || fill_kind == MISS_UPGRADE || evb_free);
-  assign lp0_take_own   = lp_idle && !lp0_take_snoop && !lp0_take_fill && lsu_dcu_own_i.valid;
-
-  always_comb begin
-    atomic_wait = 1'b0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      atomic_wait |= mshr_valid[i]
-                     && (mshr_line[i] == lsu_dcu_atomic_i.paddr[PADDR_W-1:LINE_OFF_W]);
-    end
-  end
-
-  assign lp0_take_atomic = lp_idle && !lp0_take_snoop && !lp0_take_fill && !lp0_take_own
-                           && lsu_dcu_atomic_i.valid && !atomic_wait;
-  assign lp0_take_iline  = lp_idle && !lp0_take_snoop && !lp0_take_fill && !lp0_take_own
-                           && !lp0_take_atomic && ifu_dcu_iline_i.valid
-                           && !iline_capture_q && !iline_send_q
-                           && !iline_busy[ifu_dcu_iline_i.buf_id];
-
-  always_comb begin
-    lp0        = '0;
-    lp0.op     = LP_NONE;
-    lp0.kind   = MISS_READ;
-    if (lp0_take_snoop) begin
-      lp0.op     = LP_SNOOP;
-      lp0.line   = snoop_line;
-    end else if (lp0_take_fill) begin
-      lp0.op     = (fill_kind == MISS_UPGRADE && !fill_err) ? LP_UPGRADE : LP_FILL;
-      lp0.line   = fill_line;
-      lp0.way    = fill_victim;
-      lp0.mshr   = fill_id;
-      lp0.err    = fill_err;
-      lp0.shared = fill_shared;
-      lp0.dirty  = fill_dirty;
-      lp0.kind   = fill_kind;
-    end else if (lp0_take_own) begin
-      lp0.op     = LP_OWN;
-      lp0.line   = lsu_dcu_own_i.paddr[PADDR_W-1:LINE_OFF_W];
-    end else if (lp0_take_atomic) begin
-      lp0.op     = LP_ATOMIC;
-      lp0.line   = lsu_dcu_atomic_i.paddr[PADDR_W-1:LINE_OFF_W];
-    end else if (lp0_take_iline) begin
-      lp0.op     = LP_ILINE;
-      lp0.line   = ifu_dcu_iline_i.line;
-      lp0.buf_id = ifu_dcu_iline_i.buf_id;
-    end
-    lp0.set = lp0.line[DC_SET_W-1:0];
-  end
-
-  assign lp0_bank_use = (lp0.op == LP_FILL) && !lp0.err;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lp1_q      <= '0;
-      lp1_q.op   <= LP_NONE;
-      lp1_q.kind <= MISS_READ;
-    end else begin
-      lp1_q <= lp0;
-    end
-  end
-
-  assign dcu_ifu_iline_ready_o = lp0_take_iline;
-
-  // ==========================================================================
-  // LINE PIPE LOOKUP AND WRITE (LP1)
-  // ==========================================================================
-  logic [DC_TAG_W-1:0] lp1_tag;
-
-  assign lp1_tag = lp1_q.line[LINE_W-1:DC_SET_W];
-
-  always_comb begin
-    lp1_hit_way = '0;
-    for (int w = 0; w < DC_WAYS; w++) begin
-      lp1_hit_ways[w] = (state_q[lp1_q.set][w] != MESI_I)
-                        && (row_tag(tag_rdata[0], DC_WAY_W'(w)) == lp1_tag);
-    end
-    lp1_hit = |lp1_hit_ways;
-    for (int w = DC_WAYS - 1; w >= 0; w--) begin
-      if (lp1_hit_ways[w]) begin
-        lp1_hit_way = DC_WAY_W'(w);
-      end
-    end
-    lp1_hit_state = state_q[lp1_q.set][lp1_hit_way];
-  end
-
-  assign lp1_fill      = (lp1_q.op == LP_FILL) && !lp1_q.err;
-  assign lp1_bank_use  = lp1_fill || (lp1_q.op == LP_ILINE) || (lp1_q.op == LP_ATOMIC)
-                         || (lp1_q.op == LP_SNOOP);
-  assign lp1_read_line = ((lp1_q.op == LP_ILINE) && lp1_hit) || snoop_bank_read;
-
-  always_comb begin
-    if (lp1_q.kind == MISS_READ && lp1_q.shared) begin
-      lp1_fill_state = MESI_S;
-    end else if (lp1_q.dirty) begin
-      lp1_fill_state = MESI_M;
-    end else begin
-      lp1_fill_state = MESI_E;
-    end
-  end
-
-  // New tag row: the row read in LP0 with the victim's tag replaced
-  always_comb begin
-    tag_wdata = tag_rdata[0];
-    tag_wdata[lp1_q.way*DC_TAG_W +: DC_TAG_W] = lp1_tag;
-    if (walk_active_q) begin
-      tag_wdata = '0;
-    end
-  end
-
-  // Dirty victim to the eviction buffer
-  logic [LINE_BITS-1:0] victim_data;
-  line_addr_t           victim_line;
-
-  always_comb begin
-    for (int b = 0; b < DC_BANKS; b++) begin
-      victim_data[b*XLEN +: XLEN] = bank_rdata[b];
-    end
-    victim_line = {row_tag(tag_rdata[0], lp1_q.way), lp1_q.set};
-  end
-
-  assign evb_push = lp1_fill && (state_q[lp1_q.set][lp1_q.way] == MESI_M);
-
-  // Ownership and MSHR outcomes of LP1
-  logic                 own_join;
-  logic [MSHR_ID_W-1:0] own_join_id;
-  logic                 own_need_alloc;
-  logic                 own_alloc;
-
-  always_comb begin
-    own_join    = 1'b0;
-    own_join_id = '0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      if (mshr_valid[i] && (mshr_line[i] == lp1_q.line)) begin
-        own_join    = 1'b1;
-        own_join_id = MSHR_ID_W'(i);
-      end
-    end
-  end
-
-  assign own_need_alloc = (((lp1_q.op == LP_OWN)
-                            && !(lp1_hit && lp1_hit_state inside {MESI_E, MESI_M}))
-                           || atomic_need_line)
-                          && !own_join;
-  assign own_alloc      = own_need_alloc && alloc_free;
-
-  assign dcu_lsu_own_ready_o = (lp1_q.op == LP_OWN) && (!own_need_alloc || alloc_free);
-
-  assign fill_done    = (lp1_q.op == LP_FILL)
-                        || ((lp1_q.op == LP_UPGRADE) && lp1_hit && lp1_hit_state == MESI_S);
-  assign fill_reissue = (lp1_q.op == LP_UPGRADE) && !(lp1_hit && lp1_hit_state == MESI_S);
-  assign iline_miss   = (lp1_q.op == LP_ILINE) && !lp1_hit;
-
-  // ==========================================================================
-  // LINE EVENTS
-  // ==========================================================================
-  always_comb begin
-    event_d        = '0;
-    event_d.kind   = LINE_FILL;
-    event_d.state  = MESI_I;
-    event_d.set    = lp1_q.set;
-    event_d.line   = lp1_q.line;
-    event_d.mshr   = lp1_q.mshr;
-    unique case (lp1_q.op)
-      LP_FILL: begin
-        event_d.valid      = 1'b1;
-        event_d.way        = lp1_q.way;
-        event_d.state      = lp1_q.err ? MESI_I : lp1_fill_state;
-        event_d.mshr_valid = 1'b1;
-        event_d.err        = lp1_q.err;
-      end
-      LP_UPGRADE: begin
-        event_d.valid      = fill_done;
-        event_d.way        = lp1_hit_way;
-        event_d.state      = MESI_E;
-        event_d.mshr_valid = 1'b1;
-      end
-      LP_OWN: begin
-        event_d.valid      = lp1_hit && (lp1_hit_state inside {MESI_E, MESI_M});
-        event_d.way        = lp1_hit_way;
-        event_d.state      = lp1_hit_state;
-      end
-      LP_SNOOP: begin
-        event_d.valid      = snoop_state_we && (snoop_state inside {MESI_S, MESI_I});
-        event_d.kind       = (snoop_state == MESI_I) ? LINE_INVAL : LINE_DOWNGRADE;
-        event_d.way        = lp1_hit_way;
-        event_d.state      = snoop_state;
-      end
-      default: begin
-        event_d.valid      = 1'b0;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q       <= '0;
-      event_q.kind  <= LINE_FILL;
-      event_q.state <= MESI_I;
-    end else begin
-      event_q <= event_d;
-    end
-  end
+  enc_dcu_line u_line (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .walk_active_i      (walk_active_q),
+    .walk_done_i        (walk_done),
+    .state_i            (state_q),
+    .plru_i             (plru_q),
+    .tag_rdata_i        (tag_rdata[0]),
+    .bank_rdata_i       (bank_rdata),
+    .tag_wdata_o        (tag_wdata),
+    .fill_req_i         (fill_req),
+    .fill_id_i          (fill_id),
+    .fill_line_i        (fill_line),
+    .fill_kind_i        (fill_kind),
+    .fill_err_i         (fill_err),
+    .fill_shared_i      (fill_shared),
+    .fill_dirty_i       (fill_dirty),
+    .snoop_take_i       (lp0_take_snoop),
+    .snoop_line_i       (snoop_line),
+    .own_i              (lsu_dcu_own_i),
+    .own_ready_o        (dcu_lsu_own_ready_o),
+    .atomic_i           (lsu_dcu_atomic_i),
+    .iline_i            (ifu_dcu_iline_i),
+    .iline_ready_o      (dcu_ifu_iline_ready_o),
+    .iline_o            (dcu_ifu_iline_o),
+    .lp0_o              (lp0),
+    .lp1_o              (lp1_q),
+    .lp_idle_o          (lp_idle),
+    .lp0_take_fill_o    (lp0_take_fill),
+    .lp0_bank_use_o     (lp0_bank_use),
+    .lp1_bank_use_o     (lp1_bank_use),
+    .lp1_fill_o         (lp1_fill),
+    .lp1_fill_state_o   (lp1_fill_state),
+    .lp1_hit_o          (lp1_hit),
+    .lp1_hit_way_o      (lp1_hit_way),
+    .lp1_hit_state_o    (lp1_hit_state),
+    .lp1_read_line_o    (lp1_read_line),
+    .lock_valid_i       (lock_valid),
+    .lock_set_i         (lock_set),
+    .lock_way_i         (lock_way),
+    .atomic_need_line_i (atomic_need_line),
+    .snoop_state_we_i   (snoop_state_we),
+    .snoop_state_i      (snoop_state),
+    .snoop_bank_read_i  (snoop_bank_read),
+    .mshr_valid_i       (mshr_valid),
+    .mshr_line_i        (mshr_line),
+    .alloc_free_i       (alloc_free),
+    .alloc_id_i         (alloc_id),
+    .alloc_valid_o      (alloc_valid),
+    .alloc_line_o       (alloc_line),
+    .alloc_kind_o       (alloc_kind),
+    .miss_i             (lsu_dcu_miss_i),
+    .a3_stale_i         (a3_stale),
+    .a3_shared_i        (a3_shared),
+    .miss_o             (dcu_lsu_miss_o),
+    .fill_done_o        (fill_done),
+    .fill_reissue_o     (fill_reissue),
+    .iline_busy_i       (iline_busy),
+    .iline_miss_o       (iline_miss),
+    .iline_send_o       (iline_send),
+    .iline_bus_resp_i   (iline_bus_resp),
+    .evb_free_i         (evb_free),
+    .evb_push_o         (evb_push),
+    .victim_line_o      (victim_line),
+    .victim_data_o      (victim_data),
+    .event_o            (event_q),
+    .wb_error_i         (wb_error),
+    .wb_error_line_i    (wb_error_line),
+    .bus_err_o          (dcu_gct_bus_err_o)
+  );
 
   assign dcu_lsu_event_o = event_q;
-
-  // ==========================================================================
-  // I-CACHE HIT SENDER
-  // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iline_capture_q <= 1'b0;
-      iline_send_q    <= 1'b0;
-      iline_beat_q    <= '0;
-      iline_buf_q     <= 1'b0;
-    end else begin
-      iline_capture_q <= (lp1_q.op == LP_ILINE) && lp1_hit;
-      if (lp1_q.op == LP_ILINE) begin
-        iline_buf_q <= lp1_q.buf_id;
-      end
-      if (iline_capture_q) begin
-        iline_send_q <= 1'b1;
-        iline_beat_q <= '0;
-      end else if (iline_send_q) begin
-        iline_beat_q <= iline_beat_q + 1'b1;
-        if (iline_beat_q == BEAT_W'(LINE_BEATS - 1)) begin
-          iline_send_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iline_capture_q) begin
-      iline_data_q <= victim_data;
-    end
-  end
-
-  always_comb begin
-    if (iline_send_q) begin
-      dcu_ifu_iline_o        = '0;
-      dcu_ifu_iline_o.valid  = 1'b1;
-      dcu_ifu_iline_o.buf_id = iline_buf_q;
-      dcu_ifu_iline_o.beat   = iline_beat_q;
-      dcu_ifu_iline_o.data   = iline_data_q[iline_beat_q*AXI_DATA_W +: AXI_DATA_W];
-      dcu_ifu_iline_o.last   = (iline_beat_q == BEAT_W'(LINE_BEATS - 1));
-    end else begin
-      dcu_ifu_iline_o = iline_bus_resp;
-    end
-  end
 
   // ==========================================================================
   // ARRAYS AND STORE DRAIN
@@ -623,64 +396,6 @@ module enc_dcu
       .a3_stale_o      (a3_stale[p]),
       .a3_shared_o     (a3_shared[p])
     );
-  end
-
-  // ==========================================================================
-  // MISS REQUESTS (A3)
-  // ==========================================================================
-  // One MSHR is allocated a cycle: LP1 ownership first, then pipe 0, then
-  // pipe 1. A later request to the line allocated in the same cycle joins it.
-  always_comb begin
-    logic       taken;
-    line_addr_t taken_line;
-
-    alloc_valid = own_alloc;
-    alloc_line  = lp1_q.line;
-    alloc_kind  = (lp1_hit && lp1_hit_state == MESI_S) ? MISS_UPGRADE : MISS_UNIQUE;
-    taken       = own_alloc;
-    taken_line  = lp1_q.line;
-
-    for (int p = 0; p < PIPES; p++) begin
-      line_addr_t line;
-      logic       joins;
-      logic [MSHR_ID_W-1:0] join_id;
-
-      line    = lsu_dcu_miss_i[p].paddr[PADDR_W-1:LINE_OFF_W];
-      joins   = 1'b0;
-      join_id = '0;
-      for (int i = 0; i < NUM_MSHR; i++) begin
-        if (mshr_valid[i] && mshr_line[i] == line) begin
-          joins   = 1'b1;
-          join_id = MSHR_ID_W'(i);
-        end
-      end
-      if (taken && taken_line == line) begin
-        joins   = 1'b1;
-        join_id = alloc_id;
-      end
-
-      dcu_lsu_miss_o[p].ack  = 1'b0;
-      dcu_lsu_miss_o[p].mshr = join_id;
-      if (lsu_dcu_miss_i[p].valid && walk_done && !a3_stale[p]) begin
-        if (joins) begin
-          dcu_lsu_miss_o[p].ack = 1'b1;
-        end else if (!taken && alloc_free) begin
-          dcu_lsu_miss_o[p].ack  = 1'b1;
-          dcu_lsu_miss_o[p].mshr = alloc_id;
-          taken       = 1'b1;
-          taken_line  = line;
-          alloc_valid = 1'b1;
-          alloc_line  = line;
-          if (!lsu_dcu_miss_i[p].own) begin
-            alloc_kind = MISS_READ;
-          end else if (a3_shared[p]) begin
-            alloc_kind = MISS_UPGRADE;
-          end else begin
-            alloc_kind = MISS_UNIQUE;
-          end
-        end
-      end
-    end
   end
 
   // ==========================================================================
@@ -758,7 +473,7 @@ module enc_dcu
     .iline_miss_buf_i  (lp1_q.buf_id),
     .iline_miss_line_i (lp1_q.line),
     .iline_busy_o      (iline_busy),
-    .iline_hold_i      (iline_send_q),
+    .iline_hold_i      (iline_send),
     .iline_resp_o      (iline_bus_resp),
     .io_read_i         (io_read),
     .io_addr_i         (io_addr),
@@ -903,7 +618,7 @@ module enc_dcu
     .snoop_line_i    (lp1_q.line),
     .evict_i         (lp1_fill && state_q[lp1_q.set][lp1_q.way] != MESI_I),
     .evict_line_i    (victim_line),
-    .fill_err_i      (event_d.valid && event_d.err),
+    .fill_err_i      ((lp1_q.op == LP_FILL) && lp1_q.err),
     .fill_err_line_i (lp1_q.line)
   );
 
@@ -929,67 +644,6 @@ module enc_dcu
     .b_valid_i   (io_b_valid),
     .b_err_i     (io_b_err)
   );
-
-  // ==========================================================================
-  // BUS ERRORS
-  // ==========================================================================
-  // An MSHR that the SQ head's ownership request started or joined serves a
-  // completed store, which is lost when the MSHR ends with an error.
-  logic [NUM_MSHR-1:0]  head_store_q;
-  logic                 store_error;
-  logic                 store_error_pending_q;
-  line_addr_t           store_error_line_q;
-  logic                 head_mark;
-  logic [MSHR_ID_W-1:0] head_mark_id;
-
-  assign head_mark    = (lp1_q.op == LP_OWN) && !(lp1_hit && lp1_hit_state inside {MESI_E, MESI_M})
-                        && (own_join || own_alloc);
-  assign head_mark_id = own_join ? own_join_id : alloc_id;
-  always_comb begin
-    store_error = 1'b0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      store_error |= (lp1_q.op == LP_FILL) && lp1_q.err && head_store_q[i]
-                     && (lp1_q.mshr == MSHR_ID_W'(i));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_store_q          <= '0;
-      store_error_pending_q <= 1'b0;
-      store_error_line_q    <= '0;
-    end else begin
-      for (int i = 0; i < NUM_MSHR; i++) begin
-        if (alloc_valid && alloc_free && alloc_id == MSHR_ID_W'(i)) begin
-          head_store_q[i] <= 1'b0;
-        end
-        if (head_mark && head_mark_id == MSHR_ID_W'(i)) begin
-          head_store_q[i] <= 1'b1;
-        end
-      end
-
-      // A WriteBack error takes the output first, and a store error waits
-      if (store_error_pending_q && !wb_error) begin
-        store_error_pending_q <= 1'b0;
-      end
-      if (store_error && !(store_error_pending_q && wb_error)) begin
-        store_error_pending_q <= 1'b1;
-        store_error_line_q    <= lp1_q.line;
-      end
-    end
-  end
-
-  always_comb begin
-    dcu_gct_bus_err_o = '0;
-    if (wb_error) begin
-      dcu_gct_bus_err_o.valid     = 1'b1;
-      dcu_gct_bus_err_o.writeback = 1'b1;
-      dcu_gct_bus_err_o.paddr     = {wb_error_line, {LINE_OFF_W{1'b0}}};
-    end else if (store_error_pending_q) begin
-      dcu_gct_bus_err_o.valid     = 1'b1;
-      dcu_gct_bus_err_o.paddr     = {store_error_line_q, {LINE_OFF_W{1'b0}}};
-    end
-  end
 
   // ==========================================================================
   // FIXED AXI ATTRIBUTES

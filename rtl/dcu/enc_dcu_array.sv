@@ -62,6 +62,7 @@ module enc_dcu_array
   logic [DC_BANK_W-1:0]               drain_bank;
   logic                               drain_guard;
   logic                               drain_bank_free;
+  logic [DC_BANKS-1:0]                drain_row_select;
 
   // ==========================================================================
   // LOAD PIPE GRANTS
@@ -71,11 +72,13 @@ module enc_dcu_array
     for (int p = 0; p < PIPES; p++) begin
       tag_grant_o[p] = !walk_active_i && !lp1_fill_i && !(p == 0 && lp0_i.op != LP_NONE);
 
+      // A load yields to any urgent drain of its bank, even one that is
+      // refused below, to keep the line state off the load's bank address.
       bank_grant_o[p] = req_i[p].sta
                         || (!lp0_bank_use_i && !lp1_bank_use_i
                             && !load_bank_use[req_i[p].bank]
-                            && !(drain_i.valid && drain_i.urgent && drain_guard
-                                 && drain_owned_i && drain_bank == req_i[p].bank));
+                            && !(drain_i.valid && drain_i.urgent
+                                 && drain_bank == req_i[p].bank));
 
       if (req_i[p].valid && !req_i[p].sta && bank_grant_o[p] && tag_grant_o[p]) begin
         load_bank_use[req_i[p].bank] = 1'b1;
@@ -90,19 +93,25 @@ module enc_dcu_array
   assign drain_bank = drain_i.paddr[3 +: DC_BANK_W];
 
   // The line pipe owns a way from its LP0 read until the LSU has seen its
-  // event, so a drain to that way waits.
-  assign drain_guard = !((lp0_i.op == LP_FILL && lp0_i.set == drain_set
-                          && lp0_i.way == drain_i.way)
-                      || (lp1_i.op == LP_FILL && lp1_i.set == drain_set
-                          && lp1_i.way == drain_i.way)
-                      || (event_i.valid && event_i.set == drain_set
-                          && event_i.way == drain_i.way));
+  // event. LP0 and LP1 of a fill or a snoop already hold every bank, so only
+  // the event cycle needs a compare.
+  assign drain_guard = !(event_i.valid && event_i.set == drain_set
+                         && event_i.way == drain_i.way);
 
   assign drain_bank_free = !lp0_bank_use_i && !lp1_bank_use_i
                            && (drain_i.urgent || !load_bank_use[drain_bank]);
 
   assign drain_fire_o = !walk_active_i && drain_i.valid && drain_bank_free
                         && drain_guard && drain_owned_i;
+
+  // The row follows the drain whenever it may have the bank, so the late
+  // ownership check only gates the enable.
+  always_comb begin
+    for (int b = 0; b < DC_BANKS; b++) begin
+      drain_row_select[b] = drain_i.valid && drain_bank == DC_BANK_W'(b)
+                            && (drain_i.urgent || !load_bank_use[b]);
+    end
+  end
 
   // ==========================================================================
   // TAG PORTS
@@ -172,8 +181,8 @@ module enc_dcu_array
       end else if (lp0_bank_use_i) begin
         bank_req[b] = 1'b1;
         bank_row[b] = {lp0_i.set, lp0_i.way};
-      end else if (drain_fire_o && drain_bank == DC_BANK_W'(b)) begin
-        bank_req[b]   = 1'b1;
+      end else if (drain_row_select[b]) begin
+        bank_req[b]   = drain_fire_o;
         bank_we[b]    = 1'b1;
         bank_row[b]   = {drain_set, drain_i.way};
         bank_mask[b]  = drain_i.mask;
