@@ -79,7 +79,13 @@ module tb_dcu;
   logic [3:0]             rresp;
   logic                   rlast;
   logic                   rack;
+  logic                   acvalid;
   logic                   acready;
+  logic [AXI_ADDR_W-1:0]  acaddr;
+  logic [3:0]             acsnoop;
+  logic                   crready;
+  logic                   cdready;
+  bus_err_t               bus_err;
   logic                   crvalid;
   logic [4:0]             crresp;
   logic                   cdvalid;
@@ -151,18 +157,19 @@ module tb_dcu;
     .axi_rresp_i            (rresp),
     .axi_rlast_i            (rlast),
     .axi_rack_o             (rack),
-    .ace_acvalid_i          (1'b0),
+    .ace_acvalid_i          (acvalid),
     .ace_acready_o          (acready),
-    .ace_acaddr_i           ('0),
-    .ace_acsnoop_i          ('0),
+    .ace_acaddr_i           (acaddr),
+    .ace_acsnoop_i          (acsnoop),
     .ace_acprot_i           ('0),
     .ace_crvalid_o          (crvalid),
-    .ace_crready_i          (1'b1),
+    .ace_crready_i          (crready),
     .ace_crresp_o           (crresp),
     .ace_cdvalid_o          (cdvalid),
-    .ace_cdready_i          (1'b1),
+    .ace_cdready_i          (cdready),
     .ace_cddata_o           (cddata),
-    .ace_cdlast_o           (cdlast)
+    .ace_cdlast_o           (cdlast),
+    .dcu_gct_bus_err_o      (bus_err)
   );
 
   tb_dcu_l2 u_l2 (
@@ -1033,10 +1040,458 @@ module tb_dcu;
     end
   endtask
 
-  task automatic random_traffic(int unsigned operations, int unsigned shared_percent);
+  // ==========================================================================
+  // SNOOP DRIVER
+  // ==========================================================================
+  localparam snoop_e SNOOP_KINDS [8] = '{SNOOP_READ_ONCE, SNOOP_READ_SHARED, SNOOP_READ_CLEAN,
+                                        SNOOP_READ_NSD, SNOOP_READ_UNIQUE, SNOOP_CLEAN_SHARED,
+                                        SNOOP_CLEAN_INVALID, SNOOP_MAKE_INVALID};
+
+  typedef struct {
+    logic [CR_RESP_W-1:0] resp;
+    logic [LINE_BITS-1:0] data;
+    longint unsigned      ac_cycle;
+    longint unsigned      lp1_cycle;
+    longint unsigned      cr_cycle;
+  } snoop_result_t;
+
+  int unsigned     snoops_done;
+  int unsigned     snoop_data_checked;
+  int unsigned     cr_ready_percent;
+  int unsigned     bus_err_count;
+  bus_err_t        bus_err_last;
+  longint unsigned snoop_lp1_cycle;
+  semaphore        snoop_lock = new(1);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      crready <= ($urandom_range(99) < cr_ready_percent);
+      cdready <= ($urandom_range(99) < cr_ready_percent);
+      if (u_dut.lp1_q.op == LP_SNOOP) begin
+        snoop_lp1_cycle = cycle;
+      end
+      if (bus_err.valid) begin
+        bus_err_count++;
+        bus_err_last = bus_err;
+      end
+    end else begin
+      crready <= 1'b0;
+      cdready <= 1'b0;
+    end
+  end
+
+  // The expected answer of a line in the cache
+  function automatic logic [CR_RESP_W-1:0] snoop_expect(mesi_e state, snoop_e kind,
+                                                         output mesi_e next);
+    logic [CR_RESP_W-1:0] resp;
+    bit owned;
+    resp  = '0;
+    next  = state;
+    owned = state inside {MESI_E, MESI_M};
+    if (state == MESI_I) begin
+      return resp;
+    end
+    resp[CR_WAS_UNIQUE] = owned;
+    case (kind)
+      SNOOP_READ_ONCE: begin
+        resp[CR_DATA_TRANSFER] = owned;
+        resp[CR_IS_SHARED]     = 1'b1;
+      end
+      SNOOP_READ_SHARED, SNOOP_READ_CLEAN, SNOOP_READ_NSD: begin
+        resp[CR_DATA_TRANSFER] = owned;
+        resp[CR_PASS_DIRTY]    = (state == MESI_M);
+        resp[CR_IS_SHARED]     = 1'b1;
+        next = MESI_S;
+      end
+      SNOOP_CLEAN_SHARED: begin
+        resp[CR_DATA_TRANSFER] = (state == MESI_M);
+        resp[CR_PASS_DIRTY]    = (state == MESI_M);
+        resp[CR_IS_SHARED]     = 1'b1;
+        next = (state == MESI_M) ? MESI_E : state;
+      end
+      SNOOP_READ_UNIQUE, SNOOP_CLEAN_INVALID: begin
+        resp[CR_DATA_TRANSFER] = owned;
+        resp[CR_PASS_DIRTY]    = (state == MESI_M);
+        next = MESI_I;
+      end
+      default: begin
+        next = MESI_I;
+      end
+    endcase
+    return resp;
+  endfunction
+
+  // A MakeInvalid drops our dirty data, so the L2's copy becomes the value
+  function automatic void ref_replace_line(line_addr_t line, logic [LINE_BITS-1:0] value);
+    dword_write_t entry;
+    ref_line[line] = value;
+    for (int d = 0; d < DC_BANKS; d++) begin
+      paddr_t key;
+      key = {line, 3'(d), 3'b000};
+      if (dword_history.exists(key)) begin
+        entry.cycle = cycle;
+        entry.value = value[d*XLEN +: XLEN];
+        dword_history[key].push_back(entry);
+      end
+    end
+  endfunction
+
+  task automatic do_snoop(line_addr_t line, snoop_e kind, output snoop_result_t result);
+    int unsigned waited;
+    int unsigned beat;
+
+    snoop_lock.get(1);
+    result = '{default: '0};
+    @(negedge clk);
+    while (!u_l2.snoop_allowed(line)) begin
+      @(negedge clk);
+    end
+    u_l2.snoop_active = 1'b1;
+    u_l2.snoop_line   = line;
+    acvalid = 1'b1;
+    acaddr  = {line, {LINE_OFF_W{1'b0}}};
+    acsnoop = kind;
+    @(posedge clk);
+    while (!acready) begin
+      @(posedge clk);
+    end
+    result.ac_cycle = cycle;
+    @(negedge clk);
+    acvalid = 1'b0;
+
+    waited = 0;
+    @(posedge clk);
+    while (!(crvalid && crready) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= WAIT_LIMIT) begin
+      fail($sformatf("snoop of %h never answered", line));
+      u_l2.snoop_active = 1'b0;
+      snoop_lock.put(1);
+      return;
+    end
+    result.resp      = crresp;
+    result.cr_cycle  = cycle;
+    result.lp1_cycle = snoop_lp1_cycle;
+    if (crresp[CR_PASS_DIRTY] && !crresp[CR_DATA_TRANSFER]) begin
+      fail("snoop answered PassDirty without data");
+    end
+    if (crresp[CR_ERROR]) begin
+      fail("snoop answered with an error");
+    end
+
+    beat = 0;
+    while (result.resp[CR_DATA_TRANSFER] && beat < LINE_BEATS) begin
+      @(posedge clk);
+      if (cdvalid && cdready) begin
+        result.data[beat*AXI_DATA_W +: AXI_DATA_W] = cddata;
+        if (cdlast != (beat == LINE_BEATS - 1)) begin
+          fail("CDLAST on the wrong beat");
+        end
+        beat++;
+      end
+    end
+    if (result.resp[CR_PASS_DIRTY]) begin
+      u_l2.memory[line] = result.data;
+    end
+    @(negedge clk);
+    u_l2.snoop_active = 1'b0;
+    snoops_done++;
+    snoop_lock.put(1);
+  endtask
+
+  // Data sent by a snoop must be the line as the drains before its LP1 step left it
+  function automatic void check_snoop_data(line_addr_t line, snoop_result_t result);
+    if (!result.resp[CR_DATA_TRANSFER]) begin
+      return;
+    end
+    snoop_data_checked++;
+    for (int d = 0; d < DC_BANKS; d++) begin
+      paddr_t addr;
+      addr = {line, 3'(d), 3'b000};
+      if (result.data[d*XLEN +: XLEN] != ref_dword_before(addr, result.lp1_cycle)) begin
+        fail($sformatf("snoop data of line %h doubleword %0d is %h, expected %h", line, d,
+                       result.data[d*XLEN +: XLEN], ref_dword_before(addr, result.lp1_cycle)));
+      end
+    end
+  endfunction
+
+  // State of a line as a load sees it
+  task automatic probe_state(paddr_t addr, output mesi_e state);
+    dc_resp_a2_t     resp;
+    dc_miss_resp_t   miss;
+    longint unsigned a2_cycle;
+    forever begin
+      pipe_pass(0, addr, 1'b1, 1'b0, hash_of(addr), resp, miss, a2_cycle);
+      if (!resp.bank_conflict) begin
+        break;
+      end
+    end
+    state = resp.hit ? resp.state : MESI_I;
+  endtask
+
+  task automatic make_state(paddr_t addr, mesi_e state);
+    bit err;
+    case (state)
+      MESI_S: begin
+        u_l2.shared_percent = 100;
+        do_load(0, addr, err);
+        u_l2.shared_percent = 0;
+      end
+      MESI_E: do_load(0, addr, err);
+      MESI_M: do_store(0, addr, {$urandom, $urandom}, 8'hff, 1'b0);
+      default: begin
+      end
+    endcase
+  endtask
+
+  // Every snoop type against every line state
+  task automatic test_snoop_states();
+    const mesi_e STATES [4] = '{MESI_M, MESI_E, MESI_S, MESI_I};
+    $display("test: snoops against M, E, S and I");
+    for (int k = 0; k < 8; k++) begin
+      for (int st = 0; st < 4; st++) begin
+        paddr_t               addr;
+        mesi_e                initial_state;
+        mesi_e                after;
+        mesi_e                expected_next;
+        logic [CR_RESP_W-1:0] expected;
+        snoop_result_t        result;
+        addr = addr_in_set(8 + (k * 4 + st) % 32, 900 + k * 4 + st, 0);
+        make_state(addr, STATES[st]);
+        probe_state(addr, initial_state);
+        if (initial_state != STATES[st]) begin
+          fail($sformatf("line %h is in %s before the snoop, wanted %s", addr, initial_state.name(),
+                         STATES[st].name()));
+        end
+        expected = snoop_expect(initial_state, SNOOP_KINDS[k], expected_next);
+        do_snoop(line_of(addr), SNOOP_KINDS[k], result);
+        if (result.resp != expected) begin
+          fail($sformatf("%s of a line in %s answered %b, expected %b", SNOOP_KINDS[k].name(),
+                         initial_state.name(), result.resp, expected));
+        end
+        check_snoop_data(line_of(addr), result);
+        if (SNOOP_KINDS[k] == SNOOP_MAKE_INVALID && initial_state == MESI_M) begin
+          ref_replace_line(line_of(addr), u_l2.line_value(line_of(addr)));
+        end
+        probe_state(addr, after);
+        if (after != expected_next) begin
+          fail($sformatf("%s left a line in %s in %s, expected %s", SNOOP_KINDS[k].name(),
+                         initial_state.name(), after.name(), expected_next.name()));
+        end
+      end
+    end
+  endtask
+
+  function automatic bit in_evb(line_addr_t line);
+    for (int e = 0; e < NUM_EVB; e++) begin
+      if (u_dut.evb_valid[e] && u_dut.evb_line[e] == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A dirty victim whose WriteBack waits answers from the eviction buffer
+  task automatic test_snoop_evict();
+    paddr_t        addr;
+    snoop_result_t result;
+    bit            err;
+    const logic [CR_RESP_W-1:0] ONCE = 5'b11001;
+    const logic [CR_RESP_W-1:0] TAKE = 5'b10101;
+    $display("test: snoops against the eviction buffer");
+    for (int round = 0; round < 2; round++) begin
+      addr = addr_in_set(45 + round, 1000, 1);
+      do_store(0, addr, {$urandom, $urandom}, 8'hff, 1'b0);
+      u_l2.write_delay = 400;
+      for (int tag = 0; tag < 2 * DC_WAYS && !in_evb(line_of(addr)); tag++) begin
+        do_load(tag % 2, addr_in_set(45 + round, 1001 + tag, 0), err);
+      end
+      if (!in_evb(line_of(addr))) begin
+        fail("dirty line never reached the eviction buffer");
+      end
+      do_snoop(line_of(addr), SNOOP_READ_ONCE, result);
+      if (result.resp != ONCE) begin
+        fail($sformatf("ReadOnce of a victim answered %b", result.resp));
+      end
+      check_snoop_data(line_of(addr), result);
+      do_snoop(line_of(addr), round == 0 ? SNOOP_READ_SHARED : SNOOP_MAKE_INVALID, result);
+      if (result.resp != (round == 0 ? TAKE : 5'b10000)) begin
+        fail($sformatf("snoop that takes a victim answered %b", result.resp));
+      end
+      check_snoop_data(line_of(addr), result);
+      do_snoop(line_of(addr), SNOOP_READ_ONCE, result);
+      if (result.resp != '0) begin
+        fail($sformatf("victim answered %b after a snoop took it", result.resp));
+      end
+      u_l2.write_delay = 0;
+      while (in_evb(line_of(addr))) begin
+        @(posedge clk);
+      end
+      do_load(0, addr, err);
+    end
+  endtask
+
+  // LR holds a snoop for a bounded time, an AMO until its write
+  task automatic test_snoop_holds();
+    paddr_t        addr;
+    atomic_resp_t  resp;
+    snoop_result_t result;
+    xlen_t         old;
+    bit            err;
+    mesi_e         state;
+    int unsigned   answered;
+    $display("test: snoop holds of LR, SC and AMO");
+
+    // An SC inside the hold succeeds and the snoop then carries its data
+    addr = addr_in_set(60, 1100, 3);
+    do_atomic(ATOM_LR, addr, '0, resp);
+    answered = snoops_done;
+    fork
+      do_snoop(line_of(addr), SNOOP_READ_UNIQUE, result);
+      begin
+        repeat (60) @(posedge clk);
+        if (snoops_done != answered) begin
+          fail("snoop to a reserved line was not held");
+        end
+        do_atomic(ATOM_SC, addr, 64'h1111_2222_3333_4444, resp);
+        if (resp.sc_fail) begin
+          fail("SC failed inside the snoop hold");
+        end else begin
+          ref_store(addr, 64'h1111_2222_3333_4444, 8'hff);
+        end
+      end
+    join
+    check_snoop_data(line_of(addr), result);
+    if (result.cr_cycle - result.ac_cycle < 60) begin
+      fail("snoop to a reserved line answered before the SC");
+    end
+
+    // Without an SC the hold ends after its limit and the SC then fails
+    addr = addr_in_set(61, 1101, 3);
+    do_atomic(ATOM_LR, addr, '0, resp);
+    do_snoop(line_of(addr), SNOOP_CLEAN_INVALID, result);
+    if (result.cr_cycle - result.ac_cycle < SNOOP_HOLD_CYCLES
+        || result.cr_cycle - result.ac_cycle > SNOOP_HOLD_CYCLES + 8) begin
+      fail($sformatf("reservation held a snoop for %0d cycles",
+                     result.cr_cycle - result.ac_cycle));
+    end
+    do_atomic(ATOM_SC, addr, 64'h5555, resp);
+    if (!resp.sc_fail) begin
+      fail("SC succeeded after a snoop took its line");
+    end
+
+    // Review case 1: the other agent increments between two AMOs, and no
+    // increment is lost
+    addr = addr_in_set(62, 1102, 4);
+    old  = ref_dword(addr);
+    do_atomic(ATOM_LOCK, addr, '0, resp);
+    answered = snoops_done;
+    fork
+      do_snoop(line_of(addr), SNOOP_READ_UNIQUE, result);
+      begin
+        repeat (80) @(posedge clk);
+        if (snoops_done != answered) begin
+          fail("snoop to a locked line was not held");
+        end
+        do_atomic(ATOM_WRITE, addr, resp.data + 1, resp);
+        if (resp.err) begin
+          fail("AMO write lost its line");
+        end else begin
+          ref_store(addr, old + 1, 8'hff);
+        end
+      end
+    join
+    check_snoop_data(line_of(addr), result);
+    begin
+      logic [LINE_BITS-1:0] value;
+      value = u_l2.line_value(line_of(addr));
+      value[addr[LINE_OFF_W-1:3]*XLEN +: XLEN] += 1;
+      u_l2.memory[line_of(addr)] = value;
+      ref_replace_line(line_of(addr), value);
+    end
+    do_atomic(ATOM_LOCK, addr, '0, resp);
+    if (resp.data != old + 2) begin
+      fail($sformatf("AMO after the other agent's increment read %h, expected %h", resp.data,
+                     old + 2));
+    end
+    do_atomic(ATOM_WRITE, addr, resp.data + 1, resp);
+    ref_store(addr, old + 3, 8'hff);
+    do_load(0, addr, err);
+    probe_state(addr, state);
+    if (state != MESI_M) begin
+      fail("AMO left its line out of M");
+    end
+  endtask
+
+  // Random snoops over the lines the random traffic uses
+  task automatic random_snoops(ref bit stop);
+    while (!stop) begin
+      snoop_result_t result;
+      line_addr_t    line;
+      line = line_of(addr_in_set($urandom_range(3), 200 + $urandom_range(11), 0));
+      repeat ($urandom_range(5, 60)) @(posedge clk);
+      if (stop) begin
+        break;
+      end
+      do_snoop(line, SNOOP_KINDS[$urandom_range(6)], result);
+      check_snoop_data(line, result);
+    end
+  endtask
+
+  // Bus errors of a completed store and of a WriteBack reach the record
+  task automatic test_bus_errors();
+    paddr_t addr;
+    bit     got;
+    bit     err;
+    logic [DC_WAY_W-1:0] way;
+    int unsigned recorded;
+    $display("test: bus error record");
+
+    addr = addr_in_set(55, 1200, 0);
+    u_l2.error_line[line_of(addr)] = 1'b1;
+    recorded = bus_err_count;
+    request_own(addr, got, way);
+    repeat (10) @(posedge clk);
+    if (bus_err_count != recorded + 1 || bus_err_last.writeback
+        || bus_err_last.paddr != {line_of(addr), 6'b0}) begin
+      fail("failed ownership of the SQ head not recorded");
+    end
+    u_l2.error_line.delete(line_of(addr));
+
+    addr = addr_in_set(56, 1201, 0);
+    do_store(0, addr, {$urandom, $urandom}, 8'hff, 1'b0);
+    u_l2.error_line[line_of(addr)] = 1'b1;
+    recorded = bus_err_count;
+    for (int tag = 0; tag < 2 * DC_WAYS && bus_err_count == recorded; tag++) begin
+      do_load(tag % 2, addr_in_set(56, 1202 + tag, 0), err);
+    end
+    while (in_evb(line_of(addr))) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (bus_err_count != recorded + 1 || !bus_err_last.writeback
+        || bus_err_last.paddr != {line_of(addr), 6'b0}) begin
+      fail("failed WriteBack not recorded");
+    end
+    u_l2.error_line.delete(line_of(addr));
+    ref_replace_line(line_of(addr), u_l2.line_value(line_of(addr)));
+    do_load(0, addr, err);
+  endtask
+
+  task automatic random_traffic(int unsigned operations, int unsigned shared_percent,
+                                bit snoops = 1'b0);
+    bit stop;
     $display("test: random traffic, %0d operations, at %0t", operations, $time);
     u_l2.shared_percent = shared_percent;
     u_l2.dirty_percent  = shared_percent / 2;
+    stop = 1'b0;
+    fork
+      if (snoops) begin
+        random_snoops(stop);
+      end
+    join_none
     fork
       for (int i = 0; i < operations; i++) begin
         bit     err;
@@ -1064,6 +1519,9 @@ module tb_dcu;
         repeat ($urandom_range(20)) @(posedge clk);
       end
     join
+    stop = 1'b1;
+    snoop_lock.get(1);
+    snoop_lock.put(1);
     u_l2.shared_percent = 0;
     u_l2.dirty_percent  = 0;
   endtask
@@ -1100,6 +1558,10 @@ module tb_dcu;
     lsu_dcu_io     = '0;
     lsu_dcu_atomic = '0;
     ifu_dcu_iline  = '0;
+    acvalid        = 1'b0;
+    acaddr         = '0;
+    acsnoop        = '0;
+    cr_ready_percent = 70;
     iline_beats[0] = 0;
     iline_beats[1] = 0;
     event_count    = 0;
@@ -1115,8 +1577,14 @@ module tb_dcu;
     test_errors();
     test_io();
     test_atomics();
+    test_snoop_states();
+    test_snoop_evict();
+    test_snoop_holds();
+    test_bus_errors();
     random_traffic(400, 0);
     random_traffic(400, 40);
+    random_traffic(400, 0, 1'b1);
+    random_traffic(400, 40, 1'b1);
     test_reset_in_traffic();
     repeat (200) @(posedge clk);
 
@@ -1125,6 +1593,8 @@ module tb_dcu;
     $display("stores %0d (errors %0d, ownership requests %0d, ways dropped %0d), I-cache lines %0d, I/O %0d, atomics %0d",
              stores_done, store_errors, own_requests, ways_dropped, ilines_done, io_done,
              atomics_done);
+    $display("snoops %0d (%0d with data checked), bus errors recorded %0d", snoops_done,
+             snoop_data_checked, bus_err_count);
     if (errors == 0 && u_l2.errors == 0) begin
       $display("TEST PASSED");
     end else begin

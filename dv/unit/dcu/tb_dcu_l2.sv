@@ -46,6 +46,9 @@ module tb_dcu_l2
   int unsigned shared_percent = 0;     // ReadNotSharedDirty answered IsShared
   int unsigned dirty_percent = 0;      // ReadUnique answered PassDirty
   int unsigned upgrade_delay = 0;      // extra cycles before a CleanUnique answer
+  int unsigned write_delay = 0;        // extra cycles before a B response
+  bit          snoop_active = 1'b0;    // a snoop to snoop_line is outstanding
+  line_addr_t  snoop_line;
   int unsigned errors = 0;
 
   logic [LINE_BITS-1:0] memory [line_addr_t];
@@ -86,6 +89,8 @@ module tb_dcu_l2
   logic [3:0]      r_resp;
   bit              rack_due;
   int unsigned     wack_due;
+  line_addr_t      rack_line;
+  line_addr_t      wack_line;
 
   function automatic logic [LINE_BITS-1:0] pattern(line_addr_t line);
     logic [LINE_BITS-1:0] value;
@@ -100,6 +105,13 @@ module tb_dcu_l2
       memory[line] = pattern(line);
     end
     return memory[line];
+  endfunction
+
+  // The L2 sends no snoop to a line while its R burst runs or its RACK or
+  // WACK is due
+  function automatic bit snoop_allowed(line_addr_t line);
+    return !(r_busy && r_cur.line == line) && !(rack_due && rack_line == line)
+           && !(wack_due != 0 && wack_line == line);
   endfunction
 
   function automatic bit write_pending(line_addr_t line);
@@ -142,6 +154,9 @@ module tb_dcu_l2
         errors++;
       end
       rack_due <= axi_rvalid_o && axi_rready_i && axi_rlast_o;
+      if (axi_rvalid_o && axi_rready_i && axi_rlast_o) begin
+        rack_line <= r_cur.line;
+      end
       if (wack_due != 0 && !axi_wack_i) begin
         $error("L2: WACK missing after the write response");
         errors++;
@@ -226,7 +241,7 @@ module tb_dcu_l2
               errors++;
             end
             writes[target].complete = 1'b1;
-            writes[target].due      = cycle + LATENCY;
+            writes[target].due      = cycle + LATENCY + write_delay;
           end
         end
       end
@@ -249,6 +264,7 @@ module tb_dcu_l2
           if (!axi_bvalid_o && writes[i].complete && writes[i].due <= cycle) begin
             axi_bvalid_o <= 1'b1;
             axi_bid_o    <= writes[i].id;
+            wack_line    <= writes[i].line;
             if (error_line.exists(writes[i].line)) begin
               axi_bresp_o <= 2'b11;
             end else if (writes[i].id == AXI_ID_IO) begin
@@ -299,7 +315,8 @@ module tb_dcu_l2
         end
       end else if (!r_busy) begin
         foreach (reads[i]) begin
-          if (!r_busy && reads[i].due <= cycle) begin
+          if (!r_busy && reads[i].due <= cycle
+              && !(snoop_active && reads[i].line == snoop_line)) begin
             r_cur   <= reads[i];
             r_busy  <= 1'b1;
             r_beat  <= 0;
