@@ -72,7 +72,12 @@ Ports
    * - ``ace_ac*``, ``ace_cr*``, ``ace_cd*``
      - both
      - ACE snoop channels
-     - snoops (not answered yet)
+     - snoops, one in flight
+   * - ``dcu_gct_bus_err_o``
+     - out
+     - ``bus_err_t``
+     - failed ownership of a completed store or failed WriteBack, one cycle
+       per error
 
 Arrays
 ------
@@ -154,14 +159,22 @@ otherwise.
 Line pipe
 ---------
 
-Fills, CleanUnique completions, ownership requests of the SQ head, atomic
-accesses and I-cache line requests use one line pipe of two stages, with
-priority over the load pipes. LP0 picks one op (fills first, then
-ownership, then atomics, then I-cache), reads tag copy 0 and, for a fill
-with a dirty victim, the victim's line from all eight banks. LP1 compares
-the tags and does the op. The tag RAMs have one port, so a new op enters
-LP0 only while LP1 is empty, and the pipe takes at most one op every two
-cycles.
+Snoops, fills, CleanUnique completions, ownership requests of the SQ head,
+atomic accesses and I-cache line requests use one line pipe of two stages,
+with priority over the load pipes. LP0 picks one op (snoops first, then
+fills, ownership, atomics and I-cache lines), reads tag copy 0 and, for a
+fill, the victim's line from all eight banks. LP1 compares the tags and
+does the op. The tag RAMs have one port, so a new op enters LP0 only while
+LP1 is empty, and the pipe takes at most one op every two cycles. LP0 and
+LP1 of a fill, and LP1 of every other op but ownership, hold all eight
+banks.
+
+The MSHRs offer their next fill from a register, which also counts a last
+R beat of the current cycle, so LP0 starts from flops and a fill loses no
+cycle. A fill that installs waits for a free eviction buffer entry whatever
+its victim, and it always reads the victim's line in LP0. LP1 decides from
+the state it sees whether the victim goes to the eviction buffer, because a
+drain may still make a clean victim dirty in the LP0 cycle.
 
 .. list-table::
    :header-rows: 1
@@ -190,12 +203,14 @@ cycles.
      - hit: read the line from all banks and send it in four beats; miss:
        ReadOnce on read ID 6 or 7 by ``buf_id``, not allocated
      - none
+   * - snoop
+     - set the new state, read the line from all banks when data is sent,
+       clear the live bit of an eviction buffer entry that the snoop takes
+     - ``LINE_INVAL`` or ``LINE_DOWNGRADE`` with the way and new state
 
-The victim is the first invalid way, else the pseudo-LRU way. A fill with a
-dirty victim waits in the MSHR while the eviction buffer is full. The event
-is registered and valid in the cycle after LP1. A refill also stands for
-the invalidation of the line that was in the way. Invalidation and
-downgrade events come from snoops, which are not built yet.
+The victim is the first invalid way, else the pseudo-LRU way. The event is
+registered and valid in the cycle after LP1. A refill also stands for the
+invalidation of the line that was in the way.
 
 Store drain
 -----------
@@ -203,12 +218,16 @@ Store drain
 ``lsu_dcu_drain`` is accepted (``dcu_lsu_drain_ready``) when:
 
 * the reset walk is done;
-* the line pipe does not use the banks in this cycle;
+* the line pipe does not use the banks in this cycle, which keeps drains
+  away from a fill's victim in LP0 and LP1 and from a snoop's LP1;
 * no load uses the drain's bank, unless the drain is ``urgent``, in which
-  case the load is rejected;
-* the way is not the victim of a fill in LP0 or LP1 and is not named by the
-  event of this cycle;
+  case every load to that bank is rejected;
+* the way is not named by the event of this cycle;
 * the way is in E or M, which becomes M.
+
+The bank's row follows a valid drain whenever the drain may have the bank,
+and the ownership check only gates the bank's enable. This keeps the line
+state lookup of the drain off the macro address.
 
 The LSU drops a captured way on every event that names its set and way,
 including one in the STA's A2, so a refused drain is followed by an
@@ -238,8 +257,8 @@ sending a hit to the IFU. RACK follows each last R beat by one cycle. An
 MSHR or ReadOnce whose line is in the eviction buffer holds its AR until
 that entry's B arrives. The eviction buffer sends one WriteBack at a time
 on W, with AW ahead of or beside its data, keeps any number waiting for B,
-frees the entry on B and raises WACK one cycle later. A BRESP error sets a
-sticky write-back error.
+frees the entry on B and raises WACK one cycle later. A BRESP error is
+reported on ``dcu_gct_bus_err_o`` with the entry's line.
 
 LR, SC and AMOs
 ---------------
@@ -268,14 +287,17 @@ response follows in the next cycle. Data is right-aligned as for I/O.
        ends
      - ``sc_fail``
    * - ATOM_CLEAR
-     - the reservation ends
-     - the reservation ends
+     - the reservation and an AMO lock end
+     - the reservation and an AMO lock end
 
-The locked way is never chosen as a fill victim, so the line stays between
-the AMO read and its write. A fill that evicts the reserved line ends the
-reservation. The SC check and its write are one LP1 step, so no snoop can
-fall between them once snoops are built. A fill error on the ownership
-request of an LR or AMO read ends it with ``err``.
+The locked way is never chosen as a fill victim, and snoops to the locked
+line wait, so the line stays between the AMO read and its write. A fill
+that evicts the reserved line ends the reservation, and so does a snoop
+that leaves it in S or I. The SC check and its write are one LP1 step, so
+no snoop can fall between them. A fill error on the ownership request of an
+LR or AMO read ends it with ``err``. Snoops to a locked line wait until the
+lock ends, so the LSU must follow every ATOM_LOCK with ATOM_WRITE, or with
+ATOM_CLEAR when the AMO is abandoned.
 
 I/O accesses
 ------------
@@ -298,16 +320,58 @@ to both copies, which takes 64 cycles. Until the walk is done no AR or AW
 leaves, every load is rejected, no miss, drain, ownership or I-cache request
 is accepted, and ACREADY is low. RAM contents are not reset.
 
-Not built yet
--------------
+Snoops
+------
 
-These channels are tied to idle values. Their ports are in place.
+The snoop unit (``enc_dcu_snoop``) takes one snoop at a time from AC. It
+registers the line and ACSNOOP, asks LP0 for the line pipe when no hold
+applies, and answers from LP1: the tag compare and line state of the cache,
+and the live entries of the eviction buffer. The interface specification
+gives the answers, the CR and CD timing and the holds. The unit holds a
+snoop while:
 
-* Snoops: ACREADY stays low, CRVALID and CDVALID stay low. The L2 must not
-  snoop this core until they are built.
-* The snoop holds of the coherence note (LR reservation delay, AMO lock),
-  which wait for the snoop path.
-* The error record: the sticky write-back error has no output port.
+* an MSHR of its line has its data but has not been through LP1;
+* the LR reservation is on its line, for at most 128 cycles counted while
+  it waits;
+* an AMO has locked its line.
+
+The CR response is registered at the LP1 edge. The line is read on the
+same edge from the banks or the eviction buffer entry, captured one cycle
+later and sent in four CD beats once the CR handshake is done. ``ace_acready``
+rises again in the cycle after the last handshake.
+
+Bus errors
+----------
+
+The line pipe marks an MSHR that the SQ head's ownership request started or
+joined. When such an MSHR ends with an error, the store is a completed one,
+so its line goes out on ``dcu_gct_bus_err_o`` with ``writeback`` clear. A
+WriteBack error goes out with ``writeback`` set. A WriteBack error takes the
+output first and a store error waits one cycle behind it.
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``enc_dcu``
+     - line states, replacement and set prediction, reset walk, wiring
+   * - ``enc_dcu_line``
+     - line pipe LP0 and LP1, MSHR allocation in A3, line events, I-cache
+       hit sender, bus error reports
+   * - ``enc_dcu_array``
+     - tag and bank port arbitration, load grants, drain acceptance
+   * - ``enc_dcu_snoop``
+     - AC, CR and CD channels, snoop holds and answers
+   * - ``enc_dcu_mshr``
+     - MSHRs, registered fill offer, I-cache ReadOnce buffers, AR and R
+   * - ``enc_dcu_evict``
+     - eviction buffer, AW, W and B
+   * - ``enc_dcu_load``, ``enc_dcu_atomic``, ``enc_dcu_io``, ``enc_dcu_data``
+     - load pipes A1 to A3, LR/SC/AMO steps, I/O accesses, data banks
 
 Tests
 -----

@@ -128,6 +128,7 @@ module enc_dcu
   logic [DC_WAY_W-1:0]                      lp1_hit_way;
   mesi_e                                    lp1_hit_state;
   logic                                     lp1_read_line;
+  logic                                     lp1_evict;
   logic [LINE_BITS-1:0]                     victim_data;
   line_addr_t                               victim_line;
 
@@ -289,6 +290,7 @@ module enc_dcu
     .lp1_hit_way_o      (lp1_hit_way),
     .lp1_hit_state_o    (lp1_hit_state),
     .lp1_read_line_o    (lp1_read_line),
+    .lp1_evict_o        (lp1_evict),
     .lock_valid_i       (lock_valid),
     .lock_set_i         (lock_set),
     .lock_way_i         (lock_way),
@@ -296,6 +298,9 @@ module enc_dcu
     .snoop_state_we_i   (snoop_state_we),
     .snoop_state_i      (snoop_state),
     .snoop_bank_read_i  (snoop_bank_read),
+    .drain_fire_i       (drain_fire),
+    .drain_set_i        (drain_set),
+    .drain_way_i        (lsu_dcu_drain_i.way),
     .mshr_valid_i       (mshr_valid),
     .mshr_line_i        (mshr_line),
     .alloc_free_i       (alloc_free),
@@ -616,7 +621,7 @@ module enc_dcu
     .reserved_line_o (reserved_line),
     .snoop_take_i    (snoop_state_we && (snoop_state inside {MESI_S, MESI_I})),
     .snoop_line_i    (lp1_q.line),
-    .evict_i         (lp1_fill && state_q[lp1_q.set][lp1_q.way] != MESI_I),
+    .evict_i         (lp1_evict),
     .evict_line_i    (victim_line),
     .fill_err_i      ((lp1_q.op == LP_FILL) && lp1_q.err),
     .fill_err_line_i (lp1_q.line)

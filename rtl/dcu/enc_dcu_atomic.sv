@@ -133,6 +133,10 @@ module enc_dcu_atomic
           ATOM_WRITE: begin
             lock_q <= 1'b0;
           end
+          ATOM_CLEAR: begin
+            reserved_q <= 1'b0;
+            lock_q     <= 1'b0;
+          end
           default: begin
             reserved_q <= 1'b0;
           end

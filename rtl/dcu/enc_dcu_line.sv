@@ -47,6 +47,7 @@ module enc_dcu_line
   output logic [DC_WAY_W-1:0]                     lp1_hit_way_o,
   output mesi_e                                   lp1_hit_state_o,
   output logic                                    lp1_read_line_o,
+  output logic                                    lp1_evict_o,
 
   // LP1 outcomes of the other units
   input  logic                                    lock_valid_i,
@@ -56,6 +57,9 @@ module enc_dcu_line
   input  logic                                    snoop_state_we_i,
   input  mesi_e                                   snoop_state_i,
   input  logic                                    snoop_bank_read_i,
+  input  logic                                    drain_fire_i,
+  input  logic [DC_SET_W-1:0]                     drain_set_i,
+  input  logic [DC_WAY_W-1:0]                     drain_way_i,
 
   // MSHRs, miss requests and the eviction buffer
   input  logic [NUM_MSHR-1:0]                     mshr_valid_i,
@@ -108,6 +112,7 @@ module enc_dcu_line
   logic [DC_WAY_W-1:0]                      lp1_hit_way;
   mesi_e                                    lp1_hit_state;
   logic                                     lp1_read_line;
+  logic                                     lp1_evict;
   logic                                     atomic_wait;
   logic                                     fill_done;
   logic                                     fill_reissue;
@@ -138,6 +143,7 @@ module enc_dcu_line
   assign lp1_hit_way_o    = lp1_hit_way;
   assign lp1_hit_state_o  = lp1_hit_state;
   assign lp1_read_line_o  = lp1_read_line;
+  assign lp1_evict_o      = lp1_evict;
   assign tag_wdata_o      = tag_wdata;
   assign fill_done_o      = fill_done;
   assign fill_reissue_o   = fill_reissue;
@@ -257,18 +263,37 @@ module enc_dcu_line
 
   assign iline_ready_o = lp0_take_iline;
 
-
   // ==========================================================================
   // LINE PIPE LOOKUP AND WRITE (LP1)
   // ==========================================================================
   logic [DC_TAG_W-1:0] lp1_tag;
+  mesi_e [DC_WAYS-1:0] lp0_states;
+  mesi_e [DC_WAYS-1:0] lp1_states_q;
 
   assign lp1_tag = lp1_q.line[LINE_W-1:DC_SET_W];
+
+  // The line states of the op's set are registered at the end of LP0, so
+  // LP1 starts from flops. A drain is the only writer of line states while
+  // LP1 is empty, so a drain of the LP0 cycle is merged in.
+  always_comb begin
+    lp0_states = state_i[lp0.set];
+    if (drain_fire_i && drain_set_i == lp0.set) begin
+      lp0_states[drain_way_i] = MESI_M;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp1_states_q <= {DC_WAYS{MESI_I}};
+    end else if (lp0.op != LP_NONE) begin
+      lp1_states_q <= lp0_states;
+    end
+  end
 
   always_comb begin
     lp1_hit_way = '0;
     for (int w = 0; w < DC_WAYS; w++) begin
-      lp1_hit_ways[w] = (state_i[lp1_q.set][w] != MESI_I)
+      lp1_hit_ways[w] = (lp1_states_q[w] != MESI_I)
                         && (row_tag(tag_rdata_i, DC_WAY_W'(w)) == lp1_tag);
     end
     lp1_hit = |lp1_hit_ways;
@@ -277,7 +302,7 @@ module enc_dcu_line
         lp1_hit_way = DC_WAY_W'(w);
       end
     end
-    lp1_hit_state = state_i[lp1_q.set][lp1_hit_way];
+    lp1_hit_state = lp1_states_q[lp1_hit_way];
   end
 
   assign lp1_fill      = (lp1_q.op == LP_FILL) && !lp1_q.err;
@@ -312,7 +337,8 @@ module enc_dcu_line
     victim_line = {row_tag(tag_rdata_i, lp1_q.way), lp1_q.set};
   end
 
-  assign evb_push = lp1_fill && (state_i[lp1_q.set][lp1_q.way] == MESI_M);
+  assign evb_push = lp1_fill && (lp1_states_q[lp1_q.way] == MESI_M);
+  assign lp1_evict = lp1_fill && (lp1_states_q[lp1_q.way] != MESI_I);
 
   // Ownership and MSHR outcomes of LP1
   logic                 own_join;
