@@ -3,6 +3,7 @@ const
   DELAY_LIMIT: 2;              -- stands for the 128-cycle reservation hold
   HOLD_ATOMIC_WINDOW: true;    -- snoops wait from an AMO read or SC check to its write
   HOLD_MISS_ON_EVICTION: true; -- a miss waits for the eviction buffer's write response
+  HOLD_ARRIVED_FILL: true;     -- snoops wait for a fill that has sent its RACK
   ALLOW_ERRORS: true;
 
 type
@@ -58,6 +59,7 @@ var
   ar_valid: boolean;
   ar_kind: request_t;
   r: read_resp_t;
+  fill: read_resp_t;           -- arrived in the MSHR, RACK sent, not installed
   rack: boolean;
   aw_valid: boolean;
   aw_data: value_t;
@@ -92,6 +94,15 @@ begin
   r.shared := false;
   r.dirty := false;
   r.err := false;
+end;
+
+procedure clear_fill();
+begin
+  fill.valid := false;
+  undefine fill.data;
+  fill.shared := false;
+  fill.dirty := false;
+  fill.err := false;
 end;
 
 procedure clear_snoop_resp();
@@ -134,6 +145,7 @@ begin
   ar_valid := false;
   ar_kind := REQ_NONE;
   clear_read_resp();
+  clear_fill();
   rack := false;
   aw_valid := false;
   undefine aw_data;
@@ -202,11 +214,21 @@ begin
   mshr_sent := true;
 end;
 
+-- RACK leaves when the last beat arrives, before the line pipe installs it
 rule "read response"
-  r.valid
+  r.valid & !fill.valid
 ==>
 begin
-  if r.err then
+  fill := r;
+  clear_read_resp();
+  rack := true;
+end;
+
+rule "fill install"
+  fill.valid
+==>
+begin
+  if fill.err then
     -- nothing installed, a waiting store is discarded and reported
     if mshr_for_store then
       store_pending := false;
@@ -217,27 +239,27 @@ begin
     end;
     mshr := REQ_NONE;
   elsif mshr = REQ_READ_NSD then
-    if r.shared & r.dirty then
+    if fill.shared & fill.dirty then
       error "SharedDirty returned to ReadNotSharedDirty";
     end;
     if state != MESI_I then
       error "fill for a line already present";
     end;
-    data := r.data;
-    if r.shared then
+    data := fill.data;
+    if fill.shared then
       state := MESI_S;
-    elsif r.dirty then
+    elsif fill.dirty then
       state := MESI_M;
     else
       state := MESI_E;
     end;
     mshr := REQ_NONE;
   elsif mshr = REQ_READ_UNIQUE then
-    if r.shared then
+    if fill.shared then
       error "ReadUnique answered shared";
     end;
-    data := r.data;
-    state := (r.dirty ? MESI_M : MESI_E);
+    data := fill.data;
+    state := (fill.dirty ? MESI_M : MESI_E);
     mshr := REQ_NONE;
   elsif mshr = REQ_CLEAN_UNIQUE then
     if state = MESI_S then
@@ -251,8 +273,7 @@ begin
   else
     error "read response without a request";
   end;
-  clear_read_resp();
-  rack := true;
+  clear_fill();
 end;
 
 -- ===========================================================================
@@ -389,7 +410,7 @@ begin
 end;
 
 rule "snoop"
-  ac_valid & !cr.valid & !snoop_held()
+  ac_valid & !cr.valid & !snoop_held() & !(HOLD_ARRIVED_FILL & fill.valid)
 ==>
 var keeps: boolean;
 begin
@@ -640,7 +661,7 @@ invariant "peer copy is current"
 
 invariant "memory is current when nobody is dirty"
   (state = MESI_M | peer_state = MESI_M | evict_valid | aw_valid | cr.valid
-   | (r.valid & r.dirty) | amo = AMO_LOCKED)
+   | (r.valid & r.dirty) | (fill.valid & fill.dirty) | amo = AMO_LOCKED)
   | memory = latest;
 
 liveness "store completes"

@@ -1061,6 +1061,9 @@ module tb_dcu;
   int unsigned     bus_err_count;
   bus_err_t        bus_err_last;
   longint unsigned snoop_lp1_cycle;
+  int unsigned     fill_hold_cycles;
+  int unsigned     reserve_hold_cycles;
+  int unsigned     lock_hold_cycles;
   semaphore        snoop_lock = new(1);
 
   always @(posedge clk) begin
@@ -1069,6 +1072,11 @@ module tb_dcu;
       cdready <= ($urandom_range(99) < cr_ready_percent);
       if (u_dut.lp1_q.op == LP_SNOOP) begin
         snoop_lp1_cycle = cycle;
+      end
+      if (u_dut.u_snoop.busy_q && !u_dut.u_snoop.issued_q) begin
+        fill_hold_cycles += u_dut.u_snoop.fill_hold;
+        reserve_hold_cycles += u_dut.u_snoop.reserve_hold;
+        lock_hold_cycles += u_dut.u_snoop.lock_hold;
       end
       if (bus_err.valid) begin
         bus_err_count++;
@@ -1333,6 +1341,63 @@ module tb_dcu;
     end
   endtask
 
+  function automatic bit fill_arrived(line_addr_t line);
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (u_dut.mshr_valid[i] && u_dut.mshr_arrived[i] && u_dut.mshr_line[i] == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A snoop after the RACK of a fill that waits for the eviction buffer is
+  // held until the fill is installed, and answers from the new line
+  task automatic test_snoop_arrived_fill();
+    paddr_t        addr;
+    snoop_result_t result;
+    bit            err;
+    mesi_e         state;
+    int unsigned   held;
+    const logic [CR_RESP_W-1:0] SHARED_FROM_E = 5'b11001;
+    $display("test: snoop against a fill that has arrived");
+    u_l2.write_delay = 600;
+    for (int tag = 0; tag < DC_WAYS; tag++) begin
+      do_store(0, addr_in_set(30, 1400 + tag, 0), {$urandom, $urandom}, 8'hff, 1'b0);
+    end
+    for (int tag = 0; tag < DC_WAYS; tag++) begin
+      do_load(tag % 2, addr_in_set(30, 1410 + tag, 0), err);
+    end
+    addr = addr_in_set(31, 1420, 2);
+    held = fill_hold_cycles;
+    fork
+      do_load(0, addr, err);
+      begin
+        int unsigned waited;
+        waited = 0;
+        while (!fill_arrived(line_of(addr)) && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        do_snoop(line_of(addr), SNOOP_READ_SHARED, result);
+      end
+      begin
+        repeat (100) @(posedge clk);
+        u_l2.write_delay = 0;
+      end
+    join
+    if (fill_hold_cycles == held) begin
+      fail("snoop to an arrived fill was not held");
+    end
+    if (result.resp != SHARED_FROM_E) begin
+      fail($sformatf("snoop held for a fill answered %b", result.resp));
+    end
+    check_snoop_data(line_of(addr), result);
+    probe_state(addr, state);
+    if (state != MESI_S) begin
+      fail($sformatf("snoop after an arrived fill left the line in %s", state.name()));
+    end
+  endtask
+
   // LR holds a snoop for a bounded time, an AMO until its write
   task automatic test_snoop_holds();
     paddr_t        addr;
@@ -1579,6 +1644,7 @@ module tb_dcu;
     test_atomics();
     test_snoop_states();
     test_snoop_evict();
+    test_snoop_arrived_fill();
     test_snoop_holds();
     test_bus_errors();
     random_traffic(400, 0);
@@ -1595,6 +1661,8 @@ module tb_dcu;
              atomics_done);
     $display("snoops %0d (%0d with data checked), bus errors recorded %0d", snoops_done,
              snoop_data_checked, bus_err_count);
+    $display("snoop hold cycles: arrived fill %0d, reservation %0d, AMO lock %0d",
+             fill_hold_cycles, reserve_hold_cycles, lock_hold_cycles);
     if (errors == 0 && u_l2.errors == 0) begin
       $display("TEST PASSED");
     end else begin
