@@ -225,10 +225,11 @@ undefined so that they do not multiply the states.
      - Time
      - Result
    * - message model (``dcu_line.m``)
-     - one line, our cache with one MSHR, one eviction buffer entry, the
-       AMO and SC windows and an LR reservation, one peer cache, the L2
-     - 138,916
-     - about 1 s
+     - one line, our cache with one MSHR whose fill arrives (RACK) before
+       it is installed, one eviction buffer entry, the AMO and SC windows
+       and an LR reservation, one peer cache, the L2
+     - 146,804
+     - about 4 s
      - no error, liveness holds
    * - pipeline model (``dcu_pipe.m``)
      - one set of two ways, three lines, both tag copies, line pipe LP0 and
@@ -272,6 +273,11 @@ this note or both.
   and then discarded by the L2.
 * With the AMO and SC holds turned off the model loses an increment. With
   the miss hold on the eviction buffer turned off a fill returns old data.
+* RACK leaves before the line pipe installs the fill, so a snoop that the L2
+  sends after the RACK can find the line still absent. Answered as absent,
+  it lets the peer take the line in E while our fill installs it in E too.
+  The snoop unit holds a snoop while an MSHR of its line has arrived
+  (``HOLD_ARRIVED_FILL`` in the message model).
 * The tag RAMs have one port, so the line pipe cannot read a set in the
   cycle LP1 writes one. A new line-pipe op enters LP0 only while LP1 is
   empty. Without this, two fills of one line took two ways.
@@ -292,5 +298,11 @@ Each counterexample that the unit can show alone is a directed test in the
 unit testbench (see the data cache note): the miss to an evicted dirty line,
 the CleanUnique that loses its line, the AMO line kept from eviction, the SC
 after its line was evicted, bus errors, and the drain that meets a refill of
-its way, which random traffic hits and the testbench counts. The first
-three findings need snoops and become tests with the snoop path.
+its way, which random traffic hits and the testbench counts. The three
+snoop findings are directed tests too: ReadOnce of a victim must answer
+IsShared and the victim must stop answering after a snoop takes it (the
+eviction buffer test), and CleanShared must leave a line in M unique (the
+test of every snoop against every state). The lost AMO increment is the
+AMO hold test, in which the other agent increments the word between two
+AMOs, and the snoop after RACK is the test of a snoop against an arrived
+fill, which keeps the fill waiting behind a full eviction buffer.

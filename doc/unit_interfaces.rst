@@ -238,6 +238,13 @@ cycle after ready. ``dcu_ifu_iline`` beats have no backpressure. A drained doubl
 cycles after the cycle the drain is accepted; the LSU forwards it from the
 SQ until then.
 
+A snoop that invalidates or downgrades a line sends ``LINE_INVAL`` or
+``LINE_DOWNGRADE`` with its set, way and new state in the cycle after its
+line pipe step, like a refill. ``dcu_gct_bus_err`` is valid for one cycle
+for each failed ownership request of a completed store and each failed
+WriteBack, with the line address. The LSU drops the store at its SQ head
+when a line event with ``err`` names that store's line.
+
 Commit observation
 ------------------
 
