@@ -43,4 +43,5 @@ synthesize -effort low
 report_cell_usage > $out_dir/area.rpt
 report_design_area > $out_dir/design_area.rpt
 report_checks > $out_dir/timing.rpt
+report_checks -path_count 5000 -format end > $out_dir/timing_end.rpt
 write_netlist $out_dir/enc_core.v
