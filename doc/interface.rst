@@ -246,13 +246,14 @@ handshake and, with DataTransfer, its last CD handshake are done, and
    * - ``ace_crvalid_o`` rises
      - two cycles after the snoop enters the line pipe (3 at the earliest)
    * - first CD beat valid
-     - one cycle after ``ace_crvalid_o`` rises, then one beat per CD handshake
+     - the cycle after the CR handshake (4 at the earliest), then one beat
+       per CD handshake
    * - ``ace_acready_o`` rises
      - one cycle after the later of the CR handshake and the last CD handshake
 
-CR and CD are independent: CD beats do not wait for CRREADY. A snoop is
-held before the line pipe in three cases, and is answered from the state the
-line has when the hold ends:
+CD beats follow the CR handshake, so the L2 may take CD only after CR. A
+snoop is held before the line pipe in three cases, and is answered from the
+state the line has when the hold ends:
 
 * its line has an MSHR whose fill has arrived (RACK sent) but is not yet in
   the cache. The hold ends when the fill's line pipe step is done.

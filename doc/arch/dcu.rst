@@ -152,7 +152,10 @@ line allocated in that cycle joins it. A request is refused (no ``ack``)
 when no MSHR is free, when the pipe lost its one allocation to an earlier
 requester, or when the line pipe wrote the set after the request's tag
 read, in which case the line may already be present and the LSU should
-recycle the op. A load miss asks ReadNotSharedDirty. With ``own`` set the
+recycle the op. An ownership or atomic op in LP1 keeps the cycle's
+allocation even when it finds its line, so that the pipes do not wait for
+its tag compare. A pipe request to that op's line that joins no MSHR is
+refused in that cycle. A load miss asks ReadNotSharedDirty. With ``own`` set the
 request asks CleanUnique if A2 found the line in S and ReadUnique
 otherwise.
 
@@ -381,8 +384,11 @@ and checks against a reference of every line's value, written by each
 accepted drain. Its L2 model answers after 20 cycles with random ready on
 every channel, can answer IsShared, PassDirty or an error per line, and
 flags a read that overtakes a pending write-back of its line, a missing
-RACK or WACK, and malformed bursts. Every write-back and every hit is
-compared with the reference, and the checker module's assertions are on.
+RACK or WACK, and malformed bursts. It sends no snoop to a line whose R
+burst runs or whose RACK or WACK is due, and it holds back R for a line
+while a snoop to it is open, as the L2 rules require. Every write-back,
+every hit and every line sent on CD is compared with the reference, and
+the checker module's assertions are on.
 
 .. list-table::
    :header-rows: 1
@@ -412,9 +418,30 @@ compared with the reference, and the checker module's assertions are on.
      - the locked line survives 16 fills to its set, SC succeeds once, fails
        without a reservation and after its line was evicted and refetched,
        an AMO read of an errored line ends with ``err``
+   * - snoops against M, E, S and I
+     - each of the eight snoop types against a line brought into each
+       state: CRRESP, the line on CD, and the state a load then finds
+   * - snoops against the eviction buffer
+     - a dirty victim whose WriteBack is held back answers ReadOnce with
+       IsShared and keeps answering, then ReadShared or MakeInvalid takes
+       it and a third snoop finds it absent; the WriteBack still carries
+       the line
+   * - snoop against an arrived fill
+     - a fill waits behind a full eviction buffer after its RACK, a
+       ReadShared to its line is held and then answered from E
+   * - snoop holds of LR and AMO
+     - a snoop to a reserved line waits for the SC, which succeeds and is
+       in the data sent; without an SC it waits 128 cycles and the SC then
+       fails; a snoop to a locked line waits for the AMO write, the other
+       agent increments the word and the next AMO reads both increments
+   * - bus error record
+     - a failed ownership request of the SQ head and a failed WriteBack
+       each give one record with their line
    * - random traffic
      - two pipes of loads and stores (some urgent) over four sets and 12
-       tags, I-cache requests, with and without IsShared and PassDirty
+       tags, I-cache requests, with and without IsShared and PassDirty,
+       and twice more with snoops of seven types (all but MakeInvalid) to
+       the same lines every 5 to 60 cycles
    * - reset in mid-traffic
      - reset at a random point, walk, a load in the first cycle after the
        walk, then traffic again
@@ -440,7 +467,11 @@ Verilator with ``--binary --timing --assert``.
 
 Known weaknesses of the tests:
 
-* No snoops are sent, because the DCU does not accept them.
+* MakeInvalid is sent only in the directed tests, because its dropped data
+  has no place in the random reference.
+* A snoop against a store about to drain and against an upgrade in flight
+  is reached only by random traffic; the testbench counts hold cycles but
+  not these races.
 * The drain guard, the stale-read reject in A2 and the stale-miss refusal
   in A3 can each be removed without a failure in four seeds. The
   testbench's own event checks and the bank arbitration cover most of the

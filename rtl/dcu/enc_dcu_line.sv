@@ -476,19 +476,29 @@ module enc_dcu_line
   // ==========================================================================
   // One MSHR is allocated a cycle: LP1 ownership first, then pipe 0, then
   // pipe 1. A later request to the line allocated in the same cycle joins it.
+  // An ownership or atomic op in LP1 keeps the cycle's allocation whether or
+  // not it needs it, and a pipe request to its line is refused, so the pipes
+  // never wait for the LP1 tag compare.
+  logic lp1_alloc_slot;
+
+  assign lp1_alloc_slot = (lp1_q.op == LP_OWN) || (lp1_q.op == LP_ATOMIC);
+
   always_comb begin
     logic       taken;
+    logic       taken_by_pipe;
     line_addr_t taken_line;
 
     alloc_valid_o = own_alloc;
     alloc_line_o  = lp1_q.line;
     alloc_kind_o  = (lp1_hit && lp1_hit_state == MESI_S) ? MISS_UPGRADE : MISS_UNIQUE;
-    taken       = own_alloc;
-    taken_line  = lp1_q.line;
+    taken         = lp1_alloc_slot;
+    taken_by_pipe = 1'b0;
+    taken_line    = lp1_q.line;
 
     for (int p = 0; p < PIPES; p++) begin
       line_addr_t line;
       logic       joins;
+      logic       refused;
       logic [MSHR_ID_W-1:0] join_id;
 
       line    = miss_i[p].paddr[PADDR_W-1:LINE_OFF_W];
@@ -500,21 +510,23 @@ module enc_dcu_line
           join_id = MSHR_ID_W'(i);
         end
       end
-      if (taken && taken_line == line) begin
+      refused = taken && !taken_by_pipe && (taken_line == line) && !joins;
+      if (taken_by_pipe && taken_line == line) begin
         joins   = 1'b1;
         join_id = alloc_id_i;
       end
 
       miss_o[p].ack  = 1'b0;
       miss_o[p].mshr = join_id;
-      if (miss_i[p].valid && walk_done_i && !a3_stale_i[p]) begin
+      if (miss_i[p].valid && walk_done_i && !a3_stale_i[p] && !refused) begin
         if (joins) begin
           miss_o[p].ack = 1'b1;
         end else if (!taken && alloc_free_i) begin
           miss_o[p].ack  = 1'b1;
           miss_o[p].mshr = alloc_id_i;
-          taken       = 1'b1;
-          taken_line  = line;
+          taken         = 1'b1;
+          taken_by_pipe = 1'b1;
+          taken_line    = line;
           alloc_valid_o = 1'b1;
           alloc_line_o  = line;
           if (!miss_i[p].own) begin

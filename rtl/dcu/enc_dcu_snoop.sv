@@ -78,7 +78,7 @@ module enc_dcu_snoop
   logic [BEAT_W-1:0]      cd_beat_q;
   logic [LINE_BITS-1:0]   cd_line_q;
 
-  assign ace_acready_o = walk_done_i && !busy_q;
+  assign ace_acready_o = walk_done_i && (!busy_q || done);
   assign ac_fire       = ace_acvalid_i && ace_acready_o;
   assign done          = answered_q && !cr_valid_q && !capture_q && !cd_pending_q;
   assign line_o        = line_q;

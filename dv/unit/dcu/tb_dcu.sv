@@ -885,6 +885,8 @@ module tb_dcu;
     ifu_dcu_iline  = '0;
     lsu_dcu_io     = '0;
     lsu_dcu_atomic = '0;
+    acvalid        = 1'b0;
+    u_l2.snoop_active = 1'b0;
     repeat (cycles) @(posedge clk);
     // Dirty lines die with the reset, so the reference falls back to memory
     ref_line.delete();
@@ -1491,18 +1493,23 @@ module tb_dcu;
   endtask
 
   // Random snoops over the lines the random traffic uses
-  task automatic random_snoops(ref bit stop);
-    while (!stop) begin
+  bit random_snoop_stop;
+  bit random_snoop_running;
+
+  task automatic random_snoops();
+    random_snoop_running = 1'b1;
+    while (!random_snoop_stop) begin
       snoop_result_t result;
       line_addr_t    line;
       line = line_of(addr_in_set($urandom_range(3), 200 + $urandom_range(11), 0));
       repeat ($urandom_range(5, 60)) @(posedge clk);
-      if (stop) begin
+      if (random_snoop_stop) begin
         break;
       end
       do_snoop(line, SNOOP_KINDS[$urandom_range(6)], result);
       check_snoop_data(line, result);
     end
+    random_snoop_running = 1'b0;
   endtask
 
   // Bus errors of a completed store and of a WriteBack reach the record
@@ -1547,14 +1554,13 @@ module tb_dcu;
 
   task automatic random_traffic(int unsigned operations, int unsigned shared_percent,
                                 bit snoops = 1'b0);
-    bit stop;
     $display("test: random traffic, %0d operations, at %0t", operations, $time);
     u_l2.shared_percent = shared_percent;
     u_l2.dirty_percent  = shared_percent / 2;
-    stop = 1'b0;
+    random_snoop_stop = 1'b0;
     fork
       if (snoops) begin
-        random_snoops(stop);
+        random_snoops();
       end
     join_none
     fork
@@ -1584,9 +1590,8 @@ module tb_dcu;
         repeat ($urandom_range(20)) @(posedge clk);
       end
     join
-    stop = 1'b1;
-    snoop_lock.get(1);
-    snoop_lock.put(1);
+    random_snoop_stop = 1'b1;
+    wait (!random_snoop_running);
     u_l2.shared_percent = 0;
     u_l2.dirty_percent  = 0;
   endtask
