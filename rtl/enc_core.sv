@@ -212,6 +212,7 @@ module enc_core
   logic                               dcu_lsu_atomic_ready;
   atomic_resp_t                       dcu_lsu_atomic_resp;
 
+
   // I-cache lines through the D-cache
   iline_req_t   ifu_dcu_iline;
   logic         dcu_ifu_iline_ready;
@@ -488,9 +489,6 @@ module enc_core
     .mmu_ifu_pmp_fault_o    (mmu_ifu_pmp_fault)
   );
 
-  // The D-cache does not report bus errors to the completion table yet
-  assign dcu_gct_bus_err = '0;
-
   enc_dcu u_dcu (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_n),
@@ -567,7 +565,8 @@ module enc_core
     .ace_cdvalid_o          (ace_cdvalid_o),
     .ace_cdready_i          (ace_cdready_i),
     .ace_cddata_o           (ace_cddata_o),
-    .ace_cdlast_o           (ace_cdlast_o)
+    .ace_cdlast_o           (ace_cdlast_o),
+    .dcu_gct_bus_err_o      (dcu_gct_bus_err)
   );
 
 endmodule

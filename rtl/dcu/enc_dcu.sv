@@ -84,7 +84,10 @@ module enc_dcu
   output logic                               ace_cdvalid_o,
   input  logic                               ace_cdready_i,
   output logic [AXI_DATA_W-1:0]              ace_cddata_o,
-  output logic                               ace_cdlast_o
+  output logic                               ace_cdlast_o,
+
+  // Bus error record
+  output bus_err_t                           dcu_gct_bus_err_o
 );
 
   localparam int unsigned PIPES = NUM_LS_PIPES;
@@ -92,19 +95,6 @@ module enc_dcu
   // ==========================================================================
   // DECLARATIONS
   // ==========================================================================
-  typedef struct packed {
-    line_op_e                 op;
-    logic [DC_SET_W-1:0]      set;
-    logic [DC_WAY_W-1:0]      way;          // FILL victim
-    line_addr_t               line;
-    logic [MSHR_ID_W-1:0]     mshr;
-    logic                     err;
-    logic                     shared;
-    logic                     dirty;
-    miss_kind_e               kind;
-    logic                     buf_id;
-  } line_stage_t;
-
   // Reset walk
   logic                                     walk_active_q;
   logic [DC_SET_W-1:0]                      walk_set_q;
@@ -115,37 +105,32 @@ module enc_dcu
   logic  [DC_SETS-1:0][PLRU_W-1:0]          plru_q;
   logic  [SETPRED_N-1:0][DC_WAY_W-1:0]      setpred_q;
 
-  // Tag copies
-  logic [PIPES-1:0]                         tag_req;
+  // Arrays
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker only
   logic [PIPES-1:0]                         tag_we;
   logic [PIPES-1:0][DC_SET_W-1:0]           tag_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TAG_ROW_W-1:0]                     tag_wdata;
   logic [PIPES-1:0][TAG_ROW_W-1:0]          tag_rdata;
-
-  // Data banks
-  logic [DC_BANKS-1:0]                      bank_req;
-  logic [DC_BANKS-1:0]                      bank_we;
-  logic [DC_BANKS-1:0][ROW_W-1:0]           bank_row;
-  logic [DC_BANKS-1:0][DW_BYTES-1:0]        bank_mask;
-  logic [DC_BANKS-1:0][XLEN-1:0]            bank_wdata;
   logic [DC_BANKS-1:0][XLEN-1:0]            bank_rdata;
 
   // Line pipe
   line_stage_t                              lp0;
   line_stage_t                              lp1_q;
+  logic                                     lp_idle;
+  logic                                     lp0_take_snoop;
   logic                                     lp0_take_fill;
-  logic                                     lp0_take_own;
-  logic                                     lp0_take_iline;
-  logic                                     lp0_take_atomic;
   logic                                     lp0_bank_use;
   logic                                     lp1_bank_use;
-  logic                                     lp1_tag_write;
-  logic [DC_WAYS-1:0]                       lp1_hit_ways;
+  logic                                     lp1_fill;
+  mesi_e                                    lp1_fill_state;
   logic                                     lp1_hit;
   logic [DC_WAY_W-1:0]                      lp1_hit_way;
   mesi_e                                    lp1_hit_state;
-  line_event_t                              event_d;
-  line_event_t                              event_q;
+  logic                                     lp1_read_line;
+  logic                                     lp1_evict;
+  logic [LINE_BITS-1:0]                     victim_data;
+  line_addr_t                               victim_line;
 
   // MSHR interface
   logic                                     alloc_valid;
@@ -154,6 +139,7 @@ module enc_dcu
   logic                                     alloc_free;
   logic [MSHR_ID_W-1:0]                     alloc_id;
   logic [NUM_MSHR-1:0]                      mshr_valid;
+  logic [NUM_MSHR-1:0]                      mshr_arrived;
   line_addr_t [NUM_MSHR-1:0]                mshr_line;
   logic                                     fill_req;
   logic [MSHR_ID_W-1:0]                     fill_id;
@@ -173,15 +159,13 @@ module enc_dcu
   logic                                     evb_push;
   logic                                     evb_free;
   logic [NUM_EVB-1:0]                       evb_valid;
+  logic [NUM_EVB-1:0]                       evb_live;
   line_addr_t [NUM_EVB-1:0]                 evb_line;
+  logic [LINE_BITS-1:0]                     evb_rdata;
   logic                                     wb_error;
+  line_addr_t                               wb_error_line;
 
-  // I-cache hit sender
-  logic                                     iline_capture_q;
-  logic                                     iline_send_q;
-  logic [BEAT_W-1:0]                        iline_beat_q;
-  logic                                     iline_buf_q;
-  logic [LINE_BITS-1:0]                     iline_data_q;
+  logic                                     iline_send;
 
   // Load pipes
   logic [PIPES-1:0]                         a2_hit;
@@ -195,7 +179,6 @@ module enc_dcu
   logic [PIPES-1:0][DC_WAY_W-1:0]           a0_pred_way;
 
   // Atomics
-  logic                                     atomic_wait;
   logic                                     atomic_need_line;
   logic                                     atomic_bank_read;
   logic                                     atomic_bank_write;
@@ -206,6 +189,18 @@ module enc_dcu
   logic                                     lock_valid;
   logic [DC_SET_W-1:0]                      lock_set;
   logic [DC_WAY_W-1:0]                      lock_way;
+  line_addr_t                               lock_line;
+  logic                                     reserved;
+  line_addr_t                               reserved_line;
+
+  // Snoops
+  line_addr_t                               snoop_line;
+  logic                                     snoop_state_we;
+  mesi_e                                    snoop_state;
+  logic                                     snoop_bank_read;
+  logic                                     snoop_evb_kill;
+  logic [EVB_IDX_W-1:0]                     snoop_evb_idx;
+  logic [EVB_IDX_W-1:0]                     snoop_evb_read_idx;
 
   // I/O access
   logic                                     io_read;
@@ -219,25 +214,15 @@ module enc_dcu
   logic                                     io_b_valid;
   logic                                     io_b_err;
 
-  // Drain
+  // Drain and line events
+  line_event_t                              event_q;
   logic [DC_SET_W-1:0]                      drain_set;
-  logic [DC_BANK_W-1:0]                     drain_bank;
-  logic                                     drain_bank_free;
-  logic                                     drain_guard;
   logic                                     drain_owned;
   logic                                     drain_fire;
 
   // ==========================================================================
   // HELPERS
   // ==========================================================================
-  function automatic logic [DC_WAY_W-1:0] plru_victim(logic [PLRU_W-1:0] tree);
-    logic [DC_WAY_W-1:0] way;
-    way[2] = tree[0];
-    way[1] = tree[1 + way[2]];
-    way[0] = tree[3 + {way[2], way[1]}];
-    return way;
-  endfunction
-
   function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree,
                                                    logic [DC_WAY_W-1:0] way);
     logic [PLRU_W-1:0] next;
@@ -246,11 +231,6 @@ module enc_dcu
     next[1 + way[2]] = ~way[1];
     next[3 + {way[2], way[1]}] = ~way[0];
     return next;
-  endfunction
-
-  function automatic logic [DC_TAG_W-1:0] row_tag(logic [TAG_ROW_W-1:0] row,
-                                                  logic [DC_WAY_W-1:0] way);
-    return row[way*DC_TAG_W +: DC_TAG_W];
   endfunction
 
   // ==========================================================================
@@ -271,415 +251,131 @@ module enc_dcu
   assign walk_done = !walk_active_q;
 
   // ==========================================================================
-  // LINE PIPE SELECT (LP0)
+  // LINE PIPE
   // ==========================================================================
-  // LP0 reads copy 0 of the tags and, for a fill, the victim's data on the
-  // edge that ends it. LP1 writes on the next edge. A new op only enters LP0
-  // while LP1 is empty, because the tag RAMs have one port.
-  logic                  lp_idle;
-  logic [DC_SET_W-1:0]   fill_set;
-  logic [DC_WAYS-1:0]    fill_set_valid;
-  logic [DC_WAY_W-1:0]   fill_victim;
-  logic                  fill_victim_dirty;
-
-  assign lp_idle  = walk_done && (lp1_q.op == LP_NONE);
-  assign fill_set = fill_line[DC_SET_W-1:0];
-
-  always_comb begin
-    for (int w = 0; w < DC_WAYS; w++) begin
-      fill_set_valid[w] = (state_q[fill_set][w] != MESI_I);
-    end
-    fill_victim = plru_victim(plru_q[fill_set]);
-    // The line of an AMO between its read and its write is never the victim
-    if (lock_valid && lock_set == fill_set && lock_way == fill_victim) begin
-      fill_victim[0] = ~fill_victim[0];
-    end
-    for (int w = DC_WAYS - 1; w >= 0; w--) begin
-      if (!fill_set_valid[w]) begin
-        fill_victim = DC_WAY_W'(w);
-      end
-    end
-    fill_victim_dirty = (state_q[fill_set][fill_victim] == MESI_M);
-  end
-
-  assign lp0_take_fill  = lp_idle && fill_req
-                          && (fill_err || fill_kind == MISS_UPGRADE
-                              || !fill_victim_dirty || evb_free);
-  assign lp0_take_own   = lp_idle && !lp0_take_fill && lsu_dcu_own_i.valid;
-  always_comb begin
-    atomic_wait = 1'b0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      atomic_wait |= mshr_valid[i]
-                     && (mshr_line[i] == lsu_dcu_atomic_i.paddr[PADDR_W-1:LINE_OFF_W]);
-    end
-  end
-
-  assign lp0_take_atomic = lp_idle && !lp0_take_fill && !lp0_take_own
-                           && lsu_dcu_atomic_i.valid && !atomic_wait;
-  assign lp0_take_iline = lp_idle && !lp0_take_fill && !lp0_take_own && !lp0_take_atomic
-                          && ifu_dcu_iline_i.valid
-                          && !iline_capture_q && !iline_send_q
-                          && !iline_busy[ifu_dcu_iline_i.buf_id];
-
-  always_comb begin
-    lp0        = '0;
-    lp0.op     = LP_NONE;
-    lp0.kind   = MISS_READ;
-    if (lp0_take_fill) begin
-      lp0.op     = (fill_kind == MISS_UPGRADE && !fill_err) ? LP_UPGRADE : LP_FILL;
-      lp0.line   = fill_line;
-      lp0.way    = fill_victim;
-      lp0.mshr   = fill_id;
-      lp0.err    = fill_err;
-      lp0.shared = fill_shared;
-      lp0.dirty  = fill_dirty;
-      lp0.kind   = fill_kind;
-    end else if (lp0_take_own) begin
-      lp0.op     = LP_OWN;
-      lp0.line   = lsu_dcu_own_i.paddr[PADDR_W-1:LINE_OFF_W];
-    end else if (lp0_take_atomic) begin
-      lp0.op     = LP_ATOMIC;
-      lp0.line   = lsu_dcu_atomic_i.paddr[PADDR_W-1:LINE_OFF_W];
-    end else if (lp0_take_iline) begin
-      lp0.op     = LP_ILINE;
-      lp0.line   = ifu_dcu_iline_i.line;
-      lp0.buf_id = ifu_dcu_iline_i.buf_id;
-    end
-    lp0.set = lp0.line[DC_SET_W-1:0];
-  end
-
-  assign lp0_bank_use = (lp0.op == LP_FILL) && !lp0.err;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lp1_q      <= '0;
-      lp1_q.op   <= LP_NONE;
-      lp1_q.kind <= MISS_READ;
-    end else begin
-      lp1_q <= lp0;
-    end
-  end
-
-  assign dcu_ifu_iline_ready_o = lp0_take_iline;
-
-  // ==========================================================================
-  // LINE PIPE LOOKUP AND WRITE (LP1)
-  // ==========================================================================
-  logic [DC_TAG_W-1:0] lp1_tag;
-
-  assign lp1_tag = lp1_q.line[LINE_W-1:DC_SET_W];
-
-  always_comb begin
-    lp1_hit_way = '0;
-    for (int w = 0; w < DC_WAYS; w++) begin
-      lp1_hit_ways[w] = (state_q[lp1_q.set][w] != MESI_I)
-                        && (row_tag(tag_rdata[0], DC_WAY_W'(w)) == lp1_tag);
-    end
-    lp1_hit = |lp1_hit_ways;
-    for (int w = DC_WAYS - 1; w >= 0; w--) begin
-      if (lp1_hit_ways[w]) begin
-        lp1_hit_way = DC_WAY_W'(w);
-      end
-    end
-    lp1_hit_state = state_q[lp1_q.set][lp1_hit_way];
-  end
-
-  logic  lp1_fill;
-  mesi_e lp1_fill_state;
-
-  assign lp1_fill      = (lp1_q.op == LP_FILL) && !lp1_q.err;
-  assign lp1_tag_write = lp1_fill;
-  assign lp1_bank_use  = lp1_fill || (lp1_q.op == LP_ILINE) || (lp1_q.op == LP_ATOMIC);
-
-  always_comb begin
-    if (lp1_q.kind == MISS_READ && lp1_q.shared) begin
-      lp1_fill_state = MESI_S;
-    end else if (lp1_q.dirty) begin
-      lp1_fill_state = MESI_M;
-    end else begin
-      lp1_fill_state = MESI_E;
-    end
-  end
-
-  // New tag row: the row read in LP0 with the victim's tag replaced
-  always_comb begin
-    tag_wdata = tag_rdata[0];
-    tag_wdata[lp1_q.way*DC_TAG_W +: DC_TAG_W] = lp1_tag;
-    if (walk_active_q) begin
-      tag_wdata = '0;
-    end
-  end
-
-  // Dirty victim to the eviction buffer
-  logic [LINE_BITS-1:0] victim_data;
-  line_addr_t           victim_line;
-
-  always_comb begin
-    for (int b = 0; b < DC_BANKS; b++) begin
-      victim_data[b*XLEN +: XLEN] = bank_rdata[b];
-    end
-    victim_line = {row_tag(tag_rdata[0], lp1_q.way), lp1_q.set};
-  end
-
-  assign evb_push = lp1_fill && (state_q[lp1_q.set][lp1_q.way] == MESI_M);
-
-  // Ownership and MSHR outcomes of LP1
-  logic                 own_join;
-  logic                 own_need_alloc;
-  logic                 own_alloc;
-
-  always_comb begin
-    own_join = 1'b0;
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      own_join |= mshr_valid[i] && (mshr_line[i] == lp1_q.line);
-    end
-  end
-
-  assign own_need_alloc = (((lp1_q.op == LP_OWN)
-                            && !(lp1_hit && lp1_hit_state inside {MESI_E, MESI_M}))
-                           || atomic_need_line)
-                          && !own_join;
-  assign own_alloc      = own_need_alloc && alloc_free;
-
-  assign dcu_lsu_own_ready_o = (lp1_q.op == LP_OWN) && (!own_need_alloc || alloc_free);
-
-  assign fill_done    = (lp1_q.op == LP_FILL)
-                        || ((lp1_q.op == LP_UPGRADE) && lp1_hit && lp1_hit_state == MESI_S);
-  assign fill_reissue = (lp1_q.op == LP_UPGRADE) && !(lp1_hit && lp1_hit_state == MESI_S);
-  assign iline_miss   = (lp1_q.op == LP_ILINE) && !lp1_hit;
-
-  // ==========================================================================
-  // LINE EVENTS
-  // ==========================================================================
-  always_comb begin
-    event_d        = '0;
-    event_d.kind   = LINE_FILL;
-    event_d.state  = MESI_I;
-    event_d.set    = lp1_q.set;
-    event_d.line   = lp1_q.line;
-    event_d.mshr   = lp1_q.mshr;
-    unique case (lp1_q.op)
-      LP_FILL: begin
-        event_d.valid      = 1'b1;
-        event_d.way        = lp1_q.way;
-        event_d.state      = lp1_q.err ? MESI_I : lp1_fill_state;
-        event_d.mshr_valid = 1'b1;
-        event_d.err        = lp1_q.err;
-      end
-      LP_UPGRADE: begin
-        event_d.valid      = fill_done;
-        event_d.way        = lp1_hit_way;
-        event_d.state      = MESI_E;
-        event_d.mshr_valid = 1'b1;
-      end
-      LP_OWN: begin
-        event_d.valid      = lp1_hit && (lp1_hit_state inside {MESI_E, MESI_M});
-        event_d.way        = lp1_hit_way;
-        event_d.state      = lp1_hit_state;
-      end
-      default: begin
-        event_d.valid      = 1'b0;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q       <= '0;
-      event_q.kind  <= LINE_FILL;
-      event_q.state <= MESI_I;
-    end else begin
-      event_q <= event_d;
-    end
-  end
+  enc_dcu_line u_line (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .walk_active_i      (walk_active_q),
+    .walk_done_i        (walk_done),
+    .state_i            (state_q),
+    .plru_i             (plru_q),
+    .tag_rdata_i        (tag_rdata[0]),
+    .bank_rdata_i       (bank_rdata),
+    .tag_wdata_o        (tag_wdata),
+    .fill_req_i         (fill_req),
+    .fill_id_i          (fill_id),
+    .fill_line_i        (fill_line),
+    .fill_kind_i        (fill_kind),
+    .fill_err_i         (fill_err),
+    .fill_shared_i      (fill_shared),
+    .fill_dirty_i       (fill_dirty),
+    .snoop_take_i       (lp0_take_snoop),
+    .snoop_line_i       (snoop_line),
+    .own_i              (lsu_dcu_own_i),
+    .own_ready_o        (dcu_lsu_own_ready_o),
+    .atomic_i           (lsu_dcu_atomic_i),
+    .iline_i            (ifu_dcu_iline_i),
+    .iline_ready_o      (dcu_ifu_iline_ready_o),
+    .iline_o            (dcu_ifu_iline_o),
+    .lp0_o              (lp0),
+    .lp1_o              (lp1_q),
+    .lp_idle_o          (lp_idle),
+    .lp0_take_fill_o    (lp0_take_fill),
+    .lp0_bank_use_o     (lp0_bank_use),
+    .lp1_bank_use_o     (lp1_bank_use),
+    .lp1_fill_o         (lp1_fill),
+    .lp1_fill_state_o   (lp1_fill_state),
+    .lp1_hit_o          (lp1_hit),
+    .lp1_hit_way_o      (lp1_hit_way),
+    .lp1_hit_state_o    (lp1_hit_state),
+    .lp1_read_line_o    (lp1_read_line),
+    .lp1_evict_o        (lp1_evict),
+    .lock_valid_i       (lock_valid),
+    .lock_set_i         (lock_set),
+    .lock_way_i         (lock_way),
+    .atomic_need_line_i (atomic_need_line),
+    .snoop_state_we_i   (snoop_state_we),
+    .snoop_state_i      (snoop_state),
+    .snoop_bank_read_i  (snoop_bank_read),
+    .drain_fire_i       (drain_fire),
+    .drain_set_i        (drain_set),
+    .drain_way_i        (lsu_dcu_drain_i.way),
+    .mshr_valid_i       (mshr_valid),
+    .mshr_line_i        (mshr_line),
+    .alloc_free_i       (alloc_free),
+    .alloc_id_i         (alloc_id),
+    .alloc_valid_o      (alloc_valid),
+    .alloc_line_o       (alloc_line),
+    .alloc_kind_o       (alloc_kind),
+    .miss_i             (lsu_dcu_miss_i),
+    .a3_stale_i         (a3_stale),
+    .a3_shared_i        (a3_shared),
+    .miss_o             (dcu_lsu_miss_o),
+    .fill_done_o        (fill_done),
+    .fill_reissue_o     (fill_reissue),
+    .iline_busy_i       (iline_busy),
+    .iline_miss_o       (iline_miss),
+    .iline_send_o       (iline_send),
+    .iline_bus_resp_i   (iline_bus_resp),
+    .evb_free_i         (evb_free),
+    .evb_push_o         (evb_push),
+    .victim_line_o      (victim_line),
+    .victim_data_o      (victim_data),
+    .event_o            (event_q),
+    .wb_error_i         (wb_error),
+    .wb_error_line_i    (wb_error_line),
+    .bus_err_o          (dcu_gct_bus_err_o)
+  );
 
   assign dcu_lsu_event_o = event_q;
 
   // ==========================================================================
-  // I-CACHE HIT SENDER
+  // ARRAYS AND STORE DRAIN
   // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iline_capture_q <= 1'b0;
-      iline_send_q    <= 1'b0;
-      iline_beat_q    <= '0;
-      iline_buf_q     <= 1'b0;
-    end else begin
-      iline_capture_q <= (lp1_q.op == LP_ILINE) && lp1_hit;
-      if (lp1_q.op == LP_ILINE) begin
-        iline_buf_q <= lp1_q.buf_id;
-      end
-      if (iline_capture_q) begin
-        iline_send_q <= 1'b1;
-        iline_beat_q <= '0;
-      end else if (iline_send_q) begin
-        iline_beat_q <= iline_beat_q + 1'b1;
-        if (iline_beat_q == BEAT_W'(LINE_BEATS - 1)) begin
-          iline_send_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iline_capture_q) begin
-      iline_data_q <= victim_data;
-    end
-  end
-
   always_comb begin
-    if (iline_send_q) begin
-      dcu_ifu_iline_o        = '0;
-      dcu_ifu_iline_o.valid  = 1'b1;
-      dcu_ifu_iline_o.buf_id = iline_buf_q;
-      dcu_ifu_iline_o.beat   = iline_beat_q;
-      dcu_ifu_iline_o.data   = iline_data_q[iline_beat_q*AXI_DATA_W +: AXI_DATA_W];
-      dcu_ifu_iline_o.last   = (iline_beat_q == BEAT_W'(LINE_BEATS - 1));
-    end else begin
-      dcu_ifu_iline_o = iline_bus_resp;
-    end
-  end
-
-  // ==========================================================================
-  // LOAD PIPES A0: SET PREDICTION AND ARRAY GRANTS
-  // ==========================================================================
-  logic [DC_BANKS-1:0] load_bank_use;
-
-  always_comb begin
-    load_bank_use = '0;
     for (int p = 0; p < PIPES; p++) begin
       a0_pred_way[p] = setpred_q[lsu_dcu_req_i[p].hash];
-
-      a0_tag_grant[p] = walk_done && !lp1_tag_write && !(p == 0 && lp0.op != LP_NONE);
-
-      a0_bank_grant[p] = lsu_dcu_req_i[p].sta
-                         || (!lp0_bank_use && !lp1_bank_use
-                             && !load_bank_use[lsu_dcu_req_i[p].bank]
-                             && !(lsu_dcu_drain_i.valid && lsu_dcu_drain_i.urgent
-                                  && drain_guard && drain_owned
-                                  && drain_bank == lsu_dcu_req_i[p].bank));
-
-      if (lsu_dcu_req_i[p].valid && !lsu_dcu_req_i[p].sta && a0_bank_grant[p]
-          && a0_tag_grant[p]) begin
-        load_bank_use[lsu_dcu_req_i[p].bank] = 1'b1;
-      end
     end
   end
 
-  // ==========================================================================
-  // STORE DRAIN
-  // ==========================================================================
-  assign drain_set  = lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W];
-  assign drain_bank = lsu_dcu_drain_i.paddr[3 +: DC_BANK_W];
-
-  // The line pipe owns a way from its LP0 read until the LSU has seen its
-  // event, so a drain to that way waits.
-  assign drain_guard = !((lp0.op == LP_FILL && lp0.set == drain_set
-                          && lp0.way == lsu_dcu_drain_i.way)
-                      || (lp1_q.op == LP_FILL && lp1_q.set == drain_set
-                          && lp1_q.way == lsu_dcu_drain_i.way)
-                      || (event_q.valid && event_q.set == drain_set
-                          && event_q.way == lsu_dcu_drain_i.way));
-
+  assign drain_set   = lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W];
   assign drain_owned = state_q[drain_set][lsu_dcu_drain_i.way] inside {MESI_E, MESI_M};
 
-  assign drain_bank_free = !lp0_bank_use && !lp1_bank_use
-                           && (lsu_dcu_drain_i.urgent || !load_bank_use[drain_bank]);
-
-  assign dcu_lsu_drain_ready_o = walk_done && lsu_dcu_drain_i.valid && drain_bank_free
-                                 && drain_guard && drain_owned;
-  assign drain_fire            = dcu_lsu_drain_ready_o;
-
-  // ==========================================================================
-  // ARRAY PORTS
-  // ==========================================================================
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      tag_req[p]  = 1'b0;
-      tag_we[p]   = 1'b0;
-      tag_addr[p] = lsu_dcu_req_i[p].set;
-      if (walk_active_q) begin
-        tag_req[p]  = 1'b1;
-        tag_we[p]   = 1'b1;
-        tag_addr[p] = walk_set_q;
-      end else if (lp1_tag_write) begin
-        tag_req[p]  = 1'b1;
-        tag_we[p]   = 1'b1;
-        tag_addr[p] = lp1_q.set;
-      end else if (p == 0 && lp0.op != LP_NONE) begin
-        tag_req[p]  = 1'b1;
-        tag_addr[p] = lp0.set;
-      end else if (lsu_dcu_req_i[p].valid) begin
-        tag_req[p]  = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < DC_BANKS; b++) begin
-      bank_req[b]   = 1'b0;
-      bank_we[b]    = 1'b0;
-      bank_row[b]   = '0;
-      bank_mask[b]  = '1;
-      bank_wdata[b] = fill_data[b*XLEN +: XLEN];
-      if (lp1_fill) begin
-        bank_req[b] = 1'b1;
-        bank_we[b]  = 1'b1;
-        bank_row[b] = {lp1_q.set, lp1_q.way};
-      end else if (lp1_q.op == LP_ILINE) begin
-        bank_req[b] = lp1_hit;
-        bank_row[b] = {lp1_q.set, lp1_hit_way};
-      end else if (lp1_q.op == LP_ATOMIC) begin
-        bank_req[b]   = (atomic_bank_read || atomic_bank_write) && atomic_bank == DC_BANK_W'(b);
-        bank_we[b]    = atomic_bank_write;
-        bank_row[b]   = atomic_row;
-        bank_mask[b]  = atomic_mask;
-        bank_wdata[b] = atomic_wdata;
-      end else if (lp0_bank_use) begin
-        bank_req[b] = fill_victim_dirty;
-        bank_row[b] = {lp0.set, lp0.way};
-      end else if (drain_fire && drain_bank == DC_BANK_W'(b)
-                   && (lsu_dcu_drain_i.urgent || !load_bank_use[b])) begin
-        bank_req[b]   = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_row[b]   = {drain_set, lsu_dcu_drain_i.way};
-        bank_mask[b]  = lsu_dcu_drain_i.mask;
-        bank_wdata[b] = lsu_dcu_drain_i.data;
-      end else begin
-        for (int p = PIPES - 1; p >= 0; p--) begin
-          if (lsu_dcu_req_i[p].valid && !lsu_dcu_req_i[p].sta && a0_bank_grant[p]
-              && a0_tag_grant[p] && lsu_dcu_req_i[p].bank == DC_BANK_W'(b)) begin
-            bank_req[b] = 1'b1;
-            bank_row[b] = {lsu_dcu_req_i[p].set, a0_pred_way[p]};
-          end
-        end
-      end
-    end
-  end
-
-  enc_dcu_data u_data (
-    .clk_i        (clk_i),
-    .bank_req_i   (bank_req),
-    .bank_we_i    (bank_we),
-    .bank_row_i   (bank_row),
-    .bank_mask_i  (bank_mask),
-    .bank_wdata_i (bank_wdata),
-    .bank_rdata_o (bank_rdata)
+  enc_dcu_array u_array (
+    .clk_i           (clk_i),
+    .walk_active_i   (walk_active_q),
+    .walk_set_i      (walk_set_q),
+    .req_i           (lsu_dcu_req_i),
+    .pred_way_i      (a0_pred_way),
+    .tag_grant_o     (a0_tag_grant),
+    .bank_grant_o    (a0_bank_grant),
+    .lp0_i           (lp0),
+    .lp0_bank_use_i  (lp0_bank_use),
+    .lp1_i           (lp1_q),
+    .lp1_bank_use_i  (lp1_bank_use),
+    .lp1_fill_i      (lp1_fill),
+    .lp1_read_line_i (lp1_read_line),
+    .lp1_hit_way_i   (lp1_hit_way),
+    .tag_wdata_i     (tag_wdata),
+    .fill_data_i     (fill_data),
+    .event_i         (event_q),
+    .atomic_read_i   (atomic_bank_read),
+    .atomic_write_i  (atomic_bank_write),
+    .atomic_row_i    (atomic_row),
+    .atomic_bank_i   (atomic_bank),
+    .atomic_mask_i   (atomic_mask),
+    .atomic_wdata_i  (atomic_wdata),
+    .drain_i         (lsu_dcu_drain_i),
+    .drain_owned_i   (drain_owned),
+    .drain_fire_o    (drain_fire),
+    .tag_we_o        (tag_we),
+    .tag_addr_o      (tag_addr),
+    .tag_rdata_o     (tag_rdata),
+    .bank_rdata_o    (bank_rdata)
   );
 
-  for (genvar p = 0; p < PIPES; p++) begin : g_tag_copy
-    enc_ram_1p #(
-      .DEPTH (DC_SETS),
-      .WIDTH (TAG_ROW_W)
-    ) u_tags (
-      .clk_i   (clk_i),
-      .req_i   (tag_req[p]),
-      .we_i    (tag_we[p]),
-      .addr_i  (tag_addr[p]),
-      .wdata_i (tag_wdata),
-      .rdata_o (tag_rdata[p])
-    );
-  end
+  assign dcu_lsu_drain_ready_o = drain_fire;
 
   // ==========================================================================
   // LOAD PIPES A1 TO A3
@@ -694,7 +390,7 @@ module enc_dcu
       .tag_rdata_i     (tag_rdata[p]),
       .bank_rdata_i    (bank_rdata),
       .state_i         (state_q),
-      .tag_write_i     (lp1_tag_write),
+      .tag_write_i     (lp1_fill),
       .tag_write_set_i (lp1_q.set),
       .tag_i           (lsu_dcu_tag_i[p]),
       .resp_o          (dcu_lsu_resp_o[p]),
@@ -705,64 +401,6 @@ module enc_dcu
       .a3_stale_o      (a3_stale[p]),
       .a3_shared_o     (a3_shared[p])
     );
-  end
-
-  // ==========================================================================
-  // MISS REQUESTS (A3)
-  // ==========================================================================
-  // One MSHR is allocated a cycle: LP1 ownership first, then pipe 0, then
-  // pipe 1. A later request to the line allocated in the same cycle joins it.
-  always_comb begin
-    logic       taken;
-    line_addr_t taken_line;
-
-    alloc_valid = own_alloc;
-    alloc_line  = lp1_q.line;
-    alloc_kind  = (lp1_hit && lp1_hit_state == MESI_S) ? MISS_UPGRADE : MISS_UNIQUE;
-    taken       = own_alloc;
-    taken_line  = lp1_q.line;
-
-    for (int p = 0; p < PIPES; p++) begin
-      line_addr_t line;
-      logic       joins;
-      logic [MSHR_ID_W-1:0] join_id;
-
-      line    = lsu_dcu_miss_i[p].paddr[PADDR_W-1:LINE_OFF_W];
-      joins    = 1'b0;
-      join_id = '0;
-      for (int i = 0; i < NUM_MSHR; i++) begin
-        if (mshr_valid[i] && mshr_line[i] == line) begin
-          joins    = 1'b1;
-          join_id = MSHR_ID_W'(i);
-        end
-      end
-      if (taken && taken_line == line) begin
-        joins    = 1'b1;
-        join_id = alloc_id;
-      end
-
-      dcu_lsu_miss_o[p].ack  = 1'b0;
-      dcu_lsu_miss_o[p].mshr = join_id;
-      if (lsu_dcu_miss_i[p].valid && walk_done && !a3_stale[p]) begin
-        if (joins) begin
-          dcu_lsu_miss_o[p].ack = 1'b1;
-        end else if (!taken && alloc_free) begin
-          dcu_lsu_miss_o[p].ack  = 1'b1;
-          dcu_lsu_miss_o[p].mshr = alloc_id;
-          taken       = 1'b1;
-          taken_line  = line;
-          alloc_valid = 1'b1;
-          alloc_line  = line;
-          if (!lsu_dcu_miss_i[p].own) begin
-            alloc_kind = MISS_READ;
-          end else if (a3_shared[p]) begin
-            alloc_kind = MISS_UPGRADE;
-          end else begin
-            alloc_kind = MISS_UNIQUE;
-          end
-        end
-      end
-    end
   end
 
   // ==========================================================================
@@ -800,6 +438,9 @@ module enc_dcu
       if (atomic_bank_write) begin
         state_q[lp1_q.set][lp1_hit_way] <= MESI_M;
       end
+      if (snoop_state_we) begin
+        state_q[lp1_q.set][lp1_hit_way] <= snoop_state;
+      end
     end
   end
 
@@ -816,6 +457,7 @@ module enc_dcu
     .alloc_free_o      (alloc_free),
     .alloc_id_o        (alloc_id),
     .entry_valid_o     (mshr_valid),
+    .entry_arrived_o   (mshr_arrived),
     .entry_line_o      (mshr_line),
     .fill_req_o        (fill_req),
     .fill_id_o         (fill_id),
@@ -836,7 +478,7 @@ module enc_dcu
     .iline_miss_buf_i  (lp1_q.buf_id),
     .iline_miss_line_i (lp1_q.line),
     .iline_busy_o      (iline_busy),
-    .iline_hold_i      (iline_send_q),
+    .iline_hold_i      (iline_send),
     .iline_resp_o      (iline_bus_resp),
     .io_read_i         (io_read),
     .io_addr_i         (io_addr),
@@ -862,42 +504,92 @@ module enc_dcu
   );
 
   enc_dcu_evict u_evict (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .walk_done_i   (walk_done),
-    .push_i        (evb_push),
-    .push_line_i   (victim_line),
-    .push_data_i   (victim_data),
-    .free_o        (evb_free),
-    .entry_valid_o (evb_valid),
-    .entry_line_o  (evb_line),
-    .wb_error_o    (wb_error),
-    .io_write_i    (io_write),
-    .io_addr_i     (io_addr),
-    .io_size_i     (io_size),
-    .io_wdata_i    (io_wdata),
-    .io_wstrb_i    (io_wstrb),
-    .io_b_valid_o  (io_b_valid),
-    .io_b_err_o    (io_b_err),
-    .axi_awvalid_o (axi_awvalid_o),
-    .axi_awready_i (axi_awready_i),
-    .axi_awid_o    (axi_awid_o),
-    .axi_awaddr_o  (axi_awaddr_o),
-    .axi_awlen_o   (axi_awlen_o),
-    .axi_awsize_o  (axi_awsize_o),
-    .axi_awcache_o (axi_awcache_o),
-    .axi_awsnoop_o (axi_awsnoop_o),
-    .axi_awdomain_o (axi_awdomain_o),
-    .axi_wvalid_o  (axi_wvalid_o),
-    .axi_wready_i  (axi_wready_i),
-    .axi_wdata_o   (axi_wdata_o),
-    .axi_wstrb_o   (axi_wstrb_o),
-    .axi_wlast_o   (axi_wlast_o),
-    .axi_bvalid_i  (axi_bvalid_i),
-    .axi_bready_o  (axi_bready_o),
-    .axi_bid_i     (axi_bid_i),
-    .axi_bresp_i   (axi_bresp_i),
-    .axi_wack_o    (axi_wack_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .walk_done_i     (walk_done),
+    .push_i          (evb_push),
+    .push_line_i     (victim_line),
+    .push_data_i     (victim_data),
+    .free_o          (evb_free),
+    .entry_valid_o   (evb_valid),
+    .entry_live_o    (evb_live),
+    .entry_line_o    (evb_line),
+    .kill_i          (snoop_evb_kill),
+    .kill_idx_i      (snoop_evb_idx),
+    .read_idx_i      (snoop_evb_read_idx),
+    .read_data_o     (evb_rdata),
+    .wb_error_o      (wb_error),
+    .wb_error_line_o (wb_error_line),
+    .io_write_i      (io_write),
+    .io_addr_i       (io_addr),
+    .io_size_i       (io_size),
+    .io_wdata_i      (io_wdata),
+    .io_wstrb_i      (io_wstrb),
+    .io_b_valid_o    (io_b_valid),
+    .io_b_err_o      (io_b_err),
+    .axi_awvalid_o   (axi_awvalid_o),
+    .axi_awready_i   (axi_awready_i),
+    .axi_awid_o      (axi_awid_o),
+    .axi_awaddr_o    (axi_awaddr_o),
+    .axi_awlen_o     (axi_awlen_o),
+    .axi_awsize_o    (axi_awsize_o),
+    .axi_awcache_o   (axi_awcache_o),
+    .axi_awsnoop_o   (axi_awsnoop_o),
+    .axi_awdomain_o  (axi_awdomain_o),
+    .axi_wvalid_o    (axi_wvalid_o),
+    .axi_wready_i    (axi_wready_i),
+    .axi_wdata_o     (axi_wdata_o),
+    .axi_wstrb_o     (axi_wstrb_o),
+    .axi_wlast_o     (axi_wlast_o),
+    .axi_bvalid_i    (axi_bvalid_i),
+    .axi_bready_o    (axi_bready_o),
+    .axi_bid_i       (axi_bid_i),
+    .axi_bresp_i     (axi_bresp_i),
+    .axi_wack_o      (axi_wack_o)
+  );
+
+  // ==========================================================================
+  // SNOOPS
+  // ==========================================================================
+  enc_dcu_snoop u_snoop (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .walk_done_i     (walk_done),
+    .ace_acvalid_i   (ace_acvalid_i),
+    .ace_acready_o   (ace_acready_o),
+    .ace_acaddr_i    (ace_acaddr_i),
+    .ace_acsnoop_i   (ace_acsnoop_i),
+    .ace_crvalid_o   (ace_crvalid_o),
+    .ace_crready_i   (ace_crready_i),
+    .ace_crresp_o    (ace_crresp_o),
+    .ace_cdvalid_o   (ace_cdvalid_o),
+    .ace_cdready_i   (ace_cdready_i),
+    .ace_cddata_o    (ace_cddata_o),
+    .ace_cdlast_o    (ace_cdlast_o),
+    .mshr_valid_i    (mshr_valid),
+    .mshr_arrived_i  (mshr_arrived),
+    .mshr_line_i     (mshr_line),
+    .reserved_i      (reserved),
+    .reserved_line_i (reserved_line),
+    .lock_i          (lock_valid),
+    .lock_line_i     (lock_line),
+    .lp_idle_i       (lp_idle),
+    .take_o          (lp0_take_snoop),
+    .line_o          (snoop_line),
+    .lp1_snoop_i     (lp1_q.op == LP_SNOOP),
+    .hit_i           (lp1_hit),
+    .hit_state_i     (lp1_hit_state),
+    .evb_valid_i     (evb_valid),
+    .evb_live_i      (evb_live),
+    .evb_line_i      (evb_line),
+    .state_we_o      (snoop_state_we),
+    .state_o         (snoop_state),
+    .bank_read_o     (snoop_bank_read),
+    .evb_kill_o      (snoop_evb_kill),
+    .evb_idx_o       (snoop_evb_idx),
+    .evb_read_idx_o  (snoop_evb_read_idx),
+    .bank_rdata_i    (bank_rdata),
+    .evb_rdata_i     (evb_rdata)
   );
 
   // ==========================================================================
@@ -924,9 +616,14 @@ module enc_dcu
     .lock_valid_o    (lock_valid),
     .lock_set_o      (lock_set),
     .lock_way_o      (lock_way),
-    .evict_i         (lp1_fill && state_q[lp1_q.set][lp1_q.way] != MESI_I),
+    .lock_line_o     (lock_line),
+    .reserved_o      (reserved),
+    .reserved_line_o (reserved_line),
+    .snoop_take_i    (snoop_state_we && (snoop_state inside {MESI_S, MESI_I})),
+    .snoop_line_i    (lp1_q.line),
+    .evict_i         (lp1_evict),
     .evict_line_i    (victim_line),
-    .fill_err_i      (event_d.valid && event_d.err),
+    .fill_err_i      ((lp1_q.op == LP_FILL) && lp1_q.err),
     .fill_err_line_i (lp1_q.line)
   );
 
@@ -965,23 +662,8 @@ module enc_dcu
   assign axi_awprot_o   = 3'b000;
   assign axi_awbar_o    = BAR_NORMAL;
 
-  // ==========================================================================
-  // CHANNELS NOT BUILT YET
-  // ==========================================================================
-  // Snoops are not answered yet: ACREADY stays low, so the L2 must not snoop
-  // this core.
-  assign ace_acready_o          = 1'b0;
-  assign ace_crvalid_o          = 1'b0;
-  assign ace_crresp_o           = '0;
-  assign ace_cdvalid_o          = 1'b0;
-  assign ace_cddata_o           = '0;
-  assign ace_cdlast_o           = 1'b0;
-
-  // The snoop inputs are read once the snoop path is built. The write-back
-  // error waits for a port to the error record.
-  logic unused_inputs;
-  assign unused_inputs = ^{ace_acvalid_i, ace_acaddr_i,
-                           ace_acsnoop_i, ace_acprot_i, ace_crready_i, ace_cdready_i,
-                           wb_error};
+  // Snoops carry no protection check, so ACPROT is not used
+  logic unused_acprot;
+  assign unused_acprot = ^ace_acprot_i;
 
 endmodule
