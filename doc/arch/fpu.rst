@@ -383,9 +383,18 @@ of 40 dependent FMAs issued ``LAT_FMA`` apart, 3,000 cycles of mixed FMA,
 short, store-data and divide ops under the ISU's slot rules (which delays
 about a hundred store finishes), the divider latencies of the table above, a
 flushed FMA in E2 and a flushed square root mid-recurrence, a killed and a
-flushed short op, and a reset with an op in flight. It passed on seeds 1 to 3.
+flushed short op, and a reset with an op in flight. It passed on seeds 1 to 3
+in the simulator and on its default seed when built with Verilator
+(``--binary --timing --assert``).
 
-The top-level FP program and the random programs gen_1 to gen_24 pass
+Ten faults planted by hand in a copy of the RTL were all caught: round to
+nearest ignoring the tie rule, tininess before rounding, no borrow for lost
+addend bits, a wrong 3d term in the divide loop, no late-finish buffer, no
+correction of the integer leading-zero count, a divider that ignores its
+write slot (caught by an assertion), no RF bypass, DZ on infinity over zero,
+and no check of a reserved frm.
+
+The top-level FP program and the random programs gen_1 to gen_64 pass
 against Spike in grouped and scalar dispatch. The random generator's FP
 stream builds dependent chains of arithmetic, FMA, divides, square roots and
 conversions in both precisions, through integer registers and back, with
