@@ -233,6 +233,11 @@ class FpStream(Stream):
         move = "fmv.x.d" if suffix == "d" else "fmv.x.w"
         p.emit(f"{move} {self.register()}, {current}")
         p.emit(f"frflags {self.register()}")
+        if self.rng.random() < 0.1:
+            # A reserved frm makes a dynamic-rounding op illegal, and the handler steps over it
+            p.emit(f"csrwi frm, {self.rng.randint(5, 7)}")
+            p.emit(f"fadd.{suffix} {self.fp_register()}, {current}, {current}")
+            p.emit(f"csrwi frm, {self.rng.randint(0, 4)}")
 
 
 class TrapStream(Stream):
