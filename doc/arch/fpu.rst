@@ -398,4 +398,5 @@ The top-level FP program and the random programs gen_1 to gen_64 pass
 against Spike in grouped and scalar dispatch. The random generator's FP
 stream builds dependent chains of arithmetic, FMA, divides, square roots and
 conversions in both precisions, through integer registers and back, with
-static rounding modes, the dynamic mode and frm writes.
+static rounding modes, the dynamic mode and frm writes. Now and then it sets
+a reserved frm before a dynamic-rounding op, which must trap.
