@@ -10,6 +10,7 @@ module tb_fpu;
   // Issue to dependent issue of a divide or square root on normal operands
   localparam int unsigned DIV_LATENCY_D = 33;
   localparam int unsigned DIV_LATENCY_S = 19;
+  localparam int unsigned DIV_LATENCY_SPECIAL = 4;
 
   typedef struct packed {
     logic [7:0]  marker;
@@ -84,7 +85,7 @@ module tb_fpu;
     int    vector;
   } fp_check_t;
 
-  // x / x and the square root of x, for x = 2.25
+  // x / x and the square root of x, for x = 2.25, and a root of zero
   typedef struct {
     string     name;
     fp_op_e    op;
@@ -94,7 +95,7 @@ module tb_fpu;
     int        latency;
   } divider_case_t;
 
-  divider_case_t divider_cases[4];
+  divider_case_t divider_cases[5];
 
   initial begin
     divider_cases[0] = '{
@@ -129,6 +130,7 @@ module tb_fpu;
         64'hFFFF_FFFF_3FC0_0000,
         DIV_LATENCY_S
     };
+    divider_cases[4] = '{"FSQRT.D of zero", FP_FSQRT, SIZE_D, 64'h0, 64'h0, DIV_LATENCY_SPECIAL};
   end
 
   expect_t                expected                                              [$];
