@@ -1,16 +1,19 @@
 Branch prediction unit (enc_bpu)
 ================================
 
-The BPU runs ahead of fetch. It searches one 32-byte block a cycle in the
-BTB and writes one fetch target queue (FTQ) entry per search, covering
+The BPU runs ahead of fetch. It searches one 32-byte block a cycle and
+writes one fetch target queue (FTQ) entry per search, covering
 ``[start_pc, end_pc)`` and naming the predicted-taken branch that ends the
-block, if any. The IFU takes entries from the FTQ head over a valid/ready
-handshake. A search reports the first two branches at or after the search
-address. If the first is predicted not taken, the second is predicted in
-the same search, so one access can carry a not-taken branch and the next
-branch. A taken prediction restarts the search at its target in the cycle
-after B2, which gives one taken branch every third cycle in a run of taken
-branches. Searches that are not redirected go out back to back.
+block, if any. A search reads a BTB set and one entry of the tagged pattern
+history table (PHT), and the return stack gives the target of a return. The
+IFU takes entries from the FTQ head over a valid/ready handshake.
+
+A search reports the first two branches at or after the search address. If
+the first is a conditional branch predicted not taken, the second is
+predicted in the same search, so one access can carry a not-taken branch and
+the next branch. A taken prediction restarts the search at its target in the
+cycle after B2, which gives one taken branch every third cycle in a run of
+taken branches. Searches that are not redirected go out back to back.
 
 Pipeline
 --------
@@ -25,13 +28,15 @@ Pipeline
        four BTB ways. A search only goes out when the FTQ entries already
        held plus those in B1 and B2 leave room for it.
    * - B1
-     - Tag and slot compare in all ways, rank the hits by slot, pick the
-       first two, direction from the 2-bit counter, choose the predicted
-       branch and its target.
+     - Tag and slot compare in all ways, rank the hits by slot and keep the
+       first two. Block history and PHT read. The target of each of the two
+       branches is chosen here (BTB target, or the return-stack top for a
+       return).
    * - B2
-     - Build the FTQ entry and its metadata, update the speculative
-       global history, write the FTQ. A taken entry sends B0 to its target
-       in the next cycle and kills the searches behind it.
+     - PHT compare and direction of both branches, choice of the predicted
+       branch, FTQ entry and metadata, history and return-stack update, FTQ
+       write. A taken entry sends B0 to its target in the next cycle and
+       kills the searches behind it.
 
 An empty FTQ passes the B2 entry straight to the IFU. After a redirect in
 cycle 1, the search goes out in cycle 1 and the first entry is offered to
@@ -46,22 +51,31 @@ Structures
 
    * - Structure
      - Size
-     - Notes
+     - Built as
    * - BTB
      - 1,024 sets x 4 ways of 64 bits
-     - one one-port RAM wrapper per way (1,024 x 64), not reset
+     - one one-port RAM wrapper per way (1,024 x 64), macros
+   * - PHT
+     - 1,024 entries of 15 bits
+     - 1R1W RAM wrapper (1,024 x 15), macros
+   * - Return stack
+     - 16 entries of a 64-bit address and a 4-bit link
+     - flops
    * - FTQ
      - 16 entries of ``ftq_entry_t``
      - flops, head and tail pointers, flushed by every redirect
    * - Update queue
      - 4 entries
-     - trains and decode installs waiting for the BTB
+     - flops, trains and decode installs waiting for the BTB
    * - Write buffer
      - 2 entries
-     - modified BTB rows waiting for a write slot
+     - flops, modified BTB rows waiting for a write slot
    * - Global history
      - 16 bits speculative, 16 bits committed
      - flops
+
+BTB
+---
 
 A BTB way holds one branch:
 
@@ -75,14 +89,17 @@ A BTB way holds one branch:
      - 1
      - the way holds a branch
    * - tag
-     - 23
-     - pc[37:15]
+     - 22
+     - pc[36:15]
    * - slot
      - 4
      - halfword of the branch in its block, pc[4:1]
    * - kind
      - 3
      - ``br_kind_e``
+   * - rvc
+     - 1
+     - the branch is a 2-byte instruction
    * - ctr
      - 2
      - direction counter, used for conditional branches
@@ -90,24 +107,119 @@ A BTB way holds one branch:
      - 31
      - target[31:1]. The upper bits are taken from the search address.
 
-The set index is pc[14:5]. Conditional branches are taken when ``ctr[1]``
-is set, and every other kind is always taken.
+The set index is pc[14:5]. Every kind but a conditional branch is always
+taken. A return takes its target from the return stack, and the other kinds
+from the BTB.
+
+Global history
+--------------
+
+The history is a 16-bit shift register of conditional-branch directions,
+newest in bit 0. Only branches that a search reports are shifted in. When a
+search's entry is written in B2, the history takes:
+
+* a 0 for the first branch if it is conditional, predicted not taken and the
+  search goes on to a second branch;
+* then the direction of the predicted branch (the second one in that case)
+  if it is conditional.
+
+The *block history* of a search is the history after every older search,
+before any branch of its own block. B1 forms it from the speculative history
+and the search in B2: when that search is not taken, it adds one 0 for each
+conditional branch it reported (the B1 search is killed when B2 is taken).
+The block history indexes the PHT and goes into the FTQ entry's metadata.
+
+Pattern history table
+---------------------
+
+The PHT is direct mapped. With ``pc`` the search address (or the branch's
+pc at training) and ``h`` the block history:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Value
+   * - index
+     - pc[14:5] ^ h[9:0]
+   * - tag
+     - pc[22:15] ^ h[15:8]
+
+An entry holds valid (1), tag (8), slot (4) and a 2-bit counter. It hits a
+conditional branch of the search when it is valid, its tag equals the tag of
+the search and its slot equals the branch's pc[4:1]. A hit gives the branch
+its direction from ``ctr[1]`` instead of the BTB counter. At most one of the
+two branches of a search can hit, because an entry names one slot.
+
+The PHT is trained by every conditional branch that completes, in the cycle
+after its train arrives. The metadata gives the block history and what the
+read found (``pht_hit``, ``pht_slot``, ``pht_ctr``); the branch hit if
+``pht_hit`` is set and ``pht_slot`` equals its pc[4:1].
+
+* A branch that hit moves its counter one step towards its outcome,
+  saturating at 0 and 3, starting from ``pht_ctr``. The entry is written
+  only when the counter changes.
+* A mispredicted branch that did not hit replaces the entry at its index
+  with its own tag and slot and a weak counter (2 if taken, 1 if not).
+* A correctly predicted branch that did not hit writes nothing.
+
+A read and a write of one entry in the same cycle return the old entry.
+
+Return stack
+------------
+
+The return stack is a linked stack in 16 entries. Each entry holds a return
+address and the index of the entry below it. Two 4-bit pointers describe it:
+``top`` (the entry a return pops) and ``alloc`` (the next entry a call
+writes).
+
+* A push writes the address and ``prev = top`` into entry ``alloc``, sets
+  ``top = alloc`` and increments ``alloc``.
+* A pop sets ``top`` to the popped entry's ``prev``.
+
+A pop does not free its entry, so entries that a wrong path popped are
+still intact when a redirect goes back to them. Only a run of 16 pushes
+after a checkpoint reuses an entry that the checkpoint can still reach.
+
+When B2 writes an entry whose predicted-taken branch is a call, the return
+address ``br_pc + 2`` or ``br_pc + 4`` (from the BTB's rvc bit) is pushed.
+A predicted return pops, and B1 took its target from entry ``top``. The
+stack only changes in B2 for a taken entry, which kills B1, so the B1 read
+always sees the state the B2 update will start from.
+
+Every FTQ entry carries a checkpoint of the stack as it stood before its
+block: ``ras_ptr`` (top), ``ras_alloc`` and ``ras_top`` (the address in
+entry ``top``).
 
 FTQ entries
 -----------
 
 A block without a taken branch ends at the next 32-byte boundary and its
-``target`` is that boundary. A taken block ends four bytes past the branch.
-The BTB keeps no instruction length, because neither the training port nor
-the decode redirect carries one, so the IFU finds the real end of the branch
-from the fetched bytes. ``br_pc``, ``br_kind`` and the metadata describe
-the predicted branch. When nothing is taken they describe the last branch
-the search reported, and ``br_kind`` is ``BRK_NONE`` when it found none.
+``target`` is that boundary. A taken block ends right after the branch, at
+``br_pc + 2`` for a 2-byte branch and ``br_pc + 4`` otherwise.
+``br_pc``, ``br_kind`` and the branch metadata describe the predicted
+branch. When nothing is taken they describe the last branch the search
+reported, and ``br_kind`` is ``BRK_NONE`` when it found none.
 
-The metadata carries the global history as it stood before the predicted
-branch, including a not-taken first branch of the same block, and the BTB
-hit, way and counter of that branch. The PHT, CTB, surprise-table and
-return-stack fields are zero.
+.. list-table::
+   :header-rows: 1
+
+   * - Metadata field
+     - Value
+   * - ``ghist``
+     - block history
+   * - ``cond_first``, ``cond_first_slot``
+     - the first reported branch is conditional and was predicted not
+       taken, so the search went on to a second branch; its pc[4:1]
+   * - ``btb_hit``, ``btb_way``, ``btb_ctr``
+     - the described branch's BTB way and counter
+   * - ``pht_hit``, ``pht_slot``, ``pht_ctr``
+     - the PHT entry read for the block: valid and tag match, its slot and
+       counter
+   * - ``ras_ptr``, ``ras_alloc``, ``ras_top``
+     - return-stack checkpoint before the block
+   * - ``ctb_hit``, ``sdt_taken``
+     - zero
 
 Redirects
 ---------
@@ -116,38 +228,58 @@ A GCT flush, an FXU mispredict and an IDU decode redirect each flush the
 FTQ and the B1 and B2 stages and start a search at the new address in the
 same cycle. The GCT flush wins over the mispredict, which wins over the
 decode redirect. A decode redirect with ``stop`` set starts no search, and
-the BPU stays idle until the next redirect. The speculative history is
-restored from the redirecting branch's metadata, with its outcome shifted
-in when it is conditional. A GCT flush takes the committed history, which
-follows conditional branches at training.
+the BPU stays idle until the next redirect.
+
+A mispredict or decode redirect names its branch (``br_pc``, ``br_kind``,
+``taken``, ``rvc``) and carries the metadata of the branch's block. The
+history is repaired from it:
+
+* start from ``meta.ghist``;
+* shift in a 0 when ``cond_first`` is set and ``br_pc[4:1]`` is greater
+  than ``cond_first_slot``;
+* shift in ``taken`` when ``br_kind`` is ``BRK_COND``.
+
+The return stack is repaired in the same cycle: ``top`` and ``alloc`` are
+set from ``ras_ptr`` and ``ras_alloc``, entry ``top`` gets ``ras_top`` back,
+and then the branch's own operation is applied: a ``BRK_CALL`` pushes
+``br_pc + 2`` or ``br_pc + 4`` (from ``rvc``), and a ``BRK_RET`` pops.
+Other kinds, including ``BRK_NONE``, only restore.
+
+A GCT flush takes the committed history, which the same repair rule updates
+at each conditional branch's train. It leaves the return stack as it is,
+because JALs own no branch-queue entry, so calls do not train and no
+committed copy of the stack can be kept.
 
 Training
 --------
 
-Completed branches arrive on ``isu_bpu_train``. A branch the BTB missed is
-only installed when it was taken. A JAL or call found by the IDU's surprise
-check is installed from the decode redirect (``br_pc``, ``br_kind`` and the
-restart address as target), because JALs own no branch-queue entry and are
-never trained. Both go into the update queue, and a full queue drops them.
+Completed branches arrive on ``isu_bpu_train`` with their length
+(``rvc``). A branch the BTB missed is only installed when it was taken. A
+JAL or call found by the IDU's surprise check is installed from the decode
+redirect (``br_pc``, ``br_kind``, ``rvc`` and the restart address as
+target), because JALs own no branch-queue entry and are never trained. Both
+go into the update queue, and a full queue drops them. The PHT is trained
+from the same port, without the queue.
 
-Each update reads its BTB set (U0), finds the branch by tag and slot, or an
+Each BTB update reads its set (U0), finds the branch by tag and slot, or an
 empty way, or the round-robin victim (U1), and puts the modified row in the
 write buffer. Rows still in the buffer are merged into the U1 view, so back
 to back updates of one set see each other. A row is only written when its
-counter, kind or target changed. Counters saturate, installs start weakly
-taken (2) for conditional branches and at 3 for jumps.
+counter, kind, length or target changed. Counters saturate, installs start
+weakly taken (2) for conditional branches and at 3 for jumps.
 
 The BTB ways are one-port macros, so every cycle has one access. The order
 is the reset walk, a search at a redirect, a buffered write, an update read,
 and then the running search. Updates therefore take up to two search slots
-each.
+each. The PHT has its own write port and costs no search slot.
 
 Reset
 -----
 
-The BPU walks the 1,024 sets and writes every way clear. No search is made
-and the FTQ offers nothing until the walk is done. The first search is at
-``boot_addr_i``.
+The BPU walks the 1,024 BTB sets and the 1,024 PHT entries together and
+writes every way and entry clear, and clears the return-stack pointers. No
+search is made and the FTQ offers nothing until the walk is done. The first
+search is at ``boot_addr_i``.
 
 Ports
 -----
@@ -160,7 +292,8 @@ Ports
      - Use
    * - ``gct_flush_i``, ``fxu_redirect_i``, ``idu_redirect_i``
      - in
-     - restart address, stop, history repair, decode installs
+     - restart address, stop, history and return-stack repair, decode
+       installs
    * - ``isu_bpu_train_i``
      - in
      - training at completion
@@ -174,22 +307,23 @@ Ports
 Left for later
 --------------
 
-* The tagged PHT, the CTB, the return stack and the surprise-direction
-  table. Their metadata fields are driven to zero and the B1 direction and
-  target choice is where they join.
+* The changing-target buffer (CTB) for indirect branches and the
+  surprise-direction table. Their metadata fields are driven to zero.
 * Prefetch hints for predicted-taken targets in another line. The port is
   held idle.
-* Storing the branch length in the BTB, once the training and decode
-  redirect structs carry it.
 
 Known limits
 ------------
 
 * Targets more than 4 GiB away from the branch's block are predicted wrong,
-  and tags alias above bit 37.
-* A train or install that finds the update queue full is lost.
+  and BTB tags alias above bit 36.
+* A train or install that finds the update queue full is lost. The PHT
+  trains from a counter that may be older than the entry, because the train
+  carries the counter read at prediction.
 * Updates win the BTB over running searches, so heavy training costs
   prediction bandwidth.
+* The 15-bit PHT rows fill a quarter of each 64-bit macro word. Four entries
+  a row need a write mask that the 1R1W wrapper does not have yet.
 * The BTB macros for a 1,024-deep wrapper are chosen by the RAM wrapper's
   tiling.
 
@@ -197,37 +331,19 @@ Verification
 ------------
 
 The testbench (``dv/unit/bpu``) holds a table of 400 branches in a 64 KiB
-region, at most four to a BTB set, with their own targets and taken rates,
-and a model of the BTB built from these rules. It alternates training
-phases (a train every four cycles, a second train of the same branch one
-cycle later in a third of them, and surprise-JAL installs) with check
-phases, in which every FTQ entry is compared with the model's prediction
-for its start address, including the global history the model keeps along
-the predicted path. In every phase it checks that each entry starts
-where the previous one said, that ``ftq_idx`` counts up from zero after a
-redirect, and that entries have the right shape. It also checks that a
-redirect is answered with an entry two cycles later, that nothing comes
+region, at most four to a BTB set, with their own targets, lengths and taken
+rates, and a model of the BTB and the PHT built from these rules. It
+alternates training phases (a train every four cycles, a second train of the
+same branch one cycle later in a third of them, and surprise-JAL installs)
+with check phases, in which every FTQ entry is compared with the model's
+prediction for its start address, including the global history the model
+keeps along the predicted path. In every phase it checks that each entry
+starts where the previous one said, that ``ftq_idx`` counts up from zero
+after a redirect, and that entries have the right shape. It also checks that
+a redirect is answered with an entry two cycles later, that nothing comes
 during the reset walk or after a stop, and holds the IFU side not ready for
 long stretches so the FTQ fills. A reset in mid-traffic restarts the model.
 The bound checker asserts the FTQ handshake, its bound, the one-access rule
 of the BTB slot, and that a redirect searches at once. A failed assertion
 fails the run through the simulator's exit status. ``make test-units``
 runs the test with the unit's RTL and checker.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run (seed 1, 40,000 cycles)
-     - Result
-   * - FTQ entries taken
-     - 17,721
-   * - Entries compared with the model
-     - 10,384, of them 1,077 taken
-   * - Trains and decode installs
-     - 6,360 and 87
-   * - Stops released by a later redirect
-     - 34
-   * - Redirect latency checks
-     - 476, all two cycles
-   * - Errors
-     - none
