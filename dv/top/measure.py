@@ -11,10 +11,6 @@ IPC_TARGET = 1.1
 LOAD_TO_USE_TARGET = 4
 RESTART_TARGET = 10
 LTU_LINKS = {"ltu_cache": 64, "ltu_sq": 8}
-# Cycles from dispatch to the finish of a dependent ALU op (D3, IS, RF, EX, WB),
-# taken off the lost cycles to estimate the restart after a mispredict.
-REFILL_CYCLES = 5
-RANDOM_ENTRIES = 256
 
 
 def read(logs, name, mode):
@@ -73,25 +69,27 @@ def main():
         print(f"Load-to-use from the {label}: {cycles:.2f} cycles against "
               f"{LOAD_TO_USE_TARGET}, {verdict(cycles <= LOAD_TO_USE_TARGET)}")
 
-    # Branch restart
+    # Branch restart, from the restart monitor
     text = read(args.logs, "branch_restart", args.mode)
-    random_run = measure(text, "restart_random")
-    fixed_run = measure(text, "restart_fixed")
-    if random_run is None or fixed_run is None:
+    restart = re.search(r"^RESTART measured (\d+), mean ([\d.]+), worst (\d+) cycles$",
+                        text or "", re.M)
+    if restart is None or int(restart.group(1)) == 0:
         print("First correct-path dispatch after a branch resolves: not measured")
         missing.append("branch_restart")
-    elif random_run[0] <= fixed_run[0]:
-        # The method needs the predictable loop to be the faster one
-        print(f"First correct-path dispatch after a branch resolves: not measured, the "
-              f"constant-direction loop took {fixed_run[0]} cycles and the random one "
-              f"{random_run[0]}")
-        missing.append("branch_restart")
     else:
-        lost = (random_run[0] - fixed_run[0]) / (RANDOM_ENTRIES / 2)
-        restart = lost - REFILL_CYCLES
-        print(f"First correct-path dispatch after a branch resolves: about {restart:.1f} cycles "
-              f"({lost:.1f} lost per mispredict) against {RESTART_TARGET}, "
-              f"{verdict(restart <= RESTART_TARGET)}")
+        worst = int(restart.group(3))
+        print(f"First correct-path dispatch after a branch resolves: worst {worst} cycles, "
+              f"mean {float(restart.group(2)):.2f} over {restart.group(1)} mispredicts "
+              f"against {RESTART_TARGET}, {verdict(worst <= RESTART_TARGET)}")
+    for kernel in KERNELS:
+        text = read(args.logs, kernel, args.mode)
+        counts = re.search(r"^RESTART mispredicts (\d+), decode redirects (\d+)", text or "", re.M)
+        restart = re.search(r"^RESTART measured (\d+), mean ([\d.]+), worst (\d+) cycles$",
+                            text or "", re.M)
+        if counts and restart:
+            print(f"Restart in {kernel}: {counts.group(1)} mispredicts, {counts.group(2)} decode "
+                  f"redirects, mean {float(restart.group(2)):.2f} and worst {restart.group(3)} "
+                  f"cycles to the first correct-path dispatch")
 
     sys.exit(1 if missing else 0)
 

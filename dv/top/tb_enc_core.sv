@@ -211,6 +211,15 @@ module tb_enc_core;
     .fp_prf              (u_fpu.prf_q)
   );
 
+  bind enc_core enc_tb_restart_mon u_restart_mon (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .fxu_redirect (fxu_redirect),
+    .gct_flush    (gct_flush),
+    .idu_redirect (idu_redirect),
+    .idu_dispatch (idu_dispatch)
+  );
+
   enc_tb_l2 u_l2 (
     .clk_i          (clk),
     .rst_ni         (rst_n),

@@ -1,0 +1,93 @@
+// Restart monitor, bound into the core: branch resolve to first correct-path dispatch.
+module enc_tb_restart_mon
+  import enc_pkg::*;
+(
+  input logic          clk_i,
+  input logic          rst_ni,
+  input redirect_t     fxu_redirect,
+  input flush_t        gct_flush,
+  input idu_redirect_t idu_redirect,
+  input disp_group_t   idu_dispatch
+);
+
+  localparam int unsigned HISTOGRAM = 32;
+
+  longint unsigned cycle;
+  longint unsigned resolve_cycle;
+  bit              pending;
+  int unsigned     mispredicts;
+  int unsigned     decode_redirects;
+  int unsigned     decode_stops;
+  int unsigned     abandoned;
+  int unsigned     restarts;
+  longint unsigned restart_total;
+  int unsigned     restart_worst;
+  int unsigned     histogram [HISTOGRAM];
+
+  // ==========================================================================
+  // RESOLVE TO DISPATCH
+  // ==========================================================================
+  // The mispredict reaches the units one cycle after EX, so the branch
+  // resolved in the cycle before fxu_redirect is valid. A GCT flush before
+  // the first dispatch removes the restart from the count.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle   <= 0;
+      pending <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+
+      if (idu_redirect.valid) begin
+        decode_redirects++;
+        if (idu_redirect.stop) begin
+          decode_stops++;
+        end
+      end
+
+      if (gct_flush.valid) begin
+        if (pending) begin
+          abandoned++;
+        end
+        pending <= 1'b0;
+      end else if (fxu_redirect.valid) begin
+        mispredicts++;
+        if (pending) begin
+          abandoned++;
+        end
+        pending       <= 1'b1;
+        resolve_cycle <= cycle - 1;
+      end else if (pending && idu_dispatch.valid) begin
+        automatic int unsigned latency = int'(cycle - resolve_cycle);
+        restarts++;
+        restart_total += latency;
+        if (latency > restart_worst) begin
+          restart_worst = latency;
+        end
+        histogram[(latency < HISTOGRAM) ? latency : HISTOGRAM - 1]++;
+        pending <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // REPORT
+  // ==========================================================================
+  final begin
+    automatic string line = "";
+    $display("RESTART mispredicts %0d, decode redirects %0d, stops %0d, abandoned %0d",
+             mispredicts, decode_redirects, decode_stops, abandoned);
+    if (restarts != 0) begin
+      $display("RESTART measured %0d, mean %0.2f, worst %0d cycles", restarts,
+               real'(restart_total) / real'(restarts), restart_worst);
+      for (int i = 0; i < HISTOGRAM; i++) begin
+        if (histogram[i] != 0) begin
+          line = {line, $sformatf(" %0d:%0d", i, histogram[i])};
+        end
+      end
+      $display("RESTART histogram%s", line);
+    end else begin
+      $display("RESTART measured 0");
+    end
+  end
+
+endmodule
