@@ -322,6 +322,10 @@ package enc_pkg;
     logic [1:0]           pht_ctr;
     logic                 ctb_hit;
     logic                 sdt_taken;  // surprise-direction table guess
+    logic [3:0]           pht_slot;   // halfword named by the PHT entry read
+    logic                 cond_first; // a not-taken conditional branch came first
+    logic [3:0]           cond_first_slot;
+    logic [RAS_PTR_W-1:0] ras_alloc;
   } bp_meta_t;
 
   // ==========================================================================
@@ -362,6 +366,7 @@ package enc_pkg;
     br_kind_e  br_kind;
     logic      taken;
     bp_meta_t  meta;
+    logic      rvc;         // the branch is a 2-byte instruction
   } idu_redirect_t;
 
   // Prefetch hint, BPU to IFU
@@ -407,6 +412,7 @@ package enc_pkg;
     logic        pred_taken;
     vaddr_t      pred_target;
     bp_meta_t    meta;
+    logic        rvc;
   } group_branch_t;
 
   // G2 dispatch group, IDU to MAP, GCT, ISU and LSU. valid means dispatched.
@@ -500,6 +506,7 @@ package enc_pkg;
     br_kind_e          br_kind;
     logic              taken;
     bp_meta_t          meta;
+    logic              rvc;
   } redirect_t;
 
   // Branch outcome written into its branch-queue entry at EX
@@ -520,6 +527,7 @@ package enc_pkg;
     vaddr_t    target;
     logic      mispredict;
     bp_meta_t  meta;
+    logic      rvc;
   } bp_train_t;
 
   // Store data, FXU or FPU to the SQ

@@ -597,6 +597,7 @@ module enc_fxu
     redirect_d.br_kind = branch_kind[p];
     redirect_d.taken   = branch_taken[p];
     redirect_d.meta    = ex_issue_q[p].meta;
+    redirect_d.rvc     = ex_issue_q[p].rop.uop.rvc;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -87,6 +87,7 @@ module enc_idu_group
               group.br.pred_taken  = head_inst_i[k].pred_taken;
               group.br.pred_target = head_inst_i[k].pred_target;
               group.br.meta        = head_inst_i[k].meta;
+              group.br.rvc         = head_inst_i[k].rvc;
             end
             slot = slot + 1'b1;
           end

@@ -43,6 +43,7 @@ module enc_isu_bq
     vaddr_t            target;       // predicted, then resolved
     bp_meta_t          meta;
     vaddr_t            pc;
+    logic              rvc;
     logic              resolved;
     logic              mispredict;
   } bq_entry_t;
@@ -175,6 +176,7 @@ module enc_isu_bq
       entry_q[write_entry].target      <= write_branch_i.pred_target;
       entry_q[write_entry].meta        <= write_branch_i.meta;
       entry_q[write_entry].pc          <= write_pc_i;
+      entry_q[write_entry].rvc         <= write_branch_i.rvc;
       entry_q[write_entry].resolved    <= 1'b0;
       entry_q[write_entry].mispredict  <= 1'b0;
     end
@@ -204,6 +206,7 @@ module enc_isu_bq
     train_o.target     = entry_q[release_entry].resolved ? entry_q[release_entry].target : '0;
     train_o.mispredict = entry_q[release_entry].mispredict;
     train_o.meta       = entry_q[release_entry].meta;
+    train_o.rvc        = entry_q[release_entry].rvc;
   end
 
 endmodule
