@@ -23,6 +23,7 @@ module enc_tb_restart_mon
   longint unsigned restart_total;
   int unsigned     restart_worst;
   int unsigned     histogram [HISTOGRAM];
+  int unsigned     by_branch [logic [63:0]];
 
   // ==========================================================================
   // RESOLVE TO DISPATCH
@@ -51,6 +52,8 @@ module enc_tb_restart_mon
         pending <= 1'b0;
       end else if (fxu_redirect.valid) begin
         mispredicts++;
+        by_branch[fxu_redirect.br_pc] = by_branch.exists(fxu_redirect.br_pc)
+                                        ? by_branch[fxu_redirect.br_pc] + 1 : 1;
         if (pending) begin
           abandoned++;
         end
@@ -87,6 +90,20 @@ module enc_tb_restart_mon
       $display("RESTART histogram%s", line);
     end else begin
       $display("RESTART measured 0");
+    end
+
+    // Branches with the most mispredicts
+    for (int rank = 0; rank < 6 && by_branch.size() != 0; rank++) begin
+      automatic logic [63:0] worst_pc = '0;
+      automatic int unsigned worst_count = 0;
+      foreach (by_branch[pc]) begin
+        if (by_branch[pc] > worst_count) begin
+          worst_pc    = pc;
+          worst_count = by_branch[pc];
+        end
+      end
+      $display("RESTART branch %h mispredicts %0d", worst_pc, worst_count);
+      by_branch.delete(worst_pc);
     end
   end
 

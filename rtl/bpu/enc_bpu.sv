@@ -24,6 +24,12 @@ module enc_bpu
   logic                 redirect_valid;
   vaddr_t               redirect_pc;
   logic                 redirect_stop;
+  logic                 redirect_repair;
+  bp_meta_t             redirect_meta;
+  vaddr_t               redirect_br_pc;
+  br_kind_e             redirect_kind;
+  logic                 redirect_taken;
+  logic                 redirect_rvc;
   logic   [GHIST_W-1:0] redirect_ghist;
   logic   [GHIST_W-1:0] ghist_q;
   logic   [GHIST_W-1:0] ghist_arch_q;
@@ -31,25 +37,29 @@ module enc_bpu
   // A GCT flush removes everything, a mispredict everything younger than a
   // dispatched branch, and a decode redirect only undispatched work
   always_comb begin
-    redirect_valid = gct_flush_i.valid || fxu_redirect_i.valid || idu_redirect_i.valid;
-    redirect_pc    = idu_redirect_i.pc;
-    redirect_stop  = 1'b0;
-    redirect_ghist = idu_redirect_i.meta.ghist;
-    if (idu_redirect_i.br_kind == BRK_COND) begin
-      redirect_ghist = {idu_redirect_i.meta.ghist[GHIST_W-2:0], idu_redirect_i.taken};
-    end
+    redirect_valid  = gct_flush_i.valid || fxu_redirect_i.valid || idu_redirect_i.valid;
+    redirect_repair = !gct_flush_i.valid && (fxu_redirect_i.valid || idu_redirect_i.valid);
+    redirect_pc     = idu_redirect_i.pc;
+    redirect_stop   = 1'b0;
+    redirect_meta   = idu_redirect_i.meta;
+    redirect_br_pc  = idu_redirect_i.br_pc;
+    redirect_kind   = idu_redirect_i.br_kind;
+    redirect_taken  = idu_redirect_i.taken;
+    redirect_rvc    = idu_redirect_i.rvc;
     if (gct_flush_i.valid) begin
-      redirect_pc    = gct_flush_i.pc;
-      redirect_ghist = ghist_arch_q;
+      redirect_pc = gct_flush_i.pc;
     end else if (fxu_redirect_i.valid) begin
       redirect_pc    = fxu_redirect_i.target;
-      redirect_ghist = fxu_redirect_i.meta.ghist;
-      if (fxu_redirect_i.br_kind == BRK_COND) begin
-        redirect_ghist = {fxu_redirect_i.meta.ghist[GHIST_W-2:0], fxu_redirect_i.taken};
-      end
+      redirect_meta  = fxu_redirect_i.meta;
+      redirect_br_pc = fxu_redirect_i.br_pc;
+      redirect_kind  = fxu_redirect_i.br_kind;
+      redirect_taken = fxu_redirect_i.taken;
+      redirect_rvc   = fxu_redirect_i.rvc;
     end else begin
       redirect_stop = idu_redirect_i.stop;
     end
+    redirect_ghist = gct_flush_i.valid ? ghist_arch_q
+                   : ghist_repair(redirect_meta, redirect_br_pc, redirect_kind, redirect_taken);
   end
 
   // ==========================================================================
@@ -163,8 +173,8 @@ module enc_bpu
   logic                 b1_valid_q;
   vaddr_t               b1_pc_q;
   logic                 b2_valid_q;
-  logic                 b2_taken_q;
-  vaddr_t               b2_target_q;
+  logic                 b2_taken;
+  vaddr_t               b2_target;
   logic   [FTQ_IDX_W:0] ftq_count;
   logic                 ftq_room;
   logic                 b2_restart;
@@ -173,7 +183,7 @@ module enc_bpu
   assign ftq_room = (ftq_count + (FTQ_IDX_W + 1)'(b1_valid_q) + (FTQ_IDX_W + 1)'(b2_valid_q))
                     < (FTQ_IDX_W + 1)'(FTQ_DEPTH);
 
-  assign b2_restart = b2_valid_q && b2_taken_q;
+  assign b2_restart = b2_valid_q && b2_taken;
   assign redirect_search = redirect_valid && !redirect_stop;
   assign search_addr = redirect_valid ? redirect_pc : search_pc_q;
   assign search_want = !redirect_valid && !search_stop_q && !b2_restart && ftq_room;
@@ -196,7 +206,7 @@ module enc_bpu
         search_pc_q   <= search_go ? block_end(redirect_pc[VADDR_W-1:BLOCK_OFF_W]) : redirect_pc;
         search_stop_q <= redirect_stop;
       end else if (b2_restart) begin
-        search_pc_q <= b2_target_q;
+        search_pc_q <= b2_target;
       end else if (search_go) begin
         search_pc_q <= block_end(search_pc_q[VADDR_W-1:BLOCK_OFF_W]);
       end
@@ -267,63 +277,143 @@ module enc_bpu
   end
 
   // ==========================================================================
-  // B1: PREDICTION
+  // B1: BLOCK HISTORY, PHT READ AND TARGETS
   // ==========================================================================
-  logic                       first_taken;
-  logic                       use_second;
-  /* verilator lint_off UNUSEDSIGNAL */  // valid and tag were used by the compare
-  btb_entry_t                 pred_entry;
+  logic       [  GHIST_W-1:0] b1_hist;
+  logic                       b2_first_cond_q;
+  logic                       b2_second_cond_q;
+  vaddr_t                     ras_top_addr;
+  logic       [RAS_PTR_W-1:0] ras_top;
+  logic       [RAS_PTR_W-1:0] ras_alloc;
+  vaddr_t                     first_target;
+  vaddr_t                     second_target;
+  pht_entry_t                 pht_entry;
+  pht_tag_t                   pht_tag;
+
+  // A B2 search that is not taken adds a 0 for each conditional branch it
+  // reported. When it is taken, this search dies and its history is moot.
+  always_comb begin
+    b1_hist = ghist_q;
+    if (b2_valid_q && b2_first_cond_q) begin
+      b1_hist = b2_second_cond_q ? {ghist_q[GHIST_W-3:0], 2'b00} : {ghist_q[GHIST_W-2:0], 1'b0};
+    end
+  end
+
+  enc_bpu_pht u_pht (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .walk_i     (walk_active_q),
+      .walk_idx_i (walk_set_q),
+      .read_i     (b1_valid_q),
+      .read_pc_i  (b1_pc_q),
+      .read_hist_i(b1_hist),
+      .entry_o    (pht_entry),
+      .tag_o      (pht_tag),
+      .train_i    (isu_bpu_train_i)
+  );
+
+  // The stack only moves in B2 for a taken entry, which kills B1, so the
+  // top read here is the one B2 will pop
+  /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
+  function automatic vaddr_t branch_target(btb_entry_t entry, vaddr_t pc, vaddr_t stack_top);
+    if (entry.kind == BRK_RET) begin
+      return stack_top;
+    end
+    return {pc[VADDR_W-1:BTB_TARGET_W+1], entry.target, 1'b0};
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [BTB_WAY_W-1:0] pred_way;
-  logic                       pred_taken;
-  logic                       shift_first;
-  logic                       shift_second;
 
-  // The first branch, if predicted not taken, hands the block to the second
-  assign first_taken  = first_valid && btb_taken(first_entry);
-  assign use_second   = first_valid && !first_taken && second_valid;
-  assign pred_entry   = use_second ? second_entry : first_entry;
-  assign pred_way     = use_second ? second_way : first_way;
-  assign pred_taken   = first_taken || (use_second && btb_taken(second_entry));
-  assign shift_first  = first_valid && (first_entry.kind == BRK_COND);
-  assign shift_second = use_second && (second_entry.kind == BRK_COND);
+  assign first_target  = branch_target(first_entry, b1_pc_q, ras_top_addr);
+  assign second_target = branch_target(second_entry, b1_pc_q, ras_top_addr);
 
-  logic                             b2_has_branch_q;
-  vaddr_t                           b2_pc_q;
-  vaddr_t                           b2_br_pc_q;
-  br_kind_e                         b2_kind_q;
-  logic     [        BTB_WAY_W-1:0] b2_way_q;
-  logic     [                  1:0] b2_ctr_q;
-  logic                             b2_shift_first_q;
-  logic                             b2_shift_second_q;
-  logic                             b2_use_second_q;
-  logic     [VADDR_W-1:BLOCK_OFF_W] b2_block_next_q;
+  // ==========================================================================
+  // B1 TO B2
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */  // valid, tag and target were used in B1
+  btb_entry_t                           b2_first_q;
+  btb_entry_t                           b2_second_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 b2_first_valid_q;
+  logic                                 b2_second_valid_q;
+  logic       [        BTB_WAY_W-1:0] b2_first_way_q;
+  logic       [        BTB_WAY_W-1:0] b2_second_way_q;
+  vaddr_t                               b2_first_target_q;
+  vaddr_t                               b2_second_target_q;
+  vaddr_t                               b2_pc_q;
+  logic       [VADDR_W-1:BLOCK_OFF_W] b2_block_next_q;
+  logic       [          GHIST_W-1:0] b2_hist_q;
+  logic       [        RAS_PTR_W-1:0] b2_ras_top_q;
+  logic       [        RAS_PTR_W-1:0] b2_ras_alloc_q;
+  vaddr_t                               b2_ras_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b2_valid_q <= 1'b0;
-      b2_taken_q <= 1'b0;
+      b2_valid_q       <= 1'b0;
+      b2_first_cond_q  <= 1'b0;
+      b2_second_cond_q <= 1'b0;
     end else begin
       b2_valid_q <= b1_valid_q && !redirect_valid && !b2_restart;
-      b2_taken_q <= pred_taken;
+      if (b1_valid_q) begin
+        b2_first_cond_q  <= first_valid && (first_entry.kind == BRK_COND);
+        b2_second_cond_q <= second_valid && (second_entry.kind == BRK_COND);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (b1_valid_q) begin
-      b2_pc_q           <= b1_pc_q;
-      b2_block_next_q   <= b1_pc_q[VADDR_W-1:BLOCK_OFF_W] + 1'b1;
-      b2_has_branch_q   <= first_valid;
-      b2_br_pc_q        <= {b1_pc_q[VADDR_W-1:BLOCK_OFF_W], pred_entry.slot, 1'b0};
-      b2_kind_q         <= pred_entry.kind;
-      b2_target_q       <= {b1_pc_q[VADDR_W-1:BTB_TARGET_W+1], pred_entry.target, 1'b0};
-      b2_way_q          <= pred_way;
-      b2_ctr_q          <= pred_entry.ctr;
-      b2_shift_first_q  <= shift_first;
-      b2_shift_second_q <= shift_second;
-      b2_use_second_q   <= use_second;
+      b2_pc_q            <= b1_pc_q;
+      b2_block_next_q    <= b1_pc_q[VADDR_W-1:BLOCK_OFF_W] + 1'b1;
+      b2_first_valid_q   <= first_valid;
+      b2_second_valid_q  <= second_valid;
+      b2_first_q         <= first_entry;
+      b2_second_q        <= second_entry;
+      b2_first_way_q     <= first_way;
+      b2_second_way_q    <= second_way;
+      b2_first_target_q  <= first_target;
+      b2_second_target_q <= second_target;
+      b2_hist_q          <= b1_hist;
+      b2_ras_top_q       <= ras_top;
+      b2_ras_alloc_q     <= ras_alloc;
+      b2_ras_addr_q      <= ras_top_addr;
     end
   end
+
+  // ==========================================================================
+  // B2: DIRECTION
+  // ==========================================================================
+  logic                 pht_match;
+  logic                 first_taken;
+  logic                 second_taken;
+  logic                 use_second;
+  /* verilator lint_off UNUSEDSIGNAL */  // valid and tag were used in B1
+  btb_entry_t           pred_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BTB_WAY_W-1:0] pred_way;
+  vaddr_t               b2_br_pc;
+
+  // A PHT hit overrides the BTB counter of the one branch its slot names
+  /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
+  function automatic logic branch_taken(btb_entry_t entry, pht_entry_t pht, logic pht_hit);
+    if (entry.kind != BRK_COND) begin
+      return 1'b1;
+    end
+    if (pht_hit && (pht.slot == entry.slot)) begin
+      return pht.ctr[1];
+    end
+    return entry.ctr[1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pht_match    = pht_entry.valid && (pht_entry.tag == pht_tag);
+  assign first_taken  = b2_first_valid_q && branch_taken(b2_first_q, pht_entry, pht_match);
+  assign second_taken = branch_taken(b2_second_q, pht_entry, pht_match);
+  assign use_second   = b2_first_valid_q && !first_taken && b2_second_valid_q;
+  assign b2_taken     = first_taken || (use_second && second_taken);
+  assign pred_entry   = use_second ? b2_second_q : b2_first_q;
+  assign pred_way     = use_second ? b2_second_way_q : b2_first_way_q;
+  assign b2_target    = use_second ? b2_second_target_q : b2_first_target_q;
+  assign b2_br_pc     = {b2_pc_q[VADDR_W-1:BLOCK_OFF_W], pred_entry.slot, 1'b0};
 
   // ==========================================================================
   // B2: FTQ ENTRY AND HISTORY
@@ -334,44 +424,50 @@ module enc_bpu
   logic       [FTQ_IDX_W-1:0] ftq_push_idx;
   logic                       ftq_push;
 
+  // A second branch is only used after a not-taken conditional first one
   always_comb begin
-    ghist_before = ghist_q;
-    if (b2_use_second_q && b2_shift_first_q) begin
-      ghist_before = {ghist_q[GHIST_W-2:0], 1'b0};
-    end
-    ghist_after = ghist_before;
-    if (b2_use_second_q ? b2_shift_second_q : b2_shift_first_q) begin
-      ghist_after = {ghist_before[GHIST_W-2:0], b2_taken_q};
+    ghist_before = use_second ? {b2_hist_q[GHIST_W-2:0], 1'b0} : b2_hist_q;
+    ghist_after  = ghist_before;
+    if (b2_first_valid_q && (pred_entry.kind == BRK_COND)) begin
+      ghist_after = {ghist_before[GHIST_W-2:0], b2_taken};
     end
   end
 
-  // The BTB holds no instruction length, so a taken block is cut four bytes
-  // past the branch and the IFU trims it from the fetched bytes. The next
-  // block number is registered in B1 to keep the increment off the IFU's path.
+  // A taken block ends right after its branch. The next block number is
+  // registered in B1 to keep the increment off the IFU's path.
   vaddr_t                 b2_block_end;
   logic   [BLOCK_OFF_W:0] b2_branch_end;
   vaddr_t                 b2_taken_end;
 
   assign b2_block_end = {b2_block_next_q, BLOCK_OFF_W'(0)};
-  assign b2_branch_end = {1'b0, b2_br_pc_q[BLOCK_OFF_W-1:0]} + (BLOCK_OFF_W + 1)'(4);
+  assign b2_branch_end = {1'b0, b2_br_pc[BLOCK_OFF_W-1:0]}
+                         + (pred_entry.rvc ? (BLOCK_OFF_W + 1)'(2) : (BLOCK_OFF_W + 1)'(4));
   assign b2_taken_end = {
     b2_branch_end[BLOCK_OFF_W] ? b2_block_next_q : b2_pc_q[VADDR_W-1:BLOCK_OFF_W],
     b2_branch_end[BLOCK_OFF_W-1:0]
   };
 
   always_comb begin
-    b2_entry              = '0;
-    b2_entry.start_pc     = b2_pc_q;
-    b2_entry.end_pc       = b2_taken_q ? b2_taken_end : b2_block_end;
-    b2_entry.taken        = b2_taken_q;
-    b2_entry.br_pc        = b2_has_branch_q ? b2_br_pc_q : '0;
-    b2_entry.br_kind      = b2_has_branch_q ? b2_kind_q : BRK_NONE;
-    b2_entry.target       = b2_taken_q ? b2_target_q : b2_block_end;
-    b2_entry.meta.ghist   = ghist_before;
-    b2_entry.meta.btb_hit = b2_has_branch_q;
-    b2_entry.meta.btb_way = b2_way_q;
-    b2_entry.meta.btb_ctr = b2_ctr_q;
-    b2_entry.ftq_idx      = ftq_push_idx;
+    b2_entry                      = '0;
+    b2_entry.start_pc             = b2_pc_q;
+    b2_entry.end_pc               = b2_taken ? b2_taken_end : b2_block_end;
+    b2_entry.taken                = b2_taken;
+    b2_entry.br_pc                = b2_first_valid_q ? b2_br_pc : '0;
+    b2_entry.br_kind              = b2_first_valid_q ? pred_entry.kind : BRK_NONE;
+    b2_entry.target               = b2_taken ? b2_target : b2_block_end;
+    b2_entry.meta.ghist           = b2_hist_q;
+    b2_entry.meta.cond_first      = use_second;
+    b2_entry.meta.cond_first_slot = b2_first_q.slot;
+    b2_entry.meta.btb_hit         = b2_first_valid_q;
+    b2_entry.meta.btb_way         = pred_way;
+    b2_entry.meta.btb_ctr         = pred_entry.ctr;
+    b2_entry.meta.pht_hit         = pht_match;
+    b2_entry.meta.pht_slot        = pht_entry.slot;
+    b2_entry.meta.pht_ctr         = pht_entry.ctr;
+    b2_entry.meta.ras_ptr         = b2_ras_top_q;
+    b2_entry.meta.ras_alloc       = b2_ras_alloc_q;
+    b2_entry.meta.ras_top         = b2_ras_addr_q;
+    b2_entry.ftq_idx              = ftq_push_idx;
   end
 
   assign ftq_push = b2_valid_q && !redirect_valid;
@@ -387,7 +483,8 @@ module enc_bpu
         ghist_q <= ghist_after;
       end
       if (isu_bpu_train_i.valid && (isu_bpu_train_i.kind == BRK_COND)) begin
-        ghist_arch_q <= {isu_bpu_train_i.meta.ghist[GHIST_W-2:0], isu_bpu_train_i.taken};
+        ghist_arch_q <= ghist_repair(isu_bpu_train_i.meta, isu_bpu_train_i.pc, BRK_COND,
+                                     isu_bpu_train_i.taken);
       end
     end
   end
@@ -403,6 +500,40 @@ module enc_bpu
       .valid_o     (bpu_ifu_ftq_valid_o),
       .entry_o     (bpu_ifu_ftq_o),
       .ready_i     (ifu_bpu_ftq_ready_i)
+  );
+
+  // ==========================================================================
+  // RETURN STACK
+  // ==========================================================================
+  logic   ras_push;
+  logic   ras_pop;
+  vaddr_t ras_push_addr;
+
+  // A redirect restores the checkpoint and replays its own branch
+  always_comb begin
+    ras_push      = ftq_push && b2_taken && (pred_entry.kind == BRK_CALL);
+    ras_pop       = ftq_push && b2_taken && (pred_entry.kind == BRK_RET);
+    ras_push_addr = return_addr(b2_br_pc, pred_entry.rvc);
+    if (redirect_valid) begin
+      ras_push      = redirect_repair && (redirect_kind == BRK_CALL);
+      ras_pop       = redirect_repair && (redirect_kind == BRK_RET);
+      ras_push_addr = return_addr(redirect_br_pc, redirect_rvc);
+    end
+  end
+
+  enc_bpu_ras u_ras (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .top_addr_o    (ras_top_addr),
+      .top_o         (ras_top),
+      .alloc_o       (ras_alloc),
+      .push_i        (ras_push),
+      .pop_i         (ras_pop),
+      .push_addr_i   (ras_push_addr),
+      .repair_i      (redirect_repair),
+      .repair_top_i  (redirect_meta.ras_ptr),
+      .repair_alloc_i(redirect_meta.ras_alloc),
+      .repair_addr_i (redirect_meta.ras_top)
   );
 
   // ==========================================================================

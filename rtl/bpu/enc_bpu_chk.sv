@@ -18,7 +18,12 @@ module enc_bpu_chk
     input logic       [FTQ_IDX_W:0] ftq_count,
     input logic                     b1_valid_q,
     input logic                     b2_valid_q,
-    input logic                     b2_taken_q,
+    input logic                     b2_taken,
+    input logic                     use_second,
+    input btb_entry_t               b2_first_q,
+    input logic                     ras_push,
+    input logic                     ras_pop,
+    input logic                     redirect_repair,
     input ftq_entry_t               b2_entry,
     input ftq_entry_t               bpu_ifu_ftq_o,
     input logic                     bpu_ifu_ftq_valid_o,
@@ -63,9 +68,17 @@ module enc_bpu_chk
     b2_valid_q |-> (b2_entry.end_pc > b2_entry.start_pc)
                    && (b2_entry.taken || (b2_entry.end_pc[BLOCK_OFF_W-1:0] == '0)));
 
+  a_taken_length :
+  assert property (
+    b2_valid_q && b2_taken |-> (b2_entry.end_pc == b2_entry.br_pc + 64'd2)
+                               || (b2_entry.end_pc == b2_entry.br_pc + 64'd4));
+
+  a_second_after_cond :
+  assert property (b2_valid_q && use_second |-> b2_first_q.kind == BRK_COND);
+
   a_entry_branch :
   assert property (
-    b2_valid_q && b2_taken_q |-> (b2_entry.br_pc >= b2_entry.start_pc)
+    b2_valid_q && b2_taken |-> (b2_entry.br_pc >= b2_entry.start_pc)
                                  && (b2_entry.br_pc[VADDR_W-1:BLOCK_OFF_W]
                                      == b2_entry.start_pc[VADDR_W-1:BLOCK_OFF_W]));
 
@@ -82,7 +95,16 @@ module enc_bpu_chk
   assert property (search_stop_q && !redirect_valid |-> !search_go);
 
   a_taken_restart :
-  assert property (b2_valid_q && b2_taken_q && !redirect_valid |-> !search_go);
+  assert property (b2_valid_q && b2_taken && !redirect_valid |-> !search_go);
+
+  // ==========================================================================
+  // RETURN STACK
+  // ==========================================================================
+  a_ras_one_op :
+  assert property (!(ras_push && ras_pop));
+
+  a_ras_quiet_flush :
+  assert property (redirect_valid && !redirect_repair |-> !ras_push && !ras_pop);
 
   a_no_prefetch :
   assert property (!bpu_ifu_prefetch_o.valid);
@@ -97,7 +119,11 @@ module enc_bpu_chk
   c_update_beats_search :
   cover property (update_write_grant && b1_valid_q);
   c_taken :
-  cover property (b2_valid_q && b2_taken_q);
+  cover property (b2_valid_q && b2_taken);
+  c_second :
+  cover property (b2_valid_q && use_second && b2_taken);
+  c_ras_repair_push :
+  cover property (redirect_repair && ras_push);
 
 endmodule
 

@@ -44,6 +44,14 @@ module enc_bpu_ftq
     slot.ghist       = entry.meta.ghist;
     slot.btb_way     = entry.meta.btb_way;
     slot.btb_ctr     = entry.meta.btb_ctr;
+    slot.cond_first  = entry.meta.cond_first;
+    slot.cond_first_slot = entry.meta.cond_first_slot;
+    slot.pht_hit     = entry.meta.pht_hit;
+    slot.pht_slot    = entry.meta.pht_slot;
+    slot.pht_ctr     = entry.meta.pht_ctr;
+    slot.ras_ptr     = entry.meta.ras_ptr;
+    slot.ras_alloc   = entry.meta.ras_alloc;
+    slot.ras_top     = entry.meta.ras_top;
     return slot;
   endfunction
 
@@ -62,6 +70,14 @@ module enc_bpu_ftq
     entry.meta.btb_hit = slot.has_branch;
     entry.meta.btb_way = slot.btb_way;
     entry.meta.btb_ctr = slot.btb_ctr;
+    entry.meta.cond_first = slot.cond_first;
+    entry.meta.cond_first_slot = slot.cond_first_slot;
+    entry.meta.pht_hit = slot.pht_hit;
+    entry.meta.pht_slot = slot.pht_slot;
+    entry.meta.pht_ctr = slot.pht_ctr;
+    entry.meta.ras_ptr = slot.ras_ptr;
+    entry.meta.ras_alloc = slot.ras_alloc;
+    entry.meta.ras_top = slot.ras_top;
     entry.ftq_idx = index;
     return entry;
   endfunction

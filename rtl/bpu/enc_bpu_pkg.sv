@@ -12,7 +12,7 @@ package enc_bpu_pkg;
   localparam int unsigned BTB_SET_W = 10;
   localparam int unsigned BTB_SLOT_W = 4;  // halfword position inside a block
   localparam int unsigned BTB_TAG_LO = BLOCK_OFF_W + BTB_SET_W;
-  localparam int unsigned BTB_TAG_W = 23;
+  localparam int unsigned BTB_TAG_W = 22;
   localparam int unsigned BTB_TARGET_W = 31;  // target bits [31:1]
   localparam int unsigned BTB_ROW_W = 64;
 
@@ -25,9 +25,33 @@ package enc_bpu_pkg;
     btb_tag_t                tag;
     logic [BTB_SLOT_W-1:0]   slot;
     br_kind_e                kind;
+    logic                    rvc;
     logic [1:0]              ctr;
     logic [BTB_TARGET_W-1:0] target;
   } btb_entry_t;
+
+  // ==========================================================================
+  // PATTERN TABLE
+  // ==========================================================================
+  localparam int unsigned PHT_ENTRIES = 1024;
+  localparam int unsigned PHT_IDX_W = 10;
+  localparam int unsigned PHT_TAG_W = 8;
+  localparam int unsigned PHT_ROW_W = 15;
+
+  typedef logic [PHT_IDX_W-1:0] pht_idx_t;
+  typedef logic [PHT_TAG_W-1:0] pht_tag_t;
+
+  typedef struct packed {
+    logic                  valid;
+    pht_tag_t              tag;
+    logic [BTB_SLOT_W-1:0] slot;
+    logic [1:0]            ctr;
+  } pht_entry_t;
+
+  typedef struct packed {
+    pht_idx_t   idx;
+    pht_entry_t entry;
+  } pht_write_t;
 
   // ==========================================================================
   // FTQ STORAGE
@@ -45,6 +69,14 @@ package enc_bpu_pkg;
     logic [GHIST_W-1:0]    ghist;
     logic [BTB_WAY_W-1:0]  btb_way;
     logic [1:0]            btb_ctr;
+    logic                  cond_first;
+    logic [BTB_SLOT_W-1:0] cond_first_slot;
+    logic                  pht_hit;
+    logic [BTB_SLOT_W-1:0] pht_slot;
+    logic [1:0]            pht_ctr;
+    logic [RAS_PTR_W-1:0]  ras_ptr;
+    logic [RAS_PTR_W-1:0]  ras_alloc;
+    vaddr_t                ras_top;
   } ftq_slot_t;
 
   // ==========================================================================
@@ -57,6 +89,7 @@ package enc_bpu_pkg;
   typedef struct packed {
     vaddr_t   pc;
     br_kind_e kind;
+    logic     rvc;
     logic     taken;
     vaddr_t   target;
   } btb_update_t;
@@ -86,6 +119,33 @@ package enc_bpu_pkg;
 
   function automatic logic btb_taken(btb_entry_t entry);
     return (entry.kind != BRK_COND) || entry.ctr[1];
+  endfunction
+
+  function automatic pht_idx_t pht_idx_of(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[BTB_TAG_LO-1:BLOCK_OFF_W] ^ hist[PHT_IDX_W-1:0];
+  endfunction
+
+  function automatic pht_tag_t pht_tag_of(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[BTB_TAG_LO+PHT_TAG_W-1:BTB_TAG_LO] ^ hist[GHIST_W-1:GHIST_W-PHT_TAG_W];
+  endfunction
+
+  // History before a branch of a block, then with its own direction
+  function automatic logic [GHIST_W-1:0] ghist_repair(bp_meta_t meta, vaddr_t br_pc,
+                                                    br_kind_e kind, logic taken);
+    logic [GHIST_W-1:0] hist;
+
+    hist = meta.ghist;
+    if (meta.cond_first && (btb_slot_of(br_pc) > meta.cond_first_slot)) begin
+      hist = {hist[GHIST_W-2:0], 1'b0};
+    end
+    if (kind == BRK_COND) begin
+      hist = {hist[GHIST_W-2:0], taken};
+    end
+    return hist;
+  endfunction
+
+  function automatic vaddr_t return_addr(vaddr_t br_pc, logic rvc);
+    return br_pc + (rvc ? 64'd2 : 64'd4);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -54,12 +54,14 @@ module enc_bpu_train
     train_update          = '0;
     train_update.pc       = train_i.pc;
     train_update.kind     = train_i.kind;
+    train_update.rvc      = train_i.rvc;
     train_update.taken    = train_i.taken;
     train_update.target   = train_i.target;
 
     install_update        = '0;
     install_update.pc     = idu_redirect_i.br_pc;
     install_update.kind   = idu_redirect_i.br_kind;
+    install_update.rvc    = idu_redirect_i.rvc;
     install_update.taken  = 1'b1;
     install_update.target = idu_redirect_i.pc;
   end
@@ -180,9 +182,11 @@ module enc_bpu_train
         counter = 2'b11;
       end
       write_push = (counter != entry.ctr) || (modify_q.kind != entry.kind)
+                   || (modify_q.rvc != entry.rvc)
                    || (modify_q.taken && (entry.target != modify_q.target[BTB_TARGET_W:1]));
       entry.ctr = counter;
       entry.kind = modify_q.kind;
+      entry.rvc = modify_q.rvc;
       if (modify_q.taken) begin
         entry.target = modify_q.target[BTB_TARGET_W:1];
       end
@@ -198,6 +202,7 @@ module enc_bpu_train
       entry.tag    = btb_tag_of(modify_q.pc);
       entry.slot   = btb_slot_of(modify_q.pc);
       entry.kind   = modify_q.kind;
+      entry.rvc    = modify_q.rvc;
       entry.ctr    = (modify_q.kind == BRK_COND) ? 2'b10 : 2'b11;
       entry.target = modify_q.target[BTB_TARGET_W:1];
       write_push   = 1'b1;

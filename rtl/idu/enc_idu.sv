@@ -98,6 +98,7 @@ module enc_idu
       redirect_request[k].br_pc   = d2_inst[k].pc;
       redirect_request[k].br_kind = decoded[k].kind;
       redirect_request[k].meta    = d2_inst[k].meta;
+      redirect_request[k].rvc     = d2_inst[k].rvc;
       if (!decoded[k].pred_taken) begin
         checked[k].pred_target = next_pc;
       end
@@ -114,6 +115,13 @@ module enc_idu
         redirect_request[k].taken = 1'b1;
         checked[k].pred_taken     = 1'b1;
         checked[k].pred_target    = jump_target;
+      end else if (is_jalr && !decoded[k].pred_taken && decoded[k].kind == BRK_RET) begin
+        // Surprise return: the stack top from before this block
+        redirect_slot[k]          = 1'b1;
+        redirect_request[k].pc    = d2_inst[k].meta.ras_top;
+        redirect_request[k].taken = 1'b1;
+        checked[k].pred_taken     = 1'b1;
+        checked[k].pred_target    = d2_inst[k].meta.ras_top;
       end else if (is_jalr && !decoded[k].pred_taken) begin
         // Unknown target: hold fetch, the JALR resolves as a mispredict
         redirect_slot[k]          = 1'b1;

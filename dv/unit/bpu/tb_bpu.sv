@@ -1,4 +1,4 @@
-// BTB training, search chains, redirects, stop, FTQ backpressure and reset against a branch table model.
+// BTB and PHT training, search chains, redirects, stop, FTQ backpressure and reset against a table model.
 module tb_bpu;
 
   import enc_pkg::*;
@@ -55,6 +55,7 @@ module tb_bpu;
     logic [63:0] pc;
     br_kind_e    kind;
     logic [63:0] target;
+    logic        rvc;
     int          bias;    // percent taken
     logic        known;   // installed in the model BTB
     logic [1:0]  ctr;
@@ -66,6 +67,39 @@ module tb_bpu;
   logic    [15:0] arch_ghist;
   int             by_pc            [logic      [63:0]];
   int             per_set          [int];
+
+  // PHT model, same index and tag functions as the hardware
+  typedef struct {
+    logic       valid;
+    logic [7:0] tag;
+    logic [3:0] slot;
+    logic [1:0] ctr;
+  } pht_model_t;
+
+  pht_model_t pht[1024];
+
+  function automatic int pht_index(logic [63:0] pc, logic [15:0] history);
+    return int'(pc[14:5] ^ history[9:0]);
+  endfunction
+
+  function automatic logic [7:0] pht_tag(logic [63:0] pc, logic [15:0] history);
+    return pc[22:15] ^ history[15:8];
+  endfunction
+
+  // Direction of a known branch searched with the given block history
+  function automatic logic model_taken(int index, logic [15:0] history);
+    pht_model_t row;
+
+    if (branch[index].kind != BRK_COND) begin
+      return 1'b1;
+    end
+    row = pht[pht_index(branch[index].pc, history)];
+    if (row.valid && row.tag == pht_tag(branch[index].pc, history)
+        && row.slot == branch[index].pc[4:1]) begin
+      return row.ctr[1];
+    end
+    return branch[index].ctr[1];
+  endfunction
 
   function automatic logic [63:0] block_end(logic [63:0] pc);
     return {pc[63:5], 5'b0} + 64'd32;
@@ -89,19 +123,45 @@ module tb_bpu;
       by_pc[pc] = index;
       per_set[set] = per_set.exists(set) ? per_set[set] + 1 : 1;
       branch[index].pc = pc;
-      branch[index].kind = ($urandom_range(0, 3) == 0) ? BRK_JAL : BRK_COND;
+      unique case ($urandom_range(0, 11))
+        0, 1: branch[index].kind = BRK_JAL;
+        2: branch[index].kind = BRK_CALL;
+        3: branch[index].kind = BRK_RET;
+        default: branch[index].kind = BRK_COND;
+      endcase
       branch[index].target = REGION + 64'(2 * $urandom_range(0, REGION_BYTES / 2 - 1));
-      branch[index].bias = (branch[index].kind == BRK_JAL) ? 100 :
+      branch[index].rvc = 1'($urandom_range(0, 1));
+      branch[index].bias = (branch[index].kind != BRK_COND) ? 100 :
           int'($urandom_range(0, 2)) * 45 + 5;
       branch[index].known = 1'b0;
       branch[index].ctr = '0;
     end
   endtask
 
-  // Same rules as the hardware's training: saturating counters, install on taken
-  task automatic model_train(int index, logic taken, logic trained);
+  // Same rules as the hardware's training: saturating counters, install on
+  // taken, PHT counters moved on a hit and entries taken on a mispredict
+  task automatic model_train(int index, logic taken, logic trained, bp_meta_t meta,
+                             logic mispredict);
+    int         row;
+    logic [1:0] counter;
+
     if (trained && branch[index].kind == BRK_COND) begin
-      arch_ghist = {15'b0, taken};
+      arch_ghist = {meta.ghist[14:0], taken};
+      row = pht_index(branch[index].pc, meta.ghist);
+      if (meta.pht_hit && meta.pht_slot == branch[index].pc[4:1]) begin
+        counter = meta.pht_ctr;
+        if (taken && counter != 2'b11) begin
+          counter++;
+        end else if (!taken && counter != 2'b00) begin
+          counter--;
+        end
+        if (counter != meta.pht_ctr) begin
+          pht[row] = '{1'b1, pht_tag(branch[index].pc, meta.ghist), branch[index].pc[4:1], counter};
+        end
+      end else if (mispredict) begin
+        pht[row] = '{1'b1, pht_tag(branch[index].pc, meta.ghist), branch[index].pc[4:1],
+                     taken ? 2'b10 : 2'b01};
+      end
     end
     if (branch[index].known) begin
       if (branch[index].kind == BRK_COND) begin
@@ -147,29 +207,29 @@ module tb_bpu;
     chosen         = found[0];
     taken          = 1'b0;
     if (count > 0) begin
-      taken = (branch[found[0]].kind != BRK_COND) || branch[found[0]].ctr[1];
+      taken = model_taken(found[0], model_ghist);
       if (!taken && count > 1) begin
         chosen = found[1];
-        taken  = (branch[found[1]].kind != BRK_COND) || branch[found[1]].ctr[1];
+        taken  = model_taken(found[1], model_ghist);
       end
       entry.br_pc        = branch[chosen].pc;
       entry.br_kind      = branch[chosen].kind;
       entry.meta.btb_hit = 1'b1;
       entry.meta.btb_ctr = branch[chosen].ctr;
     end
-    // History before the predicted branch, then after the block
+    // Block history, then the history after the block
     history = model_ghist;
+    entry.meta.ghist = history;
     if (count > 1 && chosen == found[1] && branch[found[0]].kind == BRK_COND) begin
       history = {history[14:0], 1'b0};
     end
-    entry.meta.ghist = history;
     if (count > 0 && branch[chosen].kind == BRK_COND) begin
       history = {history[14:0], taken};
     end
     model_ghist_next = history;
 
     entry.taken = taken;
-    entry.end_pc = taken ? entry.br_pc + 64'd4 : block_end(pc);
+    entry.end_pc = taken ? entry.br_pc + (branch[chosen].rvc ? 64'd2 : 64'd4) : block_end(pc);
     entry.target = taken ? branch[chosen].target : block_end(pc);
     return entry;
   endfunction
@@ -191,6 +251,68 @@ module tb_bpu;
   int          latency_probe;
   int          latency_checks;
   int          stops;
+  int          pht_hits;
+
+  // Return stack mirror
+  // Follows the linked stack through the entries the IFU takes. Pushes of
+  // entries that a redirect flushed are never seen, so a redirect forgets
+  // everything but what its checkpoint restores, and a pop through an unknown
+  // link leaves the top unknown until the next redirect.
+  logic [63:0] ras_addr       [16];
+  logic        ras_addr_known [16];
+  logic [ 3:0] ras_prev       [16];
+  logic        ras_prev_known [16];
+  logic [ 3:0] ras_top;
+  logic [ 3:0] ras_alloc;
+  logic        ras_top_known;
+  int          returns_checked;
+
+  task automatic ras_forget();
+    for (int i = 0; i < 16; i++) begin
+      ras_addr_known[i] = 1'b0;
+      ras_prev_known[i] = 1'b0;
+    end
+    ras_top_known = 1'b0;
+  endtask
+
+  // A mispredict or decode redirect here carries zero metadata
+  task automatic ras_restore_zero();
+    ras_forget();
+    ras_top           = '0;
+    ras_alloc         = '0;
+    ras_addr[0]       = '0;
+    ras_addr_known[0] = 1'b1;
+    ras_top_known     = 1'b1;
+  endtask
+
+  task automatic ras_follow(ftq_entry_t entry);
+    if (!entry.taken) begin
+      return;
+    end
+    if (entry.br_kind == BRK_CALL) begin
+      ras_addr[ras_alloc]       = entry.end_pc;
+      ras_addr_known[ras_alloc] = 1'b1;
+      ras_prev[ras_alloc]       = ras_top;
+      ras_prev_known[ras_alloc] = ras_top_known;
+      ras_top                   = ras_alloc;
+      ras_top_known             = 1'b1;
+      ras_alloc++;
+    end else if (entry.br_kind == BRK_RET) begin
+      if (ras_top_known && ras_addr_known[ras_top]) begin
+        returns_checked++;
+        if (entry.target != ras_addr[ras_top]) begin
+          $error("cycle %0d: return at %h predicted to %h, stack holds %h", cycle, entry.br_pc,
+                 entry.target, ras_addr[ras_top]);
+          errors++;
+        end
+      end
+      if (ras_top_known && ras_prev_known[ras_top]) begin
+        ras_top = ras_prev[ras_top];
+      end else begin
+        ras_top_known = 1'b0;
+      end
+    end
+  endtask
 
   task automatic check_entry(ftq_entry_t entry);
     ftq_entry_t model;
@@ -208,7 +330,8 @@ module tb_bpu;
       $error("cycle %0d: FTQ index %0d, expected %0d", cycle, entry.ftq_idx, expect_idx);
       errors++;
     end
-    if (entry.taken ? (entry.end_pc != entry.br_pc + 64'd4 || entry.br_pc < entry.start_pc
+    if (entry.taken ? ((entry.end_pc != entry.br_pc + 64'd4 && entry.end_pc != entry.br_pc + 64'd2)
+                       || entry.br_pc < entry.start_pc
                        || entry.br_pc >= block_end(
             entry.start_pc
         )) : (entry.end_pc != block_end(
@@ -221,8 +344,15 @@ module tb_bpu;
     if (content_check) begin
       model = model_predict(entry.start_pc);
       checked++;
+      if (entry.meta.pht_hit) begin
+        pht_hits++;
+      end
       if (model.taken) begin
         taken_checked++;
+      end
+      // A return's target comes from the stack and is checked by the mirror
+      if (model.br_kind == BRK_RET) begin
+        model.target = entry.target;
       end
       if (entry.taken != model.taken || entry.end_pc != model.end_pc || entry.target != model.target
           || entry.meta.btb_hit != model.meta.btb_hit || entry.meta.ghist != model.meta.ghist
@@ -237,6 +367,7 @@ module tb_bpu;
       end
       model_ghist = model_ghist_next;
     end
+    ras_follow(entry);
     expect_pc    = entry.taken ? entry.target : entry.end_pc;
     expect_valid = 1'b1;
     expect_idx   = entry.ftq_idx + 1'b1;
@@ -287,7 +418,35 @@ module tb_bpu;
     content_check = !training && (cycle - last_train > int'(SETTLE)) && !stopped;
     // A GCT flush takes the committed history, and the other redirects carry none here
     model_ghist   = (kind == 0) ? arch_ghist : 16'h0;
+    if (kind == 0) begin
+      ras_forget();
+    end else begin
+      ras_restore_zero();
+    end
     latency_probe = content_check ? cycle : -1;
+  endtask
+
+  // A completed branch with the metadata its prediction would have carried:
+  // block history zero or random, and the PHT entry at that history
+  task automatic make_train(int index, logic taken);
+    logic       [15:0] history;
+    pht_model_t        row;
+
+    history = ($urandom_range(0, 1) == 0) ? 16'h0 : 16'($urandom());
+    row = pht[pht_index(branch[index].pc, history)];
+    train.valid         = 1'b1;
+    train.pc            = branch[index].pc;
+    train.kind          = branch[index].kind;
+    train.rvc           = branch[index].rvc;
+    train.taken         = taken;
+    train.target        = branch[index].target;
+    train.meta.ghist    = history;
+    train.meta.btb_hit  = branch[index].known;
+    train.meta.btb_ctr  = branch[index].ctr;
+    train.meta.pht_hit  = row.valid && row.tag == pht_tag(branch[index].pc, history);
+    train.meta.pht_slot = row.slot;
+    train.meta.pht_ctr  = row.ctr;
+    train.mispredict    = !branch[index].known ? taken : (model_taken(index, history) != taken);
   endtask
 
   function automatic logic [63:0] random_start();
@@ -316,6 +475,7 @@ module tb_bpu;
     trains         = 0;
     installs       = 0;
     stops          = 0;
+    pht_hits       = 0;
     latency_checks = 0;
     latency_probe  = -1;
     last_train     = 0;
@@ -329,6 +489,11 @@ module tb_bpu;
     expect_idx     = '0;
     idx_known      = 1'b1;
     make_program();
+    ras_restore_zero();
+    returns_checked = 0;
+    foreach (pht[row]) begin
+      pht[row] = '{1'b0, 8'h0, 4'h0, 2'b00};
+    end
     clear_inputs();
     ftq_ready     = 1'b0;
     rst_n         = 1'b0;
@@ -354,6 +519,10 @@ module tb_bpu;
         for (int entry = 0; entry < BRANCHES; entry++) begin
           branch[entry].known = 1'b0;
         end
+        foreach (pht[row]) begin
+          pht[row] = '{1'b0, 8'h0, 4'h0, 2'b00};
+        end
+        ras_restore_zero();
         expect_pc     = BOOT_ADDR;
         expect_valid  = 1'b1;
         expect_idx    = '0;
@@ -385,43 +554,35 @@ module tb_bpu;
           train_again = ($urandom_range(0, 2) == 0);
           index = int'($urandom_range(0, BRANCHES - 1));
           taken = ($urandom_range(0, 99) < branch[index].bias);
-          if (branch[index].kind == BRK_JAL && !branch[index].known && $urandom_range(
+          if (branch[index].kind inside {BRK_JAL, BRK_CALL} && !branch[index].known && $urandom_range(
                   0, 1
               ) == 0) begin
             // Surprise JAL found at decode: installed and fetch restarts at its target
             fire_redirect(2, branch[index].target, 1'b0);
             idu_redirect.br_pc   = branch[index].pc;
-            idu_redirect.br_kind = BRK_JAL;
+            idu_redirect.br_kind = branch[index].kind;
             idu_redirect.taken   = 1'b1;
+            idu_redirect.rvc     = branch[index].rvc;
+            // The install replays the call's push after the restore
+            if (branch[index].kind == BRK_CALL) begin
+              ras_addr[0]       = branch[index].pc + (branch[index].rvc ? 64'd2 : 64'd4);
+              ras_prev[0]       = '0;
+              ras_prev_known[0] = 1'b1;
+              ras_alloc         = 4'd1;
+            end
             installs++;
           end else begin
-            train.valid        = 1'b1;
-            train.pc           = branch[index].pc;
-            train.kind         = branch[index].kind;
-            train.taken        = taken;
-            train.target       = branch[index].target;
-            train.meta.btb_hit = branch[index].known;
-            train.meta.btb_ctr = branch[index].ctr;
-            train.mispredict   = (branch[index].kind == BRK_COND)
-                                 ? (branch[index].ctr[1] != taken) : !branch[index].known;
+            make_train(index, taken);
             trains++;
           end
-          model_train(index, taken, train.valid);
+          model_train(index, taken, train.valid, train.meta, train.mispredict);
           last_train = cycle;
         end else if (cycle % 4 == 1 && train_again) begin
           // A second update of the same set while the first is still in flight
           taken              = ($urandom_range(0, 99) < branch[index].bias);
-          train.valid        = 1'b1;
-          train.pc           = branch[index].pc;
-          train.kind         = branch[index].kind;
-          train.taken        = taken;
-          train.target       = branch[index].target;
-          train.meta.btb_hit = branch[index].known;
-          train.meta.btb_ctr = branch[index].ctr;
-          train.mispredict   = (branch[index].kind == BRK_COND)
-                               ? (branch[index].ctr[1] != taken) : !branch[index].known;
+          make_train(index, taken);
           trains++;
-          model_train(index, taken, train.valid);
+          model_train(index, taken, train.valid, train.meta, train.mispredict);
           last_train = cycle;
         end else if ($urandom_range(0, 59) == 0) begin
           if ($urandom_range(0, 3) == 0) begin
@@ -478,9 +639,11 @@ module tb_bpu;
 
     // SUMMARY
     $display(
-        "entries %0d, checked %0d (taken %0d), trains %0d, installs %0d, stops %0d, latency checks %0d",
-        entries, checked, taken_checked, trains, installs, stops, latency_checks);
-    if (checked < 2000 || taken_checked < 300 || latency_checks < 20 || stops < 5 || installs < 10) begin
+        "entries %0d, checked %0d (taken %0d, PHT hits %0d), returns checked %0d, trains %0d, installs %0d, stops %0d, latency checks %0d",
+        entries, checked, taken_checked, pht_hits, returns_checked, trains, installs, stops,
+        latency_checks);
+    if (checked < 2000 || taken_checked < 300 || latency_checks < 20 || stops < 5 || installs < 10
+        || pht_hits < 100 || returns_checked < 50) begin
       $error("coverage of the run is short");
       errors++;
     end
