@@ -4,8 +4,9 @@ Branch prediction unit (enc_bpu)
 The BPU runs ahead of fetch. It searches one 32-byte block a cycle and
 writes one fetch target queue (FTQ) entry per search, covering
 ``[start_pc, end_pc)`` and naming the predicted-taken branch that ends the
-block, if any. A search reads a BTB set and one entry of the tagged pattern
-history table (PHT), and the return stack gives the target of a return. The
+block, if any. A search reads a BTB set, one entry of the tagged pattern
+history table (PHT) and one entry of the changing-target buffer (CTB), and
+the return stack gives the target of a return. The
 IFU takes entries from the FTQ head over a valid/ready handshake.
 
 A search reports the first two branches at or after the search address. If
@@ -29,12 +30,12 @@ Pipeline
        held plus those in B1 and B2 leave room for it.
    * - B1
      - Tag and slot compare in all ways, rank the hits by slot and keep the
-       first two. Block history and PHT read. The target of each of the two
+       first two. Block history, PHT and CTB read. The target of each of the two
        branches is chosen here (BTB target, or the return-stack top for a
        return).
    * - B2
      - PHT compare and direction of both branches, choice of the predicted
-       branch, FTQ entry and metadata, history and return-stack update, FTQ
+       branch, CTB compare and target, FTQ entry and metadata, history and return-stack update, FTQ
        write. A taken entry sends B0 to its target in the next cycle and
        kills the searches behind it.
 
@@ -58,6 +59,9 @@ Structures
    * - PHT
      - 1,024 entries of 15 bits
      - 1R1W RAM wrapper (1,024 x 15), macros
+   * - CTB
+     - 256 entries of 44 bits
+     - 1R1W RAM wrapper (256 x 44), macros
    * - Return stack
      - 16 entries of a 64-bit address and a 4-bit link
      - flops
@@ -165,6 +169,37 @@ read found (``pht_hit``, ``pht_slot``, ``pht_ctr``); the branch hit if
 
 A read and a write of one entry in the same cycle return the old entry.
 
+Changing-target buffer
+----------------------
+
+The CTB holds targets of indirect jumps (``BRK_JALR``) and indirect calls
+whose target changes. It is direct mapped and read in B1 next to the PHT,
+with the same ``pc`` and block history ``h``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Value
+   * - index
+     - pc[12:5] ^ h[7:0]
+   * - tag
+     - pc[20:13] ^ h[15:8]
+
+An entry holds valid (1), tag (8), slot (4) and target[31:1] (31); the upper
+target bits come from the search address, as for the BTB. It hits when the
+search found a branch, the predicted branch is a ``BRK_JALR`` or
+``BRK_CALL``, and the entry is valid with the search's tag and that branch's
+slot. A hit replaces the BTB target of the predicted branch (a return keeps
+the stack's target, because returns never hit).
+
+A train writes the entry at its index when the branch is a ``BRK_JALR`` or
+``BRK_CALL``, it was taken and mispredicted, and ``btb_hit`` is set: the BTB
+knew the branch, so its target changed. The entry gets the train's tag, slot
+and target. Nothing else writes the CTB, and it has no replacement policy
+beyond the overwrite. A direct call never mispredicts its target at
+completion, so it never takes an entry.
+
 Return stack
 ------------
 
@@ -218,7 +253,9 @@ reported, and ``br_kind`` is ``BRK_NONE`` when it found none.
        counter
    * - ``ras_ptr``, ``ras_alloc``, ``ras_top``
      - return-stack checkpoint before the block
-   * - ``ctb_hit``, ``sdt_taken``
+   * - ``ctb_hit``
+     - the CTB gave the target of the predicted branch
+   * - ``sdt_taken``
      - zero
 
 Redirects
@@ -258,8 +295,9 @@ Completed branches arrive on ``isu_bpu_train`` with their length
 JAL or call found by the IDU's surprise check is installed from the decode
 redirect (``br_pc``, ``br_kind``, ``rvc`` and the restart address as
 target), because JALs own no branch-queue entry and are never trained. Both
-go into the update queue, and a full queue drops them. The PHT is trained
-from the same port, without the queue.
+go into the update queue, and a full queue drops them. The PHT and CTB are
+trained from the same port, without the queue. A train is written into
+them one cycle after it arrives.
 
 Each BTB update reads its set (U0), finds the branch by tag and slot, or an
 empty way, or the round-robin victim (U1), and puts the modified row in the
@@ -271,13 +309,14 @@ weakly taken (2) for conditional branches and at 3 for jumps.
 The BTB ways are one-port macros, so every cycle has one access. The order
 is the reset walk, a search at a redirect, a buffered write, an update read,
 and then the running search. Updates therefore take up to two search slots
-each. The PHT has its own write port and costs no search slot.
+each. The PHT and CTB have their own write ports and cost no search slot.
 
 Reset
 -----
 
-The BPU walks the 1,024 BTB sets and the 1,024 PHT entries together and
-writes every way and entry clear, and clears the return-stack pointers. No
+The BPU walks the 1,024 BTB sets, the 1,024 PHT entries and the 256 CTB
+entries together (the CTB with the low 8 bits of the walk counter) and writes
+every way and entry clear. The return stack is flops and is reset. No
 search is made and the FTQ offers nothing until the walk is done. The first
 search is at ``boot_addr_i``.
 
@@ -307,8 +346,7 @@ Ports
 Left for later
 --------------
 
-* The changing-target buffer (CTB) for indirect branches and the
-  surprise-direction table. Their metadata fields are driven to zero.
+* The surprise-direction table. Its metadata field is driven to zero.
 * Prefetch hints for predicted-taken targets in another line. The port is
   held idle.
 
@@ -331,13 +369,19 @@ Verification
 ------------
 
 The testbench (``dv/unit/bpu``) holds a table of 400 branches in a 64 KiB
-region, at most four to a BTB set, with their own targets, lengths and taken
-rates, and a model of the BTB and the PHT built from these rules. It
+region, at most four to a BTB set: conditional branches, jumps, calls,
+returns and indirect jumps that alternate between two targets, with their
+own lengths and taken rates. It keeps a model of the BTB, PHT and CTB built
+from these rules, and trains carry a block history that is zero or random
+with the PHT entry the model holds for it. It
 alternates training phases (a train every four cycles, a second train of the
 same branch one cycle later in a third of them, and surprise-JAL installs)
 with check phases, in which every FTQ entry is compared with the model's
 prediction for its start address, including the global history the model
-keeps along the predicted path. In every phase it checks that each entry
+keeps along the predicted path. A mirror of the return stack follows the
+entries taken and checks every return whose stack entry it can know: a
+redirect restores the zero checkpoint it carries, and pushes of entries that
+a redirect flushed are never seen. In every phase it checks that each entry
 starts where the previous one said, that ``ftq_idx`` counts up from zero
 after a redirect, and that entries have the right shape. It also checks that
 a redirect is answered with an entry two cycles later, that nothing comes

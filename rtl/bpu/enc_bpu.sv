@@ -289,6 +289,8 @@ module enc_bpu
   vaddr_t                     second_target;
   pht_entry_t                 pht_entry;
   pht_tag_t                   pht_tag;
+  ctb_entry_t                 ctb_entry;
+  ctb_tag_t                   ctb_tag;
 
   // A B2 search that is not taken adds a 0 for each conditional branch it
   // reported. When it is taken, this search dies and its history is moot.
@@ -309,6 +311,19 @@ module enc_bpu
       .read_hist_i(b1_hist),
       .entry_o    (pht_entry),
       .tag_o      (pht_tag),
+      .train_i    (isu_bpu_train_i)
+  );
+
+  enc_bpu_ctb u_ctb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .walk_i     (walk_active_q),
+      .walk_idx_i (walk_set_q[CTB_IDX_W-1:0]),
+      .read_i     (b1_valid_q),
+      .read_pc_i  (b1_pc_q),
+      .read_hist_i(b1_hist),
+      .entry_o    (ctb_entry),
+      .tag_o      (ctb_tag),
       .train_i    (isu_bpu_train_i)
   );
 
@@ -391,6 +406,7 @@ module enc_bpu
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BTB_WAY_W-1:0] pred_way;
   vaddr_t               b2_br_pc;
+  logic                 ctb_match;
 
   // A PHT hit overrides the BTB counter of the one branch its slot names
   /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
@@ -412,8 +428,19 @@ module enc_bpu
   assign b2_taken     = first_taken || (use_second && second_taken);
   assign pred_entry   = use_second ? b2_second_q : b2_first_q;
   assign pred_way     = use_second ? b2_second_way_q : b2_first_way_q;
-  assign b2_target    = use_second ? b2_second_target_q : b2_first_target_q;
   assign b2_br_pc     = {b2_pc_q[VADDR_W-1:BLOCK_OFF_W], pred_entry.slot, 1'b0};
+
+  // A CTB hit replaces the BTB target of an indirect jump or call
+  assign ctb_match = b2_first_valid_q && ctb_entry.valid && (ctb_entry.tag == ctb_tag)
+                     && (ctb_entry.slot == pred_entry.slot)
+                     && (pred_entry.kind inside {BRK_JALR, BRK_CALL});
+
+  always_comb begin
+    b2_target = use_second ? b2_second_target_q : b2_first_target_q;
+    if (ctb_match) begin
+      b2_target = {b2_pc_q[VADDR_W-1:BTB_TARGET_W+1], ctb_entry.target, 1'b0};
+    end
+  end
 
   // ==========================================================================
   // B2: FTQ ENTRY AND HISTORY
@@ -464,6 +491,7 @@ module enc_bpu
     b2_entry.meta.pht_hit         = pht_match;
     b2_entry.meta.pht_slot        = pht_entry.slot;
     b2_entry.meta.pht_ctr         = pht_entry.ctr;
+    b2_entry.meta.ctb_hit         = ctb_match;
     b2_entry.meta.ras_ptr         = b2_ras_top_q;
     b2_entry.meta.ras_alloc       = b2_ras_alloc_q;
     b2_entry.meta.ras_top         = b2_ras_addr_q;

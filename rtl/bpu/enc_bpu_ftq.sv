@@ -49,6 +49,7 @@ module enc_bpu_ftq
     slot.pht_hit     = entry.meta.pht_hit;
     slot.pht_slot    = entry.meta.pht_slot;
     slot.pht_ctr     = entry.meta.pht_ctr;
+    slot.ctb_hit     = entry.meta.ctb_hit;
     slot.ras_ptr     = entry.meta.ras_ptr;
     slot.ras_alloc   = entry.meta.ras_alloc;
     slot.ras_top     = entry.meta.ras_top;
@@ -75,6 +76,7 @@ module enc_bpu_ftq
     entry.meta.pht_hit = slot.pht_hit;
     entry.meta.pht_slot = slot.pht_slot;
     entry.meta.pht_ctr = slot.pht_ctr;
+    entry.meta.ctb_hit = slot.ctb_hit;
     entry.meta.ras_ptr = slot.ras_ptr;
     entry.meta.ras_alloc = slot.ras_alloc;
     entry.meta.ras_top = slot.ras_top;

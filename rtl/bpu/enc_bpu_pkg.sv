@@ -54,6 +54,29 @@ package enc_bpu_pkg;
   } pht_write_t;
 
   // ==========================================================================
+  // CHANGING-TARGET BUFFER
+  // ==========================================================================
+  localparam int unsigned CTB_ENTRIES = 256;
+  localparam int unsigned CTB_IDX_W = 8;
+  localparam int unsigned CTB_TAG_W = 8;
+  localparam int unsigned CTB_ROW_W = 44;
+
+  typedef logic [CTB_IDX_W-1:0] ctb_idx_t;
+  typedef logic [CTB_TAG_W-1:0] ctb_tag_t;
+
+  typedef struct packed {
+    logic                    valid;
+    ctb_tag_t                tag;
+    logic [BTB_SLOT_W-1:0]   slot;
+    logic [BTB_TARGET_W-1:0] target;
+  } ctb_entry_t;
+
+  typedef struct packed {
+    ctb_idx_t   idx;
+    ctb_entry_t entry;
+  } ctb_write_t;
+
+  // ==========================================================================
   // FTQ STORAGE
   // ==========================================================================
   // The fields of an FTQ entry that cannot be rebuilt from the others. The
@@ -74,6 +97,7 @@ package enc_bpu_pkg;
     logic                  pht_hit;
     logic [BTB_SLOT_W-1:0] pht_slot;
     logic [1:0]            pht_ctr;
+    logic                  ctb_hit;
     logic [RAS_PTR_W-1:0]  ras_ptr;
     logic [RAS_PTR_W-1:0]  ras_alloc;
     vaddr_t                ras_top;
@@ -127,6 +151,15 @@ package enc_bpu_pkg;
 
   function automatic pht_tag_t pht_tag_of(vaddr_t pc, logic [GHIST_W-1:0] hist);
     return pc[BTB_TAG_LO+PHT_TAG_W-1:BTB_TAG_LO] ^ hist[GHIST_W-1:GHIST_W-PHT_TAG_W];
+  endfunction
+
+  function automatic ctb_idx_t ctb_idx_of(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[BLOCK_OFF_W+CTB_IDX_W-1:BLOCK_OFF_W] ^ hist[CTB_IDX_W-1:0];
+  endfunction
+
+  function automatic ctb_tag_t ctb_tag_of(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[BLOCK_OFF_W+CTB_IDX_W+CTB_TAG_W-1:BLOCK_OFF_W+CTB_IDX_W]
+           ^ hist[GHIST_W-1:GHIST_W-CTB_TAG_W];
   endfunction
 
   // History before a branch of a block, then with its own direction

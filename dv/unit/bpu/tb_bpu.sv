@@ -55,6 +55,8 @@ module tb_bpu;
     logic [63:0] pc;
     br_kind_e    kind;
     logic [63:0] target;
+    logic [63:0] other_target;  // indirect jumps alternate between two
+    logic [63:0] btb_target;
     logic        rvc;
     int          bias;    // percent taken
     logic        known;   // installed in the model BTB
@@ -77,6 +79,39 @@ module tb_bpu;
   } pht_model_t;
 
   pht_model_t pht[1024];
+
+  // CTB model
+  typedef struct {
+    logic        valid;
+    logic [7:0]  tag;
+    logic [3:0]  slot;
+    logic [63:0] target;
+  } ctb_model_t;
+
+  ctb_model_t ctb[256];
+
+  function automatic int ctb_index(logic [63:0] pc, logic [15:0] history);
+    return int'(pc[12:5] ^ history[7:0]);
+  endfunction
+
+  function automatic logic [7:0] ctb_tag(logic [63:0] pc, logic [15:0] history);
+    return pc[20:13] ^ history[15:8];
+  endfunction
+
+  function automatic logic ctb_hit(int index, logic [15:0] history);
+    ctb_model_t row;
+
+    row = ctb[ctb_index(branch[index].pc, history)];
+    return (branch[index].kind inside {BRK_JALR, BRK_CALL}) && row.valid
+           && row.tag == ctb_tag(branch[index].pc, history) && row.slot == branch[index].pc[4:1];
+  endfunction
+
+  function automatic logic [63:0] model_target(int index, logic [15:0] history);
+    if (ctb_hit(index, history)) begin
+      return ctb[ctb_index(branch[index].pc, history)].target;
+    end
+    return branch[index].btb_target;
+  endfunction
 
   function automatic int pht_index(logic [63:0] pc, logic [15:0] history);
     return int'(pc[14:5] ^ history[9:0]);
@@ -127,10 +162,14 @@ module tb_bpu;
         0, 1: branch[index].kind = BRK_JAL;
         2: branch[index].kind = BRK_CALL;
         3: branch[index].kind = BRK_RET;
+        4: branch[index].kind = BRK_JALR;
         default: branch[index].kind = BRK_COND;
       endcase
       branch[index].target = REGION + 64'(2 * $urandom_range(0, REGION_BYTES / 2 - 1));
       branch[index].rvc = 1'($urandom_range(0, 1));
+      branch[index].other_target = (branch[index].kind == BRK_JALR)
+          ? REGION + 64'(2 * $urandom_range(0, REGION_BYTES / 2 - 1)) : branch[index].target;
+      branch[index].btb_target = branch[index].target;
       branch[index].bias = (branch[index].kind != BRK_COND) ? 100 :
           int'($urandom_range(0, 2)) * 45 + 5;
       branch[index].known = 1'b0;
@@ -141,7 +180,7 @@ module tb_bpu;
   // Same rules as the hardware's training: saturating counters, install on
   // taken, PHT counters moved on a hit and entries taken on a mispredict
   task automatic model_train(int index, logic taken, logic trained, bp_meta_t meta,
-                             logic mispredict);
+                             logic mispredict, logic [63:0] target);
     int         row;
     logic [1:0] counter;
 
@@ -162,6 +201,15 @@ module tb_bpu;
         pht[row] = '{1'b1, pht_tag(branch[index].pc, meta.ghist), branch[index].pc[4:1],
                      taken ? 2'b10 : 2'b01};
       end
+    end
+    if (trained && branch[index].known && mispredict && taken
+        && branch[index].kind inside {BRK_JALR, BRK_CALL}) begin
+      ctb[ctb_index(branch[index].pc, meta.ghist)] = '{1'b1, ctb_tag(branch[index].pc, meta.ghist),
+                                                       branch[index].pc[4:1], target};
+    end
+    // The BTB skips updates of jumps it predicted right
+    if (taken && (!branch[index].known || mispredict || branch[index].kind == BRK_COND)) begin
+      branch[index].btb_target = target;
     end
     if (branch[index].known) begin
       if (branch[index].kind == BRK_COND) begin
@@ -230,7 +278,8 @@ module tb_bpu;
 
     entry.taken = taken;
     entry.end_pc = taken ? entry.br_pc + (branch[chosen].rvc ? 64'd2 : 64'd4) : block_end(pc);
-    entry.target = taken ? branch[chosen].target : block_end(pc);
+    entry.target = taken ? model_target(chosen, model_ghist) : block_end(pc);
+    entry.meta.ctb_hit = taken && ctb_hit(chosen, model_ghist);
     return entry;
   endfunction
 
@@ -252,6 +301,7 @@ module tb_bpu;
   int          latency_checks;
   int          stops;
   int          pht_hits;
+  int          ctb_hits;
 
   // Return stack mirror
   // Follows the linked stack through the entries the IFU takes. Pushes of
@@ -347,6 +397,9 @@ module tb_bpu;
       if (entry.meta.pht_hit) begin
         pht_hits++;
       end
+      if (entry.meta.ctb_hit) begin
+        ctb_hits++;
+      end
       if (model.taken) begin
         taken_checked++;
       end
@@ -356,6 +409,7 @@ module tb_bpu;
       end
       if (entry.taken != model.taken || entry.end_pc != model.end_pc || entry.target != model.target
           || entry.meta.btb_hit != model.meta.btb_hit || entry.meta.ghist != model.meta.ghist
+          || entry.meta.ctb_hit != model.meta.ctb_hit
           || (model.meta.btb_hit && (entry.br_pc != model.br_pc || entry.br_kind != model.br_kind
                                      || entry.meta.btb_ctr != model.meta.btb_ctr))) begin
         $error(
@@ -439,14 +493,16 @@ module tb_bpu;
     train.kind          = branch[index].kind;
     train.rvc           = branch[index].rvc;
     train.taken         = taken;
-    train.target        = branch[index].target;
+    train.target        = (branch[index].kind == BRK_JALR && $urandom_range(0, 1) == 0)
+                          ? branch[index].other_target : branch[index].target;
     train.meta.ghist    = history;
     train.meta.btb_hit  = branch[index].known;
     train.meta.btb_ctr  = branch[index].ctr;
     train.meta.pht_hit  = row.valid && row.tag == pht_tag(branch[index].pc, history);
     train.meta.pht_slot = row.slot;
     train.meta.pht_ctr  = row.ctr;
-    train.mispredict    = !branch[index].known ? taken : (model_taken(index, history) != taken);
+    train.mispredict    = !branch[index].known ? taken : (model_taken(index, history) != taken)
+                          || (taken && model_target(index, history) != train.target);
   endtask
 
   function automatic logic [63:0] random_start();
@@ -476,6 +532,7 @@ module tb_bpu;
     installs       = 0;
     stops          = 0;
     pht_hits       = 0;
+    ctb_hits       = 0;
     latency_checks = 0;
     latency_probe  = -1;
     last_train     = 0;
@@ -493,6 +550,9 @@ module tb_bpu;
     returns_checked = 0;
     foreach (pht[row]) begin
       pht[row] = '{1'b0, 8'h0, 4'h0, 2'b00};
+    end
+    foreach (ctb[row]) begin
+      ctb[row].valid = 1'b0;
     end
     clear_inputs();
     ftq_ready     = 1'b0;
@@ -521,6 +581,9 @@ module tb_bpu;
         end
         foreach (pht[row]) begin
           pht[row] = '{1'b0, 8'h0, 4'h0, 2'b00};
+        end
+        foreach (ctb[row]) begin
+          ctb[row].valid = 1'b0;
         end
         ras_restore_zero();
         expect_pc     = BOOT_ADDR;
@@ -575,14 +638,16 @@ module tb_bpu;
             make_train(index, taken);
             trains++;
           end
-          model_train(index, taken, train.valid, train.meta, train.mispredict);
+          model_train(index, taken, train.valid, train.meta, train.mispredict,
+                      train.valid ? train.target : branch[index].target);
           last_train = cycle;
         end else if (cycle % 4 == 1 && train_again) begin
           // A second update of the same set while the first is still in flight
           taken              = ($urandom_range(0, 99) < branch[index].bias);
           make_train(index, taken);
           trains++;
-          model_train(index, taken, train.valid, train.meta, train.mispredict);
+          model_train(index, taken, train.valid, train.meta, train.mispredict,
+                      train.valid ? train.target : branch[index].target);
           last_train = cycle;
         end else if ($urandom_range(0, 59) == 0) begin
           if ($urandom_range(0, 3) == 0) begin
@@ -639,11 +704,11 @@ module tb_bpu;
 
     // SUMMARY
     $display(
-        "entries %0d, checked %0d (taken %0d, PHT hits %0d), returns checked %0d, trains %0d, installs %0d, stops %0d, latency checks %0d",
-        entries, checked, taken_checked, pht_hits, returns_checked, trains, installs, stops,
-        latency_checks);
+        "entries %0d, checked %0d (taken %0d, PHT hits %0d, CTB hits %0d), returns checked %0d, trains %0d, installs %0d, stops %0d, latency checks %0d",
+        entries, checked, taken_checked, pht_hits, ctb_hits, returns_checked, trains, installs,
+        stops, latency_checks);
     if (checked < 2000 || taken_checked < 300 || latency_checks < 20 || stops < 5 || installs < 10
-        || pht_hits < 100 || returns_checked < 50) begin
+        || pht_hits < 100 || ctb_hits < 20 || returns_checked < 50) begin
       $error("coverage of the run is short");
       errors++;
     end
