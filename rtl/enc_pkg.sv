@@ -341,6 +341,7 @@ package enc_pkg;
     vaddr_t                target;
     bp_meta_t              meta;
     logic [FTQ_IDX_W-1:0]  ftq_idx;
+    logic [15:0]           sdt_taken;   // halfwords the BTB did not report and the SDT calls taken
   } ftq_entry_t;
 
   // Fetch packet, IFU to IDU, at most 16 bytes of one aligned 16-byte chunk
@@ -355,6 +356,7 @@ package enc_pkg;
     br_kind_e                   pred_kind;
     vaddr_t                     pred_target;
     bp_meta_t                   meta;
+    logic [7:0]                 sdt_taken;   // the chunk's halfwords of ftq_entry_t.sdt_taken
   } fetch_packet_t;
 
   // Redirect of the front end from the IDU (decode redirect)

@@ -5,8 +5,9 @@ The BPU runs ahead of fetch. It searches one 32-byte block a cycle and
 writes one fetch target queue (FTQ) entry per search, covering
 ``[start_pc, end_pc)`` and naming the predicted-taken branch that ends the
 block, if any. A search reads a BTB set, one entry of the tagged pattern
-history table (PHT) and one entry of the changing-target buffer (CTB), and
-the return stack gives the target of a return. The
+history table (PHT), one entry of the changing-target buffer (CTB) and the
+block's row of the surprise-direction table (SDT), and the return stack
+gives the target of a return. The
 IFU takes entries from the FTQ head over a valid/ready handshake.
 
 A search reports the first two branches at or after the search address. If
@@ -30,7 +31,8 @@ Pipeline
        held plus those in B1 and B2 leave room for it.
    * - B1
      - Tag and slot compare in all ways, rank the hits by slot and keep the
-       first two. Block history, PHT and CTB read. The target of each of the two
+       first two, and mark every halfword of the block that the BTB holds.
+       Block history, PHT, CTB and SDT read. The target of each of the two
        branches is chosen here (BTB target, or the return-stack top for a
        return).
    * - B2
@@ -62,6 +64,9 @@ Structures
    * - CTB
      - 256 entries of 44 bits
      - 1R1W RAM wrapper (256 x 44), macros
+   * - SDT
+     - 512 rows of 16 bits (8,192 x 1)
+     - 1R1W RAM wrapper (512 x 16), macros
    * - Return stack
      - 16 entries of a 64-bit address and a 4-bit link
      - flops
@@ -200,6 +205,34 @@ and target. Nothing else writes the CTB, and it has no replacement policy
 beyond the overwrite. A direct call never mispredicts its target at
 completion, so it never takes an entry.
 
+Surprise-direction table
+------------------------
+
+The SDT holds one direction bit for every halfword address, untagged. Row
+pc[13:5] holds the 16 halfwords of a block, bit pc[4:1]. A search reads its
+block's row in B1, clears the bits of every halfword where a BTB way of the
+set holds a branch with the search's tag (reported or not), and puts the
+result in the FTQ entry as ``sdt_taken``. The IFU passes the chunk's eight
+bits with each packet, and the IDU gives each instruction the bit of its
+first halfword (``meta.sdt_taken``).
+
+At D2, a conditional branch that is not predicted taken and has
+``meta.sdt_taken`` set is a surprise branch predicted taken: the IDU sends a
+decode redirect to its target (``br_kind`` is ``BRK_COND``, ``taken`` is
+set) and the branch goes to dispatch predicted taken.
+
+The SDT follows the BTB's direction counters. Each BTB update of a
+conditional branch writes the bit of its pc with the new ``ctr[1]`` when
+that bit changed, and an install writes it too. A conditional branch that
+the BTB missed, that was not taken and that the SDT sent the wrong way is
+installed in the BTB with a counter of 1, which clears its bit; without
+that, the bit would stay set for a branch that is never taken.
+
+SDT writes are read-modify-write. An update waits in a two-entry queue (a
+full queue drops it), reads its row in a cycle without a B1 search, and
+writes the row in the next cycle. No update read goes out while a write is
+pending, so a search sees an update from the second cycle after its write.
+
 Return stack
 ------------
 
@@ -256,7 +289,7 @@ reported, and ``br_kind`` is ``BRK_NONE`` when it found none.
    * - ``ctb_hit``
      - the CTB gave the target of the predicted branch
    * - ``sdt_taken``
-     - zero
+     - zero in the FTQ entry, set per instruction by the IDU
 
 Redirects
 ---------
@@ -291,7 +324,8 @@ Training
 --------
 
 Completed branches arrive on ``isu_bpu_train`` with their length
-(``rvc``). A branch the BTB missed is only installed when it was taken. A
+(``rvc``). A branch the BTB missed is only installed when it was taken, or
+when the SDT sent it the wrong way as described above. A
 JAL or call found by the IDU's surprise check is installed from the decode
 redirect (``br_pc``, ``br_kind``, ``rvc`` and the restart address as
 target), because JALs own no branch-queue entry and are never trained. Both
@@ -304,7 +338,8 @@ empty way, or the round-robin victim (U1), and puts the modified row in the
 write buffer. Rows still in the buffer are merged into the U1 view, so back
 to back updates of one set see each other. A row is only written when its
 counter, kind, length or target changed. Counters saturate, installs start
-weakly taken (2) for conditional branches and at 3 for jumps.
+weakly taken (2) for taken conditional branches, at 1 for the not-taken
+surprise case and at 3 for jumps.
 
 The BTB ways are one-port macros, so every cycle has one access. The order
 is the reset walk, a search at a redirect, a buffered write, an update read,
@@ -314,9 +349,9 @@ each. The PHT and CTB have their own write ports and cost no search slot.
 Reset
 -----
 
-The BPU walks the 1,024 BTB sets, the 1,024 PHT entries and the 256 CTB
-entries together (the CTB with the low 8 bits of the walk counter) and writes
-every way and entry clear. The return stack is flops and is reset. No
+The BPU walks the 1,024 BTB sets, the 1,024 PHT entries, the 256 CTB
+entries and the 512 SDT rows together (the CTB and SDT with the low bits of
+the walk counter) and writes every way, entry and row clear. The return stack is flops and is reset. No
 search is made and the FTQ offers nothing until the walk is done. The first
 search is at ``boot_addr_i``.
 
@@ -346,7 +381,6 @@ Ports
 Left for later
 --------------
 
-* The surprise-direction table. Its metadata field is driven to zero.
 * Prefetch hints for predicted-taken targets in another line. The port is
   held idle.
 
@@ -360,6 +394,9 @@ Known limits
   carries the counter read at prediction.
 * Updates win the BTB over running searches, so heavy training costs
   prediction bandwidth.
+* An SDT update that finds its queue full is lost. Updates only read their
+  row in cycles without a search, so a long run of back-to-back searches
+  holds them back.
 * The 15-bit PHT rows fill a quarter of each 64-bit macro word. Four entries
   a row need a write mask that the 1R1W wrapper does not have yet.
 * The BTB macros for a 1,024-deep wrapper are chosen by the RAM wrapper's
@@ -371,8 +408,8 @@ Verification
 The testbench (``dv/unit/bpu``) holds a table of 400 branches in a 64 KiB
 region, at most four to a BTB set: conditional branches, jumps, calls,
 returns and indirect jumps that alternate between two targets, with their
-own lengths and taken rates. It keeps a model of the BTB, PHT and CTB built
-from these rules, and trains carry a block history that is zero or random
+own lengths and taken rates. It keeps a model of the BTB, PHT, CTB and SDT
+built from these rules, and trains carry a block history that is zero or random
 with the PHT entry the model holds for it. It
 alternates training phases (a train every four cycles, a second train of the
 same branch one cycle later in a third of them, and surprise-JAL installs)

@@ -98,6 +98,9 @@ module enc_bpu
   btb_entry_t [BTB_WAYS-1:0] ram_rdata;
   logic                      search_want;
   logic                      redirect_search;
+  logic                      sdt_update;
+  vaddr_t                    sdt_update_pc;
+  logic                      sdt_update_taken;
 
   // Slot order: reset walk, search at a redirect, buffered write, update
   // read, then the running search
@@ -162,7 +165,10 @@ module enc_bpu
       .read_data_i   (ram_rdata),
       .write_req_o   (update_write_req),
       .write_o       (update_write),
-      .write_grant_i (update_write_grant)
+      .write_grant_i (update_write_grant),
+      .sdt_update_o      (sdt_update),
+      .sdt_update_pc_o   (sdt_update_pc),
+      .sdt_update_taken_o(sdt_update_taken)
   );
 
   // ==========================================================================
@@ -291,6 +297,8 @@ module enc_bpu
   pht_tag_t                   pht_tag;
   ctb_entry_t                 ctb_entry;
   ctb_tag_t                   ctb_tag;
+  logic       [SDT_ROW_W-1:0] sdt_row;
+  logic       [SDT_ROW_W-1:0] btb_slots;
 
   // A B2 search that is not taken adds a 0 for each conditional branch it
   // reported. When it is taken, this search dies and its history is moot.
@@ -327,6 +335,29 @@ module enc_bpu
       .train_i    (isu_bpu_train_i)
   );
 
+  enc_bpu_sdt u_sdt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .walk_i        (walk_active_q),
+      .walk_row_i    (walk_set_q[SDT_ROW_IDX_W-1:0]),
+      .search_read_i (b1_valid_q),
+      .search_pc_i   (b1_pc_q),
+      .update_pc_i   (sdt_update_pc),
+      .row_o         (sdt_row),
+      .update_i      (sdt_update),
+      .update_taken_i(sdt_update_taken)
+  );
+
+  // Every halfword of the block the BTB holds, reported or not, is no surprise
+  always_comb begin
+    btb_slots = '0;
+    for (int way = 0; way < BTB_WAYS; way++) begin
+      if (ram_rdata[way].valid && (ram_rdata[way].tag == btb_tag_of(b1_pc_q))) begin
+        btb_slots[ram_rdata[way].slot] = 1'b1;
+      end
+    end
+  end
+
   // The stack only moves in B2 for a taken entry, which kills B1, so the
   // top read here is the one B2 will pop
   /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
@@ -357,6 +388,7 @@ module enc_bpu
   vaddr_t                               b2_pc_q;
   logic       [VADDR_W-1:BLOCK_OFF_W] b2_block_next_q;
   logic       [          GHIST_W-1:0] b2_hist_q;
+  logic       [        SDT_ROW_W-1:0] b2_btb_slots_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_top_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_alloc_q;
   vaddr_t                               b2_ras_addr_q;
@@ -388,6 +420,7 @@ module enc_bpu
       b2_first_target_q  <= first_target;
       b2_second_target_q <= second_target;
       b2_hist_q          <= b1_hist;
+      b2_btb_slots_q     <= btb_slots;
       b2_ras_top_q       <= ras_top;
       b2_ras_alloc_q     <= ras_alloc;
       b2_ras_addr_q      <= ras_top_addr;
@@ -496,6 +529,7 @@ module enc_bpu
     b2_entry.meta.ras_alloc       = b2_ras_alloc_q;
     b2_entry.meta.ras_top         = b2_ras_addr_q;
     b2_entry.ftq_idx              = ftq_push_idx;
+    b2_entry.sdt_taken            = sdt_row & ~b2_btb_slots_q;
   end
 
   assign ftq_push = b2_valid_q && !redirect_valid;

@@ -50,6 +50,7 @@ module enc_bpu_ftq
     slot.pht_slot    = entry.meta.pht_slot;
     slot.pht_ctr     = entry.meta.pht_ctr;
     slot.ctb_hit     = entry.meta.ctb_hit;
+    slot.sdt_taken   = entry.sdt_taken;
     slot.ras_ptr     = entry.meta.ras_ptr;
     slot.ras_alloc   = entry.meta.ras_alloc;
     slot.ras_top     = entry.meta.ras_top;
@@ -77,6 +78,7 @@ module enc_bpu_ftq
     entry.meta.pht_slot = slot.pht_slot;
     entry.meta.pht_ctr = slot.pht_ctr;
     entry.meta.ctb_hit = slot.ctb_hit;
+    entry.sdt_taken = slot.sdt_taken;
     entry.meta.ras_ptr = slot.ras_ptr;
     entry.meta.ras_alloc = slot.ras_alloc;
     entry.meta.ras_top = slot.ras_top;

@@ -77,6 +77,22 @@ package enc_bpu_pkg;
   } ctb_write_t;
 
   // ==========================================================================
+  // SURPRISE-DIRECTION TABLE
+  // ==========================================================================
+  localparam int unsigned SDT_ROWS = 512;  // 8,192 bits, one per halfword
+  localparam int unsigned SDT_ROW_IDX_W = 9;
+  localparam int unsigned SDT_ROW_W = 16;
+  localparam int unsigned SDT_QUEUE_DEPTH = 2;
+
+  typedef logic [SDT_ROW_IDX_W-1:0] sdt_row_idx_t;
+
+  typedef struct packed {
+    sdt_row_idx_t          row;
+    logic [BTB_SLOT_W-1:0] column;
+    logic                  taken;
+  } sdt_update_t;
+
+  // ==========================================================================
   // FTQ STORAGE
   // ==========================================================================
   // The fields of an FTQ entry that cannot be rebuilt from the others. The
@@ -98,6 +114,7 @@ package enc_bpu_pkg;
     logic [BTB_SLOT_W-1:0] pht_slot;
     logic [1:0]            pht_ctr;
     logic                  ctb_hit;
+    logic [SDT_ROW_W-1:0]  sdt_taken;
     logic [RAS_PTR_W-1:0]  ras_ptr;
     logic [RAS_PTR_W-1:0]  ras_alloc;
     vaddr_t                ras_top;
@@ -115,6 +132,7 @@ package enc_bpu_pkg;
     br_kind_e kind;
     logic     rvc;
     logic     taken;
+    logic     surprise;  // not taken, though the surprise table said taken
     vaddr_t   target;
   } btb_update_t;
 
@@ -160,6 +178,10 @@ package enc_bpu_pkg;
   function automatic ctb_tag_t ctb_tag_of(vaddr_t pc, logic [GHIST_W-1:0] hist);
     return pc[BLOCK_OFF_W+CTB_IDX_W+CTB_TAG_W-1:BLOCK_OFF_W+CTB_IDX_W]
            ^ hist[GHIST_W-1:GHIST_W-CTB_TAG_W];
+  endfunction
+
+  function automatic sdt_row_idx_t sdt_row_of(vaddr_t pc);
+    return pc[BLOCK_OFF_W+SDT_ROW_IDX_W-1:BLOCK_OFF_W];
   endfunction
 
   // History before a branch of a block, then with its own direction

@@ -15,7 +15,10 @@ module enc_bpu_train
     input  btb_entry_t    [BTB_WAYS-1:0] read_data_i,
     output logic                         write_req_o,
     output btb_write_t                   write_o,
-    input  logic                         write_grant_i
+    input  logic                         write_grant_i,
+    output logic                         sdt_update_o,
+    output vaddr_t                       sdt_update_pc_o,
+    output logic                         sdt_update_taken_o
 );
 
   // ==========================================================================
@@ -26,17 +29,21 @@ module enc_bpu_train
   logic        [UPDATE_PTR_W-1:0] queue_tail_q;
   logic        [  UPDATE_PTR_W:0] queue_count_q;
   logic                           train_push;
+  logic                           train_surprise;
   logic                           install_push;
   logic                           install_room;
   btb_update_t                    train_update;
   btb_update_t                    install_update;
   logic                           queue_pop;
 
-  // Not-taken branches the BTB missed are left out, so they cost no slot.
+  // Not-taken branches the BTB missed are left out, so they cost no slot,
+  // unless the surprise table sent them the wrong way.
   // A correct prediction that would leave the entry as it is costs none
   // either, because every update takes a search slot of the BTB.
+  assign train_surprise = (train_i.kind == BRK_COND) && !train_i.taken && train_i.mispredict
+                          && train_i.meta.sdt_taken;
   assign train_push = train_i.valid && (train_i.kind != BRK_NONE)
-                      && (train_i.taken || train_i.meta.btb_hit)
+                      && (train_i.taken || train_i.meta.btb_hit || train_surprise)
                       && !(train_i.meta.btb_hit && !train_i.mispredict
                            && ((train_i.kind != BRK_COND)
                                || (train_i.taken && train_i.meta.btb_ctr == 2'b11)
@@ -56,6 +63,7 @@ module enc_bpu_train
     train_update.kind     = train_i.kind;
     train_update.rvc      = train_i.rvc;
     train_update.taken    = train_i.taken;
+    train_update.surprise = train_surprise;
     train_update.target   = train_i.target;
 
     install_update        = '0;
@@ -190,7 +198,7 @@ module enc_bpu_train
       if (modify_q.taken) begin
         entry.target = modify_q.target[BTB_TARGET_W:1];
       end
-    end else if (modify_q.taken) begin
+    end else if (modify_q.taken || modify_q.surprise) begin
       // Install into an empty way, else the round-robin victim
       write_new.way = BTB_WAYS'(1) << victim_q;
       for (int way = BTB_WAYS - 1; way >= 0; way--) begin
@@ -203,13 +211,30 @@ module enc_bpu_train
       entry.slot   = btb_slot_of(modify_q.pc);
       entry.kind   = modify_q.kind;
       entry.rvc    = modify_q.rvc;
-      entry.ctr    = (modify_q.kind == BRK_COND) ? 2'b10 : 2'b11;
+      entry.ctr    = (modify_q.kind != BRK_COND) ? 2'b11 : (modify_q.taken ? 2'b10 : 2'b01);
       entry.target = modify_q.target[BTB_TARGET_W:1];
       write_push   = 1'b1;
     end
 
     write_new.entry = entry;
     write_push      = write_push && modify_valid_q;
+  end
+
+  // The surprise table follows the high bit of each conditional counter,
+  // and an install sets it
+  always_comb begin
+    logic old_high;
+
+    old_high = 1'b0;
+    for (int way = 0; way < BTB_WAYS; way++) begin
+      if (match[way]) begin
+        old_high = view[way].ctr[1];
+      end
+    end
+    sdt_update_pc_o    = modify_q.pc;
+    sdt_update_taken_o = write_new.entry.ctr[1];
+    sdt_update_o       = write_push && (modify_q.kind == BRK_COND)
+                         && ((match == '0) || (write_new.entry.ctr[1] != old_high));
   end
 
   // ==========================================================================

@@ -115,6 +115,14 @@ module enc_idu
         redirect_request[k].taken = 1'b1;
         checked[k].pred_taken     = 1'b1;
         checked[k].pred_target    = jump_target;
+      end else if (decoded[k].kind == BRK_COND && !decoded[k].pred_taken
+                   && d2_inst[k].meta.sdt_taken) begin
+        // Surprise conditional branch that the surprise table calls taken
+        redirect_slot[k]          = 1'b1;
+        redirect_request[k].pc    = jump_target;
+        redirect_request[k].taken = 1'b1;
+        checked[k].pred_taken     = 1'b1;
+        checked[k].pred_target    = jump_target;
       end else if (is_jalr && !decoded[k].pred_taken && decoded[k].kind == BRK_RET) begin
         // Surprise return: the stack top from before this block
         redirect_slot[k]          = 1'b1;

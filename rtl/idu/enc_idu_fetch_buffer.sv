@@ -54,6 +54,7 @@ module enc_idu_fetch_buffer
     incoming.pred_kind   = fetch_i.pred_kind;
     incoming.pred_target = fetch_i.pred_target;
     incoming.meta        = fetch_i.meta;
+    incoming.sdt_taken   = fetch_i.sdt_taken;
     incoming.follows     = prev_valid_q && prev_full_q && (fetch_i.first == 4'd0)
                            && (fetch_i.pc[VADDR_W-1:4] == follow_chunk_q);
   end
@@ -156,7 +157,8 @@ module enc_idu_fetch_buffer
       extract[k].pc          = {packet.chunk, half, 1'b0};
       extract[k].raw         = wide ? {high_half, low_half} : {16'b0, low_half};
       extract[k].rvc         = !wide;
-      extract[k].meta        = packet.meta;
+      extract[k].meta           = packet.meta;
+      extract[k].meta.sdt_taken = packet.sdt_taken[half];
       extract[k].pred_kind   = packet.pred_kind;
       extract[k].pred_target = packet.pred_target;
       extract[k].pred_pc     = {packet.chunk, packet.pred_half, 1'b0};

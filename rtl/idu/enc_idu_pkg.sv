@@ -56,6 +56,7 @@ package enc_idu_pkg;
     br_kind_e                 pred_kind;
     vaddr_t                   pred_target;
     bp_meta_t                 meta;
+    logic [CHUNK_HALVES-1:0]  sdt_taken;    // surprise-table guess per halfword
     logic                     follows;      // continues the previous packet
   } fetch_entry_t;
 

@@ -534,6 +534,7 @@ module enc_ifu
     packet.pred_kind = check_entry.br_kind;
     packet.pred_target = check_entry.target;
     packet.meta = check_entry.meta;
+    packet.sdt_taken = f2_chunk_q[0] ? check_entry.sdt_taken[15:8] : check_entry.sdt_taken[7:0];
     packet_final = 1'b0;
     tail_next = 1'b0;
     tail_last_next = '0;

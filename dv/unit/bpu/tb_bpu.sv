@@ -106,6 +106,21 @@ module tb_bpu;
            && row.tag == ctb_tag(branch[index].pc, history) && row.slot == branch[index].pc[4:1];
   endfunction
 
+  // Surprise-table model, one bit per halfword, untagged
+  logic sdt[8192];
+
+  // Halfwords of a block that the table calls taken and the BTB does not hold
+  function automatic logic [15:0] model_sdt(logic [63:0] pc);
+    logic [15:0] bits;
+    logic [63:0] probe;
+
+    for (int half = 0; half < 16; half++) begin
+      probe = {pc[63:5], 4'(half), 1'b0};
+      bits[half] = sdt[probe[13:1]] && !(by_pc.exists(probe) && branch[by_pc[probe]].known);
+    end
+    return bits;
+  endfunction
+
   function automatic logic [63:0] model_target(int index, logic [15:0] history);
     if (ctb_hit(index, history)) begin
       return ctb[ctb_index(branch[index].pc, history)].target;
@@ -213,10 +228,14 @@ module tb_bpu;
     end
     if (branch[index].known) begin
       if (branch[index].kind == BRK_COND) begin
+        counter = branch[index].ctr;
         if (taken && branch[index].ctr != 2'b11) begin
           branch[index].ctr++;
         end else if (!taken && branch[index].ctr != 2'b00) begin
           branch[index].ctr--;
+        end
+        if (branch[index].ctr[1] != counter[1]) begin
+          sdt[branch[index].pc[13:1]] = branch[index].ctr[1];
         end
       end else begin
         branch[index].ctr = 2'b11;
@@ -224,6 +243,9 @@ module tb_bpu;
     end else if (taken) begin
       branch[index].known = 1'b1;
       branch[index].ctr   = (branch[index].kind == BRK_COND) ? 2'b10 : 2'b11;
+      if (branch[index].kind == BRK_COND) begin
+        sdt[branch[index].pc[13:1]] = 1'b1;
+      end
     end
   endtask
 
@@ -302,6 +324,7 @@ module tb_bpu;
   int          stops;
   int          pht_hits;
   int          ctb_hits;
+  int          sdt_blocks;
 
   // Return stack mirror
   // Follows the linked stack through the entries the IFU takes. Pushes of
@@ -400,6 +423,9 @@ module tb_bpu;
       if (entry.meta.ctb_hit) begin
         ctb_hits++;
       end
+      if (entry.sdt_taken != '0) begin
+        sdt_blocks++;
+      end
       if (model.taken) begin
         taken_checked++;
       end
@@ -409,7 +435,7 @@ module tb_bpu;
       end
       if (entry.taken != model.taken || entry.end_pc != model.end_pc || entry.target != model.target
           || entry.meta.btb_hit != model.meta.btb_hit || entry.meta.ghist != model.meta.ghist
-          || entry.meta.ctb_hit != model.meta.ctb_hit
+          || entry.meta.ctb_hit != model.meta.ctb_hit || entry.sdt_taken != model_sdt(entry.start_pc)
           || (model.meta.btb_hit && (entry.br_pc != model.br_pc || entry.br_kind != model.br_kind
                                      || entry.meta.btb_ctr != model.meta.btb_ctr))) begin
         $error(
@@ -533,6 +559,7 @@ module tb_bpu;
     stops          = 0;
     pht_hits       = 0;
     ctb_hits       = 0;
+    sdt_blocks     = 0;
     latency_checks = 0;
     latency_probe  = -1;
     last_train     = 0;
@@ -553,6 +580,9 @@ module tb_bpu;
     end
     foreach (ctb[row]) begin
       ctb[row].valid = 1'b0;
+    end
+    foreach (sdt[row]) begin
+      sdt[row] = 1'b0;
     end
     clear_inputs();
     ftq_ready     = 1'b0;
@@ -584,6 +614,9 @@ module tb_bpu;
         end
         foreach (ctb[row]) begin
           ctb[row].valid = 1'b0;
+        end
+        foreach (sdt[row]) begin
+          sdt[row] = 1'b0;
         end
         ras_restore_zero();
         expect_pc     = BOOT_ADDR;
@@ -704,11 +737,11 @@ module tb_bpu;
 
     // SUMMARY
     $display(
-        "entries %0d, checked %0d (taken %0d, PHT hits %0d, CTB hits %0d), returns checked %0d, trains %0d, installs %0d, stops %0d, latency checks %0d",
-        entries, checked, taken_checked, pht_hits, ctb_hits, returns_checked, trains, installs,
+        "entries %0d, checked %0d (taken %0d, PHT hits %0d, CTB hits %0d, surprise bits in %0d), returns checked %0d, trains %0d, installs %0d, stops %0d, latency checks %0d",
+        entries, checked, taken_checked, pht_hits, ctb_hits, sdt_blocks, returns_checked, trains, installs,
         stops, latency_checks);
     if (checked < 2000 || taken_checked < 300 || latency_checks < 20 || stops < 5 || installs < 10
-        || pht_hits < 100 || ctb_hits < 20 || returns_checked < 50) begin
+        || pht_hits < 100 || ctb_hits < 20 || sdt_blocks < 100 || returns_checked < 50) begin
       $error("coverage of the run is short");
       errors++;
     end
