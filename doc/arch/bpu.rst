@@ -259,6 +259,23 @@ Every FTQ entry carries a checkpoint of the stack as it stood before its
 block: ``ras_ptr`` (top), ``ras_alloc`` and ``ras_top`` (the address in
 entry ``top``).
 
+Prefetch
+--------
+
+When B2 writes a taken entry whose target lies in another 64-byte line than
+its branch, the BPU sends the target on ``bpu_ifu_prefetch_o`` one cycle
+later, registered. The IFU keeps the newest hint and drops a hint for I/O
+space or above the physical range. It probes the I-cache tags for the hinted
+line in a cycle that F0 leaves idle, once F1 has passed its chunk on and no
+fill is writing the arrays. A miss found by the probe starts a line fill in
+a miss buffer only while both miss buffers are idle and no demand miss is
+allocated in the same cycle, so one buffer is always free for a demand miss
+and a prefetch never delays one. A prefetch fill picks its way like a demand
+miss (an invalid way, else round robin). A redirect drops a pending hint,
+and no prefetch starts while a FENCE.I is in progress. PMP is not checked
+for a prefetch: the line only enters the I-cache, and fetch checks PMP when
+it reads the line.
+
 FTQ entries
 -----------
 
@@ -376,13 +393,7 @@ Ports
      - FTQ head, valid/ready
    * - ``bpu_ifu_prefetch_o``
      - out
-     - held at zero
-
-Left for later
---------------
-
-* Prefetch hints for predicted-taken targets in another line. The port is
-  held idle.
+     - prefetch hint, target of a taken entry in another line
 
 Known limits
 ------------

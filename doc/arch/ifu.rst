@@ -51,13 +51,16 @@ BPU in the same cycle.
   restarts at the expected address, which costs three cycles.
 * A chunk whose entry has not arrived waits in F2.
 
-For a taken entry the length of the branch comes from the fetched bytes,
-since the BTB keeps none. The packet holding the branch's first byte has
+A taken entry ends right after its branch, because the BTB keeps the
+branch's length. The IFU still takes the length from the fetched bytes to
+cut the packet, so a stale length only costs a refetch. The packet holding
+the branch's first byte has
 ``pred_taken`` set, ``pred_offset`` at that byte and ``last`` at the end of
 the branch. A 4-byte branch that starts in the last halfword of a chunk
 ends in the next packet, which then holds only its last two bytes. For
 other entries ``last`` follows ``end_pc``. ``pred_kind``, ``pred_target``
-and ``meta`` are copied from the entry in every packet.
+and ``meta`` are copied from the entry in every packet, and ``sdt_taken``
+gets the entry's eight surprise-table bits of the chunk.
 
 A fault (address above 48 bits, below 0x8000_0000, PMP, or a line that came
 back with an error) is delivered as a packet with ``exc`` set to an
@@ -106,7 +109,23 @@ F2 also sees when a fill ended after its chunk read the tags. Such a chunk
 is fetched again without a new request, so one line is never filled twice.
 
 Both buffers can be busy when a chunk misses while a fill to another line
-has not ended. No prefetch uses the second buffer yet.
+has not ended.
+
+Prefetch
+--------
+
+The BPU sends the target of each taken entry that leaves its branch's line
+on ``bpu_ifu_prefetch_i``. The IFU keeps the newest hint in one register and
+ignores hints for I/O space or above the physical range. The hint probes the
+tag arrays in a cycle without an F0 read, once F1 has passed its chunk on,
+because F1 reads the array output until then, and never while a fill writes
+the arrays. In the next cycle the probe compares the tags. A miss starts a
+fill only while both miss buffers are idle and F2 allocates no demand miss
+in that cycle, so a prefetch always leaves one buffer to demand fetch and
+never delays a demand miss. The fill takes an invalid way or the
+prefetcher's own round-robin way. A redirect drops the hint, and no prefetch
+starts while a FENCE.I is in progress. A demand miss to a line being
+prefetched waits for that fill like any other miss to a busy line.
 
 FENCE.I
 -------
@@ -158,25 +177,22 @@ Ports
      - ITLB, not built. The request is held at zero.
    * - ``bpu_ifu_prefetch_i``
      - in
-     - not used yet
+     - prefetch hint
 
 Left for later
 --------------
 
 * The 32-entry ITLB. It sits between F0 and F1 and reads ``gct_csr_i`` for
   the translation mode and privilege.
-* Prefetch from the BPU's hints through the second miss buffer, with tag
-  probes in idle cycles.
 
 Known limits
 ------------
 
-* A taken RVC branch in the last halfword of a chunk costs a three-cycle
-  restart, because F0 takes the BTB's four-byte end and fetches one chunk
-  too many.
 * After a redirect, a taken branch in the first block whose entry comes
   after F0 has passed it also costs a restart.
 * Replacement is round-robin, not LRU.
+* A prefetch is not checked by PMP. It only fills the I-cache, and fetch
+  checks PMP when it reads the line.
 * The 512-deep data arrays are mapped to macros by the RAM wrapper's tiling.
 
 Verification
@@ -197,9 +213,12 @@ on average, so fetch returns to lines while they are being replaced. After
 each reset an FTQ entry is offered for 100 cycles and must not be taken
 while the tags are walked. Fifteen directed
 redirects to cached lines check the four-cycle packet latency and that a
-chunk streams every cycle. The bound checker asserts both handshakes, the
-line request hold, packet shape, FENCE.I order and that reads never meet
-fills. ``make test-units`` runs the test with the unit's RTL and checker.
+chunk streams every cycle. After that window, prefetch hints to random
+lines of the memory come every 16 cycles on average, and the run must start
+at least 20 prefetch fills. The bound checker asserts both handshakes, the
+line request hold, packet shape, FENCE.I order, that reads never meet
+fills, and that a prefetch probes only an idle array and starts a fill only
+with both miss buffers idle. ``make test-units`` runs the test with the unit's RTL and checker.
 
 .. list-table::
    :header-rows: 1
@@ -207,9 +226,11 @@ fills. ``make test-units`` runs the test with the unit's RTL and checker.
    * - Run (seed 1, 40,000 cycles)
      - Result
    * - Packets checked
-     - 6,846, of them 796 with a prediction and 139 faults
+     - 6,617, of them 811 with a prediction and 115 faults
    * - Line requests
-     - 1,332, of them 29 with an error
+     - 1,437, of them 26 with an error
+   * - Prefetch fills
+     - 114
    * - FENCE.I
      - 10 requested, 10 done
    * - Packets with the IDU always ready

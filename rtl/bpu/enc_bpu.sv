@@ -601,7 +601,30 @@ module enc_bpu
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  // Prefetch hints wait for the IFU's tag probe, so none are sent yet
-  assign bpu_ifu_prefetch_o = '0;
+  // A taken target outside the branch's own line is sent to the IFU, a cycle
+  // after B2 to keep the hint off the restart path
+  logic   prefetch_want;
+  logic   prefetch_valid_q;
+  vaddr_t prefetch_addr_q;
+
+  assign prefetch_want = ftq_push && b2_taken
+                         && (b2_target[VADDR_W-1:LINE_OFF_W] != b2_br_pc[VADDR_W-1:LINE_OFF_W]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefetch_valid_q <= 1'b0;
+    end else begin
+      prefetch_valid_q <= prefetch_want;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prefetch_want) begin
+      prefetch_addr_q <= b2_target;
+    end
+  end
+
+  assign bpu_ifu_prefetch_o.valid = prefetch_valid_q;
+  assign bpu_ifu_prefetch_o.addr  = prefetch_addr_q;
 
 endmodule

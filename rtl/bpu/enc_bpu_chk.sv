@@ -106,8 +106,14 @@ module enc_bpu_chk
   a_ras_quiet_flush :
   assert property (redirect_valid && !redirect_repair |-> !ras_push && !ras_pop);
 
-  a_no_prefetch :
-  assert property (!bpu_ifu_prefetch_o.valid);
+  // ==========================================================================
+  // PREFETCH
+  // ==========================================================================
+  a_prefetch_after_taken :
+  assert property (bpu_ifu_prefetch_o.valid |-> $past(ftq_push && b2_taken));
+
+  c_prefetch :
+  cover property (bpu_ifu_prefetch_o.valid);
 
   // ==========================================================================
   // COVERAGE

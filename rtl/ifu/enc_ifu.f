@@ -1,4 +1,5 @@
 rtl/ifu/enc_ifu_pkg.sv
 rtl/ifu/enc_ifu_array.sv
 rtl/ifu/enc_ifu_miss.sv
+rtl/ifu/enc_ifu_prefetch.sv
 rtl/ifu/enc_ifu.sv

@@ -39,17 +39,15 @@ module enc_ifu
   // The ITLB goes between F0 and F1 and reads gct_csr_i, its fill and SFENCE.
   assign ifu_mmu_itlb_req_o = '0;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // inputs of the ITLB and prefetch, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */  // inputs of the ITLB, not built yet
   csr_state_t unused_csr;
   itlb_fill_t unused_fill;
   sfence_t    unused_sfence;
-  prefetch_t  unused_prefetch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_csr      = gct_csr_i;
-  assign unused_fill     = mmu_ifu_itlb_fill_i;
-  assign unused_sfence   = mmu_ifu_sfence_i;
-  assign unused_prefetch = bpu_ifu_prefetch_i;
+  assign unused_csr    = gct_csr_i;
+  assign unused_fill   = mmu_ifu_itlb_fill_i;
+  assign unused_sfence = mmu_ifu_sfence_i;
 
   // ==========================================================================
   // REDIRECTS
@@ -271,6 +269,11 @@ module enc_ifu
   logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way;
   logic                                        miss_free;
   logic                                        miss_done;
+  logic                                        prefetch_probe;
+  ic_row_t                                     prefetch_row;
+  logic                                        prefetch_alloc;
+  line_t                                       prefetch_line;
+  logic           [IC_WAY_W-1:0]               prefetch_way;
 
   always_comb begin
     tag_write      = tag_fill || walk_active_q;
@@ -284,8 +287,8 @@ module enc_ifu
 
   enc_ifu_array u_array (
       .clk_i            (clk_i),
-      .read_i           (f0_issue),
-      .read_row_i       (f0_pc[IC_TAG_LO-1:CHUNK_OFF_W]),
+      .read_i           (f0_issue || prefetch_probe),
+      .read_row_i       (f0_issue ? f0_pc[IC_TAG_LO-1:CHUNK_OFF_W] : prefetch_row),
       .tag_write_i      (tag_write),
       .tag_write_data_i (tag_write_data),
       .data_write_i     (data_fill),
@@ -297,9 +300,9 @@ module enc_ifu
   enc_ifu_miss u_miss (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .alloc_i          (miss_alloc),
-      .alloc_line_i     (miss_alloc_line),
-      .alloc_way_i      (miss_alloc_way),
+      .alloc_i          (miss_alloc || prefetch_alloc),
+      .alloc_line_i     (miss_alloc ? miss_alloc_line : prefetch_line),
+      .alloc_way_i      (miss_alloc ? miss_alloc_way : prefetch_way),
       .clear_errors_i   (restart),
       .consume_i        (miss_consume),
       .state_o          (miss_state),
@@ -315,6 +318,28 @@ module enc_ifu
       .tag_write_data_o (fill_tag_write),
       .data_write_o     (data_fill),
       .data_write_data_o(fill_data_write)
+  );
+
+  // ==========================================================================
+  // PREFETCH
+  // ==========================================================================
+  // The probe takes the arrays only in a cycle that F0 leaves idle and once
+  // F1 has passed its chunk on, because F1 reads the array output until then
+  enc_ifu_prefetch u_prefetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hint_i        (bpu_ifu_prefetch_i),
+      .restart_i     (restart),
+      .slot_free_i   (!f0_issue && (!f1_valid_q || f1_move) && !fill_busy),
+      .fence_idle_i  (fence_state_q == FENCE_IDLE),
+      .tag_i         (array_tag),
+      .miss_state_i  (miss_state),
+      .demand_alloc_i(miss_alloc),
+      .probe_o       (prefetch_probe),
+      .probe_row_o   (prefetch_row),
+      .alloc_o       (prefetch_alloc),
+      .alloc_line_o  (prefetch_line),
+      .alloc_way_o   (prefetch_way)
   );
 
   // ==========================================================================

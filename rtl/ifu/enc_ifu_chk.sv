@@ -32,7 +32,12 @@ module enc_ifu_chk
     input logic                           gct_ifu_fence_i_i,
     input logic                           ifu_gct_fence_i_done_o,
     input logic                           lsu_gct_sq_empty_i,
-    input itlb_req_t                      ifu_mmu_itlb_req_o
+    input itlb_req_t                      ifu_mmu_itlb_req_o,
+    input logic                           prefetch_probe,
+    input logic                           prefetch_alloc,
+    input miss_state_e    [NUM_MISS-1:0]  miss_state,
+    input logic                           f1_valid_q,
+    input logic                           f1_move
 );
 
   default clocking cb @(posedge clk_i);
@@ -109,8 +114,24 @@ module enc_ifu_chk
   assert property (ifu_gct_fence_i_done_o |-> gct_ifu_fence_i_i || $past(gct_ifu_fence_i_i));
 
   // ==========================================================================
+  // PREFETCH
+  // ==========================================================================
+  a_prefetch_leaves_buffer :
+  assert property (prefetch_alloc |-> (miss_state[0] == MISS_IDLE) && (miss_state[1] == MISS_IDLE)
+                                      && !miss_alloc);
+
+  a_prefetch_probe_idle :
+  assert property (prefetch_probe |-> !f0_issue && (!f1_valid_q || f1_move)
+                                      && !tag_fill && !data_fill && !walk_active_q);
+
+  a_prefetch_not_fencing :
+  assert property (prefetch_alloc |-> fence_state_q == FENCE_IDLE);
+
+  // ==========================================================================
   // COVERAGE
   // ==========================================================================
+  c_prefetch_fill :
+  cover property (prefetch_alloc);
   c_fault :
   cover property (fault_deliver);
   c_both_busy :

@@ -276,6 +276,7 @@ module tb_ifu;
   int               beat;
   int               line_requests;
   int               line_errors;
+  int               prefetch_fills;
 
   // ==========================================================================
   // STIMULUS AND CHECKS
@@ -344,6 +345,7 @@ module tb_ifu;
     cycle             = 0;
     line_requests     = 0;
     line_errors       = 0;
+    prefetch_fills    = 0;
     fences            = 0;
     fence_dones       = 0;
     latency_checks    = 0;
@@ -393,6 +395,14 @@ module tb_ifu;
       if (ftq_taken) begin
         ftq_valid = 1'b0;
         ftq_taken = 1'b0;
+      end
+
+      // Prefetch hints to random lines, outside the streaming window because
+      // a fill holds F0 back
+      prefetch = '0;
+      if (cycle > int'(RANDOM_AT) && !in_reset && $urandom_range(0, 15) == 0) begin
+        prefetch.valid = 1'b1;
+        prefetch.addr  = MEM_BASE + 64'($urandom_range(0, MEM_BYTES - 1));
       end
 
       // RESET IN MID-TRAFFIC
@@ -558,6 +568,10 @@ module tb_ifu;
         ftq_taken = 1'b1;
       end
 
+      if (u_dut.prefetch_alloc) begin
+        prefetch_fills++;
+      end
+
       if (iline.valid && iline_ready) begin
         if (outstanding[iline.buf_id]) begin
           $error("cycle %0d: second request on miss buffer %0d", cycle, iline.buf_id);
@@ -628,6 +642,7 @@ module tb_ifu;
     $display("packets while the IDU is always ready: %0d in %0d cycles", stream_packets,
              RANDOM_AT - LATENCY_AT);
     $display("FTQ offers refused during the tag walks: %0d", walk_probes);
+    $display("prefetch fills: %0d", prefetch_fills);
 
     // Each probe loses three cycles to the redirect; the rest stream one chunk a cycle
     if (stream_packets < int'(RANDOM_AT - LATENCY_AT) - 4 * int'((RANDOM_AT - LATENCY_AT) / 100)) begin
@@ -635,7 +650,7 @@ module tb_ifu;
       errors++;
     end
     if (walk_probes < 150 || packets < 5000 || fault_packets == 0 || pred_packets < 500 || line_errors == 0
-        || fence_dones != fences || fences < 5 || latency_checks < 10) begin
+        || fence_dones != fences || fences < 5 || latency_checks < 10 || prefetch_fills < 20) begin
       $error("coverage of the run is short");
       errors++;
     end
