@@ -362,19 +362,21 @@ prints one line per figure.
        it at once. The chase of the last block is measured; cycles over 8
    * - First correct-path dispatch at most 10 cycles after a branch resolves
      - ``branch_restart``
-     - The same loop over 256 random and 256 constant branch directions.
-       The extra cycles over 128 expected mispredicts give the cycles lost
-       per mispredict, less 5 cycles from dispatch to the finish of an ALU
-       op
+     - A restart monitor bound into the core counts, for every mispredict,
+       the cycles from the branch's EX cycle (one before ``fxu_redirect``)
+       to the first dispatched group, and reports the worst and the mean.
+       A GCT flush or a later mispredict before that dispatch drops the
+       count. The target is judged on the worst value
 
 The marks are labels named ``enc_mark_NAME_begin`` and ``enc_mark_NAME_end``
 that the scoreboard watches. Only the first completion at a mark counts. Only completions are visible, so the
-load-to-use figures include whatever completion adds, and the restart
-figure is an estimate. The SQ figure assumes the stores are still in the
+load-to-use figures include whatever completion adds. The SQ figure assumes the stores are still in the
 SQ when the loads run, which holds only while their completion waits
 behind the older loads, and it reads low when the loads' completion waits
-behind the stores. The restart figure is reported as not measured when the
-constant-direction loop is not the faster one.
+behind the stores. The restart monitor also prints the mispredicts, decode
+redirects and stops of each run, the six branches with the most mispredicts
+and the prefetch hints, probes and fills, and ``dv-measure`` lists them for
+the four kernels.
 
 Cover points
 ------------

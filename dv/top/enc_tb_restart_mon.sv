@@ -1,4 +1,4 @@
-// Restart monitor, bound into the core: branch resolve to first correct-path dispatch.
+// Restart monitor, bound into the core: branch resolve to first correct-path dispatch, and prefetch counts.
 module enc_tb_restart_mon
   import enc_pkg::*;
 (
@@ -7,7 +7,10 @@ module enc_tb_restart_mon
   input redirect_t     fxu_redirect,
   input flush_t        gct_flush,
   input idu_redirect_t idu_redirect,
-  input disp_group_t   idu_dispatch
+  input disp_group_t   idu_dispatch,
+  input prefetch_t     bpu_ifu_prefetch,
+  input logic          prefetch_probe,
+  input logic          prefetch_alloc
 );
 
   localparam int unsigned HISTOGRAM = 32;
@@ -24,6 +27,9 @@ module enc_tb_restart_mon
   int unsigned     restart_worst;
   int unsigned     histogram [HISTOGRAM];
   int unsigned     by_branch [logic [63:0]];
+  int unsigned     prefetch_hints;
+  int unsigned     prefetch_probes;
+  int unsigned     prefetch_fills;
 
   // ==========================================================================
   // RESOLVE TO DISPATCH
@@ -37,6 +43,10 @@ module enc_tb_restart_mon
       pending <= 1'b0;
     end else begin
       cycle <= cycle + 1;
+
+      prefetch_hints  += int'(bpu_ifu_prefetch.valid);
+      prefetch_probes += int'(prefetch_probe);
+      prefetch_fills  += int'(prefetch_alloc);
 
       if (idu_redirect.valid) begin
         decode_redirects++;
@@ -79,6 +89,8 @@ module enc_tb_restart_mon
     automatic string line = "";
     $display("RESTART mispredicts %0d, decode redirects %0d, stops %0d, abandoned %0d",
              mispredicts, decode_redirects, decode_stops, abandoned);
+    $display("PREFETCH hints %0d, probes %0d, fills %0d", prefetch_hints, prefetch_probes,
+             prefetch_fills);
     if (restarts != 0) begin
       $display("RESTART measured %0d, mean %0.2f, worst %0d cycles", restarts,
                real'(restart_total) / real'(restarts), restart_worst);

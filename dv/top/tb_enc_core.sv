@@ -212,12 +212,15 @@ module tb_enc_core;
   );
 
   bind enc_core enc_tb_restart_mon u_restart_mon (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .fxu_redirect (fxu_redirect),
-    .gct_flush    (gct_flush),
-    .idu_redirect (idu_redirect),
-    .idu_dispatch (idu_dispatch)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .fxu_redirect     (fxu_redirect),
+    .gct_flush        (gct_flush),
+    .idu_redirect     (idu_redirect),
+    .idu_dispatch     (idu_dispatch),
+    .bpu_ifu_prefetch (bpu_ifu_prefetch),
+    .prefetch_probe   (u_ifu.prefetch_probe),
+    .prefetch_alloc   (u_ifu.prefetch_alloc)
   );
 
   enc_tb_l2 u_l2 (
