@@ -361,26 +361,34 @@ blocked until the sweep ends.
 Front end
 ---------
 
-The BPU searches 32-byte blocks. One search reads a BTB set, the tagged PHT
-and the CTB and reports the first two branches at or after the search
-address, so one access predicts a not-taken branch and the branch after it.
-Sequential searches go out one a cycle; a taken prediction restarts B0 at
-the target in the cycle after B2. Each FTQ entry carries the block range,
-the prediction, global history and the return-stack checkpoint, and this
-metadata travels with the branch into its branch-queue entry. Tables train at
-completion.
+The BPU searches 32-byte blocks. One search reads a BTB set, the tagged PHT,
+the CTB and a row of the surprise table, and reports the first two branches
+at or after the search address, so one access predicts a not-taken branch
+and the branch after it. The PHT overrides the BTB's counter and the CTB its
+target for indirect jumps, both indexed with the global history of the
+block; returns take the return-stack top. Sequential searches go out one a
+cycle, and a taken prediction restarts B0 at the target in the cycle after
+B2. Each FTQ entry carries the block range, the prediction, the branch
+length, global history and the return-stack checkpoint, and this metadata
+travels with the branch into its branch-queue entry. Tables train at
+completion, and every redirect restores the history and the return stack
+from the redirecting branch's metadata. A taken target in another line is
+sent to the IFU, which prefetches it into the I-cache when both miss buffers
+are idle.
 
 The IDU checks each branch against its prediction in D2. A JAL the BTB
 missed redirects at once, a conditional branch it missed follows the
-surprise table, a return uses the return stack, and any other JALR stops
-fetch until it resolves. A non-branch predicted taken redirects to the next
-sequential address. After a redirect, fetch runs sequentially from the new
-address in the next cycle and follows the FTQ once the BPU's first search
-for it completes. A mispredict resolved in EX in cycle 0 reaches F0 in
-cycle 1 and D1 in cycle 4. While the instruction buffer and the overflow
-queue are empty, the arriving packet is decoded and grouped straight through
-them, so the first correct-path group dispatches in cycle 5, inside the
-specification's limit of 10.
+surprise table, a return uses the return-stack top carried with its packet,
+and any other JALR stops fetch until it resolves. A non-branch predicted
+taken redirects to the next sequential address. After a redirect, fetch
+runs sequentially from the new address in the next cycle and follows the
+FTQ once the BPU's first search for it completes. A mispredict resolved in
+EX in cycle 0 reaches F0 in cycle 1, leaves F2 in cycle 3 and is decoded in
+cycle 5. While the instruction buffer and the overflow queue are empty, the
+arriving packet is decoded and grouped straight through them, so the first
+correct-path group dispatches in cycle 6. The restart monitor of the
+top-level testbench measures exactly that in ``branch_restart``
+(``make dv-measure``), inside the specification's limit of 10.
 
 Traps and interrupts
 --------------------

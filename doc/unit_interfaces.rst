@@ -53,8 +53,12 @@ such a cycle.
 Front end
 ---------
 
-The FTQ hands entries to the IFU valid/ready. A taken entry ends at
-``br_pc + 4``; the IFU takes the branch's real length from the fetched bytes.
+The FTQ hands entries to the IFU valid/ready. A taken entry ends right after
+its branch, at ``br_pc + 2`` or ``br_pc + 4``, and the IFU cuts the packet by
+the length of the fetched branch. ``sdt_taken`` marks the block's halfwords
+that the surprise table calls taken and the BTB does not hold, and each
+packet carries the chunk's eight of them. ``bpu_ifu_prefetch`` is valid for
+one cycle with the target of a taken entry in another line.
 A fetch packet is at most one aligned 16-byte chunk. With ``pred_taken`` set,
 ``pred_offset`` names a halfword of the predicted branch and ``last`` ends
 the packet at or after the branch's last byte, so the next packet is the
@@ -67,8 +71,11 @@ present it again.
 ``idu_redirect`` is registered and valid for one cycle, never in a cycle
 with ``gct_flush`` or ``fxu_redirect``. ``stop`` holds fetch until the next
 redirect or flush. With ``br_kind`` = ``BRK_NONE``, ``br_pc`` is the address
-of a stale prediction that the BPU drops; otherwise ``br_pc``, ``taken`` and
-``pc`` describe the branch for a BTB install.
+of a stale prediction that the BPU drops; otherwise ``br_pc``, ``br_kind``,
+``rvc``, ``taken`` and ``pc`` describe the branch for the history and
+return-stack repair and a BTB install. ``fxu_redirect`` and ``isu_bpu_train``
+carry the branch's ``rvc`` in the same way, taken from its branch-queue
+entry (``group_branch_t.rvc``).
 
 Dispatch
 --------

@@ -208,7 +208,15 @@ are dropped.
      - the JAL target
      - 0
      - predicted taken to its target
-   * - JALR not predicted
+   * - conditional branch not predicted, with ``meta.sdt_taken`` set
+     - the branch target
+     - 0
+     - predicted taken to its target
+   * - return not predicted
+     - ``meta.ras_top``, the return-stack top before the block
+     - 0
+     - predicted taken to that address
+   * - other JALR not predicted
      - next address
      - 1
      - not predicted, target the next address, so it resolves as a
@@ -221,15 +229,18 @@ are dropped.
      - its own address
      - 0
      - dropped and fetched again
-   * - conditional branch not predicted
+   * - conditional branch not predicted, ``meta.sdt_taken`` clear
      - no redirect
      -
      - predicted not taken
 
 For the last two rows of redirects ``br_kind`` is ``BRK_NONE`` and ``br_pc``
-is the address of the prediction, so the BPU can drop that entry. Returns the
-BTB missed are handled like any other JALR, because the RAS is not
-consulted at decode.
+is the address of the prediction, so the BPU can drop that entry. Every
+other redirect names the instruction itself in ``br_pc``, ``br_kind`` and
+``rvc``, so the BPU can repair its history and return stack and install a
+JAL or call. ``meta.sdt_taken`` is the surprise-table bit of the
+instruction's first halfword, taken from the packet's ``sdt_taken`` at
+extraction.
 
 Overflow queue and grouping
 ---------------------------
@@ -394,7 +405,6 @@ Not yet covered
 * Top-level tests through fetch (straight-line and branchy code, FENCE.I
   with a miss in flight, branch resolution to dispatch) need the other units
   and are not written yet.
-* Returns the BTB missed stop fetch instead of using the RAS.
 * The greedy-grouping and scalar-window assertions restate the rules in the
   checker, written by the same hand as the RTL.
 * The choice of the branch's issue side is not checked beyond the resource
