@@ -1,4 +1,4 @@
-// Restart monitor, bound into the core: branch resolve to first correct-path dispatch, and prefetch counts.
+// Restart monitor, bound into the core: branch resolve to first dispatch, dispatch stalls, prefetches.
 module enc_tb_restart_mon
   import enc_pkg::*;
 (
@@ -10,7 +10,8 @@ module enc_tb_restart_mon
   input disp_group_t   idu_dispatch,
   input prefetch_t     bpu_ifu_prefetch,
   input logic          prefetch_probe,
-  input logic          prefetch_alloc
+  input logic          prefetch_alloc,
+  input logic          group_held
 );
 
   localparam int unsigned HISTOGRAM = 32;
@@ -31,6 +32,13 @@ module enc_tb_restart_mon
   int unsigned     prefetch_probes;
   int unsigned     prefetch_fills;
 
+  // Dispatch cycles: a group went, a group waited for the back end, or
+  // nothing was ready while a restart was pending or otherwise
+  longint unsigned dispatch_cycles;
+  longint unsigned held_cycles;
+  longint unsigned restart_empty_cycles;
+  longint unsigned other_empty_cycles;
+
   // ==========================================================================
   // RESOLVE TO DISPATCH
   // ==========================================================================
@@ -43,6 +51,16 @@ module enc_tb_restart_mon
       pending <= 1'b0;
     end else begin
       cycle <= cycle + 1;
+
+      if (idu_dispatch.valid) begin
+        dispatch_cycles++;
+      end else if (group_held) begin
+        held_cycles++;
+      end else if (pending || fxu_redirect.valid) begin
+        restart_empty_cycles++;
+      end else begin
+        other_empty_cycles++;
+      end
 
       prefetch_hints  += int'(bpu_ifu_prefetch.valid);
       prefetch_probes += int'(prefetch_probe);
@@ -91,6 +109,8 @@ module enc_tb_restart_mon
              mispredicts, decode_redirects, decode_stops, abandoned);
     $display("PREFETCH hints %0d, probes %0d, fills %0d", prefetch_hints, prefetch_probes,
              prefetch_fills);
+    $display("DISPATCH cycles with a group %0d, group held %0d, empty after a mispredict %0d, empty otherwise %0d",
+             dispatch_cycles, held_cycles, restart_empty_cycles, other_empty_cycles);
     if (restarts != 0) begin
       $display("RESTART measured %0d, mean %0.2f, worst %0d cycles", restarts,
                real'(restart_total) / real'(restarts), restart_worst);

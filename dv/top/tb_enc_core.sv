@@ -220,7 +220,8 @@ module tb_enc_core;
     .idu_dispatch     (idu_dispatch),
     .bpu_ifu_prefetch (bpu_ifu_prefetch),
     .prefetch_probe   (u_ifu.prefetch_probe),
-    .prefetch_alloc   (u_ifu.prefetch_alloc)
+    .prefetch_alloc   (u_ifu.prefetch_alloc),
+    .group_held       (u_idu.u_group.g2_valid_q)
   );
 
   enc_tb_l2 u_l2 (
