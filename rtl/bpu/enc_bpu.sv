@@ -184,14 +184,20 @@ module enc_bpu
   logic   [FTQ_IDX_W:0] ftq_count;
   logic                 ftq_room;
   logic                 b2_restart;
+  vaddr_t               b2_next_pc;
+  logic                 b1_live;
+  logic                 b1_steer;
+  vaddr_t               guess_target;
 
   // A search goes out only when its FTQ entry is certain to find room
   assign ftq_room = (ftq_count + (FTQ_IDX_W + 1)'(b1_valid_q) + (FTQ_IDX_W + 1)'(b2_valid_q))
                     < (FTQ_IDX_W + 1)'(FTQ_DEPTH);
 
-  assign b2_restart = b2_valid_q && b2_taken;
+  // B1 steers B0 to the target its BTB-only guess calls taken, and B2
+  // restarts B0 only when the full prediction disagrees with that guess
   assign redirect_search = redirect_valid && !redirect_stop;
-  assign search_addr = redirect_valid ? redirect_pc : search_pc_q;
+  assign b1_live = b1_valid_q && !redirect_valid && !b2_restart;
+  assign search_addr = redirect_valid ? redirect_pc : (b1_steer ? guess_target : search_pc_q);
   assign search_want = !redirect_valid && !search_stop_q && !b2_restart && ftq_room;
 
   function automatic vaddr_t block_end(logic [VADDR_W-1:BLOCK_OFF_W] block);
@@ -212,7 +218,9 @@ module enc_bpu
         search_pc_q   <= search_go ? block_end(redirect_pc[VADDR_W-1:BLOCK_OFF_W]) : redirect_pc;
         search_stop_q <= redirect_stop;
       end else if (b2_restart) begin
-        search_pc_q <= b2_target;
+        search_pc_q <= b2_next_pc;
+      end else if (b1_steer) begin
+        search_pc_q <= search_go ? block_end(guess_target[VADDR_W-1:BLOCK_OFF_W]) : guess_target;
       end else if (search_go) begin
         search_pc_q <= block_end(search_pc_q[VADDR_W-1:BLOCK_OFF_W]);
       end
@@ -286,8 +294,7 @@ module enc_bpu
   // B1: BLOCK HISTORY, PHT READ AND TARGETS
   // ==========================================================================
   logic       [  GHIST_W-1:0] b1_hist;
-  logic                       b2_first_cond_q;
-  logic                       b2_second_cond_q;
+  logic       [  GHIST_W-1:0] b2_guess_hist_q;
   vaddr_t                     ras_top_addr;
   logic       [RAS_PTR_W-1:0] ras_top;
   logic       [RAS_PTR_W-1:0] ras_alloc;
@@ -300,14 +307,10 @@ module enc_bpu
   logic       [SDT_ROW_W-1:0] sdt_row;
   logic       [SDT_ROW_W-1:0] btb_slots;
 
-  // A B2 search that is not taken adds a 0 for each conditional branch it
-  // reported. When it is taken, this search dies and its history is moot.
-  always_comb begin
-    b1_hist = ghist_q;
-    if (b2_valid_q && b2_first_cond_q) begin
-      b1_hist = b2_second_cond_q ? {ghist_q[GHIST_W-3:0], 2'b00} : {ghist_q[GHIST_W-2:0], 1'b0};
-    end
-  end
+  // The search in B2 has not written the history yet. The history its B1
+  // guess leaves is right whenever this search survives, because B2 kills
+  // it when the full prediction disagrees.
+  assign b1_hist = b2_valid_q ? b2_guess_hist_q : ghist_q;
 
   enc_bpu_pht u_pht (
       .clk_i      (clk_i),
@@ -373,6 +376,50 @@ module enc_bpu
   assign second_target = branch_target(second_entry, b1_pc_q, ras_top_addr);
 
   // ==========================================================================
+  // B1: GUESS FROM THE BTB COUNTERS
+  // ==========================================================================
+  // B1 steers only for a jump or a strongly taken conditional branch, since
+  // a PHT hit in B2 mostly overrides weak counters. Calls and returns move
+  // the return stack in B2, which the search behind them would read too
+  // early, so they are left to the B2 restart.
+  logic               guess_first_taken;
+  logic               guess_second;
+  logic               guess_taken;
+  logic               guess_steer;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and counter are read
+  btb_entry_t         guess_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GHIST_W-1:0] guess_hist;
+
+  assign guess_first_taken = first_valid && btb_taken(first_entry);
+  assign guess_second = first_valid && !guess_first_taken && second_valid;
+  assign guess_taken = guess_first_taken || (guess_second && btb_taken(second_entry));
+  assign guess_entry = guess_second ? second_entry : first_entry;
+  assign guess_target = guess_second ? second_target : first_target;
+  assign guess_steer = guess_taken && !(guess_entry.kind inside {BRK_CALL, BRK_RET})
+                       && ((guess_entry.kind != BRK_COND) || (guess_entry.ctr == 2'b11));
+  assign b1_steer = b1_live && guess_steer;
+
+  // History after this search when it is not restarted: with a steer, the
+  // guessed branch taken; without, every reported branch not taken
+  always_comb begin
+    guess_hist = b1_hist;
+    if (guess_steer) begin
+      if (guess_second) begin
+        guess_hist = {guess_hist[GHIST_W-2:0], 1'b0};
+      end
+      if (guess_entry.kind == BRK_COND) begin
+        guess_hist = {guess_hist[GHIST_W-2:0], 1'b1};
+      end
+    end else if (first_valid && (first_entry.kind == BRK_COND)) begin
+      guess_hist = {guess_hist[GHIST_W-2:0], 1'b0};
+      if (second_valid && (second_entry.kind == BRK_COND)) begin
+        guess_hist = {guess_hist[GHIST_W-2:0], 1'b0};
+      end
+    end
+  end
+
+  // ==========================================================================
   // B1 TO B2
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */  // valid, tag and target were used in B1
@@ -388,6 +435,8 @@ module enc_bpu
   vaddr_t                               b2_pc_q;
   logic       [VADDR_W-1:BLOCK_OFF_W] b2_block_next_q;
   logic       [          GHIST_W-1:0] b2_hist_q;
+  logic                                 b2_guess_steer_q;
+  logic                                 b2_guess_second_q;
   logic       [        SDT_ROW_W-1:0] b2_btb_slots_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_top_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_alloc_q;
@@ -395,14 +444,14 @@ module enc_bpu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b2_valid_q       <= 1'b0;
-      b2_first_cond_q  <= 1'b0;
-      b2_second_cond_q <= 1'b0;
+      b2_valid_q        <= 1'b0;
+      b2_guess_steer_q  <= 1'b0;
+      b2_guess_second_q <= 1'b0;
     end else begin
-      b2_valid_q <= b1_valid_q && !redirect_valid && !b2_restart;
+      b2_valid_q <= b1_live;
       if (b1_valid_q) begin
-        b2_first_cond_q  <= first_valid && (first_entry.kind == BRK_COND);
-        b2_second_cond_q <= second_valid && (second_entry.kind == BRK_COND);
+        b2_guess_steer_q  <= guess_steer;
+        b2_guess_second_q <= guess_second;
       end
     end
   end
@@ -420,6 +469,7 @@ module enc_bpu
       b2_first_target_q  <= first_target;
       b2_second_target_q <= second_target;
       b2_hist_q          <= b1_hist;
+      b2_guess_hist_q    <= guess_hist;
       b2_btb_slots_q     <= btb_slots;
       b2_ras_top_q       <= ras_top;
       b2_ras_alloc_q     <= ras_alloc;
@@ -475,6 +525,14 @@ module enc_bpu
     end
   end
 
+  // The search behind is right only if B1 guessed the same branch, direction
+  // and target
+  assign b2_restart = b2_valid_q
+                      && ((b2_taken != b2_guess_steer_q)
+                          || (b2_taken && ((use_second != b2_guess_second_q)
+                                           || (ctb_match
+                                               && (ctb_entry.target != pred_entry.target)))));
+
   // ==========================================================================
   // B2: FTQ ENTRY AND HISTORY
   // ==========================================================================
@@ -500,6 +558,7 @@ module enc_bpu
   vaddr_t                 b2_taken_end;
 
   assign b2_block_end = {b2_block_next_q, BLOCK_OFF_W'(0)};
+  assign b2_next_pc = b2_taken ? b2_target : b2_block_end;
   assign b2_branch_end = {1'b0, b2_br_pc[BLOCK_OFF_W-1:0]}
                          + (pred_entry.rvc ? (BLOCK_OFF_W + 1)'(2) : (BLOCK_OFF_W + 1)'(4));
   assign b2_taken_end = {

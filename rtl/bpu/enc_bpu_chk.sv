@@ -19,6 +19,8 @@ module enc_bpu_chk
     input logic                     b1_valid_q,
     input logic                     b2_valid_q,
     input logic                     b2_taken,
+    input logic                     b2_restart,
+    input logic                     b1_steer,
     input logic                     use_second,
     input btb_entry_t               b2_first_q,
     input logic                     ras_push,
@@ -94,8 +96,11 @@ module enc_bpu_chk
   a_stop_holds :
   assert property (search_stop_q && !redirect_valid |-> !search_go);
 
-  a_taken_restart :
-  assert property (b2_valid_q && b2_taken && !redirect_valid |-> !search_go);
+  a_restart_idles :
+  assert property (b2_restart && !redirect_valid |-> !search_go);
+
+  a_steer_live :
+  assert property (b1_steer |-> b1_valid_q && !redirect_valid && !b2_restart);
 
   // ==========================================================================
   // RETURN STACK
@@ -126,6 +131,10 @@ module enc_bpu_chk
   cover property (update_write_grant && b1_valid_q);
   c_taken :
   cover property (b2_valid_q && b2_taken);
+  c_steer_kept :
+  cover property (b1_steer ##1 (b2_valid_q && b2_taken && !b2_restart));
+  c_steer_undone :
+  cover property (b1_steer ##1 b2_restart);
   c_second :
   cover property (b2_valid_q && use_second && b2_taken);
   c_ras_repair_push :
