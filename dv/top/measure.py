@@ -90,6 +90,12 @@ def main():
             print(f"Restart in {kernel}: {counts.group(1)} mispredicts, {counts.group(2)} decode "
                   f"redirects, mean {float(restart.group(2)):.2f} and worst {restart.group(3)} "
                   f"cycles to the first correct-path dispatch")
+        stalls = re.search(r"^DISPATCH cycles with a group (\d+), group held (\d+), empty after a "
+                           r"mispredict (\d+), empty otherwise (\d+)$", text or "", re.M)
+        if stalls:
+            print(f"Dispatch in {kernel}: {stalls.group(1)} cycles with a group, {stalls.group(2)} "
+                  f"held by the back end, {stalls.group(3)} empty after a mispredict, "
+                  f"{stalls.group(4)} empty otherwise")
 
     sys.exit(1 if missing else 0)
 
