@@ -462,3 +462,59 @@ The bound checker asserts the FTQ handshake, its bound, the one-access rule
 of the BTB slot, and that a redirect searches at once. A failed assertion
 fails the run through the simulator's exit status. ``make test-units``
 runs the test with the unit's RTL and checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (seed 1, 40,000 cycles)
+     - Result
+   * - FTQ entries taken
+     - 19,887
+   * - Entries compared with the model
+     - 10,658, of them 1,066 taken, 311 with a PHT hit, 35 with a CTB hit
+       and 1,565 with surprise bits
+   * - Returns checked against the stack mirror
+     - 157
+   * - Trains and decode installs
+     - 6,269 and 110
+   * - Stops released by a later redirect
+     - 38
+   * - Redirect latency checks
+     - 479, all two cycles
+   * - Errors
+     - none
+
+At the top level, ``make dv-measure`` runs the kernels in grouped dispatch
+with a restart monitor bound into the core. It measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kernel
+     - IPC
+     - Mispredicts
+     - Worst cycles from resolve to first dispatch
+   * - sort
+     - 1.114
+     - 1,272
+     - 9
+   * - hash
+     - 0.914
+     - 739
+     - 11
+   * - list
+     - 0.739
+     - 31
+     - 17
+   * - memcpy
+     - 1.521
+     - 20
+     - 6
+
+The average is 1.072 against the target of 1.1. In ``branch_restart`` the
+first correct-path group dispatches 6 cycles after the branch resolves
+(mean 6.00, worst 6), inside the limit of 10. In sort, 1,207 of the
+mispredicts come from one data-dependent compare of the insertion loop, and
+in hash 733 from the two probe loops over a randomly filled table, which
+history cannot predict. list is held by the back end for 26,906 cycles
+(the divider in the shuffle and the load chain of the walk).
