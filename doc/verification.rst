@@ -262,6 +262,12 @@ jump and holds at most three micro-ops, a store taking two.
        middle slot, two passes: each load traps once and the program goes on
        (design review finding 3, with a misaligned load in Bare mode in place
        of the page fault)
+   * - ``call_return``
+     - Six passes of a recursion 20 deep (past the 16-entry return stack),
+       nested 2-byte and 4-byte calls, an indirect call that cycles through
+       four targets and an indirect jump through a two-entry table, so the
+       return stack, its repair, surprise returns and the CTB run against
+       Spike
    * - ``mispredict_slots``
      - Conditional branches in slot 0, 1 and 2 of a group on random
        directions, one on loaded data, one behind a store; a mispredicted
