@@ -428,6 +428,10 @@ Known limits
   carries the counter read at prediction.
 * Updates win the BTB over running searches, so heavy training costs
   prediction bandwidth.
+* The CTB is indexed by conditional-branch history only, so an indirect
+  branch whose target follows a count in a loop without differing
+  conditional outcomes is not learned. In ``call_return`` the call that
+  cycles through four targets mispredicts 58 of its 96 times.
 * An SDT update that finds its queue full is lost. Updates only read their
   row in cycles without a search, so a long run of back-to-back searches
   holds them back.
