@@ -21,18 +21,18 @@ module enc_bpu
   // ==========================================================================
   // REDIRECTS
   // ==========================================================================
-  logic                 redirect_valid;
-  vaddr_t               redirect_pc;
-  logic                 redirect_stop;
-  logic                 redirect_repair;
-  bp_meta_t             redirect_meta;
-  vaddr_t               redirect_br_pc;
-  br_kind_e             redirect_kind;
-  logic                 redirect_taken;
-  logic                 redirect_rvc;
-  logic   [GHIST_W-1:0] redirect_ghist;
-  logic   [GHIST_W-1:0] ghist_q;
-  logic   [GHIST_W-1:0] ghist_arch_q;
+  logic                   redirect_valid;
+  vaddr_t                 redirect_pc;
+  logic                   redirect_stop;
+  logic                   redirect_repair;
+  bp_meta_t               redirect_meta;
+  vaddr_t                 redirect_br_pc;
+  br_kind_e               redirect_kind;
+  logic                   redirect_taken;
+  logic                   redirect_rvc;
+  logic     [GHIST_W-1:0] redirect_ghist;
+  logic     [GHIST_W-1:0] ghist_q;
+  logic     [GHIST_W-1:0] ghist_arch_q;
 
   // A GCT flush removes everything, a mispredict everything younger than a
   // dispatched branch, and a decode redirect only undispatched work
@@ -58,8 +58,8 @@ module enc_bpu
     end else begin
       redirect_stop = idu_redirect_i.stop;
     end
-    redirect_ghist = gct_flush_i.valid ? ghist_arch_q
-                   : ghist_repair(redirect_meta, redirect_br_pc, redirect_kind, redirect_taken);
+    redirect_ghist = gct_flush_i.valid ? ghist_arch_q :
+        ghist_repair(redirect_meta, redirect_br_pc, redirect_kind, redirect_taken);
   end
 
   // ==========================================================================
@@ -155,17 +155,17 @@ module enc_bpu
   end
 
   enc_bpu_train u_train (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .train_i       (isu_bpu_train_i),
-      .idu_redirect_i(idu_redirect_i),
-      .read_req_o    (update_read_req),
-      .read_set_o    (update_read_set),
-      .read_grant_i  (update_read_grant),
-      .read_data_i   (ram_rdata),
-      .write_req_o   (update_write_req),
-      .write_o       (update_write),
-      .write_grant_i (update_write_grant),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .train_i           (isu_bpu_train_i),
+      .idu_redirect_i    (idu_redirect_i),
+      .read_req_o        (update_read_req),
+      .read_set_o        (update_read_set),
+      .read_grant_i      (update_read_grant),
+      .read_data_i       (ram_rdata),
+      .write_req_o       (update_write_req),
+      .write_o           (update_write),
+      .write_grant_i     (update_write_grant),
       .sdt_update_o      (sdt_update),
       .sdt_update_pc_o   (sdt_update_pc),
       .sdt_update_taken_o(sdt_update_taken)
@@ -361,8 +361,9 @@ module enc_bpu
     end
   end
 
-  // The stack only moves in B2 for a taken entry, which kills B1, so the
-  // top read here is the one B2 will pop
+  // The stack only moves in B2 for a call or return, which B1 never steers
+  // for, so B2 restarts and kills this search; the top read here is the one
+  // B2 will pop
   /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
   function automatic vaddr_t branch_target(btb_entry_t entry, vaddr_t pc, vaddr_t stack_top);
     if (entry.kind == BRK_RET) begin
@@ -382,14 +383,14 @@ module enc_bpu
   // a PHT hit in B2 mostly overrides weak counters. Calls and returns move
   // the return stack in B2, which the search behind them would read too
   // early, so they are left to the B2 restart.
-  logic               guess_first_taken;
-  logic               guess_second;
-  logic               guess_taken;
-  logic               guess_steer;
+  logic                     guess_first_taken;
+  logic                     guess_second;
+  logic                     guess_taken;
+  logic                     guess_steer;
   /* verilator lint_off UNUSEDSIGNAL */  // only the kind and counter are read
-  btb_entry_t         guess_entry;
+  btb_entry_t               guess_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [GHIST_W-1:0] guess_hist;
+  logic       [GHIST_W-1:0] guess_hist;
 
   assign guess_first_taken = first_valid && btb_taken(first_entry);
   assign guess_second = first_valid && !guess_first_taken && second_valid;
@@ -423,24 +424,24 @@ module enc_bpu
   // B1 TO B2
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */  // valid, tag and target were used in B1
-  btb_entry_t                           b2_first_q;
-  btb_entry_t                           b2_second_q;
+  btb_entry_t                         b2_first_q;
+  btb_entry_t                         b2_second_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 b2_first_valid_q;
-  logic                                 b2_second_valid_q;
+  logic                               b2_first_valid_q;
+  logic                               b2_second_valid_q;
   logic       [        BTB_WAY_W-1:0] b2_first_way_q;
   logic       [        BTB_WAY_W-1:0] b2_second_way_q;
-  vaddr_t                               b2_first_target_q;
-  vaddr_t                               b2_second_target_q;
-  vaddr_t                               b2_pc_q;
+  vaddr_t                             b2_first_target_q;
+  vaddr_t                             b2_second_target_q;
+  vaddr_t                             b2_pc_q;
   logic       [VADDR_W-1:BLOCK_OFF_W] b2_block_next_q;
   logic       [          GHIST_W-1:0] b2_hist_q;
-  logic                                 b2_guess_steer_q;
-  logic                                 b2_guess_second_q;
+  logic                               b2_guess_steer_q;
+  logic                               b2_guess_second_q;
   logic       [        SDT_ROW_W-1:0] b2_btb_slots_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_top_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_alloc_q;
-  vaddr_t                               b2_ras_addr_q;
+  vaddr_t                             b2_ras_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,16 +481,16 @@ module enc_bpu
   // ==========================================================================
   // B2: DIRECTION
   // ==========================================================================
-  logic                 pht_match;
-  logic                 first_taken;
-  logic                 second_taken;
-  logic                 use_second;
+  logic                       pht_match;
+  logic                       first_taken;
+  logic                       second_taken;
+  logic                       use_second;
   /* verilator lint_off UNUSEDSIGNAL */  // valid and tag were used in B1
-  btb_entry_t           pred_entry;
+  btb_entry_t                 pred_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BTB_WAY_W-1:0] pred_way;
-  vaddr_t               b2_br_pc;
-  logic                 ctb_match;
+  logic       [BTB_WAY_W-1:0] pred_way;
+  vaddr_t                     b2_br_pc;
+  logic                       ctb_match;
 
   // A PHT hit overrides the BTB counter of the one branch its slot names
   /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
@@ -504,14 +505,14 @@ module enc_bpu
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pht_match    = pht_entry.valid && (pht_entry.tag == pht_tag);
-  assign first_taken  = b2_first_valid_q && branch_taken(b2_first_q, pht_entry, pht_match);
+  assign pht_match = pht_entry.valid && (pht_entry.tag == pht_tag);
+  assign first_taken = b2_first_valid_q && branch_taken(b2_first_q, pht_entry, pht_match);
   assign second_taken = branch_taken(b2_second_q, pht_entry, pht_match);
-  assign use_second   = b2_first_valid_q && !first_taken && b2_second_valid_q;
-  assign b2_taken     = first_taken || (use_second && second_taken);
-  assign pred_entry   = use_second ? b2_second_q : b2_first_q;
-  assign pred_way     = use_second ? b2_second_way_q : b2_first_way_q;
-  assign b2_br_pc     = {b2_pc_q[VADDR_W-1:BLOCK_OFF_W], pred_entry.slot, 1'b0};
+  assign use_second = b2_first_valid_q && !first_taken && b2_second_valid_q;
+  assign b2_taken = first_taken || (use_second && second_taken);
+  assign pred_entry = use_second ? b2_second_q : b2_first_q;
+  assign pred_way = use_second ? b2_second_way_q : b2_first_way_q;
+  assign b2_br_pc = {b2_pc_q[VADDR_W-1:BLOCK_OFF_W], pred_entry.slot, 1'b0};
 
   // A CTB hit replaces the BTB target of an indirect jump or call
   assign ctb_match = b2_first_valid_q && ctb_entry.valid && (ctb_entry.tag == ctb_tag)
@@ -604,8 +605,8 @@ module enc_bpu
         ghist_q <= ghist_after;
       end
       if (isu_bpu_train_i.valid && (isu_bpu_train_i.kind == BRK_COND)) begin
-        ghist_arch_q <= ghist_repair(isu_bpu_train_i.meta, isu_bpu_train_i.pc, BRK_COND,
-                                     isu_bpu_train_i.taken);
+        ghist_arch_q <=
+            ghist_repair(isu_bpu_train_i.meta, isu_bpu_train_i.pc, BRK_COND, isu_bpu_train_i.taken);
       end
     end
   end

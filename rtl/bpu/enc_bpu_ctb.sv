@@ -69,9 +69,9 @@ module enc_bpu_ctb
   // ==========================================================================
   // ARRAY
   // ==========================================================================
-  logic                 ram_we;
-  ctb_idx_t             ram_waddr;
-  logic [CTB_ROW_W-1:0] ram_wdata;
+  logic                     ram_we;
+  ctb_idx_t                 ram_waddr;
+  logic     [CTB_ROW_W-1:0] ram_wdata;
 
   always_comb begin
     ram_we    = write_valid_q;

@@ -34,26 +34,26 @@ module enc_bpu_ftq
     /* verilator lint_on UNUSEDSIGNAL */
     ftq_slot_t slot;
 
-    slot.start_pc    = entry.start_pc;
-    slot.end_pc      = entry.end_pc;
-    slot.taken       = entry.taken;
-    slot.has_branch  = entry.meta.btb_hit;
-    slot.branch_slot = entry.br_pc[BLOCK_OFF_W-1:1];
-    slot.branch_kind = entry.br_kind;
-    slot.target      = entry.target;
-    slot.ghist       = entry.meta.ghist;
-    slot.btb_way     = entry.meta.btb_way;
-    slot.btb_ctr     = entry.meta.btb_ctr;
-    slot.cond_first  = entry.meta.cond_first;
+    slot.start_pc        = entry.start_pc;
+    slot.end_pc          = entry.end_pc;
+    slot.taken           = entry.taken;
+    slot.has_branch      = entry.meta.btb_hit;
+    slot.branch_slot     = entry.br_pc[BLOCK_OFF_W-1:1];
+    slot.branch_kind     = entry.br_kind;
+    slot.target          = entry.target;
+    slot.ghist           = entry.meta.ghist;
+    slot.btb_way         = entry.meta.btb_way;
+    slot.btb_ctr         = entry.meta.btb_ctr;
+    slot.cond_first      = entry.meta.cond_first;
     slot.cond_first_slot = entry.meta.cond_first_slot;
-    slot.pht_hit     = entry.meta.pht_hit;
-    slot.pht_slot    = entry.meta.pht_slot;
-    slot.pht_ctr     = entry.meta.pht_ctr;
-    slot.ctb_hit     = entry.meta.ctb_hit;
-    slot.sdt_taken   = entry.sdt_taken;
-    slot.ras_ptr     = entry.meta.ras_ptr;
-    slot.ras_alloc   = entry.meta.ras_alloc;
-    slot.ras_top     = entry.meta.ras_top;
+    slot.pht_hit         = entry.meta.pht_hit;
+    slot.pht_slot        = entry.meta.pht_slot;
+    slot.pht_ctr         = entry.meta.pht_ctr;
+    slot.ctb_hit         = entry.meta.ctb_hit;
+    slot.sdt_taken       = entry.sdt_taken;
+    slot.ras_ptr         = entry.meta.ras_ptr;
+    slot.ras_alloc       = entry.meta.ras_alloc;
+    slot.ras_top         = entry.meta.ras_top;
     return slot;
   endfunction
 

@@ -33,13 +33,13 @@ module enc_bpu_pht
   // ==========================================================================
   // TRAINING
   // ==========================================================================
-  logic       train_cond;
-  logic       train_hit;
-  logic [1:0] train_ctr;
-  logic       write_want;
-  pht_write_t write_new;
-  logic       write_valid_q;
-  pht_write_t write_q;
+  logic             train_cond;
+  logic             train_hit;
+  logic       [1:0] train_ctr;
+  logic             write_want;
+  pht_write_t       write_new;
+  logic             write_valid_q;
+  pht_write_t       write_q;
 
   assign train_cond = train_i.valid && (train_i.kind == BRK_COND);
   assign train_hit  = train_i.meta.pht_hit && (train_i.meta.pht_slot == btb_slot_of(train_i.pc));
@@ -86,9 +86,9 @@ module enc_bpu_pht
   // ==========================================================================
   // ARRAY
   // ==========================================================================
-  logic                 ram_we;
-  pht_idx_t             ram_waddr;
-  logic [PHT_ROW_W-1:0] ram_wdata;
+  logic                     ram_we;
+  pht_idx_t                 ram_waddr;
+  logic     [PHT_ROW_W-1:0] ram_wdata;
 
   always_comb begin
     ram_we    = write_valid_q;

@@ -185,8 +185,8 @@ package enc_bpu_pkg;
   endfunction
 
   // History before a branch of a block, then with its own direction
-  function automatic logic [GHIST_W-1:0] ghist_repair(bp_meta_t meta, vaddr_t br_pc,
-                                                    br_kind_e kind, logic taken);
+  function automatic logic [GHIST_W-1:0] ghist_repair(bp_meta_t meta, vaddr_t br_pc, br_kind_e kind,
+                                                      logic taken);
     logic [GHIST_W-1:0] hist;
 
     hist = meta.ghist;

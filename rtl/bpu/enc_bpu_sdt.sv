@@ -3,38 +3,38 @@ module enc_bpu_sdt
   import enc_pkg::*;
   import enc_bpu_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 walk_i,
-    input  sdt_row_idx_t         walk_row_i,
-    input  logic                 search_read_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         walk_i,
+    input  sdt_row_idx_t                 walk_row_i,
+    input  logic                         search_read_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the row is pc[13:5]
-    input  vaddr_t               search_pc_i,
-    input  vaddr_t               update_pc_i,
+    input  vaddr_t                       search_pc_i,
+    input  vaddr_t                       update_pc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [SDT_ROW_W-1:0] row_o,
-    input  logic                 update_i,
-    input  logic                 update_taken_i
+    output logic         [SDT_ROW_W-1:0] row_o,
+    input  logic                         update_i,
+    input  logic                         update_taken_i
 );
 
   // ==========================================================================
   // UPDATE QUEUE
   // ==========================================================================
-  sdt_update_t            queue_q [SDT_QUEUE_DEPTH];
-  logic                   queue_head_q;
-  logic                   queue_tail_q;
-  logic        [     1:0] queue_count_q;
-  logic                   queue_push;
-  logic                   queue_pop;
-  logic                   modify_valid_q;
-  sdt_update_t            modify_q;
-  sdt_update_t            arriving;
+  sdt_update_t       queue_q        [SDT_QUEUE_DEPTH];
+  logic              queue_head_q;
+  logic              queue_tail_q;
+  logic        [1:0] queue_count_q;
+  logic              queue_push;
+  logic              queue_pop;
+  logic              modify_valid_q;
+  sdt_update_t       modify_q;
+  sdt_update_t       arriving;
 
   // A full queue drops the update, which only costs a surprise guess
   assign queue_push = update_i && (queue_count_q != 2'(SDT_QUEUE_DEPTH));
 
   always_comb begin
-    arriving       = '0;
+    arriving        = '0;
     arriving.row    = sdt_row_of(update_pc_i);
     arriving.column = btb_slot_of(update_pc_i);
     arriving.taken  = update_taken_i;
@@ -75,11 +75,11 @@ module enc_bpu_sdt
   // ==========================================================================
   // ARRAY
   // ==========================================================================
-  logic                 ram_re;
-  sdt_row_idx_t         ram_raddr;
-  logic                 ram_we;
-  sdt_row_idx_t         ram_waddr;
-  logic [SDT_ROW_W-1:0] ram_wdata;
+  logic                         ram_re;
+  sdt_row_idx_t                 ram_raddr;
+  logic                         ram_we;
+  sdt_row_idx_t                 ram_waddr;
+  logic         [SDT_ROW_W-1:0] ram_wdata;
 
   always_comb begin
     ram_re    = search_read_i || queue_pop;

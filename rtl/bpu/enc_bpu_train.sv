@@ -231,7 +231,7 @@ module enc_bpu_train
         old_high = view[way].ctr[1];
       end
     end
-    sdt_update_pc_o    = modify_q.pc;
+    sdt_update_pc_o = modify_q.pc;
     sdt_update_taken_o = write_new.entry.ctr[1];
     sdt_update_o       = write_push && (modify_q.kind == BRK_COND)
                          && ((match == '0) || (write_new.entry.ctr[1] != old_high));

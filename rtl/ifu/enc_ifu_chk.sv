@@ -35,7 +35,7 @@ module enc_ifu_chk
     input itlb_req_t                      ifu_mmu_itlb_req_o,
     input logic                           prefetch_probe,
     input logic                           prefetch_alloc,
-    input miss_state_e    [NUM_MISS-1:0]  miss_state,
+    input miss_state_e   [  NUM_MISS-1:0] miss_state,
     input logic                           f1_valid_q,
     input logic                           f1_move
 );

@@ -3,20 +3,20 @@ module enc_ifu_prefetch
   import enc_pkg::*;
   import enc_ifu_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  prefetch_t                                hint_i,
-    input  logic                                     restart_i,
-    input  logic                                     slot_free_i,
-    input  logic                                     fence_idle_i,
-    input  ic_tag_t           [       IC_WAYS-1:0]   tag_i,
-    input  miss_state_e       [      NUM_MISS-1:0]   miss_state_i,
-    input  logic                                     demand_alloc_i,
-    output logic                                     probe_o,
-    output ic_row_t                                  probe_row_o,
-    output logic                                     alloc_o,
-    output line_t                                    alloc_line_o,
-    output logic              [      IC_WAY_W-1:0]   alloc_way_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  prefetch_t                  hint_i,
+    input  logic                       restart_i,
+    input  logic                       slot_free_i,
+    input  logic                       fence_idle_i,
+    input  ic_tag_t     [ IC_WAYS-1:0] tag_i,
+    input  miss_state_e [NUM_MISS-1:0] miss_state_i,
+    input  logic                       demand_alloc_i,
+    output logic                       probe_o,
+    output ic_row_t                    probe_row_o,
+    output logic                       alloc_o,
+    output line_t                      alloc_line_o,
+    output logic        [IC_WAY_W-1:0] alloc_way_o
 );
 
   // ==========================================================================
@@ -33,7 +33,7 @@ module enc_ifu_prefetch
   assign hint_take = hint_i.valid && (hint_addr[VADDR_W-1:PADDR_W] == '0)
                      && (hint_addr[PADDR_W-1:0] >= IO_LIMIT);
 
-  assign probe_o     = pending_q && slot_free_i && fence_idle_i && !restart_i;
+  assign probe_o = pending_q && slot_free_i && fence_idle_i && !restart_i;
   assign probe_row_o = {ic_set_of(pending_line_q), LINE_CHUNK_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -57,12 +57,12 @@ module enc_ifu_prefetch
   // ==========================================================================
   // TAG COMPARE AND ALLOCATION
   // ==========================================================================
-  logic                check_q;
-  line_t               check_line_q;
-  logic                hit;
-  logic                both_idle;
-  logic [IC_WAY_W-1:0] victim_q;
-  logic [IC_WAY_W-1:0] victim;
+  logic                 check_q;
+  line_t                check_line_q;
+  logic                 hit;
+  logic                 both_idle;
+  logic  [IC_WAY_W-1:0] victim_q;
+  logic  [IC_WAY_W-1:0] victim;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
