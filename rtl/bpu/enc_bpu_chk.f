@@ -1,1 +1,2 @@
 rtl/bpu/enc_bpu_chk.sv
+rtl/bpu/enc_bpu_sdt_chk.sv
