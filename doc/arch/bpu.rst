@@ -463,7 +463,12 @@ a redirect is answered with an entry two cycles later, that nothing comes
 during the reset walk or after a stop, and holds the IFU side not ready for
 long stretches so the FTQ fills. A reset in mid-traffic restarts the model.
 The bound checker asserts the FTQ handshake, its bound, the one-access rule
-of the BTB slot, and that a redirect searches at once. A failed assertion
+of the BTB slot, that a redirect searches at once, that a B2 restart and a
+B1 steer never meet, the length of a taken entry, that a second branch
+follows a conditional one, one return-stack operation a cycle and none on
+a GCT flush, and that a prefetch hint follows a taken entry. A second
+checker holds the SDT update queue to its bound and each update's read to
+a free cycle followed by its write. A failed assertion
 fails the run through the simulator's exit status. ``make test-units``
 runs the test with the unit's RTL and checker.
 
