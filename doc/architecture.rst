@@ -367,14 +367,14 @@ at or after the search address, so one access predicts a not-taken branch
 and the branch after it. The PHT overrides the BTB's counter and the CTB its
 target for indirect jumps, both indexed with the global history of the
 block; returns take the return-stack top. Sequential searches go out one a
-cycle. B1 sends B0 to the target of a jump or a strongly taken branch at
-once, and B2 restarts B0 in the next cycle when its full prediction differs
-from that guess, so a run of taken branches is predicted one every second
-or third cycle. Each FTQ entry carries the block range, the prediction, the branch
-length, global history and the return-stack checkpoint, and this metadata
-travels with the branch into its branch-queue entry. Tables train at
-completion, and every redirect restores the history and the return stack
-from the redirecting branch's metadata. A taken target in another line is
+cycle. B1 sends B0 to the target of a first branch that is a jump or
+strongly taken at once, and B2 restarts B0 in the next cycle when its full
+prediction differs, so a run of taken branches is predicted one every
+second or third cycle. Each FTQ entry carries the block range, the
+prediction, the branch length, global history and the return-stack
+checkpoint, and this metadata travels with the branch into its branch-queue
+entry. Tables train at completion, and every redirect restores the history
+and the return stack from the redirecting branch's metadata. A taken target in another line is
 sent to the IFU, which prefetches it into the I-cache when both miss buffers
 are idle.
 

@@ -13,13 +13,13 @@ IFU takes entries from the FTQ head over a valid/ready handshake.
 A search reports the first two branches at or after the search address. If
 the first is a conditional branch predicted not taken, the second is
 predicted in the same search, so one access can carry a not-taken branch and
-the next branch. B1 guesses the outcome from the BTB alone and, for a jump
-or a strongly taken conditional branch, sends the next search to its target
-at once, which gives one taken branch every second cycle. B2 makes the full
+the next branch. When the first branch is a jump or a strongly taken
+conditional branch, B1 sends the next search to its BTB target at once,
+which gives one taken branch every second cycle. B2 makes the full
 prediction with the PHT, CTB and return stack, and when it disagrees with
-the guess it kills the search behind and restarts at the right address in
+what B1 did it kills the search behind and restarts at the right address in
 the next cycle, which gives one taken branch every third cycle for calls,
-returns and weakly taken branches. Searches that are not redirected go out
+returns, second branches and weakly taken branches. Searches that are not redirected go out
 back to back.
 
 Pipeline
@@ -31,21 +31,21 @@ Pipeline
    * - Stage
      - Work
    * - B0
-     - Search address (redirect address, B2 restart address, B1 guessed
+     - Search address (redirect address, B2 restart address, B1 steer
        target or next block) to the four BTB ways. A search only goes out when the FTQ entries already
        held plus those in B1 and B2 leave room for it.
    * - B1
      - Tag and slot compare in all ways, rank the hits by slot and keep the
        first two, and mark every halfword of the block that the BTB holds.
-       Guess from the BTB counters and steer B0. Block history, PHT, CTB and
+       Steer B0 to the first branch's target. Block history, PHT, CTB and
        SDT read. The target of each of the two
        branches is chosen here (BTB target, or the return-stack top for a
        return).
    * - B2
      - PHT compare and direction of both branches, choice of the predicted
        branch, CTB compare and target, FTQ entry and metadata, history and
-       return-stack update, FTQ write. A prediction that differs from the B1
-       guess sends B0 to the right address in the next cycle and kills the
+       return-stack update, FTQ write. A prediction that differs from what
+       B1 did sends B0 to the right address in the next cycle and kills the
        search in B1.
 
 An empty FTQ passes the B2 entry straight to the IFU. After a redirect in
@@ -141,9 +141,10 @@ search's entry is written in B2, the history takes:
 
 The *block history* of a search is the history after every older search,
 before any branch of its own block. B1 forms it from the speculative history
-and the guess of the search in B2, because that search writes the history
-only at the end of B2. A search in B1 survives only when B2 agrees with the
-guess, so the guessed history is the real one. The block history indexes the
+and what B1 did for the search now in B2, because that search writes the
+history only at the end of B2: a 1 for a steered conditional branch, or a 0
+for each conditional branch reported without a steer. A search in B1
+survives only when B2 agrees with that, so this history is the real one. The block history indexes the
 PHT and the CTB and goes into the FTQ entry's metadata.
 
 Pattern history table
@@ -244,16 +245,15 @@ pending, so a search sees an update from the second cycle after its write.
 Early steer
 -----------
 
-B1 guesses from the BTB counters alone: the first branch is taken if it is
-not conditional or ``ctr[1]`` is set, else the second is used the same way.
-The guess steers B0 to its target in the same cycle when it is taken, the
-branch is not a call or return, and it is either not conditional or has a
-counter of 3. A steer that loses the BTB slot to an update leaves the target
-as the next search address. Without a steer the search behind is the next
-block. B2 restarts when its prediction differs from what B1 did: taken
-where B1 did not steer, not taken where it did, a different branch (first
-or second), or a CTB target other than the BTB's. The FTQ entries are the
-same as without the steer, only earlier.
+B1 steers B0 to the BTB target of the first reported branch in the same
+cycle when that branch is a jump (not a call or return) or a conditional
+branch with a counter of 3. The steer is worked out per way from the first
+hit, because it ends at the BTB address. A steer that loses the BTB slot to
+an update leaves the target as the next search address. Without a steer the
+search behind is the next block. B2 restarts when its prediction differs
+from what B1 did: taken where B1 did not steer, not taken or taken at the
+second branch where it did, or a CTB target other than the BTB's. The FTQ
+entries are the same as without the steer, only earlier.
 
 Return stack
 ------------

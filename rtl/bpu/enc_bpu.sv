@@ -379,42 +379,34 @@ module enc_bpu
   // ==========================================================================
   // B1: GUESS FROM THE BTB COUNTERS
   // ==========================================================================
-  // B1 steers only for a jump or a strongly taken conditional branch, since
-  // a PHT hit in B2 mostly overrides weak counters. Calls and returns move
-  // the return stack in B2, which the search behind them would read too
-  // early, so they are left to the B2 restart.
-  logic                     guess_first_taken;
-  logic                     guess_second;
-  logic                     guess_taken;
-  logic                     guess_steer;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and counter are read
-  btb_entry_t               guess_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [GHIST_W-1:0] guess_hist;
+  // B1 steers only for a first branch that is a jump or a strongly taken
+  // conditional branch, since a PHT hit in B2 mostly overrides weak counters.
+  // Calls and returns move the return stack in B2, which the search behind
+  // them would read too early, so they are left to the B2 restart. The
+  // steer is worked out per way to keep it short, because it ends at the
+  // BTB address.
+  logic [BTB_WAYS-1:0] steer_way;
+  logic                guess_steer;
+  logic [ GHIST_W-1:0] guess_hist;
 
-  assign guess_first_taken = first_valid && btb_taken(first_entry);
-  assign guess_second = first_valid && !guess_first_taken && second_valid;
-  assign guess_taken = guess_first_taken || (guess_second && btb_taken(second_entry));
-  assign guess_entry = guess_second ? second_entry : first_entry;
-  assign guess_target = guess_second ? second_target : first_target;
-  assign guess_steer = guess_taken && !(guess_entry.kind inside {BRK_CALL, BRK_RET})
-                       && ((guess_entry.kind != BRK_COND) || (guess_entry.ctr == 2'b11));
-  assign b1_steer = b1_live && guess_steer;
+  always_comb begin
+    for (int way = 0; way < BTB_WAYS; way++) begin
+      steer_way[way] = way_first[way] && !(ram_rdata[way].kind inside {BRK_CALL, BRK_RET})
+                       && ((ram_rdata[way].kind != BRK_COND) || (ram_rdata[way].ctr == 2'b11));
+    end
+  end
+
+  assign guess_steer  = (steer_way != '0);
+  assign guess_target = {b1_pc_q[VADDR_W-1:BTB_TARGET_W+1], first_entry.target, 1'b0};
+  assign b1_steer     = b1_live && guess_steer;
 
   // History after this search when it is not restarted: with a steer, the
-  // guessed branch taken; without, every reported branch not taken
+  // first branch taken; without, every reported branch not taken
   always_comb begin
     guess_hist = b1_hist;
-    if (guess_steer) begin
-      if (guess_second) begin
-        guess_hist = {guess_hist[GHIST_W-2:0], 1'b0};
-      end
-      if (guess_entry.kind == BRK_COND) begin
-        guess_hist = {guess_hist[GHIST_W-2:0], 1'b1};
-      end
-    end else if (first_valid && (first_entry.kind == BRK_COND)) begin
-      guess_hist = {guess_hist[GHIST_W-2:0], 1'b0};
-      if (second_valid && (second_entry.kind == BRK_COND)) begin
+    if (first_valid && (first_entry.kind == BRK_COND)) begin
+      guess_hist = {guess_hist[GHIST_W-2:0], guess_steer};
+      if (!guess_steer && second_valid && (second_entry.kind == BRK_COND)) begin
         guess_hist = {guess_hist[GHIST_W-2:0], 1'b0};
       end
     end
@@ -437,7 +429,6 @@ module enc_bpu
   logic       [VADDR_W-1:BLOCK_OFF_W] b2_block_next_q;
   logic       [          GHIST_W-1:0] b2_hist_q;
   logic                               b2_guess_steer_q;
-  logic                               b2_guess_second_q;
   logic       [        SDT_ROW_W-1:0] b2_btb_slots_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_top_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_alloc_q;
@@ -445,14 +436,12 @@ module enc_bpu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b2_valid_q        <= 1'b0;
-      b2_guess_steer_q  <= 1'b0;
-      b2_guess_second_q <= 1'b0;
+      b2_valid_q       <= 1'b0;
+      b2_guess_steer_q <= 1'b0;
     end else begin
       b2_valid_q <= b1_live;
       if (b1_valid_q) begin
-        b2_guess_steer_q  <= guess_steer;
-        b2_guess_second_q <= guess_second;
+        b2_guess_steer_q <= guess_steer;
       end
     end
   end
@@ -526,11 +515,11 @@ module enc_bpu
     end
   end
 
-  // The search behind is right only if B1 guessed the same branch, direction
-  // and target
+  // The search behind is right only if B2 takes the first branch where B1
+  // steered, to the BTB's target, or takes nothing where B1 did not
   assign b2_restart = b2_valid_q
                       && ((b2_taken != b2_guess_steer_q)
-                          || (b2_taken && ((use_second != b2_guess_second_q)
+                          || (b2_taken && (use_second
                                            || (ctb_match
                                                && (ctb_entry.target != pred_entry.target)))));
 

@@ -34,13 +34,13 @@ module enc_bpu_ftq
     /* verilator lint_on UNUSEDSIGNAL */
     ftq_slot_t slot;
 
-    slot.start_pc        = entry.start_pc;
-    slot.end_pc          = entry.end_pc;
+    slot.start_pc        = entry.start_pc[VADDR_W-1:1];
     slot.taken           = entry.taken;
     slot.has_branch      = entry.meta.btb_hit;
     slot.branch_slot     = entry.br_pc[BLOCK_OFF_W-1:1];
+    slot.branch_rvc      = (entry.end_pc[2:0] - entry.br_pc[2:0]) == 3'd2;
     slot.branch_kind     = entry.br_kind;
-    slot.target          = entry.target;
+    slot.target          = entry.target[VADDR_W-1:1];
     slot.ghist           = entry.meta.ghist;
     slot.btb_way         = entry.meta.btb_way;
     slot.btb_ctr         = entry.meta.btb_ctr;
@@ -53,21 +53,33 @@ module enc_bpu_ftq
     slot.sdt_taken       = entry.sdt_taken;
     slot.ras_ptr         = entry.meta.ras_ptr;
     slot.ras_alloc       = entry.meta.ras_alloc;
-    slot.ras_top         = entry.meta.ras_top;
+    slot.ras_top         = entry.meta.ras_top[VADDR_W-1:1];
     return slot;
   endfunction
 
   function automatic ftq_entry_t unpack(ftq_slot_t slot, logic [FTQ_IDX_W-1:0] index);
-    ftq_entry_t entry;
+    ftq_entry_t                         entry;
+    logic       [VADDR_W-1:BLOCK_OFF_W] block_next;
+    logic       [        BLOCK_OFF_W:0] branch_end;
+
+    // A taken entry ends after its branch, possibly in the next block
+    block_next = slot.start_pc[VADDR_W-1:BLOCK_OFF_W] + 1'b1;
+    branch_end = {1'b0, slot.branch_slot, 1'b0} + (slot.branch_rvc ? 6'd2 : 6'd4);
 
     entry = '0;
-    entry.start_pc = slot.start_pc;
-    entry.end_pc = slot.end_pc;
+    entry.start_pc = {slot.start_pc, 1'b0};
+    entry.end_pc = {block_next, BLOCK_OFF_W'(0)};
+    if (slot.taken) begin
+      entry.end_pc = {
+        branch_end[BLOCK_OFF_W] ? block_next : slot.start_pc[VADDR_W-1:BLOCK_OFF_W],
+        branch_end[BLOCK_OFF_W-1:0]
+      };
+    end
     entry.taken = slot.taken;
     entry.br_pc        = slot.has_branch
                          ? {slot.start_pc[VADDR_W-1:BLOCK_OFF_W], slot.branch_slot, 1'b0} : '0;
     entry.br_kind = slot.branch_kind;
-    entry.target = slot.target;
+    entry.target = {slot.target, 1'b0};
     entry.meta.ghist = slot.ghist;
     entry.meta.btb_hit = slot.has_branch;
     entry.meta.btb_way = slot.btb_way;
@@ -81,7 +93,7 @@ module enc_bpu_ftq
     entry.sdt_taken = slot.sdt_taken;
     entry.meta.ras_ptr = slot.ras_ptr;
     entry.meta.ras_alloc = slot.ras_alloc;
-    entry.meta.ras_top = slot.ras_top;
+    entry.meta.ras_top = {slot.ras_top, 1'b0};
     entry.ftq_idx = index;
     return entry;
   endfunction

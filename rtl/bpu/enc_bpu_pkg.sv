@@ -95,16 +95,17 @@ package enc_bpu_pkg;
   // ==========================================================================
   // FTQ STORAGE
   // ==========================================================================
-  // The fields of an FTQ entry that cannot be rebuilt from the others. The
-  // queue stays under the size at which an array goes into a macro.
+  // The fields of an FTQ entry that cannot be rebuilt from the others, with
+  // the end rebuilt from the branch length and bit 0 of every address left
+  // out. The queue stays at the size up to which an array stays in flops.
   typedef struct packed {
-    vaddr_t                start_pc;
-    vaddr_t                end_pc;
+    logic [VADDR_W-1:1]    start_pc;
     logic                  taken;
     logic                  has_branch;
     logic [BTB_SLOT_W-1:0] branch_slot;
+    logic                  branch_rvc;
     br_kind_e              branch_kind;
-    vaddr_t                target;
+    logic [VADDR_W-1:1]    target;
     logic [GHIST_W-1:0]    ghist;
     logic [BTB_WAY_W-1:0]  btb_way;
     logic [1:0]            btb_ctr;
@@ -117,7 +118,7 @@ package enc_bpu_pkg;
     logic [SDT_ROW_W-1:0]  sdt_taken;
     logic [RAS_PTR_W-1:0]  ras_ptr;
     logic [RAS_PTR_W-1:0]  ras_alloc;
-    vaddr_t                ras_top;
+    logic [VADDR_W-1:1]    ras_top;
   } ftq_slot_t;
 
   // ==========================================================================
