@@ -478,9 +478,9 @@ runs the test with the unit's RTL and checker.
    * - Run (seed 1, 40,000 cycles)
      - Result
    * - FTQ entries taken
-     - 19,887
+     - 19,885
    * - Entries compared with the model
-     - 10,658, of them 1,066 taken, 311 with a PHT hit, 35 with a CTB hit
+     - 10,657, of them 1,065 taken, 311 with a PHT hit, 35 with a CTB hit
        and 1,565 with surprise bits
    * - Returns checked against the stack mirror
      - 157
@@ -504,8 +504,8 @@ with a restart monitor bound into the core. It measured:
      - Mispredicts
      - Worst cycles from resolve to first dispatch
    * - sort
-     - 1.114
-     - 1,272
+     - 1.112
+     - 1,275
      - 9
    * - hash
      - 0.914
@@ -520,10 +520,11 @@ with a restart monitor bound into the core. It measured:
      - 20
      - 6
 
-The average is 1.072 against the target of 1.1. In ``branch_restart`` the
+The average is 1.071 against the target of 1.1. In ``branch_restart`` the
 first correct-path group dispatches 6 cycles after the branch resolves
-(mean 6.00, worst 6), inside the limit of 10. In sort, 1,207 of the
-mispredicts come from one data-dependent compare of the insertion loop, and
-in hash 733 from the two probe loops over a randomly filled table, which
-history cannot predict. list is held by the back end for 26,906 cycles
-(the divider in the shuffle and the load chain of the walk).
+(mean 6.00, worst 6, over 149 mispredicts), inside the limit of 10. In
+sort, 1,210 of the mispredicts come from one data-dependent compare of the
+insertion loop, and in hash 733 from the two probe loops over a randomly
+filled table, which history cannot predict. list is held by the back end
+for 26,906 cycles (the divider in the shuffle and the load chain of the
+walk). The kernels fit in the I-cache, so no prefetch fill starts in them.
