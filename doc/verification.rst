@@ -268,6 +268,11 @@ jump and holds at most three micro-ops, a store taking two.
        four targets and an indirect jump through a two-entry table, so the
        return stack, its repair, surprise returns and the CTB run against
        Spike
+   * - ``surprise_direction``
+     - A loop branch trained taken, then branches on the same halfword
+       16 KiB and 32 KiB further on that the BTB has never seen: decode
+       follows the surprise table, right for one and wrong for the other,
+       which is then installed not taken; three passes
    * - ``mispredict_slots``
      - Conditional branches in slot 0, 1 and 2 of a group on random
        directions, one on loaded data, one behind a store; a mispredicted
@@ -380,7 +385,8 @@ load-to-use figures include whatever completion adds. The SQ figure assumes the 
 SQ when the loads run, which holds only while their completion waits
 behind the older loads, and it reads low when the loads' completion waits
 behind the stores. The restart monitor also prints the mispredicts, decode
-redirects and stops of each run, the six branches with the most mispredicts
+redirects (with those of surprise conditional branches and returns) and
+stops of each run, the six branches with the most mispredicts
 and the prefetch hints, probes and fills, and ``dv-measure`` lists them for
 the four kernels.
 

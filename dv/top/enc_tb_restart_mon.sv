@@ -22,6 +22,8 @@ module enc_tb_restart_mon
   int unsigned     mispredicts;
   int unsigned     decode_redirects;
   int unsigned     decode_stops;
+  int unsigned     decode_conditional;
+  int unsigned     decode_returns;
   int unsigned     abandoned;
   int unsigned     restarts;
   longint unsigned restart_total;
@@ -71,6 +73,12 @@ module enc_tb_restart_mon
         if (idu_redirect.stop) begin
           decode_stops++;
         end
+        if (idu_redirect.br_kind == BRK_COND) begin
+          decode_conditional++;
+        end
+        if (idu_redirect.br_kind == BRK_RET) begin
+          decode_returns++;
+        end
       end
 
       if (gct_flush.valid) begin
@@ -107,6 +115,8 @@ module enc_tb_restart_mon
     automatic string line = "";
     $display("RESTART mispredicts %0d, decode redirects %0d, stops %0d, abandoned %0d",
              mispredicts, decode_redirects, decode_stops, abandoned);
+    $display("RESTART decode redirects of surprise conditional branches %0d, of returns %0d",
+             decode_conditional, decode_returns);
     $display("PREFETCH hints %0d, probes %0d, fills %0d", prefetch_hints, prefetch_probes,
              prefetch_fills);
     $display("DISPATCH cycles with a group %0d, group held %0d, empty after a mispredict %0d, empty otherwise %0d",
