@@ -7,8 +7,8 @@ writes one fetch target queue (FTQ) entry per search, covering
 block, if any. A search reads a BTB set, one entry of the tagged pattern
 history table (PHT), one entry of the changing-target buffer (CTB) and the
 block's row of the surprise-direction table (SDT), and the return stack
-gives the target of a return. The
-IFU takes entries from the FTQ head over a valid/ready handshake.
+gives the target of a return. The IFU takes entries from the FTQ head over a
+valid/ready handshake.
 
 A search reports the first two branches at or after the search address. If
 the first is a conditional branch predicted not taken, the second is
@@ -19,8 +19,8 @@ which gives one taken branch every second cycle. B2 makes the full
 prediction with the PHT, CTB and return stack, and when it disagrees with
 what B1 did it kills the search behind and restarts at the right address in
 the next cycle, which gives one taken branch every third cycle for calls,
-returns, second branches and weakly taken branches. Searches that are not redirected go out
-back to back.
+returns, second branches and weakly taken branches. Searches that are not
+redirected go out back to back.
 
 Pipeline
 --------
@@ -32,15 +32,15 @@ Pipeline
      - Work
    * - B0
      - Search address (redirect address, B2 restart address, B1 steer
-       target or next block) to the four BTB ways. A search only goes out when the FTQ entries already
-       held plus those in B1 and B2 leave room for it.
+       target or next block) to the four BTB ways. A search only goes out
+       when the FTQ entries already held plus those in B1 and B2 leave room
+       for it.
    * - B1
      - Tag and slot compare in all ways, rank the hits by slot and keep the
        first two, and mark every halfword of the block that the BTB holds.
        Steer B0 to the first branch's target. Block history, PHT, CTB and
-       SDT read. The target of each of the two
-       branches is chosen here (BTB target, or the return-stack top for a
-       return).
+       SDT read. The target of each of the two branches is chosen here (BTB
+       target, or the return-stack top for a return).
    * - B2
      - PHT compare and direction of both branches, choice of the predicted
        branch, CTB compare and target, FTQ entry and metadata, history and
@@ -78,8 +78,10 @@ Structures
      - 16 entries of a 64-bit address and a 4-bit link
      - flops
    * - FTQ
-     - 16 entries of ``ftq_entry_t``
-     - flops, head and tail pointers, flushed by every redirect
+     - 16 entries of 256 bits
+     - flops, head and tail pointers, flushed by every redirect. An entry
+       keeps no ``end_pc`` (it is rebuilt from the branch length) and no bit
+       0 of its addresses, which keeps the queue at 4,096 bits
    * - Update queue
      - 4 entries
      - flops, trains and decode installs waiting for the BTB
@@ -144,8 +146,9 @@ before any branch of its own block. B1 forms it from the speculative history
 and what B1 did for the search now in B2, because that search writes the
 history only at the end of B2: a 1 for a steered conditional branch, or a 0
 for each conditional branch reported without a steer. A search in B1
-survives only when B2 agrees with that, so this history is the real one. The block history indexes the
-PHT and the CTB and goes into the FTQ entry's metadata.
+survives only when B2 agrees with that, so this history is the real one.
+The block history indexes the PHT and the CTB and goes into the FTQ entry's
+metadata.
 
 Pattern history table
 ---------------------
