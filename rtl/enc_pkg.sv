@@ -322,6 +322,10 @@ package enc_pkg;
     logic [1:0]           pht_ctr;
     logic                 ctb_hit;
     logic                 sdt_taken;  // surprise-direction table guess
+    logic [3:0]           pht_slot;   // halfword named by the PHT entry read
+    logic                 cond_first; // a not-taken conditional branch came first
+    logic [3:0]           cond_first_slot;
+    logic [RAS_PTR_W-1:0] ras_alloc;
   } bp_meta_t;
 
   // ==========================================================================
@@ -337,6 +341,7 @@ package enc_pkg;
     vaddr_t                target;
     bp_meta_t              meta;
     logic [FTQ_IDX_W-1:0]  ftq_idx;
+    logic [15:0]           sdt_taken;   // halfwords the BTB did not report and the SDT calls taken
   } ftq_entry_t;
 
   // Fetch packet, IFU to IDU, at most 16 bytes of one aligned 16-byte chunk
@@ -351,6 +356,7 @@ package enc_pkg;
     br_kind_e                   pred_kind;
     vaddr_t                     pred_target;
     bp_meta_t                   meta;
+    logic [7:0]                 sdt_taken;   // the chunk's halfwords of ftq_entry_t.sdt_taken
   } fetch_packet_t;
 
   // Redirect of the front end from the IDU (decode redirect)
@@ -362,6 +368,7 @@ package enc_pkg;
     br_kind_e  br_kind;
     logic      taken;
     bp_meta_t  meta;
+    logic      rvc;         // the branch is a 2-byte instruction
   } idu_redirect_t;
 
   // Prefetch hint, BPU to IFU
@@ -407,6 +414,7 @@ package enc_pkg;
     logic        pred_taken;
     vaddr_t      pred_target;
     bp_meta_t    meta;
+    logic        rvc;
   } group_branch_t;
 
   // G2 dispatch group, IDU to MAP, GCT, ISU and LSU. valid means dispatched.
@@ -500,6 +508,7 @@ package enc_pkg;
     br_kind_e          br_kind;
     logic              taken;
     bp_meta_t          meta;
+    logic              rvc;
   } redirect_t;
 
   // Branch outcome written into its branch-queue entry at EX
@@ -520,6 +529,7 @@ package enc_pkg;
     vaddr_t    target;
     logic      mispredict;
     bp_meta_t  meta;
+    logic      rvc;
   } bp_train_t;
 
   // Store data, FXU or FPU to the SQ
