@@ -230,7 +230,10 @@ Store drain
 
 The bank's row follows a valid drain whenever the drain may have the bank,
 and the ownership check only gates the bank's enable. This keeps the line
-state lookup of the drain off the macro address.
+state lookup of the drain off the macro address. A drain that passes every
+check but the bank's marks its line M even when a load keeps the bank, so
+the load grants stay off the state flops. A line marked early costs at most
+one extra write-back, and the drain is tried again.
 
 The LSU drops a captured way on every event that names its set and way,
 including one in the STA's A2, so a refused drain is followed by an

@@ -219,6 +219,7 @@ module enc_dcu
   logic [DC_SET_W-1:0]                      drain_set;
   logic                                     drain_owned;
   logic                                     drain_fire;
+  logic                                     drain_mark;
 
   // ==========================================================================
   // HELPERS
@@ -298,7 +299,7 @@ module enc_dcu
     .snoop_state_we_i   (snoop_state_we),
     .snoop_state_i      (snoop_state),
     .snoop_bank_read_i  (snoop_bank_read),
-    .drain_fire_i       (drain_fire),
+    .drain_mark_i       (drain_mark),
     .drain_set_i        (drain_set),
     .drain_way_i        (lsu_dcu_drain_i.way),
     .mshr_valid_i       (mshr_valid),
@@ -369,6 +370,7 @@ module enc_dcu
     .drain_i         (lsu_dcu_drain_i),
     .drain_owned_i   (drain_owned),
     .drain_fire_o    (drain_fire),
+    .drain_mark_o    (drain_mark),
     .tag_we_o        (tag_we),
     .tag_addr_o      (tag_addr),
     .tag_rdata_o     (tag_rdata),
@@ -425,15 +427,19 @@ module enc_dcu
         end
       end
 
+      // A drain that may write marks its line M whether or not it gets its
+      // bank, which keeps the load pipes' bank grants off the state flops.
+      // A line marked early costs at most one extra write-back. The line
+      // pipe writes below come later and win.
+      if (drain_mark) begin
+        state_q[drain_set][lsu_dcu_drain_i.way] <= MESI_M;
+      end
       if (lp1_fill) begin
         state_q[lp1_q.set][lp1_q.way] <= lp1_fill_state;
         plru_q[lp1_q.set] <= plru_touch(plru_q[lp1_q.set], lp1_q.way);
       end
       if (lp1_q.op == LP_UPGRADE && fill_done) begin
         state_q[lp1_q.set][lp1_hit_way] <= MESI_E;
-      end
-      if (drain_fire) begin
-        state_q[drain_set][lsu_dcu_drain_i.way] <= MESI_M;
       end
       if (atomic_bank_write) begin
         state_q[lp1_q.set][lp1_hit_way] <= MESI_M;

@@ -41,6 +41,7 @@ module enc_dcu_array
   input  drain_t                                 drain_i,
   input  logic                                   drain_owned_i,
   output logic                                   drain_fire_o,
+  output logic                                   drain_mark_o,
 
   // Array ports and read data
   output logic [NUM_LS_PIPES-1:0]                tag_we_o,
@@ -101,8 +102,8 @@ module enc_dcu_array
   assign drain_bank_free = !lp0_bank_use_i && !lp1_bank_use_i
                            && (drain_i.urgent || !load_bank_use[drain_bank]);
 
-  assign drain_fire_o = !walk_active_i && drain_i.valid && drain_bank_free
-                        && drain_guard && drain_owned_i;
+  assign drain_mark_o = !walk_active_i && drain_i.valid && drain_guard && drain_owned_i;
+  assign drain_fire_o = drain_mark_o && drain_bank_free;
 
   // The row follows the drain whenever it may have the bank, so the late
   // ownership check only gates the enable.

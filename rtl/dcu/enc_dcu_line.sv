@@ -57,7 +57,7 @@ module enc_dcu_line
   input  logic                                    snoop_state_we_i,
   input  mesi_e                                   snoop_state_i,
   input  logic                                    snoop_bank_read_i,
-  input  logic                                    drain_fire_i,
+  input  logic                                    drain_mark_i,
   input  logic [DC_SET_W-1:0]                     drain_set_i,
   input  logic [DC_WAY_W-1:0]                     drain_way_i,
 
@@ -277,7 +277,7 @@ module enc_dcu_line
   // LP1 is empty, so a drain of the LP0 cycle is merged in.
   always_comb begin
     lp0_states = state_i[lp0.set];
-    if (drain_fire_i && drain_set_i == lp0.set) begin
+    if (drain_mark_i && drain_set_i == lp0.set) begin
       lp0_states[drain_way_i] = MESI_M;
     end
   end
