@@ -355,6 +355,39 @@ so its line goes out on ``dcu_gct_bus_err_o`` with ``writeback`` clear. A
 WriteBack error goes out with ``writeback`` set. A WriteBack error takes the
 output first and a store error waits one cycle behind it.
 
+Timing
+------
+
+Three cuts keep the line states and the MSHRs off the data macros' pins:
+
+* the MSHRs offer their next fill from a register;
+* the bank row follows a valid drain before its ownership check, which
+  only gates the enable, and a drain marks its line M before its bank is
+  granted;
+* LP1 reads the line states of its set from a register loaded at the end
+  of LP0, and an ownership or atomic op in LP1 keeps the cycle's MSHR
+  allocation, so the pipes' allocation does not wait for LP1's tag
+  compare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path in ``make synth`` of the whole core
+     - Slack
+   * - any path to a data macro's address (the worst starts at a load's
+       address in the LSU; the fill path from an MSHR entry was 266 ps
+       short before these cuts)
+     - 11 ps
+   * - any path to a data macro's enable
+     - 77 ps
+   * - any path to an MSHR entry
+     - 101 ps
+
+Apart from these and the macros' write data (169 ps), no D-cache endpoint
+is among the 5,000 worst of the core, the last of which has 187 ps of
+slack. The unit's standard cells take 9,389 um2, against
+8,559 um2 before the snoop path.
+
 Modules
 -------
 
@@ -459,8 +492,9 @@ Verilator with ``--binary --timing --assert``.
    * - Run
      - Result
    * - seeds 1 to 8 in the simulator
-     - pass (about 1,270 loads, 650 stores, 126 I-cache lines, 8 I/O and
-       9 atomic accesses each)
+     - pass (about 2,400 loads, 1,180 stores, 224 I-cache lines, 8 I/O,
+       17 atomic accesses and 510 snoops each, of which about 260 carry
+       data that is checked)
    * - Verilator build and run, seeds 1 to 4
      - pass
    * - lint (Verilator ``-Wall`` and slang) of the unit and its checker
