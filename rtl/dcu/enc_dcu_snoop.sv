@@ -58,25 +58,25 @@ module enc_dcu_snoop
   // ==========================================================================
   // SNOOP REGISTER
   // ==========================================================================
-  logic                   busy_q;
-  logic                   issued_q;
-  logic                   answered_q;
-  line_addr_t             line_q;
-  snoop_e                 kind_q;
+  logic                    busy_q;
+  logic                    issued_q;
+  logic                    answered_q;
+  line_addr_t              line_q;
+  snoop_e                  kind_q;
   logic [SNOOP_HOLD_W-1:0] hold_count_q;
-  logic                   hold_expired_q;
-  logic                   ac_fire;
-  logic                   done;
+  logic                    hold_expired_q;
+  logic                    ac_fire;
+  logic                    done;
 
-  logic                   cr_valid_q;
-  logic [CR_RESP_W-1:0]   cr_resp_q;
-  logic                   capture_q;
-  logic                   capture_evb_q;
-  logic [EVB_IDX_W-1:0]   evb_read_idx_q;
-  logic                   cd_pending_q;
-  logic                   cd_fire;
-  logic [BEAT_W-1:0]      cd_beat_q;
-  logic [LINE_BITS-1:0]   cd_line_q;
+  logic                    cr_valid_q;
+  logic [CR_RESP_W-1:0]    cr_resp_q;
+  logic                    capture_q;
+  logic                    capture_evb_q;
+  logic [EVB_IDX_W-1:0]    evb_read_idx_q;
+  logic                    cd_pending_q;
+  logic                    cd_fire;
+  logic [BEAT_W-1:0]       cd_beat_q;
+  logic [LINE_BITS-1:0]    cd_line_q;
 
   assign ace_acready_o = walk_done_i && (!busy_q || done);
   assign ac_fire       = ace_acvalid_i && ace_acready_o;
@@ -244,16 +244,17 @@ module enc_dcu_snoop
   // is captured one cycle later. Beats wait for the CR handshake, so an L2
   // that takes CD only after CR never sees a beat it is not ready to count.
   assign cd_fire = ace_cdvalid_o && ace_cdready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q     <= 1'b0;
-      capture_evb_q <= 1'b0;
+      capture_q      <= 1'b0;
+      capture_evb_q  <= 1'b0;
       evb_read_idx_q <= '0;
-      cd_pending_q  <= 1'b0;
-      cd_beat_q     <= '0;
+      cd_pending_q   <= 1'b0;
+      cd_beat_q      <= '0;
     end else begin
-      capture_q     <= lp1_snoop_i && send_data;
-      capture_evb_q <= lp1_snoop_i && send_data && !hit_i;
+      capture_q      <= lp1_snoop_i && send_data;
+      capture_evb_q  <= lp1_snoop_i && send_data && !hit_i;
       if (lp1_snoop_i) begin
         evb_read_idx_q <= evb_idx;
       end
