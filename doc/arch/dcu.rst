@@ -465,6 +465,9 @@ the checker module's assertions are on.
    * - snoop against an arrived fill
      - a fill waits behind a full eviction buffer after its RACK, a
        ReadShared to its line is held and then answered from E
+   * - snoop against an upgrade in flight
+     - a ReadUnique takes a line in S while its CleanUnique waits, the MSHR
+       then sends ReadUnique and the store lands
    * - snoop holds of LR and AMO
      - a snoop to a reserved line waits for the SC, which succeeds and is
        in the data sent; without an SC it waits 128 cycles and the SC then
@@ -506,9 +509,8 @@ Known weaknesses of the tests:
 
 * MakeInvalid is sent only in the directed tests, because its dropped data
   has no place in the random reference.
-* A snoop against a store about to drain and against an upgrade in flight
-  is reached only by random traffic; the testbench counts hold cycles but
-  not these races.
+* A snoop against a store about to drain is reached only by random
+  traffic, and the testbench does not count how often it happens.
 * The drain guard, the stale-read reject in A2 and the stale-miss refusal
   in A3 can each be removed without a failure in four seeds. The
   testbench's own event checks and the bank arbitration cover most of the

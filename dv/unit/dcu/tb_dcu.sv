@@ -1400,6 +1400,39 @@ module tb_dcu;
     end
   endtask
 
+  // A snoop invalidates a line in S while its CleanUnique waits: ReadUnique
+  // follows on the same MSHR and the store lands
+  task automatic test_snoop_upgrade();
+    paddr_t               addr;
+    snoop_result_t        result;
+    bit                   err;
+    const logic [CR_RESP_W-1:0] NOTHING = '0;
+    $display("test: snoop against an upgrade in flight");
+    u_l2.shared_percent = 100;
+    addr = addr_in_set(33, 1500, 1);
+    do_load(0, addr, err);
+    u_l2.shared_percent = 0;
+    u_l2.upgrade_delay  = 200;
+    fork
+      do_store(1, addr, 64'h5eed_0000_0000_0001, 8'hff, 1'b0);
+      begin
+        repeat (40) @(posedge clk);
+        if (!u_l2.upgrade_count.exists(line_of(addr))) begin
+          fail("store to a shared line sent no CleanUnique");
+        end
+        do_snoop(line_of(addr), SNOOP_READ_UNIQUE, result);
+        if (result.resp != NOTHING) begin
+          fail($sformatf("ReadUnique of a line in S answered %b", result.resp));
+        end
+      end
+    join
+    u_l2.upgrade_delay = 0;
+    if (!u_l2.unique_count.exists(line_of(addr))) begin
+      fail("CleanUnique that lost its line to a snoop was not followed by ReadUnique");
+    end
+    do_load(0, addr, err);
+  endtask
+
   // LR holds a snoop for a bounded time, an AMO until its write
   task automatic test_snoop_holds();
     paddr_t        addr;
@@ -1650,6 +1683,7 @@ module tb_dcu;
     test_snoop_states();
     test_snoop_evict();
     test_snoop_arrived_fill();
+    test_snoop_upgrade();
     test_snoop_holds();
     test_bus_errors();
     random_traffic(400, 0);
