@@ -4,8 +4,8 @@ Interface specification
 The core has one clock, one active-low reset, a handful of configuration and
 interrupt inputs, and one AXI4 master with the ACE snoop channels that ends at
 its private L2. Everything software sees of it is the RISC-V privileged
-architecture (machine and supervisor modes, Sv39 and Sv48) plus one custom
-CSR. This page gives what a testbench or an integrator needs: the ports, the
+architecture (machine and supervisor modes, Sv39 and Sv48) plus two custom
+CSRs. This page gives what a testbench or an integrator needs: the ports, the
 bus rules, the CSR map, the memory map and the outcome wherever two requests
 meet on one address or resource.
 
@@ -62,13 +62,30 @@ Clock, reset, configuration and interrupts
      - in
      - 1
      - Machine software interrupt, level, drives ``mip.MSIP``.
+   * - ``irq_s_timer_i``
+     - in
+     - 1
+     - Supervisor timer interrupt, level, ORed into ``mip.STIP``.
+   * - ``irq_s_soft_i``
+     - in
+     - 1
+     - Supervisor software interrupt, level, ORed into ``mip.SSIP``.
    * - ``time_i``
      - in
      - 64
      - Platform time, read by the ``time`` CSR. Sampled every cycle.
 
-The interrupt inputs are synchronous to ``clk_i``. An interrupt is taken at a
-group boundary, at the earliest two cycles after the input rises.
+The interrupt inputs are synchronous to ``clk_i`` and are levels: an input
+must stay high until software clears its source. An interrupt is taken at a
+group boundary, at the earliest two cycles after the input rises, whether
+or not any instruction is in flight, and its epc is the next instruction
+that has not completed. Interrupts that trap to M go first, in the order
+MEI, MSI, MTI, bus error (16), SEI, SSI, STI, and then those delegated to S
+in mideleg, in the order SEI, SSI, STI. An interrupt to M is enabled below M
+or with mstatus.MIE set, one delegated to S in U or in S with mstatus.SIE
+set. WFI completes once any bit of mip is set together with its bit in mie,
+whatever the global enables, and an interrupt taken then names the
+instruction after the WFI.
 
 AXI4 master with ACE
 ~~~~~~~~~~~~~~~~~~~~
@@ -355,6 +372,16 @@ the next cycle. Neither case stops any other request: the MSHR or eviction
 buffer entry is freed, the LSU drops the store when the line event with
 ``err`` names the line of its SQ head, and the SQ moves on.
 
+An error that no instruction can take precisely goes to the bus error
+record, the custom CSR mbuserr. It holds the first record not yet read:
+bit 63 valid, bit 62 set for a WriteBack and clear for a discarded store,
+and bits 47:0 the physical address. Later errors are dropped while it is
+valid. Any write clears it, unless the record was not valid when the
+writing instruction read it, in which case a record that arrived in the
+meantime is kept. While the record is valid, ``mip`` bit 16 is set, and the
+bus error interrupt (code 16) is taken when ``mie`` bit 16 and the machine
+enables allow. It is never delegated.
+
 Memory map
 ----------
 
@@ -374,7 +401,34 @@ Memory map
 
 Physical addresses are 48 bits. In Bare mode an address with any bit above
 bit 47 set takes an access fault. PMP applies to every physical access
-including walker reads.
+including walker reads, and an access is refused when any 4-byte granule it
+touches is refused.
+
+Address translation
+-------------------
+
+Translation follows the privileged architecture for Sv39 and Sv48 and is on
+for S and U mode when ``satp`` selects one of them. Loads and stores use
+the effective privilege that ``mstatus.MPRV`` and ``MPP`` give. ASIDs are
+16 bits. Software sees these rules:
+
+* The hardware never sets A or D. A leaf with A clear, or with D clear on a
+  store, raises a page fault.
+* A non-canonical address raises a page fault. Sv39 requires bits 63:39
+  equal to bit 38, and Sv48 bits 63:48 equal to bit 47.
+* A PTE with any of bits 63:54 set, and a non-leaf PTE with D, A or U set,
+  raises a page fault. A leaf whose physical page lies above 48 bits raises
+  an access fault.
+* PTE reads are cached reads of the D-cache. They are checked by PMP as
+  S-mode reads, and an error answer or a PMP refusal raises an access fault
+  of the access that caused the walk.
+* Translations, including those of 2 MiB, 1 GiB and 512 GiB pages, and
+  non-leaf PTEs are cached until an SFENCE.VMA removes them. A fence with an
+  ASID keeps global entries. A fence with an address removes the whole
+  512 GiB page that holds it. Software must fence after it changes a PTE,
+  or after it reuses an ASID with another table or mode.
+* Faulting walks are not cached. A fault raised by a walk is reported with
+  the virtual address in ``mtval`` or ``stval``.
 
 Reset
 -----
@@ -420,7 +474,7 @@ instruction exception.
    * - 0x104, 0x144
      - sie, sip
      - 0
-     - Views of mie/mip through mideleg.
+     - Views of mie/mip through mideleg. sip.SSIP writable when delegated.
    * - 0x105
      - stvec
      - 0
@@ -459,8 +513,11 @@ instruction exception.
    * - 0x304, 0x344
      - mie, mip
      - 0
-     - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP reads as
-       the written bit ORed with ``irq_s_ext_i``. SSIP, STIP writable.
+     - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP, STIP
+       and SSIP read as the written bit ORed with ``irq_s_ext_i``,
+       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. Bit 16 is
+       the bus error interrupt: read-only in mip, set while mbuserr is
+       valid; writable in mie.
    * - 0x305
      - mtvec
      - 0
@@ -494,14 +551,58 @@ instruction exception.
      - Custom, machine read/write. Bit 0 SCALAR: dispatch one instruction
        per group. Other bits read zero. A write ends with a refetch, so the
        next instruction is the first dispatched in the new mode.
+   * - 0x7C1
+     - mbuserr
+     - 0
+     - Custom, machine read/write. Bus error record: bit 63 valid, bit 62
+       WriteBack, bits 47:0 physical address, other bits zero. A write of
+       any value clears it (see Error responses).
 
 A CSR write and every instruction that changes fetch, translation or
 privilege (FENCE.I, SFENCE.VMA, MRET, SRET, a trap) ends with a refetch of
 the next instruction. CSR reads of ``cycle`` and ``instret`` return the
 count before the reading instruction.
 
-The register header ``sw/enc_csr.h`` gives the custom CSR's address and
+The register header ``sw/enc_csr.h`` gives the custom CSRs' addresses and
 fields for software.
+
+Floating point
+--------------
+
+The F and D extensions are implemented in hardware with the rounding,
+exception and NaN rules of the RISC-V unprivileged architecture. Software
+sees the following.
+
+* Every rounding mode works, and the dynamic mode takes frm. An instruction
+  with a dynamic rounding mode while frm holds 5, 6 or 7 raises an illegal
+  instruction exception with an mtval of zero.
+* Tininess is detected after rounding. Subnormal inputs and results are
+  handled in hardware at full speed.
+* Every NaN result is the canonical NaN. A single-precision operand whose
+  upper 32 bits are not all ones reads as the canonical NaN.
+* The flags of an instruction reach fflags when its group completes, in
+  program order. An instruction that is flushed leaves no flag.
+* With mstatus.FS Off every FP instruction and every access to fflags, frm
+  and fcsr is illegal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Latency (cycles, issue to dependent issue)
+   * - FMADD, FMSUB, FNMADD, FNMSUB, FADD, FSUB, FMUL (S, D), pipelined
+     - 4
+   * - moves, sign injection, compares, FMIN, FMAX, FCLASS, FCVT
+     - 2
+   * - FDIV.D, FSQRT.D
+     - 33
+   * - FDIV.S, FSQRT.S
+     - 19
+   * - FDIV, FSQRT with a NaN, infinite or zero operand, or a zero divisor
+     - 4
+
+One divide or square root runs at a time, beside the other FP ops. Its
+latency can grow by a cycle or two when the FP write port is busy.
 
 Where requests meet
 -------------------

@@ -16,7 +16,9 @@ ELAB_RUN     = gatesyn lint --rules chip --no-latches -D SYNTHESIS \
 
 # SYNTHESIS
 SYNTH_RUN    = gatesyn tools/synth.tcl
+SYNTH_UNIT_RUN = gatesyn tools/synth_unit.tcl
 AREA_SHARE   = python3 tools/area_share.py
+UNIT_SLACK   = python3 tools/slack_per_unit.py
 
 # EQUIVALENCE
 EQ_RUN       = eqcheck --config
