@@ -369,24 +369,12 @@ Three cuts keep the line states and the MSHRs off the data macros' pins:
   allocation, so the pipes' allocation does not wait for LP1's tag
   compare.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Path in ``make synth`` of the whole core
-     - Slack
-   * - any path to a data macro's address (the worst starts at a load's
-       address in the LSU; the fill path from an MSHR entry was 266 ps
-       short before these cuts)
-     - 11 ps
-   * - any path to a data macro's enable
-     - 77 ps
-   * - any path to an MSHR entry
-     - 101 ps
-
-Apart from these and the macros' write data (169 ps), no D-cache endpoint
-is among the 5,000 worst of the core, the last of which has 187 ps of
-slack. The unit's standard cells take 9,389 um2, against
-8,559 um2 before the snoop path.
+In ``make synth`` of the whole core, the worst path that ends in the
+D-cache has 68 ps of slack. It runs from a load's address in the LSU to a
+data macro's write data, and no D-cache endpoint fails. Before these cuts
+the fill path from an MSHR entry through the bank arbitration to a data
+macro's address was 266 ps short. The unit's standard cells take
+9,464 um2, against 8,559 um2 before the snoop path.
 
 Modules
 -------
