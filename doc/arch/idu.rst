@@ -250,9 +250,9 @@ Every rule below applies to both sources:
 * one instruction per group while ``scalar_mode`` is set or the scalar count
   is not zero
 
-``serial`` is set only for the ``FU_SYS`` serializers. LR, SC and AMOs are
-alone but do not stop dispatch behind them, since they wait for the head of
-the GCT anyway.
+``serial`` is set for the ``FU_SYS`` serializers and for LR, SC and AMOs,
+which the LSU performs at the head of the GCT. Nothing younger is
+dispatched behind them, so aq and rl need no further handling.
 
 The scalar count is loaded with three by a GCT flush with ``scalar`` set,
 cleared by any other GCT flush and by a mispredict, and counts down for each

@@ -11,8 +11,8 @@ completes, in order, one doubleword a cycle, into the way their STA
 captured.
 
 The unit is split into ``enc_lsu_pipe`` (one per pipe), ``enc_lsu_lq``,
-``enc_lsu_sq`` and ``enc_lsu_dep`` (dependence predictor). Local types are
-in ``enc_lsu_pkg``.
+``enc_lsu_sq``, ``enc_lsu_dep`` (dependence predictor) and ``enc_lsu_head``
+(accesses at the head of the GCT). Local types are in ``enc_lsu_pkg``.
 
 Pipeline
 --------
@@ -234,31 +234,122 @@ its line. The head does not drain while its request is up.
 ``lsu_gct_sq_empty`` is high while no store waits to drain, which FENCE
 uses.
 
-Exceptions and parts not built yet
-----------------------------------
+Accesses at the head
+--------------------
+
+LR, SC, AMOs and I/O accesses are performed by ``enc_lsu_head``, one at a
+time, once their instruction is the head of the GCT and every older store
+has drained. The pipes only find the address and any fault. The access
+itself goes to the D-cache on the atomic or the I/O channel, and the
+result returns through load pipe 0 like a recycled load.
+
+The IDU marks LR, SC and AMOs as serializers, so each sits alone in its
+group and nothing younger is dispatched until it completes. That gives
+every aq and rl combination its full effect, and no younger load can have
+run ahead of an atomic access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Pipe pass (A2)
+     - Taken by ``enc_lsu_head`` from
+   * - LR
+     - load reject with ``REJ_HEAD``
+     - the LQ head, once the SQ holds no committed store
+   * - SC, AMO
+     - STA without finish, SQ entry marked as a head op
+     - the SQ head, once it has its data
+   * - I/O load, alone in its group
+     - load reject with ``REJ_HEAD``
+     - the LQ head, once the SQ holds no committed store
+   * - I/O store, alone in its group
+     - STA without finish, SQ entry marked as a head op
+     - the SQ head, once it has its data
+   * - I/O access in a larger group
+     - finish with ``EXC_FLUSH_SCALAR``, nothing sent
+     - never
+
+Either head entry is taken only when its group is ``gct_head`` and no
+flush is seen in that cycle. An entry marked as a head op has its byte
+mask cleared, so it never forwards, and it takes part in no ordering
+search. A ``REJ_HEAD`` load is never recycled by the LQ.
+
+The steps on the D-cache channels are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Requests
+     - Result in rd
+   * - LR.W, LR.D
+     - ``ATOM_LR``
+     - the doubleword or sign-extended word
+   * - SC.W, SC.D
+     - ``ATOM_SC`` with the STD's data
+     - 0 on success, 1 on ``sc_fail``
+   * - AMO
+     - ``ATOM_LOCK``, then ``ATOM_WRITE`` with the new value
+     - the old value, words sign-extended
+   * - I/O load
+     - ``lsu_dcu_io`` read
+     - the data, extended as the load asks
+   * - I/O store
+     - ``lsu_dcu_io`` write
+     - none
+
+The new value of an AMO is computed in the cycle after the lock's answer,
+from the old value and the STD's data. A request stays up, unchanged, until
+its ready. An ``err`` answer ends the op with a load access fault (LR, I/O
+load) or a store access fault (SC, AMO, I/O store), with ``tval`` the
+address. Since the head op is alone in its group, the fault is precise.
+
+To return the result, the unit announces itself on ``lsu_isu_recycle`` of
+pipe 0, which holds the LQ's recycles for that cycle, and enters pipe 0
+in A0 two cycles later with a result flag. The flagged op makes no array,
+MMU or queue request, and in A3 writes rd and finishes its slot with the
+unit's exception, if any. The ISU wakes rd from the announcement, so rd is
+written with load timing.
+
+``lsu_gct_side_effect`` is set when the first request of a head op is
+accepted and cleared by the next ``gct_complete`` or ``gct_flush``. Until
+then the unit takes no new head op, so no access is repeated for the same
+instruction. The GCT takes no interrupt while the bit is high.
+
+A trap or return flush sends ``ATOM_CLEAR`` before any other atomic
+request, so an SC after a trap handler fails. The SQ entry of an SC, AMO
+or I/O store leaves without a drain once its group has completed.
+
+FENCE is a serializer that waits at the head for ``lsu_gct_sq_empty``.
+This meets every predecessor and successor set and FENCE.TSO, since all
+older accesses are then performed and no younger one has been dispatched.
+
+Exceptions
+----------
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Result
-   * - load misaligned for its size
+   * - load or LR misaligned for its size
      - load address misaligned, ``tval`` = address
-   * - store misaligned
+   * - store, SC or AMO misaligned
      - store address misaligned
    * - PMP or range fault from ``mmu_lsu_resp``
      - the MMU's cause
-   * - I/O address (``io``), LR
+   * - LR to the I/O region
      - load access fault
-   * - I/O store, SC, AMO
+   * - SC or AMO to the I/O region
      - store access fault
+   * - error answer of a head op
+     - load or store access fault, as above
    * - TLB miss on an STA
      - store access fault (no TLB yet)
 
-The I/O, atomic and walker channels are driven idle. ``lsu_dcu_io``,
-``lsu_dcu_atomic``, ``lsu_mmu_walk_ready`` and ``lsu_mmu_walk_resp`` are
-zero, and ``lsu_gct_side_effect`` is low.
-``gct_head`` and ``gct_csr`` are not used yet.
+The walker channel is driven idle: ``lsu_mmu_walk_ready`` and
+``lsu_mmu_walk_resp`` are zero. ``gct_csr`` is not used yet.
 
 Verification
 ------------
@@ -377,7 +468,6 @@ to reach.
 
 Known weaknesses:
 
-* LR, SC, AMOs and I/O accesses finish with access faults.
 * An STA that misses the TLB finishes with a store access fault.
 * The STA search flushes loads that took the bytes from a younger store.
 * Snoops reach the LSU only from the behavioural D-cache, since the real
