@@ -500,7 +500,19 @@ where the order is free, the testbench must accept either.
    * - I/O loads and stores
      - One at a time, in program order, only at the head of the completion
        table and alone in their group; an I/O load waits for the response of
-       every earlier I/O store. No I/O access is repeated by a flush.
+       every earlier I/O store. An I/O access found in a larger group is
+       replayed alone by a scalar flush before anything is sent. No I/O
+       access is repeated by a flush. An I/O store is sent before its
+       instruction completes, since an error answer must give a precise
+       store access fault.
+   * - LR, SC and AMOs
+     - Performed at the head of the completion table once every older
+       store has drained, alone in their group, and nothing younger is
+       dispatched until they complete. Every aq and rl setting is met this
+       way. A trap or a return between an LR and its SC makes the SC fail.
+   * - FENCE, FENCE.TSO
+     - Every predecessor and successor set waits at the head until the SQ
+       is empty, and nothing younger is dispatched before it completes.
    * - Fetch against the core's own stores
      - Not coherent: stores reach fetch only through FENCE.I, which drains
        the SQ, waits for both I-cache miss buffers and invalidates the

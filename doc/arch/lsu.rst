@@ -370,7 +370,8 @@ behavioural D-cache (``lsu_dcache_model``) gives set mispredicts, misses
 with MSHRs, refused misses, bank conflicts, snoop invalidations and
 downgrades, refills with and without a separate victim invalidation, and
 random drain and ownership backpressure, and reports any drain into a way
-that does not hold the line in M or E. Like the GCT, the testbench takes an
+that does not hold the line in M or E. Its I/O channel answers every
+access with an error, and its atomic channel answers each step at once. Like the GCT, the testbench takes an
 ordering flush into its record one cycle later than a finish into its done
 bits. A second build (``tb_lsu_dcu``) puts
 the real ``enc_dcu`` and ``enc_mmu`` with a small AXI memory in its
@@ -386,7 +387,8 @@ write-back is still unanswered (review finding 5). Assertions of
    * - Test
      - Covers
    * - ``tb_lsu``
-     - 3,000 random loads, stores and branches in a 256-byte window
+     - the six pairs of ``tb_lsu_disjoint``, then 3,000 random loads,
+       stores and branches in a 256-byte window
    * - ``tb_lsu_alias``
      - the window on 12 pages of the same sets: evictions, snoops
    * - ``tb_lsu_reset``
@@ -423,8 +425,13 @@ write-back is still unanswered (review finding 5). Assertions of
    * - ``tb_lsu_latency``
      - load-to-use from the cache and from the SQ
    * - ``tb_lsu_exceptions``
-     - misaligned load and store, I/O load, failed fill, store above the
-       Bare range, each with its cause
+     - misaligned load and store, I/O load with an error answer (first
+       replayed alone by a scalar flush), failed fill, store above the Bare
+       range, each with its cause
+   * - ``tb_lsu_disjoint``
+     - a store and a younger load of its group on other bytes of one
+       doubleword, the load two cycles ahead of the STA to beside it, on
+       both pipe orders; any ordering flush of such a pair fails the test
    * - ``tb_lsu_pingpong``
      - the aliasing stream with a set predictor indexed by the hash alone
 

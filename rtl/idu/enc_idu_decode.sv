@@ -548,7 +548,7 @@ module enc_idu_decode
       decoded_o.uop[0]  = op_main;
       decoded_o.uop[1]  = op_data;
       decoded_o.cracked = cracked;
-      decoded_o.serial  = serial;
+      decoded_o.serial  = serial || atomic;
       decoded_o.alone   = serial || atomic;
       decoded_o.branch  = branch;
       decoded_o.kind    = kind;

@@ -3,4 +3,5 @@ rtl/lsu/enc_lsu_dep.sv
 rtl/lsu/enc_lsu_pipe.sv
 rtl/lsu/enc_lsu_lq.sv
 rtl/lsu/enc_lsu_sq.sv
+rtl/lsu/enc_lsu_head.sv
 rtl/lsu/enc_lsu.sv

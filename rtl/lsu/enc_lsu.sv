@@ -8,10 +8,10 @@ module enc_lsu
 
   // BROADCASTS
   // verilator lint_off UNUSEDSIGNAL
-  // CSR state and the head tag serve the I/O and atomic paths, not built yet
+  // CSR state serves translation, not built yet
   input  csr_state_t                        gct_csr_i,
-  input  gct_tag_t                          gct_head_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  gct_tag_t                          gct_head_i,
   input  flush_t                            gct_flush_i,
   input  redirect_t                         fxu_redirect_i,
   input  complete_t                         gct_complete_i,
@@ -64,16 +64,11 @@ module enc_lsu
   output own_req_t                          lsu_dcu_own_o,
   input  logic                              dcu_lsu_own_ready_i,
   output io_req_t                           lsu_dcu_io_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // I/O and atomic channels stay idle until those paths are built
   input  logic                              dcu_lsu_io_ready_i,
   input  io_resp_t                          dcu_lsu_io_resp_i,
-  // verilator lint_on UNUSEDSIGNAL
   output atomic_req_t                       lsu_dcu_atomic_o,
-  // verilator lint_off UNUSEDSIGNAL
   input  logic                              dcu_lsu_atomic_ready_i,
   input  atomic_resp_t                      dcu_lsu_atomic_resp_i
-  // verilator lint_on UNUSEDSIGNAL
 );
 
   // ==========================================================================
@@ -94,6 +89,18 @@ module enc_lsu
       end
     end
   end
+
+  // A group of one instruction may send an I/O access
+  logic [SLOTS-1:0] rename_first;
+  logic             rename_alone;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      rename_first[s] = map_rename_i.uop[s].uop.valid && map_rename_i.uop[s].uop.first;
+    end
+  end
+
+  assign rename_alone = $onehot(rename_first);
 
   // ==========================================================================
   // DEPENDENCE PREDICTOR
@@ -128,9 +135,24 @@ module enc_lsu
   // ==========================================================================
   // PIPES
   // ==========================================================================
+  ls_op_t     [NUM_LS_PIPES-1:0]                 lq_recycle_op;
+  vaddr_t     [NUM_LS_PIPES-1:0]                 lq_recycle_vaddr;
+  logic       [NUM_LS_PIPES-1:0][SETPRED_HASH_W-1:0] lq_recycle_hash;
+  recycle_t   [NUM_LS_PIPES-1:0]                 lq_recycle;
   ls_op_t     [NUM_LS_PIPES-1:0]                 recycle_op;
   vaddr_t     [NUM_LS_PIPES-1:0]                 recycle_vaddr;
   logic       [NUM_LS_PIPES-1:0][SETPRED_HASH_W-1:0] recycle_hash;
+  lq_vec_t                                       lq_alone;
+  sq_vec_t                                       sq_alone;
+  head_entry_t                                   lq_head_entry;
+  head_entry_t                                   sq_head_entry;
+  logic                                          sq_drained;
+  recycle_t                                      head_recycle;
+  logic                                          head_lq_hold;
+  ls_op_t                                        head_recycle_op;
+  vaddr_t                                        head_recycle_vaddr;
+  xlen_t                                         head_result;
+  exc_t                                          head_exc;
   addr_rec_t  [NUM_LS_PIPES-1:0]                 lq_addr;
   addr_rec_t  [NUM_LS_PIPES-1:0]                 sq_addr;
   page_rec_t  [NUM_LS_PIPES-1:0]                 lq_page;
@@ -183,6 +205,8 @@ module enc_lsu
       .sq_page_o        (sq_page[p]),
       .outcome_o        (outcome[p]),
       .lq_flagged_i     (lq_flagged),
+      .lq_alone_i       (lq_alone),
+      .sq_alone_i       (sq_alone),
       .fwd_req_o        (fwd_req[p]),
       .fwd_sq_id_o      (fwd_sq_id[p]),
       .fwd_dw_o         (fwd_dw[p]),
@@ -199,6 +223,8 @@ module enc_lsu
       .sta_hit_i        (sta_hit[p]),
       .load_search_o    (load_search[p]),
       .load_hit_i       (load_hit[p]),
+      .head_result_i    (head_result),
+      .head_exc_i       (head_exc),
       .wb_o             (lsu_wb_o[p]),
       .finish_o         (lsu_gct_finish_o[p]),
       .reject_o         (lsu_isu_reject_o[p]),
@@ -221,6 +247,7 @@ module enc_lsu
     .alloc_count_i    (dispatch_loads),
     .map_rename_i     (map_rename_i),
     .dep_flagged_i    (dep_flagged),
+    .rename_alone_i   (rename_alone),
     .dep_index_i      (dep_index),
     .lq_free_o        (lsu_idu_lq_free_o),
     .lq_tail_o        (lsu_map_lq_tail_o),
@@ -237,11 +264,14 @@ module enc_lsu
     .sq_noaddr_id_i   (sq_noaddr_id),
     .sq_head_i        (sq_head),
     .flagged_o        (lq_flagged),
+    .alone_o          (lq_alone),
     .lq_head_o        (lq_head),
-    .recycle_o        (lsu_isu_recycle_o),
-    .recycle_op_o     (recycle_op),
-    .recycle_vaddr_o  (recycle_vaddr),
-    .recycle_hash_o   (recycle_hash)
+    .head_entry_o     (lq_head_entry),
+    .hold_i           (head_lq_hold),
+    .recycle_o        (lq_recycle),
+    .recycle_op_o     (lq_recycle_op),
+    .recycle_vaddr_o  (lq_recycle_vaddr),
+    .recycle_hash_o   (lq_recycle_hash)
   );
 
   // ==========================================================================
@@ -259,6 +289,8 @@ module enc_lsu
     .gct_complete_i   (gct_complete_i),
     .alloc_i          (idu_dispatch_i.valid),
     .alloc_count_i    (dispatch_stores),
+    .map_rename_i     (map_rename_i),
+    .rename_alone_i   (rename_alone),
     .sq_free_o        (lsu_idu_sq_free_o),
     .sq_tail_o        (lsu_map_sq_tail_o),
     .sq_empty_o       (lsu_gct_sq_empty_o),
@@ -278,6 +310,9 @@ module enc_lsu
     .noaddr_id_o      (sq_noaddr_id),
     .data_valid_o     (sq_data_valid),
     .sq_head_o        (sq_head),
+    .alone_o          (sq_alone),
+    .head_entry_o     (sq_head_entry),
+    .drained_o        (sq_drained),
     .drain_o          (lsu_dcu_drain_o),
     .drain_ready_i    (dcu_lsu_drain_ready_i),
     .own_o            (lsu_dcu_own_o),
@@ -298,14 +333,53 @@ module enc_lsu
   end
 
   // ==========================================================================
+  // ACCESSES AT THE HEAD
+  // ==========================================================================
+  enc_lsu_head u_head (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .gct_head_i       (gct_head_i),
+    .gct_flush_i      (gct_flush_i),
+    .gct_complete_i   (gct_complete_i),
+    .side_effect_o    (lsu_gct_side_effect_o),
+    .lq_entry_i       (lq_head_entry),
+    .sq_entry_i       (sq_head_entry),
+    .sq_drained_i     (sq_drained),
+    .io_o             (lsu_dcu_io_o),
+    .io_ready_i       (dcu_lsu_io_ready_i),
+    .io_resp_i        (dcu_lsu_io_resp_i),
+    .atomic_o         (lsu_dcu_atomic_o),
+    .atomic_ready_i   (dcu_lsu_atomic_ready_i),
+    .atomic_resp_i    (dcu_lsu_atomic_resp_i),
+    .recycle_o        (head_recycle),
+    .lq_hold_o        (head_lq_hold),
+    .recycle_op_o     (head_recycle_op),
+    .recycle_vaddr_o  (head_recycle_vaddr),
+    .result_o         (head_result),
+    .exc_o            (head_exc)
+  );
+
+  // The head unit's result takes pipe 0 in a cycle the LQ leaves free
+  always_comb begin
+    lsu_isu_recycle_o = lq_recycle;
+    recycle_op        = lq_recycle_op;
+    recycle_vaddr     = lq_recycle_vaddr;
+    recycle_hash      = lq_recycle_hash;
+    if (head_recycle.valid) begin
+      lsu_isu_recycle_o[0] = head_recycle;
+    end
+    if (head_recycle_op.valid) begin
+      recycle_op[0]    = head_recycle_op;
+      recycle_vaddr[0] = head_recycle_vaddr;
+      recycle_hash[0]  = '0;
+    end
+  end
+
+  // ==========================================================================
   // IDLE CHANNELS
   // ==========================================================================
-  // I/O, atomics and walker reads finish with access faults or stay idle
-  // until those paths are built.
-  assign lsu_gct_side_effect_o = 1'b0;
-  assign lsu_mmu_walk_ready_o  = 1'b0;
-  assign lsu_mmu_walk_resp_o   = '0;
-  assign lsu_dcu_io_o          = '0;
-  assign lsu_dcu_atomic_o      = '0;
+  // Walker reads stay idle until the table walkers are built
+  assign lsu_mmu_walk_ready_o = 1'b0;
+  assign lsu_mmu_walk_resp_o  = '0;
 
 endmodule

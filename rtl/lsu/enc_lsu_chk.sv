@@ -25,8 +25,13 @@ module enc_lsu_chk
   input  logic                              dcu_lsu_drain_ready_i,
   input  own_req_t                          lsu_dcu_own_o,
   input  logic                              dcu_lsu_own_ready_i,
+  input  complete_t                         gct_complete_i,
+  input  logic                              lsu_gct_side_effect_o,
   input  io_req_t                           lsu_dcu_io_o,
-  input  atomic_req_t                       lsu_dcu_atomic_o
+  input  logic                              dcu_lsu_io_ready_i,
+  input  io_resp_t                          dcu_lsu_io_resp_i,
+  input  atomic_req_t                       lsu_dcu_atomic_o,
+  input  logic                              dcu_lsu_atomic_ready_i
   // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -98,10 +103,38 @@ module enc_lsu_chk
     !(lsu_dcu_own_o.valid && lsu_dcu_drain_o.valid));
 
   // ==========================================================================
-  // IDLE CHANNELS
+  // ACCESSES AT THE HEAD
   // ==========================================================================
-  a_io_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !lsu_dcu_io_o.valid && !lsu_dcu_atomic_o.valid);
+  a_io_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_io_o.valid && !dcu_lsu_io_ready_i && !gct_flush_i.valid
+      |=> lsu_dcu_io_o.valid && $stable(lsu_dcu_io_o));
+
+  a_atomic_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_atomic_o.valid && !dcu_lsu_atomic_ready_i && !gct_flush_i.valid
+      |=> lsu_dcu_atomic_o.valid && $stable(lsu_dcu_atomic_o));
+
+  a_one_channel: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(lsu_dcu_io_o.valid && lsu_dcu_atomic_o.valid));
+
+  // One I/O access in flight: no new request before the answer
+  logic io_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_waiting_q <= 1'b0;
+    end else if (lsu_dcu_io_o.valid && dcu_lsu_io_ready_i) begin
+      io_waiting_q <= 1'b1;
+    end else if (dcu_lsu_io_resp_i.valid) begin
+      io_waiting_q <= 1'b0;
+    end
+  end
+
+  a_io_one_at_a_time: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    io_waiting_q |-> !lsu_dcu_io_o.valid);
+
+  a_io_side_effect: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_io_o.valid && dcu_lsu_io_ready_i |=> lsu_gct_side_effect_o || gct_flush_i.valid
+      || gct_complete_i.valid);
 
 endmodule
 

@@ -19,6 +19,7 @@ module enc_lsu_lq
   input  ren_group_t                             map_rename_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic [SLOTS-1:0]                       dep_flagged_i,
+  input  logic                                   rename_alone_i,
   input  logic [SLOTS-1:0][DEP_INDEX_W-1:0]      dep_index_i,
   output logic [LSQ_IDX_W:0]                     lq_free_o,
   output lsq_id_t                                lq_tail_o,
@@ -44,7 +45,12 @@ module enc_lsu_lq
   input  lsq_id_t                                sq_noaddr_id_i,
   input  lsq_id_t                                sq_head_i,
   output lq_vec_t                                flagged_o,
+  output lq_vec_t                                alone_o,
   output lsq_id_t                                lq_head_o,
+
+  // HEAD OP
+  output head_entry_t                            head_entry_o,
+  input  logic                                   hold_i,
 
   // RECYCLE
   output recycle_t  [NUM_LS_PIPES-1:0]           recycle_o,
@@ -61,6 +67,7 @@ module enc_lsu_lq
   logic [LSQ_IDX_W:0]               free_q;
   lq_info_t [LQ_DEPTH-1:0]          info_q;
   lq_vec_t                          flagged_q;
+  lq_vec_t                          alone_q;       // only instruction of its group
   vaddr_t   [LQ_DEPTH-1:0]          vaddr_q;
   byte_mask_t [LQ_DEPTH-1:0]        mask_q;
   logic [LQ_DEPTH-1:0][SETPRED_HASH_W-1:0] hash_q;
@@ -233,6 +240,7 @@ module enc_lsu_lq
         REJ_TLB_MISS:       wake[i] = mmu_fill_i;
         REJ_DATA_NOT_READY: wake[i] = sq_data_valid_i[block_q[i]];
         REJ_STORE_ADDRESS:  wake[i] = !lsq_before(sq_noaddr_id_i, info_q[i].sq_id, sq_head_i);
+        REJ_HEAD:           wake[i] = 1'b0;
         default:            wake[i] = 1'b1;
       endcase
 
@@ -263,7 +271,8 @@ module enc_lsu_lq
   recycle_slot_t [NUM_LS_PIPES-1:0]     a0_q;
   logic                                 flushing;
 
-  assign flushing = gct_flush_i.valid || fxu_redirect_i.valid;
+  // The head unit takes pipe 0 for a result in a held cycle
+  assign flushing = gct_flush_i.valid || fxu_redirect_i.valid || hold_i;
 
   // Two loads whose hashes meet in the set predictor can retrain it against
   // each other forever, so one set-mispredicted load is recycled at a time.
@@ -355,6 +364,7 @@ module enc_lsu_lq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flagged_q    <= '0;
+      alone_q      <= '0;
       addr_valid_q <= '0;
       ppn_valid_q  <= '0;
       exposed_q    <= '0;
@@ -423,6 +433,7 @@ module enc_lsu_lq
         for (int s = 0; s < SLOTS; s++) begin
           if (map_rename_i.uop[s].uop.valid && (map_rename_i.uop[s].uop.fu == FU_LD)) begin
             flagged_q[map_rename_i.uop[s].lq_id.idx] <= dep_flagged_i[s];
+            alone_q[map_rename_i.uop[s].lq_id.idx]   <= rename_alone_i;
           end
         end
       end
@@ -430,6 +441,32 @@ module enc_lsu_lq
   end
 
   assign flagged_o = flagged_q;
+  assign alone_o   = alone_q;
   assign lq_head_o = head_q;
+
+  // ==========================================================================
+  // HEAD OP
+  // ==========================================================================
+  // An LR or I/O load at the GCT head is the oldest load in flight
+  logic [LSQ_IDX_W-1:0] head_idx;
+
+  assign head_idx = head_q.idx;
+
+  always_comb begin
+    head_entry_o           = '0;
+    head_entry_o.valid     = (count != '0) && (state_q[head_idx] == LQ_WAIT)
+                             && (reason_q[head_idx] == REJ_HEAD);
+    head_entry_o.gct       = info_q[head_idx].gct;
+    head_entry_o.slot      = info_q[head_idx].slot;
+    head_entry_o.op        = info_q[head_idx].op;
+    head_entry_o.size      = info_q[head_idx].size;
+    head_entry_o.sign      = info_q[head_idx].sign;
+    head_entry_o.dst_valid = info_q[head_idx].dst_valid;
+    head_entry_o.pdst      = info_q[head_idx].pdst;
+    head_entry_o.lq_id     = info_q[head_idx].lq_id;
+    head_entry_o.sq_id     = info_q[head_idx].sq_id;
+    head_entry_o.vaddr     = vaddr_q[head_idx];
+    head_entry_o.paddr     = {ppn_q[head_idx], vaddr_q[head_idx][OFFSET_W-1:0]};
+  end
 
 endmodule

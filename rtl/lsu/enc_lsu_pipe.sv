@@ -49,6 +49,8 @@ module enc_lsu_pipe
   output page_rec_t               sq_page_o,
   output outcome_t                outcome_o,
   input  lq_vec_t                 lq_flagged_i,
+  input  lq_vec_t                 lq_alone_i,
+  input  sq_vec_t                 sq_alone_i,
 
   // STORE QUEUE FORWARDING
   output logic                    fwd_req_o,
@@ -69,6 +71,10 @@ module enc_lsu_pipe
   input  lq_hit_t                 sta_hit_i,
   output lq_search_t              load_search_o,
   input  lq_hit_t                 load_hit_i,
+
+  // HEAD OP RESULT
+  input  xlen_t                   head_result_i,
+  input  exc_t                    head_exc_i,
 
   // RESULTS
   output wb_t                     wb_o,
@@ -139,6 +145,7 @@ module enc_lsu_pipe
     rf_op.lq_id     = issue_i.rop.lq_id;
     rf_op.sq_id     = issue_i.rop.sq_id;
     rf_op.fill_err  = 1'b0;
+    rf_op.result    = 1'b0;
   end
 
   // ==========================================================================
@@ -188,13 +195,13 @@ module enc_lsu_pipe
 
   always_comb begin
     mmu_req_o       = '0;
-    mmu_req_o.valid = a0_op.valid && !a0_misaligned;
+    mmu_req_o.valid = a0_op.valid && !a0_op.result && !a0_misaligned;
     mmu_req_o.vaddr = a0_vaddr;
     mmu_req_o.store = !a0_op.load;
     mmu_req_o.exec  = 1'b0;
 
     dcu_req_o       = '0;
-    dcu_req_o.valid = a0_op.valid && !a0_misaligned;
+    dcu_req_o.valid = a0_op.valid && !a0_op.result && !a0_misaligned;
     dcu_req_o.sta   = !a0_op.load;
     dcu_req_o.set   = a0_vaddr[LINE_OFF_W +: DC_SET_W];
     dcu_req_o.bank  = a0_vaddr[3 +: DC_BANK_W];
@@ -211,6 +218,7 @@ module enc_lsu_pipe
   logic                      a1_misaligned_q;
   logic                      a1_stale_q;
   logic                      a1_live;
+  logic                      a1_record;
   logic                      a1_addr_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,6 +241,7 @@ module enc_lsu_pipe
   end
 
   assign a1_live = a1_op_q.valid && !killed(a1_op_q, kill_now);
+  assign a1_record = a1_live && !a1_op_q.result;
 
   // A flagged load that finds an older store without its address will be
   // rejected, so it is not exposed to the stores' searches. Otherwise a
@@ -243,7 +252,7 @@ module enc_lsu_pipe
   // Address records; a misaligned store counts as addressed with no bytes
   always_comb begin
     lq_addr_o       = '0;
-    lq_addr_o.valid = a1_live && a1_op_q.load && !a1_misaligned_q;
+    lq_addr_o.valid = a1_record && a1_op_q.load && !a1_misaligned_q;
     lq_addr_o.idx   = a1_op_q.lq_id.idx;
     lq_addr_o.vaddr = a1_vaddr_q;
     lq_addr_o.mask  = a1_mask_q;
@@ -251,7 +260,7 @@ module enc_lsu_pipe
     lq_addr_o.expose = !a1_addr_wait;
 
     sq_addr_o       = '0;
-    sq_addr_o.valid = a1_live && !a1_op_q.load;
+    sq_addr_o.valid = a1_record && !a1_op_q.load;
     sq_addr_o.idx   = a1_op_q.sq_id.idx;
     sq_addr_o.vaddr = a1_vaddr_q;
     sq_addr_o.mask  = a1_misaligned_q ? '0 : a1_mask_q;
@@ -259,7 +268,7 @@ module enc_lsu_pipe
     sq_addr_o.expose = 1'b0;
   end
 
-  assign fwd_req_o   = a1_op_q.valid && a1_op_q.load;
+  assign fwd_req_o   = a1_op_q.valid && a1_op_q.load && !a1_op_q.result;
   assign fwd_sq_id_o = a1_op_q.sq_id;
   assign fwd_dw_o    = a1_vaddr_q[3 +: DW_ADDR_W];
   assign fwd_mask_o  = a1_mask_q;
@@ -317,7 +326,7 @@ module enc_lsu_pipe
 
   always_comb begin
     dcu_tag_o       = '0;
-    dcu_tag_o.valid = a2_op_q.valid && !a2_misaligned_q;
+    dcu_tag_o.valid = a2_op_q.valid && !a2_op_q.result && !a2_misaligned_q;
     dcu_tag_o.tag   = mmu_resp_i.paddr[PADDR_W-1:12];
   end
 
@@ -328,7 +337,14 @@ module enc_lsu_pipe
   logic       a2_sta_ok;
   logic       a2_load_ok;
   logic       a2_own_req;
+  logic       a2_head_op;
+  logic       a2_alone;
 
+  assign a2_alone = a2_op_q.load ? lq_alone_i[a2_op_q.lq_id.idx] : sq_alone_i[a2_op_q.sq_id.idx];
+
+  // LR, SC, AMOs and I/O accesses only check their address here. The head
+  // unit performs them, and an I/O access that shares its group is replayed
+  // alone by a scalar flush before anything is sent.
   always_comb begin
     a2_done    = 1'b1;
     a2_reason  = REJ_NONE;
@@ -336,8 +352,11 @@ module enc_lsu_pipe
     a2_sta_ok  = 1'b0;
     a2_load_ok = 1'b0;
     a2_own_req = 1'b0;
+    a2_head_op = 1'b0;
 
-    if (a2_op_q.load) begin
+    if (a2_op_q.result) begin
+      a2_done = 1'b1;
+    end else if (a2_op_q.load) begin
       if (a2_misaligned_q) begin
         a2_exc = '{valid: 1'b1, cause: EXC_LOAD_MISALIGNED};
       end else if (a2_op_q.fill_err) begin
@@ -347,9 +366,13 @@ module enc_lsu_pipe
       end else if (mmu_resp_i.miss) begin
         a2_done   = 1'b0;
         a2_reason = REJ_TLB_MISS;
-      end else if (mmu_resp_i.io || (a2_op_q.op != op_t'(MEM_LOAD))) begin
-        // I/O loads and LR are not built yet
+      end else if (mmu_resp_i.io && (a2_op_q.op != op_t'(MEM_LOAD))) begin
         a2_exc = '{valid: 1'b1, cause: EXC_LOAD_ACCESS};
+      end else if (mmu_resp_i.io && !a2_alone) begin
+        a2_exc = '{valid: 1'b1, cause: EXC_FLUSH_SCALAR};
+      end else if (mmu_resp_i.io || (a2_op_q.op != op_t'(MEM_LOAD))) begin
+        a2_done   = 1'b0;
+        a2_reason = REJ_HEAD;
       end else if (a2_addr_wait_q || fwd_i.addr_wait) begin
         a2_done   = 1'b0;
         a2_reason = REJ_STORE_ADDRESS;
@@ -375,9 +398,14 @@ module enc_lsu_pipe
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_MISALIGNED};
       end else if (mmu_resp_i.exc.valid) begin
         a2_exc = mmu_resp_i.exc;
-      end else if (mmu_resp_i.io || mmu_resp_i.miss || (a2_op_q.op != op_t'(MEM_STORE))) begin
-        // I/O stores, SC and AMOs are not built yet; no TLB misses in Bare mode
+      end else if (mmu_resp_i.miss || (mmu_resp_i.io && (a2_op_q.op != op_t'(MEM_STORE)))) begin
+        // No TLB misses in Bare mode, no SC or AMO to the I/O region
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
+      end else if (mmu_resp_i.io && !a2_alone) begin
+        a2_exc = '{valid: 1'b1, cause: EXC_FLUSH_SCALAR};
+      end else if (mmu_resp_i.io || (a2_op_q.op != op_t'(MEM_STORE))) begin
+        a2_done    = 1'b0;
+        a2_head_op = 1'b1;
       end else begin
         a2_sta_ok  = 1'b1;
         a2_own_req = !(dcu_resp_i.hit
@@ -389,12 +417,12 @@ module enc_lsu_pipe
   // Page records at the end of A2
   always_comb begin
     lq_page_o           = '0;
-    lq_page_o.valid     = a2_live && a2_op_q.load && !a2_misaligned_q;
+    lq_page_o.valid     = a2_live && !a2_op_q.result && a2_op_q.load && !a2_misaligned_q;
     lq_page_o.idx       = a2_op_q.lq_id.idx;
     lq_page_o.ppn       = a2_ppn;
 
     sq_page_o           = '0;
-    sq_page_o.valid     = a2_live && !a2_op_q.load;
+    sq_page_o.valid     = a2_live && !a2_op_q.result && !a2_op_q.load;
     sq_page_o.idx       = a2_op_q.sq_id.idx;
     sq_page_o.ppn       = a2_ppn;
     sq_page_o.way_valid = a2_sta_ok && dcu_resp_i.hit && !a2_stale;
@@ -402,6 +430,7 @@ module enc_lsu_pipe
     sq_page_o.owned     = a2_sta_ok && dcu_resp_i.hit && !a2_stale
                           && ((dcu_resp_i.state == MESI_M) || (dcu_resp_i.state == MESI_E));
     sq_page_o.fault     = !a2_sta_ok;
+    sq_page_o.head_op   = a2_head_op;
   end
 
   // Younger loads that read the bytes this store writes
@@ -526,7 +555,7 @@ module enc_lsu_pipe
 
   always_comb begin
     outcome_o           = '0;
-    outcome_o.valid     = a3_live && a3_op_q.load;
+    outcome_o.valid     = a3_live && a3_op_q.load && !a3_op_q.result;
     outcome_o.idx       = a3_op_q.lq_id.idx;
     outcome_o.done      = a3_done_q;
     outcome_o.reason    = a3_reason_q;
@@ -559,17 +588,18 @@ module enc_lsu_pipe
   // Write back, finish and reject
   always_comb begin
     wb_o       = '0;
-    wb_o.valid = a3_live && a3_op_q.load && a3_load_ok_q && a3_op_q.dst_valid;
+    wb_o.valid = a3_live && a3_op_q.dst_valid
+                 && (a3_op_q.result || (a3_op_q.load && a3_load_ok_q));
     wb_o.is_fp = a3_op_q.is_fp;
     wb_o.preg  = a3_op_q.pdst;
-    wb_o.data  = a3_result;
+    wb_o.data  = a3_op_q.result ? head_result_i : a3_result;
 
     finish_o       = '0;
     finish_o.valid = a3_live && a3_done_q && !a3_own_group_flush;
     finish_o.gct   = a3_op_q.gct;
     finish_o.slot  = a3_op_q.slot;
-    finish_o.exc   = a3_exc_q;
-    finish_o.tval  = a3_exc_q.valid ? a3_vaddr_q : '0;
+    finish_o.exc   = a3_op_q.result ? head_exc_i : a3_exc_q;
+    finish_o.tval  = finish_o.exc.valid ? a3_vaddr_q : '0;
   end
 
   assign reject_o = a3_live && a3_op_q.load && !a3_done_q;

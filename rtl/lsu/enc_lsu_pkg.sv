@@ -29,7 +29,8 @@ package enc_lsu_pkg;
     REJ_BANK_CONFLICT,
     REJ_DATA_NOT_READY,
     REJ_TLB_MISS,
-    REJ_STORE_ADDRESS       // flagged load waits for older store addresses
+    REJ_STORE_ADDRESS,      // flagged load waits for older store addresses
+    REJ_HEAD                // LR or I/O load, performed at the GCT head
   } reject_e;
 
   // Load queue entry state
@@ -59,6 +60,7 @@ package enc_lsu_pkg;
     lsq_id_t           lq_id;
     lsq_id_t           sq_id;
     logic              fill_err;    // recycled after a failed fill
+    logic              result;      // result of a head op, makes no access
   } ls_op_t;
 
   // Static part of a load queue entry, written in D3
@@ -79,8 +81,11 @@ package enc_lsu_pkg;
   // Static part of a store queue entry, written in D3
   typedef struct packed {
     gct_tag_t          gct;
+    logic [SLOT_W-1:0] slot;
     op_t               op;
     mem_size_e         size;
+    logic              dst_valid;
+    preg_t             pdst;
     lsq_id_t           lq_id;
   } sq_info_t;
 
@@ -103,6 +108,7 @@ package enc_lsu_pkg;
     logic [DC_WAY_W-1:0]   way;
     logic                  owned;       // line held in M or E
     logic                  fault;       // access faulted, forwards nothing
+    logic                  head_op;     // SC, AMO or I/O store, performed at the GCT head
   } page_rec_t;
 
   // Load outcome at the end of A3
@@ -141,6 +147,27 @@ package enc_lsu_pkg;
     logic                  addr_wait;   // an older store has no address
     logic [DW_BYTES*8-1:0] data;        // forwarded bytes in their lanes
   } fwd_t;
+
+  // ==========================================================================
+  // ACCESSES AT THE HEAD
+  // ==========================================================================
+  // Queue entry offered to the head unit: the LQ head for LR and I/O loads,
+  // the SQ head for SC, AMOs and I/O stores
+  typedef struct packed {
+    logic              valid;
+    gct_tag_t          gct;
+    logic [SLOT_W-1:0] slot;
+    op_t               op;
+    mem_size_e         size;
+    logic              sign;
+    logic              dst_valid;
+    preg_t             pdst;
+    lsq_id_t           lq_id;
+    lsq_id_t           sq_id;
+    vaddr_t            vaddr;
+    paddr_t            paddr;
+    xlen_t             data;        // store data, right-aligned
+  } head_entry_t;
 
   // ==========================================================================
   // HELPERS

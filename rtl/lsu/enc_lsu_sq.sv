@@ -17,6 +17,11 @@ module enc_lsu_sq
   // ALLOCATION
   input  logic                                  alloc_i,
   input  logic [1:0]                            alloc_count_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the store-address ops are recorded
+  input  ren_group_t                            map_rename_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                                  rename_alone_i,
   output logic [LSQ_IDX_W:0]                    sq_free_o,
   output lsq_id_t                               sq_tail_o,
   output logic                                  sq_empty_o,
@@ -46,6 +51,11 @@ module enc_lsu_sq
   output lsq_id_t                               noaddr_id_o,
   output sq_vec_t                               data_valid_o,
   output lsq_id_t                               sq_head_o,
+  output sq_vec_t                               alone_o,
+
+  // HEAD OP
+  output head_entry_t                           head_entry_o,
+  output logic                                  drained_o,
 
   // DRAIN
   output drain_t                                drain_o,
@@ -76,6 +86,9 @@ module enc_lsu_sq
   sq_vec_t                            data_valid_q;
   sq_vec_t                            way_valid_q;
   sq_vec_t                            owned_q;
+  sq_vec_t                            head_op_q;      // SC, AMO or I/O store, never drained
+  sq_vec_t                            alone_q;
+  sq_info_t [SQ_DEPTH-1:0]            info_q;
   logic                               own_pending_q;
   logic                               own_hold_q;     // request shown, not yet taken
   logic [URGENT_CNT_W-1:0]            refused_q;
@@ -178,6 +191,24 @@ module enc_lsu_sq
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (map_rename_i.valid) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (map_rename_i.uop[s].uop.valid && (map_rename_i.uop[s].uop.fu == FU_STA)) begin
+          info_q[map_rename_i.uop[s].sq_id.idx] <= '{
+            gct:       map_rename_i.uop[s].gct,
+            slot:      map_rename_i.uop[s].slot,
+            op:        map_rename_i.uop[s].uop.op,
+            size:      map_rename_i.uop[s].uop.size,
+            dst_valid: map_rename_i.uop[s].uop.dst_valid,
+            pdst:      map_rename_i.uop[s].pdst,
+            lq_id:     map_rename_i.uop[s].lq_id
+          };
+        end
+      end
+    end
+  end
+
   // Line events on captured ways and on the stores' lines
   sq_vec_t event_on_way;
   sq_vec_t event_on_line;
@@ -203,6 +234,8 @@ module enc_lsu_sq
       data_valid_q <= '0;
       way_valid_q  <= '0;
       owned_q      <= '0;
+      head_op_q    <= '0;
+      alone_q      <= '0;
       mask_q       <= '0;
       way_q        <= '0;
     end else begin
@@ -244,6 +277,7 @@ module enc_lsu_sq
             way_valid_q[i] <= page_i[p].way_valid;
             way_q[i]       <= page_i[p].way;
             owned_q[i]     <= page_i[p].owned;
+            head_op_q[i]   <= page_i[p].head_op;
             if (page_i[p].fault) begin
               mask_q[i] <= '0;
             end
@@ -263,6 +297,15 @@ module enc_lsu_sq
           data_valid_q[i] <= 1'b0;
           way_valid_q[i]  <= 1'b0;
           owned_q[i]      <= 1'b0;
+          head_op_q[i]    <= 1'b0;
+        end
+      end
+
+      if (map_rename_i.valid) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (map_rename_i.uop[s].uop.valid && (map_rename_i.uop[s].uop.fu == FU_STA)) begin
+            alone_q[map_rename_i.uop[s].sq_id.idx] <= rename_alone_i;
+          end
         end
       end
     end
@@ -270,6 +313,7 @@ module enc_lsu_sq
 
   assign data_valid_o = data_valid_q;
   assign sq_head_o    = head_q;
+  assign alone_o      = alone_q;
 
   // Oldest store without its address, or the tail
   sq_vec_t              noaddr_vec;
@@ -352,18 +396,22 @@ module enc_lsu_sq
   logic                 full;
 
   logic                 head_line_event;
+  logic                 head_retire;
 
   assign head_idx        = head_q.idx;
   assign head_line_event = dcu_event_i.valid
                            && (event_on_line[head_idx] || event_on_way[head_idx]);
 
   // A line event in this cycle may take the way away, so the drain waits
+  // A head op has written already when its group completes, so it leaves
+  // without a drain
   assign head_committed = (commit_count != '0);
-  assign head_ready     = head_committed && data_valid_q[head_idx] && ppn_valid_q[head_idx]
-                          && way_valid_q[head_idx] && owned_q[head_idx] && !head_line_event
-                          && !own_hold_q;
+  assign head_retire    = head_committed && head_op_q[head_idx];
+  assign head_ready     = head_committed && !head_op_q[head_idx] && data_valid_q[head_idx]
+                          && ppn_valid_q[head_idx] && way_valid_q[head_idx] && owned_q[head_idx]
+                          && !head_line_event && !own_hold_q;
   assign full           = (visible_count == (LSQ_IDX_W + 1)'(SQ_DEPTH));
-  assign drain_fire     = head_ready && drain_ready_i;
+  assign drain_fire     = (head_ready && drain_ready_i) || head_retire;
 
   always_comb begin
     drain_o        = '0;
@@ -393,7 +441,7 @@ module enc_lsu_sq
     own_o       = '0;
     own_o.valid = own_hold_q
                   || (head_committed && ppn_valid_q[head_idx] && !owned_q[head_idx]
-                      && !own_pending_q);
+                      && !head_op_q[head_idx] && !own_pending_q);
     own_o.paddr = {ppn_q[head_idx], offset_q[head_idx][OFFSET_W-1:LINE_OFF_W], {LINE_OFF_W{1'b0}}};
   end
 
@@ -414,5 +462,28 @@ module enc_lsu_sq
       own_pending_q <= 1'b1;
     end
   end
+
+  // ==========================================================================
+  // HEAD OP
+  // ==========================================================================
+  // Offered once every older store has drained and the data is in
+  always_comb begin
+    head_entry_o           = '0;
+    head_entry_o.valid     = (live_count != '0) && !head_committed && head_op_q[head_idx]
+                             && ppn_valid_q[head_idx] && data_valid_q[head_idx];
+    head_entry_o.gct       = info_q[head_idx].gct;
+    head_entry_o.slot      = info_q[head_idx].slot;
+    head_entry_o.op        = info_q[head_idx].op;
+    head_entry_o.size      = info_q[head_idx].size;
+    head_entry_o.dst_valid = info_q[head_idx].dst_valid;
+    head_entry_o.pdst      = info_q[head_idx].pdst;
+    head_entry_o.lq_id     = info_q[head_idx].lq_id;
+    head_entry_o.sq_id     = head_q;
+    head_entry_o.vaddr     = VADDR_W'({ppn_q[head_idx], offset_q[head_idx]});
+    head_entry_o.paddr     = {ppn_q[head_idx], offset_q[head_idx]};
+    head_entry_o.data      = data_q[head_idx];
+  end
+
+  assign drained_o = (commit_count == '0);
 
 endmodule

@@ -182,11 +182,11 @@ def system_forms(rng):
             cases.append(Case(f"{name}.{sfx}{order} x{rd}, x{rs2}, (x{rs1})",
                               [uop("STA", MEM[op], size=SIZE[size], s1=x(rs1), d=x(rd), at_head=1),
                                uop("STD", MEM[op], size=SIZE[size], s2=x(rs2), at_head=1)],
-                              alone=1))
+                              serial=1))
         rd, rs1 = r(), r()
         cases.append(Case(f"lr.{sfx} x{rd}, (x{rs1})",
                           [uop("LD", MEM["LR"], size=SIZE[size], sign=1, s1=x(rs1), d=x(rd),
-                               at_head=1)], alone=1))
+                               at_head=1)], serial=1))
     return cases
 
 

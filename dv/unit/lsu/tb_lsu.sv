@@ -112,12 +112,43 @@ module tb_lsu #(
     .lsu_dcu_own_o          (own),
     .dcu_lsu_own_ready_i    (own_ready),
     .lsu_dcu_io_o           (io_req),
-    .dcu_lsu_io_ready_i     (1'b0),
+    .dcu_lsu_io_ready_i     (io_ready),
     .dcu_lsu_io_resp_i      (io_resp),
     .lsu_dcu_atomic_o       (atomic_req),
-    .dcu_lsu_atomic_ready_i (1'b0),
+    .dcu_lsu_atomic_ready_i (atomic_ready),
     .dcu_lsu_atomic_resp_i  (atomic_resp)
   );
+
+  // I/O and atomic channels: every I/O access answers with an error two
+  // cycles after it is taken, every atomic step at once with a failed SC
+  logic io_ready;
+  logic atomic_ready;
+  logic [1:0] io_wait;
+
+  assign io_ready     = io_req.valid && (io_wait == '0) && !io_resp.valid;
+  assign atomic_ready = atomic_req.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      io_wait     <= '0;
+      io_resp     <= '0;
+      atomic_resp <= '0;
+    end else begin
+      io_resp <= '0;
+      if (io_ready) begin
+        io_wait <= 2'd2;
+      end else if (io_wait != '0) begin
+        io_wait <= io_wait - 1'b1;
+        if (io_wait == 2'd1) begin
+          io_resp.valid <= 1'b1;
+          io_resp.err   <= 1'b1;
+        end
+      end
+      atomic_resp         <= '0;
+      atomic_resp.valid   <= atomic_ready;
+      atomic_resp.sc_fail <= 1'b1;
+    end
+  end
 
   // The real D-cache build is chosen by a define in its file list
 `ifdef LSU_REAL_DCU
@@ -184,9 +215,6 @@ module tb_lsu #(
 `endif
 
   assign walk_req    = '0;
-  assign io_resp     = '0;
-  assign atomic_resp = '0;
-  assign gct_head    = '0;
 
   // Pipe internals read for coverage counts only
   enc_lsu_pkg::reject_e [NUM_LS_PIPES-1:0] a3_reason;
@@ -321,6 +349,8 @@ module tb_lsu #(
   group_c      dispatched_g;          // on idu_dispatch in the current cycle
   uop_c        rf_uop[NUM_LS_PIPES];  // on isu_ls_issue in the current cycle
   bit          random_issue;
+  bit          random_stream;
+  int          disjoint_end;          // program index after the disjoint pairs
   bit          dispatch_gaps;         // random cycles without dispatch
   bit          redirect_now;
   bit          flush_now;
@@ -415,6 +445,15 @@ module tb_lsu #(
     return null;
   endfunction
 
+  function automatic int group_size(gct_tag_t gct);
+    foreach (groups[g]) begin
+      if (groups[g].gct == gct) begin
+        return groups[g].n_instr;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic int preg_key(bit is_fp, preg_t preg);
     return is_fp ? 1000 + int'(preg) : int'(preg);
   endfunction
@@ -456,6 +495,7 @@ module tb_lsu #(
     gct_csr.priv    <= PRIV_M;
     gct_csr.ls_priv <= PRIV_M;
     gct_flush     <= '0;
+    gct_head      <= '0;
     fxu_redirect  <= '0;
     gct_complete  <= '0;
     idu_dispatch  <= '0;
@@ -521,7 +561,12 @@ module tb_lsu #(
           end
           u.finished = 1'b1;
           u.exc      = finish[p].exc;
-          if (finish[p].exc.valid) begin
+          if (finish[p].exc.valid && (finish[p].exc.cause == EXC_FLUSH_SCALAR)) begin
+            // An I/O access that shares its group asks for a scalar replay
+            if ((prog[u.instr].addr >= IO_LIMIT) || (group_size(u.gct) < 2)) begin
+              fail($sformatf("scalar replay asked by instruction %0d", u.instr));
+            end
+          end else if (finish[p].exc.valid) begin
             exc_seen++;
             if (prog[u.instr].expect_exc) begin
               if (finish[p].exc.cause != prog[u.instr].expect_cause) begin
@@ -577,6 +622,12 @@ module tb_lsu #(
     order_stage  = order;
     if (order.valid) begin
       order_flushes++;
+      foreach (groups[g]) begin
+        if ((groups[g].gct == order.gct) && (groups[g].first_instr < disjoint_end)) begin
+          fail($sformatf("ordering flush of the pair at instruction %0d, whose load shares no byte with its store",
+                         groups[g].first_instr));
+        end
+      end
     end
 
     if (drain.valid && drain_ready) begin
@@ -627,7 +678,8 @@ module tb_lsu #(
         // A trap when the instruction is alone, else a scalar replay
         flush_now = 1'b1;
         foreach (groups[0].uops[u]) begin
-          if (groups[0].uops[u].exc.valid && !prog[groups[0].uops[u].instr].expect_exc) begin
+          if (groups[0].uops[u].exc.valid && !prog[groups[0].uops[u].instr].expect_exc
+              && (groups[0].uops[u].exc.cause != EXC_FLUSH_SCALAR)) begin
             fail($sformatf("unexpected exception %0d on instruction %0d",
                            groups[0].uops[u].exc.cause, groups[0].uops[u].instr));
           end
@@ -728,6 +780,7 @@ module tb_lsu #(
         s  = op.slot;
         r.uop[s].uop.valid     = 1'b1;
         r.uop[s].uop.fu        = op.fu;
+        r.uop[s].uop.first     = (op.fu != FU_STD);
         r.uop[s].uop.op        = (op.fu == FU_LD) ? op_t'(MEM_LOAD) : op_t'(MEM_STORE);
         r.uop[s].uop.size      = mem_size_e'(prog[op.instr].size);
         r.uop[s].uop.sign      = prog[op.instr].sign;
@@ -894,6 +947,9 @@ module tb_lsu #(
       dispatched_loads_now  = 0;
       dispatched_stores_now = 0;
     end
+
+    // Head tag as the GCT registers it
+    gct_head <= (groups.size() > 0) ? groups[0].gct : gct_tail;
   endtask
 
   function automatic bit barrier_in_flight();
@@ -998,9 +1054,40 @@ module tb_lsu #(
   // ==========================================================================
   // DIRECTED PROGRAMS
   // ==========================================================================
+  // A store and a younger load of its group on other bytes of one
+  // doubleword, the load from two cycles ahead of the STA to beside it. A
+  // barrier branch keeps each pair in a group of its own. No pair may take
+  // an ordering flush.
+  localparam int unsigned DISJOINT_PAIRS = 6;
+
+  task automatic build_disjoint();
+    int unsigned store_offset [DISJOINT_PAIRS] = '{0, 4, 2, 0, 0, 6};
+    int unsigned store_size   [DISJOINT_PAIRS] = '{2, 2, 1, 0, 2, 1};
+    int unsigned load_offset  [DISJOINT_PAIRS] = '{4, 0, 7, 6, 4, 0};
+    int unsigned load_size    [DISJOINT_PAIRS] = '{2, 2, 0, 1, 1, 2};
+    int unsigned load_lead    [DISJOINT_PAIRS] = '{0, 1, 2, 0, 2, 1};
+    for (int k = 0; k < DISJOINT_PAIRS; k++) begin
+      instr_t in;
+      longint unsigned base;
+      base = WINDOW + 64'h800 + 64'(k * 64);
+      prog.push_back(barrier_branch());
+      in = mem_instr(KIND_STORE, base + 64'(store_offset[k]), store_size[k]);
+      in.pipe       = k % 2;
+      in.addr_delay = 4;
+      prog.push_back(in);
+      in = mem_instr(KIND_LOAD, base + 64'(load_offset[k]), load_size[k]);
+      in.pipe       = 1 - (k % 2);
+      in.addr_delay = 4 - load_lead[k];
+      prog.push_back(in);
+    end
+    prog.push_back(barrier_branch());
+    disjoint_end = prog.size();
+  endtask
+
   task automatic build_directed(string name);
     instr_t in;
     case (name)
+      "disjoint": build_disjoint();
       // Load over three older stores, the middle one's data late
       "fwd3": begin
         in = mem_instr(KIND_STORE, WINDOW + 8'h40, 1);
@@ -1201,6 +1288,11 @@ module tb_lsu #(
       end
       default: ;
     endcase
+    if ((disjoint_end > 0) && (cycle == 2)) begin
+      for (int k = 0; k < DISJOINT_PAIRS; k++) begin
+        dcache.install((WINDOW + 64'h800 + 64'(k * 64)) >> LINE_OFF_W, 0, MESI_E);
+      end
+    end
 `endif
   endtask
 
@@ -1219,12 +1311,15 @@ module tb_lsu #(
     end
 
     random_issue        = 1'b0;
+    random_stream       = 1'b0;
+    disjoint_end        = 0;
     dispatch_gaps       = (test_name != "sta_load_race");
     dcache.pred_by_set  = (test_name != "setpred_pingpong");
     case (test_name)
       "random": begin
+        build_disjoint();
         build_random(count, 1);
-        random_issue = 1'b1;
+        random_stream = 1'b1;
       end
       "random_alias", "setpred_pingpong": begin
         build_random(count, 12);
@@ -1240,7 +1335,7 @@ module tb_lsu #(
 
     case (test_name)
       "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order",
-      "sta_load_race": begin
+      "sta_load_race", "disjoint": begin
         dcache.bank_rate   = 0;
         dcache.refuse_rate = 0;
         dcache.snoop_rate  = 0;
@@ -1275,6 +1370,9 @@ module tb_lsu #(
       @(posedge clk);
       cycle++;
       directed_actions();
+      if (random_stream) begin
+        random_issue = (committed_instr() >= disjoint_end);
+      end
       step();
       race_cover();
 
