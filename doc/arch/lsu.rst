@@ -312,10 +312,14 @@ MMU or queue request, and in A3 writes rd and finishes its slot with the
 unit's exception, if any. The ISU wakes rd from the announcement, so rd is
 written with load timing.
 
-``lsu_gct_side_effect`` is set when the first request of a head op is
-accepted and cleared by the next ``gct_complete`` or ``gct_flush``. Until
-then the unit takes no new head op, so no access is repeated for the same
-instruction. The GCT takes no interrupt while the bit is high.
+``lsu_gct_side_effect`` is set when the unit takes a head op and cleared
+by the next ``gct_complete`` or ``gct_flush``. Until then the unit takes
+no new head op, so no access is repeated for the same instruction. The GCT
+takes no interrupt while the bit is high. The bit rises a cycle before the
+first request can be accepted, and no request is shown in a cycle with
+``gct_flush``, because the GCT decides an interrupt one cycle before its
+flush. A request accepted in that cycle would go out for an instruction
+that is then refetched.
 
 A trap or return flush sends ``ATOM_CLEAR`` before any other atomic
 request, so an SC after a trap handler fails. The SQ entry of an SC, AMO
@@ -425,9 +429,9 @@ write-back is still unanswered (review finding 5). Assertions of
    * - ``tb_lsu_latency``
      - load-to-use from the cache and from the SQ
    * - ``tb_lsu_exceptions``
-     - misaligned load and store, I/O load with an error answer (first
-       replayed alone by a scalar flush), failed fill, store above the Bare
-       range, each with its cause
+     - misaligned load and store, I/O load and I/O store with an error
+       answer (each first replayed alone by a scalar flush), failed fill,
+       store above the Bare range, each with its cause
    * - ``tb_lsu_disjoint``
      - a store and a younger load of its group on other bytes of one
        doubleword, the load two cycles ahead of the STA to beside it, on
@@ -490,3 +494,12 @@ Known weaknesses:
   flushes more often than needed.
 * The testbench's ISU does not model consumers of a load, so the
   cancellation that follows a reject is not checked here.
+* LR, SC and AMOs are serializers, so younger work waits for each of them
+  even without aq or rl, and every FENCE drains the SQ, also one whose
+  predecessor set has no W.
+* The fault ``tval`` of an I/O store is its physical address, which equals
+  the virtual one only in Bare mode.
+* An SC or AMO is checked by PMP for write permission only.
+* ``tb_lsu`` has no atomic stream of its own. Its atomic channel answers
+  every step at once, and LR, SC and AMOs are checked only by the
+  top-level ``amo`` program with the real D-cache.

@@ -25,7 +25,6 @@ module enc_lsu_chk
   input  logic                              dcu_lsu_drain_ready_i,
   input  own_req_t                          lsu_dcu_own_o,
   input  logic                              dcu_lsu_own_ready_i,
-  input  complete_t                         gct_complete_i,
   input  logic                              lsu_gct_side_effect_o,
   input  io_req_t                           lsu_dcu_io_o,
   input  logic                              dcu_lsu_io_ready_i,
@@ -105,13 +104,17 @@ module enc_lsu_chk
   // ==========================================================================
   // ACCESSES AT THE HEAD
   // ==========================================================================
+  // A request is withdrawn only by a flush, which also removes its op
   a_io_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_dcu_io_o.valid && !dcu_lsu_io_ready_i && !gct_flush_i.valid
-      |=> lsu_dcu_io_o.valid && $stable(lsu_dcu_io_o));
+    lsu_dcu_io_o.valid && !dcu_lsu_io_ready_i
+      |=> gct_flush_i.valid || (lsu_dcu_io_o.valid && $stable(lsu_dcu_io_o)));
 
   a_atomic_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_dcu_atomic_o.valid && !dcu_lsu_atomic_ready_i && !gct_flush_i.valid
-      |=> lsu_dcu_atomic_o.valid && $stable(lsu_dcu_atomic_o));
+    lsu_dcu_atomic_o.valid && !dcu_lsu_atomic_ready_i
+      |=> gct_flush_i.valid || (lsu_dcu_atomic_o.valid && $stable(lsu_dcu_atomic_o)));
+
+  a_io_not_in_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush_i.valid |-> !lsu_dcu_io_o.valid);
 
   a_one_channel: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(lsu_dcu_io_o.valid && lsu_dcu_atomic_o.valid));
@@ -132,9 +135,9 @@ module enc_lsu_chk
   a_io_one_at_a_time: assert property (@(posedge clk_i) disable iff (!rst_ni)
     io_waiting_q |-> !lsu_dcu_io_o.valid);
 
+  // The GCT must see the side effect before the access can go out
   a_io_side_effect: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_dcu_io_o.valid && dcu_lsu_io_ready_i |=> lsu_gct_side_effect_o || gct_flush_i.valid
-      || gct_complete_i.valid);
+    lsu_dcu_io_o.valid |-> lsu_gct_side_effect_o);
 
 endmodule
 

@@ -146,7 +146,8 @@ module enc_lsu_head
   logic clear_accepted;
   logic response;
 
-  assign request_accepted = (state_q == HEAD_REQUEST) && (is_io ? io_ready_i : atomic_ready_i);
+  assign request_accepted = (state_q == HEAD_REQUEST) && !gct_flush_i.valid
+                            && (is_io ? io_ready_i : atomic_ready_i);
   assign write_accepted   = (state_q == HEAD_WRITE) && atomic_ready_i;
   assign clear_accepted   = (state_q == HEAD_IDLE) && clear_q && atomic_ready_i;
   assign response         = is_io ? io_resp_i.valid : atomic_resp_i.valid;
@@ -160,7 +161,7 @@ module enc_lsu_head
         end
       end
       HEAD_REQUEST: begin
-        if (gct_flush_i.valid && !request_accepted) begin
+        if (gct_flush_i.valid) begin
           state_d = HEAD_IDLE;
         end else if (request_accepted) begin
           state_d = HEAD_RESPONSE;
@@ -229,9 +230,12 @@ module enc_lsu_head
         clear_q <= 1'b0;
       end
 
+      // Raised when the op is taken, a cycle before its request can be
+      // accepted, so the GCT cannot start an interrupt flush that meets an
+      // access already sent
       if (gct_flush_i.valid || gct_complete_i.valid) begin
         side_effect_q <= 1'b0;
-      end else if (request_accepted) begin
+      end else if (take) begin
         side_effect_q <= 1'b1;
       end
     end
@@ -263,7 +267,7 @@ module enc_lsu_head
   // ==========================================================================
   always_comb begin
     io_o       = '0;
-    io_o.valid = (state_q == HEAD_REQUEST) && is_io;
+    io_o.valid = (state_q == HEAD_REQUEST) && is_io && !gct_flush_i.valid;
     io_o.write = !from_lq_q;
     io_o.paddr = entry_q.paddr;
     io_o.size  = entry_q.size;
@@ -276,7 +280,7 @@ module enc_lsu_head
     if ((state_q == HEAD_IDLE) && clear_q) begin
       atomic_o.valid = 1'b1;
       atomic_o.op    = ATOM_CLEAR;
-    end else if ((state_q == HEAD_REQUEST) && !is_io) begin
+    end else if ((state_q == HEAD_REQUEST) && !is_io && !gct_flush_i.valid) begin
       atomic_o.valid = 1'b1;
       atomic_o.op    = is_lr ? ATOM_LR : (is_sc ? ATOM_SC : ATOM_LOCK);
     end else if (state_q == HEAD_WRITE) begin

@@ -361,6 +361,16 @@ module enc_lsu_lq
   // ==========================================================================
   // ENTRY STATE
   // ==========================================================================
+  // Loads of the renamed group
+  logic [SLOTS-1:0] rename_load;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      rename_load[s] = map_rename_i.valid && map_rename_i.uop[s].uop.valid
+                       && (map_rename_i.uop[s].uop.fu == FU_LD);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flagged_q    <= '0;
@@ -429,12 +439,10 @@ module enc_lsu_lq
         end
       end
 
-      if (map_rename_i.valid) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (map_rename_i.uop[s].uop.valid && (map_rename_i.uop[s].uop.fu == FU_LD)) begin
-            flagged_q[map_rename_i.uop[s].lq_id.idx] <= dep_flagged_i[s];
-            alone_q[map_rename_i.uop[s].lq_id.idx]   <= rename_alone_i;
-          end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (rename_load[s]) begin
+          flagged_q[map_rename_i.uop[s].lq_id.idx] <= dep_flagged_i[s];
+          alone_q[map_rename_i.uop[s].lq_id.idx]   <= rename_alone_i;
         end
       end
     end

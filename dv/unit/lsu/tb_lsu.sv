@@ -1220,6 +1220,8 @@ module tb_lsu #(
         in.expect_exc = 1'b1; in.expect_cause = EXC_STORE_MISALIGNED; prog.push_back(in);
         in = mem_instr(KIND_LOAD, 64'h0000_0000_1000_0000, 3);
         in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_ACCESS; prog.push_back(in);
+        in = mem_instr(KIND_STORE, 64'h0000_0000_1000_0040, 2);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_STORE_ACCESS; prog.push_back(in);
         in = mem_instr(KIND_LOAD, WINDOW + 64'h3000, 3);
         in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_ACCESS; prog.push_back(in);
         in = mem_instr(KIND_STORE, 64'h0001_0000_8000_0000, 3);
@@ -1482,7 +1484,7 @@ module tb_lsu #(
         end
       end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
-      "exceptions":   ok &= (exc_instr.size() == 5);
+      "exceptions":   ok &= (exc_instr.size() == 6);
       "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
       default:        ok &= (model.loads_checked > 0);
     endcase
