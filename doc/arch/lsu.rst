@@ -375,7 +375,9 @@ with MSHRs, refused misses, bank conflicts, snoop invalidations and
 downgrades, refills with and without a separate victim invalidation, and
 random drain and ownership backpressure, and reports any drain into a way
 that does not hold the line in M or E. Its I/O channel answers every
-access with an error, and its atomic channel answers each step at once. Like the GCT, the testbench takes an
+access with an error. Its atomic channel takes a step every other cycle
+and works on the behavioural memory with one reservation, and the model
+checks rd of every SC and AMO in program order. Like the GCT, the testbench takes an
 ordering flush into its record one cycle later than a finish into its done
 bits. A second build (``tb_lsu_dcu``) puts
 the real ``enc_dcu`` and ``enc_mmu`` with a small AXI memory in its
@@ -432,6 +434,11 @@ write-back is still unanswered (review finding 5). Assertions of
      - misaligned load and store, I/O load and I/O store with an error
        answer (each first replayed alone by a scalar flush), failed fill,
        store above the Bare range, each with its cause
+   * - ``tb_lsu_atomics``
+     - every AMO in both sizes behind a plain store to its doubleword, with
+       operands where signed and unsigned compares disagree; LR and SC, an
+       SC without a reservation, an SC after a trap and an SC to another
+       line; loads of every word written
    * - ``tb_lsu_disjoint``
      - a store and a younger load of its group on other bytes of one
        doubleword, the load two cycles ahead of the STA to beside it, on
@@ -500,6 +507,6 @@ Known weaknesses:
 * The fault ``tval`` of an I/O store is its physical address, which equals
   the virtual one only in Bare mode.
 * An SC or AMO is checked by PMP for write permission only.
-* ``tb_lsu`` has no atomic stream of its own. Its atomic channel answers
-  every step at once, and LR, SC and AMOs are checked only by the
-  top-level ``amo`` program with the real D-cache.
+* LR, SC and AMOs run in ``tb_lsu_atomics`` only, not in the random
+  streams, and the D-cache's side of them only in the top-level ``amo``
+  program.

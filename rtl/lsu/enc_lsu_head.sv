@@ -232,11 +232,14 @@ module enc_lsu_head
 
       // Raised when the op is taken, a cycle before its request can be
       // accepted, so the GCT cannot start an interrupt flush that meets an
-      // access already sent
-      if (gct_flush_i.valid || gct_complete_i.valid) begin
+      // access already sent. A completion beside the take is the group
+      // before.
+      if (gct_flush_i.valid) begin
         side_effect_q <= 1'b0;
       end else if (take) begin
         side_effect_q <= 1'b1;
+      end else if (gct_complete_i.valid) begin
+        side_effect_q <= 1'b0;
       end
     end
   end

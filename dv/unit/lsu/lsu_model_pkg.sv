@@ -19,9 +19,11 @@ package lsu_model_pkg;
     int unsigned     errors;
 
     function new();
-      loads_checked  = 0;
-      stores_drained = 0;
-      errors         = 0;
+      loads_checked   = 0;
+      stores_drained  = 0;
+      errors          = 0;
+      reserved        = 1'b0;
+      atomics_checked = 0;
     endfunction
 
     static function byte unsigned backing(longint unsigned addr);
@@ -110,6 +112,78 @@ package lsu_model_pkg;
           return;
         end
       end
+    endfunction
+
+    // LR RESERVATION AND ATOMICS
+    // One reservation on a 64-byte line; a trap clears it.
+    bit              reserved;
+    longint unsigned reserved_line;
+    int unsigned     atomics_checked;
+
+    function void reserve(longint unsigned addr);
+      reserved      = 1'b1;
+      reserved_line = addr >> 6;
+    endfunction
+
+    function void clear_reservation();
+      reserved = 1'b0;
+    endfunction
+
+    // Checks rd of an SC or AMO in program order and writes its new value
+    function bit commit_atomic(enc_pkg::mem_op_e op, longint unsigned addr, int unsigned size,
+                               longint unsigned operand, longint unsigned got);
+      longint unsigned old;
+      longint unsigned want;
+      longint unsigned value;
+      longint signed   old_signed;
+      longint signed   operand_signed;
+      longint unsigned old_unsigned;
+      longint unsigned operand_unsigned;
+      bit              writes;
+      int unsigned     bits;
+      bits             = 8 << size;
+      old              = load_value(addr, size, 1'b1, 1'b0);
+      old_unsigned     = load_value(addr, size, 1'b0, 1'b0);
+      operand_unsigned = (bits == 64) ? operand : (operand & ((64'd1 << bits) - 1));
+      operand_signed   = (bits == 64) ? operand
+                         : longint'({{32{operand[31]}}, operand[31:0]});
+      old_signed       = old;
+      writes           = 1'b1;
+      want             = old;
+      case (op)
+        enc_pkg::MEM_SC: begin
+          writes = reserved && (reserved_line == (addr >> 6));
+          want   = writes ? 0 : 1;
+          value  = operand;
+          reserved = 1'b0;
+        end
+        enc_pkg::MEM_AMOSWAP: value = operand;
+        enc_pkg::MEM_AMOADD:  value = old + operand;
+        enc_pkg::MEM_AMOXOR:  value = old ^ operand;
+        enc_pkg::MEM_AMOAND:  value = old & operand;
+        enc_pkg::MEM_AMOOR:   value = old | operand;
+        enc_pkg::MEM_AMOMIN:  value = (old_signed < operand_signed) ? old : operand;
+        enc_pkg::MEM_AMOMAX:  value = (old_signed < operand_signed) ? operand : old;
+        enc_pkg::MEM_AMOMINU: value = (old_unsigned < operand_unsigned) ? old : operand;
+        enc_pkg::MEM_AMOMAXU: value = (old_unsigned < operand_unsigned) ? operand : old;
+        default: begin
+          writes = 1'b0;
+          value  = 0;
+        end
+      endcase
+      if (writes) begin
+        for (int b = 0; b < (1 << size); b++) begin
+          mem[addr + b] = byte'(value >> (8 * b));
+        end
+      end
+      atomics_checked++;
+      if (got != want) begin
+        errors++;
+        $error("model: atomic op %0d at %0h size %0d returned %016h, expected %016h", op, addr,
+               1 << size, got, want);
+        return 0;
+      end
+      return 1;
     endfunction
 
     // After a reset the committed stores not yet drained are gone

@@ -119,20 +119,65 @@ module tb_lsu #(
     .dcu_lsu_atomic_resp_i  (atomic_resp)
   );
 
-  // I/O and atomic channels: every I/O access answers with an error two
-  // cycles after it is taken, every atomic step at once with a failed SC
-  logic io_ready;
-  logic atomic_ready;
+  // I/O and atomic channels. Every I/O access answers with an error two
+  // cycles after it is taken. Atomic steps are taken every other cycle and
+  // work on the memory of the behavioural D-cache, with one reservation.
+  logic       io_ready;
+  logic       atomic_ready;
   logic [1:0] io_wait;
+  logic       atomic_busy;
+  bit         reserved;
+  longint unsigned reserved_line;
 
   assign io_ready     = io_req.valid && (io_wait == '0) && !io_resp.valid;
-  assign atomic_ready = atomic_req.valid;
+  assign atomic_ready = atomic_req.valid && !atomic_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+`ifndef LSU_REAL_DCU
+  function automatic xlen_t atomic_read(atomic_req_t req);
+    return dcache.read_dw({16'h0, req.paddr[PADDR_W-1:3], 3'b000}) >> (8 * req.paddr[2:0]);
+  endfunction
+
+  function automatic void atomic_write(atomic_req_t req);
+    for (int b = 0; b < (1 << req.size); b++) begin
+      dcache.mem[{16'h0, req.paddr} + b] = req.data[8*b +: 8];
+    end
+  endfunction
+
+  // Answer of one atomic step; the SC check reads the reservation first
+  function automatic atomic_resp_t atomic_step(atomic_req_t req);
+    atomic_resp_t    resp;
+    longint unsigned line;
+    line         = {16'h0, req.paddr} >> LINE_OFF_W;
+    resp         = '0;
+    resp.valid   = 1'b1;
+    resp.data    = atomic_read(req);
+    resp.sc_fail = !(reserved && (reserved_line == line));
+    unique case (req.op)
+      ATOM_LR: begin
+        reserved      = 1'b1;
+        reserved_line = line;
+      end
+      ATOM_SC: begin
+        if (!resp.sc_fail) begin
+          atomic_write(req);
+        end
+        reserved = 1'b0;
+      end
+      ATOM_WRITE: atomic_write(req);
+      ATOM_CLEAR: reserved = 1'b0;
+      default: ;
+    endcase
+    return resp;
+  endfunction
+`endif
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       io_wait     <= '0;
       io_resp     <= '0;
       atomic_resp <= '0;
+      atomic_busy <= 1'b0;
+      reserved    = 1'b0;
     end else begin
       io_resp <= '0;
       if (io_ready) begin
@@ -144,9 +189,13 @@ module tb_lsu #(
           io_resp.err   <= 1'b1;
         end
       end
-      atomic_resp         <= '0;
-      atomic_resp.valid   <= atomic_ready;
-      atomic_resp.sc_fail <= 1'b1;
+      atomic_busy <= atomic_ready;
+      atomic_resp <= '0;
+`ifndef LSU_REAL_DCU
+      if (atomic_ready) begin
+        atomic_resp <= atomic_step(atomic_req);
+      end
+`endif
     end
   end
 
@@ -274,6 +323,7 @@ module tb_lsu #(
     bit              expect_exc;
     exc_cause_e      expect_cause;
     int              imm;
+    mem_op_e         op;             // MEM_LOAD or MEM_STORE, or an LR, SC or AMO
   } instr_t;
 
   instr_t prog[$];
@@ -376,7 +426,24 @@ module tb_lsu #(
     in.expect_exc = 1'b0;
     in.expect_cause = EXC_LOAD_ACCESS;
     in.imm        = int'($urandom % 128) - 64;
+    in.op         = (kind == KIND_STORE) ? MEM_STORE : MEM_LOAD;
     return in;
+  endfunction
+
+  // LR (a load kind), SC or AMO (store kinds), alone and at the head
+  function automatic instr_t atomic_instr(mem_op_e op, longint unsigned addr, int unsigned size,
+                                          longint unsigned data);
+    instr_t in;
+    in         = mem_instr((op == MEM_LR) ? KIND_LOAD : KIND_STORE, addr, size);
+    in.op      = op;
+    in.sign    = 1'b1;
+    in.data    = data;
+    in.barrier = 1'b1;
+    return in;
+  endfunction
+
+  function automatic bit is_atomic(int index);
+    return (prog[index].op != MEM_LOAD) && (prog[index].op != MEM_STORE);
   endfunction
 
   // A branch that nothing younger is dispatched behind until it completes
@@ -445,6 +512,10 @@ module tb_lsu #(
     return null;
   endfunction
 
+  function automatic bit writes_rd(uop_c u);
+    return (u.fu == FU_LD) || ((u.fu == FU_STA) && is_atomic(u.instr));
+  endfunction
+
   function automatic int group_size(gct_tag_t gct);
     foreach (groups[g]) begin
       if (groups[g].gct == gct) begin
@@ -459,7 +530,7 @@ module tb_lsu #(
   endfunction
 
   function automatic void drop_uop(uop_c u);
-    if ((u.fu == FU_LD) && by_preg.exists(preg_key(prog[u.instr].is_fp, u.pdst))
+    if (writes_rd(u) && by_preg.exists(preg_key(prog[u.instr].is_fp, u.pdst))
         && (by_preg[preg_key(prog[u.instr].is_fp, u.pdst)] == u)) begin
       by_preg.delete(preg_key(prog[u.instr].is_fp, u.pdst));
     end
@@ -576,6 +647,14 @@ module tb_lsu #(
               exc_instr[u.instr] = 1'b1;
             end
           end
+          if ((u.fu == FU_STA) && is_atomic(u.instr) && !finish[p].exc.valid) begin
+            if (!wb[p].valid || (wb[p].preg != u.pdst) || wb[p].is_fp) begin
+              fail("SC or AMO finished without its write back");
+            end else begin
+              u.value     = wb[p].data;
+              u.has_value = 1'b1;
+            end
+          end
           if ((u.fu == FU_LD) && !finish[p].exc.valid) begin
             if (!wb[p].valid || (wb[p].preg != u.pdst) || (wb[p].is_fp != prog[u.instr].is_fp)) begin
               fail("load finished without its write back");
@@ -686,6 +765,7 @@ module tb_lsu #(
         end
         if (groups[0].n_instr == 1) begin
           gct_flush  <= '{valid: 1'b1, kind: FLUSH_TRAP, pc: '0, scalar: 1'b0};
+          model.clear_reservation();
           next_instr = groups[0].first_instr + 1;
           committed++;
           last_commit_cycle = cycle;
@@ -717,11 +797,22 @@ module tb_lsu #(
               fail($sformatf("load of instruction %0d completes without a value", op.instr));
             end
             void'(model.check_load(in.addr, in.size, in.sign, in.is_fp, op.value));
+            if (in.op == MEM_LR) begin
+              model.reserve(in.addr);
+            end
             drop_uop(op);
           end
           if (op.fu == FU_STA) begin
             c.n_stores++;
-            model.commit_store(in.addr, in.size, in.data);
+            if (in.op == MEM_STORE) begin
+              model.commit_store(in.addr, in.size, in.data);
+            end else begin
+              if (!op.has_value) begin
+                fail($sformatf("SC or AMO of instruction %0d completes without a value", op.instr));
+              end
+              void'(model.commit_atomic(in.op, in.addr, in.size, in.data, op.value));
+              drop_uop(op);
+            end
           end
         end
         gct_complete      <= c;
@@ -781,10 +872,10 @@ module tb_lsu #(
         r.uop[s].uop.valid     = 1'b1;
         r.uop[s].uop.fu        = op.fu;
         r.uop[s].uop.first     = (op.fu != FU_STD);
-        r.uop[s].uop.op        = (op.fu == FU_LD) ? op_t'(MEM_LOAD) : op_t'(MEM_STORE);
+        r.uop[s].uop.op        = op_t'(prog[op.instr].op);
         r.uop[s].uop.size      = mem_size_e'(prog[op.instr].size);
         r.uop[s].uop.sign      = prog[op.instr].sign;
-        r.uop[s].uop.dst_valid = (op.fu == FU_LD);
+        r.uop[s].uop.dst_valid = writes_rd(op);
         r.uop[s].uop.dst.is_fp = prog[op.instr].is_fp && (op.fu == FU_LD);
         r.uop[s].uop.pc_offset = 4'((op.instr - renaming.first_instr) * 2);
         r.uop[s].gct           = op.gct;
@@ -853,7 +944,7 @@ module tb_lsu #(
             uop_c op;
             op = groups[g].uops[u];
             if (((op.fu == FU_LD) || (op.fu == FU_STA)) && groups[g].renamed && !op.issued
-                && (cycle >= op.ready_cycle) && (op != picked)
+                && (cycle >= op.ready_cycle) && (op != picked) && (!is_atomic(op.instr) || (g == 0))
                 && ((prog[op.instr].pipe < 0) || (prog[op.instr].pipe == p))) begin
               candidates.push_back(op);
             end
@@ -870,10 +961,10 @@ module tb_lsu #(
         is.valid             = 1'b1;
         is.rop.uop.valid     = 1'b1;
         is.rop.uop.fu        = pick.fu;
-        is.rop.uop.op        = (pick.fu == FU_LD) ? op_t'(MEM_LOAD) : op_t'(MEM_STORE);
+        is.rop.uop.op        = op_t'(prog[pick.instr].op);
         is.rop.uop.size      = mem_size_e'(prog[pick.instr].size);
         is.rop.uop.sign      = prog[pick.instr].sign;
-        is.rop.uop.dst_valid = (pick.fu == FU_LD);
+        is.rop.uop.dst_valid = writes_rd(pick);
         is.rop.uop.dst.is_fp = prog[pick.instr].is_fp && (pick.fu == FU_LD);
         is.rop.uop.imm       = 32'(prog[pick.instr].imm);
         is.rop.gct           = pick.gct;
@@ -926,13 +1017,14 @@ module tb_lsu #(
         if ((in.kind == KIND_LOAD) && (loads + 1 > free_loads)) break;
         if ((in.kind == KIND_STORE) && (stores + 1 > free_stores)) break;
         if ((scalar_left > 0) && (g.n_instr > 0)) break;
+        if (is_atomic(next_instr) && (g.n_instr > 0)) break;
         add_uops(g, d, next_instr, dispatch_slots, loads, stores);
         next_instr++;
         g.n_instr++;
         if (scalar_left > 0) begin
           scalar_left--;
         end
-        if (in.kind == KIND_BRANCH) break;
+        if ((in.kind == KIND_BRANCH) || is_atomic(next_instr - 1)) break;
       end
       dispatched_loads_now  = loads;
       dispatched_stores_now = stores;
@@ -993,7 +1085,7 @@ module tb_lsu #(
     u.exc         = '0;
     u.has_value   = 1'b0;
     u.rejected    = 1'b0;
-    if (fu == FU_LD) begin
+    if ((fu == FU_LD) || ((fu == FU_STA) && is_atomic(index))) begin
       do begin
         u.pdst = preg_t'(1 + (preg_next % (prog[index].is_fp ? 63 : 95)));
         preg_next++;
@@ -1088,6 +1180,51 @@ module tb_lsu #(
     instr_t in;
     case (name)
       "disjoint": build_disjoint();
+      // LR, SC and AMOs of both sizes behind a plain store to the same
+      // doubleword, an SC without a reservation, an SC after a trap and an
+      // SC to another line, then loads of every word written
+      "atomics": begin
+        longint unsigned a;
+        longint unsigned b;
+        a  = WINDOW + 64'h600;
+        b  = WINDOW + 64'h640;
+        // Signs chosen so that signed and unsigned compares disagree
+        in = mem_instr(KIND_STORE, b, 2);
+        in.data = 64'h10; prog.push_back(in);
+        in = mem_instr(KIND_STORE, b + 4, 2);
+        in.data = 64'h7000_0000; prog.push_back(in);
+        in = mem_instr(KIND_STORE, b + 8, 3);
+        in.data = 64'h1; prog.push_back(in);
+        in = mem_instr(KIND_STORE, b + 16, 3);
+        in.data = 64'h100; prog.push_back(in);
+        in = mem_instr(KIND_STORE, a, 3);
+        in.data = 64'h0000_0001_7fff_fff0; prog.push_back(in);
+        prog.push_back(atomic_instr(MEM_AMOADD, a, 3, 64'h5));
+        prog.push_back(atomic_instr(MEM_AMOADD, a, 2, 64'h20));
+        prog.push_back(atomic_instr(MEM_AMOSWAP, a + 4, 2, 64'h8000_0001));
+        prog.push_back(atomic_instr(MEM_LR, a, 3, 0));
+        prog.push_back(atomic_instr(MEM_SC, a, 3, 64'h1234_5678_9abc_def0));
+        prog.push_back(atomic_instr(MEM_SC, a, 3, 64'h1111));
+        prog.push_back(atomic_instr(MEM_LR, b + 4, 2, 0));
+        in = mem_instr(KIND_LOAD, b + 1, 2);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_MISALIGNED; prog.push_back(in);
+        prog.push_back(atomic_instr(MEM_SC, b + 4, 2, 64'h2222));
+        prog.push_back(atomic_instr(MEM_AMOMIN, b, 2, 64'hffff_fff0));
+        prog.push_back(atomic_instr(MEM_AMOMAX, b, 2, 64'h7));
+        prog.push_back(atomic_instr(MEM_AMOMINU, b + 4, 2, 64'hffff_fff0));
+        prog.push_back(atomic_instr(MEM_AMOMAXU, b + 8, 3, 64'h8000_0000_0000_0000));
+        prog.push_back(atomic_instr(MEM_AMOMIN, b + 16, 3, 64'h8000_0000_0000_0001));
+        prog.push_back(atomic_instr(MEM_AMOMAX, b + 16, 3, 64'h5));
+        prog.push_back(atomic_instr(MEM_AMOXOR, b + 24, 3, 64'hff00_ff00_ff00_ff00));
+        prog.push_back(atomic_instr(MEM_AMOAND, b + 24, 3, 64'h0ff0_0ff0_0ff0_0ff0));
+        prog.push_back(atomic_instr(MEM_AMOOR, b + 32, 2, 64'h8000_0000));
+        prog.push_back(atomic_instr(MEM_LR, a, 3, 0));
+        prog.push_back(atomic_instr(MEM_SC, b, 3, 64'h3333));
+        for (int k = 0; k < 10; k++) begin
+          in = mem_instr(KIND_LOAD, ((k < 2) ? a : b) + 64'(4 * ((k < 2) ? k : k - 2)), 2);
+          prog.push_back(in);
+        end
+      end
       // Load over three older stores, the middle one's data late
       "fwd3": begin
         in = mem_instr(KIND_STORE, WINDOW + 8'h40, 1);
@@ -1337,7 +1474,7 @@ module tb_lsu #(
 
     case (test_name)
       "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order",
-      "sta_load_race", "disjoint": begin
+      "sta_load_race", "disjoint", "atomics": begin
         dcache.bank_rate   = 0;
         dcache.refuse_rate = 0;
         dcache.snoop_rate  = 0;
@@ -1485,6 +1622,7 @@ module tb_lsu #(
       end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
       "exceptions":   ok &= (exc_instr.size() == 6);
+      "atomics":      ok &= (model.atomics_checked == 16) && (model.loads_checked == 13);
       "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
       default:        ok &= (model.loads_checked > 0);
     endcase
@@ -1497,6 +1635,7 @@ module tb_lsu #(
     $display("tb: load-to-use 4 cycles: %0d from the cache, %0d from the SQ; %0d after rejects",
              load_hits_fast, load_fwd_fast, load_slow);
     $display("tb: dcache fills %0d snoops %0d", dcache.fills, dcache.snoops);
+    $display("tb: SC and AMOs checked %0d", model.atomics_checked);
     if (ok) begin
       $display("TEST PASSED");
     end else begin
