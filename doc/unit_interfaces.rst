@@ -206,8 +206,10 @@ valid in A3 of the op that finds the violation. That op reports its finish
 in the same cycle, unless the flush names its own group: then it sends no
 finish, so its group waits for the flush. The GCT
 keeps it in its oldest-exception record and flushes when that group is the
-head. ``lsu_gct_side_effect`` is high while the head group has sent an
-access that cannot be repeated. ``lsu_gct_sq_empty`` is high while the SQ
+head. ``lsu_gct_side_effect`` is high from the cycle after the LSU takes the
+head group's LR, SC, AMO or I/O access until that group completes or is
+flushed, so the access is never repeated. No such request leaves in a
+cycle with ``gct_flush``. ``lsu_gct_sq_empty`` is high while the SQ
 holds no store.
 
 Memory side

@@ -458,15 +458,20 @@ seeds 1 to 12 (``tb_lsu``), 1 to 18 (``tb_lsu_alias``), 1 to 6
 (``tb_lsu_dcu``). The directed tests fail when the logic they target is
 removed: the STA search (``tb_lsu_review1``), the finish held back beside
 an ordering flush of the op's own group (``tb_lsu_sta_race``), the A2 line
-event check
-(``tb_lsu_review4``), the forwarding exemption from cache rejects
-(``tb_lsu_review10``), the early ownership request (``tb_lsu_review13``)
-the data-not-ready reject (``tb_lsu_fwd3``) and the load-load search
-(``tb_lsu_load_order``). Verilator's line coverage of ``rtl/lsu`` over the
-thirteen ``tb_lsu`` tests on seed 1 is 98% (659 of 671 lines). The lines
-not reached are the TLB-miss paths, which Bare mode never takes, and the
-periodic clear of the dependence predictor, which no test runs long enough
-to reach.
+event check (``tb_lsu_review4``), the forwarding exemption from cache
+rejects (``tb_lsu_review10``), the early ownership request
+(``tb_lsu_review13``), the data-not-ready reject (``tb_lsu_fwd3``), the
+load-load search (``tb_lsu_load_order``), the byte compare of the STA
+search (``tb_lsu_disjoint`` and ``tb_lsu``, mutant M07), and the
+reservation clear after a trap and the signed and unsigned AMO compares
+(``tb_lsu_atomics``). Verilator's line coverage of ``rtl/lsu`` over the
+sixteen tests that use the behavioural D-cache, on seed 1, is 97.5% (888
+of 911 lines). The lines not reached are the TLB-miss paths and the load's
+MMU fault, which Bare mode never takes, the periodic clear of the
+dependence predictor, an LR to the I/O region, a flush while a head
+request is up, an error answer to an AMO's write, and the bodies of the two
+result functions of ``enc_lsu_head``, which Verilator does not count
+although ``tb_lsu_atomics`` checks their results.
 
 .. list-table::
    :header-rows: 1
@@ -479,10 +484,11 @@ to reach.
      - 4 cycles
    * - ``tb_lsu_dcu``, re-reads of written-back lines
      - 728 to 788 a seed, none ahead of the write response
-   * - synthesis of ``enc_lsu`` alone, slow corner, ports at 0.5 ns
-     - about 45,500 cells and 6,750 flops, 2.5 ns met by the estimate with
-       75 ps to spare. The longest path runs from the translated page
-       through the A2 forwarding select
+   * - ``enc_lsu`` in the synthesis of the core (``make synth``), with the
+       head unit
+     - 53,200 cells, 7,562 of them flops, 7,135 um2 of standard cells (12.5%
+       of the core). The core meets 2.5 ns by the layout estimate with 13 ps
+       to spare
 
 Known weaknesses:
 

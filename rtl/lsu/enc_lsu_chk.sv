@@ -3,6 +3,7 @@
 // Assertions sample the reset to disable themselves, which is not a flop
 module enc_lsu_chk
   import enc_pkg::*;
+  import enc_lsu_pkg::*;
 (
   // verilator lint_off UNUSEDSIGNAL
   // The checker reads only the fields its properties name
@@ -30,7 +31,11 @@ module enc_lsu_chk
   input  logic                              dcu_lsu_io_ready_i,
   input  io_resp_t                          dcu_lsu_io_resp_i,
   input  atomic_req_t                       lsu_dcu_atomic_o,
-  input  logic                              dcu_lsu_atomic_ready_i
+  input  logic                              dcu_lsu_atomic_ready_i,
+  input  recycle_t [NUM_LS_PIPES-1:0]       lq_recycle,
+  input  recycle_t                          head_recycle,
+  input  ls_op_t   [NUM_LS_PIPES-1:0]       lq_recycle_op,
+  input  ls_op_t                            head_recycle_op
   // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -118,6 +123,13 @@ module enc_lsu_chk
 
   a_one_channel: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(lsu_dcu_io_o.valid && lsu_dcu_atomic_o.valid));
+
+  // The head unit's result never meets an LQ recycle on pipe 0
+  a_head_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_recycle.valid |-> !lq_recycle[0].valid);
+
+  a_head_op_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_recycle_op.valid |-> !lq_recycle_op[0].valid);
 
   // One I/O access in flight: no new request before the answer
   logic io_waiting_q;
