@@ -301,7 +301,7 @@ The steps on the D-cache channels are these.
 
 The new value of an AMO is computed in the cycle after the lock's answer,
 from the old value and the STD's data. A request stays up, unchanged, until
-its ready. An ``err`` answer ends the op with a load access fault (LR, I/O
+its ready, unless a flush withdraws it. An ``err`` answer ends the op with a load access fault (LR, I/O
 load) or a store access fault (SC, AMO, I/O store), with ``tval`` the
 address. Since the head op is alone in its group, the fault is precise.
 

@@ -703,8 +703,8 @@ module tb_lsu #(
       order_flushes++;
       foreach (groups[g]) begin
         if ((groups[g].gct == order.gct) && (groups[g].first_instr < disjoint_end)) begin
-          fail($sformatf("ordering flush of the pair at instruction %0d, whose load shares no byte with its store",
-                         groups[g].first_instr));
+          fail($sformatf("ordering flush of the pair at instruction %0d, %s",
+                         groups[g].first_instr, "whose load shares no byte with its store"));
         end
       end
     end
