@@ -305,9 +305,10 @@ its ready, unless a flush withdraws it. An ``err`` answer ends the op with a loa
 load) or a store access fault (SC, AMO, I/O store), with ``tval`` the
 address. Since the head op is alone in its group, the fault is precise.
 
-To return the result, the unit announces itself on ``lsu_isu_recycle`` of
-pipe 0, which holds the LQ's recycles for that cycle, and enters pipe 0
-in A0 two cycles later with a result flag. The flagged op makes no array,
+To return the result, the unit first holds the LQ from picking for one
+cycle, since the LQ announces a pick in the cycle after it makes it. In
+the next cycle the unit announces itself on ``lsu_isu_recycle`` of pipe 0
+and enters pipe 0 in A0 two cycles later with a result flag. The flagged op makes no array,
 MMU or queue request, and in A3 writes rd and finishes its slot with the
 unit's exception, if any. The ISU wakes rd from the announcement, so rd is
 written with load timing.
@@ -374,8 +375,9 @@ behavioural D-cache (``lsu_dcache_model``) gives set mispredicts, misses
 with MSHRs, refused misses, bank conflicts, snoop invalidations and
 downgrades, refills with and without a separate victim invalidation, and
 random drain and ownership backpressure, and reports any drain into a way
-that does not hold the line in M or E. Its I/O channel answers every
-access with an error. Its atomic channel takes a step every other cycle
+that does not hold the line in M or E. Its I/O channel answers an access
+two cycles after taking it, on the behavioural memory below 0x1000_0000
+and with an error above. Its atomic channel takes a step every other cycle
 and works on the behavioural memory with one reservation, and the model
 checks rd of every SC and AMO in program order. Like the GCT, the testbench takes an
 ordering flush into its record one cycle later than a finish into its done
@@ -439,6 +441,11 @@ write-back is still unanswered (review finding 5). Assertions of
        operands where signed and unsigned compares disagree; LR and SC, an
        SC without a reservation, an SC after a trap and an SC to another
        line; loads of every word written
+   * - ``tb_lsu_io``
+     - 400 loads, stores and branches, two fifths of them I/O accesses of
+       every size, with an interrupt tried in one cycle of 16 wherever the
+       GCT may take it. Each committed I/O access must have been sent
+       exactly once and in program order
    * - ``tb_lsu_disjoint``
      - a store and a younger load of its group on other bytes of one
        doubleword, the load two cycles ahead of the STA to beside it, on
@@ -464,7 +471,8 @@ rejects (``tb_lsu_review10``), the early ownership request
 load-load search (``tb_lsu_load_order``), the byte compare of the STA
 search (``tb_lsu_disjoint`` and ``tb_lsu``, mutant M07), and the
 reservation clear after a trap and the signed and unsigned AMO compares
-(``tb_lsu_atomics``). Verilator's line coverage of ``rtl/lsu`` over the
+(``tb_lsu_atomics``), and the side effect raised before a head request
+can be accepted (``tb_lsu_io``). Verilator's line coverage of ``rtl/lsu`` over the
 sixteen tests that use the behavioural D-cache, on seed 1, is 97.5% (888
 of 911 lines). The lines not reached are the TLB-miss paths and the load's
 MMU fault, which Bare mode never takes, the periodic clear of the

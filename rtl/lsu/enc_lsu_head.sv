@@ -40,14 +40,15 @@ module enc_lsu_head
   // ==========================================================================
   // STATE
   // ==========================================================================
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     HEAD_IDLE,
     HEAD_REQUEST,           // first request up until ready
     HEAD_RESPONSE,
     HEAD_COMPUTE,           // AMO: new value from the old one
     HEAD_WRITE,             // AMO: write request up until ready
     HEAD_WRITE_RESPONSE,
-    HEAD_RESULT,            // announce the result on pipe 0
+    HEAD_RESULT,            // keep the LQ off pipe 0 for the next cycle
+    HEAD_ANNOUNCE,          // announce the result on pipe 0
     HEAD_DONE               // wait for the group to complete
   } head_state_e;
 
@@ -186,7 +187,10 @@ module enc_lsu_head
         end
       end
       HEAD_RESULT: begin
-        state_d = (flushed_q || gct_flush_i.valid) ? HEAD_IDLE : HEAD_DONE;
+        state_d = (flushed_q || gct_flush_i.valid) ? HEAD_IDLE : HEAD_ANNOUNCE;
+      end
+      HEAD_ANNOUNCE: begin
+        state_d = gct_flush_i.valid ? HEAD_IDLE : HEAD_DONE;
       end
       default: begin
         if (gct_complete_i.valid || gct_flush_i.valid) begin
@@ -297,13 +301,14 @@ module enc_lsu_head
   // RESULT INJECTION
   // ==========================================================================
   // Announced in IS like a recycled load, so the ISU wakes rd for a write in
-  // A3 five cycles later
+  // A3 five cycles later. The LQ announces its picks a cycle after it makes
+  // them, so it is held from picking in the cycle before.
   logic announce;
   logic writes_rd;
 
-  assign announce  = (state_q == HEAD_RESULT) && !flushed_q && !gct_flush_i.valid;
+  assign announce  = (state_q == HEAD_ANNOUNCE) && !gct_flush_i.valid;
   assign writes_rd = entry_q.dst_valid && !exc_q.valid;
-  assign lq_hold_o = announce;
+  assign lq_hold_o = (state_q == HEAD_RESULT);
 
   always_comb begin
     recycle_o           = '0;

@@ -271,7 +271,7 @@ module enc_lsu_lq
   recycle_slot_t [NUM_LS_PIPES-1:0]     a0_q;
   logic                                 flushing;
 
-  // The head unit takes pipe 0 for a result in a held cycle
+  // The head unit announces a result on pipe 0 in the cycle after a hold
   assign flushing = gct_flush_i.valid || fxu_redirect_i.valid || hold_i;
 
   // Two loads whose hashes meet in the set predictor can retrain it against

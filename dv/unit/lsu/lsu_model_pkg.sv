@@ -70,6 +70,14 @@ package lsu_model_pkg;
       drain_queue.push_back(txn);
     endfunction
 
+    // An I/O store writes at commit and never drains
+    function void commit_uncached(longint unsigned addr, int unsigned size,
+                                  longint unsigned data);
+      for (int b = 0; b < (1 << size); b++) begin
+        mem[addr + b] = byte'(data >> (8 * b));
+      end
+    endfunction
+
     function bit check_load(longint unsigned addr, int unsigned size, bit sign, bit is_fp,
                             longint unsigned got);
       longint unsigned want;

@@ -15,6 +15,7 @@ module tb_lsu #(
 
   localparam int unsigned WATCHDOG   = 5000;
   localparam longint unsigned WINDOW = 64'h0000_0000_8000_1000;
+  localparam longint unsigned IO_WINDOW = 64'h0000_0000_0800_0000;
   // Store data delay that sets when the sta_load_race loads are recycled
   localparam int unsigned RACE_DATA_DELAY = 8;
 
@@ -119,9 +120,10 @@ module tb_lsu #(
     .dcu_lsu_atomic_resp_i  (atomic_resp)
   );
 
-  // I/O and atomic channels. Every I/O access answers with an error two
-  // cycles after it is taken. Atomic steps are taken every other cycle and
-  // work on the memory of the behavioural D-cache, with one reservation.
+  // I/O and atomic channels. An I/O access answers two cycles after it is
+  // taken, with an error from IO_ERROR_BASE up and on the behavioural
+  // memory below. Atomic steps are taken every other cycle and work on the
+  // same memory, with one reservation.
   logic       io_ready;
   logic       atomic_ready;
   logic [1:0] io_wait;
@@ -171,23 +173,52 @@ module tb_lsu #(
   endfunction
 `endif
 
+  localparam longint unsigned IO_ERROR_BASE = 64'h1000_0000;
+
+  io_req_t         io_taken;
+  longint unsigned io_sent[$];        // address and write flag of each I/O access taken
+
+`ifndef LSU_REAL_DCU
+  function automatic io_resp_t io_step(io_req_t req);
+    io_resp_t resp;
+    resp       = '0;
+    resp.valid = 1'b1;
+    resp.err   = ({16'h0, req.paddr} >= IO_ERROR_BASE);
+    if (!resp.err && req.write) begin
+      for (int b = 0; b < (1 << req.size); b++) begin
+        dcache.mem[{16'h0, req.paddr} + b] = req.data[8*b +: 8];
+      end
+    end else if (!resp.err) begin
+      resp.data = dcache.read_dw({16'h0, req.paddr[PADDR_W-1:3], 3'b000}) >> (8 * req.paddr[2:0]);
+    end
+    return resp;
+  endfunction
+`endif
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       io_wait     <= '0;
       io_resp     <= '0;
       atomic_resp <= '0;
       atomic_busy <= 1'b0;
+      io_taken    <= '0;
       reserved    = 1'b0;
+      io_sent.delete();
     end else begin
       io_resp <= '0;
       if (io_ready) begin
-        io_wait <= 2'd2;
+        io_wait  <= 2'd2;
+        io_taken <= io_req;
+        if ({16'h0, io_req.paddr} < IO_ERROR_BASE) begin
+          io_sent.push_back({io_req.paddr, 15'h0, io_req.write});
+        end
       end else if (io_wait != '0) begin
         io_wait <= io_wait - 1'b1;
+`ifndef LSU_REAL_DCU
         if (io_wait == 2'd1) begin
-          io_resp.valid <= 1'b1;
-          io_resp.err   <= 1'b1;
+          io_resp <= io_step(io_taken);
         end
+`endif
       end
       atomic_busy <= atomic_ready;
       atomic_resp <= '0;
@@ -379,6 +410,9 @@ module tb_lsu #(
 
   // Counters read by the directed checks
   int unsigned reject_count[8];
+  int unsigned irq_rate;              // one interrupt try in this many cycles, 0 for none
+  int unsigned interrupts;
+  int unsigned io_checked;
   int unsigned order_flushes;
   int unsigned scalar_flushes;
   int unsigned redirects;
@@ -510,6 +544,18 @@ module tb_lsu #(
       end
     end
     return null;
+  endfunction
+
+  // Each committed I/O access was sent exactly once, in program order
+  function automatic void check_io_sent(int index, bit write);
+    longint unsigned want;
+    want = {prog[index].addr[PADDR_W-1:0], 15'h0, write};
+    if ((io_sent.size() == 0) || (io_sent[0] != want)) begin
+      fail($sformatf("I/O access of instruction %0d not sent once and in order", index));
+    end else begin
+      void'(io_sent.pop_front());
+      io_checked++;
+    end
   endfunction
 
   function automatic bit writes_rd(uop_c u);
@@ -735,7 +781,18 @@ module tb_lsu #(
     // ------------------------------------------------------------------
     // Head of the completion table
     // ------------------------------------------------------------------
-    if ((groups.size() > 0) && order_pending && (groups[0].gct == order_record.gct)) begin
+    // An interrupt restarts the head group unless it has sent an access
+    // that cannot be repeated, as the GCT decides it
+    if (irq_rate != 0 && (groups.size() > 0) && groups[0].renamed && !side_effect
+        && !prog[groups[0].first_instr].barrier && (($urandom % irq_rate) == 0)) begin
+      flush_now = 1'b1;
+      gct_flush <= '{valid: 1'b1, kind: FLUSH_TRAP, pc: '0, scalar: 1'b0};
+      next_instr  = groups[0].first_instr;
+      scalar_left = 0;
+      model.clear_reservation();
+      clear_inflight();
+      interrupts++;
+    end else if ((groups.size() > 0) && order_pending && (groups[0].gct == order_record.gct)) begin
       flush_now = 1'b1;
       gct_flush <= '{valid: 1'b1, kind: FLUSH_ORDER, pc: '0, scalar: order_record.scalar};
       next_instr = groups[0].first_instr;
@@ -797,6 +854,9 @@ module tb_lsu #(
               fail($sformatf("load of instruction %0d completes without a value", op.instr));
             end
             void'(model.check_load(in.addr, in.size, in.sign, in.is_fp, op.value));
+            if (in.addr < IO_LIMIT) begin
+              check_io_sent(op.instr, 1'b0);
+            end
             if (in.op == MEM_LR) begin
               model.reserve(in.addr);
             end
@@ -804,7 +864,10 @@ module tb_lsu #(
           end
           if (op.fu == FU_STA) begin
             c.n_stores++;
-            if (in.op == MEM_STORE) begin
+            if ((in.op == MEM_STORE) && (in.addr < IO_LIMIT)) begin
+              model.commit_uncached(in.addr, in.size, in.data);
+              check_io_sent(op.instr, 1'b1);
+            end else if (in.op == MEM_STORE) begin
               model.commit_store(in.addr, in.size, in.data);
             end else begin
               if (!op.has_value) begin
@@ -1180,6 +1243,31 @@ module tb_lsu #(
     instr_t in;
     case (name)
       "disjoint": build_disjoint();
+      // I/O loads and stores of every size among cacheable ones, with
+      // interrupts at random wherever the GCT may take them
+      "io": begin
+        for (int k = 0; k < 400; k++) begin
+          int unsigned pick;
+          int unsigned size;
+          pick = $urandom % 100;
+          size = $urandom % 4;
+          if (pick < 20) begin
+            in = mem_instr(KIND_LOAD, IO_WINDOW + ((64'($urandom % 64)) & ~((64'd1 << size) - 1)),
+                           size);
+          end else if (pick < 40) begin
+            in = mem_instr(KIND_STORE, IO_WINDOW + ((64'($urandom % 64)) & ~((64'd1 << size) - 1)),
+                           size);
+            in.data_delay = $urandom % 6;
+          end else if (pick < 65) begin
+            in = mem_instr(KIND_LOAD, random_addr(size, 1), size);
+          end else if (pick < 90) begin
+            in = mem_instr(KIND_STORE, random_addr(size, 1), size);
+          end else begin
+            in = branch_instr(1'b0);
+          end
+          prog.push_back(in);
+        end
+      end
       // LR, SC and AMOs of both sizes behind a plain store to the same
       // doubleword, an SC without a reservation, an SC after a trap and an
       // SC to another line, then loads of every word written
@@ -1452,6 +1540,9 @@ module tb_lsu #(
     random_issue        = 1'b0;
     random_stream       = 1'b0;
     disjoint_end        = 0;
+    irq_rate            = (test_name == "io") ? 16 : 0;
+    interrupts          = 0;
+    io_checked          = 0;
     dispatch_gaps       = (test_name != "sta_load_race");
     dcache.pred_by_set  = (test_name != "setpred_pingpong");
     case (test_name)
@@ -1623,6 +1714,7 @@ module tb_lsu #(
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
       "exceptions":   ok &= (exc_instr.size() == 6);
       "atomics":      ok &= (model.atomics_checked == 16) && (model.loads_checked == 13);
+      "io":           ok &= (io_checked > 100) && (interrupts > 5) && (io_sent.size() == 0);
       "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
       default:        ok &= (model.loads_checked > 0);
     endcase
@@ -1635,7 +1727,8 @@ module tb_lsu #(
     $display("tb: load-to-use 4 cycles: %0d from the cache, %0d from the SQ; %0d after rejects",
              load_hits_fast, load_fwd_fast, load_slow);
     $display("tb: dcache fills %0d snoops %0d", dcache.fills, dcache.snoops);
-    $display("tb: SC and AMOs checked %0d", model.atomics_checked);
+    $display("tb: SC and AMOs checked %0d, I/O accesses checked %0d, interrupts %0d",
+             model.atomics_checked, io_checked, interrupts);
     if (ok) begin
       $display("TEST PASSED");
     end else begin
