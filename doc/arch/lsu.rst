@@ -472,14 +472,14 @@ load-load search (``tb_lsu_load_order``), the byte compare of the STA
 search (``tb_lsu_disjoint`` and ``tb_lsu``, mutant M07), and the
 reservation clear after a trap and the signed and unsigned AMO compares
 (``tb_lsu_atomics``), and the side effect raised before a head request
-can be accepted (``tb_lsu_io``). Verilator's line coverage of ``rtl/lsu`` over the
-sixteen tests that use the behavioural D-cache, on seed 1, is 97.5% (888
-of 911 lines). The lines not reached are the TLB-miss paths and the load's
-MMU fault, which Bare mode never takes, the periodic clear of the
-dependence predictor, an LR to the I/O region, a flush while a head
-request is up, an error answer to an AMO's write, and the bodies of the two
-result functions of ``enc_lsu_head``, which Verilator does not count
-although ``tb_lsu_atomics`` checks their results.
+can be accepted (``tb_lsu_io``). Verilator's line coverage of
+``rtl/lsu`` over the seventeen tests that use the behavioural D-cache, on
+seed 1, is 97.7% (892 of 913 lines). The lines not reached are the
+TLB-miss paths and the load's MMU fault, which Bare mode never takes, the
+periodic clear of the dependence predictor, an LR to the I/O region, an
+error answer to an AMO's write, and the bodies of the two result
+functions of ``enc_lsu_head``, which Verilator does not count although
+``tb_lsu_atomics`` checks their results.
 
 .. list-table::
    :header-rows: 1
@@ -494,8 +494,8 @@ although ``tb_lsu_atomics`` checks their results.
      - 728 to 788 a seed, none ahead of the write response
    * - ``enc_lsu`` in the synthesis of the core (``make synth``), with the
        head unit
-     - 53,200 cells, 7,562 of them flops, 7,135 um2 of standard cells (12.5%
-       of the core). The core meets 2.5 ns by the layout estimate with 13 ps
+     - 53,461 cells, 7,563 of them flops, 7,156 um2 of standard cells (12.5%
+       of the core). The core meets 2.5 ns by the layout estimate with 30 ps
        to spare
 
 Known weaknesses:
