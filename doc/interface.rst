@@ -509,7 +509,9 @@ where the order is free, the testbench must accept either.
      - Performed at the head of the completion table once every older
        store has drained, alone in their group, and nothing younger is
        dispatched until they complete. Every aq and rl setting is met this
-       way. A trap or a return between an LR and its SC makes the SC fail.
+       way. An SC fails unless it names the exact address of the hart's
+       last LR, and a trap or a return between an LR and its SC makes the
+       SC fail.
    * - FENCE, FENCE.TSO
      - Every predecessor and successor set waits at the head until the SQ
        is empty, and nothing younger is dispatched before it completes.

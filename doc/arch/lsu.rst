@@ -286,9 +286,12 @@ The steps on the D-cache channels are these.
    * - LR.W, LR.D
      - ``ATOM_LR``
      - the doubleword or sign-extended word
-   * - SC.W, SC.D
+   * - SC.W, SC.D to the address of the last LR
      - ``ATOM_SC`` with the STD's data
      - 0 on success, 1 on ``sc_fail``
+   * - any other SC
+     - ``ATOM_CLEAR``
+     - 1
    * - AMO
      - ``ATOM_LOCK``, then ``ATOM_WRITE`` with the new value
      - the old value, words sign-extended
@@ -323,7 +326,10 @@ flush. A request accepted in that cycle would go out for an instruction
 that is then refetched.
 
 A trap or return flush sends ``ATOM_CLEAR`` before any other atomic
-request, so an SC after a trap handler fails. The SQ entry of an SC, AMO
+request, so an SC after a trap handler fails. The unit keeps the exact
+address of the last LR until the next SC or trap, because the D-cache
+reserves a whole line and an SC to another word of that line must fail
+as it does in the reference simulator. The SQ entry of an SC, AMO
 or I/O store leaves without a drain once its group has completed.
 
 FENCE is a serializer that waits at the head for ``lsu_gct_sq_empty``.
@@ -439,8 +445,9 @@ write-back is still unanswered (review finding 5). Assertions of
    * - ``tb_lsu_atomics``
      - every AMO in both sizes behind a plain store to its doubleword, with
        operands where signed and unsigned compares disagree; LR and SC, an
-       SC without a reservation, an SC after a trap and an SC to another
-       line; loads of every word written
+       SC without a reservation, an SC after a trap, an SC to another line
+       and one to another word of the LR's line; loads of every word
+       written
    * - ``tb_lsu_io``
      - 400 loads, stores and branches, two fifths of them I/O accesses of
        every size, with an interrupt tried in one cycle of 16 wherever the
@@ -470,8 +477,8 @@ rejects (``tb_lsu_review10``), the early ownership request
 (``tb_lsu_review13``), the data-not-ready reject (``tb_lsu_fwd3``), the
 load-load search (``tb_lsu_load_order``), the byte compare of the STA
 search (``tb_lsu_disjoint`` and ``tb_lsu``, mutant M07), and the
-reservation clear after a trap and the signed and unsigned AMO compares
-(``tb_lsu_atomics``), and the side effect raised before a head request
+reservation clear after a trap, the SC's address check and the signed and
+unsigned AMO compares (``tb_lsu_atomics``), and the side effect raised before a head request
 can be accepted (``tb_lsu_io``). Verilator's line coverage of
 ``rtl/lsu`` over the seventeen tests that use the behavioural D-cache, on
 seed 1, is 97.7% (892 of 913 lines). The lines not reached are the

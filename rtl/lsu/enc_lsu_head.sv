@@ -61,6 +61,9 @@ module enc_lsu_head
   logic         from_lq_q;
   logic         flushed_q;         // flushed after the access went out
   logic         clear_q;           // reservation clear owed after a trap
+  logic         lr_valid_q;        // address of the last LR, until an SC or a trap
+  paddr_t       lr_addr_q;
+  logic         sc_match_q;        // the SC names the LR's exact address
   logic         side_effect_q;
   xlen_t        result_q;
   xlen_t        write_data_q;
@@ -200,6 +203,34 @@ module enc_lsu_head
     endcase
   end
 
+  // An SC to another address than its LR's fails here without asking the
+  // D-cache, whose reservation covers the whole line. It still ends the
+  // reservation with ATOM_CLEAR.
+  logic sc_take;
+
+  assign sc_take = take && !take_lq && (sq_entry_i.op == op_t'(MEM_SC));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lr_valid_q <= 1'b0;
+      lr_addr_q  <= '0;
+      sc_match_q <= 1'b0;
+    end else begin
+      if (sc_take) begin
+        sc_match_q <= lr_valid_q && (lr_addr_q == sq_entry_i.paddr);
+      end
+
+      if (gct_flush_i.valid && (gct_flush_i.kind inside {FLUSH_TRAP, FLUSH_XRET})) begin
+        lr_valid_q <= 1'b0;
+      end else if (sc_take) begin
+        lr_valid_q <= 1'b0;
+      end else if (take && take_lq && (lq_entry_i.op == op_t'(MEM_LR))) begin
+        lr_valid_q <= 1'b1;
+        lr_addr_q  <= lq_entry_i.paddr;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= HEAD_IDLE;
@@ -256,7 +287,7 @@ module enc_lsu_head
     if ((state_q == HEAD_RESPONSE) && response) begin
       unique case (1'b1)
         is_io:   result_q <= extend(io_resp_i.data, entry_q.size, entry_q.sign);
-        is_sc:   result_q <= XLEN'(atomic_resp_i.sc_fail);
+        is_sc:   result_q <= XLEN'(atomic_resp_i.sc_fail || !sc_match_q);
         default: result_q <= extend(atomic_resp_i.data, entry_q.size, 1'b1);
       endcase
     end
@@ -289,7 +320,7 @@ module enc_lsu_head
       atomic_o.op    = ATOM_CLEAR;
     end else if ((state_q == HEAD_REQUEST) && !is_io && !gct_flush_i.valid) begin
       atomic_o.valid = 1'b1;
-      atomic_o.op    = is_lr ? ATOM_LR : (is_sc ? ATOM_SC : ATOM_LOCK);
+      atomic_o.op    = is_lr ? ATOM_LR : (is_sc ? (sc_match_q ? ATOM_SC : ATOM_CLEAR) : ATOM_LOCK);
     end else if (state_q == HEAD_WRITE) begin
       atomic_o.valid = 1'b1;
       atomic_o.op    = ATOM_WRITE;

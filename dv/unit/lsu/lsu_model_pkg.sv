@@ -123,14 +123,14 @@ package lsu_model_pkg;
     endfunction
 
     // LR RESERVATION AND ATOMICS
-    // One reservation on a 64-byte line; a trap clears it.
+    // One reservation on the LR's address; an SC and a trap clear it.
     bit              reserved;
-    longint unsigned reserved_line;
+    longint unsigned reserved_addr;
     int unsigned     atomics_checked;
 
     function void reserve(longint unsigned addr);
       reserved      = 1'b1;
-      reserved_line = addr >> 6;
+      reserved_addr = addr;
     endfunction
 
     function void clear_reservation();
@@ -160,7 +160,7 @@ package lsu_model_pkg;
       want             = old;
       case (op)
         enc_pkg::MEM_SC: begin
-          writes = reserved && (reserved_line == (addr >> 6));
+          writes = reserved && (reserved_addr == addr);
           want   = writes ? 0 : 1;
           value  = operand;
           reserved = 1'b0;

@@ -1269,8 +1269,9 @@ module tb_lsu #(
         end
       end
       // LR, SC and AMOs of both sizes behind a plain store to the same
-      // doubleword, an SC without a reservation, an SC after a trap and an
-      // SC to another line, then loads of every word written
+      // doubleword, an SC without a reservation, an SC after a trap, an SC
+      // to another line and one to another word of the LR's line, then
+      // loads of every word written
       "atomics": begin
         longint unsigned a;
         longint unsigned b;
@@ -1308,6 +1309,8 @@ module tb_lsu #(
         prog.push_back(atomic_instr(MEM_AMOOR, b + 32, 2, 64'h8000_0000));
         prog.push_back(atomic_instr(MEM_LR, a, 3, 0));
         prog.push_back(atomic_instr(MEM_SC, b, 3, 64'h3333));
+        prog.push_back(atomic_instr(MEM_LR, b + 4, 2, 0));
+        prog.push_back(atomic_instr(MEM_SC, b + 8, 2, 64'h4444));
         for (int k = 0; k < 10; k++) begin
           in = mem_instr(KIND_LOAD, ((k < 2) ? a : b) + 64'(4 * ((k < 2) ? k : k - 2)), 2);
           prog.push_back(in);
@@ -1713,7 +1716,7 @@ module tb_lsu #(
       end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
       "exceptions":   ok &= (exc_instr.size() == 6);
-      "atomics":      ok &= (model.atomics_checked == 16) && (model.loads_checked == 13);
+      "atomics":      ok &= (model.atomics_checked == 17) && (model.loads_checked == 14);
       "io":           ok &= (io_checked > 100) && (interrupts > 5) && (io_sent.size() == 0);
       "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
       default:        ok &= (model.loads_checked > 0);
