@@ -481,7 +481,7 @@ reservation clear after a trap, the SC's address check and the signed and
 unsigned AMO compares (``tb_lsu_atomics``), and the side effect raised before a head request
 can be accepted (``tb_lsu_io``). Verilator's line coverage of
 ``rtl/lsu`` over the seventeen tests that use the behavioural D-cache, on
-seed 1, is 97.7% (892 of 913 lines). The lines not reached are the
+seed 1, is 97.7% (907 of 928 lines). The lines not reached are the
 TLB-miss paths and the load's MMU fault, which Bare mode never takes, the
 periodic clear of the dependence predictor, an LR to the I/O region, an
 error answer to an AMO's write, and the bodies of the two result
@@ -501,9 +501,9 @@ functions of ``enc_lsu_head``, which Verilator does not count although
      - 728 to 788 a seed, none ahead of the write response
    * - ``enc_lsu`` in the synthesis of the core (``make synth``), with the
        head unit
-     - 53,461 cells, 7,563 of them flops, 7,156 um2 of standard cells (12.5%
-       of the core). The core meets 2.5 ns by the layout estimate with 30 ps
-       to spare
+     - 53,269 cells, 7,613 of them flops, 7,166 um2 of standard cells (12.5%
+       of the core). The layout estimate of the core misses 2.5 ns by 9 ps,
+       on a path from the FXU's multiplier to its write-back register
 
 Known weaknesses:
 
