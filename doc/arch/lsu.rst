@@ -11,8 +11,8 @@ completes, in order, one doubleword a cycle, into the way their STA
 captured.
 
 The unit is split into ``enc_lsu_pipe`` (one per pipe), ``enc_lsu_lq``,
-``enc_lsu_sq`` and ``enc_lsu_dep`` (dependence predictor). Local types are
-in ``enc_lsu_pkg``.
+``enc_lsu_sq``, ``enc_lsu_dep`` (dependence predictor) and ``enc_lsu_head``
+(accesses at the head of the GCT). Local types are in ``enc_lsu_pkg``.
 
 Pipeline
 --------
@@ -234,33 +234,134 @@ its line. The head does not drain while its request is up.
 ``lsu_gct_sq_empty`` is high while no store waits to drain, which FENCE
 uses.
 
-Exceptions and parts not built yet
-----------------------------------
+Accesses at the head
+--------------------
+
+LR, SC, AMOs and I/O accesses are performed by ``enc_lsu_head``, one at a
+time, once their instruction is the head of the GCT and every older store
+has drained. The pipes only find the address and any fault. The access
+itself goes to the D-cache on the atomic or the I/O channel, and the
+result returns through load pipe 0 like a recycled load.
+
+The IDU marks LR, SC and AMOs as serializers, so each sits alone in its
+group and nothing younger is dispatched until it completes. That gives
+every aq and rl combination its full effect, and no younger load can have
+run ahead of an atomic access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Pipe pass (A2)
+     - Taken by ``enc_lsu_head`` from
+   * - LR
+     - load reject with ``REJ_HEAD``
+     - the LQ head, once the SQ holds no committed store
+   * - SC, AMO
+     - STA without finish, SQ entry marked as a head op
+     - the SQ head, once it has its data
+   * - I/O load, alone in its group
+     - load reject with ``REJ_HEAD``
+     - the LQ head, once the SQ holds no committed store
+   * - I/O store, alone in its group
+     - STA without finish, SQ entry marked as a head op
+     - the SQ head, once it has its data
+   * - I/O access in a larger group
+     - finish with ``EXC_FLUSH_SCALAR``, nothing sent
+     - never
+
+Either head entry is taken only when its group is ``gct_head`` and no
+flush is seen in that cycle. An entry marked as a head op has its byte
+mask cleared, so it never forwards, and it takes part in no ordering
+search. A ``REJ_HEAD`` load is never recycled by the LQ.
+
+The steps on the D-cache channels are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Requests
+     - Result in rd
+   * - LR.W, LR.D
+     - ``ATOM_LR``
+     - the doubleword or sign-extended word
+   * - SC.W, SC.D to the address of the last LR
+     - ``ATOM_SC`` with the STD's data
+     - 0 on success, 1 on ``sc_fail``
+   * - any other SC
+     - ``ATOM_CLEAR``
+     - 1
+   * - AMO
+     - ``ATOM_LOCK``, then ``ATOM_WRITE`` with the new value
+     - the old value, words sign-extended
+   * - I/O load
+     - ``lsu_dcu_io`` read
+     - the data, extended as the load asks
+   * - I/O store
+     - ``lsu_dcu_io`` write
+     - none
+
+The new value of an AMO is computed in the cycle after the lock's answer,
+from the old value and the STD's data. A request stays up, unchanged, until
+its ready, unless a flush withdraws it. An ``err`` answer ends the op with a load access fault (LR, I/O
+load) or a store access fault (SC, AMO, I/O store), with ``tval`` the
+address. Since the head op is alone in its group, the fault is precise.
+
+To return the result, the unit first holds the LQ from picking for one
+cycle, since the LQ announces a pick in the cycle after it makes it. In
+the next cycle the unit announces itself on ``lsu_isu_recycle`` of pipe 0
+and enters pipe 0 in A0 two cycles later with a result flag. The flagged op makes no array,
+MMU or queue request, and in A3 writes rd and finishes its slot with the
+unit's exception, if any. The ISU wakes rd from the announcement, so rd is
+written with load timing.
+
+``lsu_gct_side_effect`` is set when the unit takes a head op and cleared
+by the next ``gct_complete`` or ``gct_flush``. Until then the unit takes
+no new head op, so no access is repeated for the same instruction. The GCT
+takes no interrupt while the bit is high. The bit rises a cycle before the
+first request can be accepted, and no request is shown in a cycle with
+``gct_flush``, because the GCT decides an interrupt one cycle before its
+flush. A request accepted in that cycle would go out for an instruction
+that is then refetched.
+
+A trap or return flush sends ``ATOM_CLEAR`` before any other atomic
+request, so an SC after a trap handler fails. The unit keeps the exact
+address of the last LR until the next SC or trap, because the D-cache
+reserves a whole line and an SC to another word of that line must fail
+as it does in the reference simulator. The SQ entry of an SC, AMO
+or I/O store leaves without a drain once its group has completed.
+
+FENCE is a serializer that waits at the head for ``lsu_gct_sq_empty``.
+This meets every predecessor and successor set and FENCE.TSO, since all
+older accesses are then performed and no younger one has been dispatched.
+
+Exceptions
+----------
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Result
-   * - load misaligned for its size
+   * - load or LR misaligned for its size
      - load address misaligned, ``tval`` = address
-   * - store misaligned
+   * - store, SC or AMO misaligned
      - store address misaligned
    * - PMP or range fault from ``mmu_lsu_resp``
      - the MMU's cause
-   * - I/O address (``io``), LR
+   * - LR to the I/O region
      - load access fault
-   * - I/O store, SC, AMO
+   * - SC or AMO to the I/O region
      - store access fault
+   * - error answer of a head op
+     - load or store access fault, as above
    * - TLB miss on an STA
      - internal ordering-flush cause, so the group is refetched at the head
        after the walk
 
-The I/O and atomic channels are driven idle. ``lsu_dcu_io`` and
-``lsu_dcu_atomic`` are zero, and ``lsu_gct_side_effect`` is low. The PTE
-reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, as the MMU
-specification describes.
-``gct_head`` and ``gct_csr`` are not used yet.
+The PTE reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, as
+the MMU specification describes. ``gct_csr`` is not used.
 
 Verification
 ------------
@@ -281,7 +382,11 @@ behavioural D-cache (``lsu_dcache_model``) gives set mispredicts, misses
 with MSHRs, refused misses, bank conflicts, snoop invalidations and
 downgrades, refills with and without a separate victim invalidation, and
 random drain and ownership backpressure, and reports any drain into a way
-that does not hold the line in M or E. Like the GCT, the testbench takes an
+that does not hold the line in M or E. Its I/O channel answers an access
+two cycles after taking it, on the behavioural memory below 0x1000_0000
+and with an error above. Its atomic channel takes a step every other cycle
+and works on the behavioural memory with one reservation, and the model
+checks rd of every SC and AMO in program order. Like the GCT, the testbench takes an
 ordering flush into its record one cycle later than a finish into its done
 bits. A second build (``tb_lsu_dcu``) puts
 the real ``enc_dcu`` and ``enc_mmu`` with a small AXI memory in its
@@ -297,7 +402,8 @@ write-back is still unanswered (review finding 5). Assertions of
    * - Test
      - Covers
    * - ``tb_lsu``
-     - 3,000 random loads, stores and branches in a 256-byte window
+     - the six pairs of ``tb_lsu_disjoint``, then 3,000 random loads,
+       stores and branches in a 256-byte window
    * - ``tb_lsu_alias``
      - the window on 12 pages of the same sets: evictions, snoops
    * - ``tb_lsu_reset``
@@ -334,8 +440,24 @@ write-back is still unanswered (review finding 5). Assertions of
    * - ``tb_lsu_latency``
      - load-to-use from the cache and from the SQ
    * - ``tb_lsu_exceptions``
-     - misaligned load and store, I/O load, failed fill, store above the
-       Bare range, each with its cause
+     - misaligned load and store, I/O load and I/O store with an error
+       answer (each first replayed alone by a scalar flush), failed fill,
+       store above the Bare range, each with its cause
+   * - ``tb_lsu_atomics``
+     - every AMO in both sizes behind a plain store to its doubleword, with
+       operands where signed and unsigned compares disagree; LR and SC, an
+       SC without a reservation, an SC after a trap, an SC to another line
+       and one to another word of the LR's line; loads of every word
+       written
+   * - ``tb_lsu_io``
+     - 400 loads, stores and branches, two fifths of them I/O accesses of
+       every size, with an interrupt tried in one cycle of 16 wherever the
+       GCT may take it. Each committed I/O access must have been sent
+       exactly once and in program order
+   * - ``tb_lsu_disjoint``
+     - a store and a younger load of its group on other bytes of one
+       doubleword, the load two cycles ahead of the STA to beside it, on
+       both pipe orders; any ordering flush of such a pair fails the test
    * - ``tb_lsu_pingpong``
      - the aliasing stream with a set predictor indexed by the hash alone
 
@@ -351,15 +473,21 @@ seeds 1 to 12 (``tb_lsu``), 1 to 18 (``tb_lsu_alias``), 1 to 6
 (``tb_lsu_dcu``). The directed tests fail when the logic they target is
 removed: the STA search (``tb_lsu_review1``), the finish held back beside
 an ordering flush of the op's own group (``tb_lsu_sta_race``), the A2 line
-event check
-(``tb_lsu_review4``), the forwarding exemption from cache rejects
-(``tb_lsu_review10``), the early ownership request (``tb_lsu_review13``)
-the data-not-ready reject (``tb_lsu_fwd3``) and the load-load search
-(``tb_lsu_load_order``). Verilator's line coverage of ``rtl/lsu`` over the
-thirteen ``tb_lsu`` tests on seed 1 is 98% (659 of 671 lines). The lines
-not reached are the TLB-miss paths, which Bare mode never takes, and the
-periodic clear of the dependence predictor, which no test runs long enough
-to reach.
+event check (``tb_lsu_review4``), the forwarding exemption from cache
+rejects (``tb_lsu_review10``), the early ownership request
+(``tb_lsu_review13``), the data-not-ready reject (``tb_lsu_fwd3``), the
+load-load search (``tb_lsu_load_order``), the byte compare of the STA
+search (``tb_lsu_disjoint`` and ``tb_lsu``, mutant M07), and the
+reservation clear after a trap, the SC's address check and the signed and
+unsigned AMO compares (``tb_lsu_atomics``), and the side effect raised before a head request
+can be accepted (``tb_lsu_io``). Verilator's line coverage of
+``rtl/lsu`` over the seventeen tests that use the behavioural D-cache, on
+seed 1, is 97.7% (907 of 928 lines). The lines not reached are the
+TLB-miss paths and the load's MMU fault, which Bare mode never takes, the
+periodic clear of the dependence predictor, an LR to the I/O region, an
+error answer to an AMO's write, and the bodies of the two result
+functions of ``enc_lsu_head``, which Verilator does not count although
+``tb_lsu_atomics`` checks their results.
 
 .. list-table::
    :header-rows: 1
@@ -372,18 +500,18 @@ to reach.
      - 4 cycles
    * - ``tb_lsu_dcu``, re-reads of written-back lines
      - 728 to 788 a seed, none ahead of the write response
-   * - synthesis of ``enc_lsu`` alone, slow corner, ports at 0.5 ns
-     - about 45,500 cells and 6,750 flops, 2.5 ns met by the estimate with
-       75 ps to spare. The longest path runs from the translated page
-       through the A2 forwarding select
+   * - ``enc_lsu`` in the synthesis of the core (``make synth``), with the
+       head unit
+     - 53,269 cells, 7,613 of them flops, 7,166 um2 of standard cells (12.5%
+       of the core). The layout estimate of the core misses 2.5 ns by 9 ps,
+       on a path from the FXU's multiplier to its write-back register
 
 Known weaknesses:
 
-* LR, SC, AMOs and I/O accesses finish with access faults.
 * An STA that misses the TLB has its group refetched.
 * The STA search flushes loads that took the bytes from a younger store.
-* Snoops reach the LSU only from the behavioural D-cache, since the real
-  one takes none yet.
+* In the unit testbenches, snoops reach the LSU only from the behavioural
+  D-cache.
 * The ownership request of the SQ head is repeated only after a line event,
   so a lost ownership answer would stall the SQ.
 * Set-mispredicted loads are recycled one at a time, which costs
@@ -395,3 +523,12 @@ Known weaknesses:
   flushes more often than needed.
 * The testbench's ISU does not model consumers of a load, so the
   cancellation that follows a reject is not checked here.
+* LR, SC and AMOs are serializers, so younger work waits for each of them
+  even without aq or rl, and every FENCE drains the SQ, also one whose
+  predecessor set has no W.
+* The fault ``tval`` of an I/O store is its physical address, which equals
+  the virtual one only in Bare mode.
+* An SC or AMO is checked by PMP for write permission only.
+* LR, SC and AMOs run in ``tb_lsu_atomics`` only, not in the random
+  streams, and the D-cache's side of them only in the top-level ``amo``
+  program.
