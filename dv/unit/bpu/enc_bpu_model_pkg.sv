@@ -1,0 +1,501 @@
+// Transaction-level model of the predictor tables, return stack and history.
+package enc_bpu_model_pkg;
+
+  import enc_pkg::*;
+
+  // ==========================================================================
+  // GEOMETRY
+  // ==========================================================================
+  localparam int unsigned BTB_SETS = 1024;
+  localparam int unsigned BTB_WAYS = 4;
+  localparam int unsigned PHT_ENTRIES = 1024;
+  localparam int unsigned CTB_ENTRIES = 256;
+  localparam int unsigned SDT_ROWS = 512;
+  localparam int unsigned UNSEEN_DEPTH = FTQ_DEPTH + 2;  // entries a redirect can flush unseen
+
+  // ==========================================================================
+  // TABLE ENTRIES
+  // ==========================================================================
+  typedef struct packed {
+    logic        valid;
+    logic [21:0] tag;
+    logic [3:0]  slot;
+    br_kind_e    kind;
+    logic        rvc;
+    logic [1:0]  ctr;
+    logic [30:0] target;
+  } model_btb_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] tag;
+    logic [3:0] slot;
+    logic [1:0] ctr;
+  } model_pht_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [7:0]  tag;
+    logic [3:0]  slot;
+    logic [30:0] target;
+  } model_ctb_t;
+
+  // Contents a redirect may have overwritten unseen are marked unknown
+  typedef struct packed {
+    logic                 addr_known;
+    logic                 prev_known;
+    vaddr_t               addr;
+    logic [RAS_PTR_W-1:0] prev;
+  } model_ras_t;
+
+  // One predicted FTQ entry and what the model could know of it
+  typedef struct packed {
+    vaddr_t               start_pc;
+    vaddr_t               end_pc;
+    logic                 taken;
+    vaddr_t               br_pc;
+    br_kind_e             br_kind;
+    logic                 br_rvc;
+    vaddr_t               target;
+    logic                 target_known;
+    logic [15:0]          sdt_taken;
+    logic [GHIST_W-1:0]   ghist;
+    logic                 cond_first;
+    logic [3:0]           cond_first_slot;
+    logic                 btb_hit;
+    logic [BTB_WAY_W-1:0] btb_way;
+    logic [1:0]           btb_ctr;
+    logic                 pht_hit;
+    logic [3:0]           pht_slot;
+    logic [1:0]           pht_ctr;
+    logic                 ctb_hit;
+    logic                 ras_ptrs_known;
+    logic [RAS_PTR_W-1:0] ras_ptr;
+    logic [RAS_PTR_W-1:0] ras_alloc;
+    logic                 ras_top_known;
+    vaddr_t               ras_top;
+  } model_pred_t;
+
+  // ==========================================================================
+  // HELPERS
+  // ==========================================================================
+  function automatic logic [1:0] counter_step(logic [1:0] ctr, logic taken);
+    if (taken) return (ctr == 2'd3) ? ctr : ctr + 2'd1;
+    return (ctr == 2'd0) ? ctr : ctr - 2'd1;
+  endfunction
+
+  function automatic vaddr_t link_address(vaddr_t br_pc, logic rvc);
+    return br_pc + (rvc ? 64'd2 : 64'd4);
+  endfunction
+
+  function automatic logic [GHIST_W-1:0] history_shift(logic [GHIST_W-1:0] hist, logic bit_in);
+    return {hist[GHIST_W-2:0], bit_in};
+  endfunction
+
+  // Repair rule shared by mispredicts, decode redirects and the committed history
+  function automatic logic [GHIST_W-1:0] history_repair(bp_meta_t meta, vaddr_t br_pc,
+                                                        br_kind_e kind, logic taken);
+    logic [GHIST_W-1:0] hist;
+    hist = meta.ghist;
+    if (meta.cond_first && (br_pc[4:1] > meta.cond_first_slot)) hist = history_shift(hist, 1'b0);
+    if (kind == BRK_COND) hist = history_shift(hist, taken);
+    return hist;
+  endfunction
+
+  function automatic logic [9:0] pht_index(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[14:5] ^ hist[9:0];
+  endfunction
+
+  function automatic logic [7:0] pht_tag(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[22:15] ^ hist[15:8];
+  endfunction
+
+  function automatic logic [7:0] ctb_index(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[12:5] ^ hist[7:0];
+  endfunction
+
+  function automatic logic [7:0] ctb_tag(vaddr_t pc, logic [GHIST_W-1:0] hist);
+    return pc[20:13] ^ hist[15:8];
+  endfunction
+
+  // ==========================================================================
+  // MODEL
+  // ==========================================================================
+  class enc_bpu_model;
+
+    // Whether a jump install also writes its SDT bit (the specification names
+    // only conditional branches for certain)
+    bit                   sdt_on_jump_install = 1'b0;
+
+    // Whether a correctly predicted taken train leaves the BTB target as it is
+    bit                   target_on_mispredict_only = 1'b1;
+
+    model_btb_t           btb              [BTB_SETS][BTB_WAYS];
+    model_pht_t           pht              [PHT_ENTRIES];
+    model_ctb_t           ctb              [CTB_ENTRIES];
+    logic       [   15:0] sdt              [SDT_ROWS];
+    model_ras_t           ras              [RAS_DEPTH];
+    logic [RAS_PTR_W-1:0] ras_top_ptr;
+    logic [RAS_PTR_W-1:0] ras_alloc_ptr;
+    logic                 ras_ptrs_known;
+    logic [  GHIST_W-1:0] spec_history;
+    logic [  GHIST_W-1:0] commit_history;
+    vaddr_t               next_pc;
+
+    // Entries the design may have written behind the last checked one,
+    // set by the testbench before each redirect
+    int                   unseen_limit = UNSEEN_DEPTH;
+
+    // Counters for the closing summary
+    int                   installs_lost;
+    int                   surprise_installs;
+
+    function new();
+      reset(64'h0);
+    endfunction
+
+    // RESET
+    function void reset(vaddr_t boot_addr);
+      foreach (btb[s, w]) btb[s][w] = '0;
+      foreach (pht[i]) pht[i] = '0;
+      foreach (ctb[i]) ctb[i] = '0;
+      foreach (sdt[i]) sdt[i] = '0;
+      foreach (ras[i]) ras[i] = '0;
+      ras_top_ptr    = '0;
+      ras_alloc_ptr  = '0;
+      ras_ptrs_known = 1'b0;
+      spec_history   = '0;
+      commit_history = '0;
+      next_pc        = boot_addr;
+      installs_lost  = 0;
+      surprise_installs = 0;
+    endfunction
+
+    // BTB LOOKUP
+    function int btb_find(vaddr_t pc);
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        if (btb[pc[14:5]][w].valid && btb[pc[14:5]][w].tag == pc[36:15] &&
+            btb[pc[14:5]][w].slot == pc[4:1])
+          return w;
+      end
+      return -1;
+    endfunction
+
+    function logic [15:0] sdt_row_masked(vaddr_t pc);
+      logic [15:0] row;
+      row = sdt[pc[13:5]];
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        if (btb[pc[14:5]][w].valid && btb[pc[14:5]][w].tag == pc[36:15])
+          row[btb[pc[14:5]][w].slot] = 1'b0;
+      end
+      return row;
+    endfunction
+
+    function void sdt_write(vaddr_t pc, logic bit_value);
+      sdt[pc[13:5]][pc[4:1]] = bit_value;
+    endfunction
+
+    // PREDICTION
+    // Predicts the entry for a search at next_pc from the current state,
+    // without changing it.
+    function model_pred_t predict();
+      model_pred_t p;
+      vaddr_t      pc;
+      int          first_way;
+      int          second_way;
+      int          pred_way;
+      model_btb_t  entry;
+      model_pht_t  pht_entry;
+      model_ctb_t  ctb_entry;
+      logic        first_taken;
+      logic        pred_taken;
+
+      pc                = next_pc;
+      p                 = '0;
+      p.start_pc        = pc;
+      p.ghist           = spec_history;
+      p.ras_ptrs_known  = ras_ptrs_known;
+      p.ras_ptr         = ras_top_ptr;
+      p.ras_alloc       = ras_alloc_ptr;
+      p.ras_top_known   = ras_ptrs_known && ras[ras_top_ptr].addr_known;
+      p.ras_top         = ras[ras_top_ptr].addr;
+      p.sdt_taken       = sdt_row_masked(pc);
+      p.target_known    = 1'b1;
+
+      // First two branches at or after the search address
+      first_way  = -1;
+      second_way = -1;
+      for (int s = 0; s < 16; s++) begin
+        if (s < pc[4:1]) continue;
+        for (int w = 0; w < BTB_WAYS; w++) begin
+          entry = btb[pc[14:5]][w];
+          if (!entry.valid || entry.tag != pc[36:15] || entry.slot != s) continue;
+          if (first_way < 0) first_way = w;
+          else if (second_way < 0) second_way = w;
+        end
+      end
+
+      // PHT read for the block
+      pht_entry  = pht[pht_index(pc, spec_history)];
+      p.pht_hit  = pht_entry.valid && pht_entry.tag == pht_tag(pc, spec_history);
+      p.pht_slot = pht_entry.slot;
+      p.pht_ctr  = pht_entry.ctr;
+
+      // Direction of both branches
+      pred_way   = -1;
+      pred_taken = 1'b0;
+      if (first_way >= 0) begin
+        first_taken = branch_taken(btb[pc[14:5]][first_way], p);
+        if (first_taken || second_way < 0) begin
+          pred_way   = first_way;
+          pred_taken = first_taken;
+        end else begin
+          p.cond_first      = 1'b1;
+          p.cond_first_slot = btb[pc[14:5]][first_way].slot;
+          pred_way          = second_way;
+          pred_taken        = branch_taken(btb[pc[14:5]][second_way], p);
+        end
+      end
+
+      // Described branch
+      p.br_kind = BRK_NONE;
+      if (pred_way >= 0) begin
+        entry     = btb[pc[14:5]][pred_way];
+        p.br_pc   = {pc[63:5], entry.slot, 1'b0};
+        p.br_kind = entry.kind;
+        p.br_rvc  = entry.rvc;
+        p.btb_hit = 1'b1;
+        p.btb_way = BTB_WAY_W'(pred_way);
+        p.btb_ctr = entry.ctr;
+      end
+
+      // Range and target
+      p.taken = pred_taken;
+      if (pred_taken) begin
+        p.end_pc = link_address(p.br_pc, entry.rvc);
+        if (entry.kind == BRK_RET) begin
+          p.target       = ras[ras_top_ptr].addr;
+          p.target_known = ras_ptrs_known && ras[ras_top_ptr].addr_known;
+        end else begin
+          p.target  = {pc[63:32], entry.target, 1'b0};
+          ctb_entry = ctb[ctb_index(pc, spec_history)];
+          if ((entry.kind == BRK_JALR || entry.kind == BRK_CALL) && ctb_entry.valid &&
+              ctb_entry.tag == ctb_tag(pc, spec_history) && ctb_entry.slot == entry.slot) begin
+            p.target  = {pc[63:32], ctb_entry.target, 1'b0};
+            p.ctb_hit = 1'b1;
+          end
+        end
+      end else begin
+        p.end_pc = {pc[63:5], 5'b0} + 64'd32;
+        p.target = p.end_pc;
+      end
+      return p;
+    endfunction
+
+    function logic branch_taken(model_btb_t entry, model_pred_t p);
+      if (entry.kind != BRK_COND) return 1'b1;
+      if (p.pht_hit && p.pht_slot == entry.slot) return p.pht_ctr[1];
+      return entry.ctr[1];
+    endfunction
+
+    // History and return stack after the entry is written, and the next search
+    function void advance(model_pred_t p);
+      if (p.cond_first) spec_history = history_shift(spec_history, 1'b0);
+      if (p.br_kind == BRK_COND) spec_history = history_shift(spec_history, p.taken);
+      if (p.taken && p.br_kind == BRK_CALL) ras_push(link_address(p.br_pc, p.br_rvc));
+      if (p.taken && p.br_kind == BRK_RET) ras_pop();
+      next_pc = p.target;
+    endfunction
+
+    function void ras_push(vaddr_t addr);
+      ras[ras_alloc_ptr].addr       = addr;
+      ras[ras_alloc_ptr].addr_known = 1'b1;
+      ras[ras_alloc_ptr].prev       = ras_top_ptr;
+      ras[ras_alloc_ptr].prev_known = ras_ptrs_known;
+      ras_top_ptr                   = ras_alloc_ptr;
+      ras_alloc_ptr                 = ras_alloc_ptr + 1'b1;
+    endfunction
+
+    function void ras_pop();
+      if (!ras[ras_top_ptr].prev_known) ras_ptrs_known = 1'b0;
+      ras_top_ptr = ras[ras_top_ptr].prev;
+    endfunction
+
+    // Takes the pointers and the top address from a design entry while the
+    // model cannot know them, after a flush that flushed pushes unseen.
+    function void ras_resync(bp_meta_t meta);
+      if (ras_ptrs_known) return;
+      ras_top_ptr                 = meta.ras_ptr;
+      ras_alloc_ptr               = meta.ras_alloc;
+      ras[ras_top_ptr].addr       = meta.ras_top;
+      ras[ras_top_ptr].addr_known = 1'b1;
+      ras[ras_top_ptr].prev_known = 1'b0;
+      ras_ptrs_known              = 1'b1;
+    endfunction
+
+    // Forgets whatever the entries behind the last checked one may have
+    // written, and says whether any of them moved the stack pointers.
+    function bit forget_unseen();
+      logic [GHIST_W-1:0]   saved_history;
+      logic [RAS_PTR_W-1:0] saved_top;
+      logic [RAS_PTR_W-1:0] saved_alloc;
+      logic                 saved_known;
+      model_ras_t           saved_ras    [RAS_DEPTH];
+      vaddr_t               saved_pc;
+      model_pred_t          p;
+      bit                   written      [RAS_DEPTH];
+      bit                   moved;
+      bit                   lost;
+
+      saved_history = spec_history;
+      saved_top     = ras_top_ptr;
+      saved_alloc   = ras_alloc_ptr;
+      saved_known   = ras_ptrs_known;
+      saved_ras     = ras;
+      saved_pc      = next_pc;
+      foreach (written[i]) written[i] = 1'b0;
+      moved = 1'b0;
+      lost  = 1'b0;
+
+      for (int n = 0; n < unseen_limit && !lost; n++) begin
+        p = predict();
+        if (!p.target_known || !ras_ptrs_known) lost = 1'b1;
+        if (p.taken && p.br_kind == BRK_CALL) begin
+          written[ras_alloc_ptr] = 1'b1;
+          moved = 1'b1;
+        end
+        if (p.taken && p.br_kind == BRK_RET) moved = 1'b1;
+        advance(p);
+      end
+
+      spec_history   = saved_history;
+      ras_top_ptr    = saved_top;
+      ras_alloc_ptr  = saved_alloc;
+      ras_ptrs_known = saved_known;
+      ras            = saved_ras;
+      next_pc        = saved_pc;
+
+      foreach (ras[i]) begin
+        if (written[i] || lost) begin
+          ras[i].addr_known = 1'b0;
+          ras[i].prev_known = 1'b0;
+        end
+      end
+      return moved || lost;
+    endfunction
+
+    // Forgets the whole stack, after a stream the model lost track of
+    function void forget_all();
+      foreach (ras[i]) begin
+        ras[i].addr_known = 1'b0;
+        ras[i].prev_known = 1'b0;
+      end
+      ras_ptrs_known = 1'b0;
+    endfunction
+
+    // REDIRECTS
+    function void repair(vaddr_t restart, bp_meta_t meta, vaddr_t br_pc, br_kind_e kind,
+                         logic taken, logic rvc);
+      void'(forget_unseen());
+      spec_history                = history_repair(meta, br_pc, kind, taken);
+      ras_top_ptr                 = meta.ras_ptr;
+      ras_alloc_ptr               = meta.ras_alloc;
+      ras_ptrs_known              = 1'b1;
+      ras[ras_top_ptr].addr       = meta.ras_top;
+      ras[ras_top_ptr].addr_known = 1'b1;
+      if (kind == BRK_CALL) ras_push(link_address(br_pc, rvc));
+      if (kind == BRK_RET) ras_pop();
+      next_pc = restart;
+    endfunction
+
+    function void flush(vaddr_t restart);
+      if (forget_unseen()) ras_ptrs_known = 1'b0;
+      spec_history = commit_history;
+      next_pc      = restart;
+    endfunction
+
+    // TRAINING
+    // Returns the way an install would take, or -1 when the set is full.
+    function int btb_free_way(vaddr_t pc);
+      for (int w = 0; w < BTB_WAYS; w++) if (!btb[pc[14:5]][w].valid) return w;
+      return -1;
+    endfunction
+
+    function void btb_install(vaddr_t pc, br_kind_e kind, logic rvc, vaddr_t target,
+                              logic [1:0] ctr);
+      int way;
+      way = btb_free_way(pc);
+      if (way < 0) begin
+        installs_lost++;
+        return;
+      end
+      btb[pc[14:5]][way] = '{valid: 1'b1, tag: pc[36:15], slot: pc[4:1], kind: kind, rvc: rvc,
+                             ctr: ctr, target: target[31:1]};
+      if (kind == BRK_COND || sdt_on_jump_install) sdt_write(pc, ctr[1]);
+    endfunction
+
+    function void train(bp_train_t t);
+      int          way;
+      model_btb_t  old_entry;
+      logic [ 9:0] index;
+      logic [ 1:0] ctr;
+      logic        pht_own;
+
+      // BTB and SDT
+      way = btb_find(t.pc);
+      if (way >= 0) begin
+        old_entry = btb[t.pc[14:5]][way];
+        if (t.kind == BRK_COND) begin
+          btb[t.pc[14:5]][way].ctr = counter_step(old_entry.ctr, t.taken);
+          if (btb[t.pc[14:5]][way].ctr[1] != old_entry.ctr[1])
+            sdt_write(t.pc, btb[t.pc[14:5]][way].ctr[1]);
+        end
+        btb[t.pc[14:5]][way].kind = t.kind;
+        btb[t.pc[14:5]][way].rvc  = t.rvc;
+        if (t.taken && (t.mispredict || !target_on_mispredict_only))
+          btb[t.pc[14:5]][way].target = t.target[31:1];
+      end else if (t.taken) begin
+        btb_install(t.pc, t.kind, t.rvc, t.target, (t.kind == BRK_COND) ? 2'd2 : 2'd3);
+      end else if (t.kind == BRK_COND && !t.meta.btb_hit && t.meta.sdt_taken) begin
+        btb_install(t.pc, t.kind, t.rvc, t.target, 2'd1);
+        surprise_installs++;
+      end
+
+      // PHT
+      if (t.kind == BRK_COND) begin
+        index   = pht_index(t.pc, t.meta.ghist);
+        pht_own = t.meta.pht_hit && t.meta.pht_slot == t.pc[4:1];
+        if (pht_own) begin
+          ctr = counter_step(t.meta.pht_ctr, t.taken);
+          if (ctr != t.meta.pht_ctr)
+            pht[index] = '{valid: 1'b1, tag: pht_tag(t.pc, t.meta.ghist), slot: t.pc[4:1], ctr: ctr};
+        end else if (t.mispredict) begin
+          pht[index] = '{valid: 1'b1, tag: pht_tag(t.pc, t.meta.ghist), slot: t.pc[4:1],
+                         ctr: t.taken ? 2'd2 : 2'd1};
+        end
+        commit_history = history_repair(t.meta, t.pc, t.kind, t.taken);
+      end
+
+      // CTB
+      if ((t.kind == BRK_JALR || t.kind == BRK_CALL) && t.taken && t.mispredict && t.meta.btb_hit)
+        ctb[ctb_index(t.pc, t.meta.ghist)] = '{valid: 1'b1, tag: ctb_tag(t.pc, t.meta.ghist),
+                                               slot: t.pc[4:1], target: t.target[31:1]};
+    endfunction
+
+    // Decode install of a JAL or call that the BTB missed
+    function void decode_install(idu_redirect_t r);
+      int way;
+      if (!(r.br_kind == BRK_JAL || r.br_kind == BRK_CALL)) return;
+      way = btb_find(r.br_pc);
+      if (way >= 0) begin
+        btb[r.br_pc[14:5]][way].kind   = r.br_kind;
+        btb[r.br_pc[14:5]][way].rvc    = r.rvc;
+        btb[r.br_pc[14:5]][way].target = r.pc[31:1];
+      end else begin
+        btb_install(r.br_pc, r.br_kind, r.rvc, r.pc, 2'd3);
+      end
+    endfunction
+
+  endclass
+
+endpackage
