@@ -74,6 +74,7 @@ package enc_bpu_model_pkg;
     logic [RAS_PTR_W-1:0] ras_alloc;
     logic                 ras_top_known;
     vaddr_t               ras_top;
+    logic                 queued;
   } model_pred_t;
 
   // ==========================================================================

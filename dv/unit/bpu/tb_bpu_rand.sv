@@ -165,6 +165,13 @@ module tb_bpu_rand;
   int            recent_count;
   vaddr_t        start_pcs       [$];
   int            seen_branches   [$];
+  vaddr_t        hints_seen      [$];   // prefetch hints not yet matched to an entry
+  vaddr_t        hints_owed      [$];   // taken entries whose hint must come next cycle
+  int            owed_cycle      [$];
+  model_pred_t   queued          [$];   // entries predicted before a train, still in the FTQ
+  ftq_entry_t    held_entry;
+  bit            held;
+  int            walk_start;
   logic [GHIST_W-1:0] start_histories [$];
 
   // Closing counts
@@ -185,6 +192,11 @@ module tb_bpu_rand;
   int            n_collisions;
   int            n_latency;
   int            n_ras_resync;
+  int            n_hints;
+  int            n_killed_hints;
+  int            n_resets;
+  int            n_held;
+  int            n_full_trains;
 
   task automatic report_error(string what);
     errors++;
@@ -229,11 +241,15 @@ module tb_bpu_rand;
       n_skipped++;
       return;
     end
-    if (!model.ras_ptrs_known) begin
-      model.ras_resync(e.meta);
-      n_ras_resync++;
+    if (queued.size() > 0) begin
+      p = queued.pop_front();
+    end else begin
+      if (!model.ras_ptrs_known) begin
+        model.ras_resync(e.meta);
+        n_ras_resync++;
+      end
+      p = model.predict();
     end
-    p = model.predict();
 
     diff = "";
     diff = {diff, field("start_pc", e.start_pc, p.start_pc)};
@@ -302,17 +318,76 @@ module tb_bpu_rand;
       seen_meta[{p.start_pc[63:5], p.cond_first_slot, 1'b0}].cond_first = 1'b0;
     end
     if (!p.target_known) p.target = e.target;
+    if (p.queued) begin
+      finish_entry(e, p);
+      return;
+    end
+    if (p.taken && p.target[63:6] != p.br_pc[63:6]) begin
+      if (hints_seen.size() > 0) match_hint(p.target, hints_seen.pop_front());
+      else begin
+        hints_owed.push_back(p.target);
+        owed_cycle.push_back(cycle + 1);
+      end
+    end
     model.advance(p);
+    finish_entry(e, p);
+  endtask
+
+  task automatic finish_entry(ftq_entry_t e, model_pred_t p);
+    if (p.taken && p.target[63:6] != p.br_pc[63:6] && p.queued) begin
+      if (hints_seen.size() > 0) match_hint(p.target, hints_seen.pop_front());
+      else report_error($sformatf("no prefetch hint for the queued entry to %0h", p.target));
+    end
     recent[recent_count % RECENT] = e;
     recent_count++;
     checked_in_stream++;
     expect_idx++;
   endtask
 
+  task automatic match_hint(vaddr_t expected, vaddr_t seen);
+    if (seen != expected)
+      report_error($sformatf("prefetch hint after redirect at %0d expected %0h seen %0h",
+                             redirect_cycle, expected, seen));
+    else n_hints++;
+  endtask
+
+  // Hints of the stream since the last redirect. A hint in the redirect cycle
+  // belongs to an entry written before it, and one a cycle later to the entry
+  // the redirect killed in B2.
+  task automatic observe_hints();
+    if (prefetch.valid && !walking) begin
+      if (cycle == redirect_cycle + 1) n_killed_hints++;
+      else if (cycle > redirect_cycle + 1) begin
+        if (stopped) report_error($sformatf("prefetch hint %0h after a stop", prefetch.addr));
+        else if (!desynced) hints_seen.push_back(prefetch.addr);
+      end
+    end
+    while (hints_owed.size() > 0 && hints_seen.size() > 0) begin
+      match_hint(hints_owed.pop_front(), hints_seen.pop_front());
+      void'(owed_cycle.pop_front());
+    end
+    if (owed_cycle.size() > 0 && owed_cycle[0] <= cycle) begin
+      report_error($sformatf("no prefetch hint for the taken entry to %0h", hints_owed[0]));
+      hints_owed.delete();
+      owed_cycle.delete();
+    end
+  endtask
+
+  // An offer that was not taken stays, unchanged, until a redirect
+  task automatic observe_hold(bit redirect);
+    if (held && !redirect) begin
+      if (!ftq_valid || ftq !== held_entry) report_error("FTQ offer changed before it was taken");
+      else n_held++;
+    end
+    held       = ftq_valid && !ftq_ready && !redirect && !walking;
+    held_entry = ftq;
+  endtask
+
   // Applies the redirect that wins this cycle to the model
   task automatic take_redirect();
     int written;
-    written = cycle - redirect_cycle - 2 - checked_in_stream;
+    written = cycle - redirect_cycle - 2 - checked_in_stream - queued.size();
+    queued.delete();
     if (stopped || written < 0) written = 0;
     model.unseen_limit = (written > UNSEEN_DEPTH) ? UNSEEN_DEPTH : written;
     if (desynced) model.forget_all();
@@ -335,6 +410,9 @@ module tb_bpu_rand;
       if (stopped) n_stops++;
       n_redirects[2]++;
     end
+    hints_seen.delete();
+    hints_owed.delete();
+    owed_cycle.delete();
     redirect_cycle    = cycle;
     desynced          = 1'b0;
     first_seen        = 1'b0;
@@ -349,13 +427,16 @@ module tb_bpu_rand;
 
     if (train.valid) begin
       if (verbose)
-        $display("TRAIN cycle %0d pc %0h %s taken %0d target %0h mispredict %0d btb_hit %0d ghist %0h ctb_hit %0d pht %0d/%0h/%0d",
+        $display("TRAIN cycle %0d pc %0h %s taken %0d target %0h mispredict %0d btb_hit %0d ctr %0d ghist %0h ctb_hit %0d pht %0d/%0h/%0d",
                  cycle, train.pc, train.kind.name(), train.taken, train.target, train.mispredict,
-                 train.meta.btb_hit, train.meta.ghist, train.meta.ctb_hit, train.meta.pht_hit,
+                 train.meta.btb_hit, train.meta.btb_ctr, train.meta.ghist, train.meta.ctb_hit, train.meta.pht_hit,
                  train.meta.pht_slot, train.meta.pht_ctr);
       model.train(train);
       n_trains++;
     end
+
+    observe_hints();
+    observe_hold(redirect);
 
     if (redirect) begin
       if (verbose)
@@ -373,9 +454,10 @@ module tb_bpu_rand;
         walking        = 1'b0;
         redirect_cycle = cycle - 2;
         first_seen     = 1'b1;
-        if (cycle < 1024) report_error($sformatf("entry offered %0d cycles after reset", cycle));
+        if (cycle - walk_start < 1024)
+          report_error($sformatf("entry offered %0d cycles after reset", cycle - walk_start));
       end else begin
-        if (cycle > WALK_LIMIT) begin
+        if (cycle - walk_start > WALK_LIMIT) begin
           report_error("no entry after the reset walk");
           walking = 1'b0;
         end
@@ -579,6 +661,37 @@ module tb_bpu_rand;
     idle(40);
   endtask
 
+  // Fills the FTQ, predicts what it holds from the tables as they are, then
+  // trains while no search can go out. Entries after the queued ones must
+  // come from the trained tables.
+  task automatic train_under_full_ftq();
+    model_pred_t p;
+    int          i;
+    // A restart after a taken branch costs up to three cycles an entry
+    next_ready = 1'b0;
+    idle(3 * FTQ_DEPTH + 8);
+    if (stopped || desynced || walking || !first_seen) return;
+    for (int n = 0; n < FTQ_DEPTH; n++) begin
+      if (!model.ras_ptrs_known) return;
+      p = model.predict();
+      if (!p.target_known) return;
+      p.queued = 1'b1;
+      queued.push_back(p);
+      model.advance(p);
+    end
+    repeat ($urandom_range(12, 4)) begin
+      if (seen_branches.size() > 0 && $urandom_range(9) < 8)
+        i = seen_branches[$urandom_range(seen_branches.size() - 1)];
+      else i = $urandom_range(BRANCHES - 1);
+      if (branches[i].direct) continue;
+      next_train = make_train(i);
+      step();
+      n_full_trains++;
+      idle($urandom_range(8, 4));
+    end
+    idle(40);
+  endtask
+
   function automatic vaddr_t check_start();
     int i;
     if (start_pcs.size() > 0 && $urandom_range(1) == 0) return start_pcs[$urandom_range(start_pcs.size() - 1)];
@@ -597,6 +710,8 @@ module tb_bpu_rand;
     int     ready_mode;
     int     run;
     int     pick;
+    int     follow_up;
+    int     full_train_at;
     vaddr_t start;
     logic [GHIST_W-1:0] history;
 
@@ -631,6 +746,8 @@ module tb_bpu_rand;
     end
     ready_mode = $urandom_range(2);
     run        = 0;
+    follow_up  = 0;
+    full_train_at = ($urandom_range(2) == 0) ? $urandom_range(60, 10) : -1;
     length     = $urandom_range(400, 120);
     for (int c = 0; c < length; c++) begin
       case (ready_mode)
@@ -645,18 +762,52 @@ module tb_bpu_rand;
         end
       endcase
 
-      if (c > 0 && $urandom_range(99) < 3) begin
+      if (c == full_train_at) begin
+        train_under_full_ftq();
+        ready_mode = 0;
+      end else if (c > 0 && $urandom_range(99) < 3) begin
         pick = $urandom_range(9);
         if (pick < 2) queue_gct(check_start());
         else if (pick < 6) queue_fxu();
         else queue_idu($urandom_range(5) == 0);
         if ($urandom_range(5) == 0) queue_fxu();
         if ($urandom_range(5) == 0) queue_idu(1'b0);
+        follow_up = ($urandom_range(9) < 3) ? $urandom_range(3, 1) : 0;
+      end else if (follow_up > 0 && --follow_up == 0) begin
+        queue_fxu();
       end else if (stopped && $urandom_range(9) == 0) begin
         queue_fxu();
       end
       step();
     end
+  endtask
+
+  // Drops reset in the middle of a stream and starts over from the boot address
+  task automatic reset_in_traffic();
+    next_ready = 1'b1;
+    idle($urandom_range(80, 10));
+    @(negedge clk);
+    rst_n        = 1'b0;
+    gct_flush    = '0;
+    fxu_redirect = '0;
+    idu_redirect = '0;
+    train        = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    model.reset(BOOT_ADDR);
+    walking           = 1'b1;
+    walk_start        = cycle;
+    stopped           = 1'b0;
+    desynced          = 1'b0;
+    held              = 1'b0;
+    checked_in_stream = 0;
+    expect_idx        = '0;
+    hints_seen.delete();
+    hints_owed.delete();
+    owed_cycle.delete();
+    n_resets++;
+    while (walking) step();
+    idle(40);
   endtask
 
   // ==========================================================================
@@ -692,11 +843,15 @@ module tb_bpu_rand;
     for (phase = 1; phase <= PHASES; phase++) begin
       training_phase();
       check_phase();
+      if (phase == PHASES / 2) reset_in_traffic();
     end
 
     $display("entries %0d checked (taken %0d, second branch %0d, PHT used %0d, CTB hits %0d, SDT bits %0d, calls %0d), returns %0d checked and %0d unknown, %0d skipped after a mismatch",
              n_entries, n_taken, n_cond_first, n_pht_used, n_ctb_hits, n_sdt_bits, n_calls,
              n_returns_checked, n_returns_unknown, n_skipped);
+    $display("prefetch hints matched %0d, hints of killed entries %0d, offers held %0d, resets %0d",
+             n_hints, n_killed_hints, n_held, n_resets);
+    $display("trains under a full FTQ %0d", n_full_trains);
     $display("trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops %0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise installs %0d, installs without a free way %0d",
              n_trains, n_installs, n_redirects[0], n_redirects[1], n_redirects[2], n_stops,
              n_collisions, n_latency, n_ras_resync, model.surprise_installs, model.installs_lost);
