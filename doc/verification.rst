@@ -509,3 +509,89 @@ Known issues
 * The IPC average of 1.047 misses the 1.1 target (``make dv-measure``).
 * Snoops are not run by default, and the monitor does not count
   mispredicted branches in the last slot of a group.
+
+Branch predictor model
+----------------------
+
+``tb_bpu_rand`` checks ``enc_bpu`` against a transaction-level model of the
+predictor, ``enc_bpu_model_pkg``, written from the BPU note alone. The model
+holds the BTB with its counters, the PHT, the CTB, the SDT, the linked return
+stack with its two pointers, and the speculative and committed histories. It
+predicts the FTQ entry for a search address from its tables, applies the
+history and stack update of that entry, repairs both at a redirect and trains
+the tables with the rules for trains and decode installs.
+
+The test builds a table of 360 branches in a 32 KiB region, up to three to a
+block and at most four to a BTB set. They are conditional branches with fixed
+taken rates, JALs and direct calls installed at decode, indirect calls and
+jumps with three targets each, and returns. Most targets land on or just
+before another branch, so predicted paths chain. Each of the 300 rounds has
+two phases:
+
+* Training. A decode redirect with ``stop`` idles the BPU, then 20 to 60
+  trains and decode installs arrive, some trains repeated the next cycle.
+  Trains carry the block metadata under which the branch was last predicted,
+  or a history from a small pool, with the PHT entry, BTB counter and SDT bit
+  the model holds. A quarter of the PHT counters and SDT bits are made stale,
+  as a train read at prediction can be.
+* Checking. A mispredict, a decode redirect or a GCT flush starts a stream
+  at a branch, a target, a start reused from an earlier round with its
+  history, or the same address above bit 36. The IFU side is always ready,
+  70 % ready, or stalled in runs of up to 40 cycles. About 3 % of the cycles
+  bring a new redirect, sometimes two or three in one cycle, sometimes a
+  second one 1 to 3 cycles later so that it kills B1 or B2, and sometimes a
+  decode redirect with ``stop``. In a third of the rounds the FTQ is filled,
+  the model predicts the 16 queued entries, and trains arrive while no search
+  can go out. The entries behind the queued ones must come from the trained
+  tables.
+
+Every entry the IFU side takes is compared with the model in full: range,
+taken, branch pc and kind, target, ``sdt_taken``, ``ftq_idx`` and every
+metadata field. The first mismatch of a stream is reported and the rest of
+the stream is skipped until the next redirect. The test also checks that a
+redirect is answered two cycles later and not one, that nothing comes after a
+stop or during the reset walk, that an offer not taken stays unchanged, and
+that the prefetch hints since a redirect are, in order, the targets of the
+taken entries that leave their branch's 64-byte line. A reset in mid-traffic
+restarts the model halfway through.
+
+The stack contents are only known along the path the model saw. A redirect
+can flush entries the IFU side never took, whose calls overwrote stack
+entries, so the model marks as unknown every entry those unseen searches can
+have pushed. It bounds their number by the cycles since the last redirect.
+A return from an unknown entry is not checked and its target is taken from
+the design. After a GCT flush that may have moved the pointers, the model
+takes ``ras_ptr``, ``ras_alloc`` and ``ras_top`` from the next entry.
+
+Choices of the model
+~~~~~~~~~~~~~~~~~~~~
+
+The note leaves these points open. The model makes the following choices,
+and the design agrees with each of them in every seed run so far:
+
+* A taken train that hits the BTB writes its target into the way only when
+  it mispredicted. A correctly predicted train, including one whose target
+  came from the CTB, leaves the BTB target as it is.
+* Only the install of a conditional branch writes its SDT bit. A jump
+  install leaves the SDT alone.
+* An install takes the lowest invalid way.
+* ``cond_first`` is set only when a second branch exists. A lone not-taken
+  conditional branch is the described branch with ``cond_first`` clear.
+* ``pht_slot`` and ``pht_ctr`` are compared only when ``pht_hit`` is set,
+  and ``br_pc`` only when ``br_kind`` is not ``BRK_NONE``.
+* A decode redirect with ``stop`` still repairs the history and the stack.
+* A decode redirect of a conditional branch installs nothing.
+* The history resets to zero. The return-stack reset values are not checked.
+
+Results
+~~~~~~~
+
+``make build/results/tb_bpu_rand.res`` (seed 1) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Value
+   * - Entries compared
+     - 46,649, of them 13,269 taken
