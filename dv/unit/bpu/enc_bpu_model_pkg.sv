@@ -48,6 +48,26 @@ package enc_bpu_model_pkg;
     logic [RAS_PTR_W-1:0] prev;
   } model_ras_t;
 
+  // A train's change to one BTB set, PHT entry or CTB entry, which the design
+  // may not have applied yet when a live search reads it
+  typedef enum int {
+    TABLE_BTB,
+    TABLE_PHT,
+    TABLE_CTB
+  } model_table_e;
+  localparam int unsigned TABLES = 3;
+
+  typedef struct {
+    int         index;
+    model_btb_t old_set [BTB_WAYS];
+    model_btb_t new_set [BTB_WAYS];
+    model_pht_t old_pht;
+    model_pht_t new_pht;
+    model_ctb_t old_ctb;
+    model_ctb_t new_ctb;
+    int         cycle;
+  } model_delta_t;
+
   // One predicted FTQ entry and what the model could know of it
   typedef struct packed {
     vaddr_t               start_pc;
@@ -147,6 +167,11 @@ package enc_bpu_model_pkg;
     // set by the testbench before each redirect
     int                   unseen_limit = UNSEEN_DEPTH;
 
+    // Changes of live trains, oldest first, per table
+    bit                   record_deltas = 1'b0;
+    int                   now;
+    model_delta_t         pending      [TABLES][$];
+
     // Counters for the closing summary
     int                   installs_lost;
     int                   surprise_installs;
@@ -168,6 +193,7 @@ package enc_bpu_model_pkg;
       spec_history   = '0;
       commit_history = '0;
       next_pc        = boot_addr;
+      foreach (pending[t]) pending[t].delete();
       installs_lost  = 0;
       surprise_installs = 0;
     endfunction
@@ -299,6 +325,49 @@ package enc_bpu_model_pkg;
       return entry.ctr[1];
     endfunction
 
+    // PENDING CHANGES
+    function bit any_pending();
+      return (pending[TABLE_BTB].size() + pending[TABLE_PHT].size() + pending[TABLE_CTB].size()) > 0;
+    endfunction
+
+    // Undoes (or redoes) every pending change from position first on
+    function void set_pending(model_table_e table_id, int first, bit apply);
+      if (apply) begin
+        for (int i = first; i < pending[table_id].size(); i++) write_delta(table_id, pending[table_id][i], 1'b1);
+      end else begin
+        for (int i = pending[table_id].size() - 1; i >= first; i--)
+          write_delta(table_id, pending[table_id][i], 1'b0);
+      end
+    endfunction
+
+    function void write_delta(model_table_e table_id, model_delta_t delta, bit apply);
+      case (table_id)
+        TABLE_BTB: btb[delta.index] = apply ? delta.new_set : delta.old_set;
+        TABLE_PHT: pht[delta.index] = apply ? delta.new_pht : delta.old_pht;
+        default:   ctb[delta.index] = apply ? delta.new_ctb : delta.old_ctb;
+      endcase
+    endfunction
+
+    // Prediction with only the first applied[t] pending changes of each table
+    function model_pred_t predict_with(int applied[TABLES]);
+      model_pred_t p;
+      for (int t = 0; t < TABLES; t++) set_pending(model_table_e'(t), applied[t], 1'b0);
+      p = predict();
+      for (int t = 0; t < TABLES; t++) set_pending(model_table_e'(t), applied[t], 1'b1);
+      return p;
+    endfunction
+
+    // The design has applied at least the first count changes of a table
+    function void retire(model_table_e table_id, int count);
+      repeat (count) void'(pending[table_id].pop_front());
+    endfunction
+
+    // Changes of trains up to a cycle have landed before any later search
+    function void retire_older_than(int last_cycle);
+      for (int t = 0; t < TABLES; t++)
+        while (pending[t].size() > 0 && pending[t][0].cycle <= last_cycle) void'(pending[t].pop_front());
+    endfunction
+
     // History and return stack after the entry is written, and the next search
     function void advance(model_pred_t p);
       if (p.cond_first) spec_history = history_shift(spec_history, 1'b0);
@@ -356,7 +425,8 @@ package enc_bpu_model_pkg;
       saved_pc      = next_pc;
       foreach (written[i]) written[i] = 1'b0;
       moved = 1'b0;
-      lost  = 1'b0;
+      lost  = (pending[TABLE_BTB].size() + pending[TABLE_PHT].size() + pending[TABLE_CTB].size()) > 0
+              && unseen_limit > 0;
 
       for (int n = 0; n < unseen_limit && !lost; n++) begin
         p = predict();
@@ -436,11 +506,19 @@ package enc_bpu_model_pkg;
     endfunction
 
     function void train(bp_train_t t);
-      int          way;
-      model_btb_t  old_entry;
-      logic [ 9:0] index;
-      logic [ 1:0] ctr;
-      logic        pht_own;
+      int           way;
+      model_btb_t   old_entry;
+      logic [ 9:0]  index;
+      logic [ 1:0]  ctr;
+      logic         pht_own;
+      model_delta_t delta;
+
+      if (record_deltas) begin
+        delta.cycle   = now;
+        delta.old_set = btb[t.pc[14:5]];
+        delta.old_pht = pht[pht_index(t.pc, t.meta.ghist)];
+        delta.old_ctb = ctb[ctb_index(t.pc, t.meta.ghist)];
+      end
 
       // BTB and SDT
       way = btb_find(t.pc);
@@ -481,6 +559,35 @@ package enc_bpu_model_pkg;
       if ((t.kind == BRK_JALR || t.kind == BRK_CALL) && t.taken && t.mispredict && t.meta.btb_hit)
         ctb[ctb_index(t.pc, t.meta.ghist)] = '{valid: 1'b1, tag: ctb_tag(t.pc, t.meta.ghist),
                                                slot: t.pc[4:1], target: t.target[31:1]};
+
+      if (record_deltas) begin
+        delta.new_set = btb[t.pc[14:5]];
+        delta.new_pht = pht[pht_index(t.pc, t.meta.ghist)];
+        delta.new_ctb = ctb[ctb_index(t.pc, t.meta.ghist)];
+        if (delta.new_set != delta.old_set) begin
+          delta.index = int'(t.pc[14:5]);
+          pending[TABLE_BTB].push_back(delta);
+        end
+        if (delta.new_pht != delta.old_pht) begin
+          delta.index = int'(pht_index(t.pc, t.meta.ghist));
+          pending[TABLE_PHT].push_back(delta);
+        end
+        if (delta.new_ctb != delta.old_ctb) begin
+          delta.index = int'(ctb_index(t.pc, t.meta.ghist));
+          pending[TABLE_CTB].push_back(delta);
+        end
+      end
+    endfunction
+
+    // Whether a train would write the SDT
+    function bit train_writes_sdt(bp_train_t t);
+      int way;
+      way = btb_find(t.pc);
+      if (way >= 0)
+        return t.kind == BRK_COND &&
+               counter_step(btb[t.pc[14:5]][way].ctr, t.taken)[1] != btb[t.pc[14:5]][way].ctr[1];
+      if (t.taken) return t.kind == BRK_COND || sdt_on_jump_install;
+      return t.kind == BRK_COND && !t.meta.btb_hit && t.meta.sdt_taken;
     endfunction
 
     // Decode install of a JAL or call that the BTB missed

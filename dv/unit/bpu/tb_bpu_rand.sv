@@ -12,11 +12,14 @@ module tb_bpu_rand;
   localparam vaddr_t REGION = 64'h0000_0013_8000_0000;
   localparam int unsigned REGION_BYTES = 1 << 15;
   localparam vaddr_t BOOT_ADDR = REGION + 64'h100;
+  localparam vaddr_t ALIAS = 64'h1 << 37;  // above the BTB tag, so the region's branches hit there too
   localparam int unsigned WALK_LIMIT = 1100;
   localparam int unsigned WATCHDOG = 300000;
   localparam int unsigned HISTORIES = 4;
   localparam int unsigned RECENT = 8;
   localparam int unsigned PRINT_LIMIT = 40;
+  localparam int unsigned SETTLE = 16;           // cycles for a train to reach every table
+  localparam int unsigned SEARCH_LAG = FTQ_DEPTH + 2;  // entries taken before a search can go out
 
   // ==========================================================================
   // DUT
@@ -168,7 +171,8 @@ module tb_bpu_rand;
   vaddr_t        hints_seen      [$];   // prefetch hints not yet matched to an entry
   vaddr_t        hints_owed      [$];   // taken entries whose hint must come next cycle
   int            owed_cycle      [$];
-  model_pred_t   queued          [$];   // entries predicted before a train, still in the FTQ
+  model_pred_t   queued          [$];
+  int            taken_cycles    [$];   // when the last entries of the stream were taken   // entries predicted before a train, still in the FTQ
   ftq_entry_t    held_entry;
   bit            held;
   int            walk_start;
@@ -197,6 +201,11 @@ module tb_bpu_rand;
   int            n_resets;
   int            n_held;
   int            n_full_trains;
+  int            n_alias;
+  int            n_live_trains;
+  int            n_live_checked;
+  int            n_flush_after_train;
+  int            n_live_before;
 
   task automatic report_error(string what);
     errors++;
@@ -233,24 +242,8 @@ module tb_bpu_rand;
     return $sformatf(" %s expected %0h seen %0h;", name, expected, seen);
   endfunction
 
-  task automatic check_entry(ftq_entry_t e);
-    model_pred_t p;
-    string       diff;
-
-    if (desynced) begin
-      n_skipped++;
-      return;
-    end
-    if (queued.size() > 0) begin
-      p = queued.pop_front();
-    end else begin
-      if (!model.ras_ptrs_known) begin
-        model.ras_resync(e.meta);
-        n_ras_resync++;
-      end
-      p = model.predict();
-    end
-
+  function automatic string entry_diff(ftq_entry_t e, model_pred_t p);
+    string diff;
     diff = "";
     diff = {diff, field("start_pc", e.start_pc, p.start_pc)};
     diff = {diff, field("ftq_idx", 64'(e.ftq_idx), 64'(expect_idx))};
@@ -282,6 +275,59 @@ module tb_bpu_rand;
     if (p.ras_top_known) diff = {diff, field("meta.ras_top", e.meta.ras_top, p.ras_top)};
     diff = {diff, field("meta.sdt_taken", 64'(e.meta.sdt_taken), 64'(0))};
 
+    return diff;
+  endfunction
+
+  // Tries every prefix of the pending changes of each table and keeps what
+  // the matching ones prove applied
+  function automatic model_pred_t predict_pending(ftq_entry_t e);
+    int          applied [TABLES];
+    int          floor   [TABLES];
+    model_pred_t p;
+    model_pred_t match_pred;
+    bit          matched;
+    matched = 1'b0;
+    foreach (floor[t]) floor[t] = model.pending[t].size();
+    for (int b = 0; b <= model.pending[TABLE_BTB].size(); b++)
+      for (int h = 0; h <= model.pending[TABLE_PHT].size(); h++)
+        for (int c = 0; c <= model.pending[TABLE_CTB].size(); c++) begin
+          applied = '{b, h, c};
+          p = model.predict_with(applied);
+          if (entry_diff(e, p) == "") begin
+            if (!matched) match_pred = p;
+            matched = 1'b1;
+            foreach (floor[t]) if (applied[t] < floor[t]) floor[t] = applied[t];
+          end
+        end
+    if (!matched) return model.predict();
+    if (entry_diff(e, model.predict()) != "") n_live_before++;
+    foreach (floor[t]) model.retire(model_table_e'(t), floor[t]);
+    n_live_checked++;
+    return match_pred;
+  endfunction
+
+  task automatic check_entry(ftq_entry_t e);
+    model_pred_t p;
+    string       diff;
+
+    if (desynced) begin
+      n_skipped++;
+      return;
+    end
+    if (queued.size() > 0) begin
+      p = queued.pop_front();
+    end else begin
+      if (!model.ras_ptrs_known) begin
+        model.ras_resync(e.meta);
+        n_ras_resync++;
+      end
+      if (taken_cycles.size() >= SEARCH_LAG) model.retire_older_than(taken_cycles[0] - SETTLE);
+      if (model.any_pending()) p = predict_pending(e);
+      else p = model.predict();
+    end
+
+    diff = entry_diff(e, p);
+
     if (diff != "") begin
       report_error($sformatf("entry %0d after redirect at %0d, start %0h, %s at %0h%s, ras top %0d alloc %0d:%s",
                              checked_in_stream, redirect_cycle, p.start_pc, p.br_kind.name(), p.br_pc,
@@ -292,6 +338,7 @@ module tb_bpu_rand;
 
     // Counts
     n_entries++;
+    if (p.start_pc[63:32] != REGION[63:32]) n_alias++;
     if (p.taken) n_taken++;
     if (p.cond_first) n_cond_first++;
     if (p.pht_hit && p.br_kind == BRK_COND && p.pht_slot == p.br_pc[4:1]) n_pht_used++;
@@ -338,6 +385,8 @@ module tb_bpu_rand;
       if (hints_seen.size() > 0) match_hint(p.target, hints_seen.pop_front());
       else report_error($sformatf("no prefetch hint for the queued entry to %0h", p.target));
     end
+    taken_cycles.push_back(cycle);
+    if (taken_cycles.size() > SEARCH_LAG) void'(taken_cycles.pop_front());
     recent[recent_count % RECENT] = e;
     recent_count++;
     checked_in_stream++;
@@ -388,6 +437,7 @@ module tb_bpu_rand;
     int written;
     written = cycle - redirect_cycle - 2 - checked_in_stream - queued.size();
     queued.delete();
+    taken_cycles.delete();
     if (stopped || written < 0) written = 0;
     model.unseen_limit = (written > UNSEEN_DEPTH) ? UNSEEN_DEPTH : written;
     if (desynced) model.forget_all();
@@ -410,6 +460,7 @@ module tb_bpu_rand;
       if (stopped) n_stops++;
       n_redirects[2]++;
     end
+    model.retire_older_than(cycle - SETTLE);
     hints_seen.delete();
     hints_owed.delete();
     owed_cycle.delete();
@@ -423,6 +474,7 @@ module tb_bpu_rand;
   task automatic observe();
     bit redirect;
     cycle++;
+    model.now = cycle;
     redirect = gct_flush.valid || fxu_redirect.valid || idu_redirect.valid;
 
     if (train.valid) begin
@@ -693,6 +745,11 @@ module tb_bpu_rand;
   endtask
 
   function automatic vaddr_t check_start();
+    if ($urandom_range(9) == 0) return ALIAS ^ branch_start();
+    return branch_start();
+  endfunction
+
+  function automatic vaddr_t branch_start();
     int i;
     if (start_pcs.size() > 0 && $urandom_range(1) == 0) return start_pcs[$urandom_range(start_pcs.size() - 1)];
     i = $urandom_range(BRANCHES - 1);
@@ -712,6 +769,9 @@ module tb_bpu_rand;
     int     pick;
     int     follow_up;
     int     full_train_at;
+    bit     live;
+    int     next_live;
+    bit     flush_next;
     vaddr_t start;
     logic [GHIST_W-1:0] history;
 
@@ -748,6 +808,10 @@ module tb_bpu_rand;
     run        = 0;
     follow_up  = 0;
     full_train_at = ($urandom_range(2) == 0) ? $urandom_range(60, 10) : -1;
+    live          = (full_train_at < 0) && ($urandom_range(1) == 0);
+    next_live     = $urandom_range(30, 5);
+    flush_next    = 1'b0;
+    model.record_deltas = live;
     length     = $urandom_range(400, 120);
     for (int c = 0; c < length; c++) begin
       case (ready_mode)
@@ -762,12 +826,22 @@ module tb_bpu_rand;
         end
       endcase
 
-      if (c == full_train_at) begin
+      if (flush_next) begin
+        queue_gct(check_start());
+        flush_next = 1'b0;
+        n_flush_after_train++;
+      end else if (live && c < length - SETTLE && c >= next_live) begin
+        queue_live_train();
+        flush_next = next_train.valid && next_train.kind == BRK_COND && ($urandom_range(3) == 0);
+        next_live  = c + $urandom_range(50, 20);
+      end
+      if (c == full_train_at && !next_gct.valid) begin
         train_under_full_ftq();
         ready_mode = 0;
-      end else if (c > 0 && $urandom_range(99) < 3) begin
+      end else if (c > 0 && !next_gct.valid && $urandom_range(99) < 3) begin
+        // The note does not order a train and a GCT flush of one cycle
         pick = $urandom_range(9);
-        if (pick < 2) queue_gct(check_start());
+        if (pick < 2 && !next_train.valid) queue_gct(check_start());
         else if (pick < 6) queue_fxu();
         else queue_idu($urandom_range(5) == 0);
         if ($urandom_range(5) == 0) queue_fxu();
@@ -780,6 +854,21 @@ module tb_bpu_rand;
       end
       step();
     end
+    model.record_deltas = 1'b0;
+  endtask
+
+  // A train while the BPU predicts, left out when it would write the SDT,
+  // whose update may wait or be dropped while searches run
+  task automatic queue_live_train();
+    int        i;
+    bp_train_t t;
+    if (seen_branches.size() == 0) return;
+    i = seen_branches[$urandom_range(seen_branches.size() - 1)];
+    if (branches[i].direct) return;
+    t = make_train(i);
+    if (model.train_writes_sdt(t)) return;
+    next_train = t;
+    n_live_trains++;
   endtask
 
   // Drops reset in the middle of a stream and starts over from the boot address
@@ -851,7 +940,8 @@ module tb_bpu_rand;
              n_returns_checked, n_returns_unknown, n_skipped);
     $display("prefetch hints matched %0d, hints of killed entries %0d, offers held %0d, resets %0d",
              n_hints, n_killed_hints, n_held, n_resets);
-    $display("trains under a full FTQ %0d", n_full_trains);
+    $display("trains under a full FTQ %0d, entries in the alias region %0d, live trains %0d, entries checked against pending changes %0d (%0d from a table before a train), flushes a cycle after a train %0d",
+             n_full_trains, n_alias, n_live_trains, n_live_checked, n_live_before, n_flush_after_train);
     $display("trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops %0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise installs %0d, installs without a free way %0d",
              n_trains, n_installs, n_redirects[0], n_redirects[1], n_redirects[2], n_stops,
              n_collisions, n_latency, n_ras_resync, model.surprise_installs, model.installs_lost);
