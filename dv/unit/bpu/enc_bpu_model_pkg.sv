@@ -12,6 +12,7 @@ package enc_bpu_model_pkg;
   localparam int unsigned CTB_ENTRIES = 256;
   localparam int unsigned SDT_ROWS = 512;
   localparam int unsigned UNSEEN_DEPTH = FTQ_DEPTH + 2;  // entries a redirect can flush unseen
+  localparam int unsigned MAX_CANDIDATES = 256;
 
   // ==========================================================================
   // TABLE ENTRIES
@@ -25,6 +26,8 @@ package enc_bpu_model_pkg;
     logic [1:0]  ctr;
     logic [30:0] target;
   } model_btb_t;
+
+  typedef model_btb_t [BTB_WAYS-1:0] model_set_t;
 
   typedef struct packed {
     logic       valid;
@@ -79,6 +82,7 @@ package enc_bpu_model_pkg;
     vaddr_t               target;
     logic                 target_known;
     logic [15:0]          sdt_taken;
+    logic [15:0]          sdt_known;    // bits the model can tell
     logic [GHIST_W-1:0]   ghist;
     logic                 cond_first;
     logic [3:0]           cond_first_slot;
@@ -155,6 +159,11 @@ package enc_bpu_model_pkg;
     model_pht_t           pht              [PHT_ENTRIES];
     model_ctb_t           ctb              [CTB_ENTRIES];
     logic       [   15:0] sdt              [SDT_ROWS];
+    logic       [   15:0] sdt_unknown      [SDT_ROWS];
+
+    // A set whose victim the model cannot know holds every content it can
+    // have, the first of them also in btb
+    model_set_t           candidates       [int][$];
     model_ras_t           ras              [RAS_DEPTH];
     logic [RAS_PTR_W-1:0] ras_top_ptr;
     logic [RAS_PTR_W-1:0] ras_alloc_ptr;
@@ -173,8 +182,9 @@ package enc_bpu_model_pkg;
     model_delta_t         pending      [TABLES][$];
 
     // Counters for the closing summary
-    int                   installs_lost;
     int                   surprise_installs;
+    int                   replacements;
+    int                   candidates_dropped;
 
     function new();
       reset(64'h0);
@@ -186,6 +196,8 @@ package enc_bpu_model_pkg;
       foreach (pht[i]) pht[i] = '0;
       foreach (ctb[i]) ctb[i] = '0;
       foreach (sdt[i]) sdt[i] = '0;
+      foreach (sdt_unknown[i]) sdt_unknown[i] = '0;
+      candidates.delete();
       foreach (ras[i]) ras[i] = '0;
       ras_top_ptr    = '0;
       ras_alloc_ptr  = '0;
@@ -194,8 +206,9 @@ package enc_bpu_model_pkg;
       commit_history = '0;
       next_pc        = boot_addr;
       foreach (pending[t]) pending[t].delete();
-      installs_lost  = 0;
       surprise_installs = 0;
+      replacements = 0;
+      candidates_dropped = 0;
     endfunction
 
     // BTB LOOKUP
@@ -218,8 +231,19 @@ package enc_bpu_model_pkg;
       return row;
     endfunction
 
+    function logic [15:0] sdt_known_mask(vaddr_t pc);
+      logic [15:0] known;
+      known = ~sdt_unknown[pc[13:5]];
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        if (btb[pc[14:5]][w].valid && btb[pc[14:5]][w].tag == pc[36:15])
+          known[btb[pc[14:5]][w].slot] = 1'b1;
+      end
+      return known;
+    endfunction
+
     function void sdt_write(vaddr_t pc, logic bit_value);
-      sdt[pc[13:5]][pc[4:1]] = bit_value;
+      sdt[pc[13:5]][pc[4:1]]         = bit_value;
+      sdt_unknown[pc[13:5]][pc[4:1]] = 1'b0;
     endfunction
 
     // PREDICTION
@@ -247,6 +271,7 @@ package enc_bpu_model_pkg;
       p.ras_top_known   = ras_ptrs_known && ras[ras_top_ptr].addr_known;
       p.ras_top         = ras[ras_top_ptr].addr;
       p.sdt_taken       = sdt_row_masked(pc);
+      p.sdt_known       = sdt_known_mask(pc);
       p.target_known    = 1'b1;
 
       // First two branches at or after the search address
@@ -429,6 +454,7 @@ package enc_bpu_model_pkg;
               && unseen_limit > 0;
 
       for (int n = 0; n < unseen_limit && !lost; n++) begin
+        if (candidates.exists(int'(next_pc[14:5]))) lost = 1'b1;
         p = predict();
         if (!p.target_known || !ras_ptrs_known) lost = 1'b1;
         if (p.taken && p.br_kind == BRK_CALL) begin
@@ -485,29 +511,141 @@ package enc_bpu_model_pkg;
       next_pc      = restart;
     endfunction
 
-    // TRAINING
-    // Returns the way an install would take, or -1 when the set is full.
+    // BTB SETS
+    function model_set_t get_set(int set);
+      model_set_t value;
+      for (int w = 0; w < BTB_WAYS; w++) value[w] = btb[set][w];
+      return value;
+    endfunction
+
+    function void put_set(int set, model_set_t value);
+      for (int w = 0; w < BTB_WAYS; w++) btb[set][w] = value[w];
+    endfunction
+
+    function int candidate_count(vaddr_t pc);
+      return candidates.exists(int'(pc[14:5])) ? candidates[int'(pc[14:5])].size() : 1;
+    endfunction
+
+    function void select_candidate(vaddr_t pc, int k);
+      if (candidates.exists(int'(pc[14:5]))) put_set(int'(pc[14:5]), candidates[int'(pc[14:5])][k]);
+    endfunction
+
+    // Keeps the contents that the design's entry agreed with
+    function void keep_candidates(vaddr_t pc, bit keep[$]);
+      model_set_t kept[$];
+      int         set;
+      set = int'(pc[14:5]);
+      if (!candidates.exists(set)) return;
+      foreach (keep[k]) if (keep[k]) kept.push_back(candidates[set][k]);
+      if (kept.size() == 0) return;
+      put_set(set, kept[0]);
+      if (kept.size() == 1) candidates.delete(set);
+      else candidates[set] = kept;
+    endfunction
+
     function int btb_free_way(vaddr_t pc);
       for (int w = 0; w < BTB_WAYS; w++) if (!btb[pc[14:5]][w].valid) return w;
       return -1;
     endfunction
 
-    function void btb_install(vaddr_t pc, br_kind_e kind, logic rvc, vaddr_t target,
-                              logic [1:0] ctr);
-      int way;
-      way = btb_free_way(pc);
-      if (way < 0) begin
-        installs_lost++;
+    // One update of one content of a set. An install into a full set can
+    // take any way, because the note does not say how far the round-robin
+    // pointer has moved.
+    function void update_set(model_set_t set, vaddr_t pc, br_kind_e kind, logic rvc, logic taken,
+                             vaddr_t target, bit write_target, bit may_install,
+                             logic [1:0] install_ctr, ref model_set_t results[$],
+                             ref int sdt_value);
+      int         way;
+      int         free;
+      model_btb_t entry;
+      model_set_t victim;
+      way  = -1;
+      free = -1;
+      for (int w = BTB_WAYS - 1; w >= 0; w--) begin
+        if (set[w].valid && set[w].tag == pc[36:15] && set[w].slot == pc[4:1]) way = w;
+        if (!set[w].valid) free = w;
+      end
+      sdt_value = -1;
+
+      if (way >= 0) begin
+        entry = set[way];
+        if (kind == BRK_COND) begin
+          set[way].ctr = counter_step(entry.ctr, taken);
+          if (set[way].ctr[1] != entry.ctr[1]) sdt_value = int'(set[way].ctr[1]);
+        end
+        set[way].kind = kind;
+        set[way].rvc  = rvc;
+        if (write_target) set[way].target = target[31:1];
+        results.push_back(set);
         return;
       end
-      btb[pc[14:5]][way] = '{valid: 1'b1, tag: pc[36:15], slot: pc[4:1], kind: kind, rvc: rvc,
-                             ctr: ctr, target: target[31:1]};
-      if (kind == BRK_COND || sdt_on_jump_install) sdt_write(pc, ctr[1]);
+
+      if (!may_install) begin
+        results.push_back(set);
+        return;
+      end
+      entry = '{valid: 1'b1, tag: pc[36:15], slot: pc[4:1], kind: kind, rvc: rvc, ctr: install_ctr,
+                target: target[31:1]};
+      if (kind == BRK_COND || sdt_on_jump_install) sdt_value = int'(install_ctr[1]);
+      if (free >= 0) begin
+        set[free] = entry;
+        results.push_back(set);
+        return;
+      end
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        victim    = set;
+        victim[w] = entry;
+        results.push_back(victim);
+      end
     endfunction
 
+    // Applies a BTB update to every content the set can have
+    function void update_btb(vaddr_t pc, br_kind_e kind, logic rvc, logic taken, vaddr_t target,
+                             bit write_target, bit may_install, logic [1:0] install_ctr);
+      model_set_t sets       [$];
+      model_set_t results    [$];
+      model_set_t unique_sets[$];
+      model_set_t one        [$];
+      int         sdt_values [$];
+      int         value;
+      int         set;
+      bit         seen;
+      set = int'(pc[14:5]);
+      if (candidates.exists(set)) sets = candidates[set];
+      else sets.push_back(get_set(set));
+      if (may_install && btb_find(pc) < 0 && btb_free_way(pc) < 0) replacements++;
+
+      foreach (sets[k]) begin
+        one.delete();
+        update_set(sets[k], pc, kind, rvc, taken, target, write_target, may_install, install_ctr,
+                   one, value);
+        foreach (one[r]) results.push_back(one[r]);
+        sdt_values.push_back(value);
+      end
+
+      foreach (results[r]) begin
+        seen = 1'b0;
+        foreach (unique_sets[u]) if (unique_sets[u] == results[r]) seen = 1'b1;
+        if (!seen) unique_sets.push_back(results[r]);
+      end
+      if (unique_sets.size() > MAX_CANDIDATES) begin
+        candidates_dropped += unique_sets.size() - MAX_CANDIDATES;
+        unique_sets = unique_sets[0:MAX_CANDIDATES-1];
+      end
+      put_set(set, unique_sets[0]);
+      if (unique_sets.size() > 1) candidates[set] = unique_sets;
+      else candidates.delete(set);
+
+      // SDT, unknown where the contents disagree
+      seen = 1'b0;
+      foreach (sdt_values[k]) if (sdt_values[k] != sdt_values[0]) seen = 1'b1;
+      if (seen) sdt_unknown[pc[13:5]][pc[4:1]] = 1'b1;
+      else if (sdt_values[0] >= 0) sdt_write(pc, sdt_values[0][0]);
+    endfunction
+
+    // TRAINING
     function void train(bp_train_t t);
-      int           way;
-      model_btb_t   old_entry;
+      logic         surprise;
       logic [ 9:0]  index;
       logic [ 1:0]  ctr;
       logic         pht_own;
@@ -521,24 +659,11 @@ package enc_bpu_model_pkg;
       end
 
       // BTB and SDT
-      way = btb_find(t.pc);
-      if (way >= 0) begin
-        old_entry = btb[t.pc[14:5]][way];
-        if (t.kind == BRK_COND) begin
-          btb[t.pc[14:5]][way].ctr = counter_step(old_entry.ctr, t.taken);
-          if (btb[t.pc[14:5]][way].ctr[1] != old_entry.ctr[1])
-            sdt_write(t.pc, btb[t.pc[14:5]][way].ctr[1]);
-        end
-        btb[t.pc[14:5]][way].kind = t.kind;
-        btb[t.pc[14:5]][way].rvc  = t.rvc;
-        if (t.taken && (t.mispredict || !target_on_mispredict_only))
-          btb[t.pc[14:5]][way].target = t.target[31:1];
-      end else if (t.taken) begin
-        btb_install(t.pc, t.kind, t.rvc, t.target, (t.kind == BRK_COND) ? 2'd2 : 2'd3);
-      end else if (t.kind == BRK_COND && !t.meta.btb_hit && t.meta.sdt_taken) begin
-        btb_install(t.pc, t.kind, t.rvc, t.target, 2'd1);
-        surprise_installs++;
-      end
+      surprise = !t.taken && t.kind == BRK_COND && t.mispredict && t.meta.sdt_taken;
+      if (surprise && btb_find(t.pc) < 0) surprise_installs++;
+      update_btb(t.pc, t.kind, t.rvc, t.taken, t.target,
+                 t.taken && (t.mispredict || !target_on_mispredict_only), t.taken || surprise,
+                 t.taken ? ((t.kind == BRK_COND) ? 2'd2 : 2'd3) : 2'd1);
 
       // PHT
       if (t.kind == BRK_COND) begin
@@ -579,6 +704,12 @@ package enc_bpu_model_pkg;
       end
     endfunction
 
+    // Whether a train touches nothing but a known set, the PHT and the CTB
+    function bit train_is_simple(bp_train_t t);
+      if (candidates.exists(int'(t.pc[14:5])) || train_writes_sdt(t)) return 1'b0;
+      return btb_find(t.pc) >= 0 || !t.taken || btb_free_way(t.pc) >= 0;
+    endfunction
+
     // Whether a train would write the SDT
     function bit train_writes_sdt(bp_train_t t);
       int way;
@@ -587,21 +718,13 @@ package enc_bpu_model_pkg;
         return t.kind == BRK_COND &&
                counter_step(btb[t.pc[14:5]][way].ctr, t.taken)[1] != btb[t.pc[14:5]][way].ctr[1];
       if (t.taken) return t.kind == BRK_COND || sdt_on_jump_install;
-      return t.kind == BRK_COND && !t.meta.btb_hit && t.meta.sdt_taken;
+      return t.kind == BRK_COND && t.mispredict && t.meta.sdt_taken;
     endfunction
 
     // Decode install of a JAL or call that the BTB missed
     function void decode_install(idu_redirect_t r);
-      int way;
       if (!(r.br_kind == BRK_JAL || r.br_kind == BRK_CALL)) return;
-      way = btb_find(r.br_pc);
-      if (way >= 0) begin
-        btb[r.br_pc[14:5]][way].kind   = r.br_kind;
-        btb[r.br_pc[14:5]][way].rvc    = r.rvc;
-        btb[r.br_pc[14:5]][way].target = r.pc[31:1];
-      end else begin
-        btb_install(r.br_pc, r.br_kind, r.rvc, r.pc, 2'd3);
-      end
+      update_btb(r.br_pc, r.br_kind, r.rvc, 1'b1, r.pc, 1'b1, 1'b1, 2'd3);
     endfunction
 
   endclass

@@ -8,14 +8,15 @@ module tb_bpu_rand;
   // SETTINGS
   // ==========================================================================
   localparam int unsigned PHASES = 300;
-  localparam int unsigned BRANCHES = 360;
+  localparam int unsigned BRANCHES = 640;
   localparam vaddr_t REGION = 64'h0000_0013_8000_0000;
-  localparam int unsigned REGION_BYTES = 1 << 15;
+  localparam int unsigned REGION_BYTES = 1 << 16;
   localparam vaddr_t BOOT_ADDR = REGION + 64'h100;
   localparam vaddr_t ALIAS = 64'h1 << 37;  // above the BTB tag, so the region's branches hit there too
   localparam int unsigned WALK_LIMIT = 1100;
   localparam int unsigned WATCHDOG = 300000;
   localparam int unsigned HISTORIES = 4;
+  localparam int unsigned HOT_SETS = 48;  // sets that overflow the four ways
   localparam int unsigned RECENT = 8;
   localparam int unsigned PRINT_LIMIT = 40;
   localparam int unsigned SETTLE = 16;           // cycles for a train to reach every table
@@ -95,20 +96,25 @@ module tb_bpu_rand;
     return !(branch_at.exists(pc) || branch_at.exists(pc - 2) || branch_at.exists(pc + 2));
   endfunction
 
-  // Branches come in groups of up to three to a block, and at most four to
-  // a BTB set, so installs never need a victim.
+  // Branches come in groups of up to three to a block and at most six to a
+  // BTB set. A quarter of the groups go to a few hot sets, so that installs
+  // there need a victim.
   function automatic void build_branches();
     int     per_set[int];
     int     pick;
     int     group;
     int     i;
+    int     hot_sets[HOT_SETS];
     vaddr_t block;
     vaddr_t pc;
     foreach (history_pool[h]) history_pool[h] = (h == 0) ? '0 : GHIST_W'($urandom);
     i = 0;
+    foreach (hot_sets[h]) hot_sets[h] = $urandom_range(1023);
     while (i < BRANCHES) begin
       block = {random_pc()[63:5], 5'b0};
-      if (per_set.exists(int'(block[14:5])) && per_set[int'(block[14:5])] >= 2) continue;
+      if ($urandom_range(3) == 0)
+        block = {block[63:15], 10'(hot_sets[$urandom_range(HOT_SETS - 1)]), 5'b0};
+      if (per_set.exists(int'(block[14:5])) && per_set[int'(block[14:5])] >= 4) continue;
       group = $urandom_range(3, 1);
       for (int g = 0; g < group && i < BRANCHES; g++) begin
         pc = block + vaddr_t'({$urandom_range(15), 1'b0});
@@ -168,6 +174,7 @@ module tb_bpu_rand;
   int            recent_count;
   vaddr_t        start_pcs       [$];
   int            seen_branches   [$];
+  bit            probe_blocks    [vaddr_t];  // blocks of sets whose content the model is unsure of
   vaddr_t        hints_seen      [$];   // prefetch hints not yet matched to an entry
   vaddr_t        hints_owed      [$];   // taken entries whose hint must come next cycle
   int            owed_cycle      [$];
@@ -206,6 +213,8 @@ module tb_bpu_rand;
   int            n_live_checked;
   int            n_flush_after_train;
   int            n_live_before;
+  int            n_uncertain;
+  int            n_probes;
 
   task automatic report_error(string what);
     errors++;
@@ -252,7 +261,7 @@ module tb_bpu_rand;
     diff = {diff, field("br_kind", 64'(e.br_kind), 64'(p.br_kind))};
     if (p.br_kind != BRK_NONE) diff = {diff, field("br_pc", e.br_pc, p.br_pc)};
     if (p.target_known) diff = {diff, field("target", e.target, p.target)};
-    diff = {diff, field("sdt_taken", 64'(e.sdt_taken), 64'(p.sdt_taken))};
+    diff = {diff, field("sdt_taken", 64'(e.sdt_taken & p.sdt_known), 64'(p.sdt_taken & p.sdt_known))};
     diff = {diff, field("meta.ghist", 64'(e.meta.ghist), 64'(p.ghist))};
     diff = {diff, field("meta.cond_first", 64'(e.meta.cond_first), 64'(p.cond_first))};
     if (p.cond_first)
@@ -278,33 +287,56 @@ module tb_bpu_rand;
     return diff;
   endfunction
 
-  // Tries every prefix of the pending changes of each table and keeps what
-  // the matching ones prove applied
-  function automatic model_pred_t predict_pending(ftq_entry_t e);
+  // Tries every content the search's BTB set can have and every prefix of
+  // the pending changes of each table, and keeps what the matches prove
+  function automatic bit predict_any(ftq_entry_t e, output model_pred_t match);
     int          applied [TABLES];
     int          floor   [TABLES];
+    bit          keep    [$];
     model_pred_t p;
-    model_pred_t match_pred;
     bit          matched;
+    bit          this_one;
     matched = 1'b0;
     foreach (floor[t]) floor[t] = model.pending[t].size();
-    for (int b = 0; b <= model.pending[TABLE_BTB].size(); b++)
-      for (int h = 0; h <= model.pending[TABLE_PHT].size(); h++)
-        for (int c = 0; c <= model.pending[TABLE_CTB].size(); c++) begin
-          applied = '{b, h, c};
-          p = model.predict_with(applied);
-          if (entry_diff(e, p) == "") begin
-            if (!matched) match_pred = p;
-            matched = 1'b1;
-            foreach (floor[t]) if (applied[t] < floor[t]) floor[t] = applied[t];
+    for (int k = 0; k < model.candidate_count(model.next_pc); k++) begin
+      model.select_candidate(model.next_pc, k);
+      this_one = 1'b0;
+      for (int b = 0; b <= model.pending[TABLE_BTB].size(); b++)
+        for (int h = 0; h <= model.pending[TABLE_PHT].size(); h++)
+          for (int c = 0; c <= model.pending[TABLE_CTB].size(); c++) begin
+            applied = '{b, h, c};
+            p = model.predict_with(applied);
+            if (entry_diff(e, p) == "") begin
+              if (!matched) match = p;
+              matched  = 1'b1;
+              this_one = 1'b1;
+              foreach (floor[t]) if (applied[t] < floor[t]) floor[t] = applied[t];
+            end
           end
-        end
-    if (!matched) return model.predict();
-    if (entry_diff(e, model.predict()) != "") n_live_before++;
+      keep.push_back(this_one);
+    end
+    if (!matched) begin
+      model.select_candidate(model.next_pc, 0);
+      return 1'b0;
+    end
+    if (keep.size() > 1) n_uncertain++;
+    model.keep_candidates(model.next_pc, keep);
+    if (model.any_pending() && entry_diff(e, model.predict()) != "") n_live_before++;
     foreach (floor[t]) model.retire(model_table_e'(t), floor[t]);
-    n_live_checked++;
-    return match_pred;
+    if (model.any_pending()) n_live_checked++;
+    return 1'b1;
   endfunction
+
+  task automatic show_set(vaddr_t pc);
+    for (int k = 0; k < model.candidate_count(pc); k++) begin
+      model.select_candidate(pc, k);
+      for (int w = 0; w < BTB_WAYS; w++)
+        $display("SET %0h content %0d way %0d: valid %0d tag %0h slot %0h %s ctr %0d", pc[14:5], k, w,
+                 model.btb[pc[14:5]][w].valid, model.btb[pc[14:5]][w].tag, model.btb[pc[14:5]][w].slot,
+                 model.btb[pc[14:5]][w].kind.name(), model.btb[pc[14:5]][w].ctr);
+    end
+    model.select_candidate(pc, 0);
+  endtask
 
   task automatic check_entry(ftq_entry_t e);
     model_pred_t p;
@@ -322,8 +354,8 @@ module tb_bpu_rand;
         n_ras_resync++;
       end
       if (taken_cycles.size() >= SEARCH_LAG) model.retire_older_than(taken_cycles[0] - SETTLE);
-      if (model.any_pending()) p = predict_pending(e);
-      else p = model.predict();
+      if (model.candidate_count(model.next_pc) == 1 && !model.any_pending()) p = model.predict();
+      else if (!predict_any(e, p)) p = model.predict();
     end
 
     diff = entry_diff(e, p);
@@ -332,6 +364,7 @@ module tb_bpu_rand;
       report_error($sformatf("entry %0d after redirect at %0d, start %0h, %s at %0h%s, ras top %0d alloc %0d:%s",
                              checked_in_stream, redirect_cycle, p.start_pc, p.br_kind.name(), p.br_pc,
                              p.ctb_hit ? " from the CTB" : "", p.ras_ptr, p.ras_alloc, diff));
+      if (verbose) show_set(p.start_pc);
       desynced = 1'b1;
       return;
     end
@@ -478,6 +511,8 @@ module tb_bpu_rand;
     redirect = gct_flush.valid || fxu_redirect.valid || idu_redirect.valid;
 
     if (train.valid) begin
+      if (model.candidate_count(train.pc) > 1 || model.btb_free_way(train.pc) < 0)
+        probe_blocks[{train.pc[63:15], 15'b0} | vaddr_t'({train.pc[14:5], 5'b0})] = 1'b1;
       if (verbose)
         $display("TRAIN cycle %0d pc %0h %s taken %0d target %0h mispredict %0d btb_hit %0d ctr %0d ghist %0h ctb_hit %0d pht %0d/%0h/%0d",
                  cycle, train.pc, train.kind.name(), train.taken, train.target, train.mispredict,
@@ -685,6 +720,26 @@ module tb_bpu_rand;
     n_installs++;
   endtask
 
+  // Searches both blocks of every set the model is unsure of, from the
+  // block start and from its middle, so that the entries prune the contents
+  task automatic probe_phase();
+    vaddr_t block;
+    next_ready = 1'b1;
+    foreach (probe_blocks[b]) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int other = 0; other < 2; other++) begin
+          block = b ^ (other ? vaddr_t'(1 << 15) : '0);
+          queue_fxu();
+          next_fxu.target = block + (half ? 64'd16 : 64'd0);
+          step();
+          idle(4);
+          n_probes++;
+        end
+      end
+    end
+    probe_blocks.delete();
+  endtask
+
   // Trains and decode installs while the BPU is stopped, so the update
   // queues drain and the model can apply each at once.
   task automatic training_phase();
@@ -695,6 +750,7 @@ module tb_bpu_rand;
       if (seen_branches.size() > 0 && $urandom_range(9) < 7)
         i = seen_branches[$urandom_range(seen_branches.size() - 1)];
       else i = $urandom_range(BRANCHES - 1);
+      if (model.candidate_count(branches[i].pc) > 1) continue;  // keep train metadata true
       if (branches[i].direct) begin
         queue_install(i);
         step();
@@ -724,7 +780,7 @@ module tb_bpu_rand;
     idle(3 * FTQ_DEPTH + 8);
     if (stopped || desynced || walking || !first_seen) return;
     for (int n = 0; n < FTQ_DEPTH; n++) begin
-      if (!model.ras_ptrs_known) return;
+      if (!model.ras_ptrs_known || model.candidate_count(model.next_pc) > 1) return;
       p = model.predict();
       if (!p.target_known) return;
       p.queued = 1'b1;
@@ -735,7 +791,7 @@ module tb_bpu_rand;
       if (seen_branches.size() > 0 && $urandom_range(9) < 8)
         i = seen_branches[$urandom_range(seen_branches.size() - 1)];
       else i = $urandom_range(BRANCHES - 1);
-      if (branches[i].direct) continue;
+      if (branches[i].direct || model.candidate_count(branches[i].pc) > 1) continue;
       next_train = make_train(i);
       step();
       n_full_trains++;
@@ -866,7 +922,7 @@ module tb_bpu_rand;
     i = seen_branches[$urandom_range(seen_branches.size() - 1)];
     if (branches[i].direct) return;
     t = make_train(i);
-    if (model.train_writes_sdt(t)) return;
+    if (!model.train_is_simple(t)) return;
     next_train = t;
     n_live_trains++;
   endtask
@@ -931,6 +987,7 @@ module tb_bpu_rand;
 
     for (phase = 1; phase <= PHASES; phase++) begin
       training_phase();
+      probe_phase();
       check_phase();
       if (phase == PHASES / 2) reset_in_traffic();
     end
@@ -942,9 +999,11 @@ module tb_bpu_rand;
              n_hints, n_killed_hints, n_held, n_resets);
     $display("trains under a full FTQ %0d, entries in the alias region %0d, live trains %0d, entries checked against pending changes %0d (%0d from a table before a train), flushes a cycle after a train %0d",
              n_full_trains, n_alias, n_live_trains, n_live_checked, n_live_before, n_flush_after_train);
-    $display("trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops %0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise installs %0d, installs without a free way %0d",
+    $display("trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops %0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise installs %0d",
              n_trains, n_installs, n_redirects[0], n_redirects[1], n_redirects[2], n_stops,
-             n_collisions, n_latency, n_ras_resync, model.surprise_installs, model.installs_lost);
+             n_collisions, n_latency, n_ras_resync, model.surprise_installs);
+    $display("installs into a full set %0d, entries checked against several set contents %0d, contents dropped %0d, probes %0d",
+             model.replacements, n_uncertain, model.candidates_dropped, n_probes);
     if (errors == 0 && n_entries > 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
