@@ -521,19 +521,25 @@ predicts the FTQ entry for a search address from its tables, applies the
 history and stack update of that entry, repairs both at a redirect and trains
 the tables with the rules for trains and decode installs.
 
-The test builds a table of 360 branches in a 32 KiB region, up to three to a
-block and at most four to a BTB set. They are conditional branches with fixed
-taken rates, JALs and direct calls installed at decode, indirect calls and
-jumps with three targets each, and returns. Most targets land on or just
+Stimulus
+~~~~~~~~
+
+The test builds a table of 640 branches in a 64 KiB region, up to three to a
+block and up to six to a BTB set. A quarter of the groups go to 48 hot sets,
+so installs there need a victim. The branches are conditional branches with
+fixed taken rates, JALs and direct calls installed at decode, indirect calls
+and jumps with three targets each, and returns. Most targets land on or just
 before another branch, so predicted paths chain. Each of the 300 rounds has
-two phases:
+three parts:
 
 * Training. A decode redirect with ``stop`` idles the BPU, then 20 to 60
   trains and decode installs arrive, some trains repeated the next cycle.
-  Trains carry the block metadata under which the branch was last predicted,
-  or a history from a small pool, with the PHT entry, BTB counter and SDT bit
-  the model holds. A quarter of the PHT counters and SDT bits are made stale,
-  as a train read at prediction can be.
+  A train carries the block metadata under which its branch was last
+  predicted, or a history from a small pool, with the PHT entry, BTB counter
+  and SDT bit that the model holds. A quarter of the PHT counters and SDT bits
+  are made stale, as a train read at prediction can be.
+* Probing. Both blocks of every set whose content the model is unsure of are
+  searched from their start and their middle.
 * Checking. A mispredict, a decode redirect or a GCT flush starts a stream
   at a branch, a target, a start reused from an earlier round with its
   history, or the same address above bit 36. The IFU side is always ready,
@@ -542,39 +548,62 @@ two phases:
   second one 1 to 3 cycles later so that it kills B1 or B2, and sometimes a
   decode redirect with ``stop``. In a third of the rounds the FTQ is filled,
   the model predicts the 16 queued entries, and trains arrive while no search
-  can go out. The entries behind the queued ones must come from the trained
-  tables.
+  can go out. In a sixth of the rounds trains arrive while the BPU predicts,
+  some followed by a GCT flush in the next cycle.
+
+A reset in mid-traffic restarts the model halfway through the run.
+
+Checks
+~~~~~~
 
 Every entry the IFU side takes is compared with the model in full: range,
 taken, branch pc and kind, target, ``sdt_taken``, ``ftq_idx`` and every
 metadata field. The first mismatch of a stream is reported and the rest of
-the stream is skipped until the next redirect. The test also checks that a
-redirect is answered two cycles later and not one, that nothing comes after a
-stop or during the reset walk, that an offer not taken stays unchanged, and
-that the prefetch hints since a redirect are, in order, the targets of the
-taken entries that leave their branch's 64-byte line. A reset in mid-traffic
-restarts the model halfway through.
+the stream is skipped until the next redirect. The test also checks the
+following:
 
-The stack contents are only known along the path the model saw. A redirect
-can flush entries the IFU side never took, whose calls overwrote stack
-entries, so the model marks as unknown every entry those unseen searches can
-have pushed. It bounds their number by the cycles since the last redirect.
-A return from an unknown entry is not checked and its target is taken from
-the design. After a GCT flush that may have moved the pointers, the model
-takes ``ras_ptr``, ``ras_alloc`` and ``ras_top`` from the next entry.
+* a redirect is answered two cycles later, and not one;
+* nothing is offered after a stop or during the reset walk;
+* an offer that is not taken stays unchanged until a redirect;
+* the prefetch hints since a redirect are, in order, the targets of the
+  taken entries that leave their branch's 64-byte line.
+
+Where the model cannot know the design's state, it keeps every state the note
+allows and lets the entries decide:
+
+* An install into a full set can take any way. The model keeps each possible
+  content of the set, drops those an entry disagrees with, and treats an SDT
+  bit as unknown while the contents disagree on it. Trains only go to sets
+  whose content is known, so a train's metadata is always true.
+* A train that arrives while the BPU predicts may not have reached a table
+  when a search reads it. The model keeps the change of each train to the
+  BTB set, PHT entry and CTB entry, and accepts an entry that matches any
+  prefix of these changes, table by table. A change is taken as landed 16
+  cycles after its train for every search after the next redirect, or after
+  18 more entries were taken. Trains that would write the SDT are left out
+  of this part, because an SDT update may wait or be dropped while searches
+  run.
+* A redirect can flush entries the IFU side never took, whose calls
+  overwrote stack entries. The model marks as unknown every stack entry those
+  unseen searches can have pushed, bounding their number by the cycles since
+  the last redirect. A return from an unknown entry is not checked and its
+  target is taken from the design. After a GCT flush that may have moved the
+  pointers, the model takes ``ras_ptr``, ``ras_alloc`` and ``ras_top`` from
+  the next entry.
 
 Choices of the model
 ~~~~~~~~~~~~~~~~~~~~
 
-The note leaves these points open. The model makes the following choices,
+The BPU note leaves these points open. The model makes the following choices,
 and the design agrees with each of them in every seed run so far:
 
 * A taken train that hits the BTB writes its target into the way only when
   it mispredicted. A correctly predicted train, including one whose target
   came from the CTB, leaves the BTB target as it is.
-* Only the install of a conditional branch writes its SDT bit. A jump
-  install leaves the SDT alone.
+* Only the install of a conditional branch writes its SDT bit.
 * An install takes the lowest invalid way.
+* "The SDT sent it the wrong way" means that the train carries
+  ``sdt_taken``, was not taken and mispredicted.
 * ``cond_first`` is set only when a second branch exists. A lone not-taken
   conditional branch is the described branch with ``cond_first`` clear.
 * ``pht_slot`` and ``pht_ctr`` are compared only when ``pht_hit`` is set,
@@ -583,15 +612,49 @@ and the design agrees with each of them in every seed run so far:
 * A decode redirect of a conditional branch installs nothing.
 * The history resets to zero. The return-stack reset values are not checked.
 
+The test never sends a train and a GCT flush in the same cycle, because the
+note does not order them. The design takes the committed history from before
+such a train. A flush in the cycle after a train sees the train.
+
+Not covered
+~~~~~~~~~~~
+
+* A train whose metadata says the BTB hit while its branch has since been
+  evicted. The note does not say whether such a train reinstalls the branch.
+* Trains of one BTB slot by branches of different kinds or lengths, as
+  happen when tags alias above bit 36. Searches above bit 36 are checked,
+  but only the region below is trained.
+* SDT updates while searches run, the SDT queue overflow and the BTB update
+  queue overflow.
+* The round-robin order of victims. Any way is accepted.
+
 Results
 ~~~~~~~
 
-``make build/results/tb_bpu_rand.res`` (seed 1) gave:
+``make build/results/tb_bpu_rand.res`` (seed 1, 223,399 cycles) gave:
 
 .. list-table::
    :header-rows: 1
 
    * - Count
      - Value
-   * - Entries compared
-     - 46,649, of them 13,269 taken
+   * - Entries compared in full
+     - 63,548, of them 14,977 taken and 1,591 with a second branch
+   * - Entries with a PHT direction, a CTB target, SDT bits
+     - 316, 256 and 10,264
+   * - Returns checked against the stack
+     - 2,646, with 2 from unknown entries
+   * - Prefetch hints matched
+     - 14,875
+   * - Trains, decode installs, installs into a full set
+     - 14,302, 2,344 and 23
+   * - Trains under a full FTQ, while predicting
+     - 419 and 615
+   * - Redirects by GCT flush, mispredict and decode redirect, and stops
+     - 626, 7,746, 5,921 and 2,767
+   * - Redirect latency checks
+     - 8,514, all two cycles
+   * - Errors
+     - none
+
+Seeds 1 to 16 pass, each in 213,000 to 238,000 cycles.

@@ -14,7 +14,7 @@ module tb_bpu_rand;
   localparam vaddr_t BOOT_ADDR = REGION + 64'h100;
   localparam vaddr_t ALIAS = 64'h1 << 37;  // above the BTB tag, so the region's branches hit there too
   localparam int unsigned WALK_LIMIT = 1100;
-  localparam int unsigned WATCHDOG = 300000;
+  localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned HISTORIES = 4;
   localparam int unsigned HOT_SETS = 48;  // sets that overflow the four ways
   localparam int unsigned RECENT = 8;
@@ -992,6 +992,7 @@ module tb_bpu_rand;
       if (phase == PHASES / 2) reset_in_traffic();
     end
 
+    $display("cycles %0d", cycle);
     $display("entries %0d checked (taken %0d, second branch %0d, PHT used %0d, CTB hits %0d, SDT bits %0d, calls %0d), returns %0d checked and %0d unknown, %0d skipped after a mismatch",
              n_entries, n_taken, n_cond_first, n_pht_used, n_ctb_hits, n_sdt_bits, n_calls,
              n_returns_checked, n_returns_unknown, n_skipped);
