@@ -62,8 +62,8 @@ package enc_bpu_model_pkg;
 
   typedef struct {
     int         index;
-    model_btb_t old_set [BTB_WAYS];
-    model_btb_t new_set [BTB_WAYS];
+    model_btb_t old_set[BTB_WAYS];
+    model_btb_t new_set[BTB_WAYS];
     model_pht_t old_pht;
     model_pht_t new_pht;
     model_ctb_t old_ctb;
@@ -82,7 +82,7 @@ package enc_bpu_model_pkg;
     vaddr_t               target;
     logic                 target_known;
     logic [15:0]          sdt_taken;
-    logic [15:0]          sdt_known;    // bits the model can tell
+    logic [15:0]          sdt_known;        // bits the model can tell
     logic [GHIST_W-1:0]   ghist;
     logic                 cond_first;
     logic [3:0]           cond_first_slot;
@@ -148,43 +148,36 @@ package enc_bpu_model_pkg;
   // ==========================================================================
   class enc_bpu_model;
 
-    // Whether a jump install also writes its SDT bit (the specification names
-    // only conditional branches for certain)
-    bit                   sdt_on_jump_install = 1'b0;
-
-    // Whether a correctly predicted taken train leaves the BTB target as it is
-    bit                   target_on_mispredict_only = 1'b1;
-
-    model_btb_t           btb              [BTB_SETS][BTB_WAYS];
-    model_pht_t           pht              [PHT_ENTRIES];
-    model_ctb_t           ctb              [CTB_ENTRIES];
-    logic       [   15:0] sdt              [SDT_ROWS];
-    logic       [   15:0] sdt_unknown      [SDT_ROWS];
+    model_btb_t                   btb                [   BTB_SETS] [BTB_WAYS];
+    model_pht_t                   pht                [PHT_ENTRIES];
+    model_ctb_t                   ctb                [CTB_ENTRIES];
+    logic         [         15:0] sdt                [   SDT_ROWS];
+    logic         [         15:0] sdt_unknown        [   SDT_ROWS];
 
     // A set whose victim the model cannot know holds every content it can
     // have, the first of them also in btb
-    model_set_t           candidates       [int][$];
-    model_ras_t           ras              [RAS_DEPTH];
-    logic [RAS_PTR_W-1:0] ras_top_ptr;
-    logic [RAS_PTR_W-1:0] ras_alloc_ptr;
-    logic                 ras_ptrs_known;
-    logic [  GHIST_W-1:0] spec_history;
-    logic [  GHIST_W-1:0] commit_history;
-    vaddr_t               next_pc;
+    model_set_t                   candidates[int]                  [       $];
+    model_ras_t                   ras                [  RAS_DEPTH];
+    logic         [RAS_PTR_W-1:0] ras_top_ptr;
+    logic         [RAS_PTR_W-1:0] ras_alloc_ptr;
+    logic                         ras_ptrs_known;
+    logic         [  GHIST_W-1:0] spec_history;
+    logic         [  GHIST_W-1:0] commit_history;
+    vaddr_t                       next_pc;
 
     // Entries the design may have written behind the last checked one,
     // set by the testbench before each redirect
-    int                   unseen_limit = UNSEEN_DEPTH;
+    int                           unseen_limit                                 = UNSEEN_DEPTH;
 
     // Changes of live trains, oldest first, per table
-    bit                   record_deltas = 1'b0;
-    int                   now;
-    model_delta_t         pending      [TABLES][$];
+    bit                           record_deltas                                = 1'b0;
+    int                           now;
+    model_delta_t                 pending            [     TABLES] [       $];
 
     // Counters for the closing summary
-    int                   surprise_installs;
-    int                   replacements;
-    int                   candidates_dropped;
+    int                           surprise_installs;
+    int                           replacements;
+    int                           candidates_dropped;
 
     function new();
       reset(64'h0);
@@ -261,22 +254,22 @@ package enc_bpu_model_pkg;
       logic        first_taken;
       logic        pred_taken;
 
-      pc                = next_pc;
-      p                 = '0;
-      p.start_pc        = pc;
-      p.ghist           = spec_history;
-      p.ras_ptrs_known  = ras_ptrs_known;
-      p.ras_ptr         = ras_top_ptr;
-      p.ras_alloc       = ras_alloc_ptr;
-      p.ras_top_known   = ras_ptrs_known && ras[ras_top_ptr].addr_known;
-      p.ras_top         = ras[ras_top_ptr].addr;
-      p.sdt_taken       = sdt_row_masked(pc);
-      p.sdt_known       = sdt_known_mask(pc);
-      p.target_known    = 1'b1;
+      pc               = next_pc;
+      p                = '0;
+      p.start_pc       = pc;
+      p.ghist          = spec_history;
+      p.ras_ptrs_known = ras_ptrs_known;
+      p.ras_ptr        = ras_top_ptr;
+      p.ras_alloc      = ras_alloc_ptr;
+      p.ras_top_known  = ras_ptrs_known && ras[ras_top_ptr].addr_known;
+      p.ras_top        = ras[ras_top_ptr].addr;
+      p.sdt_taken      = sdt_row_masked(pc);
+      p.sdt_known      = sdt_known_mask(pc);
+      p.target_known   = 1'b1;
 
       // First two branches at or after the search address
-      first_way  = -1;
-      second_way = -1;
+      first_way        = -1;
+      second_way       = -1;
       for (int s = 0; s < 16; s++) begin
         if (s < pc[4:1]) continue;
         for (int w = 0; w < BTB_WAYS; w++) begin
@@ -332,7 +325,9 @@ package enc_bpu_model_pkg;
           p.target  = {pc[63:32], entry.target, 1'b0};
           ctb_entry = ctb[ctb_index(pc, spec_history)];
           if ((entry.kind == BRK_JALR || entry.kind == BRK_CALL) && ctb_entry.valid &&
-              ctb_entry.tag == ctb_tag(pc, spec_history) && ctb_entry.slot == entry.slot) begin
+              ctb_entry.tag == ctb_tag(
+                  pc, spec_history
+              ) && ctb_entry.slot == entry.slot) begin
             p.target  = {pc[63:32], ctb_entry.target, 1'b0};
             p.ctb_hit = 1'b1;
           end
@@ -352,16 +347,17 @@ package enc_bpu_model_pkg;
 
     // PENDING CHANGES
     function bit any_pending();
-      return (pending[TABLE_BTB].size() + pending[TABLE_PHT].size() + pending[TABLE_CTB].size()) > 0;
+      return pending[TABLE_BTB].size() + pending[TABLE_PHT].size() + pending[TABLE_CTB].size() > 0;
     endfunction
 
     // Undoes (or redoes) every pending change from position first on
     function void set_pending(model_table_e table_id, int first, bit apply);
       if (apply) begin
-        for (int i = first; i < pending[table_id].size(); i++) write_delta(table_id, pending[table_id][i], 1'b1);
+        for (int i = first; i < pending[table_id].size(); i++)
+        write_delta(table_id, pending[table_id][i], 1'b1);
       end else begin
         for (int i = pending[table_id].size() - 1; i >= first; i--)
-          write_delta(table_id, pending[table_id][i], 1'b0);
+        write_delta(table_id, pending[table_id][i], 1'b0);
       end
     endfunction
 
@@ -390,7 +386,8 @@ package enc_bpu_model_pkg;
     // Changes of trains up to a cycle have landed before any later search
     function void retire_older_than(int last_cycle);
       for (int t = 0; t < TABLES; t++)
-        while (pending[t].size() > 0 && pending[t][0].cycle <= last_cycle) void'(pending[t].pop_front());
+      while (pending[t].size() > 0 && pending[t][0].cycle <= last_cycle)
+      void'(pending[t].pop_front());
     endfunction
 
     // History and return stack after the entry is written, and the next search
@@ -431,16 +428,16 @@ package enc_bpu_model_pkg;
     // Forgets whatever the entries behind the last checked one may have
     // written, and says whether any of them moved the stack pointers.
     function bit forget_unseen();
-      logic [GHIST_W-1:0]   saved_history;
-      logic [RAS_PTR_W-1:0] saved_top;
-      logic [RAS_PTR_W-1:0] saved_alloc;
-      logic                 saved_known;
-      model_ras_t           saved_ras    [RAS_DEPTH];
-      vaddr_t               saved_pc;
-      model_pred_t          p;
-      bit                   written      [RAS_DEPTH];
-      bit                   moved;
-      bit                   lost;
+      logic        [  GHIST_W-1:0] saved_history;
+      logic        [RAS_PTR_W-1:0] saved_top;
+      logic        [RAS_PTR_W-1:0] saved_alloc;
+      logic                        saved_known;
+      model_ras_t                  saved_ras     [RAS_DEPTH];
+      vaddr_t                      saved_pc;
+      model_pred_t                 p;
+      bit                          written       [RAS_DEPTH];
+      bit                          moved;
+      bit                          lost;
 
       saved_history = spec_history;
       saved_top     = ras_top_ptr;
@@ -450,8 +447,7 @@ package enc_bpu_model_pkg;
       saved_pc      = next_pc;
       foreach (written[i]) written[i] = 1'b0;
       moved = 1'b0;
-      lost  = (pending[TABLE_BTB].size() + pending[TABLE_PHT].size() + pending[TABLE_CTB].size()) > 0
-              && unseen_limit > 0;
+      lost  = any_pending() && unseen_limit > 0;
 
       for (int n = 0; n < unseen_limit && !lost; n++) begin
         if (candidates.exists(int'(next_pc[14:5]))) lost = 1'b1;
@@ -584,9 +580,17 @@ package enc_bpu_model_pkg;
         results.push_back(set);
         return;
       end
-      entry = '{valid: 1'b1, tag: pc[36:15], slot: pc[4:1], kind: kind, rvc: rvc, ctr: install_ctr,
-                target: target[31:1]};
-      if (kind == BRK_COND || sdt_on_jump_install) sdt_value = int'(install_ctr[1]);
+      entry = '{
+          valid: 1'b1,
+          tag: pc[36:15],
+          slot: pc[4:1],
+          kind: kind,
+          rvc: rvc,
+          ctr: install_ctr,
+          target: target[31:1]
+      };
+      // Only a conditional install writes its SDT bit
+      if (kind == BRK_COND) sdt_value = int'(install_ctr[1]);
       if (free >= 0) begin
         set[free] = entry;
         results.push_back(set);
@@ -645,11 +649,11 @@ package enc_bpu_model_pkg;
 
     // TRAINING
     function void train(bp_train_t t);
-      logic         surprise;
-      logic [ 9:0]  index;
-      logic [ 1:0]  ctr;
-      logic         pht_own;
-      model_delta_t delta;
+      logic               surprise;
+      logic         [9:0] index;
+      logic         [1:0] ctr;
+      logic               pht_own;
+      model_delta_t       delta;
 
       if (record_deltas) begin
         delta.cycle   = now;
@@ -661,9 +665,9 @@ package enc_bpu_model_pkg;
       // BTB and SDT
       surprise = !t.taken && t.kind == BRK_COND && t.mispredict && t.meta.sdt_taken;
       if (surprise && btb_find(t.pc) < 0) surprise_installs++;
-      update_btb(t.pc, t.kind, t.rvc, t.taken, t.target,
-                 t.taken && (t.mispredict || !target_on_mispredict_only), t.taken || surprise,
-                 t.taken ? ((t.kind == BRK_COND) ? 2'd2 : 2'd3) : 2'd1);
+      // A correctly predicted train leaves the BTB target as it is
+      update_btb(t.pc, t.kind, t.rvc, t.taken, t.target, t.taken && t.mispredict,
+                 t.taken || surprise, t.taken ? ((t.kind == BRK_COND) ? 2'd2 : 2'd3) : 2'd1);
 
       // PHT
       if (t.kind == BRK_COND) begin
@@ -672,18 +676,34 @@ package enc_bpu_model_pkg;
         if (pht_own) begin
           ctr = counter_step(t.meta.pht_ctr, t.taken);
           if (ctr != t.meta.pht_ctr)
-            pht[index] = '{valid: 1'b1, tag: pht_tag(t.pc, t.meta.ghist), slot: t.pc[4:1], ctr: ctr};
+            pht[index] = '{
+                valid: 1'b1,
+                tag: pht_tag(t.pc, t.meta.ghist),
+                slot: t.pc[4:1],
+                ctr: ctr
+            };
         end else if (t.mispredict) begin
-          pht[index] = '{valid: 1'b1, tag: pht_tag(t.pc, t.meta.ghist), slot: t.pc[4:1],
-                         ctr: t.taken ? 2'd2 : 2'd1};
+          pht[index] = '{
+              valid: 1'b1,
+              tag: pht_tag(t.pc, t.meta.ghist),
+              slot: t.pc[4:1],
+              ctr: t.taken ? 2'd2 : 2'd1
+          };
         end
         commit_history = history_repair(t.meta, t.pc, t.kind, t.taken);
       end
 
       // CTB
       if ((t.kind == BRK_JALR || t.kind == BRK_CALL) && t.taken && t.mispredict && t.meta.btb_hit)
-        ctb[ctb_index(t.pc, t.meta.ghist)] = '{valid: 1'b1, tag: ctb_tag(t.pc, t.meta.ghist),
-                                               slot: t.pc[4:1], target: t.target[31:1]};
+        ctb[ctb_index(
+            t.pc, t.meta.ghist
+        )] =
+        '{
+            valid: 1'b1,
+            tag: ctb_tag(t.pc, t.meta.ghist),
+            slot: t.pc[4:1],
+            target: t.target[31:1]
+        };
 
       if (record_deltas) begin
         delta.new_set = btb[t.pc[14:5]];
@@ -715,9 +735,10 @@ package enc_bpu_model_pkg;
       int way;
       way = btb_find(t.pc);
       if (way >= 0)
-        return t.kind == BRK_COND &&
-               counter_step(btb[t.pc[14:5]][way].ctr, t.taken)[1] != btb[t.pc[14:5]][way].ctr[1];
-      if (t.taken) return t.kind == BRK_COND || sdt_on_jump_install;
+        return t.kind == BRK_COND && counter_step(
+            btb[t.pc[14:5]][way].ctr, t.taken
+        ) [1] != btb[t.pc[14:5]][way].ctr[1];
+      if (t.taken) return t.kind == BRK_COND;
       return t.kind == BRK_COND && t.mispredict && t.meta.sdt_taken;
     endfunction
 

@@ -12,14 +12,14 @@ module tb_bpu_rand;
   localparam vaddr_t REGION = 64'h0000_0013_8000_0000;
   localparam int unsigned REGION_BYTES = 1 << 16;
   localparam vaddr_t BOOT_ADDR = REGION + 64'h100;
-  localparam vaddr_t ALIAS = 64'h1 << 37;  // above the BTB tag, so the region's branches hit there too
+  localparam vaddr_t ALIAS = 64'h1 << 37;  // above the BTB tag, so the branches hit there too
   localparam int unsigned WALK_LIMIT = 1100;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned HISTORIES = 4;
   localparam int unsigned HOT_SETS = 48;  // sets that overflow the four ways
   localparam int unsigned RECENT = 8;
   localparam int unsigned PRINT_LIMIT = 40;
-  localparam int unsigned SETTLE = 16;           // cycles for a train to reach every table
+  localparam int unsigned SETTLE = 16;  // cycles for a train to reach every table
   localparam int unsigned SEARCH_LAG = FTQ_DEPTH + 2;  // entries taken before a search can go out
 
   // ==========================================================================
@@ -60,16 +60,16 @@ module tb_bpu_rand;
     vaddr_t   pc;
     br_kind_e kind;
     logic     rvc;
-    bit       direct;   // JAL or direct call, installed at decode
+    bit       direct;     // JAL or direct call, installed at decode
     vaddr_t   target[3];
-    int       bias;     // percent taken
+    int       bias;       // percent taken
   } branch_t;
 
-  branch_t               branches        [BRANCHES];
-  int                    branch_at       [vaddr_t];
-  logic    [GHIST_W-1:0] history_pool    [HISTORIES];
-  bp_meta_t              seen_meta       [vaddr_t];  // block metadata a branch was last predicted with
-  enc_bpu_model          model;
+  branch_t branches[BRANCHES];
+  int branch_at[vaddr_t];
+  logic [GHIST_W-1:0] history_pool[HISTORIES];
+  bp_meta_t seen_meta[vaddr_t];  // block metadata a branch was last predicted with
+  enc_bpu_model model;
 
   function automatic vaddr_t random_pc();
     return REGION + vaddr_t'({$urandom_range(REGION_BYTES / 2 - 1), 1'b0});
@@ -84,8 +84,10 @@ module tb_bpu_rand;
   function automatic vaddr_t random_target(int i);
     vaddr_t pc;
     if (i == 0 || $urandom_range(9) < 3) return random_pc();
-    pc = branches[$urandom_range(i - 1)].pc;
-    case ($urandom_range(2))
+    pc = branches[$urandom_range(i-1)].pc;
+    case ($urandom_range(
+        2
+    ))
       0: return {pc[63:5], 5'b0};
       1: return pc;
       default: return (pc[4:1] >= 2) ? pc - 64'd4 : pc;
@@ -100,7 +102,7 @@ module tb_bpu_rand;
   // BTB set. A quarter of the groups go to a few hot sets, so that installs
   // there need a victim.
   function automatic void build_branches();
-    int     per_set[int];
+    int     per_set [int];
     int     pick;
     int     group;
     int     i;
@@ -111,20 +113,20 @@ module tb_bpu_rand;
     i = 0;
     foreach (hot_sets[h]) hot_sets[h] = $urandom_range(1023);
     while (i < BRANCHES) begin
-      block = {random_pc()[63:5], 5'b0};
+      block = {random_pc() [63:5], 5'b0};
       if ($urandom_range(3) == 0)
-        block = {block[63:15], 10'(hot_sets[$urandom_range(HOT_SETS - 1)]), 5'b0};
+        block = {block[63:15], 10'(hot_sets[$urandom_range(HOT_SETS-1)]), 5'b0};
       if (per_set.exists(int'(block[14:5])) && per_set[int'(block[14:5])] >= 4) continue;
       group = $urandom_range(3, 1);
       for (int g = 0; g < group && i < BRANCHES; g++) begin
         pc = block + vaddr_t'({$urandom_range(15), 1'b0});
         if (!slot_free(pc)) continue;
         per_set[int'(pc[14:5])] = per_set.exists(int'(pc[14:5])) ? per_set[int'(pc[14:5])] + 1 : 1;
-        branch_at[pc]      = i;
-        branches[i].pc     = pc;
-        branches[i].rvc    = ($urandom_range(9) < 3);
-        branches[i].direct = 1'b0;
-        pick = $urandom_range(99);
+        branch_at[pc]           = i;
+        branches[i].pc          = pc;
+        branches[i].rvc         = ($urandom_range(9) < 3);
+        branches[i].direct      = 1'b0;
+        pick                    = $urandom_range(99);
         if (pick < 55) branches[i].kind = BRK_COND;
         else if (pick < 63) begin
           branches[i].kind   = BRK_JAL;
@@ -135,7 +137,9 @@ module tb_bpu_rand;
         end else if (pick < 86) branches[i].kind = BRK_RET;
         else branches[i].kind = BRK_JALR;
         foreach (branches[i].target[t]) branches[i].target[t] = random_target(i);
-        case ($urandom_range(4))
+        case ($urandom_range(
+            4
+        ))
           0: branches[i].bias = 0;
           1: branches[i].bias = 10;
           2: branches[i].bias = 50;
@@ -150,71 +154,71 @@ module tb_bpu_rand;
   // ==========================================================================
   // CYCLE DRIVER
   // ==========================================================================
-  flush_t        next_gct;
-  redirect_t     next_fxu;
+  flush_t next_gct;
+  redirect_t next_fxu;
   idu_redirect_t next_idu;
-  bp_train_t     next_train;
-  logic          next_ready;
+  bp_train_t next_train;
+  logic next_ready;
 
-  int            cycle;
-  bit            verbose;
-  int            phase;
-  int            errors;
-  int            printed;
+  int cycle;
+  bit verbose;
+  int phase;
+  int errors;
+  int printed;
 
   // Stream state since the last redirect
-  int            redirect_cycle;
-  bit            stopped;
-  bit            walking;
-  bit            desynced;
-  bit            first_seen;
-  int            checked_in_stream;
+  int redirect_cycle;
+  bit stopped;
+  bit walking;
+  bit desynced;
+  bit first_seen;
+  int checked_in_stream;
   logic [FTQ_IDX_W-1:0] expect_idx;
-  ftq_entry_t    recent          [RECENT];
-  int            recent_count;
-  vaddr_t        start_pcs       [$];
-  int            seen_branches   [$];
-  bit            probe_blocks    [vaddr_t];  // blocks of sets whose content the model is unsure of
-  vaddr_t        hints_seen      [$];   // prefetch hints not yet matched to an entry
-  vaddr_t        hints_owed      [$];   // taken entries whose hint must come next cycle
-  int            owed_cycle      [$];
-  model_pred_t   queued          [$];
-  int            taken_cycles    [$];   // when the last entries of the stream were taken   // entries predicted before a train, still in the FTQ
-  ftq_entry_t    held_entry;
-  bit            held;
-  int            walk_start;
-  logic [GHIST_W-1:0] start_histories [$];
+  ftq_entry_t recent[RECENT];
+  int recent_count;
+  vaddr_t start_pcs[$];
+  int seen_branches[$];
+  bit probe_blocks[vaddr_t];  // blocks of sets whose content the model is unsure of
+  vaddr_t hints_seen[$];  // prefetch hints not yet matched to an entry
+  vaddr_t hints_owed[$];  // taken entries whose hint must come next cycle
+  int owed_cycle[$];
+  model_pred_t queued[$];  // entries predicted before a train, still in the FTQ
+  int taken_cycles[$];  // when the last entries of the stream were taken
+  ftq_entry_t held_entry;
+  bit held;
+  int walk_start;
+  logic [GHIST_W-1:0] start_histories[$];
 
   // Closing counts
-  int            n_entries;
-  int            n_taken;
-  int            n_cond_first;
-  int            n_pht_used;
-  int            n_ctb_hits;
-  int            n_sdt_bits;
-  int            n_returns_checked;
-  int            n_returns_unknown;
-  int            n_calls;
-  int            n_skipped;
-  int            n_trains;
-  int            n_installs;
-  int            n_redirects[3];
-  int            n_stops;
-  int            n_collisions;
-  int            n_latency;
-  int            n_ras_resync;
-  int            n_hints;
-  int            n_killed_hints;
-  int            n_resets;
-  int            n_held;
-  int            n_full_trains;
-  int            n_alias;
-  int            n_live_trains;
-  int            n_live_checked;
-  int            n_flush_after_train;
-  int            n_live_before;
-  int            n_uncertain;
-  int            n_probes;
+  int n_entries;
+  int n_taken;
+  int n_cond_first;
+  int n_pht_used;
+  int n_ctb_hits;
+  int n_sdt_bits;
+  int n_returns_checked;
+  int n_returns_unknown;
+  int n_calls;
+  int n_skipped;
+  int n_trains;
+  int n_installs;
+  int n_redirects[3];
+  int n_stops;
+  int n_collisions;
+  int n_latency;
+  int n_ras_resync;
+  int n_hints;
+  int n_killed_hints;
+  int n_resets;
+  int n_held;
+  int n_full_trains;
+  int n_alias;
+  int n_live_trains;
+  int n_live_checked;
+  int n_flush_after_train;
+  int n_live_before;
+  int n_uncertain;
+  int n_probes;
 
   task automatic report_error(string what);
     errors++;
@@ -261,11 +265,15 @@ module tb_bpu_rand;
     diff = {diff, field("br_kind", 64'(e.br_kind), 64'(p.br_kind))};
     if (p.br_kind != BRK_NONE) diff = {diff, field("br_pc", e.br_pc, p.br_pc)};
     if (p.target_known) diff = {diff, field("target", e.target, p.target)};
-    diff = {diff, field("sdt_taken", 64'(e.sdt_taken & p.sdt_known), 64'(p.sdt_taken & p.sdt_known))};
+    diff = {
+      diff, field("sdt_taken", 64'(e.sdt_taken & p.sdt_known), 64'(p.sdt_taken & p.sdt_known))
+    };
     diff = {diff, field("meta.ghist", 64'(e.meta.ghist), 64'(p.ghist))};
     diff = {diff, field("meta.cond_first", 64'(e.meta.cond_first), 64'(p.cond_first))};
     if (p.cond_first)
-      diff = {diff, field("meta.cond_first_slot", 64'(e.meta.cond_first_slot), 64'(p.cond_first_slot))};
+      diff = {
+        diff, field("meta.cond_first_slot", 64'(e.meta.cond_first_slot), 64'(p.cond_first_slot))
+      };
     diff = {diff, field("meta.btb_hit", 64'(e.meta.btb_hit), 64'(p.btb_hit))};
     if (p.btb_hit) begin
       diff = {diff, field("meta.btb_way", 64'(e.meta.btb_way), 64'(p.btb_way))};
@@ -290,9 +298,9 @@ module tb_bpu_rand;
   // Tries every content the search's BTB set can have and every prefix of
   // the pending changes of each table, and keeps what the matches prove
   function automatic bit predict_any(ftq_entry_t e, output model_pred_t match);
-    int          applied [TABLES];
-    int          floor   [TABLES];
-    bit          keep    [$];
+    int          applied  [TABLES];
+    int          floor    [TABLES];
+    bit          keep     [     $];
     model_pred_t p;
     bit          matched;
     bit          this_one;
@@ -302,17 +310,17 @@ module tb_bpu_rand;
       model.select_candidate(model.next_pc, k);
       this_one = 1'b0;
       for (int b = 0; b <= model.pending[TABLE_BTB].size(); b++)
-        for (int h = 0; h <= model.pending[TABLE_PHT].size(); h++)
-          for (int c = 0; c <= model.pending[TABLE_CTB].size(); c++) begin
-            applied = '{b, h, c};
-            p = model.predict_with(applied);
-            if (entry_diff(e, p) == "") begin
-              if (!matched) match = p;
-              matched  = 1'b1;
-              this_one = 1'b1;
-              foreach (floor[t]) if (applied[t] < floor[t]) floor[t] = applied[t];
-            end
-          end
+      for (int h = 0; h <= model.pending[TABLE_PHT].size(); h++)
+      for (int c = 0; c <= model.pending[TABLE_CTB].size(); c++) begin
+        applied = '{b, h, c};
+        p = model.predict_with(applied);
+        if (entry_diff(e, p) == "") begin
+          if (!matched) match = p;
+          matched  = 1'b1;
+          this_one = 1'b1;
+          foreach (floor[t]) if (applied[t] < floor[t]) floor[t] = applied[t];
+        end
+      end
       keep.push_back(this_one);
     end
     if (!matched) begin
@@ -331,9 +339,17 @@ module tb_bpu_rand;
     for (int k = 0; k < model.candidate_count(pc); k++) begin
       model.select_candidate(pc, k);
       for (int w = 0; w < BTB_WAYS; w++)
-        $display("SET %0h content %0d way %0d: valid %0d tag %0h slot %0h %s ctr %0d", pc[14:5], k, w,
-                 model.btb[pc[14:5]][w].valid, model.btb[pc[14:5]][w].tag, model.btb[pc[14:5]][w].slot,
-                 model.btb[pc[14:5]][w].kind.name(), model.btb[pc[14:5]][w].ctr);
+      $display(
+          "SET %0h content %0d way %0d: valid %0d tag %0h slot %0h %s ctr %0d",
+          pc[14:5],
+          k,
+          w,
+          model.btb[pc[14:5]][w].valid,
+          model.btb[pc[14:5]][w].tag,
+          model.btb[pc[14:5]][w].slot,
+          model.btb[pc[14:5]][w].kind.name(),
+          model.btb[pc[14:5]][w].ctr
+      );
     end
     model.select_candidate(pc, 0);
   endtask
@@ -361,9 +377,21 @@ module tb_bpu_rand;
     diff = entry_diff(e, p);
 
     if (diff != "") begin
-      report_error($sformatf("entry %0d after redirect at %0d, start %0h, %s at %0h%s, ras top %0d alloc %0d:%s",
-                             checked_in_stream, redirect_cycle, p.start_pc, p.br_kind.name(), p.br_pc,
-                             p.ctb_hit ? " from the CTB" : "", p.ras_ptr, p.ras_alloc, diff));
+      report_error($sformatf(
+                   {
+                     "entry %0d after redirect at %0d, start %0h, %s at %0h%s, ras top %0d alloc ",
+                     "%0d:%s"
+                   },
+                   checked_in_stream,
+                   redirect_cycle,
+                   p.start_pc,
+                   p.br_kind.name(),
+                   p.br_pc,
+                   p.ctb_hit ? " from the CTB" : "",
+                   p.ras_ptr,
+                   p.ras_alloc,
+                   diff
+                   ));
       if (verbose) show_set(p.start_pc);
       desynced = 1'b1;
       return;
@@ -384,8 +412,17 @@ module tb_bpu_rand;
     end
 
     if (verbose)
-      $display("ENTRY cycle %0d start %0h %s at %0h taken %0d target %0h ras %0d/%0d", cycle,
-               e.start_pc, e.br_kind.name(), e.br_pc, e.taken, e.target, e.meta.ras_ptr, e.meta.ras_alloc);
+      $display(
+          "ENTRY cycle %0d start %0h %s at %0h taken %0d target %0h ras %0d/%0d",
+          cycle,
+          e.start_pc,
+          e.br_kind.name(),
+          e.br_pc,
+          e.taken,
+          e.target,
+          e.meta.ras_ptr,
+          e.meta.ras_alloc
+      );
     if (p.br_kind != BRK_NONE) begin
       seen_meta[p.br_pc] = e.meta;
       if (branch_at.exists(p.br_pc)) begin
@@ -420,7 +457,7 @@ module tb_bpu_rand;
     end
     taken_cycles.push_back(cycle);
     if (taken_cycles.size() > SEARCH_LAG) void'(taken_cycles.pop_front());
-    recent[recent_count % RECENT] = e;
+    recent[recent_count%RECENT] = e;
     recent_count++;
     checked_in_stream++;
     expect_idx++;
@@ -428,8 +465,12 @@ module tb_bpu_rand;
 
   task automatic match_hint(vaddr_t expected, vaddr_t seen);
     if (seen != expected)
-      report_error($sformatf("prefetch hint after redirect at %0d expected %0h seen %0h",
-                             redirect_cycle, expected, seen));
+      report_error($sformatf(
+                   "prefetch hint after redirect at %0d expected %0h seen %0h",
+                   redirect_cycle,
+                   expected,
+                   seen
+                   ));
     else n_hints++;
   endtask
 
@@ -481,8 +522,8 @@ module tb_bpu_rand;
       stopped = 1'b0;
       n_redirects[0]++;
     end else if (fxu_redirect.valid) begin
-      model.repair(fxu_redirect.target, fxu_redirect.meta, fxu_redirect.br_pc,
-                   fxu_redirect.br_kind, fxu_redirect.taken, fxu_redirect.rvc);
+      model.repair(fxu_redirect.target, fxu_redirect.meta, fxu_redirect.br_pc, fxu_redirect.br_kind,
+                   fxu_redirect.taken, fxu_redirect.rvc);
       stopped = 1'b0;
       n_redirects[1]++;
     end else begin
@@ -508,16 +549,31 @@ module tb_bpu_rand;
     bit redirect;
     cycle++;
     model.now = cycle;
-    redirect = gct_flush.valid || fxu_redirect.valid || idu_redirect.valid;
+    redirect  = gct_flush.valid || fxu_redirect.valid || idu_redirect.valid;
 
     if (train.valid) begin
       if (model.candidate_count(train.pc) > 1 || model.btb_free_way(train.pc) < 0)
-        probe_blocks[{train.pc[63:15], 15'b0} | vaddr_t'({train.pc[14:5], 5'b0})] = 1'b1;
+        probe_blocks[{train.pc[63:15], 15'b0}|vaddr_t'({train.pc[14:5], 5'b0})] = 1'b1;
       if (verbose)
-        $display("TRAIN cycle %0d pc %0h %s taken %0d target %0h mispredict %0d btb_hit %0d ctr %0d ghist %0h ctb_hit %0d pht %0d/%0h/%0d",
-                 cycle, train.pc, train.kind.name(), train.taken, train.target, train.mispredict,
-                 train.meta.btb_hit, train.meta.btb_ctr, train.meta.ghist, train.meta.ctb_hit, train.meta.pht_hit,
-                 train.meta.pht_slot, train.meta.pht_ctr);
+        $display(
+            {
+              "TRAIN cycle %0d pc %0h %s taken %0d target %0h mispredict %0d btb_hit %0d ctr %0d ",
+              "ghist %0h ctb_hit %0d pht %0d/%0h/%0d"
+            },
+            cycle,
+            train.pc,
+            train.kind.name(),
+            train.taken,
+            train.target,
+            train.mispredict,
+            train.meta.btb_hit,
+            train.meta.btb_ctr,
+            train.meta.ghist,
+            train.meta.ctb_hit,
+            train.meta.pht_hit,
+            train.meta.pht_slot,
+            train.meta.pht_ctr
+        );
       model.train(train);
       n_trains++;
     end
@@ -527,11 +583,28 @@ module tb_bpu_rand;
 
     if (redirect) begin
       if (verbose)
-        $display("REDIRECT cycle %0d gct %0d %0h fxu %0d %0h %s %0h taken %0d rvc %0d idu %0d %0h %s %0h stop %0d ras %0d/%0d",
-                 cycle, gct_flush.valid, gct_flush.pc, fxu_redirect.valid, fxu_redirect.target,
-                 fxu_redirect.br_kind.name(), fxu_redirect.br_pc, fxu_redirect.taken, fxu_redirect.rvc,
-                 idu_redirect.valid, idu_redirect.pc, idu_redirect.br_kind.name(), idu_redirect.br_pc,
-                 idu_redirect.stop, fxu_redirect.meta.ras_ptr, fxu_redirect.meta.ras_alloc);
+        $display(
+            {
+              "REDIRECT cycle %0d gct %0d %0h fxu %0d %0h %s %0h taken %0d rvc %0d idu %0d %0h %s ",
+              "%0h stop %0d ras %0d/%0d"
+            },
+            cycle,
+            gct_flush.valid,
+            gct_flush.pc,
+            fxu_redirect.valid,
+            fxu_redirect.target,
+            fxu_redirect.br_kind.name(),
+            fxu_redirect.br_pc,
+            fxu_redirect.taken,
+            fxu_redirect.rvc,
+            idu_redirect.valid,
+            idu_redirect.pc,
+            idu_redirect.br_kind.name(),
+            idu_redirect.br_pc,
+            idu_redirect.stop,
+            fxu_redirect.meta.ras_ptr,
+            fxu_redirect.meta.ras_alloc
+        );
       take_redirect();
       return;
     end
@@ -598,7 +671,7 @@ module tb_bpu_rand;
                                input bit allow_install);
     ftq_entry_t e;
     if (recent_count > 0 && $urandom_range(9) < 7) begin
-      e     = recent[$urandom_range((recent_count < RECENT ? recent_count : RECENT) - 1)];
+      e     = recent[$urandom_range((recent_count<RECENT?recent_count : RECENT)-1)];
       meta  = e.meta;
       br_pc = (e.br_kind == BRK_NONE) ? e.start_pc : e.br_pc;
       kind  = e.br_kind;
@@ -606,7 +679,8 @@ module tb_bpu_rand;
       taken = (kind == BRK_COND) ? !e.taken : 1'b1;
       rvc   = branch_at.exists(br_pc) ? branches[branch_at[br_pc]].rvc : 1'($urandom);
       if (kind == BRK_COND && !taken) restart = link_address(br_pc, rvc);
-      else if (branch_at.exists(br_pc)) restart = branches[branch_at[br_pc]].target[$urandom_range(2)];
+      else if (branch_at.exists(br_pc))
+        restart = branches[branch_at[br_pc]].target[$urandom_range(2)];
       else restart = random_pc();
     end else begin
       meta    = random_meta();
@@ -626,8 +700,20 @@ module tb_bpu_rand;
     logic     taken;
     logic     rvc;
     make_redirect(restart, meta, br_pc, kind, taken, rvc, 1'b1);
-    next_fxu = '{valid: 1'b1, gct: '0, slot: '0, bq_id: '0, lq_id: '0, sq_id: '0, target: restart,
-                 br_pc: br_pc, br_kind: kind, taken: taken, meta: meta, rvc: rvc};
+    next_fxu = '{
+        valid: 1'b1,
+        gct: '0,
+        slot: '0,
+        bq_id: '0,
+        lq_id: '0,
+        sq_id: '0,
+        target: restart,
+        br_pc: br_pc,
+        br_kind: kind,
+        taken: taken,
+        meta: meta,
+        rvc: rvc
+    };
   endtask
 
   task automatic queue_idu(bit stop);
@@ -638,8 +724,16 @@ module tb_bpu_rand;
     logic     taken;
     logic     rvc;
     make_redirect(restart, meta, br_pc, kind, taken, rvc, 1'b0);
-    next_idu = '{valid: 1'b1, pc: restart, stop: stop, br_pc: br_pc, br_kind: kind, taken: taken,
-                 meta: meta, rvc: rvc};
+    next_idu = '{
+        valid: 1'b1,
+        pc: restart,
+        stop: stop,
+        br_pc: br_pc,
+        br_kind: kind,
+        taken: taken,
+        meta: meta,
+        rvc: rvc
+    };
   endtask
 
   task automatic queue_gct(vaddr_t restart);
@@ -657,14 +751,14 @@ module tb_bpu_rand;
     vaddr_t     predicted_target;
     logic       pht_own;
 
-    b                  = branches[i];
-    t                  = '0;
-    t.valid            = 1'b1;
-    t.pc               = b.pc;
-    t.kind             = b.kind;
-    t.rvc              = b.rvc;
-    t.taken            = (b.kind == BRK_COND) ? ($urandom_range(99) < b.bias) : 1'b1;
-    t.target           = (b.kind == BRK_COND) ? b.target[0] : b.target[$urandom_range(2)];
+    b        = branches[i];
+    t        = '0;
+    t.valid  = 1'b1;
+    t.pc     = b.pc;
+    t.kind   = b.kind;
+    t.rvc    = b.rvc;
+    t.taken  = (b.kind == BRK_COND) ? ($urandom_range(99) < b.bias) : 1'b1;
+    t.target = (b.kind == BRK_COND) ? b.target[0] : b.target[$urandom_range(2)];
     if (seen_meta.exists(b.pc) && $urandom_range(9) < 6) begin
       t.meta.ghist           = seen_meta[b.pc].ghist;
       t.meta.cond_first      = seen_meta[b.pc].cond_first;
@@ -677,25 +771,27 @@ module tb_bpu_rand;
 
     way = model.btb_find(b.pc);
     if (way >= 0) begin
-      t.meta.btb_hit = 1'b1;
-      t.meta.btb_way = BTB_WAY_W'(way);
-      t.meta.btb_ctr = model.btb[b.pc[14:5]][way].ctr;
+      t.meta.btb_hit   = 1'b1;
+      t.meta.btb_way   = BTB_WAY_W'(way);
+      t.meta.btb_ctr   = model.btb[b.pc[14:5]][way].ctr;
       predicted_target = {b.pc[63:32], model.btb[b.pc[14:5]][way].target, 1'b0};
     end else begin
       // The bit may have changed since the block was fetched
       t.meta.sdt_taken = model.sdt[b.pc[13:5]][b.pc[4:1]] || ($urandom_range(3) == 0);
     end
 
-    pht_entry        = model.pht[pht_index(b.pc, t.meta.ghist)];
-    t.meta.pht_hit   = pht_entry.valid && pht_entry.tag == pht_tag(b.pc, t.meta.ghist);
-    t.meta.pht_slot  = pht_entry.slot;
-    t.meta.pht_ctr   = pht_entry.ctr;
+    pht_entry       = model.pht[pht_index(b.pc, t.meta.ghist)];
+    t.meta.pht_hit  = pht_entry.valid && pht_entry.tag == pht_tag(b.pc, t.meta.ghist);
+    t.meta.pht_slot = pht_entry.slot;
+    t.meta.pht_ctr  = pht_entry.ctr;
     if ($urandom_range(4) == 0) t.meta.pht_ctr = 2'($urandom);  // read before a later update
-    pht_own          = t.meta.pht_hit && t.meta.pht_slot == b.pc[4:1];
+    pht_own   = t.meta.pht_hit && t.meta.pht_slot == b.pc[4:1];
 
     ctb_entry = model.ctb[ctb_index(b.pc, t.meta.ghist)];
     if (t.meta.btb_hit && (b.kind == BRK_JALR || b.kind == BRK_CALL) && ctb_entry.valid &&
-        ctb_entry.tag == ctb_tag(b.pc, t.meta.ghist) && ctb_entry.slot == b.pc[4:1]) begin
+        ctb_entry.tag == ctb_tag(
+            b.pc, t.meta.ghist
+        ) && ctb_entry.slot == b.pc[4:1]) begin
       t.meta.ctb_hit   = 1'b1;
       predicted_target = {b.pc[63:32], ctb_entry.target, 1'b0};
     end
@@ -715,8 +811,16 @@ module tb_bpu_rand;
   task automatic queue_install(int i);
     bp_meta_t meta;
     meta = random_meta();
-    next_idu = '{valid: 1'b1, pc: branches[i].target[0], stop: 1'b0, br_pc: branches[i].pc,
-                 br_kind: branches[i].kind, taken: 1'b1, meta: meta, rvc: branches[i].rvc};
+    next_idu = '{
+        valid: 1'b1,
+        pc: branches[i].target[0],
+        stop: 1'b0,
+        br_pc: branches[i].pc,
+        br_kind: branches[i].kind,
+        taken: 1'b1,
+        meta: meta,
+        rvc: branches[i].rvc
+    };
     n_installs++;
   endtask
 
@@ -746,9 +850,11 @@ module tb_bpu_rand;
     int i;
     queue_idu(1'b1);
     step();
-    repeat ($urandom_range(60, 20)) begin
+    repeat ($urandom_range(
+        60, 20
+    )) begin
       if (seen_branches.size() > 0 && $urandom_range(9) < 7)
-        i = seen_branches[$urandom_range(seen_branches.size() - 1)];
+        i = seen_branches[$urandom_range(seen_branches.size()-1)];
       else i = $urandom_range(BRANCHES - 1);
       if (model.candidate_count(branches[i].pc) > 1) continue;  // keep train metadata true
       if (branches[i].direct) begin
@@ -787,9 +893,11 @@ module tb_bpu_rand;
       queued.push_back(p);
       model.advance(p);
     end
-    repeat ($urandom_range(12, 4)) begin
+    repeat ($urandom_range(
+        12, 4
+    )) begin
       if (seen_branches.size() > 0 && $urandom_range(9) < 8)
-        i = seen_branches[$urandom_range(seen_branches.size() - 1)];
+        i = seen_branches[$urandom_range(seen_branches.size()-1)];
       else i = $urandom_range(BRANCHES - 1);
       if (branches[i].direct || model.candidate_count(branches[i].pc) > 1) continue;
       next_train = make_train(i);
@@ -807,9 +915,12 @@ module tb_bpu_rand;
 
   function automatic vaddr_t branch_start();
     int i;
-    if (start_pcs.size() > 0 && $urandom_range(1) == 0) return start_pcs[$urandom_range(start_pcs.size() - 1)];
+    if (start_pcs.size() > 0 && $urandom_range(1) == 0)
+      return start_pcs[$urandom_range(start_pcs.size()-1)];
     i = $urandom_range(BRANCHES - 1);
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return {branches[i].pc[63:5], 5'b0};
       1: return branches[i].pc;
       2: return branches[i].target[0];
@@ -819,19 +930,19 @@ module tb_bpu_rand;
 
   // Runs the predictor with backpressure and redirects it at random points
   task automatic check_phase();
-    int     length;
-    int     ready_mode;
-    int     run;
-    int     pick;
-    int     follow_up;
-    int     full_train_at;
-    bit     live;
-    int     next_live;
-    bit     flush_next;
-    vaddr_t start;
-    logic [GHIST_W-1:0] history;
+    int                   length;
+    int                   ready_mode;
+    int                   run;
+    int                   pick;
+    int                   follow_up;
+    int                   full_train_at;
+    bit                   live;
+    int                   next_live;
+    bit                   flush_next;
+    vaddr_t               start;
+    logic   [GHIST_W-1:0] history;
 
-    start = check_start();
+    start   = check_start();
     history = pick_history();
     if (start_pcs.size() > 0 && $urandom_range(1) == 0) begin
       pick    = $urandom_range(start_pcs.size() - 1);
@@ -845,7 +956,7 @@ module tb_bpu_rand;
         void'(start_histories.pop_front());
       end
     end
-    pick  = $urandom_range(9);
+    pick = $urandom_range(9);
     if (pick < 2) queue_gct(start);
     else if (pick < 7) begin
       queue_fxu();
@@ -860,15 +971,15 @@ module tb_bpu_rand;
       next_idu.meta.cond_first = 1'b0;
       next_idu.br_kind = BRK_JALR;
     end
-    ready_mode = $urandom_range(2);
-    run        = 0;
-    follow_up  = 0;
-    full_train_at = ($urandom_range(2) == 0) ? $urandom_range(60, 10) : -1;
-    live          = (full_train_at < 0) && ($urandom_range(1) == 0);
-    next_live     = $urandom_range(30, 5);
-    flush_next    = 1'b0;
+    ready_mode          = $urandom_range(2);
+    run                 = 0;
+    follow_up           = 0;
+    full_train_at       = ($urandom_range(2) == 0) ? $urandom_range(60, 10) : -1;
+    live                = (full_train_at < 0) && ($urandom_range(1) == 0);
+    next_live           = $urandom_range(30, 5);
+    flush_next          = 1'b0;
     model.record_deltas = live;
-    length     = $urandom_range(400, 120);
+    length              = $urandom_range(400, 120);
     for (int c = 0; c < length; c++) begin
       case (ready_mode)
         0: next_ready = 1'b1;
@@ -919,7 +1030,7 @@ module tb_bpu_rand;
     int        i;
     bp_train_t t;
     if (seen_branches.size() == 0) return;
-    i = seen_branches[$urandom_range(seen_branches.size() - 1)];
+    i = seen_branches[$urandom_range(seen_branches.size()-1)];
     if (branches[i].direct) return;
     t = make_train(i);
     if (!model.train_is_simple(t)) return;
@@ -959,8 +1070,8 @@ module tb_bpu_rand;
   // MAIN
   // ==========================================================================
   initial begin
-    model        = new();
-    verbose      = $test$plusargs("verbose");
+    model = new();
+    if (!$value$plusargs("verbose=%d", verbose)) verbose = 1'b0;
     next_gct     = '0;
     next_fxu     = '0;
     next_idu     = '0;
@@ -993,18 +1104,25 @@ module tb_bpu_rand;
     end
 
     $display("cycles %0d", cycle);
-    $display("entries %0d checked (taken %0d, second branch %0d, PHT used %0d, CTB hits %0d, SDT bits %0d, calls %0d), returns %0d checked and %0d unknown, %0d skipped after a mismatch",
-             n_entries, n_taken, n_cond_first, n_pht_used, n_ctb_hits, n_sdt_bits, n_calls,
-             n_returns_checked, n_returns_unknown, n_skipped);
+    $display({"entries %0d checked (taken %0d, second branch %0d, PHT used %0d, CTB hits %0d, SDT ",
+              "bits %0d, calls %0d), returns %0d checked and %0d unknown, %0d skipped after a ",
+              "mismatch"}, n_entries, n_taken, n_cond_first, n_pht_used, n_ctb_hits, n_sdt_bits,
+               n_calls, n_returns_checked, n_returns_unknown, n_skipped);
     $display("prefetch hints matched %0d, hints of killed entries %0d, offers held %0d, resets %0d",
              n_hints, n_killed_hints, n_held, n_resets);
-    $display("trains under a full FTQ %0d, entries in the alias region %0d, live trains %0d, entries checked against pending changes %0d (%0d from a table before a train), flushes a cycle after a train %0d",
-             n_full_trains, n_alias, n_live_trains, n_live_checked, n_live_before, n_flush_after_train);
-    $display("trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops %0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise installs %0d",
-             n_trains, n_installs, n_redirects[0], n_redirects[1], n_redirects[2], n_stops,
-             n_collisions, n_latency, n_ras_resync, model.surprise_installs);
-    $display("installs into a full set %0d, entries checked against several set contents %0d, contents dropped %0d, probes %0d",
-             model.replacements, n_uncertain, model.candidates_dropped, n_probes);
+    $display(
+        {"trains under a full FTQ %0d, entries in the alias region %0d, live trains %0d, entries ",
+         "checked against pending changes %0d (%0d from a table before a train), flushes a cycle ",
+         "after a train %0d"}, n_full_trains, n_alias, n_live_trains, n_live_checked,
+          n_live_before, n_flush_after_train);
+    $display(
+        {"trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops ",
+         "%0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise ",
+         "installs %0d"}, n_trains, n_installs, n_redirects[0], n_redirects[1], n_redirects[2],
+          n_stops, n_collisions, n_latency, n_ras_resync, model.surprise_installs);
+    $display({"installs into a full set %0d, entries checked against several set contents %0d, ",
+              "contents dropped %0d, probes %0d"}, model.replacements, n_uncertain,
+               model.candidates_dropped, n_probes);
     if (errors == 0 && n_entries > 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
