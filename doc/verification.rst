@@ -637,7 +637,7 @@ Not covered
 Results
 ~~~~~~~
 
-``make build/results/tb_bpu_rand.res`` (seed 1, 223,399 cycles) gave:
+``make build/results/tb_bpu_rand.res`` (seed 1, 217,514 cycles) gave:
 
 .. list-table::
    :header-rows: 1
@@ -645,22 +645,22 @@ Results
    * - Count
      - Value
    * - Entries compared in full
-     - 63,548, of them 14,977 taken and 1,591 with a second branch
+     - 59,325, of them 14,808 taken and 1,725 with a second branch
    * - Entries with a PHT direction, a CTB target, SDT bits
-     - 316, 256 and 10,264
+     - 346, 294 and 9,440
    * - Returns checked against the stack
-     - 2,646, with 2 from unknown entries
+     - 2,507, with 4 from unknown entries
    * - Prefetch hints matched
-     - 14,875
+     - 14,688
    * - Trains, decode installs, installs into a full set
-     - 14,302, 2,344 and 23
+     - 13,819, 2,215 and 17
    * - Trains under a full FTQ, while predicting
-     - 419 and 615
+     - 469 and 557
    * - Redirects by GCT flush, mispredict and decode redirect, and stops
-     - 626, 7,746, 5,921 and 2,767
+     - 577, 7,507, 5,629 and 2,638
    * - Redirect latency checks
-     - 8,514, all two cycles
+     - 8,164, all two cycles
    * - Errors
      - none
 
-Seeds 1 to 16 pass, each in 213,000 to 238,000 cycles.
+Seeds 1 to 16 pass, each in 214,000 to 233,000 cycles.

@@ -556,23 +556,26 @@ module tb_bpu_rand;
         probe_blocks[{train.pc[63:15], 15'b0}|vaddr_t'({train.pc[14:5], 5'b0})] = 1'b1;
       if (verbose)
         $display(
-            {
-              "TRAIN cycle %0d pc %0h %s taken %0d target %0h mispredict %0d btb_hit %0d ctr %0d ",
-              "ghist %0h ctb_hit %0d pht %0d/%0h/%0d"
-            },
-            cycle,
-            train.pc,
-            train.kind.name(),
-            train.taken,
-            train.target,
-            train.mispredict,
-            train.meta.btb_hit,
-            train.meta.btb_ctr,
-            train.meta.ghist,
-            train.meta.ctb_hit,
-            train.meta.pht_hit,
-            train.meta.pht_slot,
-            train.meta.pht_ctr
+            $sformatf(
+                {
+                  "TRAIN cycle %0d pc %0h %s taken %0d target %0h mispredict %0d ",
+                  "btb_hit %0d ctr %0d ",
+                  "ghist %0h ctb_hit %0d pht %0d/%0h/%0d"
+                },
+                cycle,
+                train.pc,
+                train.kind.name(),
+                train.taken,
+                train.target,
+                train.mispredict,
+                train.meta.btb_hit,
+                train.meta.btb_ctr,
+                train.meta.ghist,
+                train.meta.ctb_hit,
+                train.meta.pht_hit,
+                train.meta.pht_slot,
+                train.meta.pht_ctr
+            )
         );
       model.train(train);
       n_trains++;
@@ -584,26 +587,29 @@ module tb_bpu_rand;
     if (redirect) begin
       if (verbose)
         $display(
-            {
-              "REDIRECT cycle %0d gct %0d %0h fxu %0d %0h %s %0h taken %0d rvc %0d idu %0d %0h %s ",
-              "%0h stop %0d ras %0d/%0d"
-            },
-            cycle,
-            gct_flush.valid,
-            gct_flush.pc,
-            fxu_redirect.valid,
-            fxu_redirect.target,
-            fxu_redirect.br_kind.name(),
-            fxu_redirect.br_pc,
-            fxu_redirect.taken,
-            fxu_redirect.rvc,
-            idu_redirect.valid,
-            idu_redirect.pc,
-            idu_redirect.br_kind.name(),
-            idu_redirect.br_pc,
-            idu_redirect.stop,
-            fxu_redirect.meta.ras_ptr,
-            fxu_redirect.meta.ras_alloc
+            $sformatf(
+                {
+                  "REDIRECT cycle %0d gct %0d %0h fxu %0d %0h %s %0h taken %0d rvc %0d ",
+                  "idu %0d %0h %s ",
+                  "%0h stop %0d ras %0d/%0d"
+                },
+                cycle,
+                gct_flush.valid,
+                gct_flush.pc,
+                fxu_redirect.valid,
+                fxu_redirect.target,
+                fxu_redirect.br_kind.name(),
+                fxu_redirect.br_pc,
+                fxu_redirect.taken,
+                fxu_redirect.rvc,
+                idu_redirect.valid,
+                idu_redirect.pc,
+                idu_redirect.br_kind.name(),
+                idu_redirect.br_pc,
+                idu_redirect.stop,
+                fxu_redirect.meta.ras_ptr,
+                fxu_redirect.meta.ras_alloc
+            )
         );
       take_redirect();
       return;
@@ -1104,25 +1110,30 @@ module tb_bpu_rand;
     end
 
     $display("cycles %0d", cycle);
-    $display({"entries %0d checked (taken %0d, second branch %0d, PHT used %0d, CTB hits %0d, SDT ",
-              "bits %0d, calls %0d), returns %0d checked and %0d unknown, %0d skipped after a ",
-              "mismatch"}, n_entries, n_taken, n_cond_first, n_pht_used, n_ctb_hits, n_sdt_bits,
-               n_calls, n_returns_checked, n_returns_unknown, n_skipped);
+    $display(
+        $sformatf(
+            {"entries %0d checked (taken %0d, second branch %0d, PHT used %0d, CTB hits %0d, SDT ",
+             "bits %0d, calls %0d), returns %0d checked and %0d unknown, %0d skipped after a ",
+             "mismatch"}, n_entries, n_taken, n_cond_first, n_pht_used, n_ctb_hits, n_sdt_bits,
+              n_calls, n_returns_checked, n_returns_unknown, n_skipped));
     $display("prefetch hints matched %0d, hints of killed entries %0d, offers held %0d, resets %0d",
              n_hints, n_killed_hints, n_held, n_resets);
+    $display($sformatf({"trains under a full FTQ %0d, entries in the alias region %0d, ",
+                        "live trains %0d, entries ",
+                        "checked against pending changes %0d (%0d from a table before a train), ",
+                        "flushes a cycle ", "after a train %0d"}, n_full_trains, n_alias,
+                         n_live_trains, n_live_checked, n_live_before, n_flush_after_train));
     $display(
-        {"trains under a full FTQ %0d, entries in the alias region %0d, live trains %0d, entries ",
-         "checked against pending changes %0d (%0d from a table before a train), flushes a cycle ",
-         "after a train %0d"}, n_full_trains, n_alias, n_live_trains, n_live_checked,
-          n_live_before, n_flush_after_train);
+        $sformatf(
+            {"trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops ",
+             "%0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise ",
+             "installs %0d"}, n_trains, n_installs, n_redirects[0], n_redirects[1], n_redirects[2],
+              n_stops, n_collisions, n_latency, n_ras_resync, model.surprise_installs));
     $display(
-        {"trains %0d, installs %0d, flushes %0d, mispredicts %0d, decode redirects %0d (stops ",
-         "%0d), same-cycle redirects %0d, latency checks %0d, stack resyncs %0d, surprise ",
-         "installs %0d"}, n_trains, n_installs, n_redirects[0], n_redirects[1], n_redirects[2],
-          n_stops, n_collisions, n_latency, n_ras_resync, model.surprise_installs);
-    $display({"installs into a full set %0d, entries checked against several set contents %0d, ",
-              "contents dropped %0d, probes %0d"}, model.replacements, n_uncertain,
-               model.candidates_dropped, n_probes);
+        $sformatf(
+            {"installs into a full set %0d, entries checked against several set contents %0d, ",
+             "contents dropped %0d, probes %0d"}, model.replacements, n_uncertain,
+              model.candidates_dropped, n_probes));
     if (errors == 0 && n_entries > 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
