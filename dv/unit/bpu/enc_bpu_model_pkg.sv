@@ -544,9 +544,9 @@ package enc_bpu_model_pkg;
       return -1;
     endfunction
 
-    // One update of one content of a set. An install into a full set can
-    // take any way, because the note does not say how far the round-robin
-    // pointer has moved.
+    // One update of one content of a set. An install into a full set yields
+    // one content per victim way, because the round-robin pointer is not
+    // modeled.
     function void update_set(model_set_t set, vaddr_t pc, br_kind_e kind, logic rvc, logic taken,
                              vaddr_t target, bit write_target, bit may_install,
                              logic [1:0] install_ctr, ref model_set_t results[$],

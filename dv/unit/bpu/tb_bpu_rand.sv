@@ -1012,7 +1012,7 @@ module tb_bpu_rand;
         train_under_full_ftq();
         ready_mode = 0;
       end else if (c > 0 && !next_gct.valid && $urandom_range(99) < 3) begin
-        // The note does not order a train and a GCT flush of one cycle
+        // Keep GCT flushes out of train cycles, whose order is undefined
         pick = $urandom_range(9);
         if (pick < 2 && !next_train.valid) queue_gct(check_start());
         else if (pick < 6) queue_fxu();
