@@ -630,6 +630,8 @@ Not covered
 * Trains of one BTB slot by branches of different kinds or lengths, as
   happen when tags alias above bit 36. Searches above bit 36 are checked,
   but only the region below is trained.
+* A decode install that loses its cycle to a GCT flush or a mispredict. The
+  note does not say whether it still installs.
 * SDT updates while searches run, the SDT queue overflow and the BTB update
   queue overflow.
 * The round-robin order of victims. Any way is accepted.
