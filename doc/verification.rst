@@ -548,7 +548,8 @@ three parts:
   searched from their start and their middle.
 * Checking. A mispredict, a decode redirect or a GCT flush starts a stream
   at a branch, a target, a start reused from an earlier round with its
-  history, or the same address above bit 36. The IFU side is always ready,
+  history, or the same address moved above bit 36 in either half of the
+  address space. The IFU side is always ready,
   70 % ready, or stalled in runs of up to 40 cycles. About 3 % of the cycles
   bring a new redirect, sometimes two or three in one cycle, sometimes a
   second one 1 to 3 cycles later so that it kills B1 or B2, and sometimes a

@@ -13,6 +13,7 @@ module tb_bpu_rand;
   localparam int unsigned REGION_BYTES = 1 << 16;
   localparam vaddr_t BOOT_ADDR = REGION + 64'h100;
   localparam vaddr_t ALIAS = 64'h1 << 37;  // above the BTB tag, so the branches hit there too
+  localparam vaddr_t ALIAS_HIGH = 64'hffff_ff80_0000_0000;  // the same in the upper half
   localparam int unsigned WALK_LIMIT = 1100;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned HISTORIES = 4;
@@ -915,8 +916,13 @@ module tb_bpu_rand;
   endtask
 
   function automatic vaddr_t check_start();
-    if ($urandom_range(9) == 0) return ALIAS ^ branch_start();
-    return branch_start();
+    case ($urandom_range(
+        9
+    ))
+      0: return ALIAS ^ branch_start();
+      1: return ALIAS_HIGH ^ branch_start();
+      default: return branch_start();
+    endcase
   endfunction
 
   function automatic vaddr_t branch_start();
