@@ -549,14 +549,14 @@ three parts:
 * Checking. A mispredict, a decode redirect or a GCT flush starts a stream
   at a branch, a target, a start reused from an earlier round with its
   history, or the same address moved above bit 36 in either half of the
-  address space. The IFU side is always ready,
-  70 % ready, or stalled in runs of up to 40 cycles. About 3 % of the cycles
-  bring a new redirect, sometimes two or three in one cycle, sometimes a
-  second one 1 to 3 cycles later so that it kills B1 or B2, and sometimes a
-  decode redirect with ``stop``. In a third of the rounds the FTQ is filled,
-  the model predicts the 16 queued entries, and trains arrive while no search
-  can go out. In a sixth of the rounds trains arrive while the BPU predicts,
-  some followed by a GCT flush in the next cycle.
+  address space. The IFU side is always ready, 70 % ready, or stalled in
+  runs of up to 40 cycles. About 3 % of the cycles bring a new redirect,
+  sometimes two or three in one cycle, sometimes a second one 1 to 3 cycles
+  later so that it kills B1 or B2, and sometimes a decode redirect with
+  ``stop``. In a third of the rounds the FTQ is filled, the model predicts
+  the 16 queued entries, and trains arrive while no search can go out. In a
+  sixth of the rounds trains arrive while the BPU predicts, some followed by
+  a GCT flush in the next cycle.
 
 A reset in mid-traffic restarts the model halfway through the run.
 
