@@ -665,9 +665,13 @@ package enc_bpu_model_pkg;
       // BTB and SDT
       surprise = !t.taken && t.kind == BRK_COND && t.mispredict && t.meta.sdt_taken;
       if (surprise && btb_find(t.pc) < 0) surprise_installs++;
-      // A correctly predicted train leaves the BTB target as it is
-      update_btb(t.pc, t.kind, t.rvc, t.taken, t.target, t.taken && t.mispredict,
-                 t.taken || surprise, t.taken ? ((t.kind == BRK_COND) ? 2'd2 : 2'd3) : 2'd1);
+      // The metadata decides whether a train reaches the BTB at all. A train
+      // that the BTB knew goes only when it mispredicted or moves its counter,
+      // and one it missed only when it may be installed, so a train whose way
+      // was replaced since its prediction is not reinstalled.
+      if (btb_train_applies(t, surprise))
+        update_btb(t.pc, t.kind, t.rvc, t.taken, t.target, t.taken && t.mispredict,
+                   t.taken || surprise, t.taken ? ((t.kind == BRK_COND) ? 2'd2 : 2'd3) : 2'd1);
 
       // PHT
       if (t.kind == BRK_COND) begin
@@ -722,6 +726,13 @@ package enc_bpu_model_pkg;
           pending[TABLE_CTB].push_back(delta);
         end
       end
+    endfunction
+
+    function bit btb_train_applies(bp_train_t t, logic surprise);
+      if (t.kind != BRK_COND) return !t.meta.btb_hit || t.mispredict;
+      if (t.meta.btb_hit)
+        return t.mispredict || counter_step(t.meta.btb_ctr, t.taken) != t.meta.btb_ctr;
+      return t.taken || surprise;
     endfunction
 
     // Whether a train touches nothing but a known set, the PHT and the CTB

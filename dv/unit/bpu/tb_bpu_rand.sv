@@ -863,7 +863,9 @@ module tb_bpu_rand;
       if (seen_branches.size() > 0 && $urandom_range(9) < 7)
         i = seen_branches[$urandom_range(seen_branches.size()-1)];
       else i = $urandom_range(BRANCHES - 1);
-      if (model.candidate_count(branches[i].pc) > 1) continue;  // keep train metadata true
+      // Half the trains of a set the model is unsure of are left out, so the
+      // probes can settle it. The others carry metadata that may be stale.
+      if (model.candidate_count(branches[i].pc) > 1 && $urandom_range(1) == 0) continue;
       if (branches[i].direct) begin
         queue_install(i);
         step();
