@@ -580,8 +580,10 @@ allows and lets the entries decide:
 
 * An install into a full set can take any way. The model keeps each possible
   content of the set, drops those an entry disagrees with, and treats an SDT
-  bit as unknown while the contents disagree on it. Trains only go to sets
-  whose content is known, so a train's metadata is always true.
+  bit as unknown while the contents disagree on it. Half the trains of such a
+  set are held back so that the probes can settle it. The others carry the
+  metadata of one possible content, which may be stale, as a train's
+  metadata is when its way was replaced after the prediction.
 * A train that arrives while the BPU predicts may not have reached a table
   when a search reads it. The model keeps the change of each train to the
   BTB set, PHT entry and CTB entry, and accepts an entry that matches any
@@ -604,6 +606,13 @@ Choices of the model
 The BPU note leaves these points open. The model makes the following choices,
 and the design agrees with each of them in every seed run so far:
 
+* The metadata decides whether a train reaches the BTB. A conditional
+  branch with ``btb_hit`` set goes when it mispredicted or its ``btb_ctr``
+  moves, and one with ``btb_hit`` clear when it was taken or the SDT sent it
+  the wrong way. A jump goes when ``btb_hit`` is clear or it mispredicted.
+  A train that goes finds its branch in the set by tag and slot, so a train
+  whose way was replaced since its prediction installs the branch again only
+  when it passes this rule.
 * A taken train that hits the BTB writes its target into the way only when
   it mispredicted. A correctly predicted train, including one whose target
   came from the CTB, leaves the BTB target as it is.
@@ -626,8 +635,6 @@ such a train. A flush in the cycle after a train sees the train.
 Not covered
 ~~~~~~~~~~~
 
-* A train whose metadata says the BTB hit while its branch has since been
-  evicted. The note does not say whether such a train reinstalls the branch.
 * Trains of one BTB slot by branches of different kinds or lengths, as
   happen when tags alias above bit 36. Searches above bit 36 are checked,
   but only the region below is trained.
@@ -640,7 +647,7 @@ Not covered
 Results
 ~~~~~~~
 
-``make build/results/tb_bpu_rand.res`` (seed 1, 217,514 cycles) gave:
+``make build/results/tb_bpu_rand.res`` (seed 1, 222,054 cycles) gave:
 
 .. list-table::
    :header-rows: 1
@@ -648,22 +655,26 @@ Results
    * - Count
      - Value
    * - Entries compared in full
-     - 59,325, of them 14,808 taken and 1,725 with a second branch
+     - 62,573, of them 14,832 taken and 1,617 with a second branch
    * - Entries with a PHT direction, a CTB target, SDT bits
-     - 346, 294 and 9,440
+     - 300, 268 and 10,999
+   * - Entries above bit 36
+     - 3,001
    * - Returns checked against the stack
-     - 2,507, with 4 from unknown entries
+     - 2,801, with 2 from unknown entries
    * - Prefetch hints matched
-     - 14,688
+     - 14,787
    * - Trains, decode installs, installs into a full set
-     - 13,819, 2,215 and 17
+     - 14,152, 2,085 and 16
+   * - Entries checked against several set contents
+     - 79
    * - Trains under a full FTQ, while predicting
-     - 469 and 557
+     - 513 and 607
    * - Redirects by GCT flush, mispredict and decode redirect, and stops
-     - 577, 7,507, 5,629 and 2,638
+     - 558, 8,071, 5,414 and 2,511
    * - Redirect latency checks
-     - 8,164, all two cycles
+     - 8,791, all two cycles
    * - Errors
      - none
 
-Seeds 1 to 16 pass, each in 214,000 to 233,000 cycles.
+Seeds 1 to 16 pass, each in 214,000 to 235,000 cycles.
