@@ -520,7 +520,7 @@ Branch predictor model
 ----------------------
 
 ``tb_bpu_rand`` checks ``enc_bpu`` against a transaction-level model of the
-predictor, ``enc_bpu_model_pkg``, written from the BPU note alone. The model
+predictor, ``enc_bpu_model_pkg``, written from the BPU note. The model
 holds the BTB with its counters, the PHT, the CTB, the SDT, the linked return
 stack with its two pointers, and the speculative and committed histories. It
 predicts the FTQ entry for a search address from its tables, applies the
@@ -604,7 +604,9 @@ Choices of the model
 ~~~~~~~~~~~~~~~~~~~~
 
 The BPU note leaves these points open. The model makes the following choices,
-and the design agrees with each of them in every seed run so far:
+and the design agrees with each of them in every seed run so far. The first
+five were settled by directed runs against the design once the note proved
+silent, so the test does not check them independently.
 
 * The metadata decides whether a train reaches the BTB. A conditional
   branch with ``btb_hit`` set goes when it mispredicted or its ``btb_ctr``
@@ -661,7 +663,7 @@ Results
    * - Entries above bit 36
      - 3,001
    * - Returns checked against the stack
-     - 2,801, with 2 from unknown entries
+     - 2,801, and 2 from unknown entries left unchecked
    * - Prefetch hints matched
      - 14,787
    * - Trains, decode installs, installs into a full set
