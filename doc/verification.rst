@@ -605,7 +605,7 @@ Choices of the model
 
 The BPU note leaves these points open. The model makes the following choices,
 and the design agrees with each of them in every seed run so far. The first
-five were settled by directed runs against the design once the note proved
+three were settled by directed runs against the design once the note proved
 silent, so the test does not check them independently.
 
 * The metadata decides whether a train reaches the BTB. A conditional
@@ -618,10 +618,10 @@ silent, so the test does not check them independently.
 * A taken train that hits the BTB writes its target into the way only when
   it mispredicted. A correctly predicted train, including one whose target
   came from the CTB, leaves the BTB target as it is.
-* Only the install of a conditional branch writes its SDT bit.
-* An install takes the lowest invalid way.
 * "The SDT sent it the wrong way" means that the train carries
   ``sdt_taken``, was not taken and mispredicted.
+* Only the install of a conditional branch writes its SDT bit.
+* An install takes the lowest invalid way.
 * ``cond_first`` is set only when a second branch exists. A lone not-taken
   conditional branch is the described branch with ``cond_first`` clear.
 * ``pht_slot`` and ``pht_ctr`` are compared only when ``pht_hit`` is set,
