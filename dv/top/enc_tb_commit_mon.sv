@@ -19,6 +19,10 @@ module enc_tb_commit_mon
   int unsigned     stores_in_group [SLOTS+1];
   int unsigned     flushes [8];
   logic            io_valid_q;
+  bit              io_held;      // I/O write sent, its instruction not yet committed
+  longint unsigned io_addr;
+  logic [7:0]      io_bytes;
+  logic [63:0]     io_data;
   int unsigned     scalar_mode;
 
   // Drain bound: cycles from the completion of a store's group to its drain.
@@ -52,6 +56,7 @@ module enc_tb_commit_mon
     if (!rst_ni) begin
       cycle             <= 0;
       io_valid_q        <= 1'b0;
+      io_held = 1'b0;
       drain_due.delete();
       drain_late = 1'b0;
     end else begin
@@ -117,12 +122,21 @@ module enc_tb_commit_mon
         enc_tb_pkg::scoreboard.store(cycle, 1'b0, longint'(lsu_dcu_drain.paddr),
                                      lsu_dcu_drain.mask, lsu_dcu_drain.data);
       end
+      // An I/O store goes out at the head before its group completes, so it is
+      // held here and matched once its instruction has committed. A trap of
+      // the store itself (error answer) drops it.
+      if (io_held && gct_complete.valid) begin
+        enc_tb_pkg::scoreboard.store(cycle, 1'b1, io_addr, io_bytes, io_data);
+        io_held = 1'b0;
+      end else if (io_held && gct_flush.valid) begin
+        io_held = 1'b0;
+      end
       io_valid_q <= lsu_dcu_io.valid;
       if (lsu_dcu_io.valid && !io_valid_q && lsu_dcu_io.write) begin
-        enc_tb_pkg::scoreboard.store(cycle, 1'b1, longint'(lsu_dcu_io.paddr),
-                                     io_mask(lsu_dcu_io.paddr, lsu_dcu_io.size),
-                                     io_lanes(lsu_dcu_io.paddr, lsu_dcu_io.size,
-                                              lsu_dcu_io.data));
+        io_held  = 1'b1;
+        io_addr  = longint'(lsu_dcu_io.paddr);
+        io_bytes = io_mask(lsu_dcu_io.paddr, lsu_dcu_io.size);
+        io_data  = io_lanes(lsu_dcu_io.paddr, lsu_dcu_io.size, lsu_dcu_io.data);
       end
       if (enc_tb_pkg::scoreboard.stores.size() < queued && drain_due.size() != 0) begin
         if (drain_log) begin
