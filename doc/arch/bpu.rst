@@ -384,6 +384,22 @@ counter, kind, length or target changed. Counters saturate, installs start
 weakly taken (2) for taken conditional branches, at 1 for the not-taken
 surprise case and at 3 for jumps.
 
+Which trains reach the BTB is decided from the train's own metadata:
+
+* A conditional branch the BTB held (``btb_hit``) is updated when it
+  mispredicted or when its counter would move. One the BTB missed is
+  installed when it was taken, or when the SDT sent it the wrong way, which
+  needs a mispredict.
+* A jump is updated when the BTB missed it or it mispredicted. The target
+  of a branch already in the BTB is rewritten only on a mispredict.
+* A conditional train rewrites the entry's kind and length, and a jump does
+  so only when it mispredicted, which also sets the counter to 3.
+* A decode install is written even when a GCT flush or a mispredict takes
+  its cycle.
+* The round-robin victim pointer is one for all sets.
+* A train and a GCT flush in the same cycle: the flush restores the
+  committed history from before that train.
+
 The BTB ways are one-port macros, so every cycle has one access. The order
 is the reset walk, a search at a redirect, a buffered write, an update read,
 and then the running search. Updates therefore take up to two search slots
