@@ -470,12 +470,17 @@ access and ITLB fill with a reference walk of the same tables.
      - the MMU with the real LSU and D-cache: PTE reads through LS1 with
        D-cache misses, fetch misses and loads on both pipes at once, and
        fences, against a walk of the AXI memory's tables
+   * - ``tb_mmu_lsu_err``
+     - the same with the LSU's behavioural D-cache, which refuses misses,
+       rejects for bank conflicts and ends some fills in a bus error, so
+       walks end in access faults
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
 
-On seed 1 ``tb_mmu`` makes 2,081 checks and ``tb_mmu_lsu`` 93, with no
-error; ``tb_mmu`` also passes on seeds 2 and 3. ``enc_mmu_chk`` checks that
+On seed 1 ``tb_mmu`` makes 2,081 checks, ``tb_mmu_lsu`` 93 and
+``tb_mmu_lsu_err`` 93 (7 of them access faults from failed fills), with no
+error. ``tb_mmu`` and ``tb_mmu_lsu_err`` also pass on seeds 2 and 3. ``enc_mmu_chk`` checks that
 every request is answered in A2, that an M-mode access never misses, that
 a miss carries no fault, that a PTE read stays on the port until taken
 and is doubleword aligned, that done is one cycle long and that no ITLB

@@ -1,5 +1,8 @@
-// Testbench of page walks whose PTE reads run through LS1 and the real D-cache.
-module tb_mmu_lsu;
+// Testbench of page walks whose PTE reads run through LS1 and the D-cache.
+module tb_mmu_lsu #(
+  // With the behavioural D-cache, some fills end in a bus error
+  parameter bit FILL_ERRORS = 1'b0
+);
 
   import enc_pkg::*;
 
@@ -109,7 +112,12 @@ module tb_mmu_lsu;
     .dcu_lsu_atomic_resp_i  ('0)
   );
 
+  // The behavioural D-cache is chosen by a define in the file list
+`ifdef MMU_LSU_MODEL_DCACHE
+  lsu_dcache_model u_dcache (
+`else
   lsu_dcu_system u_dcache (
+`endif
     .clk_i                  (clk),
     .rst_ni                 (rst_n),
     .lsu_dcu_req_i          (dcu_req),
@@ -166,9 +174,15 @@ module tb_mmu_lsu;
 
   longint unsigned next_table;
 
+`ifdef MMU_LSU_MODEL_DCACHE
+  `define MMU_LSU_MEMORY u_dcache
+`else
+  `define MMU_LSU_MEMORY u_dcache.u_memory
+`endif
+
   function automatic void write_dword(longint unsigned addr, longint unsigned value);
     for (int k = 0; k < 8; k++) begin
-      u_dcache.u_memory.mem[addr + k] = byte'(value >> (8 * k));
+      `MMU_LSU_MEMORY.mem[addr + k] = byte'(value >> (8 * k));
     end
   endfunction
 
@@ -176,10 +190,13 @@ module tb_mmu_lsu;
     longint unsigned value;
     value = 0;
     for (int k = 0; k < 8; k++) begin
-      value |= longint'(u_dcache.u_memory.read_byte(addr + k)) << (8 * k);
+      value |= longint'(`MMU_LSU_MEMORY.read_byte(addr + k)) << (8 * k);
     end
     return value;
   endfunction
+
+  // A PTE read whose fill failed ends the walk with an access fault
+  int error_faults;
 
   function automatic longint unsigned new_table();
     longint unsigned t;
@@ -270,6 +287,8 @@ module tb_mmu_lsu;
     if (!itlb_fill.valid) begin
       errors++;
       $error("no ITLB fill for %016h", va);
+    end else if (FILL_ERRORS && itlb_fill.exc.valid && (itlb_fill.exc.cause == EXC_INSTR_ACCESS)) begin
+      error_faults++;
     end else if ((want < 0) != itlb_fill.exc.valid
                  || ((want >= 0) && (longint'(itlb_fill.ppn) != (want >>> 12)))) begin
       errors++;
@@ -307,7 +326,9 @@ module tb_mmu_lsu;
     end while (answer.miss && (tries < 6));
     want = ref_walk(root, va);
     checks++;
-    if (answer.miss || ((want < 0) != answer.exc.valid)
+    if (FILL_ERRORS && answer.exc.valid && (answer.exc.cause == EXC_LOAD_ACCESS)) begin
+      error_faults++;
+    end else if (answer.miss || ((want < 0) != answer.exc.valid)
         || ((want >= 0) && (answer.paddr != want[PADDR_W-1:0]))) begin
       errors++;
       $error("pipe %0d va %016h: miss %0d exc %0d pa %012h, expected %0d", pipe, va, answer.miss,
@@ -333,6 +354,10 @@ module tb_mmu_lsu;
     req        = '0;
     itlb_req   = '0;
     next_table = TABLE_BASE;
+    error_faults = 0;
+`ifdef MMU_LSU_MODEL_DCACHE
+    u_dcache.err_rate = FILL_ERRORS ? 10 : 0;
+`endif
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (100) @(posedge clk);
@@ -383,7 +408,12 @@ module tb_mmu_lsu;
       end
     end
 
-    $display("tb: %0d checks, %0d errors, %0d line fills", checks, errors, u_dcache.fills);
+    $display("tb: %0d checks, %0d errors, %0d line fills, %0d access faults from failed fills",
+             checks, errors, u_dcache.fills, error_faults);
+    if (FILL_ERRORS && (error_faults == 0)) begin
+      errors++;
+      $error("no fill ended in an error");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
