@@ -495,6 +495,10 @@ checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 66 ps to spare, and
 the longest path between flops (the M1 lookup into a walker's start) 198
 ps.
 
+``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
+meets 2.5 ns with 124 ps to spare. Its longest path runs from the restart
+address through the ITLB CAM to ``ifu_mmu_itlb_req``.
+
 With the start code that runs programs in S and U mode, the top-level
 programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
 ``bus_error`` and ``gen_int_1`` matched Spike on every commit in S and U
@@ -505,7 +509,5 @@ Limits
 ------
 
 * An STA that misses the DTLB costs a refetch of its group.
-* The ITLB CAM in F0 ahead of the I-cache index has not been timed, since
-  the IFU has not been synthesized with it.
 * An I-cache line is filled even when some of its granules are refused to
   fetch, because PMP is judged when the bytes are delivered.
