@@ -128,8 +128,11 @@ then LS1.
    * - 3
      - L2 TLB miss: the walk starts, or the slot joins a walk in flight
 
-The L2 TLB hit latency is therefore three cycles from the A2 of the miss to
-the fill, when the slot wins its lookup at once. On an L2 TLB miss the slot
+The fill stage takes one result a cycle: a finished walk first, then a
+fetch answer that needed no walk, then an L2 TLB hit. A hit that loses goes
+back to wait for another lookup, so the walkers always drain. The L2 TLB
+hit latency is therefore three cycles from the A2 of the miss to the fill,
+when the slot wins its lookup at once and no walk ends in that cycle. On an L2 TLB miss the slot
 joins a walk in flight for the same page and ASID. Otherwise it takes a
 free walker, and with both walkers busy it waits until one ends and looks up
 the L2 TLB again.

@@ -295,8 +295,11 @@ module enc_mmu_miss
   // ==========================================================================
   // FILL STAGE
   // ==========================================================================
-  // One result a cycle, an L2 TLB hit first, then a fetch answer, then walker 0
+  // One result a cycle, a finished walk first, then a fetch answer, then an
+  // L2 TLB hit. A walk waits for nothing else, so the walkers always drain.
+  // A hit that loses looks the L2 TLB up again.
   logic                    fill_load;
+  logic                    l2_hit_lost;
   result_e                 fill_result;
   leaf_t                   fill_leaf;
   logic    [NUM_SLOTS-1:0] fill_slots;
@@ -309,16 +312,9 @@ module enc_mmu_miss
     fill_slots     = '0;
     fill_from_walk = 1'b0;
     walker_take    = '0;
+    l2_hit_lost    = m1_live && l2_hit;
     if (!fence_busy_i) begin
-      if (m1_live && l2_hit) begin
-        fill_load             = 1'b1;
-        fill_slots[m1_slot_q] = 1'b1;
-      end else if (slot_q[SLOT_FETCH].state == SLOT_READY) begin
-        fill_load              = 1'b1;
-        fill_result            = fetch_result_q;
-        fill_leaf              = fetch_leaf_q;
-        fill_slots[SLOT_FETCH] = 1'b1;
-      end else begin
+      if (|walker_done) begin
         for (int w = NUM_WALKERS - 1; w >= 0; w--) begin
           if (walker_done[w]) begin
             fill_load      = 1'b1;
@@ -332,6 +328,15 @@ module enc_mmu_miss
             end
           end
         end
+      end else if (slot_q[SLOT_FETCH].state == SLOT_READY) begin
+        fill_load              = 1'b1;
+        fill_result            = fetch_result_q;
+        fill_leaf              = fetch_leaf_q;
+        fill_slots[SLOT_FETCH] = 1'b1;
+      end else if (m1_live && l2_hit) begin
+        fill_load             = 1'b1;
+        fill_slots[m1_slot_q] = 1'b1;
+        l2_hit_lost           = 1'b0;
       end
     end
   end
@@ -421,6 +426,10 @@ module enc_mmu_miss
 
       if (m0_valid) begin
         slot_q[m0_slot].state <= SLOT_LOOKUP;
+      end
+
+      if (l2_hit_lost) begin
+        slot_q[m1_slot_q].state <= SLOT_PEND;
       end
 
       if (m1_live && !l2_hit) begin
