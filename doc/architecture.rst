@@ -355,8 +355,9 @@ miss looks up the shared L2 TLB (512 x 4-way, 3 cycles from the miss to the
 fill on a hit) and then walks, two walks at a time. A miss to a page being
 walked joins that walk. The walkers read PTEs through load pipe LS1 as
 cached loads, after the PTE cache (16 non-leaf entries) has skipped the
-levels it can. A rejected load recycles when its walk ends, and an STA that
-misses has its group refetched at the head. A PTE with A clear, or D clear
+levels it can. A rejected load or STA recycles when its walk ends. An STA
+that finds its pipe's retry entry taken has its group refetched at the
+head instead. A PTE with A clear, or D clear
 on a store, raises a page fault. PMP (16 entries) checks every granule of
 every physical access. Valid and global bits of the array TLBs are flops,
 so reset needs no walk of the L2 TLB and a full fence clears them in one

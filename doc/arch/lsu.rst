@@ -252,14 +252,15 @@ Exceptions and parts not built yet
      - load access fault
    * - I/O store, SC, AMO
      - store access fault
-   * - TLB miss on an STA
+   * - TLB miss on an STA whose pipe's retry entry is taken
      - internal ordering-flush cause, so the group is refetched at the head
        after the walk
 
 The I/O and atomic channels are driven idle. ``lsu_dcu_io`` and
 ``lsu_dcu_atomic`` are zero, and ``lsu_gct_side_effect`` is low. The PTE
-reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, as the MMU
-specification describes.
+reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, and STAs
+that missed the DTLB are sent again through LS1 from ``enc_lsu_sta_retry``,
+one entry per pipe, as the MMU specification describes.
 ``gct_head`` and ``gct_csr`` are not used yet.
 
 Verification
@@ -380,7 +381,8 @@ to reach.
 Known weaknesses:
 
 * LR, SC, AMOs and I/O accesses finish with access faults.
-* An STA that misses the TLB has its group refetched.
+* An STA that misses the TLB while its pipe's retry entry is taken has its
+  group refetched.
 * The STA search flushes loads that took the bytes from a younger store.
 * Snoops reach the LSU only from the behavioural D-cache, since the real
   one takes none yet.

@@ -88,10 +88,12 @@ no cycle and the load-to-use latency stays 4 cycles.
 
 A load with ``miss`` set is rejected by the LSU for a TLB miss, and the
 MMU takes its virtual page into the miss slot of that pipe at the end of A2.
-An STA with ``miss`` set finishes with the internal cause of an ordering
-flush, so its group is refetched once it reaches the head of the GCT. The
-walk goes on meanwhile and has normally filled the DTLB when the STA comes
-back. The SQ would otherwise need its own retry state.
+An STA with ``miss`` set is held in the LSU's retry entry of its pipe and
+sent again through LS1 at the next ``mmu_lsu_fill``, taking the slot as a
+PTE read does when no PTE read wants it. When that entry is taken, the STA
+finishes instead with the internal cause of an ordering flush, so its group
+is refetched at the head of the GCT, by which time the walk has normally
+filled the DTLB.
 The slot is free when it is empty or when its own request ends in that
 cycle. A miss that finds its slot taken is not queued, and its load waits
 for the end of the request in the slot.
@@ -511,6 +513,7 @@ mode with Bare, Sv39 and Sv48 translation, in grouped and scalar dispatch
 Limits
 ------
 
-* An STA that misses the DTLB costs a refetch of its group.
+* An STA that misses the DTLB while its pipe's retry entry is taken costs
+  a refetch of its group.
 * An I-cache line is filled even when some of its granules are refused to
   fetch, because PMP is judged when the bytes are delivered.

@@ -4,4 +4,5 @@ rtl/lsu/enc_lsu_pipe.sv
 rtl/lsu/enc_lsu_lq.sv
 rtl/lsu/enc_lsu_sq.sv
 rtl/lsu/enc_lsu_walk.sv
+rtl/lsu/enc_lsu_sta_retry.sv
 rtl/lsu/enc_lsu.sv

@@ -132,6 +132,8 @@ module enc_lsu
   vaddr_t     [NUM_LS_PIPES-1:0]                 pipe_vaddr;
   logic       [NUM_LS_PIPES-1:0][SETPRED_HASH_W-1:0] pipe_hash;
   walk_outcome_t [NUM_LS_PIPES-1:0]              walk_outcome;
+  sta_retry_t [NUM_LS_PIPES-1:0]                 sta_retry;
+  logic       [NUM_LS_PIPES-1:0]                 sta_retry_room;
   addr_rec_t  [NUM_LS_PIPES-1:0]                 lq_addr;
   addr_rec_t  [NUM_LS_PIPES-1:0]                 sq_addr;
   page_rec_t  [NUM_LS_PIPES-1:0]                 lq_page;
@@ -184,6 +186,8 @@ module enc_lsu
       .sq_page_o        (sq_page[p]),
       .outcome_o        (outcome[p]),
       .walk_outcome_o   (walk_outcome[p]),
+      .sta_retry_room_i (sta_retry_room[p]),
+      .sta_retry_o      (sta_retry[p]),
       .lq_flagged_i     (lq_flagged),
       .fwd_req_o        (fwd_req[p]),
       .fwd_sq_id_o      (fwd_sq_id[p]),
@@ -240,12 +244,36 @@ module enc_lsu
     .dcu_event_i          (dcu_lsu_event_i)
   );
 
+  // STAs that missed the DTLB take LS1 the same way when no PTE read does
+  logic                      sta_claim;
+  logic                      sta_is;
+  ls_op_t                    sta_op;
+  vaddr_t                    sta_vaddr;
+  logic [SETPRED_HASH_W-1:0] sta_hash;
+
+  enc_lsu_sta_retry u_sta_retry (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .gct_flush_i    (gct_flush_i),
+    .fxu_redirect_i (fxu_redirect_i),
+    .sq_head_i      (sq_head),
+    .sta_retry_i    (sta_retry),
+    .room_o         (sta_retry_room),
+    .mmu_fill_i     (mmu_lsu_fill_i),
+    .walk_claim_i   (walk_claim),
+    .claim_o        (sta_claim),
+    .is_o           (sta_is),
+    .op_o           (sta_op),
+    .vaddr_o        (sta_vaddr),
+    .hash_o         (sta_hash)
+  );
+
   always_comb begin
     lsu_isu_recycle_o = lq_recycle;
     pipe_op           = recycle_op;
     pipe_vaddr        = recycle_vaddr;
     pipe_hash         = recycle_hash;
-    if (walk_is) begin
+    if (walk_is || sta_is) begin
       lsu_isu_recycle_o[WALK_PIPE]       = '0;
       lsu_isu_recycle_o[WALK_PIPE].valid = 1'b1;
     end
@@ -253,6 +281,10 @@ module enc_lsu
       pipe_op[WALK_PIPE]    = walk_op;
       pipe_vaddr[WALK_PIPE] = walk_vaddr;
       pipe_hash[WALK_PIPE]  = walk_hash;
+    end else if (sta_op.valid) begin
+      pipe_op[WALK_PIPE]    = sta_op;
+      pipe_vaddr[WALK_PIPE] = sta_vaddr;
+      pipe_hash[WALK_PIPE]  = sta_hash;
     end
   end
 
@@ -281,7 +313,7 @@ module enc_lsu
     .load_hit_o       (load_hit),
     .dcu_event_i      (dcu_lsu_event_i),
     .mmu_fill_i       (mmu_lsu_fill_i),
-    .walk_claim_i     (walk_claim),
+    .walk_claim_i     (walk_claim || sta_claim),
     .sq_data_valid_i  (sq_data_valid),
     .sq_noaddr_id_i   (sq_noaddr_id),
     .sq_head_i        (sq_head),

@@ -49,6 +49,8 @@ module enc_lsu_pipe
   output page_rec_t               sq_page_o,
   output outcome_t                outcome_o,
   output walk_outcome_t           walk_outcome_o,
+  input  logic                    sta_retry_room_i,
+  output sta_retry_t              sta_retry_o,
   input  lq_vec_t                 lq_flagged_i,
 
   // STORE QUEUE FORWARDING
@@ -390,10 +392,12 @@ module enc_lsu_pipe
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_MISALIGNED};
       end else if (mmu_resp_i.exc.valid) begin
         a2_exc = mmu_resp_i.exc;
+      end else if (mmu_resp_i.miss && sta_retry_room_i) begin
+        a2_done   = 1'b0;
+        a2_reason = REJ_TLB_MISS;
       end else if (mmu_resp_i.miss) begin
-        // The SQ holds no retry state, so an STA that misses the DTLB has
-        // its group refetched at the head, by which time the walk has
-        // filled the DTLB.
+        // With the pipe's retry entry taken, the group is refetched at the
+        // head, by which time the walk has filled the DTLB
         a2_exc = '{valid: 1'b1, cause: EXC_FLUSH_ORDER};
       end else if (mmu_resp_i.io || (a2_op_q.op != op_t'(MEM_STORE))) begin
         // I/O stores, SC and AMOs are not built yet
@@ -562,6 +566,13 @@ module enc_lsu_pipe
       REJ_TLB_MISS: outcome_o.ready_now = mmu_fill_i;
       default: outcome_o.ready_now = 1'b0;
     endcase
+
+    sta_retry_o           = '0;
+    sta_retry_o.valid     = a3_live && !a3_op_q.load && !a3_done_q
+                            && (a3_reason_q == REJ_TLB_MISS);
+    sta_retry_o.ready_now = mmu_fill_i;
+    sta_retry_o.op        = a3_op_q;
+    sta_retry_o.vaddr     = a3_vaddr_q;
 
     walk_outcome_o           = '0;
     walk_outcome_o.valid     = a3_live && a3_op_q.walk;

@@ -119,6 +119,14 @@ package enc_lsu_pkg;
     logic                  fill_err;    // its fill ended with a bus error
   } outcome_t;
 
+  // STA that missed the DTLB, at the end of A3
+  typedef struct packed {
+    logic                  valid;
+    logic                  ready_now;   // its walk ended in that cycle
+    ls_op_t                op;
+    vaddr_t                vaddr;
+  } sta_retry_t;
+
   // PTE read outcome at the end of A3
   typedef struct packed {
     logic                  valid;
