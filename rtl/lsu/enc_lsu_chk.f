@@ -1,1 +1,3 @@
 rtl/lsu/enc_lsu_chk.sv
+rtl/lsu/enc_lsu_walk_chk.sv
+rtl/lsu/enc_lsu_sta_retry_chk.sv
