@@ -508,7 +508,7 @@ With the start code that runs programs in S and U mode, the top-level
 programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
 ``bus_error`` and ``gen_int_1`` matched Spike on every commit in S and U
 mode with Bare, Sv39 and Sv48 translation, in grouped and scalar dispatch
-(72 runs on seed 1).
+(72 runs on each of seeds 1 and 2).
 
 Limits
 ------
