@@ -492,12 +492,12 @@ and is doubleword aligned, that done is one cycle long and that no ITLB
 fill follows a fence request.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
-with 500 ps on each side of its ports. It gives 47,784 cells, 6,516 of them
-flops, and an area of 10,704 square microns, and meets 2.5 ns by the
-layout estimate with 9 ps to spare. The longest path is the combinational
+with 500 ps on each side of its ports. It gives 47,613 cells, 6,516 of them
+flops, and an area of 10,695 square microns, and meets 2.5 ns by the
+layout estimate with 52 ps to spare. The longest path is the combinational
 fetch check from ``ifu_mmu_pmp`` to ``mmu_ifu_pmp_fault``, now four granule
-checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 66 ps to spare, and
-the longest path between flops (the M1 lookup into a walker's start) 198
+checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 73 ps to spare, and
+the longest path between flops (the M1 lookup into a walker's start) 149
 ps.
 
 ``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
