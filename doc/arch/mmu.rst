@@ -88,15 +88,16 @@ no cycle and the load-to-use latency stays 4 cycles.
 
 A load with ``miss`` set is rejected by the LSU for a TLB miss, and the
 MMU takes its virtual page into the miss slot of that pipe at the end of A2.
+The slot is free when it is empty or when its own request ends in that
+cycle. A miss that finds its slot taken is not queued, and its access waits
+for the end of the request in the slot.
+
 An STA with ``miss`` set is held in the LSU's retry entry of its pipe and
 sent again through LS1 at the next ``mmu_lsu_fill``, taking the slot as a
 PTE read does when no PTE read wants it. When that entry is taken, the STA
 finishes instead with the internal cause of an ordering flush, so its group
 is refetched at the head of the GCT, by which time the walk has normally
 filled the DTLB.
-The slot is free when it is empty or when its own request ends in that
-cycle. A miss that finds its slot taken is not queued, and its load waits
-for the end of the request in the slot.
 
 ``mmu_lsu_fill`` is high for one cycle whenever a request from a load-pipe
 slot ends, whether it filled a DTLB or ended in a fault, and once after
@@ -134,21 +135,27 @@ The fill stage takes one result a cycle: a finished walk first, then a
 fetch answer that needed no walk, then an L2 TLB hit. A hit that loses goes
 back to wait for another lookup, so the walkers always drain. The L2 TLB
 hit latency is therefore three cycles from the A2 of the miss to the fill,
-when the slot wins its lookup at once and no walk ends in that cycle. On an L2 TLB miss the slot
-joins a walk in flight for the same page and ASID. Otherwise it takes a
-free walker, and with both walkers busy it waits until one ends and looks up
-the L2 TLB again.
+when the slot wins its lookup at once and no walk ends in that cycle.
+
+On an L2 TLB miss the slot joins a walk in flight for the same page and
+ASID. Otherwise it takes a free walker, and with both walkers busy it waits
+until one ends and looks up the L2 TLB again.
 
 Page walks
 ----------
 
 A walker starts at the level the PTE cache allows. Every non-leaf PTE it
 reads is written into the PTE cache. It issues one PTE read at a time on
-``mmu_lsu_walk_req``. The LSU reads the doubleword through LS1 as a cached
-load (a D-cache miss goes out as ReadNotSharedDirty) and answers on
-``lsu_mmu_walk_resp`` with the walker's ``id``. The response is checked in
-the cycle after it arrives, and the next read goes out in the cycle after
-that.
+``mmu_lsu_walk_req``. The PTE address is PMP-checked as an S-mode read on
+both of its granules before the read is sent. The LSU reads the doubleword
+through LS1 as a cached load (a D-cache miss goes out as
+ReadNotSharedDirty) and answers on ``lsu_mmu_walk_resp`` with the walker's
+``id``. The response is checked in the cycle after it arrives, and the next
+read goes out in the cycle after that. A PMP refusal, a PTE address above
+48 bits or ``err`` in the response ends the walk with an access fault. A
+walk discarded by a fence waits for the answer of a read already taken,
+even one taken in the cycle of the fence, so no late answer reaches the
+next walk of that walker.
 
 In the LSU a PTE read claims LS1 one cycle before IS, in place of a
 recycled load, and is announced on ``lsu_isu_recycle`` with no destination.
@@ -158,11 +165,7 @@ one cycle later. A miss goes to the DCU as a load miss and the read is
 sent again when its MSHR's fill completes. A set mispredict or a bank
 conflict sends it again at once, and a fill that ends with an error
 answers with ``err``. PTE reads are not killed by flushes and never search
-the SQ or the LQ. The PTE address is PMP-checked as an S-mode read on both of its
-granules before the read is sent. A walk discarded by a fence waits for
-the answer of a read already taken, even one taken in the cycle of the
-fence, so no late answer reaches the next walk of that walker. A PMP refusal, a PTE address above 48
-bits or ``err`` in the response ends the walk with an access fault.
+the SQ or the LQ.
 
 .. list-table:: Walk latency
    :header-rows: 1
@@ -236,13 +239,15 @@ read, because set bit 12 of the I-cache lies above the page offset and is
 taken from the physical address. A hit gives the PPN and the X and U checks
 at once, so a hit adds no cycle. A non-canonical address or a refused leaf
 gives an instruction page fault, which travels with the chunk and comes
-before the access faults of I/O space and PMP. On a miss F0 does not
-issue, and the IFU sends ``ifu_mmu_itlb_req``. It holds the request, and may change its
-address, until a fill for the page it wants arrives. The MMU takes the
-request into the fetch slot when the slot is empty and no fence is running.
-A non-canonical address is answered at once with an instruction page fault.
-With translation off the fill is a 4 KiB page equal to the address with R,
-W, X and G set and U equal to the mode being U, so the IFU's checks pass.
+before the access faults of I/O space and PMP.
+
+On a miss F0 does not issue, and the IFU sends ``ifu_mmu_itlb_req``. It
+holds the request, and may change its address, until a fill for the page
+it wants arrives. The MMU takes the request into the fetch slot when the
+slot is empty and no fence is running. A non-canonical address is answered
+at once with an instruction page fault. With translation off the fill is a
+4 KiB page equal to the address with R, W, X and G set and U equal to the
+mode being U, so the IFU's checks pass.
 
 .. list-table:: ``mmu_ifu_itlb_fill``, one cycle
    :header-rows: 1
