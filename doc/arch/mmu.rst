@@ -487,14 +487,21 @@ access and ITLB fill with a reference walk of the same tables.
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
+   * - ``tb_ifu``
+     - a page whose chunks have refused granules from byte 8: the packet is
+       cut before the granule and the fetch from it faults
 
 On seed 1 ``tb_mmu`` makes 2,081 checks, ``tb_mmu_lsu`` 93 and
 ``tb_mmu_lsu_err`` 93 (7 of them access faults from failed fills), with no
-error. ``tb_mmu`` and ``tb_mmu_lsu_err`` also pass on seeds 2 and 3. ``enc_mmu_chk`` checks that
-every request is answered in A2, that an M-mode access never misses, that
-a miss carries no fault, that a PTE read stays on the port until taken
-and is doubleword aligned, that done is one cycle long and that no ITLB
-fill follows a fence request.
+error. ``tb_mmu`` and ``tb_mmu_lsu_err`` also pass on seeds 2 and 3.
+
+``enc_mmu_chk`` checks that every request is answered in A2, that an M-mode
+access never misses, that a miss carries no fault, that a PTE read stays on
+the port until taken and is doubleword aligned, that done is one cycle long
+and that no ITLB fill follows a fence request. The LSU's checkers of the
+PTE reads and STA retries check that a claimed LS1 slot is announced in the
+next cycle, that a PTE read has the slot before an STA retry, and that an
+STA is held only where its A2 found room.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
 with 500 ps on each side of its ports. It gives 47,613 cells, 6,516 of them
