@@ -356,12 +356,14 @@ Exceptions
      - store access fault
    * - error answer of a head op
      - load or store access fault, as above
-   * - TLB miss on an STA
+   * - TLB miss on an STA whose pipe's retry entry is taken
      - internal ordering-flush cause, so the group is refetched at the head
        after the walk
 
-The PTE reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, as
-the MMU specification describes. ``gct_csr`` is not used.
+The PTE reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, and
+STAs that missed the DTLB are sent again through LS1 from
+``enc_lsu_sta_retry``, one entry per pipe, as the MMU specification
+describes. ``gct_csr`` is not used.
 
 Verification
 ------------
@@ -508,7 +510,8 @@ functions of ``enc_lsu_head``, which Verilator does not count although
 
 Known weaknesses:
 
-* An STA that misses the TLB has its group refetched.
+* An STA that misses the TLB while its pipe's retry entry is taken has its
+  group refetched.
 * The STA search flushes loads that took the bytes from a younger store.
 * In the unit testbenches, snoops reach the LSU only from the behavioural
   D-cache.
