@@ -37,6 +37,9 @@ handshakes. It runs on the team's simulator and also builds in Verilator
      - Sparse memory, ELF loader and scoreboard class
    * - ``dv/top/enc_tb_commit_mon.sv``
      - Commit monitor, bound into ``enc_core`` with no added ports
+   * - ``dv/top/enc_tb_pipe_mon.sv``
+     - Pipe monitor of load-to-use and branch restart, bound into
+       ``enc_core``
    * - ``rtl/enc_core_chk.sv``
      - Handshake checker, bound into ``enc_core``
    * - ``dv/top/spike_trace.py``
@@ -354,27 +357,46 @@ prints one line per figure.
        over the cycles between them
    * - Load-to-use of 4 cycles from the cache
      - ``ltu_cache``
-     - 64 dependent loads around a warm eight-entry pointer ring; the
-       cycles between the completion of the marks around them, over 64
+     - 64 dependent loads around a warm eight-entry pointer ring. The pipe
+       monitor's mean over the loads between the marks
    * - Load-to-use of 4 cycles from the SQ
      - ``ltu_sq``
      - Eight blocks that each store an eight-entry pointer chain and chase
-       it at once. The chase of the last block is measured; cycles over 8
+       it at once. The pipe monitor's mean over every load of the program
+       that took its data from the SQ
    * - First correct-path dispatch at most 10 cycles after a branch resolves
      - ``branch_restart``
-     - The same loop over 256 random and 256 constant branch directions.
-       The extra cycles over 128 expected mispredicts give the cycles lost
-       per mispredict, less 5 cycles from dispatch to the finish of an ALU
-       op
+     - A loop over 256 random branch directions. The pipe monitor's worst
+       case over the mispredicted branches between the marks
 
-The marks are labels named ``enc_mark_NAME_begin`` and ``enc_mark_NAME_end``
-that the scoreboard watches. Only the first completion at a mark counts. Only completions are visible, so the
-load-to-use figures include whatever completion adds, and the restart
-figure is an estimate. The SQ figure assumes the stores are still in the
-SQ when the loads run, which holds only while their completion waits
-behind the older loads, and it reads low when the loads' completion waits
-behind the stores. The restart figure is reported as not measured when the
-constant-direction loop is not the faster one.
+The marks are labels named ``enc_mark_NAME_begin`` and ``enc_mark_NAME_end``.
+The scoreboard takes the IPC from the first completion at each mark, and
+the pipe monitor counts an op in window ``NAME`` when its PC lies between
+the two labels.
+
+Pipe monitor
+~~~~~~~~~~~~
+
+``enc_tb_pipe_mon`` is bound into ``enc_core`` and reads only top-level
+nets: ``map_rename`` for the start PC of each group, the issue registers
+and kills of every port, ``fxu_lsu_base``, ``dcu_lsu_resp``,
+``lsu_isu_reject``, the store drain, ``fxu_redirect``, ``idu_dispatch`` and
+``gct_flush``. It prints one ``PIPE`` line per figure and window at the end
+of every run, and ``+PIPE_LOG`` prints each load and drain.
+
+* Load-to-use is the number of cycles from the RF cycle of a load to the RF
+  cycle of the first op that reads its destination and is not killed. A
+  load that is rejected keeps the cycle of its first issue, so a reject
+  shows in the figure and is counted beside it.
+* A load takes its data from the SQ when an STA to its doubleword issued
+  before the load's A0 and the drain of that store was accepted fewer than
+  three cycles before the load's A1 (the drain visibility rule of the unit
+  interface notes), or not at all. Other loads read the cache.
+* Branch restart is the number of cycles from the EX cycle of a
+  mispredicted branch (one before ``fxu_redirect``) to the cycle
+  ``idu_dispatch`` carries the group that starts at the redirect target.
+  A flush in between discards the case, and a first group that starts
+  elsewhere is counted and printed as an error.
 
 Cover points
 ------------
@@ -474,19 +496,20 @@ the flag store of ``drain_poll`` drains 6 cycles (grouped) and 8 cycles
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.044 / 0.903 / 0.735 / 1.506
+     - 1.054 / 0.938 / 0.757 / 1.509
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.047
+     - 1.064
      - missed
    * - Load-to-use from the cache (4 cycles)
-     - 3.84
-     - met
+     - 4.11, worst 11: 63 of the 64 loads take 4 cycles, the last one is
+       rejected
+     - missed
    * - Load-to-use from the SQ (4 cycles)
-     - 3.38
-     - met, see the limits under Targets
+     - 4.00 over the 11 loads that read the SQ, worst 4
+     - met
    * - First correct-path dispatch after a branch resolves (10 cycles)
-     - about 7.5 (12.5 cycles lost per mispredict)
+     - worst 6, mean 6.00 over 135 mispredicts
      - met
 
 Known issues
@@ -498,6 +521,6 @@ Known issues
   the first FP instruction (``fcvt.d.l``) although ``mstatus.FS`` is on.
 * ``io`` fails in both modes: the core traps on the first I/O store
   (``c.sd a0, 0(s0)`` to 0x4000_0000), which Spike completes.
-* The IPC average of 1.047 misses the 1.1 target (``make dv-measure``).
+* The IPC average of 1.064 misses the 1.1 target (``make dv-measure``).
 * Snoops are not run by default, and the monitor does not count
   mispredicted branches in the last slot of a group.

@@ -10,12 +10,6 @@ KERNELS = ["sort", "hash", "list", "memcpy"]
 IPC_TARGET = 1.1
 LOAD_TO_USE_TARGET = 4
 RESTART_TARGET = 10
-LTU_LINKS = {"ltu_cache": 64, "ltu_sq": 8}
-# Cycles from dispatch to the finish of a dependent ALU op (D3, IS, RF, EX, WB),
-# taken off the lost cycles to estimate the restart after a mispredict.
-REFILL_CYCLES = 5
-RANDOM_ENTRIES = 256
-
 
 def read(logs, name, mode):
     path = os.path.join(logs, f"{name}.{mode}.log")
@@ -31,6 +25,16 @@ def read(logs, name, mode):
 def measure(text, name):
     match = re.search(rf"^MEASURE {name} cycles (\d+) instructions (\d+)$", text or "", re.M)
     return (int(match.group(1)), int(match.group(2))) if match else None
+
+
+def pipe(text, figure, scope):
+    """Count, mean and worst case of one pipe monitor tally, or None."""
+    match = re.search(rf"^PIPE {figure} {scope} count (\d+) sum (\d+) max (\d+) rejected (\d+)$",
+                      text or "", re.M)
+    if not match or int(match.group(1)) == 0:
+        return None
+    count, total, worst, rejected = (int(group) for group in match.groups())
+    return count, total / count, worst, rejected
 
 
 def verdict(met):
@@ -61,37 +65,35 @@ def main():
         print(f"IPC average of the four kernels: {average:.3f} against {IPC_TARGET}, "
               f"{verdict(average >= IPC_TARGET)}")
 
-    # Load-to-use
-    for program, label, text_name in (("ltu_cache", "cache", "ltu_cache"),
-                                      ("ltu_sq", "store queue", "ltu_sq")):
-        figure = measure(read(args.logs, program, args.mode), text_name)
+    # Load-to-use, from the issue of a load to the first issue of an op that reads it.
+    # Cache loads are those of the marked chase; every load of ltu_sq that took its
+    # data from the SQ counts, because the last stores of that program drain
+    # during the marked chase.
+    for program, label, scope in (("ltu_cache", "cache", "ltu_cache cache"),
+                                  ("ltu_sq", "SQ", "all sq")):
+        figure = pipe(read(args.logs, program, args.mode), "load_to_use", scope)
         if figure is None:
-            print(f"Load-to-use from the {label}: not measured (run missing or failed)")
+            print(f"Load-to-use from the {label}: not measured (run missing, failed or "
+                  f"no such load)")
             missing.append(program)
             continue
-        cycles = figure[0] / LTU_LINKS[program]
-        print(f"Load-to-use from the {label}: {cycles:.2f} cycles against "
-              f"{LOAD_TO_USE_TARGET}, {verdict(cycles <= LOAD_TO_USE_TARGET)}")
+        count, mean, worst, rejected = figure
+        print(f"Load-to-use from the {label}: {mean:.2f} cycles mean over {count} loads "
+              f"(worst {worst}, {rejected} rejected) against {LOAD_TO_USE_TARGET}, "
+              f"{verdict(mean <= LOAD_TO_USE_TARGET)}")
 
-    # Branch restart
-    text = read(args.logs, "branch_restart", args.mode)
-    random_run = measure(text, "restart_random")
-    fixed_run = measure(text, "restart_fixed")
-    if random_run is None or fixed_run is None:
+    # First correct-path dispatch, from the EX cycle of a mispredicted branch of
+    # the random-direction loop to the dispatch of the group at its target
+    figure = pipe(read(args.logs, "branch_restart", args.mode), "branch_restart",
+                  "restart_random restart")
+    if figure is None:
         print("First correct-path dispatch after a branch resolves: not measured")
         missing.append("branch_restart")
-    elif random_run[0] <= fixed_run[0]:
-        # The method needs the predictable loop to be the faster one
-        print(f"First correct-path dispatch after a branch resolves: not measured, the "
-              f"constant-direction loop took {fixed_run[0]} cycles and the random one "
-              f"{random_run[0]}")
-        missing.append("branch_restart")
     else:
-        lost = (random_run[0] - fixed_run[0]) / (RANDOM_ENTRIES / 2)
-        restart = lost - REFILL_CYCLES
-        print(f"First correct-path dispatch after a branch resolves: about {restart:.1f} cycles "
-              f"({lost:.1f} lost per mispredict) against {RESTART_TARGET}, "
-              f"{verdict(restart <= RESTART_TARGET)}")
+        count, mean, worst, _ = figure
+        print(f"First correct-path dispatch after a branch resolves: worst {worst} cycles, "
+              f"mean {mean:.2f} over {count} mispredicts, against {RESTART_TARGET}, "
+              f"{verdict(worst <= RESTART_TARGET)}")
 
     sys.exit(1 if missing else 0)
 

@@ -211,6 +211,26 @@ module tb_enc_core;
     .fp_prf              (u_fpu.prf_q)
   );
 
+  bind enc_core enc_tb_pipe_mon u_pipe_mon (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .map_rename          (map_rename),
+    .idu_dispatch        (idu_dispatch),
+    .isu_fx_issue        (isu_fx_issue),
+    .isu_ls_issue        (isu_ls_issue),
+    .isu_fp_issue        (isu_fp_issue),
+    .isu_fx_kill         (isu_fx_kill),
+    .isu_ls_kill         (isu_ls_kill),
+    .isu_fp_kill         (isu_fp_kill),
+    .lsu_isu_reject      (lsu_isu_reject),
+    .fxu_lsu_base        (fxu_lsu_base),
+    .dcu_lsu_resp        (dcu_lsu_resp),
+    .lsu_dcu_drain       (lsu_dcu_drain),
+    .dcu_lsu_drain_ready (dcu_lsu_drain_ready),
+    .fxu_redirect        (fxu_redirect),
+    .gct_flush           (gct_flush)
+  );
+
   enc_tb_l2 u_l2 (
     .clk_i          (clk),
     .rst_ni         (rst_n),
