@@ -301,9 +301,58 @@ A program is a weighted random sequence of stream classes:
 * ``TrapStream``: ECALL, EBREAK, illegal instructions and misaligned loads.
 
 Page-table streams will be added with the MMU. CI runs seeds 1 to 8
-(``gen_N``) and, with the integer profile that leaves out the FPU and FP
-CSR streams, seeds 1 to 4 (``gen_int_N``). ``make dv-test-long`` runs seeds
+(``gen_N``), with the integer profile that leaves out the FPU and FP
+CSR streams seeds 1 to 4 (``gen_int_N``), and the same profile with
+interrupts on seeds 1 to 4 (``gen_irq_N``, see below). ``make dv-test-long`` runs seeds
 1 to 64.
+
+Interrupts
+~~~~~~~~~~
+
+Spike cannot see the interrupt inputs, so the core takes interrupts that the
+reference never takes, and the scoreboard keeps the handler's commits apart
+from the program's. The programs ``gen_irq_N`` are integer random programs
+(seeds 1 to 4) built with ``enc_gen.py --irq``. Their ``main`` points
+``mtvec`` at a vector in vectored mode, sets ``mie`` to MEIE, SEIE and MSIE
+and sets ``mstatus.MIE`` and ``MPIE``, on both sides. Spike has no pending
+source for these causes, so its trace is that of the program alone. MTIE
+stays clear because Spike's timer compare register is zero out of reset, so
+its timer interrupt would be due at once.
+
+Slot 0 of the vector jumps to the default exception handler and is part of
+the trace. Every other slot enters a short handler that saves ``t6`` in
+``sscratch``, reads ``mepc`` and ``mcause`` into ``t6``, restores ``t6`` and
+returns. It touches no other register or memory. The scoreboard treats every
+commit from slot 1 to the label ``enc_irq_end`` as a handler commit and
+checks:
+
+* that the ``mepc`` read returns the PC of the next trace entry, unless that
+  entry is the exception slot (an interrupt taken ahead of a faulting
+  instruction);
+* that the ``mcause`` read names an interrupt whose line is high and whose
+  bit the program set in ``mie``.
+
+After the ``mret`` the next commit is compared with the trace as usual, so a
+register or store that the interrupt disturbed shows as a mismatch.
+
+The testbench drives ``irq_m_ext_i``, ``irq_s_ext_i``, ``irq_m_timer_i`` and
+``irq_m_soft_i`` once the program passes the label ``enc_irq_on``. Each
+cycle one line is raised with a chance of one in ``+IRQ_PERIOD`` (150 in
+the suite). An enabled line stays high until the handler's ``mcause`` read
+commits, which stands for the claim read of an interrupt controller. The
+timer line is disabled, drops after 1 to 300 cycles and must never be
+taken. With ``+IRQ_ON_SCALAR`` the testbench also raises the machine
+external line in the cycle after a ``gct_flush`` with ``scalar`` set, at
+most once in 200 cycles, so the interrupt meets the scalar window. It fails
+the run when:
+
+* a trap to an interrupt slot is taken while a line of higher priority has
+  been high for more than 8 cycles;
+* an enabled line has been high for ``+IRQ_TAKE_BOUND`` cycles (1,000)
+  without being taken.
+
+The last line of the run gives the number of lines raised, raised on a
+scalar flush, and taken within 16 cycles of a scalar flush.
 
 Dispatch modes
 ~~~~~~~~~~~~~~

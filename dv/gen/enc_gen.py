@@ -202,7 +202,38 @@ PROFILES = {
 }
 
 
-def generate(seed, length, profile="full"):
+# Interrupt vector, used with --irq. Slot 0 takes exceptions to the default
+# handler; every interrupt slot enters a handler that restores the one register
+# it writes, so the program sees nothing of it. The testbench checks the
+# handler's reads of mepc and mcause and lowers the line on the mcause read.
+IRQ_ENABLES = 0xA08   # MEIE, SEIE, MSIE; MTIE stays off, as the reference's timer is always due
+IRQ_VECTOR = """  .text
+  .option push
+  .option norvc
+  .align 8
+  .globl enc_irq_vector
+enc_irq_vector:
+  j enc_trap_entry
+  .rept 16
+  j enc_irq_entry
+  .endr
+enc_irq_entry:
+  csrw sscratch, t6
+  .globl enc_irq_epc
+enc_irq_epc:
+  csrr t6, mepc
+  .globl enc_irq_cause
+enc_irq_cause:
+  csrr t6, mcause
+  csrr t6, sscratch
+  mret
+  .globl enc_irq_end
+enc_irq_end:
+  .option pop
+"""
+
+
+def generate(seed, length, profile="full", irq=False):
     rng = random.Random(seed)
     program = Program(rng)
     streams = [kind(program) for kind in PROFILES[profile]]
@@ -215,6 +246,16 @@ def generate(seed, length, profile="full"):
     p.emit("addi sp, sp, -16")
     p.emit("sd ra, 8(sp)")
     p.emit("la s0, alias_window")
+    if irq:
+        p.emit("la t0, enc_irq_vector")
+        p.emit("ori t0, t0, 1")
+        p.emit("csrw mtvec, t0")
+        p.emit(f"li t0, {IRQ_ENABLES:#x}")
+        p.emit("csrs mie, t0")
+        p.emit("li t0, 0x88")
+        p.emit("csrs mstatus, t0")
+        p.lines.append("  .globl enc_irq_on")
+        p.label("enc_irq_on")
     for register in FREE_REGISTERS:
         if register != "x1":
             p.emit(f"li {register}, {rng.randint(-2**63, 2**63 - 1)}")
@@ -224,6 +265,8 @@ def generate(seed, length, profile="full"):
     p.emit("addi sp, sp, 16")
     p.emit("li a0, 0")
     p.emit("ret")
+    if irq:
+        p.lines.append(IRQ_VECTOR)
     p.lines.append("  .data")
     p.lines.append("  .align 8")
     p.label("alias_window")
@@ -237,6 +280,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--length", type=int, default=600)
     parser.add_argument("--profile", choices=sorted(PROFILES), default="full")
+    parser.add_argument("--irq", action="store_true", help="enable interrupts through a vector")
     parser.add_argument("--out", required=True, help="ELF image to write")
     parser.add_argument("--cases", required=True, help="folder with crt0.S and link.ld")
     parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
@@ -244,7 +288,7 @@ def main():
 
     source = os.path.splitext(args.out)[0] + ".S"
     with open(source, "w") as handle:
-        handle.write(generate(args.seed, args.length, args.profile))
+        handle.write(generate(args.seed, args.length, args.profile, args.irq))
     command = [args.cc, "-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-nostdlib",
                "-nostartfiles", f"-I{args.cases}", "-T", os.path.join(args.cases, "link.ld"),
                "-Wl,--no-warn-rwx-segments", os.path.join(args.cases, "crt0.S"), source,

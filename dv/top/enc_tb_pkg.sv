@@ -206,6 +206,17 @@ package enc_tb_pkg;
     longint unsigned mark_cycle [string];
     int unsigned     mark_commits [string];
 
+    // Interrupt handler of the program, outside the reference trace
+    longint unsigned irq_vector;
+    longint unsigned irq_end;
+    longint unsigned irq_epc_pc;
+    longint unsigned irq_cause_pc;
+    longint unsigned irq_on_pc;
+    bit              irq_armed;
+    int unsigned     irq_taken;
+    int unsigned     irq_commits;
+    longint unsigned irq_acks [$];   // mcause read by each handler
+
     function new();
       position = 0;
       synced   = 0;
@@ -239,6 +250,11 @@ package enc_tb_pkg;
       $fclose(fd);
       sync_pc = symbol("enc_sync");
       tohost  = symbol("tohost");
+      irq_vector   = symbol("enc_irq_vector");
+      irq_end      = symbol("enc_irq_end");
+      irq_epc_pc   = symbol("enc_irq_epc");
+      irq_cause_pc = symbol("enc_irq_cause");
+      irq_on_pc    = symbol("enc_irq_on");
       foreach (symbols[name]) begin
         if (name.len() > 9 && name.substr(0, 8) == "enc_mark_") begin
           mark_pc[name.substr(9, name.len()-1)] = symbols[name];
@@ -254,6 +270,8 @@ package enc_tb_pkg;
       stores.delete();
       mark_cycle.delete();
       mark_commits.delete();
+      irq_armed = 0;
+      irq_acks.delete();
     endfunction
 
     function void fail(longint unsigned cycle, string text);
@@ -279,6 +297,25 @@ package enc_tb_pkg;
           mark_cycle[name]   = cycle;
           mark_commits[name] = commits;
         end
+      end
+
+      // Interrupt handler: its commits are checked here and not against the
+      // trace. Slot 0 of the vector takes exceptions and is in the trace.
+      if (pc == irq_on_pc) begin
+        irq_armed = 1;
+      end
+      if (irq_vector != '1 && pc > irq_vector && pc < irq_end) begin
+        irq_commits++;
+        if (pc == irq_epc_pc && position < trace.size() && trace[position].pc != irq_vector
+            && value != trace[position].pc) begin
+          fail(cycle, $sformatf("interrupt taken with mepc %h, expected the next instruction %h",
+                                value, trace[position].pc));
+        end
+        if (pc == irq_cause_pc) begin
+          irq_taken++;
+          irq_acks.push_back(value);
+        end
+        return;
       end
 
       // The reference stops at the tohost store
@@ -371,6 +408,9 @@ package enc_tb_pkg;
       longint unsigned cycles = end_cycle - sync_cycle;
       $display("RESULT commits %0d of %0d, stores %0d, trap reports %0d, errors %0d",
                position, trace.size(), stores_checked, trap_commits, errors);
+      if (irq_vector != '1) begin
+        $display("RESULT interrupts taken %0d, handler commits %0d", irq_taken, irq_commits);
+      end
       if (done) begin
         $display("RESULT cycles %0d instructions %0d ipc %0d.%03d", cycles, commits,
                  (cycles == 0) ? 0 : 64'(commits) / cycles,

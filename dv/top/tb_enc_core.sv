@@ -72,6 +72,41 @@ module tb_enc_core;
   end
 
   // ==========================================================================
+  // INTERRUPT SETTINGS
+  // ==========================================================================
+  // One line per cause, numbered as in mcause
+  localparam int unsigned IRQ_CAUSES = 12;
+  localparam int unsigned CAUSE_SSI  = 1;
+  localparam int unsigned CAUSE_MSI  = 3;
+  localparam int unsigned CAUSE_STI  = 5;
+  localparam int unsigned CAUSE_MTI  = 7;
+  localparam int unsigned CAUSE_SEI  = 9;
+  localparam int unsigned CAUSE_MEI  = 11;
+  localparam int unsigned IRQ_PRIORITY [6] = '{CAUSE_MEI, CAUSE_MSI, CAUSE_MTI, CAUSE_SEI,
+                                               CAUSE_SSI, CAUSE_STI};
+  localparam int unsigned IRQ_DRIVEN [4] = '{CAUSE_MEI, CAUSE_SEI, CAUSE_MTI, CAUSE_MSI};
+
+  logic [IRQ_CAUSES-1:0] irq_line;
+  logic [IRQ_CAUSES-1:0] irq_next;
+  logic [IRQ_CAUSES-1:0] irq_enabled;     // mie bits the program sets
+  int unsigned           irq_period;      // mean cycles between raises, 0 keeps the lines low
+  int unsigned           irq_take_bound;
+  bit                    irq_on_scalar;
+
+  initial begin
+    if (!$value$plusargs("IRQ_PERIOD=%d", irq_period)) begin
+      irq_period = 0;
+    end
+    if (!$value$plusargs("IRQ_ENABLED=%h", irq_enabled)) begin
+      irq_enabled = 12'ha08;
+    end
+    if (!$value$plusargs("IRQ_TAKE_BOUND=%d", irq_take_bound)) begin
+      irq_take_bound = 1000;
+    end
+    irq_on_scalar = $test$plusargs("IRQ_ON_SCALAR");
+  end
+
+  // ==========================================================================
   // CORE AND L2
   // ==========================================================================
   logic                  axi_awvalid;
@@ -137,10 +172,10 @@ module tb_enc_core;
     .rst_ni         (rst_n),
     .boot_addr_i    (BOOT_ADDR),
     .hart_id_i      ('0),
-    .irq_m_ext_i    (1'b0),
-    .irq_s_ext_i    (1'b0),
-    .irq_m_timer_i  (1'b0),
-    .irq_m_soft_i   (1'b0),
+    .irq_m_ext_i    (irq_line[CAUSE_MEI]),
+    .irq_s_ext_i    (irq_line[CAUSE_SEI]),
+    .irq_m_timer_i  (irq_line[CAUSE_MTI]),
+    .irq_m_soft_i   (irq_line[CAUSE_MSI]),
     .time_i         (time_count),
     .axi_awvalid_o  (axi_awvalid),
     .axi_awready_i  (axi_awready),
@@ -344,6 +379,127 @@ module tb_enc_core;
         enc_tb_pkg::scoreboard.restart();
         rst_n = 1'b1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // INTERRUPTS
+  // ==========================================================================
+  // A line rises at a random moment once the program has turned interrupts
+  // on. An enabled line stays high until the handler reads mcause, which
+  // stands for the claim read of an interrupt controller. A disabled line
+  // drops after a random time and must never be taken.
+  longint unsigned irq_rise [IRQ_CAUSES];
+  longint unsigned irq_drop [IRQ_CAUSES];
+  longint unsigned scalar_flush_cycle;
+  longint unsigned scalar_raise_cycle;
+  bit              scalar_flush_seen;
+  int unsigned     irq_raised;
+  int unsigned     irq_scalar_raised;
+  int unsigned     irq_scalar_taken;
+
+  function automatic int unsigned priority_rank(int unsigned cause);
+    foreach (IRQ_PRIORITY[i]) begin
+      if (IRQ_PRIORITY[i] == cause) begin
+        return i;
+      end
+    end
+    return $size(IRQ_PRIORITY);
+  endfunction
+
+  function automatic void raise(int unsigned cause);
+    if (!irq_next[cause]) begin
+      irq_next[cause] = 1'b1;
+      irq_rise[cause] = cycle;
+      irq_drop[cause] = irq_enabled[cause] ? '1 : cycle + $urandom_range(1, 300);
+      irq_raised++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_next = '0;
+      irq_line <= '0;
+    end else if (enc_tb_pkg::scoreboard != null) begin
+      automatic bit armed = enc_tb_pkg::scoreboard.irq_armed && !enc_tb_pkg::scoreboard.done;
+
+      // Acknowledge by the handler's mcause read
+      while (enc_tb_pkg::scoreboard.irq_acks.size() != 0) begin
+        automatic logic [63:0] mcause = enc_tb_pkg::scoreboard.irq_acks.pop_front();
+        automatic int unsigned cause = int'(mcause[62:0]);
+        if (!mcause[63] || cause >= IRQ_CAUSES) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf("interrupt handler read mcause %h",
+                                                       mcause));
+        end else if (!irq_enabled[cause]) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "interrupt %0d taken while disabled in mie", cause));
+        end else if (!irq_next[cause]) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "interrupt %0d taken while its line is low", cause));
+        end else begin
+          irq_next[cause] = 1'b0;
+        end
+      end
+
+      // Trap to an interrupt slot of the vector: the highest settled line wins
+      if (u_core.gct_flush.valid && u_core.gct_flush.kind == FLUSH_TRAP
+          && enc_tb_pkg::scoreboard.irq_vector != '1
+          && longint'(u_core.gct_flush.pc) > enc_tb_pkg::scoreboard.irq_vector
+          && longint'(u_core.gct_flush.pc) < enc_tb_pkg::scoreboard.irq_vector + 4 * IRQ_CAUSES) begin
+        automatic int unsigned cause = int'((longint'(u_core.gct_flush.pc)
+                                             - enc_tb_pkg::scoreboard.irq_vector) >> 2);
+        if (scalar_flush_seen && cycle < scalar_flush_cycle + 16) begin
+          irq_scalar_taken++;
+        end
+        foreach (IRQ_DRIVEN[i]) begin
+          automatic int unsigned other = IRQ_DRIVEN[i];
+          if (irq_next[other] && irq_enabled[other] && cycle > irq_rise[other] + 8
+              && priority_rank(other) < priority_rank(cause)) begin
+            enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+                "interrupt %0d taken while %0d, of higher priority, has been high since cycle %0d",
+                cause, other, irq_rise[other]));
+          end
+        end
+      end
+
+      // Lines that must have been taken by now, and disabled lines that drop
+      foreach (IRQ_DRIVEN[i]) begin
+        automatic int unsigned cause = IRQ_DRIVEN[i];
+        if (irq_next[cause] && cycle >= irq_drop[cause]) begin
+          irq_next[cause] = 1'b0;
+        end
+        if (irq_next[cause] && irq_enabled[cause] && armed
+            && cycle == irq_rise[cause] + irq_take_bound) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "interrupt %0d enabled and pending since cycle %0d, not taken", cause,
+              irq_rise[cause]));
+        end
+      end
+
+      // New lines at random moments, and one right after a scalar flush. An
+      // interrupt on every scalar flush would starve the replayed group, so
+      // such raises are at least 200 cycles apart.
+      if (armed && irq_period != 0 && $urandom_range(1, irq_period) == 1) begin
+        raise(IRQ_DRIVEN[$urandom_range(0, $size(IRQ_DRIVEN) - 1)]);
+      end
+      if (u_core.gct_flush.valid && u_core.gct_flush.scalar) begin
+        scalar_flush_cycle = cycle;
+        scalar_flush_seen  = 1'b1;
+        if (armed && irq_on_scalar && !irq_next[CAUSE_MEI]
+            && (irq_scalar_raised == 0 || cycle > scalar_raise_cycle + 200)) begin
+          raise(CAUSE_MEI);
+          scalar_raise_cycle = cycle;
+          irq_scalar_raised++;
+        end
+      end
+      irq_line <= irq_next;
+    end
+  end
+
+  final begin
+    if (irq_period != 0 || irq_on_scalar) begin
+      $display("MONITOR interrupts raised %0d, %0d of them on a scalar flush, %0d taken within 16 cycles of one",
+               irq_raised, irq_scalar_raised, irq_scalar_taken);
     end
   end
 

@@ -82,6 +82,17 @@ DV_RESET_ARGS  = --plusargs "sort@reset=+RESET_AT=2000" \
                  --sim-options "sort@random_init=$(SIM_RANDINIT)" \
                  --sim-options "gen_int_1@random_init=$(SIM_RANDINIT)"
 
+# Random integer programs with interrupts on, each run with the inputs
+# raised at random moments and right after scalar flushes
+DV_IRQ_SEEDS  ?= 1 2 3 4
+DV_IRQ        := $(addprefix gen_irq_,$(DV_IRQ_SEEDS))
+DV_PROGRAMS   += $(DV_IRQ)
+DV_PLUSARGS   += $(foreach name,$(DV_IRQ),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ON_SCALAR")
+
+$(DV_PROG)/gen_irq_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --out $@ --cases $(DV_CASES) \
+	  --cc $(DV_CC)
+
 .PHONY: dv-programs dv-programs-long dv-test dv-test-long dv-measure dv-reset dv-all
 
 dv-programs: $(call dv_images,$(DV_PROGRAMS))
