@@ -301,10 +301,11 @@ A program is a weighted random sequence of stream classes:
 * ``TrapStream``: ECALL, EBREAK, illegal instructions and misaligned loads.
 
 Page-table streams will be added with the MMU. CI runs seeds 1 to 8
-(``gen_N``), with the integer profile that leaves out the FPU and FP
-CSR streams seeds 1 to 4 (``gen_int_N``), and the same profile with
-interrupts on seeds 1 to 4 (``gen_irq_N``, see below). ``make dv-test-long`` runs seeds
-1 to 64.
+(``gen_N``, 600 lines, about 1,000 commits), and 2,400-line programs of
+about 3,500 commits with the integer profile, which leaves out the FPU and
+FP CSR streams, on seeds 1 to 16 (``gen_int_N``) and with interrupts on
+seeds 1 to 4 (``gen_irq_N``, see below). ``make dv-test-long`` runs
+``gen_N`` on seeds 1 to 64 and ``gen_int_N`` on seeds 17 to 64.
 
 Interrupts
 ~~~~~~~~~~
@@ -312,7 +313,7 @@ Interrupts
 Spike cannot see the interrupt inputs, so the core takes interrupts that the
 reference never takes, and the scoreboard keeps the handler's commits apart
 from the program's. The programs ``gen_irq_N`` are integer random programs
-(seeds 1 to 4) built with ``enc_gen.py --irq``. Their ``main`` points
+built with ``enc_gen.py --irq``. Their ``main`` points
 ``mtvec`` at a vector in vectored mode, sets ``mie`` to MEIE, SEIE and MSIE
 and sets ``mstatus.MIE`` and ``MPIE``, on both sides. Spike has no pending
 source for these causes, so its trace is that of the program alone. MTIE

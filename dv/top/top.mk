@@ -22,9 +22,11 @@ DV_DIRECTED   := $(patsubst $(DV_CASES)/directed/%.S,%,$(wildcard $(DV_CASES)/di
 DV_MEASURE    := ltu_cache ltu_sq branch_restart
 DV_SEEDS      ?= 1 2 3 4 5 6 7 8
 DV_LONG_SEEDS ?= $(shell seq 1 64)
-DV_INT_SEEDS  ?= 1 2 3 4
+DV_INT_SEEDS  ?= $(shell seq 1 16)
+DV_INT_LENGTH ?= 2400
 DV_GEN        := $(addprefix gen_,$(DV_SEEDS)) $(addprefix gen_int_,$(DV_INT_SEEDS))
 DV_GEN_LONG   := $(addprefix gen_,$(DV_LONG_SEEDS))
+DV_GEN_LONG   += $(addprefix gen_int_,$(shell seq 17 64))
 DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(DV_DIRECTED) $(DV_MEASURE) $(DV_GEN)
 
 dv_images = $(foreach name,$(1),$(DV_PROG)/$(name).elf $(DV_PROG)/$(name).trace)
@@ -54,8 +56,8 @@ $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_MEASURE))): $(DV_PROG)/%.elf: \
 
 # Integer-only random programs (no FPU streams) on their own seeds
 $(DV_PROG)/gen_int_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
-	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --out $@ --cases $(DV_CASES) \
-	  --cc $(DV_CC)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --length $(DV_INT_LENGTH) --out $@ \
+	  --cases $(DV_CASES) --cc $(DV_CC)
 
 $(DV_PROG)/gen_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --out $@ --cases $(DV_CASES) --cc $(DV_CC)
@@ -90,8 +92,8 @@ DV_PROGRAMS   += $(DV_IRQ)
 DV_PLUSARGS   += $(foreach name,$(DV_IRQ),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ON_SCALAR")
 
 $(DV_PROG)/gen_irq_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
-	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --out $@ --cases $(DV_CASES) \
-	  --cc $(DV_CC)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --length $(DV_INT_LENGTH) \
+	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
 .PHONY: dv-programs dv-programs-long dv-test dv-test-long dv-measure dv-reset dv-all
 
