@@ -100,11 +100,91 @@ drives every valid and ready low. The memory contents stay.
    * - ``+L2_SNOOP_AFTER_RESET``
      - off
      - A snoop in the first cycle after each reset
+   * - ``+L2_COHERENT``
+     - off
+     - The coherent agent below; ``+L2_SNOOP`` then defaults to 40
+   * - ``+L2_SNOOP_KINDS=H``
+     - all eight types when coherent, else 0x306
+     - Snoop types drawn, one bit per ACSNOOP code
+   * - ``+L2_SNOOP_BOUND=N``
+     - 512
+     - Cycles from AC valid to the CR handshake (coherent only)
+   * - ``+L2_GRANT_PCT=N``
+     - 30 when coherent, else 0
+     - Chance of a ReadNotSharedDirty fill granted IsShared or PassDirty
+       (half each), and half of it for PassDirty on ReadUnique
+   * - ``+L2_SNOOP_WRITEBACK=N``
+     - 20 when coherent, else 0
+     - Chance of holding a waiting WriteBack AW and snooping its line first
+   * - ``+L2_WRITEBACK_INVALIDATE=N``
+     - 50
+     - Chance that such a ReadOnce follows an invalidating snoop
+   * - ``+L2_RACE``
+     - off
+     - Race agent increments on ``enc_race_word``
+   * - ``+L2_RACE_COUNT=N``
+     - 16
+     - Increments of the race agent at most
+   * - ``+L2_RACE_SNOOP=N``, ``+L2_RACE_KINDS=H``
+     - 0, every type but MakeInvalid
+     - A snoop to the race line every N cycles, of the types in the mask
 
-Snoops are ReadShared, ReadClean, CleanShared or CleanInvalid. When the
-response has PassDirty set, the snoop data is written to memory. The error
-ranges lie outside Spike's memory map, so Spike raises the same access
-faults there as the core must.
+Without ``+L2_COHERENT`` snoops go to random lines of the window and only
+the PassDirty rule is checked. When the response has PassDirty set, the
+snoop data is written to memory. The error ranges lie outside Spike's
+memory map, so Spike raises the same access faults there as the core must.
+
+Coherent agent
+~~~~~~~~~~~~~~
+
+With ``+L2_COHERENT`` the L2 model acts for a second coherent agent. It
+keeps, for every line, the most it has granted the core: nothing, shared
+or unique. The core may hold less, because it drops clean lines silently.
+A ReadNotSharedDirty fill is recorded as shared when the model answered
+IsShared and as unique otherwise, ReadUnique and CleanUnique as unique. A
+WriteBack is stored only while the line is recorded unique, and the line is
+then recorded as not held, as the coherence notes require of the L2.
+
+Four times in five a snoop goes to a line the core holds, otherwise to a
+random line of the window, with every snoop type at random. MakeInvalid,
+which drops dirty data, goes only to lines not held unique. The model keeps
+the L2's rules: no snoop to a line between its last R beat and the RACK,
+nor between the AW of its WriteBack and the WACK, nor to the line of a read
+burst in progress. A read of a line under snoop waits, and a WriteBack to
+it is stored only after the answer. Each answer is checked:
+
+* Error is never set, and PassDirty comes only with DataTransfer;
+* PassDirty and WasUnique come only for a line recorded unique;
+* a line not held answers with no data and no IsShared;
+* an invalidating snoop (ReadUnique, CleanInvalid, MakeInvalid) leaves
+  IsShared clear, and MakeInvalid never passes dirty data;
+* data sent without PassDirty equals memory, except on ReadOnce to a line
+  recorded unique, which may stay dirty in the core;
+* the answer comes within ``+L2_SNOOP_BOUND`` cycles of AC valid.
+
+After the answer the line is not held when the snoop invalidates or
+IsShared is clear. ReadOnce and CleanShared leave it as it was, and the
+other snoops leave a unique line shared. Dirty data is written to memory,
+so a snoop only moves data and the Spike comparison of every commit stays
+valid.
+
+The race agent works on the doubleword at ``enc_race_word``. With
+``+L2_RACE``, each time the core takes the line unique, and in the cycle
+after half of the accepted ATOM_LOCK and ATOM_SC requests to it, the agent
+sends ReadUnique to the line and then adds one to the word in memory, its
+own write. After the ``tohost`` store it takes the line a last time with
+CleanInvalid and checks that the word holds its initial value, plus the
+program's ``enc_race_count``, plus its own increments. The run ends only
+after that check.
+
+Scoreboard regions
+~~~~~~~~~~~~~~~~~~
+
+Code between the labels ``enc_free_NAME_begin`` and ``enc_free_NAME_end``
+is left out of the comparison on both sides: the scoreboard skips the core's
+commits there and the trace entries there. A program uses it for a loop
+whose path depends on another agent, such as an LR/SC retry loop, and
+overwrites every register the region wrote before it uses it.
 
 Commit monitor and scoreboard
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -277,6 +357,26 @@ jump and holds at most three micro-ops, a store taking two.
        and 2 ALU ops after a taken jump, a misaligned store in slots 0 and 1
        and in 1 and 2, two faulting loads in one group, two passes; the
        handler resumes after each
+   * - ``coh_amo_race``
+     - 32 AMO increments of one doubleword in every width and ordering,
+       with rd = x0. Run with the race agent (design review case 1 for
+       AMOs): the final sum must hold both sides' increments
+   * - ``coh_sc_race``
+     - 32 LR/SC increments in a free region, ``.d`` and ``.w`` with aq and
+       rl, with the race agent (review case 1 for SC)
+   * - ``coh_lrsc_snoop``
+     - 64 LR/SC increments while the L2 snoops the reserved line every 6
+       cycles. A round that fails more than 4 SCs leaves the free region at
+       a label the reference never reaches; the word is then read and
+       compared
+   * - ``coh_evict``
+     - Twelve lines of one set written over six passes, so dirty victims
+       keep leaving. Run with every WriteBack's line snooped before its AW:
+       with ReadOnce alone, and with CleanInvalid or ReadUnique and then
+       ReadOnce (the first two snoop findings of the coherence models)
+   * - ``coh_clean_shared``
+     - 64 rounds of stores to one line under CleanShared every 8 cycles,
+       then an eviction and a reload (the third finding)
    * - ``drain_poll``
      - One store to a flag, then 3,000 rounds of eight loads to eight flags
        that each start their own line (all in the flag's bank) with no
@@ -518,6 +618,11 @@ defined in the tool include (see ``tools/``).
      - The reset runs above
    * - ``dv-measure``
      - The target measurements
+   * - ``dv-coherent``
+     - Kernels, ``loadstore`` and three integer seeds with fills granted
+       shared or dirty (``@shared``) and with the coherent agent
+       (``@coherent``), and the coherence programs with their agent
+       settings; ``make test`` runs them as ``top_coherent``
    * - ``dv-selftest``
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``
@@ -572,5 +677,14 @@ Known issues
 * ``io`` fails in both modes: the core traps on the first I/O store
   (``c.sd a0, 0(s0)`` to 0x4000_0000), which Spike completes.
 * The IPC average of 1.064 misses the 1.1 target (``make dv-measure``).
-* Snoops are not run by default, and the monitor does not count
-  mispredicted branches in the last slot of a group.
+* The monitor does not count mispredicted branches in the last slot of a
+  group.
+* Every ``@coherent`` run and every coherence program run with its agent
+  fails, because the core never raises ``ace_acready_o`` and the first
+  snoop misses the answer bound. ``coh_amo_race``, ``coh_sc_race`` and
+  ``coh_lrsc_snoop`` also fail in the plain suite on the access fault of
+  their first AMO or LR. All of them are listed as known failures.
+* The answer checks of the coherent agent have run only against the
+  self-test's master, which answers every snoop with all bits clear.
+* ``sort@first_access`` passes without its snoop being answered, because
+  outside coherent mode the model sets no answer bound.

@@ -68,6 +68,12 @@ module enc_tb_l2
   input  logic [AXI_DATA_W-1:0] ace_cddata_i,
   input  logic                  ace_cdlast_i,
 
+  // Race agent: a kick from the testbench, the final check and its result
+  // (0 off, 1 running, 2 passed, 3 failed)
+  input  logic                  race_kick_i,
+  input  logic                  race_final_i,
+  output int unsigned           race_result_o,
+
   // Status
   output int unsigned           outstanding_o,
   output int unsigned           errors_o
@@ -78,6 +84,28 @@ module enc_tb_l2
   localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam logic [1:0] BURST_WRAP  = 2'b10;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+
+  // ACE snoop and request codes
+  localparam logic [3:0] AC_READ_ONCE      = 4'b0000;
+  localparam logic [3:0] AC_READ_SHARED    = 4'b0001;
+  localparam logic [3:0] AC_READ_CLEAN     = 4'b0010;
+  localparam logic [3:0] AC_READ_NOT_SHARED_DIRTY = 4'b0011;
+  localparam logic [3:0] AC_READ_UNIQUE    = 4'b0111;
+  localparam logic [3:0] AC_CLEAN_SHARED   = 4'b1000;
+  localparam logic [3:0] AC_CLEAN_INVALID  = 4'b1001;
+  localparam logic [3:0] AC_MAKE_INVALID   = 4'b1101;
+  localparam logic [3:0] AR_CLEAN_UNIQUE   = 4'b1011;
+  localparam logic [2:0] AW_WRITE_BACK     = 3'b011;
+  localparam logic [15:0] SNOOP_ALL    = 16'h238f;  // the eight snoop types
+  localparam logic [15:0] SNOOP_LEGACY = 16'h0306;  // ReadShared, ReadClean, CleanShared, CleanInvalid
+
+  // What the L2 has granted the core for a line: an upper bound, because
+  // the core drops clean lines without telling
+  typedef enum logic [1:0] {
+    HELD_NONE,
+    HELD_SHARED,
+    HELD_UNIQUE
+  } held_e;
 
   // ==========================================================================
   // SETTINGS
@@ -95,6 +123,16 @@ module enc_tb_l2
   longint unsigned snoop_base;
   longint unsigned snoop_span;
   error_range_t    error_ranges [$];
+  bit              coherent;          // snoop held lines and check every answer
+  int unsigned     snoop_bound;       // cycles from AC valid to the CR handshake
+  int unsigned     grant_percent;     // chance of a fill granted shared or dirty
+  logic [15:0]     snoop_kinds;       // snoop types drawn, one bit per ACSNOOP code
+  int unsigned     writeback_percent; // chance of snooping a WriteBack's line before its AW
+  int unsigned     invalidate_percent; // chance of an invalidating snoop ahead of that ReadOnce
+  bit              race;              // increment the race word after taking its line
+  int unsigned     race_count;        // increments of the agent at most
+  int unsigned     race_snoop_period; // constant snoops to the race line, 0 for none
+  logic [15:0]     race_kinds;        // snoop types of those, one bit per ACSNOOP code
 
   initial begin
     if (!$value$plusargs("L2_READY_PCT=%d", ready_percent)) begin
@@ -103,8 +141,9 @@ module enc_tb_l2
     if (!$value$plusargs("L2_VALID_PCT=%d", valid_percent)) begin
       valid_percent = 80;
     end
+    coherent = $test$plusargs("L2_COHERENT");
     if (!$value$plusargs("L2_SNOOP=%d", snoop_period)) begin
-      snoop_period = 0;
+      snoop_period = coherent ? 40 : 0;
     end
     snoop_after_reset = $test$plusargs("L2_SNOOP_AFTER_RESET");
     if (!$value$plusargs("L2_SNOOP_BASE=%h", snoop_base)) begin
@@ -112,6 +151,31 @@ module enc_tb_l2
     end
     if (!$value$plusargs("L2_SNOOP_SPAN=%h", snoop_span)) begin
       snoop_span = 64'h1_0000;
+    end
+    if (!$value$plusargs("L2_SNOOP_BOUND=%d", snoop_bound)) begin
+      snoop_bound = 512;
+    end
+    if (!$value$plusargs("L2_GRANT_PCT=%d", grant_percent)) begin
+      grant_percent = coherent ? 30 : 0;
+    end
+    if (!$value$plusargs("L2_SNOOP_KINDS=%h", snoop_kinds)) begin
+      snoop_kinds = coherent ? SNOOP_ALL : SNOOP_LEGACY;
+    end
+    if (!$value$plusargs("L2_SNOOP_WRITEBACK=%d", writeback_percent)) begin
+      writeback_percent = coherent ? 20 : 0;
+    end
+    if (!$value$plusargs("L2_WRITEBACK_INVALIDATE=%d", invalidate_percent)) begin
+      invalidate_percent = 50;
+    end
+    race = $test$plusargs("L2_RACE");
+    if (!$value$plusargs("L2_RACE_COUNT=%d", race_count)) begin
+      race_count = 16;
+    end
+    if (!$value$plusargs("L2_RACE_SNOOP=%d", race_snoop_period)) begin
+      race_snoop_period = 0;
+    end
+    if (!$value$plusargs("L2_RACE_KINDS=%h", race_kinds)) begin
+      race_kinds = SNOOP_ALL & ~(16'd1 << AC_MAKE_INVALID);
     end
 
     // Error ranges lie outside the reference simulator's memory map
@@ -155,6 +219,8 @@ module enc_tb_l2
     longint unsigned     due;
     longint unsigned     accepted;
     logic [1:0]          resp;
+    logic [3:0]          snoop;      // ARSNOOP, or AWSNOOP with a zero on top
+    logic [1:0]          grant;      // {IsShared, PassDirty} of a read
   } burst_t;
 
   typedef struct {
@@ -177,6 +243,47 @@ module enc_tb_l2
   longint unsigned read_count;
   longint unsigned read_wait;
 
+  typedef enum logic [1:0] {
+    SNOOP_IDLE,
+    SNOOP_ADDRESS,
+    SNOOP_RESPONSE,
+    SNOOP_DATA
+  } snoop_state_e;
+
+  snoop_state_e    snoop_state;
+  longint unsigned snoop_line;
+  bit              writeback_hold;    // AW held while its line is snooped
+
+  // Race agent on the word at enc_race_word
+  longint unsigned race_word;
+  longint unsigned race_line;
+  longint unsigned race_expected;     // initial value plus the program's increments
+  bit              race_armed;
+  longint unsigned race_due;
+  longint unsigned race_next_snoop;
+  bit              race_in_snoop;
+  int unsigned     race_done;
+  int unsigned     race_result;
+
+  assign race_result_o = race_result;
+
+  // Coherence bookkeeping
+  held_e           held [longint unsigned];          // by line address
+  longint unsigned rack_lines [$];                   // reads whose RACK is owed
+  burst_t          wack_writes [$];                  // writes whose WACK is owed
+  int unsigned     writeback_open [longint unsigned]; // WriteBacks from AW to WACK
+  longint unsigned writebacks_dropped;
+  longint unsigned writebacks_stored;
+  longint unsigned grants [3];
+
+  function automatic longint unsigned line_of(longint unsigned address);
+    return address & ~longint'(LINE_BYTES - 1);
+  endfunction
+
+  function automatic held_e held_state(longint unsigned line);
+    return held.exists(line) ? held[line] : HELD_NONE;
+  endfunction
+
   assign outstanding_o = reads.size() + writes.size() + responses.size()
                        + (read_busy ? 1 : 0) + rack_owed + wack_owed;
   assign errors_o      = errors;
@@ -186,15 +293,17 @@ module enc_tb_l2
     $display("L2 ERROR cycle %0d: %s", cycle, text);
   endfunction
 
-  // Oldest due transaction of a random ID among those whose first entry is due
-  function automatic int pick(const ref burst_t queue [$]);
+  // Oldest due transaction of a random ID among those whose first entry is
+  // due. A read of the line under snoop waits, as the L2 ordered the snoop first.
+  function automatic int pick(const ref burst_t queue [$], input bit is_read);
     int          candidates [$];
     bit [15:0]   seen;
     seen = '0;
     foreach (queue[i]) begin
       if (!seen[queue[i].id]) begin
         seen[queue[i].id] = 1'b1;
-        if (queue[i].due <= cycle) begin
+        if (queue[i].due <= cycle
+            && !(is_read && snoop_state != SNOOP_IDLE && line_of(queue[i].addr) == snoop_line)) begin
           candidates.push_back(i);
         end
       end
@@ -213,10 +322,28 @@ module enc_tb_l2
     return data;
   endfunction
 
-  // Writes a burst once AW and all of its beats have arrived
+  // Writes a burst once AW and all of its beats have arrived. A WriteBack
+  // to the line under snoop waits for the answer, and it is stored only
+  // while the core is still recorded as the line's unique holder.
   function automatic void retire_writes();
     while (writes.size() != 0 && wbeats.size() >= writes[0].length + 1) begin
-      burst_t request = writes.pop_front();
+      burst_t request;
+      bit     store;
+      if (writes[0].snoop[2:0] == AW_WRITE_BACK && snoop_state != SNOOP_IDLE
+          && line_of(writes[0].addr) == snoop_line) begin
+        break;
+      end
+      request = writes.pop_front();
+      store   = 1'b1;
+      if (request.snoop[2:0] == AW_WRITE_BACK) begin
+        store = held_state(line_of(request.addr)) == HELD_UNIQUE;
+        held[line_of(request.addr)] = HELD_NONE;
+        if (store) begin
+          writebacks_stored++;
+        end else begin
+          writebacks_dropped++;
+        end
+      end
       for (int unsigned beat = 0; beat <= request.length; beat++) begin
         wbeat_t          w = wbeats.pop_front();
         longint unsigned address = beat_address(request.addr, beat, request.length,
@@ -225,7 +352,7 @@ module enc_tb_l2
           complain($sformatf("WLAST %0b on beat %0d of a %0d-beat write to %h", w.last, beat,
                              request.length + 1, request.addr));
         end
-        if (request.resp == RESP_OKAY) begin
+        if (request.resp == RESP_OKAY && store) begin
           for (int b = 0; b < BEAT_BYTES; b++) begin
             if (w.strb[b]) begin
               enc_tb_pkg::mem_write(address + longint'(b), w.data[8*b+:8]);
@@ -238,6 +365,38 @@ module enc_tb_l2
     end
   endfunction
 
+  // Response bits of a read, {IsShared, PassDirty}. A ReadNotSharedDirty may
+  // be granted shared or dirty, a ReadUnique dirty, never both together.
+  function automatic logic [1:0] grant(logic [3:0] snoop);
+    int unsigned draw = $urandom % 100;
+    if (snoop == AC_READ_NOT_SHARED_DIRTY && draw < grant_percent) begin
+      return (draw < grant_percent / 2) ? 2'b10 : 2'b01;
+    end
+    if (snoop == AC_READ_UNIQUE && draw < grant_percent / 2) begin
+      return 2'b01;
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic void install(burst_t read);
+    longint unsigned line = line_of(read.addr);
+    unique case (read.snoop)
+      AC_READ_NOT_SHARED_DIRTY: begin
+        held[line] = read.grant[1] ? HELD_SHARED : HELD_UNIQUE;
+        grants[read.grant[1] ? 1 : (read.grant[0] ? 2 : 0)]++;
+      end
+      AC_READ_UNIQUE, AR_CLEAN_UNIQUE: begin
+        held[line] = HELD_UNIQUE;
+      end
+      default: begin
+      end
+    endcase
+    if (race && line == race_line && held_state(line) == HELD_UNIQUE && !race_armed) begin
+      race_armed = 1'b1;
+      race_due   = cycle + longint'($urandom_range(0, 40));
+    end
+  endfunction
+
   // ==========================================================================
   // CHANNELS
   // ==========================================================================
@@ -247,6 +406,10 @@ module enc_tb_l2
       writes.delete();
       wbeats.delete();
       responses.delete();
+      held.delete();
+      rack_lines.delete();
+      wack_writes.delete();
+      writeback_open.delete();
       read_busy     <= 1'b0;
       read_beat     <= 0;
       rack_owed     <= 0;
@@ -272,6 +435,11 @@ module enc_tb_l2
         request.burst  = axi_awburst_i;
         request.resp   = response(longint'(axi_awaddr_i));
         request.due    = 0;
+        request.snoop  = {1'b0, axi_awsnoop_i};
+        request.grant  = '0;
+        if (axi_awsnoop_i == AW_WRITE_BACK) begin
+          writeback_open[line_of(request.addr)]++;
+        end
         writes.push_back(request);
       end
       if (axi_wvalid_i && axi_wready_o) begin
@@ -287,9 +455,11 @@ module enc_tb_l2
         request.resp   = response(longint'(axi_araddr_i));
         request.due      = cycle + longint'(LATENCY);
         request.accepted = cycle;
+        request.snoop    = axi_arsnoop_i;
+        request.grant    = '0;
         reads.push_back(request);
       end
-      axi_awready_o <= chance(ready_percent);
+      axi_awready_o <= chance(ready_percent) && !writeback_hold;
       axi_wready_o  <= chance(ready_percent);
       axi_arready_o <= chance(ready_percent);
 
@@ -297,11 +467,12 @@ module enc_tb_l2
       if (axi_bvalid_o && axi_bready_i) begin
         axi_bvalid_o <= 1'b0;
       end else if (!axi_bvalid_o && chance(valid_percent)) begin
-        automatic int index = pick(responses);
+        automatic int index = pick(responses, 1'b0);
         if (index >= 0) begin
           axi_bvalid_o <= 1'b1;
           axi_bid_o    <= responses[index].id;
           axi_bresp_o  <= responses[index].resp;
+          wack_writes.push_back(responses[index]);
           responses.delete(index);
         end
       end
@@ -311,6 +482,10 @@ module enc_tb_l2
         axi_rvalid_o <= 1'b0;
         if (axi_rlast_o) begin
           read_busy <= 1'b0;
+          rack_lines.push_back(line_of(read_active.addr));
+          if (read_active.resp == RESP_OKAY) begin
+            install(read_active);
+          end
         end else begin
           read_beat <= read_beat + 1;
         end
@@ -318,9 +493,10 @@ module enc_tb_l2
         automatic int unsigned beat = read_beat;
         automatic bit          present = read_busy;
         if (!read_busy) begin
-          automatic int index = pick(reads);
+          automatic int index = pick(reads, 1'b1);
           if (index >= 0) begin
             read_active = reads[index];
+            read_active.grant = grant(read_active.snoop);
             reads.delete(index);
             read_count++;
             read_wait += cycle + 1 - read_active.accepted;
@@ -335,7 +511,7 @@ module enc_tb_l2
           axi_rid_o    <= read_active.id;
           axi_rdata_o  <= read_beat_data(beat_address(read_active.addr, beat,
                                                       read_active.length, read_active.burst));
-          axi_rresp_o  <= {2'b00, read_active.resp};
+          axi_rresp_o  <= {read_active.grant, read_active.resp};
           axi_rlast_o  <= (beat == read_active.length);
         end
       end
@@ -346,6 +522,15 @@ module enc_tb_l2
       end
       if (axi_wack_i && wack_owed == 0) begin
         complain("WACK with no write response to acknowledge");
+      end
+      if (axi_rack_i && rack_lines.size() != 0) begin
+        void'(rack_lines.pop_front());
+      end
+      if (axi_wack_i && wack_writes.size() != 0) begin
+        automatic burst_t done = wack_writes.pop_front();
+        if (done.snoop[2:0] == AW_WRITE_BACK && writeback_open[line_of(done.addr)] != 0) begin
+          writeback_open[line_of(done.addr)]--;
+        end
       end
       rack_owed <= rack_owed + ((axi_rvalid_o && axi_rready_i && axi_rlast_o) ? 1 : 0)
                  - ((axi_rack_i && rack_owed != 0) ? 1 : 0);
@@ -365,52 +550,244 @@ module enc_tb_l2
   // ==========================================================================
   // SNOOPS
   // ==========================================================================
-  typedef enum logic [1:0] {
-    SNOOP_IDLE,
-    SNOOP_ADDRESS,
-    SNOOP_RESPONSE,
-    SNOOP_DATA
-  } snoop_state_e;
-
-  snoop_state_e    snoop_state;
+  // The L2 acts for a second coherent agent. It snoops lines it has granted
+  // the core, with every snoop type, and checks each answer against what it
+  // granted. Data only moves, so the program sees no change. MakeInvalid
+  // drops dirty data, so it is sent only to lines the core holds clean.
   int unsigned     snoop_timer;
   int unsigned     snoop_beat;
   bit              snoop_dirty;
+  bit              snoop_clean_data;
   bit              first_cycle;
-  longint unsigned snoop_line;
+  logic [3:0]      snoop_kind;
+  held_e           snoop_held;
+  longint unsigned snoop_sent;
+  bit              snoop_late;
+  logic [3:0]      writeback_kinds [$];
+  longint unsigned writeback_line;
+  longint unsigned snoop_count [16];
+  longint unsigned snoop_data;
+  longint unsigned snoop_passdirty;
+  longint unsigned snoop_worst;
 
-  localparam logic [3:0] SNOOP_KINDS [4] = '{4'b0001, 4'b0010, 4'b1000, 4'b1001};
+  function automatic bit snoopable(longint unsigned line);
+    foreach (rack_lines[i]) begin
+      if (rack_lines[i] == line) begin
+        return 1'b0;
+      end
+    end
+    if (writeback_open.exists(line) && writeback_open[line] != 0) begin
+      return 1'b0;
+    end
+    return !(read_busy && line_of(read_active.addr) == line);
+  endfunction
+
+  function automatic bit choose_line(output longint unsigned line);
+    longint unsigned candidates [$];
+    if (coherent && chance(80)) begin
+      foreach (held[address]) begin
+        if (held[address] != HELD_NONE && address >= snoop_base
+            && address < snoop_base + snoop_span && snoopable(address)) begin
+          candidates.push_back(address);
+        end
+      end
+    end
+    if (candidates.size() != 0) begin
+      line = candidates[$urandom % candidates.size()];
+      return 1'b1;
+    end
+    line = line_of(snoop_base + longint'($urandom) % snoop_span);
+    return snoopable(line);
+  endfunction
+
+  function automatic logic [3:0] draw_kind(logic [15:0] mask, longint unsigned line);
+    logic [3:0] kinds [$];
+    logic [3:0] kind;
+    for (int k = 0; k < 16; k++) begin
+      if (mask[k]) begin
+        kinds.push_back(4'(k));
+      end
+    end
+    kind = kinds[$urandom % kinds.size()];
+    if (kind == AC_MAKE_INVALID && held_state(line) == HELD_UNIQUE) begin
+      kind = AC_CLEAN_INVALID;
+    end
+    return kind;
+  endfunction
+
+  function automatic bit invalidating(logic [3:0] kind);
+    return kind == AC_READ_UNIQUE || kind == AC_CLEAN_INVALID || kind == AC_MAKE_INVALID;
+  endfunction
+
+  // CRRESP is {WasUnique, IsShared, PassDirty, Error, DataTransfer}
+  function automatic void check_answer(logic [4:0] answer);
+    string where = $sformatf("snoop %b to line %h (granted %s)", snoop_kind, snoop_line,
+                             snoop_held.name());
+    if (answer[1]) begin
+      complain({where, ": Error set"});
+    end
+    if (answer[2] && !answer[0]) begin
+      complain({where, ": PassDirty without DataTransfer"});
+    end
+    if (answer[2] && snoop_held != HELD_UNIQUE) begin
+      complain({where, ": PassDirty for a line not granted unique"});
+    end
+    if (answer[4] && snoop_held != HELD_UNIQUE) begin
+      complain({where, ": WasUnique for a line not granted unique"});
+    end
+    if (snoop_held == HELD_NONE && (answer[0] || answer[3])) begin
+      complain({where, ": data or IsShared for a line the core does not hold"});
+    end
+    if (invalidating(snoop_kind) && answer[3]) begin
+      complain({where, ": IsShared after an invalidating snoop"});
+    end
+    if (snoop_kind == AC_MAKE_INVALID && answer[2]) begin
+      complain({where, ": PassDirty on MakeInvalid"});
+    end
+
+    // A line that stays dirty in the core may send newer data without
+    // PassDirty only on ReadOnce; any other clean answer matches memory.
+    snoop_clean_data = answer[0] && !answer[2]
+                    && !(snoop_kind == AC_READ_ONCE && snoop_held == HELD_UNIQUE);
+    // IsShared clear means the core keeps no copy, so its later WriteBack
+    // of the line is dropped. ReadOnce and CleanShared leave a unique holder
+    // unique.
+    if (invalidating(snoop_kind) || !answer[3]) begin
+      held[snoop_line] = HELD_NONE;
+    end else if (snoop_kind != AC_READ_ONCE && snoop_kind != AC_CLEAN_SHARED
+                 && snoop_held == HELD_UNIQUE) begin
+      held[snoop_line] = HELD_SHARED;
+    end
+  endfunction
+
+  // The agent's own write follows its snoop, so the word in memory then
+  // holds every increment made so far
+  function automatic void snoop_finished();
+    if (!race_in_snoop) begin
+      return;
+    end
+    race_in_snoop = 1'b0;
+    if (race_final_i) begin
+      race_expected += longint'(race_done);
+      if (enc_tb_pkg::mem_read_dword(race_word) == race_expected) begin
+        race_result = 2;
+      end else begin
+        race_result = 3;
+        complain($sformatf("race word %h holds %h, expected %h with %0d increments of the agent",
+                           race_word, enc_tb_pkg::mem_read_dword(race_word), race_expected,
+                           race_done));
+      end
+    end else begin
+      enc_tb_pkg::mem_write_dword(race_word, enc_tb_pkg::mem_read_dword(race_word) + 1);
+      race_done++;
+    end
+  endfunction
+
+  // Program symbols: enc_race_word, and enc_race_count with the number of
+  // increments the program makes
+  function automatic void race_setup();
+    longint unsigned count_address = enc_tb_pkg::symbol("enc_race_count");
+    race_word = enc_tb_pkg::symbol("enc_race_word");
+    if (race_word == '1 || count_address == '1) begin
+      complain("race agent on, but the program has no enc_race_word or enc_race_count");
+      race_result = 3;
+      return;
+    end
+    race_line     = line_of(race_word);
+    race_expected = enc_tb_pkg::mem_read_dword(race_word)
+                  + enc_tb_pkg::mem_read_dword(count_address);
+    race_result   = 1;
+  endfunction
+
+  task automatic send(longint unsigned line, logic [3:0] kind);
+    snoop_line    <= line;
+    snoop_kind    <= kind;
+    snoop_held    <= held_state(line);
+    snoop_sent    <= cycle;
+    snoop_late    <= 1'b0;
+    snoop_timer   <= 0;
+    ace_acvalid_o <= 1'b1;
+    ace_acaddr_o  <= AXI_ADDR_W'(line);
+    ace_acsnoop_o <= kind;
+    snoop_state   <= SNOOP_ADDRESS;
+  endtask
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_state   <= SNOOP_IDLE;
-      snoop_timer   <= 0;
-      snoop_beat    <= 0;
-      snoop_dirty   <= 1'b0;
-      first_cycle   <= 1'b1;
-      snoop_line    <= 0;
-      ace_acvalid_o <= 1'b0;
-      ace_acaddr_o  <= '0;
-      ace_acsnoop_o <= '0;
-      ace_acprot_o  <= '0;
-      ace_crready_o <= 1'b0;
-      ace_cdready_o <= 1'b0;
+      snoop_state    <= SNOOP_IDLE;
+      snoop_timer    <= 0;
+      snoop_beat     <= 0;
+      snoop_dirty    <= 1'b0;
+      first_cycle    <= 1'b1;
+      snoop_line     <= 0;
+      writeback_hold = 1'b0;
+      writeback_kinds.delete();
+      race_armed     = 1'b0;
+      race_in_snoop  = 1'b0;
+      race_done      = 0;
+      race_result    = 0;
+      race_next_snoop = 0;
+      ace_acvalid_o  <= 1'b0;
+      ace_acaddr_o   <= '0;
+      ace_acsnoop_o  <= '0;
+      ace_acprot_o   <= '0;
+      ace_crready_o  <= 1'b0;
+      ace_cdready_o  <= 1'b0;
     end else begin
       first_cycle   <= 1'b0;
       ace_crready_o <= chance(ready_percent);
       ace_cdready_o <= chance(ready_percent);
+      if ((race || race_snoop_period != 0) && first_cycle) begin
+        race_setup();
+      end
+      if (race && race_kick_i && race_done < race_count) begin
+        race_armed = 1'b1;
+        race_due   = cycle;
+      end
+
+      // Every snoop is answered within the bound
+      if (coherent && !snoop_late && snoop_state inside {SNOOP_ADDRESS, SNOOP_RESPONSE}
+          && cycle > snoop_sent + longint'(snoop_bound)) begin
+        snoop_late <= 1'b1;
+        complain($sformatf("snoop %b to line %h sent at cycle %0d not answered within %0d cycles",
+                           snoop_kind, snoop_line, snoop_sent, snoop_bound));
+      end
+
       unique case (snoop_state)
         SNOOP_IDLE: begin
+          automatic longint unsigned line;
           snoop_timer <= snoop_timer + 1;
-          if ((snoop_period != 0 && snoop_timer >= snoop_period)
-              || (snoop_after_reset && first_cycle)) begin
-            automatic longint unsigned line = (snoop_base + longint'($urandom) % snoop_span) & ~64'h3f;
-            snoop_line    <= line;
-            snoop_timer   <= 0;
-            ace_acvalid_o <= 1'b1;
-            ace_acaddr_o  <= AXI_ADDR_W'(line);
-            ace_acsnoop_o <= SNOOP_KINDS[$urandom % 4];
-            snoop_state   <= SNOOP_ADDRESS;
+
+          // A WriteBack waiting on AW: hold it and snoop its line first,
+          // with ReadOnce, or with an invalidating snoop and then ReadOnce
+          if (writeback_kinds.size() != 0) begin
+            send(writeback_line, writeback_kinds.pop_front());
+          end else if (writeback_hold) begin
+            writeback_hold = 1'b0;
+          end else if (coherent && axi_awvalid_i && !axi_awready_o
+                       && axi_awsnoop_i == AW_WRITE_BACK && chance(writeback_percent)
+                       && snoopable(line_of(longint'(axi_awaddr_i)))) begin
+            writeback_hold = 1'b1;
+            writeback_line = line_of(longint'(axi_awaddr_i));
+            if (chance(invalidate_percent)) begin
+              writeback_kinds.push_back(chance(50) ? AC_CLEAN_INVALID : AC_READ_UNIQUE);
+            end
+            writeback_kinds.push_back(AC_READ_ONCE);
+          end else if (race_result == 1 && race_final_i && snoopable(race_line)) begin
+            race_in_snoop = 1'b1;
+            send(race_line, AC_CLEAN_INVALID);
+          end else if (race_result == 1 && race_armed && cycle >= race_due
+                       && race_done < race_count && !race_final_i && snoopable(race_line)) begin
+            race_armed    = 1'b0;
+            race_in_snoop = 1'b1;
+            send(race_line, AC_READ_UNIQUE);
+          end else if (race_result == 1 && race_snoop_period != 0 && cycle >= race_next_snoop
+                       && !race_final_i && snoopable(race_line)) begin
+            race_next_snoop = cycle + longint'(race_snoop_period);
+            send(race_line, draw_kind(race_kinds, race_line));
+          end else if (((snoop_period != 0 && snoop_timer >= snoop_period)
+                        || (snoop_after_reset && first_cycle)) && choose_line(line)) begin
+            send(line, draw_kind(snoop_kinds, line));
           end
         end
         SNOOP_ADDRESS: begin
@@ -424,17 +801,36 @@ module enc_tb_l2
             snoop_dirty <= ace_crresp_i[2];
             snoop_beat  <= 0;
             snoop_state <= ace_crresp_i[0] ? SNOOP_DATA : SNOOP_IDLE;
-            if (ace_crresp_i[2] && !ace_crresp_i[0]) begin
-              complain("snoop response PassDirty without DataTransfer");
+            if (!ace_crresp_i[0]) begin
+              snoop_finished();
+            end
+            if (cycle - snoop_sent > snoop_worst) begin
+              snoop_worst = cycle - snoop_sent;
+            end
+            snoop_count[snoop_kind]++;
+            snoop_data      += longint'(ace_crresp_i[0]);
+            snoop_passdirty += longint'(ace_crresp_i[2]);
+            if (coherent) begin
+              check_answer(ace_crresp_i);
+            end else begin
+              snoop_clean_data = 1'b0;
+              if (ace_crresp_i[2] && !ace_crresp_i[0]) begin
+                complain("snoop response PassDirty without DataTransfer");
+              end
             end
           end
         end
         SNOOP_DATA: begin
           if (ace_cdvalid_i && ace_cdready_o) begin
+            automatic longint unsigned base = snoop_line + longint'(snoop_beat * BEAT_BYTES);
+            if (snoop_clean_data && ace_cddata_i !== read_beat_data(base)) begin
+              complain($sformatf("snoop %b to line %h: clean data %h on beat %0d, memory holds %h",
+                                 snoop_kind, snoop_line, ace_cddata_i, snoop_beat,
+                                 read_beat_data(base)));
+            end
             if (snoop_dirty) begin
               for (int b = 0; b < BEAT_BYTES; b++) begin
-                enc_tb_pkg::mem_write(snoop_line + longint'(snoop_beat * BEAT_BYTES) + longint'(b),
-                                      ace_cddata_i[8*b+:8]);
+                enc_tb_pkg::mem_write(base + longint'(b), ace_cddata_i[8*b+:8]);
               end
             end
             snoop_beat <= snoop_beat + 1;
@@ -443,6 +839,7 @@ module enc_tb_l2
             end
             if (ace_cdlast_i) begin
               snoop_state <= SNOOP_IDLE;
+              snoop_finished();
             end
           end
         end
@@ -462,6 +859,16 @@ module enc_tb_l2
   final begin
     $display("L2 reads pending %0d, writes pending %0d, RACK owed %0d, WACK owed %0d, errors %0d",
              reads.size(), writes.size(), rack_owed, wack_owed, errors);
+    if (snoop_period != 0 || coherent) begin
+      $display("L2 snoops ReadOnce %0d ReadShared %0d ReadClean %0d ReadNotSharedDirty %0d",
+               snoop_count[0], snoop_count[1], snoop_count[2], snoop_count[3]);
+      $display("L2 snoops ReadUnique %0d CleanShared %0d CleanInvalid %0d MakeInvalid %0d",
+               snoop_count[7], snoop_count[8], snoop_count[9], snoop_count[13]);
+      $display("L2 snoop answers with data %0d, PassDirty %0d, slowest %0d cycles",
+               snoop_data, snoop_passdirty, snoop_worst);
+      $display("L2 fills granted unique %0d, shared %0d, dirty %0d; WriteBacks stored %0d, dropped %0d",
+               grants[0], grants[1], grants[2], writebacks_stored, writebacks_dropped);
+    end
     $display("L2 reads %0d, mean cycles from AR to first R beat %0d", read_count,
              (read_count == 0) ? 0 : read_wait / read_count);
   end

@@ -217,6 +217,12 @@ package enc_tb_pkg;
     int unsigned     irq_commits;
     longint unsigned irq_acks [$];   // mcause read by each handler
 
+    // Free regions: code whose path depends on another agent, compared only
+    // where it ends
+    longint unsigned free_low [string];
+    longint unsigned free_high [string];
+    int unsigned     free_commits;
+
     function new();
       position = 0;
       synced   = 0;
@@ -258,6 +264,12 @@ package enc_tb_pkg;
       foreach (symbols[name]) begin
         if (name.len() > 9 && name.substr(0, 8) == "enc_mark_") begin
           mark_pc[name.substr(9, name.len()-1)] = symbols[name];
+        end
+        if (name.len() > 15 && name.substr(0, 8) == "enc_free_"
+            && name.substr(name.len() - 6, name.len() - 1) == "_begin"
+            && symbol({name.substr(0, name.len() - 7), "_end"}) != '1) begin
+          free_low[name]  = symbols[name];
+          free_high[name] = symbol({name.substr(0, name.len() - 7), "_end"});
         end
       end
       return trace.size() != 0;
@@ -316,6 +328,18 @@ package enc_tb_pkg;
           irq_acks.push_back(value);
         end
         return;
+      end
+
+      // A free region is left out on both sides
+      foreach (free_low[name]) begin
+        if (pc >= free_low[name] && pc < free_high[name]) begin
+          while (position < trace.size() && trace[position].pc >= free_low[name]
+                 && trace[position].pc < free_high[name]) begin
+            position++;
+          end
+          free_commits++;
+          return;
+        end
       end
 
       // The reference stops at the tohost store

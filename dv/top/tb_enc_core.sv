@@ -166,6 +166,9 @@ module tb_enc_core;
   logic                  ace_cdlast;
   int unsigned           l2_outstanding;
   int unsigned           l2_errors;
+  logic                  race_kick;
+  logic                  race_final;
+  int unsigned           race_result;
 
   enc_core u_core (
     .clk_i          (clk),
@@ -314,6 +317,9 @@ module tb_enc_core;
     .ace_cdready_o  (ace_cdready),
     .ace_cddata_i   (ace_cddata),
     .ace_cdlast_i   (ace_cdlast),
+    .race_kick_i    (race_kick),
+    .race_final_i   (race_final),
+    .race_result_o  (race_result),
     .outstanding_o  (l2_outstanding),
     .errors_o       (l2_errors)
   );
@@ -503,6 +509,26 @@ module tb_enc_core;
     end
   end
 
+  // ==========================================================================
+  // RACE AGENT
+  // ==========================================================================
+  // Half of the atomic requests to the race line send the L2 agent in at
+  // once, so its snoop meets the AMO or SC hold. After tohost the agent
+  // takes the line a last time and checks the word.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      race_kick  <= 1'b0;
+      race_final <= 1'b0;
+    end else begin
+      race_kick  <= u_core.lsu_dcu_atomic.valid && u_core.dcu_lsu_atomic_ready
+                 && u_core.lsu_dcu_atomic.op inside {ATOM_LOCK, ATOM_SC}
+                 && (longint'(u_core.lsu_dcu_atomic.paddr) >> LINE_OFF_W)
+                    == (enc_tb_pkg::symbol("enc_race_word") >> LINE_OFF_W)
+                 && $urandom_range(0, 1) == 1;
+      race_final <= enc_tb_pkg::scoreboard != null && enc_tb_pkg::scoreboard.done;
+    end
+  end
+
   // Instruction-fetch reads on the bus, printed with +FETCH_LOG
   bit fetch_log;
 
@@ -534,8 +560,8 @@ module tb_enc_core;
         finish(1'b0, "commit mismatch");
       end else if (l2_errors != 0) begin
         finish(1'b0, "L2 protocol error");
-      end else if (enc_tb_pkg::scoreboard.done) begin
-        finish(enc_tb_pkg::scoreboard.passed(), "tohost written");
+      end else if (enc_tb_pkg::scoreboard.done && race_result != 1) begin
+        finish(enc_tb_pkg::scoreboard.passed() && race_result != 3, "tohost written");
       end else if (cycle >= max_cycles) begin
         finish(1'b0, "cycle watchdog expired");
       end else if (cycle > last_progress + stall_cycles) begin

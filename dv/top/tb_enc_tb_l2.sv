@@ -105,6 +105,9 @@ module tb_enc_tb_l2;
     .ace_cdready_o (),
     .ace_cddata_i  ('0),
     .ace_cdlast_i  (1'b0),
+    .race_kick_i   (1'b0),
+    .race_final_i  (1'b0),
+    .race_result_o (),
     .outstanding_o (l2_outstanding),
     .errors_o      (l2_errors)
   );

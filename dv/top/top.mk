@@ -158,3 +158,40 @@ dv-verilate:
 	  '$(DV_VERILATOR_DIR)/files.f')"
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_enc_core -Mdir $(DV_VERILATOR_DIR) -f $(DV_VERILATOR_DIR)/files.f
+
+# Runs with the L2 model as a second coherent agent. The shared variant
+# only grants fills shared or dirty. The coherent variant also snoops at
+# random and snoops the line of a WriteBack before taking its AW. The
+# directed coherence programs run with their own agent settings.
+DV_COH_PROGRAMS ?= sort hash list memcpy loadstore gen_int_1 gen_int_2 gen_int_3
+DV_COH_DIRECTED := coh_amo_race@race coh_sc_race@race coh_lrsc_snoop@snoop coh_evict@readonce \
+                   coh_evict@invalidate coh_clean_shared@clean_shared
+DV_COH_RUNS     := $(addsuffix @shared,$(DV_COH_PROGRAMS)) \
+                   $(addsuffix @coherent,$(DV_COH_PROGRAMS)) $(DV_COH_DIRECTED)
+DV_COH_QUIET    := +L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=0
+DV_COH_ARGS     := $(foreach name,$(DV_COH_PROGRAMS), \
+                     --plusargs "$(name)@shared=$(DV_COH_QUIET)" \
+                     --plusargs "$(name)@coherent=+L2_COHERENT +L2_SNOOP_SPAN=1000000") \
+                   --plusargs "coh_amo_race@race=$(DV_COH_QUIET) +L2_RACE" \
+                   --plusargs "coh_sc_race@race=$(DV_COH_QUIET) +L2_RACE" \
+                   --plusargs "coh_lrsc_snoop@snoop=$(DV_COH_QUIET) +L2_RACE_SNOOP=6" \
+                   --plusargs "coh_evict@readonce=+L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=100 \
+                     +L2_WRITEBACK_INVALIDATE=0" \
+                   --plusargs "coh_evict@invalidate=+L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=100 \
+                     +L2_WRITEBACK_INVALIDATE=100" \
+                   --plusargs "coh_clean_shared@clean_shared=$(DV_COH_QUIET) +L2_RACE_SNOOP=8 \
+                     +L2_RACE_KINDS=100"
+DV_COH_IMAGES    = $(call dv_images,$(DV_COH_PROGRAMS) coh_amo_race coh_sc_race coh_lrsc_snoop \
+                     coh_evict coh_clean_shared)
+
+.PHONY: dv-coherent
+dv-coherent: $(DV_COH_IMAGES)
+	$(DV_RUN) --tag .coherent $(DV_COH_ARGS) $(DV_COH_RUNS)
+
+TOP_RESULTS += $(RESULTS)/top_coherent.res
+
+$(RESULTS)/top_coherent.res: $(DV_COH_IMAGES) FORCE
+	@mkdir -p $(RESULTS) $(DV_LOGS)
+	@$(DV_RUN) --tag .coherent $(DV_COH_ARGS) $(DV_COH_RUNS) > $(DV_LOGS)/top_coherent.txt 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_coherent.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
+	  | tee $@; tail -n 1 $(DV_LOGS)/top_coherent.txt
