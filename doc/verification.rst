@@ -398,13 +398,22 @@ A program is a weighted random sequence of stream classes:
 * ``LoopStream``: short counted loops whose exits mispredict;
 * ``CsrStream``: writes and reads of ``mscratch``, ``frm`` and ``fflags``;
 * ``FpStream``: conversions and double-precision arithmetic;
-* ``TrapStream``: ECALL, EBREAK, illegal instructions and misaligned loads.
+* ``TrapStream``: ECALL, EBREAK, illegal instructions and misaligned loads;
+* ``AmoStream``: every AMO in both widths with every aq and rl setting on
+  the alias window;
+* ``LrScStream``: an LR/SC increment whose retry loop is a free region, or
+  an SC to another address than the LR's, which fails on both sides;
+* ``FenceStream``: FENCE with various predecessor and successor sets and
+  FENCE.TSO between window accesses;
+* ``IoStream``: I/O stores and loads of every size at 0x4000_0000.
 
 Page-table streams will be added with the MMU. CI runs seeds 1 to 8
 (``gen_N``, 600 lines, about 1,000 commits), and 2,400-line programs of
 about 3,500 commits with the integer profile, which leaves out the FPU and
 FP CSR streams, on seeds 1 to 16 (``gen_int_N``) and with interrupts on
-seeds 1 to 4 (``gen_irq_N``, see below). ``make dv-test-long`` runs
+seeds 1 to 4 (``gen_irq_N``, see below). The atomic profile adds the
+last four streams to the integer one (``gen_atom_N``, seeds 1 to 4).
+``make dv-test-long`` runs
 ``gen_N`` on seeds 1 to 64 and ``gen_int_N`` on seeds 17 to 64.
 
 Interrupts

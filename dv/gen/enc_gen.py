@@ -192,6 +192,104 @@ class TrapStream(Stream):
         p.emit(f"mv {self.register()}, t6")
 
 
+AMO_OPS = ["amoswap", "amoadd", "amoxor", "amoand", "amoor", "amomin", "amomax", "amominu",
+           "amomaxu"]
+ORDERINGS = ["", ".aq", ".rl", ".aqrl"]
+FENCES = ["fence", "fence rw, rw", "fence r, rw", "fence rw, w", "fence w, r", "fence.tso",
+          "fence iorw, iorw", "fence o, i"]
+IO_BASE = 0x4000_0000
+IO_BYTES = 256
+
+
+class AmoStream(Stream):
+    """AMOs of every kind, width and ordering on the alias window."""
+
+    weight = 2
+
+    def generate(self):
+        p = self.program
+        for _ in range(self.rng.randint(1, 4)):
+            width, size = self.rng.choice([(".w", 4), (".d", 8)])
+            offset = self.rng.randrange(0, WINDOW_BYTES, size)
+            address = self.register()
+            p.emit(f"addi {address}, s0, {offset}")
+            p.emit(f"{self.rng.choice(AMO_OPS)}{width}{self.rng.choice(ORDERINGS)} "
+                   f"{self.register()}, {self.register()}, ({address})")
+
+
+class LrScStream(Stream):
+    """An LR/SC increment whose retry count is left out of the comparison, and
+    an SC to another address after an LR, which fails on both sides."""
+
+    weight = 2
+
+    def generate(self):
+        p = self.program
+        width, size = self.rng.choice([(".w", 4), (".d", 8)])
+        offset = self.rng.randrange(0, WINDOW_BYTES, size)
+        address, value, status = self.register(), self.register(), self.register()
+        while len({address, value, status}) < 3:
+            value, status = self.register(), self.register()
+        if self.rng.random() < 0.7:
+            region = p.new_label("lrsc").lstrip(".L")
+            retry = p.new_label("retry")
+            p.emit(f"addi {address}, s0, {offset}")
+            p.lines.append(f"  .globl enc_free_{region}_begin")
+            p.label(f"enc_free_{region}_begin")
+            p.label(retry)
+            p.emit(f"lr{width}{self.rng.choice(ORDERINGS)} {value}, ({address})")
+            p.emit(f"addi {value}, {value}, {self.rng.randint(-64, 64)}")
+            p.emit(f"sc{width}{self.rng.choice(ORDERINGS)} {status}, {value}, ({address})")
+            p.emit(f"bnez {status}, {retry}")
+            p.lines.append(f"  .globl enc_free_{region}_end")
+            p.label(f"enc_free_{region}_end")
+            p.emit(f"li {value}, 0")
+            p.emit(f"li {status}, 0")
+        else:
+            other = (offset + 64) % WINDOW_BYTES
+            p.emit(f"addi {address}, s0, {offset}")
+            p.emit(f"lr{width} {value}, ({address})")
+            p.emit(f"addi {address}, s0, {other}")
+            p.emit(f"sc{width} {status}, {value}, ({address})")
+
+
+class FenceStream(Stream):
+    """Fences with every predecessor and successor set between window accesses."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        for _ in range(self.rng.randint(1, 3)):
+            name, size = self.rng.choice(STORES)
+            p.emit(f"{name} {self.register()}, {self.rng.randrange(0, WINDOW_BYTES, size)}(s0)")
+            p.emit(self.rng.choice(FENCES))
+            name, size = self.rng.choice(LOADS)
+            p.emit(f"{name} {self.register()}, {self.rng.randrange(0, WINDOW_BYTES, size)}(s0)")
+
+
+class IoStream(Stream):
+    """Uncached stores and loads of every size in the I/O region."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        base = self.register()
+        p.emit(f"li {base}, {IO_BASE:#x}")
+        for _ in range(self.rng.randint(2, 6)):
+            if self.rng.random() < 0.5:
+                name, size = self.rng.choice(STORES)
+            else:
+                name, size = self.rng.choice(LOADS)
+            target = self.register()
+            while target == base and name in dict(LOADS):
+                target = self.register()
+            p.emit(f"{name} {target}, {self.rng.randrange(0, IO_BYTES, size)}({base})")
+            if name in dict(LOADS) and target == base:
+                break
+
+
 STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, FpStream,
            TrapStream]
 
@@ -199,6 +297,8 @@ STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, Fp
 PROFILES = {
     "full": STREAMS,
     "int": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream],
+    "atomic": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream, AmoStream,
+               LrScStream, FenceStream, IoStream],
 }
 
 

@@ -95,6 +95,15 @@ $(DV_PROG)/gen_irq_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --length $(DV_INT_LENGTH) \
 	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
+# Random integer programs with AMO, LR/SC, fence and I/O streams
+DV_ATOM_SEEDS ?= 1 2 3 4
+DV_ATOM       := $(addprefix gen_atom_,$(DV_ATOM_SEEDS))
+DV_PROGRAMS   += $(DV_ATOM)
+
+$(DV_PROG)/gen_atom_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile atomic --length $(DV_INT_LENGTH) \
+	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
 .PHONY: dv-programs dv-programs-long dv-test dv-test-long dv-measure dv-reset dv-all
 
 dv-programs: $(call dv_images,$(DV_PROGRAMS))
