@@ -423,9 +423,10 @@ Spike cannot see the interrupt inputs, so the core takes interrupts that the
 reference never takes, and the scoreboard keeps the handler's commits apart
 from the program's. The programs ``gen_irq_N`` are integer random programs
 built with ``enc_gen.py --irq``. Their ``main`` points
-``mtvec`` at a vector in vectored mode, sets ``mie`` to MEIE, SEIE and MSIE
-and sets ``mstatus.MIE`` and ``MPIE``, on both sides. Spike has no pending
-source for these causes, so its trace is that of the program alone. MTIE
+``mtvec`` at a vector in vectored mode, sets MEIE, SEIE, MSIE, STIE and
+SSIE in ``mie`` and sets ``mstatus.MIE`` and ``MPIE``, on both sides. Spike
+has no pending source for these causes, so its trace is that of the
+program alone. MTIE
 stays clear because Spike's timer compare register is zero out of reset, so
 its timer interrupt would be due at once.
 

@@ -306,7 +306,9 @@ PROFILES = {
 # handler; every interrupt slot enters a handler that restores the one register
 # it writes, so the program sees nothing of it. The testbench checks the
 # handler's reads of mepc and mcause and lowers the line on the mcause read.
-IRQ_ENABLES = 0xA08   # MEIE, SEIE, MSIE; MTIE stays off, as the reference's timer is always due
+# MEIE, SEIE, MSIE, STIE and SSIE. MTIE stays off, as the reference's timer is due
+# from reset.
+IRQ_ENABLES = 0xA2A
 IRQ_VECTOR = """  .text
   .option push
   .option norvc

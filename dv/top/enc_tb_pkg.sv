@@ -170,6 +170,14 @@ package enc_tb_pkg;
 
   localparam int FLAG_SKIP_VALUE = 1;
 
+  // An I/O write seen on the port
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned paddr;
+    logic [7:0]      mask;
+    logic [63:0]     data;
+  } io_write_t;
+
   // One committed instruction of the reference
   typedef struct {
     longint unsigned pc;
@@ -189,6 +197,7 @@ package enc_tb_pkg;
   class enc_tb_scoreboard;
     expect_t         trace [$];
     expect_t         stores [$];
+    io_write_t       early_io [$];
     int unsigned     position;
     longint unsigned sync_pc;
     longint unsigned tohost;
@@ -280,6 +289,7 @@ package enc_tb_pkg;
       position = 0;
       synced   = 0;
       stores.delete();
+      early_io.delete();
       mark_cycle.delete();
       mark_commits.delete();
       irq_armed = 0;
@@ -376,26 +386,43 @@ package enc_tb_pkg;
                               dst_idx));
       end
 
-      if (e.store_kind == STORE_DRAIN || e.store_kind == STORE_IO) begin
+      if (e.store_kind == STORE_IO && early_io.size() != 0) begin
+        io_write_t early = early_io.pop_front();
+        check_store(early.cycle, e, 1'b1, early.paddr, early.mask, early.data);
+      end else if (e.store_kind == STORE_DRAIN || e.store_kind == STORE_IO) begin
         stores.push_back(e);
       end
     endfunction
 
-    // One doubleword leaving the store queue for the cache or the I/O port
+    // One doubleword leaving the store queue for the cache or the I/O port.
+    // Cache drains keep commit order among themselves, and so do I/O
+    // writes. An I/O write goes out at the head before its group
+    // completes, so it may come before its commit and waits for it.
     function void store(longint unsigned cycle, bit io, longint unsigned paddr,
                         logic [7:0] mask, logic [63:0] data);
-      expect_t     e;
-      int          offset;
-      logic [7:0]  expected_mask;
-      logic [63:0] expected_data;
       if (!synced) begin
         return;
       end
-      if (stores.size() == 0) begin
-        fail(cycle, $sformatf("store to %h with no committed store left", paddr));
+      foreach (stores[i]) begin
+        if ((stores[i].store_kind == STORE_IO) == io) begin
+          expect_t e = stores[i];
+          stores.delete(i);
+          check_store(cycle, e, io, paddr, mask, data);
+          return;
+        end
+      end
+      if (io) begin
+        early_io.push_back('{cycle, paddr, mask, data});
         return;
       end
-      e = stores.pop_front();
+      fail(cycle, $sformatf("store to %h with no committed store left", paddr));
+    endfunction
+
+    function void check_store(longint unsigned cycle, expect_t e, bit io,
+                              longint unsigned paddr, logic [7:0] mask, logic [63:0] data);
+      int          offset;
+      logic [7:0]  expected_mask;
+      logic [63:0] expected_data;
       stores_checked++;
       offset        = int'(e.addr[2:0]);
       expected_mask = 8'(((1 << e.size) - 1) << offset);
@@ -425,7 +452,8 @@ package enc_tb_pkg;
     endfunction
 
     function bit passed();
-      return errors == 0 && done && exit_value == 1 && position == trace.size();
+      return errors == 0 && done && exit_value == 1 && position == trace.size()
+          && early_io.size() == 0;
     endfunction
 
     function void report();
@@ -458,6 +486,10 @@ package enc_tb_pkg;
       end
       if (stores.size() != 0) begin
         $display("RESULT %0d committed stores never left the store queue", stores.size());
+      end
+      if (early_io.size() != 0) begin
+        $display("RESULT %0d I/O writes never committed, first to %h", early_io.size(),
+                 early_io[0].paddr);
       end
     endfunction
   endclass

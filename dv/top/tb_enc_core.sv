@@ -98,7 +98,7 @@ module tb_enc_core;
       irq_period = 0;
     end
     if (!$value$plusargs("IRQ_ENABLED=%h", irq_enabled)) begin
-      irq_enabled = 12'ha08;
+      irq_enabled = 12'ha2a;
     end
     if (!$value$plusargs("IRQ_TAKE_BOUND=%d", irq_take_bound)) begin
       irq_take_bound = 1000;
