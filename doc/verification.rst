@@ -205,7 +205,9 @@ store to ``tohost`` and checks:
   index and value);
 * each drained store, in order, against the stores committed so far
   (doubleword address, byte mask from the size and offset, data under the
-  mask), and I/O writes the same way;
+  mask), and I/O writes the same way, each kind in its own order. An I/O
+  write leaves at the head before its group completes, so one seen before
+  its commit waits for it;
 * at the end, that every trace entry was matched, that ``tohost`` holds 1
   (exit code 0) and that no committed store is left undrained.
 
