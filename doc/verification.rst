@@ -119,7 +119,7 @@ drives every valid and ready low. The memory contents stay.
    * - ``+L2_WRITEBACK_INVALIDATE=N``
      - 50
      - Chance that such a ReadOnce follows an invalidating snoop
-   * - ``+L2_RACE``
+   * - ``+L2_RACE_AGENT``
      - off
      - Race agent increments on ``enc_race_word``
    * - ``+L2_RACE_COUNT=N``
@@ -160,19 +160,23 @@ it is stored only after the answer. Each answer is checked:
   IsShared clear, and MakeInvalid never passes dirty data;
 * data sent without PassDirty equals memory, except on ReadOnce to a line
   recorded unique, which may stay dirty in the core;
+* a ReadOnce answered with data sets IsShared, so that a victim in the
+  eviction buffer keeps its WriteBack (the first snoop finding of the
+  coherence models);
 * the answer comes within ``+L2_SNOOP_BOUND`` cycles of AC valid.
 
-After the answer the line is not held when the snoop invalidates or
-IsShared is clear. ReadOnce and CleanShared leave it as it was, and the
-other snoops leave a unique line shared. Dirty data is written to memory,
+After the answer the line is not held when the snoop invalidates.
+ReadOnce and CleanShared leave it as it was, whatever IsShared says. After
+the other snoops the line is not held when IsShared is clear, and a unique
+line becomes shared. Dirty data is written to memory,
 so a snoop only moves data and the Spike comparison of every commit stays
 valid.
 
 The race agent works on the doubleword at ``enc_race_word``. With
-``+L2_RACE``, each time the core takes the line unique, and in the cycle
-after half of the accepted ATOM_LOCK and ATOM_SC requests to it, the agent
-sends ReadUnique to the line and then adds one to the word in memory, its
-own write. After the ``tohost`` store it takes the line a last time with
+``+L2_RACE_AGENT``, each time the core takes the line unique, and in the
+cycle after half of the accepted ATOM_LOCK and ATOM_SC requests to it, the
+agent sends ReadUnique to the line and then adds one to the word in memory,
+its own write. After the ``tohost`` store it takes the line a last time with
 CleanInvalid and checks that the word holds its initial value, plus the
 program's ``enc_race_count``, plus its own increments. The run ends only
 after that check.

@@ -133,6 +133,7 @@ module enc_tb_l2
   int unsigned     race_count;        // increments of the agent at most
   int unsigned     race_snoop_period; // constant snoops to the race line, 0 for none
   logic [15:0]     race_kinds;        // snoop types of those, one bit per ACSNOOP code
+  bit              coherence_log;     // print every grant, WriteBack and snoop answer
 
   initial begin
     if (!$value$plusargs("L2_READY_PCT=%d", ready_percent)) begin
@@ -167,7 +168,8 @@ module enc_tb_l2
     if (!$value$plusargs("L2_WRITEBACK_INVALIDATE=%d", invalidate_percent)) begin
       invalidate_percent = 50;
     end
-    race = $test$plusargs("L2_RACE");
+    race = $test$plusargs("L2_RACE_AGENT");
+    coherence_log = $test$plusargs("L2_LOG");
     if (!$value$plusargs("L2_RACE_COUNT=%d", race_count)) begin
       race_count = 16;
     end
@@ -253,6 +255,12 @@ module enc_tb_l2
   snoop_state_e    snoop_state;
   longint unsigned snoop_line;
   bit              writeback_hold;    // AW held while its line is snooped
+  bit              writeback_snooped; // the waiting AW had its snoops
+
+  // Set at once by the block that starts a snoop or a read burst, so the
+  // other block sees it in the same cycle whichever runs first
+  bit              snoop_open;
+  bit              read_open;
 
   // Race agent on the word at enc_race_word
   longint unsigned race_word;
@@ -303,7 +311,7 @@ module enc_tb_l2
       if (!seen[queue[i].id]) begin
         seen[queue[i].id] = 1'b1;
         if (queue[i].due <= cycle
-            && !(is_read && snoop_state != SNOOP_IDLE && line_of(queue[i].addr) == snoop_line)) begin
+            && !(is_read && snoop_open && line_of(queue[i].addr) == snoop_line)) begin
           candidates.push_back(i);
         end
       end
@@ -329,7 +337,7 @@ module enc_tb_l2
     while (writes.size() != 0 && wbeats.size() >= writes[0].length + 1) begin
       burst_t request;
       bit     store;
-      if (writes[0].snoop[2:0] == AW_WRITE_BACK && snoop_state != SNOOP_IDLE
+      if (writes[0].snoop[2:0] == AW_WRITE_BACK && snoop_open
           && line_of(writes[0].addr) == snoop_line) begin
         break;
       end
@@ -337,6 +345,10 @@ module enc_tb_l2
       store   = 1'b1;
       if (request.snoop[2:0] == AW_WRITE_BACK) begin
         store = held_state(line_of(request.addr)) == HELD_UNIQUE;
+        if (coherence_log) begin
+          $display("L2 cycle %0d: WriteBack of line %h id %0d %s", cycle, line_of(request.addr),
+                   request.id, store ? "stored" : "dropped");
+        end
         held[line_of(request.addr)] = HELD_NONE;
         if (store) begin
           writebacks_stored++;
@@ -380,6 +392,10 @@ module enc_tb_l2
 
   function automatic void install(burst_t read);
     longint unsigned line = line_of(read.addr);
+    if (coherence_log) begin
+      $display("L2 cycle %0d: read %b of line %h id %0d answered with IsShared %0b PassDirty %0b",
+               cycle, read.snoop, line, read.id, read.grant[1], read.grant[0]);
+    end
     unique case (read.snoop)
       AC_READ_NOT_SHARED_DIRTY: begin
         held[line] = read.grant[1] ? HELD_SHARED : HELD_UNIQUE;
@@ -407,6 +423,7 @@ module enc_tb_l2
       wbeats.delete();
       responses.delete();
       held.delete();
+      read_open = 1'b0;
       rack_lines.delete();
       wack_writes.delete();
       writeback_open.delete();
@@ -459,6 +476,23 @@ module enc_tb_l2
         request.grant    = '0;
         reads.push_back(request);
       end
+      // A WriteBack waiting on AW: hold it and snoop its line first, with
+      // ReadOnce, or with an invalidating snoop and then ReadOnce. The hold
+      // is decided here, with AWREADY, so the AW cannot slip in meanwhile.
+      if (axi_awvalid_i && axi_awready_o) begin
+        writeback_snooped = 1'b0;
+      end
+      if (coherent && !writeback_hold && !writeback_snooped && axi_awvalid_i && !axi_awready_o
+          && axi_awsnoop_i == AW_WRITE_BACK && snoopable(line_of(longint'(axi_awaddr_i)))
+          && chance(writeback_percent)) begin
+        writeback_hold    = 1'b1;
+        writeback_snooped = 1'b1;
+        writeback_line    = line_of(longint'(axi_awaddr_i));
+        if (chance(invalidate_percent)) begin
+          writeback_kinds.push_back(chance(50) ? AC_CLEAN_INVALID : AC_READ_UNIQUE);
+        end
+        writeback_kinds.push_back(AC_READ_ONCE);
+      end
       axi_awready_o <= chance(ready_percent) && !writeback_hold;
       axi_wready_o  <= chance(ready_percent);
       axi_arready_o <= chance(ready_percent);
@@ -482,6 +516,7 @@ module enc_tb_l2
         axi_rvalid_o <= 1'b0;
         if (axi_rlast_o) begin
           read_busy <= 1'b0;
+          read_open = 1'b0;
           rack_lines.push_back(line_of(read_active.addr));
           if (read_active.resp == RESP_OKAY) begin
             install(read_active);
@@ -497,6 +532,7 @@ module enc_tb_l2
           if (index >= 0) begin
             read_active = reads[index];
             read_active.grant = grant(read_active.snoop);
+            read_open = 1'b1;
             reads.delete(index);
             read_count++;
             read_wait += cycle + 1 - read_active.accepted;
@@ -579,7 +615,11 @@ module enc_tb_l2
     if (writeback_open.exists(line) && writeback_open[line] != 0) begin
       return 1'b0;
     end
-    return !(read_busy && line_of(read_active.addr) == line);
+    if (axi_awvalid_i && axi_awready_o && axi_awsnoop_i == AW_WRITE_BACK
+        && line_of(longint'(axi_awaddr_i)) == line) begin
+      return 1'b0;
+    end
+    return !(read_open && line_of(read_active.addr) == line);
   endfunction
 
   function automatic bit choose_line(output longint unsigned line);
@@ -623,6 +663,9 @@ module enc_tb_l2
   function automatic void check_answer(logic [4:0] answer);
     string where = $sformatf("snoop %b to line %h (granted %s)", snoop_kind, snoop_line,
                              snoop_held.name());
+    if (coherence_log) begin
+      $display("L2 cycle %0d: %s answered %b", cycle, where, answer);
+    end
     if (answer[1]) begin
       complain({where, ": Error set"});
     end
@@ -649,14 +692,20 @@ module enc_tb_l2
     // PassDirty only on ReadOnce; any other clean answer matches memory.
     snoop_clean_data = answer[0] && !answer[2]
                     && !(snoop_kind == AC_READ_ONCE && snoop_held == HELD_UNIQUE);
-    // IsShared clear means the core keeps no copy, so its later WriteBack
-    // of the line is dropped. ReadOnce and CleanShared leave a unique holder
-    // unique.
-    if (invalidating(snoop_kind) || !answer[3]) begin
+    // A line answered from the eviction buffer still carries the only dirty
+    // copy after ReadOnce, so a ReadOnce answered with data keeps IsShared
+    if (snoop_kind == AC_READ_ONCE && answer[0] && !answer[3]) begin
+      complain({where, ": ReadOnce answered with data but without IsShared"});
+    end
+
+    // ReadOnce and CleanShared leave a unique holder unique, whatever
+    // IsShared says. After any other snoop IsShared clear means the core
+    // keeps no copy, so its later WriteBack of the line is dropped.
+    if (invalidating(snoop_kind)) begin
       held[snoop_line] = HELD_NONE;
-    end else if (snoop_kind != AC_READ_ONCE && snoop_kind != AC_CLEAN_SHARED
-                 && snoop_held == HELD_UNIQUE) begin
-      held[snoop_line] = HELD_SHARED;
+    end else if (snoop_kind != AC_READ_ONCE && snoop_kind != AC_CLEAN_SHARED) begin
+      held[snoop_line] = !answer[3] ? HELD_NONE
+                       : (snoop_held == HELD_UNIQUE) ? HELD_SHARED : snoop_held;
     end
   endfunction
 
@@ -700,7 +749,8 @@ module enc_tb_l2
   endfunction
 
   task automatic send(longint unsigned line, logic [3:0] kind);
-    snoop_line    <= line;
+    snoop_line     = line;
+    snoop_open     = 1'b1;
     snoop_kind    <= kind;
     snoop_held    <= held_state(line);
     snoop_sent    <= cycle;
@@ -719,8 +769,10 @@ module enc_tb_l2
       snoop_beat     <= 0;
       snoop_dirty    <= 1'b0;
       first_cycle    <= 1'b1;
-      snoop_line     <= 0;
+      snoop_line     = 0;
+      snoop_open     = 1'b0;
       writeback_hold = 1'b0;
+      writeback_snooped = 1'b0;
       writeback_kinds.delete();
       race_armed     = 1'b0;
       race_in_snoop  = 1'b0;
@@ -758,21 +810,13 @@ module enc_tb_l2
           automatic longint unsigned line;
           snoop_timer <= snoop_timer + 1;
 
-          // A WriteBack waiting on AW: hold it and snoop its line first,
-          // with ReadOnce, or with an invalidating snoop and then ReadOnce
-          if (writeback_kinds.size() != 0) begin
+          // Snoops for a held WriteBack first, then the race agent, then
+          // random snoops
+          if (writeback_kinds.size() != 0 && snoopable(writeback_line)) begin
             send(writeback_line, writeback_kinds.pop_front());
           end else if (writeback_hold) begin
             writeback_hold = 1'b0;
-          end else if (coherent && axi_awvalid_i && !axi_awready_o
-                       && axi_awsnoop_i == AW_WRITE_BACK && chance(writeback_percent)
-                       && snoopable(line_of(longint'(axi_awaddr_i)))) begin
-            writeback_hold = 1'b1;
-            writeback_line = line_of(longint'(axi_awaddr_i));
-            if (chance(invalidate_percent)) begin
-              writeback_kinds.push_back(chance(50) ? AC_CLEAN_INVALID : AC_READ_UNIQUE);
-            end
-            writeback_kinds.push_back(AC_READ_ONCE);
+            writeback_kinds.delete();
           end else if (race_result == 1 && race_final_i && snoopable(race_line)) begin
             race_in_snoop = 1'b1;
             send(race_line, AC_CLEAN_INVALID);
@@ -802,6 +846,7 @@ module enc_tb_l2
             snoop_beat  <= 0;
             snoop_state <= ace_crresp_i[0] ? SNOOP_DATA : SNOOP_IDLE;
             if (!ace_crresp_i[0]) begin
+              snoop_open = 1'b0;
               snoop_finished();
             end
             if (cycle - snoop_sent > snoop_worst) begin
@@ -839,6 +884,7 @@ module enc_tb_l2
             end
             if (ace_cdlast_i) begin
               snoop_state <= SNOOP_IDLE;
+              snoop_open = 1'b0;
               snoop_finished();
             end
           end

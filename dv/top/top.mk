@@ -181,8 +181,8 @@ DV_COH_QUIET    := +L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=0
 DV_COH_ARGS     := $(foreach name,$(DV_COH_PROGRAMS), \
                      --plusargs "$(name)@shared=$(DV_COH_QUIET)" \
                      --plusargs "$(name)@coherent=+L2_COHERENT +L2_SNOOP_SPAN=1000000") \
-                   --plusargs "coh_amo_race@race=$(DV_COH_QUIET) +L2_RACE" \
-                   --plusargs "coh_sc_race@race=$(DV_COH_QUIET) +L2_RACE" \
+                   --plusargs "coh_amo_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
+                   --plusargs "coh_sc_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
                    --plusargs "coh_lrsc_snoop@snoop=$(DV_COH_QUIET) +L2_RACE_SNOOP=6" \
                    --plusargs "coh_evict@readonce=+L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=100 \
                      +L2_WRITEBACK_INVALIDATE=0" \
