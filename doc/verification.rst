@@ -363,6 +363,9 @@ jump and holds at most three micro-ops, a store taking two.
        and 2 ALU ops after a taken jump, a misaligned store in slots 0 and 1
        and in 1 and 2, two faulting loads in one group, two passes; the
        handler resumes after each
+   * - ``amo_rd_rs2``
+     - Every AMO with rd equal to rs2, in both widths and several
+       orderings, each result checked by the program
    * - ``coh_amo_race``
      - 32 AMO increments of one doubleword in every width and ordering,
        with rd = x0. Run with the race agent (design review case 1 for
