@@ -594,6 +594,10 @@ when its count is above zero in some run of the suite.
        ``scalar_surprise_jal`` and random programs in grouped dispatch
    * - Ordering flush
      - ``loadstore``, random programs (alias window)
+   * - Interrupt taken, and taken within 16 cycles of a scalar flush
+     - ``gen_irq_N`` in grouped dispatch (the testbench prints both counts)
+   * - Every snoop type answered, with data and with PassDirty
+     - ``@coherent`` runs (the L2 model prints the counts)
    * - Mispredicted branch in the last slot
      - ``mispredict_slots``, ``BranchStream`` in random programs, not yet
        counted by the monitor
@@ -650,18 +654,22 @@ defined in the tool include (see ``tools/``).
 Results
 -------
 
-The last run covered the RTL as it stood when the unit files first built
-together at the top level. ``make dv-test`` gave 40 passed and 22 failed,
-and ``make dv-reset`` 10 passed and 0 failed. The L2 self-test passed.
+The last full run of ``make test`` gave 137 passed and 66 failed, every
+failure a listed known failure, in 8.5 minutes with two simulations at a
+time (``DV_JOBS=2``). The failures are:
 
-The directed programs ``fence_i_smc``, ``scalar_surprise_jal``,
-``mispredict_slots``, ``exception_slots`` and ``drain_poll`` pass in both
-dispatch modes with simulator seeds 1 and 2, and also with
-``+L2_SNOOP=50``. With them ``make test-top`` gives 50 passed and 22
-failed (the known issues below) and 10 reset runs passed. The largest drain
-time in those runs is 109 cycles (``list``), against the bound of 512;
-the flag store of ``drain_poll`` drains 6 cycles (grouped) and 8 cycles
-(scalar) after its group completes.
+* ``fp`` and ``gen_1`` to ``gen_8``, on the first FP conversion;
+* ``amo``, ``io``, ``amo_rd_rs2``, ``coh_amo_race``, ``coh_sc_race``,
+  ``coh_lrsc_snoop`` and ``gen_atom_1`` to ``gen_atom_4``, on the access
+  fault of the first AMO, LR or I/O access;
+* every ``@coherent`` run and every coherence program run with its agent,
+  on the first snoop, which is never accepted.
+
+Every ``@shared`` run passes, so fills granted shared or dirty, and the
+CleanUnique upgrades they need, work. The interrupt programs ``gen_irq_1``
+to ``gen_irq_4`` pass in both dispatch modes, each taking 74 to 91
+interrupts, 7 to 11 of them within 16 cycles of a scalar flush in grouped
+dispatch. The largest drain time stays well inside the bound of 512.
 
 .. list-table:: Measured targets (grouped dispatch, ``make dv-measure``)
    :header-rows: 1
@@ -670,17 +678,16 @@ the flag store of ``drain_poll`` drains 6 cycles (grouped) and 8 cycles
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.054 / 0.938 / 0.757 / 1.509
+     - 1.053 / 0.937 / 0.736 / 1.509
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.064
+     - 1.059
      - missed
    * - Load-to-use from the cache (4 cycles)
-     - 4.11, worst 11: 63 of the 64 loads take 4 cycles, the last one is
-       rejected
-     - missed
+     - 4.00 over the 64 loads of the chase, worst 4
+     - met
    * - Load-to-use from the SQ (4 cycles)
-     - 4.00 over the 11 loads that read the SQ, worst 4
+     - 4.00 over the 10 loads that read the SQ, worst 4
      - met
    * - First correct-path dispatch after a branch resolves (10 cycles)
      - worst 6, mean 6.00 over 135 mispredicts
@@ -695,7 +702,7 @@ Known issues
   the first FP instruction (``fcvt.d.l``) although ``mstatus.FS`` is on.
 * ``io`` fails in both modes: the core traps on the first I/O store
   (``c.sd a0, 0(s0)`` to 0x4000_0000), which Spike completes.
-* The IPC average of 1.064 misses the 1.1 target (``make dv-measure``).
+* The IPC average of 1.059 misses the 1.1 target (``make dv-measure``).
 * The monitor does not count mispredicted branches in the last slot of a
   group.
 * Every ``@coherent`` run and every coherence program run with its agent
