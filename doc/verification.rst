@@ -669,7 +669,7 @@ Every ``@shared`` run passes, so fills granted shared or dirty, and the
 CleanUnique upgrades they need, work. The interrupt programs ``gen_irq_1``
 to ``gen_irq_4`` pass in both dispatch modes, each taking 74 to 91
 interrupts, 7 to 11 of them within 16 cycles of a scalar flush in grouped
-dispatch. The largest drain time stays well inside the bound of 512.
+dispatch. The largest drain time is 135 cycles, against the bound of 512.
 
 .. list-table:: Measured targets (grouped dispatch, ``make dv-measure``)
    :header-rows: 1
