@@ -97,7 +97,8 @@ module enc_tb_l2
   localparam logic [3:0] AR_CLEAN_UNIQUE   = 4'b1011;
   localparam logic [2:0] AW_WRITE_BACK     = 3'b011;
   localparam logic [15:0] SNOOP_ALL    = 16'h238f;  // the eight snoop types
-  localparam logic [15:0] SNOOP_LEGACY = 16'h0306;  // ReadShared, ReadClean, CleanShared, CleanInvalid
+  localparam logic [15:0] SNOOP_LEGACY = 16'h0306;  // ReadShared, ReadClean, CleanShared and
+                                                    // CleanInvalid
 
   // What the L2 has granted the core for a line: an upper bound, because
   // the core drops clean lines without telling
@@ -912,8 +913,9 @@ module enc_tb_l2
                snoop_count[7], snoop_count[8], snoop_count[9], snoop_count[13]);
       $display("L2 snoop answers with data %0d, PassDirty %0d, slowest %0d cycles",
                snoop_data, snoop_passdirty, snoop_worst);
-      $display("L2 fills granted unique %0d, shared %0d, dirty %0d; WriteBacks stored %0d, dropped %0d",
-               grants[0], grants[1], grants[2], writebacks_stored, writebacks_dropped);
+      $display("L2 fills granted unique %0d, shared %0d, dirty %0d", grants[0], grants[1],
+               grants[2]);
+      $display("L2 WriteBacks stored %0d, dropped %0d", writebacks_stored, writebacks_dropped);
     end
     $display("L2 reads %0d, mean cycles from AR to first R beat %0d", read_count,
              (read_count == 0) ? 0 : read_wait / read_count);

@@ -232,7 +232,7 @@ module enc_tb_pipe_mon
           for (int i = loads.size() - 1; i >= 0; i--) begin
             if (reads(issue.rop, loads[i])) begin
               if (log_loads) begin
-                $display("PIPE load %h issued %0d dword %h %s%s, A2 hit %0b way %0b bank %0b, use %0d",
+                $display("PIPE load %h at %0d dword %h %s%s, A2 hit/way/bank %0b%0b%0b, use %0d",
                          loads[i].pc, loads[i].issued, loads[i].dword << 3,
                          loads[i].from_queue ? "store queue" : "cache",
                          loads[i].rejected ? " rejected" : "", loads[i].response.hit,

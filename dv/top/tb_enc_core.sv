@@ -451,7 +451,8 @@ module tb_enc_core;
       if (u_core.gct_flush.valid && u_core.gct_flush.kind == FLUSH_TRAP
           && enc_tb_pkg::scoreboard.irq_vector != '1
           && longint'(u_core.gct_flush.pc) > enc_tb_pkg::scoreboard.irq_vector
-          && longint'(u_core.gct_flush.pc) < enc_tb_pkg::scoreboard.irq_vector + 4 * IRQ_CAUSES) begin
+          && longint'(u_core.gct_flush.pc)
+             < enc_tb_pkg::scoreboard.irq_vector + 4 * IRQ_CAUSES) begin
         automatic int unsigned cause = int'((longint'(u_core.gct_flush.pc)
                                              - enc_tb_pkg::scoreboard.irq_vector) >> 2);
         if (scalar_flush_seen && cycle < scalar_flush_cycle + 16) begin
@@ -504,7 +505,7 @@ module tb_enc_core;
 
   final begin
     if (irq_period != 0 || irq_on_scalar) begin
-      $display("MONITOR interrupts raised %0d, %0d of them on a scalar flush, %0d taken within 16 cycles of one",
+      $display("MONITOR interrupts raised %0d, on a scalar flush %0d, taken close after one %0d",
                irq_raised, irq_scalar_raised, irq_scalar_taken);
     end
   end

@@ -178,16 +178,15 @@ DV_COH_DIRECTED := coh_amo_race@race coh_sc_race@race coh_lrsc_snoop@snoop coh_e
 DV_COH_RUNS     := $(addsuffix @shared,$(DV_COH_PROGRAMS)) \
                    $(addsuffix @coherent,$(DV_COH_PROGRAMS)) $(DV_COH_DIRECTED)
 DV_COH_QUIET    := +L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=0
+DV_COH_EVICT    := +L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=100
 DV_COH_ARGS     := $(foreach name,$(DV_COH_PROGRAMS), \
                      --plusargs "$(name)@shared=$(DV_COH_QUIET)" \
                      --plusargs "$(name)@coherent=+L2_COHERENT +L2_SNOOP_SPAN=1000000") \
                    --plusargs "coh_amo_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
                    --plusargs "coh_sc_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
                    --plusargs "coh_lrsc_snoop@snoop=$(DV_COH_QUIET) +L2_RACE_SNOOP=6" \
-                   --plusargs "coh_evict@readonce=+L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=100 \
-                     +L2_WRITEBACK_INVALIDATE=0" \
-                   --plusargs "coh_evict@invalidate=+L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=100 \
-                     +L2_WRITEBACK_INVALIDATE=100" \
+                   --plusargs "coh_evict@readonce=$(DV_COH_EVICT) +L2_WRITEBACK_INVALIDATE=0" \
+                   --plusargs "coh_evict@invalidate=$(DV_COH_EVICT) +L2_WRITEBACK_INVALIDATE=100" \
                    --plusargs "coh_clean_shared@clean_shared=$(DV_COH_QUIET) +L2_RACE_SNOOP=8 \
                      +L2_RACE_KINDS=100"
 DV_COH_IMAGES    = $(call dv_images,$(DV_COH_PROGRAMS) coh_amo_race coh_sc_race coh_lrsc_snoop \
