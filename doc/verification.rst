@@ -471,8 +471,11 @@ the run when:
 * an enabled line has been high for ``+IRQ_TAKE_BOUND`` cycles (1,000)
   without being taken.
 
-The last line of the run gives the number of lines raised, raised on a
-scalar flush, and taken within 16 cycles of a scalar flush.
+At the end of the run the testbench prints the number of lines raised,
+raised on a scalar flush, and taken within 16 cycles of a scalar flush,
+and the mean and worst number of cycles from a line rising to its trap.
+A line that rises while a handler runs waits for its ``mret``, so the
+worst case is well above the mean (about 25 and 160 cycles in the suite).
 
 Dispatch modes
 ~~~~~~~~~~~~~~

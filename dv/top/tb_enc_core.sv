@@ -403,6 +403,9 @@ module tb_enc_core;
   int unsigned     irq_raised;
   int unsigned     irq_scalar_raised;
   int unsigned     irq_scalar_taken;
+  int unsigned     irq_traps;
+  longint unsigned irq_latency_sum;
+  longint unsigned irq_latency_worst;
 
   function automatic int unsigned priority_rank(int unsigned cause);
     foreach (IRQ_PRIORITY[i]) begin
@@ -458,6 +461,13 @@ module tb_enc_core;
         if (scalar_flush_seen && cycle < scalar_flush_cycle + 16) begin
           irq_scalar_taken++;
         end
+        if (cause < IRQ_CAUSES && irq_next[cause]) begin
+          irq_traps++;
+          irq_latency_sum += cycle - irq_rise[cause];
+          if (cycle - irq_rise[cause] > irq_latency_worst) begin
+            irq_latency_worst = cycle - irq_rise[cause];
+          end
+        end
         foreach (IRQ_DRIVEN[i]) begin
           automatic int unsigned other = IRQ_DRIVEN[i];
           if (irq_next[other] && irq_enabled[other] && cycle > irq_rise[other] + 8
@@ -507,6 +517,8 @@ module tb_enc_core;
     if (irq_period != 0 || irq_on_scalar) begin
       $display("MONITOR interrupts raised %0d, on a scalar flush %0d, taken close after one %0d",
                irq_raised, irq_scalar_raised, irq_scalar_taken);
+      $display("MONITOR cycles from a line rising to its trap: mean %0d, worst %0d",
+               (irq_traps == 0) ? 0 : irq_latency_sum / irq_traps, irq_latency_worst);
     end
   end
 
