@@ -645,8 +645,9 @@ defined in the tool include (see ``tools/``).
    * - ``dv-measure``
      - The target measurements
    * - ``dv-coherent``
-     - Kernels, ``loadstore`` and three integer seeds with fills granted
-       shared or dirty (``@shared``) and with the coherent agent
+     - Kernels, ``loadstore``, three integer seeds and ``gen_atom_1``
+       with fills granted shared or dirty (``@shared``) and with the
+       coherent agent
        (``@coherent``), and the coherence programs with their agent
        settings; ``make test`` runs them as ``top_coherent``
    * - ``dv-selftest``
@@ -659,16 +660,19 @@ Results
 
 The last full run of ``make test`` gave 137 passed and 66 failed, every
 failure a listed known failure, in 8.5 minutes with two simulations at a
-time (``DV_JOBS=2``). The failures are:
+time (``DV_JOBS=2``). ``gen_atom_1`` joined the coherent set after it, and
+with its four failing runs the summary gives 137 passed and 70 failed. The
+failures are:
 
 * ``fp`` and ``gen_1`` to ``gen_8``, on the first FP conversion;
 * ``amo``, ``io``, ``amo_rd_rs2``, ``coh_amo_race``, ``coh_sc_race``,
   ``coh_lrsc_snoop`` and ``gen_atom_1`` to ``gen_atom_4``, on the access
   fault of the first AMO, LR or I/O access;
 * every ``@coherent`` run and every coherence program run with its agent,
-  on the first snoop, which is never accepted.
+  on the first snoop, which is never accepted, and ``gen_atom_1@shared``
+  on its first AMO.
 
-Every ``@shared`` run passes, so fills granted shared or dirty, and the
+Every other ``@shared`` run passes, so fills granted shared or dirty, and the
 CleanUnique upgrades they need, work. The interrupt programs ``gen_irq_1``
 to ``gen_irq_4`` pass in both dispatch modes, each taking 74 to 91
 interrupts, 7 to 11 of them within 16 cycles of a scalar flush in grouped

@@ -172,7 +172,7 @@ dv-verilate:
 # only grants fills shared or dirty. The coherent variant also snoops at
 # random and snoops the line of a WriteBack before taking its AW. The
 # directed coherence programs run with their own agent settings.
-DV_COH_PROGRAMS ?= sort hash list memcpy loadstore gen_int_1 gen_int_2 gen_int_3
+DV_COH_PROGRAMS ?= sort hash list memcpy loadstore gen_int_1 gen_int_2 gen_int_3 gen_atom_1
 DV_COH_DIRECTED := coh_amo_race@race coh_sc_race@race coh_lrsc_snoop@snoop coh_evict@readonce \
                    coh_evict@invalidate coh_clean_shared@clean_shared
 DV_COH_RUNS     := $(addsuffix @shared,$(DV_COH_PROGRAMS)) \
