@@ -471,6 +471,11 @@ the run when:
 * an enabled line has been high for ``+IRQ_TAKE_BOUND`` cycles (1,000)
   without being taken.
 
+The programs ``gen_irqd_5`` and ``gen_irqd_6`` are built with
+``--delegate`` as well, which sets SSI, STI and SEI in ``mideleg``. They run
+with ``+IRQ_ENABLED=808``, so the testbench fails a run in which a
+delegated interrupt is taken while the program runs in M mode.
+
 At the end of the run the testbench prints the number of lines raised,
 raised on a scalar flush, and taken within 16 cycles of a scalar flush,
 and the mean and worst number of cycles from a line rising to its trap.

@@ -309,6 +309,7 @@ PROFILES = {
 # MEIE, SEIE, MSIE, STIE and SSIE. MTIE stays off, as the reference's timer is due
 # from reset.
 IRQ_ENABLES = 0xA2A
+IRQ_DELEGATED = 0x222   # SSI, STI and SEI to S mode, never taken while the program runs in M
 IRQ_VECTOR = """  .text
   .option push
   .option norvc
@@ -335,7 +336,7 @@ enc_irq_end:
 """
 
 
-def generate(seed, length, profile="full", irq=False):
+def generate(seed, length, profile="full", irq=False, delegate=False):
     rng = random.Random(seed)
     program = Program(rng)
     streams = [kind(program) for kind in PROFILES[profile]]
@@ -354,6 +355,9 @@ def generate(seed, length, profile="full", irq=False):
         p.emit("csrw mtvec, t0")
         p.emit(f"li t0, {IRQ_ENABLES:#x}")
         p.emit("csrs mie, t0")
+        if delegate:
+            p.emit(f"li t0, {IRQ_DELEGATED:#x}")
+            p.emit("csrs mideleg, t0")
         p.emit("li t0, 0x88")
         p.emit("csrs mstatus, t0")
         p.lines.append("  .globl enc_irq_on")
@@ -383,6 +387,8 @@ def main():
     parser.add_argument("--length", type=int, default=600)
     parser.add_argument("--profile", choices=sorted(PROFILES), default="full")
     parser.add_argument("--irq", action="store_true", help="enable interrupts through a vector")
+    parser.add_argument("--delegate", action="store_true",
+                        help="with --irq, delegate the supervisor interrupts to S mode")
     parser.add_argument("--out", required=True, help="ELF image to write")
     parser.add_argument("--cases", required=True, help="folder with crt0.S and link.ld")
     parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
@@ -390,7 +396,7 @@ def main():
 
     source = os.path.splitext(args.out)[0] + ".S"
     with open(source, "w") as handle:
-        handle.write(generate(args.seed, args.length, args.profile, args.irq))
+        handle.write(generate(args.seed, args.length, args.profile, args.irq, args.delegate))
     command = [args.cc, "-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-nostdlib",
                "-nostartfiles", f"-I{args.cases}", "-T", os.path.join(args.cases, "link.ld"),
                "-Wl,--no-warn-rwx-segments", os.path.join(args.cases, "crt0.S"), source,

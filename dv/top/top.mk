@@ -91,6 +91,17 @@ DV_IRQ        := $(addprefix gen_irq_,$(DV_IRQ_SEEDS))
 DV_PROGRAMS   += $(DV_IRQ)
 DV_PLUSARGS   += $(foreach name,$(DV_IRQ),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ON_SCALAR")
 
+# The same with the supervisor interrupts delegated, so that only the machine
+# ones may be taken while the program runs in M mode
+DV_IRQD_SEEDS ?= 5 6
+DV_IRQD       := $(addprefix gen_irqd_,$(DV_IRQD_SEEDS))
+DV_PROGRAMS   += $(DV_IRQD)
+DV_PLUSARGS   += $(foreach name,$(DV_IRQD),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ENABLED=808")
+
+$(DV_PROG)/gen_irqd_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --delegate \
+	  --length $(DV_INT_LENGTH) --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
 $(DV_PROG)/gen_irq_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --length $(DV_INT_LENGTH) \
 	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
