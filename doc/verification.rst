@@ -666,8 +666,9 @@ Results
 The last full run of ``make test`` gave 137 passed and 66 failed, every
 failure a listed known failure, in 8.5 minutes with two simulations at a
 time (``DV_JOBS=2``). ``gen_atom_1`` joined the coherent set after it, and
-with its four failing runs the summary gives 137 passed and 70 failed. The
-failures are:
+with its four failing runs the summary gives 137 passed and 70 failed.
+``gen_irqd_5`` and ``gen_irqd_6`` came last and pass in both modes, run on
+their own. The failures are:
 
 * ``fp`` and ``gen_1`` to ``gen_8``, on the first FP conversion;
 * ``amo``, ``io``, ``amo_rd_rs2``, ``coh_amo_race``, ``coh_sc_race``,
