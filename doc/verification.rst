@@ -375,7 +375,8 @@ jump and holds at most three micro-ops, a store taking two.
        rl, with the race agent (review case 1 for SC)
    * - ``coh_lrsc_snoop``
      - 64 LR/SC increments while the L2 snoops the reserved line every 6
-       cycles. A round that fails more than 4 SCs leaves the free region at
+       cycles, each answered within 200 cycles (the LR hold of 128 cycles
+       and a margin). A round that fails more than 4 SCs leaves the free region at
        a label the reference never reaches; the word is then read and
        compared
    * - ``coh_evict``

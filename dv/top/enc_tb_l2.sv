@@ -273,6 +273,7 @@ module enc_tb_l2
   bit              race_in_snoop;
   int unsigned     race_done;
   int unsigned     race_result;
+  longint unsigned race_worst;        // slowest answer to an agent snoop
 
   assign race_result_o = race_result;
 
@@ -717,6 +718,9 @@ module enc_tb_l2
       return;
     end
     race_in_snoop = 1'b0;
+    if (cycle - snoop_sent > race_worst) begin
+      race_worst = cycle - snoop_sent;
+    end
     if (race_final_i) begin
       race_expected += longint'(race_done);
       if (enc_tb_pkg::mem_read_dword(race_word) == race_expected) begin
@@ -916,6 +920,10 @@ module enc_tb_l2
       $display("L2 fills granted unique %0d, shared %0d, dirty %0d", grants[0], grants[1],
                grants[2]);
       $display("L2 WriteBacks stored %0d, dropped %0d", writebacks_stored, writebacks_dropped);
+      if (race) begin
+        $display("L2 race agent increments %0d, slowest of its snoops %0d cycles", race_done,
+                 race_worst);
+      end
     end
     $display("L2 reads %0d, mean cycles from AR to first R beat %0d", read_count,
              (read_count == 0) ? 0 : read_wait / read_count);

@@ -195,7 +195,7 @@ DV_COH_ARGS     := $(foreach name,$(DV_COH_PROGRAMS), \
                      --plusargs "$(name)@coherent=+L2_COHERENT +L2_SNOOP_SPAN=1000000") \
                    --plusargs "coh_amo_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
                    --plusargs "coh_sc_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
-                   --plusargs "coh_lrsc_snoop@snoop=$(DV_COH_QUIET) +L2_RACE_SNOOP=6" \
+                   --plusargs "coh_lrsc_snoop@snoop=$(DV_COH_QUIET) +L2_RACE_SNOOP=6 +L2_SNOOP_BOUND=200" \
                    --plusargs "coh_evict@readonce=$(DV_COH_EVICT) +L2_WRITEBACK_INVALIDATE=0" \
                    --plusargs "coh_evict@invalidate=$(DV_COH_EVICT) +L2_WRITEBACK_INVALIDATE=100" \
                    --plusargs "coh_clean_shared@clean_shared=$(DV_COH_QUIET) +L2_RACE_SNOOP=8 \
