@@ -145,9 +145,10 @@ found in a larger group raises a scalar flush before anything is sent.
 Completion and flushes
 ----------------------
 
-The GCT is a circular queue of 24 groups. An entry holds the start PC, the
-instruction lengths, per-slot finish and kill bits, the destinations, and
-whether the group has loads, stores or a branch. One record holds the oldest
+The GCT is a circular queue of 24 groups. An entry holds the instruction
+lengths, per-slot finish and kill bits, the destinations, and whether the
+group has loads, stores or a branch. The start PCs live only in the FXU's PC
+table, which the GCT reads at its head. One record holds the oldest
 exception in flight (group, slot, cause, 64-bit tval). The head group
 completes when every live slot has finished, one group a cycle. Completion
 writes the architected mapper, frees the replaced registers, commits the
@@ -346,41 +347,58 @@ MMU
 ---
 
 Each load pipe looks up its own copy of the 4 KiB DTLB (64 x 2-way) and the
-shared superpage DTLB (16, flops) in A1. The ITLB (32, flops) holds 4 KiB,
-2 MiB and 1 GiB pages; an Sv48 512 GiB page is entered as the 1 GiB piece
-that was touched, marked so that a fence by address covers the whole page.
-A miss looks up the shared L2 TLB (512 x 4-way) and then walks, two walks at
-a time, through load pipe LS1 as cached loads after the PTE cache (16
-non-leaf entries) has skipped the levels it can. A PTE with A clear, or D
-clear on a store, raises a page fault. PMP (16 entries) checks every
-physical access. SFENCE.VMA drains the SQ and invalidates by ASID and
-address; with one ASID and no address it clears the flop TLBs in one cycle
-and sweeps the L2 TLB and DTLB sets one a cycle, with lookups and walks
-blocked until the sweep ends.
+shared superpage DTLB (16, flops) in A1, so a hit adds no cycle. The ITLB
+(32, flops) holds 4 KiB, 2 MiB and 1 GiB pages and is looked up in F0,
+ahead of the I-cache read, because the I-cache's set bit 12 comes from the
+physical address. An Sv48 512 GiB page is entered as the 1 GiB piece that
+was touched, marked so that a fence by address covers the whole page. A
+miss looks up the shared L2 TLB (512 x 4-way, 3 cycles from the miss to the
+fill on a hit) and then walks, two walks at a time. A miss to a page being
+walked joins that walk. The walkers read PTEs through load pipe LS1 as
+cached loads, after the PTE cache (16 non-leaf entries) has skipped the
+levels it can. A rejected load recycles when its walk ends, and an STA that
+misses has its group refetched at the head. A PTE with A clear, or D clear
+on a store, raises a page fault. PMP (16 entries) checks every granule of
+every physical access. Valid and global bits of the array TLBs are flops,
+so reset needs no walk of the L2 TLB and a full fence clears them in one
+cycle. SFENCE.VMA drains the SQ and invalidates by ASID and address. With
+one ASID and no address it clears the flop TLBs in one cycle and sweeps the
+L2 TLB and DTLB sets one a cycle, with lookups and walks blocked and walks
+in flight discarded until it ends (review case R4).
 
 Front end
 ---------
 
-The BPU searches 32-byte blocks. One search reads a BTB set, the tagged PHT
-and the CTB and reports the first two branches at or after the search
-address, so one access predicts a not-taken branch and the branch after it.
-Sequential searches go out one a cycle; a taken prediction restarts B0 at
-the target in the cycle after B2. Each FTQ entry carries the block range,
-the prediction, global history and the return-stack checkpoint, and this
-metadata travels with the branch into its branch-queue entry. Tables train at
-completion.
+The BPU searches 32-byte blocks. One search reads a BTB set, the tagged PHT,
+the CTB and a row of the surprise table, and reports the first two branches
+at or after the search address, so one access predicts a not-taken branch
+and the branch after it. The PHT overrides the BTB's counter and the CTB its
+target for indirect jumps, both indexed with the global history of the
+block; returns take the return-stack top. Sequential searches go out one a
+cycle. B1 sends B0 to the target of a first branch that is a jump or
+strongly taken at once, and B2 restarts B0 in the next cycle when its full
+prediction differs, so a run of taken branches is predicted one every
+second or third cycle. Each FTQ entry carries the block range, the
+prediction, the branch length, global history and the return-stack
+checkpoint, and this metadata travels with the branch into its branch-queue
+entry. Tables train at completion, and every redirect restores the history
+and the return stack from the redirecting branch's metadata. A taken target in another line is
+sent to the IFU, which prefetches it into the I-cache when both miss buffers
+are idle.
 
 The IDU checks each branch against its prediction in D2. A JAL the BTB
 missed redirects at once, a conditional branch it missed follows the
-surprise table, a return uses the return stack, and any other JALR stops
-fetch until it resolves. A non-branch predicted taken redirects to the next
-sequential address. After a redirect, fetch runs sequentially from the new
-address in the next cycle and follows the FTQ once the BPU's first search
-for it completes. A mispredict resolved in EX in cycle 0 reaches F0 in
-cycle 1 and D1 in cycle 4. While the instruction buffer and the overflow
-queue are empty, the arriving packet is decoded and grouped straight through
-them, so the first correct-path group dispatches in cycle 5, inside the
-specification's limit of 10.
+surprise table, a return uses the return-stack top carried with its packet,
+and any other JALR stops fetch until it resolves. A non-branch predicted
+taken redirects to the next sequential address. After a redirect, fetch
+runs sequentially from the new address in the next cycle and follows the
+FTQ once the BPU's first search for it completes. A mispredict resolved in
+EX in cycle 0 reaches F0 in cycle 1, leaves F2 in cycle 3 and is decoded in
+cycle 5. While the instruction buffer and the overflow queue are empty, the
+arriving packet is decoded and grouped straight through them, so the first
+correct-path group dispatches in cycle 6. The restart monitor of the
+top-level testbench measures exactly that in ``branch_restart``
+(``make dv-measure``), inside the specification's limit of 10.
 
 Traps and interrupts
 --------------------
@@ -399,8 +417,8 @@ Reset
 
 ``rst_ni`` is asserted asynchronously and released through the synchronizer
 wrapper. It also resets the AXI and ACE interface. Control state is reset;
-RAM contents are not, so the units walk the I-cache and D-cache tags, the
-BTB and predictor tables and the L2 TLB clear. Fetch starts when every walk
+RAM contents are not, so the units walk the I-cache and D-cache tags and
+the BTB and predictor tables clear. Fetch starts when every walk
 is done, and no AXI request leaves before the D-cache tags are clear.
 
 Unit notes

@@ -4,8 +4,8 @@ Interface specification
 The core has one clock, one active-low reset, a handful of configuration and
 interrupt inputs, and one AXI4 master with the ACE snoop channels that ends at
 its private L2. Everything software sees of it is the RISC-V privileged
-architecture (machine and supervisor modes, Sv39 and Sv48) plus one custom
-CSR. This page gives what a testbench or an integrator needs: the ports, the
+architecture (machine and supervisor modes, Sv39 and Sv48) plus two custom
+CSRs. This page gives what a testbench or an integrator needs: the ports, the
 bus rules, the CSR map, the memory map and the outcome wherever two requests
 meet on one address or resource.
 
@@ -62,13 +62,30 @@ Clock, reset, configuration and interrupts
      - in
      - 1
      - Machine software interrupt, level, drives ``mip.MSIP``.
+   * - ``irq_s_timer_i``
+     - in
+     - 1
+     - Supervisor timer interrupt, level, ORed into ``mip.STIP``.
+   * - ``irq_s_soft_i``
+     - in
+     - 1
+     - Supervisor software interrupt, level, ORed into ``mip.SSIP``.
    * - ``time_i``
      - in
      - 64
      - Platform time, read by the ``time`` CSR. Sampled every cycle.
 
-The interrupt inputs are synchronous to ``clk_i``. An interrupt is taken at a
-group boundary, at the earliest two cycles after the input rises.
+The interrupt inputs are synchronous to ``clk_i`` and are levels: an input
+must stay high until software clears its source. An interrupt is taken at a
+group boundary, at the earliest two cycles after the input rises, whether
+or not any instruction is in flight, and its epc is the next instruction
+that has not completed. Interrupts that trap to M go first, in the order
+MEI, MSI, MTI, bus error (16), SEI, SSI, STI, and then those delegated to S
+in mideleg, in the order SEI, SSI, STI. An interrupt to M is enabled below M
+or with mstatus.MIE set, one delegated to S in U or in S with mstatus.SIE
+set. WFI completes once any bit of mip is set together with its bit in mie,
+whatever the global enables, and an interrupt taken then names the
+instruction after the WFI.
 
 AXI4 master with ACE
 ~~~~~~~~~~~~~~~~~~~~
@@ -121,7 +138,8 @@ AxLOCK (0), AxQOS, AxREGION or AxUSER, and always drives AxBURST = INCR.
      - in/out
      - 48
      - Snoop address from the L2. ``ace_acready_o`` is low while the core is
-       in reset and until the D-cache tags are clear.
+       in reset, until the D-cache tags are clear and while a snoop is in
+       the core.
    * - ``ace_cr*`` (valid, ready, resp)
      - out/in
      - 5
@@ -207,6 +225,15 @@ What the core expects of the L2
   ReadNotSharedDirty: absent; for CleanUnique: S or already invalid).
   CleanUnique that crosses an invalidating snoop completes with the line
   absent, and the core then repeats the ownership request as ReadUnique.
+* The L2 never holds back an R beat or a B response until the core has
+  answered a snoop. The core's answer to a snoop can wait for a fill that has
+  already arrived, and such a fill can wait for a free eviction buffer entry,
+  which only a B response frees.
+* The L2 stores a WriteBack only while it records the core as the unique
+  holder of the line. A WriteBack whose line a snoop has taken since it was
+  queued completes with OKAY and is not stored.
+* ReadOnce and CleanShared leave a unique holder unique, whatever IsShared
+  says. Every other snoop answered with IsShared leaves the core in S.
 * ReadNotSharedDirty never returns IsShared and PassDirty together. The core
   asserts that it does not (a MESI cache cannot hold SharedDirty).
 * ReadUnique and CleanUnique return IsShared = 0. A line granted with
@@ -218,57 +245,86 @@ What the core expects of the L2
 Snoop responses
 ~~~~~~~~~~~~~~~
 
-The core answers every snoop type it can receive from the state of the line
-in the D-cache, its MSHRs and its eviction buffer. CRRESP bits: [0]
-DataTransfer, [1] Error (always 0), [2] PassDirty, [3] IsShared, [4]
-WasUnique.
+The core takes one snoop at a time. ``ace_acready_o`` is high while no snoop
+is in the core and the reset walk is done, and it falls in the cycle after
+the AC handshake. The snoop looks up the tags, the line states, the MSHRs
+and the eviction buffer through the D-cache line pipe, which gives snoops
+priority over its other work. It stays in the core until both its CR
+handshake and, with DataTransfer, its last CD handshake are done, and
+``ace_acready_o`` rises again in the next cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Snoop
+   * - Event
+     - Cycle, counted from the AC handshake (cycle 0)
+   * - snoop enters the line pipe
+     - 1, or 2 when the line pipe is finishing an op, later while held
+   * - ``ace_crvalid_o`` rises
+     - two cycles after the snoop enters the line pipe (3 at the earliest)
+   * - first CD beat valid
+     - the cycle after the CR handshake (4 at the earliest), then one beat
+       per CD handshake
+   * - ``ace_acready_o`` rises
+     - one cycle after the later of the CR handshake and the last CD handshake
+
+CD beats follow the CR handshake, so the L2 may take CD only after CR. A
+snoop is held before the line pipe in three cases, and is answered from the
+state the line has when the hold ends:
+
+* its line has an MSHR whose fill has arrived (RACK sent) but is not yet in
+  the cache. The hold ends when the fill's line pipe step is done.
+* its line is reserved by an LR. The hold ends when the reservation ends
+  (SC, clear, eviction) or after 128 cycles, whichever comes first.
+* its line is locked by an AMO between its read and its write. The hold
+  ends when the write is in the bank.
+
+The L2 sends only the eight snoop types below, with ACADDR aligned to the
+line. The core ignores ACADDR[5:0] and ACPROT and sends the whole line on CD
+in four beats in address order. CRRESP bits: [0] DataTransfer, [1] Error
+(always 0), [2] PassDirty, [3] IsShared, [4] WasUnique. WasUnique is set
+whenever the line was held in E or M or found in the eviction buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Snoop (ACSNOOP)
      - Line in M
      - Line in E
      - Line in S
-     - Line absent
-   * - ReadOnce
-     - data, stays M, IsShared=0
-     - data, stays E
-     - data, stays S
-     - no data
-   * - ReadShared, ReadClean, ReadNotSharedDirty
-     - data with PassDirty, to S
-     - data, to S
-     - data, stays S
-     - no data
-   * - ReadUnique
-     - data with PassDirty, to I
+   * - ReadOnce (0000)
+     - data, IsShared, stays M
+     - data, IsShared, stays E
+     - IsShared, stays S
+   * - ReadShared (0001), ReadClean (0010), ReadNotSharedDirty (0011)
+     - data, PassDirty, IsShared, to S
+     - data, IsShared, to S
+     - IsShared, stays S
+   * - ReadUnique (0111), CleanInvalid (1001)
+     - data, PassDirty, to I
      - data, to I
-     - data, to I
-     - no data
-   * - CleanShared
-     - data with PassDirty, to E
-     - stays E
-     - stays S
-     - no data
-   * - CleanInvalid
-     - data with PassDirty, to I
+     - to I
+   * - CleanShared (1000)
+     - data, PassDirty, IsShared, to E
+     - IsShared, stays E
+     - IsShared, stays S
+   * - MakeInvalid (1101)
+     - to I, data dropped
      - to I
      - to I
-     - no data
-   * - MakeInvalid
-     - to I, no data
-     - to I
-     - to I
-     - no data
 
-A line in M that is snooped by ReadShared, ReadClean or ReadNotSharedDirty
-passes its data with PassDirty = 1 and IsShared = 1 and is kept in S, so the
-duty to write the line back moves to the L2. Every response to a line that
-stays valid sets IsShared, and WasUnique is set when the line was in E or M.
-A line in the eviction buffer answers as M and is then dropped from
-it when the snoop invalidates it; the WriteBack still goes out if it had
-started. The exact state machine and every race are in the coherence notes.
+A line that is absent is answered with all bits clear. A line in the
+eviction buffer answers as follows, and its WriteBack is never cancelled:
+
+* ReadOnce: data and IsShared. The entry keeps answering, because the L2
+  must still store its WriteBack.
+* MakeInvalid: no data. The entry stops answering.
+* Every other snoop: data and PassDirty, IsShared clear. The entry stops
+  answering, and later snoops find the line absent.
+
+Each snoop that invalidates or downgrades a line in the cache sends a line
+event (``LINE_INVAL`` or ``LINE_DOWNGRADE``, with set, way and new state) to
+the LSU in the cycle after its line pipe step, like a refill.
 
 Error responses
 ---------------
@@ -291,17 +347,40 @@ a line and never completes a store.
    * - Ownership for a store not yet completed (STA in flight)
      - The store is marked and takes a precise store access fault when its
        group reaches the head.
+   * - Ownership for an LR or an AMO
+     - The atomic step ends with ``err`` and the instruction takes a
+       precise store/AMO access fault.
    * - Ownership for a completed store at the SQ head
-     - The store is discarded, ``mcause``-style data is kept in the bus
-       error record and the bus error interrupt is raised (see the known
-       issues for its state).
+     - The store is discarded. The bus error record is written with the
+       line address and the bus error interrupt is raised.
    * - WriteBack
-     - The line is dropped and the bus error record is written.
+     - The line is lost. The bus error record is written with the line
+       address and the write-back flag, and the bus error interrupt is
+       raised.
    * - I/O load
      - Precise load access fault.
    * - I/O store
      - Precise store access fault (I/O stores wait for their response at
        the head of the completion table).
+
+The D-cache reports the two imprecise cases to the completion table on
+``dcu_gct_bus_err`` (``bus_err_t``), valid for one cycle per error. A
+completed store is known to be one when the SQ head's ownership request
+(``lsu_dcu_own``) started or joined the failing MSHR. When a WriteBack error
+and a store error arrive in the same cycle, the store error is reported in
+the next cycle. Neither case stops any other request: the MSHR or eviction
+buffer entry is freed, the LSU drops the store when the line event with
+``err`` names the line of its SQ head, and the SQ moves on.
+
+An error that no instruction can take precisely goes to the bus error
+record, the custom CSR mbuserr. It holds the first record not yet read:
+bit 63 valid, bit 62 set for a WriteBack and clear for a discarded store,
+and bits 47:0 the physical address. Later errors are dropped while it is
+valid. Any write clears it, unless the record was not valid when the
+writing instruction read it, in which case a record that arrived in the
+meantime is kept. While the record is valid, ``mip`` bit 16 is set, and the
+bus error interrupt (code 16) is taken when ``mie`` bit 16 and the machine
+enables allow. It is never delegated.
 
 Memory map
 ----------
@@ -322,7 +401,34 @@ Memory map
 
 Physical addresses are 48 bits. In Bare mode an address with any bit above
 bit 47 set takes an access fault. PMP applies to every physical access
-including walker reads.
+including walker reads, and an access is refused when any 4-byte granule it
+touches is refused.
+
+Address translation
+-------------------
+
+Translation follows the privileged architecture for Sv39 and Sv48 and is on
+for S and U mode when ``satp`` selects one of them. Loads and stores use
+the effective privilege that ``mstatus.MPRV`` and ``MPP`` give. ASIDs are
+16 bits. Software sees these rules:
+
+* The hardware never sets A or D. A leaf with A clear, or with D clear on a
+  store, raises a page fault.
+* A non-canonical address raises a page fault. Sv39 requires bits 63:39
+  equal to bit 38, and Sv48 bits 63:48 equal to bit 47.
+* A PTE with any of bits 63:54 set, and a non-leaf PTE with D, A or U set,
+  raises a page fault. A leaf whose physical page lies above 48 bits raises
+  an access fault.
+* PTE reads are cached reads of the D-cache. They are checked by PMP as
+  S-mode reads, and an error answer or a PMP refusal raises an access fault
+  of the access that caused the walk.
+* Translations, including those of 2 MiB, 1 GiB and 512 GiB pages, and
+  non-leaf PTEs are cached until an SFENCE.VMA removes them. A fence with an
+  ASID keeps global entries. A fence with an address removes the whole
+  512 GiB page that holds it. Software must fence after it changes a PTE,
+  or after it reuses an ASID with another table or mode.
+* Faulting walks are not cached. A fault raised by a walk is reported with
+  the virtual address in ``mtval`` or ``stval``.
 
 Reset
 -----
@@ -368,7 +474,7 @@ instruction exception.
    * - 0x104, 0x144
      - sie, sip
      - 0
-     - Views of mie/mip through mideleg.
+     - Views of mie/mip through mideleg. sip.SSIP writable when delegated.
    * - 0x105
      - stvec
      - 0
@@ -407,8 +513,11 @@ instruction exception.
    * - 0x304, 0x344
      - mie, mip
      - 0
-     - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP reads as
-       the written bit ORed with ``irq_s_ext_i``. SSIP, STIP writable.
+     - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP, STIP
+       and SSIP read as the written bit ORed with ``irq_s_ext_i``,
+       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. Bit 16 is
+       the bus error interrupt: read-only in mip, set while mbuserr is
+       valid; writable in mie.
    * - 0x305
      - mtvec
      - 0
@@ -442,14 +551,58 @@ instruction exception.
      - Custom, machine read/write. Bit 0 SCALAR: dispatch one instruction
        per group. Other bits read zero. A write ends with a refetch, so the
        next instruction is the first dispatched in the new mode.
+   * - 0x7C1
+     - mbuserr
+     - 0
+     - Custom, machine read/write. Bus error record: bit 63 valid, bit 62
+       WriteBack, bits 47:0 physical address, other bits zero. A write of
+       any value clears it (see Error responses).
 
 A CSR write and every instruction that changes fetch, translation or
 privilege (FENCE.I, SFENCE.VMA, MRET, SRET, a trap) ends with a refetch of
 the next instruction. CSR reads of ``cycle`` and ``instret`` return the
 count before the reading instruction.
 
-The register header ``sw/enc_csr.h`` gives the custom CSR's address and
+The register header ``sw/enc_csr.h`` gives the custom CSRs' addresses and
 fields for software.
+
+Floating point
+--------------
+
+The F and D extensions are implemented in hardware with the rounding,
+exception and NaN rules of the RISC-V unprivileged architecture. Software
+sees the following.
+
+* Every rounding mode works, and the dynamic mode takes frm. An instruction
+  with a dynamic rounding mode while frm holds 5, 6 or 7 raises an illegal
+  instruction exception with an mtval of zero.
+* Tininess is detected after rounding. Subnormal inputs and results are
+  handled in hardware at full speed.
+* Every NaN result is the canonical NaN. A single-precision operand whose
+  upper 32 bits are not all ones reads as the canonical NaN.
+* The flags of an instruction reach fflags when its group completes, in
+  program order. An instruction that is flushed leaves no flag.
+* With mstatus.FS Off every FP instruction and every access to fflags, frm
+  and fcsr is illegal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Latency (cycles, issue to dependent issue)
+   * - FMADD, FMSUB, FNMADD, FNMSUB, FADD, FSUB, FMUL (S, D), pipelined
+     - 4
+   * - moves, sign injection, compares, FMIN, FMAX, FCLASS, FCVT
+     - 2
+   * - FDIV.D, FSQRT.D
+     - 33
+   * - FDIV.S, FSQRT.S
+     - 19
+   * - FDIV, FSQRT with a NaN, infinite or zero operand, or a zero divisor
+     - 4
+
+One divide or square root runs at a time, beside the other FP ops. Its
+latency can grow by a cycle or two when the FP write port is busy.
 
 Where requests meet
 -------------------
@@ -477,26 +630,43 @@ where the order is free, the testbench must accept either.
        no load uses it, when the SQ is full, or after the head store has
        been refused a fixed number of times, so every completed store
        becomes visible in bounded time.
-   * - Snoop against a fill to the same line
-     - The snoop is answered with the line absent while the fill is
-       outstanding; the fill installs after the RACK obligation, which the
+   * - Snoop against an MSHR waiting for R
+     - The snoop is answered from the cache as if the miss did not exist:
+       absent for ReadNotSharedDirty and ReadUnique, S or absent for
+       CleanUnique. The fill installs after the RACK obligation, which the
        L2 rule above orders.
    * - Snoop against an upgrade (CleanUnique)
-     - An invalidating snoop that arrives first makes the line absent; the
+     - An invalidating snoop that arrives first makes the line absent. The
        CleanUnique result is then not trusted and ownership is requested
-       again as ReadUnique.
+       again as ReadUnique on the same ID.
+   * - Snoop against a fill that has arrived
+     - The snoop waits until the fill is in the cache and is answered from
+       the installed state.
    * - Snoop against an eviction
-     - A line in the eviction buffer answers with its data as M and is
-       then marked clean; its WriteBack is either not sent or, when it had
-       started, completes and is harmless because the L2 saw the newer
-       owner.
+     - A line in the eviction buffer answers with its data as in the snoop
+       response table. Its WriteBack is never cancelled, and the L2 does not
+       store it when the snoop took the line.
+   * - Snoop against a store about to drain
+     - No drain is accepted into the snooped set in the cycle of the snoop's
+       line pipe step. A drain accepted earlier is in the data the snoop
+       returns. After an invalidation or downgrade the line is not in E or
+       M, so the drain is refused, the line event drops the way captured by
+       the SQ entry and by an STA between its tag read and its SQ write,
+       and the store asks for ownership again (design review finding 4).
+   * - Snoop against a younger load that has performed
+     - The invalidation event marks every load to the line whose address is
+       recorded. An older load to the same bytes that executes later
+       flushes from the marked load's group, so the two loads stay in
+       order.
    * - Snoop against an LR reservation
-     - A snoop to a reserved line is held for up to 128 cycles, then
-       answered; an answer that takes the line clears the reservation.
+     - A snoop to the reserved line is held until the reservation ends or
+       for 128 cycles, then answered. An answer that leaves the line in S or
+       I ends the reservation, so the SC fails.
    * - Snoop against an AMO or SC
-     - Snoops and evictions to the line are held from the AMO's read (or
-       the SC's reservation check) until its write is in the bank, so the
-       read-modify-write is atomic.
+     - Snoops and evictions to the line are held from the AMO's read until
+       its write is in the bank, so the read-modify-write is atomic. The SC
+       checks its reservation and writes the bank in one line pipe step, so
+       no snoop falls between them.
    * - I/O loads and stores
      - One at a time, in program order, only at the head of the completion
        table and alone in their group; an I/O load waits for the response of

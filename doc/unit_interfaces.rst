@@ -53,8 +53,12 @@ such a cycle.
 Front end
 ---------
 
-The FTQ hands entries to the IFU valid/ready. A taken entry ends at
-``br_pc + 4``; the IFU takes the branch's real length from the fetched bytes.
+The FTQ hands entries to the IFU valid/ready. A taken entry ends right after
+its branch, at ``br_pc + 2`` or ``br_pc + 4``, and the IFU cuts the packet by
+the length of the fetched branch. ``sdt_taken`` marks the block's halfwords
+that the surprise table calls taken and the BTB does not hold, and each
+packet carries the chunk's eight of them. ``bpu_ifu_prefetch`` is valid for
+one cycle with the target of a taken entry in another line.
 A fetch packet is at most one aligned 16-byte chunk. With ``pred_taken`` set,
 ``pred_offset`` names a halfword of the predicted branch and ``last`` ends
 the packet at or after the branch's last byte, so the next packet is the
@@ -67,8 +71,11 @@ present it again.
 ``idu_redirect`` is registered and valid for one cycle, never in a cycle
 with ``gct_flush`` or ``fxu_redirect``. ``stop`` holds fetch until the next
 redirect or flush. With ``br_kind`` = ``BRK_NONE``, ``br_pc`` is the address
-of a stale prediction that the BPU drops; otherwise ``br_pc``, ``taken`` and
-``pc`` describe the branch for a BTB install.
+of a stale prediction that the BPU drops; otherwise ``br_pc``, ``br_kind``,
+``rvc``, ``taken`` and ``pc`` describe the branch for the history and
+return-stack repair and a BTB install. ``fxu_redirect`` and ``isu_bpu_train``
+carry the branch's ``rvc`` in the same way, taken from its branch-queue
+entry (``group_branch_t.rvc``).
 
 Dispatch
 --------
@@ -210,6 +217,17 @@ head. ``lsu_gct_side_effect`` is high while the head group has sent an
 access that cannot be repeated. ``lsu_gct_sq_empty`` is high while the SQ
 holds no store.
 
+``fxu_gct_head_pc`` is the start PC of the group at ``gct_head``, read
+combinationally from the FXU's PC table, which ``map_rename`` writes in D3.
+The GCT uses it only once the head group is renamed. The GCT takes no
+exception from the FX finish buses, because the system-op request and the
+dispatched group already report every one of them.
+
+``dcu_gct_bus_err`` is valid for one cycle for each discarded store or
+failed WriteBack, with the physical address and whether it was a
+WriteBack. The GCT keeps the first one in mbuserr and drops the others
+while that record is valid.
+
 Memory side
 -----------
 
@@ -237,6 +255,13 @@ cycle after the last R beat or the B handshake, and the atomic response the
 cycle after ready. ``dcu_ifu_iline`` beats have no backpressure. A drained doubleword is visible to loads whose A1 is three or more
 cycles after the cycle the drain is accepted; the LSU forwards it from the
 SQ until then.
+
+A snoop that invalidates or downgrades a line sends ``LINE_INVAL`` or
+``LINE_DOWNGRADE`` with its set, way and new state in the cycle after its
+line pipe step, like a refill. ``dcu_gct_bus_err`` is valid for one cycle
+for each failed ownership request of a completed store and each failed
+WriteBack, with the line address. The LSU drops the store at its SQ head
+when a line event with ``err`` names that store's line.
 
 Commit observation
 ------------------

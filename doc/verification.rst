@@ -351,6 +351,17 @@ jump and holds at most three micro-ops, a store taking two.
        middle slot, two passes: each load traps once and the program goes on
        (design review finding 3, with a misaligned load in Bare mode in place
        of the page fault)
+   * - ``call_return``
+     - Six passes of a recursion 20 deep (past the 16-entry return stack),
+       nested 2-byte and 4-byte calls, an indirect call that cycles through
+       four targets and an indirect jump through a two-entry table, so the
+       return stack, its repair, surprise returns and the CTB run against
+       Spike
+   * - ``surprise_direction``
+     - A loop branch trained taken, then branches on the same halfword
+       16 KiB and 32 KiB further on that the BTB has never seen: decode
+       follows the surprise table, right for one and wrong for the other,
+       which is then installed not taken; three passes
    * - ``mispredict_slots``
      - Conditional branches in slot 0, 1 and 2 of a group on random
        directions, one on loaded data, one behind a store; a mispredicted
@@ -575,6 +586,13 @@ of every run, and ``+PIPE_LOG`` prints each load and drain.
   ``idu_dispatch`` carries the group that starts at the redirect target.
   A flush in between discards the case, and a first group that starts
   elsewhere is counted and printed as an error.
+
+The restart monitor ``enc_tb_restart_mon`` measures the same restart over
+every mispredict of a run, and prints the mispredicts, decode redirects
+(with those of surprise conditional branches and returns) and stops of each
+run, the six branches with the most mispredicts and the prefetch hints,
+probes and fills. ``dv-measure`` lists them for the four kernels. The
+target is judged on the pipe monitor's figure for the marked loop.
 
 Cover points
 ------------

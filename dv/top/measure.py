@@ -11,6 +11,7 @@ IPC_TARGET = 1.1
 LOAD_TO_USE_TARGET = 4
 RESTART_TARGET = 10
 
+
 def read(logs, name, mode):
     path = os.path.join(logs, f"{name}.{mode}.log")
     if not os.path.exists(path):
@@ -94,6 +95,23 @@ def main():
         print(f"First correct-path dispatch after a branch resolves: worst {worst} cycles, "
               f"mean {mean:.2f} over {count} mispredicts, against {RESTART_TARGET}, "
               f"{verdict(worst <= RESTART_TARGET)}")
+
+    # Restarts and dispatch in the kernels, from the restart monitor
+    for kernel in KERNELS:
+        text = read(args.logs, kernel, args.mode)
+        counts = re.search(r"^RESTART mispredicts (\d+), decode redirects (\d+)", text or "", re.M)
+        restart = re.search(r"^RESTART measured (\d+), mean ([\d.]+), worst (\d+) cycles$",
+                            text or "", re.M)
+        if counts and restart:
+            print(f"Restart in {kernel}: {counts.group(1)} mispredicts, {counts.group(2)} decode "
+                  f"redirects, mean {float(restart.group(2)):.2f} and worst {restart.group(3)} "
+                  f"cycles to the first correct-path dispatch")
+        stalls = re.search(r"^DISPATCH cycles with a group (\d+), group held (\d+), empty after a "
+                           r"mispredict (\d+), empty otherwise (\d+)$", text or "", re.M)
+        if stalls:
+            print(f"Dispatch in {kernel}: {stalls.group(1)} cycles with a group, {stalls.group(2)} "
+                  f"held by the back end, {stalls.group(3)} empty after a mispredict, "
+                  f"{stalls.group(4)} empty otherwise")
 
     sys.exit(1 if missing else 0)
 

@@ -84,7 +84,8 @@ module tb_enc_core;
   localparam int unsigned CAUSE_MEI  = 11;
   localparam int unsigned IRQ_PRIORITY [6] = '{CAUSE_MEI, CAUSE_MSI, CAUSE_MTI, CAUSE_SEI,
                                                CAUSE_SSI, CAUSE_STI};
-  localparam int unsigned IRQ_DRIVEN [4] = '{CAUSE_MEI, CAUSE_SEI, CAUSE_MTI, CAUSE_MSI};
+  localparam int unsigned IRQ_DRIVEN [6] = '{CAUSE_MEI, CAUSE_SEI, CAUSE_MTI, CAUSE_MSI,
+                                             CAUSE_STI, CAUSE_SSI};
 
   logic [IRQ_CAUSES-1:0] irq_line;
   logic [IRQ_CAUSES-1:0] irq_next;
@@ -179,6 +180,8 @@ module tb_enc_core;
     .irq_s_ext_i    (irq_line[CAUSE_SEI]),
     .irq_m_timer_i  (irq_line[CAUSE_MTI]),
     .irq_m_soft_i   (irq_line[CAUSE_MSI]),
+    .irq_s_timer_i  (irq_line[CAUSE_STI]),
+    .irq_s_soft_i   (irq_line[CAUSE_SSI]),
     .time_i         (time_count),
     .axi_awvalid_o  (axi_awvalid),
     .axi_awready_i  (axi_awready),
@@ -267,6 +270,19 @@ module tb_enc_core;
     .dcu_lsu_drain_ready (dcu_lsu_drain_ready),
     .fxu_redirect        (fxu_redirect),
     .gct_flush           (gct_flush)
+  );
+
+  bind enc_core enc_tb_restart_mon u_restart_mon (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .fxu_redirect     (fxu_redirect),
+    .gct_flush        (gct_flush),
+    .idu_redirect     (idu_redirect),
+    .idu_dispatch     (idu_dispatch),
+    .bpu_ifu_prefetch (bpu_ifu_prefetch),
+    .prefetch_probe   (u_ifu.prefetch_probe),
+    .prefetch_alloc   (u_ifu.prefetch_alloc),
+    .group_held       (u_idu.u_group.g2_valid_q)
   );
 
   enc_tb_l2 u_l2 (

@@ -1,0 +1,223 @@
+// Conversions between the FP formats and between integers and FP, in the short pipe.
+module enc_fpu_cvt
+  import enc_pkg::*;
+  import enc_fpu_pkg::*;
+(
+    input  fp_op_e            op_i,
+    input  logic              double_i,       // destination format, or source for FP to integer
+    input  round_mode_e       rm_i,
+    input  xlen_t             src_i,          // FP register value
+    input  xlen_t             int_operand_i,  // integer source from the FXU
+    output xlen_t             result_o,
+    output logic        [4:0] fflags_o,
+    output logic              supported_o,
+    output int_round_t        int_round_o     // E1 half of an integer to FP conversion
+);
+
+  logic to_int;
+  logic from_int;
+  logic word;
+  logic unsigned_op;
+
+  always_comb begin
+    to_int      = op_i inside {FP_FCVT_W_F, FP_FCVT_WU_F, FP_FCVT_L_F, FP_FCVT_LU_F};
+    from_int    = op_i inside {FP_FCVT_F_W, FP_FCVT_F_WU, FP_FCVT_F_L, FP_FCVT_F_LU};
+    word        = op_i inside {FP_FCVT_W_F, FP_FCVT_WU_F, FP_FCVT_F_W, FP_FCVT_F_WU};
+    unsigned_op = op_i inside {FP_FCVT_WU_F, FP_FCVT_LU_F, FP_FCVT_F_WU, FP_FCVT_F_LU};
+    supported_o = to_int || from_int || (op_i == FP_FCVT_F_F);
+  end
+
+  // ==========================================================================
+  // FP RESULTS: BETWEEN FORMATS AND FROM INTEGERS
+  // ==========================================================================
+  fp_value_t       source;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the sign, exponent and significand of the widened value are read
+  fp_value_t       widened;
+  // verilator lint_on UNUSEDSIGNAL
+  xlen_t           integer_value;
+  logic            integer_negative;
+  xlen_t           integer_inverted;
+  lzc_t            integer_shift;
+  xlen_t           rounded;
+  logic      [4:0] rounded_fflags;
+  xlen_t           widened_result;
+
+  assign source = unpack(src_i, !double_i);
+
+  // Single to double is exact, so it only normalizes a subnormal. Double to
+  // single rounds, and a subnormal double is far below the single range.
+  assign widened = normalize(source);
+  assign widened_result = {
+    widened.sign, 11'(widened.exponent + fp_exp_t'(BIAS_D)), widened.significand[SIG_W-2:0]
+  };
+
+  enc_fpu_round u_round (
+      .double_i     (1'b0),
+      .rm_i         (rm_i),
+      .sign_i       (source.sign),
+      .exponent_i   (source.exponent + fp_exp_t'(BIAS_S)),
+      .significand_i({source.significand, (ROUND_W - SIG_W)'(0)}),
+      .sticky_i     (1'b0),
+      .result_o     (rounded),
+      .fflags_o     (rounded_fflags)
+  );
+
+  always_comb begin
+    integer_value = int_operand_i;
+    if (word) begin
+      integer_value = unsigned_op ? {32'd0, int_operand_i[31:0]}
+                                  : {{32{int_operand_i[31]}}, int_operand_i[31:0]};
+    end
+  end
+
+  // The integer operand arrives late in E1, so only its inverted form and
+  // the leading zeros of that are found here. The increment of a negative
+  // value, the shift and the rounding follow in WB.
+  assign integer_negative = !unsigned_op && integer_value[XLEN-1];
+  assign integer_inverted = integer_value ^ {XLEN{integer_negative}};
+  assign integer_shift = leading_zeros({integer_inverted, 1'b1, (LZC_W - XLEN - 1)'(0)});
+
+  always_comb begin
+    int_round_o           = '0;
+    int_round_o.valid     = from_int;
+    int_round_o.is_double = double_i;
+    int_round_o.rm        = rm_i;
+    int_round_o.sign      = integer_negative;
+    int_round_o.is_zero   = (integer_value == '0);
+    int_round_o.shift     = integer_shift;
+  end
+
+  xlen_t       float_result;
+  logic  [4:0] float_fflags;
+
+  always_comb begin
+    float_result = double_i ? widened_result : rounded;
+    float_fflags = double_i ? 5'd0 : rounded_fflags;
+    if (from_int) begin
+      float_result = integer_inverted;
+      float_fflags = '0;
+    end else if (source.is_nan) begin
+      float_result          = double_i ? CANONICAL_NAN_D : CANONICAL_NAN_S;
+      float_fflags          = '0;
+      float_fflags[FLAG_NV] = source.is_snan;
+    end else if (source.is_inf || source.is_zero) begin
+      float_result = double_i ? {source.sign, source.is_inf ? 11'h7FF : 11'h000, 52'd0}
+                              : {32'hFFFF_FFFF, source.sign, source.is_inf ? 8'hFF : 8'h00, 23'd0};
+      float_fflags = '0;
+    end
+  end
+
+  // ==========================================================================
+  // INTEGER RESULTS
+  // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // Infinities fall out of the exponent range check
+  fp_value_t            value;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [XLEN-1:0] integer_part;
+  logic                 guard;
+  logic                 rest;
+  logic                 too_large;
+  logic                 invalid;
+  xlen_t                int_result;
+  logic      [     4:0] int_fflags;
+
+  assign value = unpack(src_i, double_i);
+
+  // Place the leading bit at 2^exponent and keep the integer bits
+  always_comb begin
+    integer_part = '0;
+    if (value.exponent >= fp_exp_t'(0) && value.exponent <= fp_exp_t'(XLEN - 1)) begin
+      integer_part = {value.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - value.exponent[5:0]);
+    end
+  end
+
+  // The rounding bits come straight from the significand, beside the shift
+  logic lsb;
+
+  always_comb begin
+    fp_exp_t point;  // significand bit of weight one half
+    point = fp_exp_t'(SIG_W - 2) - value.exponent;
+    lsb   = 1'b0;
+    guard = 1'b0;
+    rest  = 1'b0;
+    for (int k = 0; k < SIG_W; k++) begin
+      lsb   = lsb || (value.significand[k] && (fp_exp_t'(k) == point + fp_exp_t'(1)));
+      guard = guard || (value.significand[k] && (fp_exp_t'(k) == point));
+      rest  = rest || (value.significand[k] && (fp_exp_t'(k) < point));
+    end
+  end
+
+  // The range is checked on the truncated value and the increment, so the
+  // check runs beside the add. A negative result adds the complement of the
+  // increment to the inverted value, so it needs no second carry chain.
+  logic increment;
+  logic ones_low31;
+  logic ones_low32;
+  logic ones_low63;
+  logic ones_all;
+
+  assign increment  = round_up(rm_i, value.sign, lsb, guard, rest);
+  assign ones_low31 = (integer_part[30:0] == '1);
+  assign ones_low32 = ones_low31 && integer_part[31];
+  assign ones_low63 = (integer_part[62:0] == '1);
+  assign ones_all   = ones_low63 && integer_part[63];
+
+  always_comb begin
+    logic upper_zero;
+    logic nonzero;
+    upper_zero = (integer_part[63:32] == '0);
+    nonzero    = (integer_part != '0) || increment;
+    unique case (op_i)
+      FP_FCVT_W_F: begin
+        if (value.sign) begin
+          too_large = !upper_zero
+                   || (integer_part[31] && ((integer_part[30:0] != '0) || increment));
+        end else begin
+          too_large = !upper_zero || integer_part[31] || (ones_low31 && increment);
+        end
+      end
+      FP_FCVT_WU_F: too_large = value.sign ? nonzero : (!upper_zero || (ones_low32 && increment));
+      FP_FCVT_L_F: begin
+        if (value.sign) begin
+          too_large = integer_part[63] && ((integer_part[62:0] != '0) || increment);
+        end else begin
+          too_large = integer_part[63] || (ones_low63 && increment);
+        end
+      end
+      default: too_large = value.sign ? nonzero : (ones_all && increment);
+    endcase
+  end
+
+  xlen_t signed_result;
+
+  assign signed_result = XLEN'(prefix_add(
+      add_t'(xlen_t'(integer_part ^ {XLEN{value.sign}})), '0, increment ^ value.sign
+  ));
+
+  assign invalid = value.is_nan || (value.exponent > fp_exp_t'(XLEN - 1)) || too_large;
+
+  // NaN converts like positive overflow
+  always_comb begin
+    logic high;
+    high       = value.is_nan || !value.sign;
+    int_fflags = '0;
+    if (invalid) begin
+      int_fflags[FLAG_NV] = 1'b1;
+      unique case (op_i)
+        FP_FCVT_W_F:  int_result = high ? 64'h0000_0000_7FFF_FFFF : 64'hFFFF_FFFF_8000_0000;
+        FP_FCVT_WU_F: int_result = high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
+        FP_FCVT_L_F:  int_result = high ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h8000_0000_0000_0000;
+        default:      int_result = high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
+      endcase
+    end else begin
+      int_fflags[FLAG_NX] = guard || rest;
+      int_result          = word ? {{32{signed_result[31]}}, signed_result[31:0]} : signed_result;
+    end
+  end
+
+  assign result_o = to_int ? int_result : float_result;
+  assign fflags_o = to_int ? int_fflags : float_fflags;
+
+endmodule
