@@ -682,26 +682,27 @@ defined in the tool include (see ``tools/``).
 Results
 -------
 
-The last full run of ``make test`` gave 137 passed and 66 failed, every
-failure a listed known failure, in 8.5 minutes with two simulations at a
-time (``DV_JOBS=2``). ``gen_atom_1`` joined the coherent set after it, and
-with its four failing runs the summary gives 137 passed and 70 failed.
-``gen_irqd_5`` and ``gen_irqd_6`` came last and pass in both modes, run on
-their own. The failures are:
+The last run of ``make test-top``, with the snoop path, interrupts, the FPU
+and translation in the design, gave 161 passed and 35 failed, every failure
+a listed known failure, in 7.4 minutes with two simulations at a time
+(``DV_JOBS=2``): 118 and 20 in the program runs, 33 and 15 in the coherent
+set, and the 10 reset runs passed. The failures are:
 
-* ``fp`` and ``gen_1`` to ``gen_8``, on the first FP conversion;
 * ``amo``, ``io``, ``amo_rd_rs2``, ``coh_amo_race``, ``coh_sc_race``,
   ``coh_lrsc_snoop`` and ``gen_atom_1`` to ``gen_atom_4``, on the access
-  fault of the first AMO, LR or I/O access;
-* every ``@coherent`` run and every coherence program run with its agent,
-  on the first snoop, which is never accepted, and ``gen_atom_1@shared``
-  on its first AMO.
+  fault of the first AMO, LR or I/O access, in the plain runs and in the
+  coherent set;
+* ``sort@coherent`` and ``list@coherent`` in both dispatch modes and
+  ``gen_int_3@coherent`` in grouped dispatch, on a load that returns data
+  older than the program's last store to it.
 
-Every other ``@shared`` run passes, so fills granted shared or dirty, and the
-CleanUnique upgrades they need, work. The interrupt programs ``gen_irq_1``
-to ``gen_irq_4`` pass in both dispatch modes, each taking 74 to 91
-interrupts, 7 to 11 of them within 16 cycles of a scalar flush in grouped
-dispatch. The largest drain time is 135 cycles, against the bound of 512.
+Every ``@shared`` run passes but that of ``gen_atom_1``, so fills granted
+shared or dirty, and the CleanUnique upgrades they need, work. The other
+``@coherent`` runs and the tests of the three snoop findings pass. The
+interrupt programs pass in both dispatch modes with all six inputs driven,
+each ``gen_irq_N`` taking 74 to 94 interrupts, 7 to 11 of them within 16
+cycles of a scalar flush in grouped dispatch. The largest drain time is 307
+cycles (``coh_evict@invalidate``), against the bound of 512.
 
 .. list-table:: Measured targets (grouped dispatch, ``make dv-measure``)
    :header-rows: 1
@@ -728,21 +729,13 @@ dispatch. The largest drain time is 135 cycles, against the bound of 512.
 Known issues
 ~~~~~~~~~~~~
 
-* ``amo`` fails in both modes: the core traps on the first AMO
-  (``amoswap.d a1, a0, (s0)``), which Spike completes.
-* ``fp`` and ``gen_1`` to ``gen_8`` fail in both modes: the core traps on
-  the first FP instruction (``fcvt.d.l``) although ``mstatus.FS`` is on.
-* ``io`` fails in both modes: the core traps on the first I/O store
-  (``c.sd a0, 0(s0)`` to 0x4000_0000), which Spike completes.
+* The core takes an access fault on the first AMO, LR or I/O access, so
+  every program with one fails (see above).
+* Under the coherent agent, ``sort``, ``list`` and ``gen_int_3`` read
+  stale data after a line was downgraded and upgraded again.
 * The IPC average of 1.059 misses the 1.1 target (``make dv-measure``).
 * The monitor does not count mispredicted branches in the last slot of a
   group.
-* Every ``@coherent`` run and every coherence program run with its agent
-  fails, because the core never raises ``ace_acready_o`` and the first
-  snoop misses the answer bound. ``coh_amo_race``, ``coh_sc_race`` and
-  ``coh_lrsc_snoop`` also fail in the plain suite on the access fault of
-  their first AMO or LR. All of them are listed as known failures.
-* The answer checks of the coherent agent have run only against the
-  self-test's master, which answers every snoop with all bits clear.
-* ``sort@first_access`` passes without its snoop being answered, because
-  outside coherent mode the model sets no answer bound.
+* The timer interrupt is driven only as a disabled line, because Spike's
+  timer is due from reset and MTIE would trap there at once. Enabling it
+  needs a write of Spike's timer compare register through an I/O store.
