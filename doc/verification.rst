@@ -711,19 +711,20 @@ cycles (``coh_evict@invalidate``), against the bound of 512.
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.053 / 0.937 / 0.736 / 1.509
+     - 1.113 / 0.914 / 0.751 / 1.521
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.059
+     - 1.075
      - missed
    * - Load-to-use from the cache (4 cycles)
      - 4.00 over the 64 loads of the chase, worst 4
      - met
    * - Load-to-use from the SQ (4 cycles)
-     - 4.00 over the 10 loads that read the SQ, worst 4
-     - met
+     - 5.06 over the 17 loads that read the SQ, worst 22: 16 loads take 4
+       cycles, and one is held while the SQ drains into its bank
+     - missed
    * - First correct-path dispatch after a branch resolves (10 cycles)
-     - worst 6, mean 6.00 over 135 mispredicts
+     - worst 6, mean 6.00 over 142 mispredicts
      - met
 
 Known issues
@@ -733,7 +734,10 @@ Known issues
   every program with one fails (see above).
 * Under the coherent agent, ``sort``, ``list`` and ``gen_int_3`` read
   stale data after a line was downgraded and upgraded again.
-* The IPC average of 1.059 misses the 1.1 target (``make dv-measure``).
+* The IPC average of 1.075 misses the 1.1 target (``make dv-measure``).
+* Load-to-use from the SQ measures 5.06 cycles against 4
+  (``make dv-measure``): in ``ltu_sq`` the load at 0x8000_02FE waits 22
+  cycles for its consumer while the SQ drains the line it reads.
 * The monitor does not count mispredicted branches in the last slot of a
   group.
 * The timer interrupt is driven only as a disabled line, because Spike's
