@@ -721,7 +721,8 @@ cycles (``coh_evict@invalidate``), against the bound of 512.
      - met
    * - Load-to-use from the SQ (4 cycles)
      - 5.06 over the 17 loads that read the SQ, worst 22: 16 loads take 4
-       cycles, and one is held while the SQ drains into its bank
+       cycles, and one reports a bank conflict in A2 while the SQ drains
+       the line it reads
      - missed
    * - First correct-path dispatch after a branch resolves (10 cycles)
      - worst 6, mean 6.00 over 142 mispredicts
@@ -736,8 +737,9 @@ Known issues
   stale data after a line was downgraded and upgraded again.
 * The IPC average of 1.075 misses the 1.1 target (``make dv-measure``).
 * Load-to-use from the SQ measures 5.06 cycles against 4
-  (``make dv-measure``): in ``ltu_sq`` the load at 0x8000_02FE waits 22
-  cycles for its consumer while the SQ drains the line it reads.
+  (``make dv-measure``): in ``ltu_sq`` the load at 0x8000_02FE reports a
+  bank conflict in A2 while the SQ drains the line it reads, and its
+  consumer issues 22 cycles after it.
 * The monitor does not count mispredicted branches in the last slot of a
   group.
 * The timer interrupt is driven only as a disabled line, because Spike's
