@@ -467,8 +467,9 @@ checks:
 After the ``mret`` the next commit is compared with the trace as usual, so a
 register or store that the interrupt disturbed shows as a mismatch.
 
-The testbench drives ``irq_m_ext_i``, ``irq_s_ext_i``, ``irq_m_timer_i`` and
-``irq_m_soft_i`` once the program passes the label ``enc_irq_on``. Each
+The testbench drives all six interrupt inputs (``irq_m_ext_i``,
+``irq_s_ext_i``, ``irq_m_timer_i``, ``irq_m_soft_i``, ``irq_s_timer_i`` and
+``irq_s_soft_i``) once the program passes the label ``enc_irq_on``. Each
 cycle one line is raised with a chance of one in ``+IRQ_PERIOD`` (150 in
 the suite). An enabled line stays high until the handler's ``mcause`` read
 commits, which stands for the claim read of an interrupt controller. The
