@@ -3,6 +3,7 @@
 // Assertions sample the reset to disable themselves, which is not a flop
 module enc_lsu_chk
   import enc_pkg::*;
+  import enc_lsu_pkg::*;
 (
   // verilator lint_off UNUSEDSIGNAL
   // The checker reads only the fields its properties name
@@ -25,8 +26,16 @@ module enc_lsu_chk
   input  logic                              dcu_lsu_drain_ready_i,
   input  own_req_t                          lsu_dcu_own_o,
   input  logic                              dcu_lsu_own_ready_i,
+  input  logic                              lsu_gct_side_effect_o,
   input  io_req_t                           lsu_dcu_io_o,
-  input  atomic_req_t                       lsu_dcu_atomic_o
+  input  logic                              dcu_lsu_io_ready_i,
+  input  io_resp_t                          dcu_lsu_io_resp_i,
+  input  atomic_req_t                       lsu_dcu_atomic_o,
+  input  logic                              dcu_lsu_atomic_ready_i,
+  input  recycle_t [NUM_LS_PIPES-1:0]       lq_recycle,
+  input  recycle_t                          head_recycle,
+  input  ls_op_t   [NUM_LS_PIPES-1:0]       lq_recycle_op,
+  input  ls_op_t                            head_recycle_op
   // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -101,10 +110,49 @@ module enc_lsu_chk
     !(lsu_dcu_own_o.valid && lsu_dcu_drain_o.valid));
 
   // ==========================================================================
-  // IDLE CHANNELS
+  // ACCESSES AT THE HEAD
   // ==========================================================================
-  a_io_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !lsu_dcu_io_o.valid && !lsu_dcu_atomic_o.valid);
+  // A request is withdrawn only by a flush, which also removes its op
+  a_io_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_io_o.valid && !dcu_lsu_io_ready_i
+      |=> gct_flush_i.valid || (lsu_dcu_io_o.valid && $stable(lsu_dcu_io_o)));
+
+  a_atomic_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_atomic_o.valid && !dcu_lsu_atomic_ready_i
+      |=> gct_flush_i.valid || (lsu_dcu_atomic_o.valid && $stable(lsu_dcu_atomic_o)));
+
+  a_io_not_in_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush_i.valid |-> !lsu_dcu_io_o.valid);
+
+  a_one_channel: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(lsu_dcu_io_o.valid && lsu_dcu_atomic_o.valid));
+
+  // The head unit's result never meets an LQ recycle on pipe 0
+  a_head_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_recycle.valid |-> !lq_recycle[0].valid);
+
+  a_head_op_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_recycle_op.valid |-> !lq_recycle_op[0].valid);
+
+  // One I/O access in flight: no new request before the answer
+  logic io_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_waiting_q <= 1'b0;
+    end else if (lsu_dcu_io_o.valid && dcu_lsu_io_ready_i) begin
+      io_waiting_q <= 1'b1;
+    end else if (dcu_lsu_io_resp_i.valid) begin
+      io_waiting_q <= 1'b0;
+    end
+  end
+
+  a_io_one_at_a_time: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    io_waiting_q |-> !lsu_dcu_io_o.valid);
+
+  // The GCT must see the side effect before the access can go out
+  a_io_side_effect: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_io_o.valid |-> lsu_gct_side_effect_o);
 
 endmodule
 

@@ -15,6 +15,7 @@ module tb_lsu #(
 
   localparam int unsigned WATCHDOG   = 5000;
   localparam longint unsigned WINDOW = 64'h0000_0000_8000_1000;
+  localparam longint unsigned IO_WINDOW = 64'h0000_0000_0800_0000;
   // Store data delay that sets when the sta_load_race loads are recycled
   localparam int unsigned RACE_DATA_DELAY = 8;
 
@@ -112,12 +113,122 @@ module tb_lsu #(
     .lsu_dcu_own_o          (own),
     .dcu_lsu_own_ready_i    (own_ready),
     .lsu_dcu_io_o           (io_req),
-    .dcu_lsu_io_ready_i     (1'b0),
+    .dcu_lsu_io_ready_i     (io_ready),
     .dcu_lsu_io_resp_i      (io_resp),
     .lsu_dcu_atomic_o       (atomic_req),
-    .dcu_lsu_atomic_ready_i (1'b0),
+    .dcu_lsu_atomic_ready_i (atomic_ready),
     .dcu_lsu_atomic_resp_i  (atomic_resp)
   );
+
+  // I/O and atomic channels. An I/O access answers two cycles after it is
+  // taken, with an error from IO_ERROR_BASE up and on the behavioural
+  // memory below. Atomic steps are taken every other cycle and work on the
+  // same memory, with one reservation.
+  logic       io_ready;
+  logic       atomic_ready;
+  logic [1:0] io_wait;
+  logic       atomic_busy;
+  bit         reserved;
+  longint unsigned reserved_line;
+
+  assign io_ready     = io_req.valid && (io_wait == '0) && !io_resp.valid;
+  assign atomic_ready = atomic_req.valid && !atomic_busy;
+
+`ifndef LSU_REAL_DCU
+  function automatic xlen_t atomic_read(atomic_req_t req);
+    return dcache.read_dw({16'h0, req.paddr[PADDR_W-1:3], 3'b000}) >> (8 * req.paddr[2:0]);
+  endfunction
+
+  function automatic void atomic_write(atomic_req_t req);
+    for (int b = 0; b < (1 << req.size); b++) begin
+      dcache.mem[{16'h0, req.paddr} + b] = req.data[8*b +: 8];
+    end
+  endfunction
+
+  // Answer of one atomic step; the SC check reads the reservation first
+  function automatic atomic_resp_t atomic_step(atomic_req_t req);
+    atomic_resp_t    resp;
+    longint unsigned line;
+    line         = {16'h0, req.paddr} >> LINE_OFF_W;
+    resp         = '0;
+    resp.valid   = 1'b1;
+    resp.data    = atomic_read(req);
+    resp.sc_fail = !(reserved && (reserved_line == line));
+    unique case (req.op)
+      ATOM_LR: begin
+        reserved      = 1'b1;
+        reserved_line = line;
+      end
+      ATOM_SC: begin
+        if (!resp.sc_fail) begin
+          atomic_write(req);
+        end
+        reserved = 1'b0;
+      end
+      ATOM_WRITE: atomic_write(req);
+      ATOM_CLEAR: reserved = 1'b0;
+      default: ;
+    endcase
+    return resp;
+  endfunction
+`endif
+
+  localparam longint unsigned IO_ERROR_BASE = 64'h1000_0000;
+
+  io_req_t         io_taken;
+  longint unsigned io_sent[$];        // address and write flag of each I/O access taken
+
+`ifndef LSU_REAL_DCU
+  function automatic io_resp_t io_step(io_req_t req);
+    io_resp_t resp;
+    resp       = '0;
+    resp.valid = 1'b1;
+    resp.err   = ({16'h0, req.paddr} >= IO_ERROR_BASE);
+    if (!resp.err && req.write) begin
+      for (int b = 0; b < (1 << req.size); b++) begin
+        dcache.mem[{16'h0, req.paddr} + b] = req.data[8*b +: 8];
+      end
+    end else if (!resp.err) begin
+      resp.data = dcache.read_dw({16'h0, req.paddr[PADDR_W-1:3], 3'b000}) >> (8 * req.paddr[2:0]);
+    end
+    return resp;
+  endfunction
+`endif
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      io_wait     <= '0;
+      io_resp     <= '0;
+      atomic_resp <= '0;
+      atomic_busy <= 1'b0;
+      io_taken    <= '0;
+      reserved    = 1'b0;
+      io_sent.delete();
+    end else begin
+      io_resp <= '0;
+      if (io_ready) begin
+        io_wait  <= 2'd2;
+        io_taken <= io_req;
+        if ({16'h0, io_req.paddr} < IO_ERROR_BASE) begin
+          io_sent.push_back({io_req.paddr, 15'h0, io_req.write});
+        end
+      end else if (io_wait != '0) begin
+        io_wait <= io_wait - 1'b1;
+`ifndef LSU_REAL_DCU
+        if (io_wait == 2'd1) begin
+          io_resp <= io_step(io_taken);
+        end
+`endif
+      end
+      atomic_busy <= atomic_ready;
+      atomic_resp <= '0;
+`ifndef LSU_REAL_DCU
+      if (atomic_ready) begin
+        atomic_resp <= atomic_step(atomic_req);
+      end
+`endif
+    end
+  end
 
   // The real D-cache build is chosen by a define in its file list
 `ifdef LSU_REAL_DCU
@@ -184,9 +295,6 @@ module tb_lsu #(
 `endif
 
   assign walk_req    = '0;
-  assign io_resp     = '0;
-  assign atomic_resp = '0;
-  assign gct_head    = '0;
 
   // Pipe internals read for coverage counts only
   enc_lsu_pkg::reject_e [NUM_LS_PIPES-1:0] a3_reason;
@@ -246,6 +354,7 @@ module tb_lsu #(
     bit              expect_exc;
     exc_cause_e      expect_cause;
     int              imm;
+    mem_op_e         op;             // MEM_LOAD or MEM_STORE, or an LR, SC or AMO
   } instr_t;
 
   instr_t prog[$];
@@ -301,6 +410,9 @@ module tb_lsu #(
 
   // Counters read by the directed checks
   int unsigned reject_count[8];
+  int unsigned irq_rate;              // one interrupt try in this many cycles, 0 for none
+  int unsigned interrupts;
+  int unsigned io_checked;
   int unsigned order_flushes;
   int unsigned scalar_flushes;
   int unsigned redirects;
@@ -321,6 +433,8 @@ module tb_lsu #(
   group_c      dispatched_g;          // on idu_dispatch in the current cycle
   uop_c        rf_uop[NUM_LS_PIPES];  // on isu_ls_issue in the current cycle
   bit          random_issue;
+  bit          random_stream;
+  int          disjoint_end;          // program index after the disjoint pairs
   bit          dispatch_gaps;         // random cycles without dispatch
   bit          redirect_now;
   bit          flush_now;
@@ -346,7 +460,24 @@ module tb_lsu #(
     in.expect_exc = 1'b0;
     in.expect_cause = EXC_LOAD_ACCESS;
     in.imm        = int'($urandom % 128) - 64;
+    in.op         = (kind == KIND_STORE) ? MEM_STORE : MEM_LOAD;
     return in;
+  endfunction
+
+  // LR (a load kind), SC or AMO (store kinds), alone and at the head
+  function automatic instr_t atomic_instr(mem_op_e op, longint unsigned addr, int unsigned size,
+                                          longint unsigned data);
+    instr_t in;
+    in         = mem_instr((op == MEM_LR) ? KIND_LOAD : KIND_STORE, addr, size);
+    in.op      = op;
+    in.sign    = 1'b1;
+    in.data    = data;
+    in.barrier = 1'b1;
+    return in;
+  endfunction
+
+  function automatic bit is_atomic(int index);
+    return (prog[index].op != MEM_LOAD) && (prog[index].op != MEM_STORE);
   endfunction
 
   // A branch that nothing younger is dispatched behind until it completes
@@ -415,12 +546,37 @@ module tb_lsu #(
     return null;
   endfunction
 
+  // Each committed I/O access was sent exactly once, in program order
+  function automatic void check_io_sent(int index, bit write);
+    longint unsigned want;
+    want = {prog[index].addr[PADDR_W-1:0], 15'h0, write};
+    if ((io_sent.size() == 0) || (io_sent[0] != want)) begin
+      fail($sformatf("I/O access of instruction %0d not sent once and in order", index));
+    end else begin
+      void'(io_sent.pop_front());
+      io_checked++;
+    end
+  endfunction
+
+  function automatic bit writes_rd(uop_c u);
+    return (u.fu == FU_LD) || ((u.fu == FU_STA) && is_atomic(u.instr));
+  endfunction
+
+  function automatic int group_size(gct_tag_t gct);
+    foreach (groups[g]) begin
+      if (groups[g].gct == gct) begin
+        return groups[g].n_instr;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic int preg_key(bit is_fp, preg_t preg);
     return is_fp ? 1000 + int'(preg) : int'(preg);
   endfunction
 
   function automatic void drop_uop(uop_c u);
-    if ((u.fu == FU_LD) && by_preg.exists(preg_key(prog[u.instr].is_fp, u.pdst))
+    if (writes_rd(u) && by_preg.exists(preg_key(prog[u.instr].is_fp, u.pdst))
         && (by_preg[preg_key(prog[u.instr].is_fp, u.pdst)] == u)) begin
       by_preg.delete(preg_key(prog[u.instr].is_fp, u.pdst));
     end
@@ -456,6 +612,7 @@ module tb_lsu #(
     gct_csr.priv    <= PRIV_M;
     gct_csr.ls_priv <= PRIV_M;
     gct_flush     <= '0;
+    gct_head      <= '0;
     fxu_redirect  <= '0;
     gct_complete  <= '0;
     idu_dispatch  <= '0;
@@ -521,7 +678,12 @@ module tb_lsu #(
           end
           u.finished = 1'b1;
           u.exc      = finish[p].exc;
-          if (finish[p].exc.valid) begin
+          if (finish[p].exc.valid && (finish[p].exc.cause == EXC_FLUSH_SCALAR)) begin
+            // An I/O access that shares its group asks for a scalar replay
+            if ((prog[u.instr].addr >= IO_LIMIT) || (group_size(u.gct) < 2)) begin
+              fail($sformatf("scalar replay asked by instruction %0d", u.instr));
+            end
+          end else if (finish[p].exc.valid) begin
             exc_seen++;
             if (prog[u.instr].expect_exc) begin
               if (finish[p].exc.cause != prog[u.instr].expect_cause) begin
@@ -529,6 +691,14 @@ module tb_lsu #(
                                finish[p].exc.cause, prog[u.instr].expect_cause));
               end
               exc_instr[u.instr] = 1'b1;
+            end
+          end
+          if ((u.fu == FU_STA) && is_atomic(u.instr) && !finish[p].exc.valid) begin
+            if (!wb[p].valid || (wb[p].preg != u.pdst) || wb[p].is_fp) begin
+              fail("SC or AMO finished without its write back");
+            end else begin
+              u.value     = wb[p].data;
+              u.has_value = 1'b1;
             end
           end
           if ((u.fu == FU_LD) && !finish[p].exc.valid) begin
@@ -577,6 +747,12 @@ module tb_lsu #(
     order_stage  = order;
     if (order.valid) begin
       order_flushes++;
+      foreach (groups[g]) begin
+        if ((groups[g].gct == order.gct) && (groups[g].first_instr < disjoint_end)) begin
+          fail($sformatf("ordering flush of the pair at instruction %0d, %s",
+                         groups[g].first_instr, "whose load shares no byte with its store"));
+        end
+      end
     end
 
     if (drain.valid && drain_ready) begin
@@ -605,7 +781,18 @@ module tb_lsu #(
     // ------------------------------------------------------------------
     // Head of the completion table
     // ------------------------------------------------------------------
-    if ((groups.size() > 0) && order_pending && (groups[0].gct == order_record.gct)) begin
+    // An interrupt restarts the head group unless it has sent an access
+    // that cannot be repeated, as the GCT decides it
+    if (irq_rate != 0 && (groups.size() > 0) && groups[0].renamed && !side_effect
+        && !prog[groups[0].first_instr].barrier && (($urandom % irq_rate) == 0)) begin
+      flush_now = 1'b1;
+      gct_flush <= '{valid: 1'b1, kind: FLUSH_TRAP, pc: '0, scalar: 1'b0};
+      next_instr  = groups[0].first_instr;
+      scalar_left = 0;
+      model.clear_reservation();
+      clear_inflight();
+      interrupts++;
+    end else if ((groups.size() > 0) && order_pending && (groups[0].gct == order_record.gct)) begin
       flush_now = 1'b1;
       gct_flush <= '{valid: 1'b1, kind: FLUSH_ORDER, pc: '0, scalar: order_record.scalar};
       next_instr = groups[0].first_instr;
@@ -627,13 +814,15 @@ module tb_lsu #(
         // A trap when the instruction is alone, else a scalar replay
         flush_now = 1'b1;
         foreach (groups[0].uops[u]) begin
-          if (groups[0].uops[u].exc.valid && !prog[groups[0].uops[u].instr].expect_exc) begin
+          if (groups[0].uops[u].exc.valid && !prog[groups[0].uops[u].instr].expect_exc
+              && (groups[0].uops[u].exc.cause != EXC_FLUSH_SCALAR)) begin
             fail($sformatf("unexpected exception %0d on instruction %0d",
                            groups[0].uops[u].exc.cause, groups[0].uops[u].instr));
           end
         end
         if (groups[0].n_instr == 1) begin
           gct_flush  <= '{valid: 1'b1, kind: FLUSH_TRAP, pc: '0, scalar: 1'b0};
+          model.clear_reservation();
           next_instr = groups[0].first_instr + 1;
           committed++;
           last_commit_cycle = cycle;
@@ -665,11 +854,28 @@ module tb_lsu #(
               fail($sformatf("load of instruction %0d completes without a value", op.instr));
             end
             void'(model.check_load(in.addr, in.size, in.sign, in.is_fp, op.value));
+            if (in.addr < IO_LIMIT) begin
+              check_io_sent(op.instr, 1'b0);
+            end
+            if (in.op == MEM_LR) begin
+              model.reserve(in.addr);
+            end
             drop_uop(op);
           end
           if (op.fu == FU_STA) begin
             c.n_stores++;
-            model.commit_store(in.addr, in.size, in.data);
+            if ((in.op == MEM_STORE) && (in.addr < IO_LIMIT)) begin
+              model.commit_uncached(in.addr, in.size, in.data);
+              check_io_sent(op.instr, 1'b1);
+            end else if (in.op == MEM_STORE) begin
+              model.commit_store(in.addr, in.size, in.data);
+            end else begin
+              if (!op.has_value) begin
+                fail($sformatf("SC or AMO of instruction %0d completes without a value", op.instr));
+              end
+              void'(model.commit_atomic(in.op, in.addr, in.size, in.data, op.value));
+              drop_uop(op);
+            end
           end
         end
         gct_complete      <= c;
@@ -728,10 +934,11 @@ module tb_lsu #(
         s  = op.slot;
         r.uop[s].uop.valid     = 1'b1;
         r.uop[s].uop.fu        = op.fu;
-        r.uop[s].uop.op        = (op.fu == FU_LD) ? op_t'(MEM_LOAD) : op_t'(MEM_STORE);
+        r.uop[s].uop.first     = (op.fu != FU_STD);
+        r.uop[s].uop.op        = op_t'(prog[op.instr].op);
         r.uop[s].uop.size      = mem_size_e'(prog[op.instr].size);
         r.uop[s].uop.sign      = prog[op.instr].sign;
-        r.uop[s].uop.dst_valid = (op.fu == FU_LD);
+        r.uop[s].uop.dst_valid = writes_rd(op);
         r.uop[s].uop.dst.is_fp = prog[op.instr].is_fp && (op.fu == FU_LD);
         r.uop[s].uop.pc_offset = 4'((op.instr - renaming.first_instr) * 2);
         r.uop[s].gct           = op.gct;
@@ -800,7 +1007,7 @@ module tb_lsu #(
             uop_c op;
             op = groups[g].uops[u];
             if (((op.fu == FU_LD) || (op.fu == FU_STA)) && groups[g].renamed && !op.issued
-                && (cycle >= op.ready_cycle) && (op != picked)
+                && (cycle >= op.ready_cycle) && (op != picked) && (!is_atomic(op.instr) || (g == 0))
                 && ((prog[op.instr].pipe < 0) || (prog[op.instr].pipe == p))) begin
               candidates.push_back(op);
             end
@@ -817,10 +1024,10 @@ module tb_lsu #(
         is.valid             = 1'b1;
         is.rop.uop.valid     = 1'b1;
         is.rop.uop.fu        = pick.fu;
-        is.rop.uop.op        = (pick.fu == FU_LD) ? op_t'(MEM_LOAD) : op_t'(MEM_STORE);
+        is.rop.uop.op        = op_t'(prog[pick.instr].op);
         is.rop.uop.size      = mem_size_e'(prog[pick.instr].size);
         is.rop.uop.sign      = prog[pick.instr].sign;
-        is.rop.uop.dst_valid = (pick.fu == FU_LD);
+        is.rop.uop.dst_valid = writes_rd(pick);
         is.rop.uop.dst.is_fp = prog[pick.instr].is_fp && (pick.fu == FU_LD);
         is.rop.uop.imm       = 32'(prog[pick.instr].imm);
         is.rop.gct           = pick.gct;
@@ -873,13 +1080,14 @@ module tb_lsu #(
         if ((in.kind == KIND_LOAD) && (loads + 1 > free_loads)) break;
         if ((in.kind == KIND_STORE) && (stores + 1 > free_stores)) break;
         if ((scalar_left > 0) && (g.n_instr > 0)) break;
+        if (is_atomic(next_instr) && (g.n_instr > 0)) break;
         add_uops(g, d, next_instr, dispatch_slots, loads, stores);
         next_instr++;
         g.n_instr++;
         if (scalar_left > 0) begin
           scalar_left--;
         end
-        if (in.kind == KIND_BRANCH) break;
+        if ((in.kind == KIND_BRANCH) || is_atomic(next_instr - 1)) break;
       end
       dispatched_loads_now  = loads;
       dispatched_stores_now = stores;
@@ -894,6 +1102,9 @@ module tb_lsu #(
       dispatched_loads_now  = 0;
       dispatched_stores_now = 0;
     end
+
+    // Head tag as the GCT registers it
+    gct_head <= (groups.size() > 0) ? groups[0].gct : gct_tail;
   endtask
 
   function automatic bit barrier_in_flight();
@@ -937,7 +1148,7 @@ module tb_lsu #(
     u.exc         = '0;
     u.has_value   = 1'b0;
     u.rejected    = 1'b0;
-    if (fu == FU_LD) begin
+    if ((fu == FU_LD) || ((fu == FU_STA) && is_atomic(index))) begin
       do begin
         u.pdst = preg_t'(1 + (preg_next % (prog[index].is_fp ? 63 : 95)));
         preg_next++;
@@ -998,9 +1209,113 @@ module tb_lsu #(
   // ==========================================================================
   // DIRECTED PROGRAMS
   // ==========================================================================
+  // A store and a younger load of its group on other bytes of one
+  // doubleword, the load from two cycles ahead of the STA to beside it. A
+  // barrier branch keeps each pair in a group of its own. No pair may take
+  // an ordering flush.
+  localparam int unsigned DISJOINT_PAIRS = 6;
+
+  task automatic build_disjoint();
+    int unsigned store_offset [DISJOINT_PAIRS] = '{0, 4, 2, 0, 0, 6};
+    int unsigned store_size   [DISJOINT_PAIRS] = '{2, 2, 1, 0, 2, 1};
+    int unsigned load_offset  [DISJOINT_PAIRS] = '{4, 0, 7, 6, 4, 0};
+    int unsigned load_size    [DISJOINT_PAIRS] = '{2, 2, 0, 1, 1, 2};
+    int unsigned load_lead    [DISJOINT_PAIRS] = '{0, 1, 2, 0, 2, 1};
+    for (int k = 0; k < DISJOINT_PAIRS; k++) begin
+      instr_t in;
+      longint unsigned base;
+      base = WINDOW + 64'h800 + 64'(k * 64);
+      prog.push_back(barrier_branch());
+      in = mem_instr(KIND_STORE, base + 64'(store_offset[k]), store_size[k]);
+      in.pipe       = k % 2;
+      in.addr_delay = 4;
+      prog.push_back(in);
+      in = mem_instr(KIND_LOAD, base + 64'(load_offset[k]), load_size[k]);
+      in.pipe       = 1 - (k % 2);
+      in.addr_delay = 4 - load_lead[k];
+      prog.push_back(in);
+    end
+    prog.push_back(barrier_branch());
+    disjoint_end = prog.size();
+  endtask
+
   task automatic build_directed(string name);
     instr_t in;
     case (name)
+      "disjoint": build_disjoint();
+      // I/O loads and stores of every size among cacheable ones, with
+      // interrupts at random wherever the GCT may take them
+      "io": begin
+        for (int k = 0; k < 400; k++) begin
+          int unsigned pick;
+          int unsigned size;
+          pick = $urandom % 100;
+          size = $urandom % 4;
+          if (pick < 20) begin
+            in = mem_instr(KIND_LOAD, IO_WINDOW + ((64'($urandom % 64)) & ~((64'd1 << size) - 1)),
+                           size);
+          end else if (pick < 40) begin
+            in = mem_instr(KIND_STORE, IO_WINDOW + ((64'($urandom % 64)) & ~((64'd1 << size) - 1)),
+                           size);
+            in.data_delay = $urandom % 6;
+          end else if (pick < 65) begin
+            in = mem_instr(KIND_LOAD, random_addr(size, 1), size);
+          end else if (pick < 90) begin
+            in = mem_instr(KIND_STORE, random_addr(size, 1), size);
+          end else begin
+            in = branch_instr(1'b0);
+          end
+          prog.push_back(in);
+        end
+      end
+      // LR, SC and AMOs of both sizes behind a plain store to the same
+      // doubleword, an SC without a reservation, an SC after a trap, an SC
+      // to another line and one to another word of the LR's line, then
+      // loads of every word written
+      "atomics": begin
+        longint unsigned a;
+        longint unsigned b;
+        a  = WINDOW + 64'h600;
+        b  = WINDOW + 64'h640;
+        // Signs chosen so that signed and unsigned compares disagree
+        in = mem_instr(KIND_STORE, b, 2);
+        in.data = 64'h10; prog.push_back(in);
+        in = mem_instr(KIND_STORE, b + 4, 2);
+        in.data = 64'h7000_0000; prog.push_back(in);
+        in = mem_instr(KIND_STORE, b + 8, 3);
+        in.data = 64'h1; prog.push_back(in);
+        in = mem_instr(KIND_STORE, b + 16, 3);
+        in.data = 64'h100; prog.push_back(in);
+        in = mem_instr(KIND_STORE, a, 3);
+        in.data = 64'h0000_0001_7fff_fff0; prog.push_back(in);
+        prog.push_back(atomic_instr(MEM_AMOADD, a, 3, 64'h5));
+        prog.push_back(atomic_instr(MEM_AMOADD, a, 2, 64'h20));
+        prog.push_back(atomic_instr(MEM_AMOSWAP, a + 4, 2, 64'h8000_0001));
+        prog.push_back(atomic_instr(MEM_LR, a, 3, 0));
+        prog.push_back(atomic_instr(MEM_SC, a, 3, 64'h1234_5678_9abc_def0));
+        prog.push_back(atomic_instr(MEM_SC, a, 3, 64'h1111));
+        prog.push_back(atomic_instr(MEM_LR, b + 4, 2, 0));
+        in = mem_instr(KIND_LOAD, b + 1, 2);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_MISALIGNED; prog.push_back(in);
+        prog.push_back(atomic_instr(MEM_SC, b + 4, 2, 64'h2222));
+        prog.push_back(atomic_instr(MEM_AMOMIN, b, 2, 64'hffff_fff0));
+        prog.push_back(atomic_instr(MEM_AMOMAX, b, 2, 64'h7));
+        prog.push_back(atomic_instr(MEM_AMOMINU, b + 4, 2, 64'hffff_fff0));
+        prog.push_back(atomic_instr(MEM_AMOMAXU, b + 8, 3, 64'h8000_0000_0000_0000));
+        prog.push_back(atomic_instr(MEM_AMOMIN, b + 16, 3, 64'h8000_0000_0000_0001));
+        prog.push_back(atomic_instr(MEM_AMOMAX, b + 16, 3, 64'h5));
+        prog.push_back(atomic_instr(MEM_AMOXOR, b + 24, 3, 64'hff00_ff00_ff00_ff00));
+        prog.push_back(atomic_instr(MEM_AMOAND, b + 24, 3, 64'h0ff0_0ff0_0ff0_0ff0));
+        prog.push_back(atomic_instr(MEM_AMOOR, b + 32, 2, 64'h8000_0000));
+        prog.push_back(atomic_instr(MEM_LR, a, 3, 0));
+        prog.push_back(atomic_instr(MEM_SC, b, 3, 64'h3333));
+        prog.push_back(atomic_instr(MEM_LR, b + 4, 2, 0));
+        prog.push_back(atomic_instr(MEM_SC, b + 8, 2, 64'h4444));
+        for (int k = 0; k < 10; k++) begin
+          in = mem_instr(KIND_LOAD, ((k < 2) ? a : b) + 64'(4 * ((k < 2) ? k : k - 2)), 2);
+          prog.push_back(in);
+        end
+      end
       // Load over three older stores, the middle one's data late
       "fwd3": begin
         in = mem_instr(KIND_STORE, WINDOW + 8'h40, 1);
@@ -1133,6 +1448,8 @@ module tb_lsu #(
         in.expect_exc = 1'b1; in.expect_cause = EXC_STORE_MISALIGNED; prog.push_back(in);
         in = mem_instr(KIND_LOAD, 64'h0000_0000_1000_0000, 3);
         in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_ACCESS; prog.push_back(in);
+        in = mem_instr(KIND_STORE, 64'h0000_0000_1000_0040, 2);
+        in.expect_exc = 1'b1; in.expect_cause = EXC_STORE_ACCESS; prog.push_back(in);
         in = mem_instr(KIND_LOAD, WINDOW + 64'h3000, 3);
         in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_ACCESS; prog.push_back(in);
         in = mem_instr(KIND_STORE, 64'h0001_0000_8000_0000, 3);
@@ -1201,6 +1518,11 @@ module tb_lsu #(
       end
       default: ;
     endcase
+    if ((disjoint_end > 0) && (cycle == 2)) begin
+      for (int k = 0; k < DISJOINT_PAIRS; k++) begin
+        dcache.install((WINDOW + 64'h800 + 64'(k * 64)) >> LINE_OFF_W, 0, MESI_E);
+      end
+    end
 `endif
   endtask
 
@@ -1219,12 +1541,18 @@ module tb_lsu #(
     end
 
     random_issue        = 1'b0;
+    random_stream       = 1'b0;
+    disjoint_end        = 0;
+    irq_rate            = (test_name == "io") ? 16 : 0;
+    interrupts          = 0;
+    io_checked          = 0;
     dispatch_gaps       = (test_name != "sta_load_race");
     dcache.pred_by_set  = (test_name != "setpred_pingpong");
     case (test_name)
       "random": begin
+        build_disjoint();
         build_random(count, 1);
-        random_issue = 1'b1;
+        random_stream = 1'b1;
       end
       "random_alias", "setpred_pingpong": begin
         build_random(count, 12);
@@ -1240,7 +1568,7 @@ module tb_lsu #(
 
     case (test_name)
       "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order",
-      "sta_load_race": begin
+      "sta_load_race", "disjoint", "atomics": begin
         dcache.bank_rate   = 0;
         dcache.refuse_rate = 0;
         dcache.snoop_rate  = 0;
@@ -1275,6 +1603,9 @@ module tb_lsu #(
       @(posedge clk);
       cycle++;
       directed_actions();
+      if (random_stream) begin
+        random_issue = (committed_instr() >= disjoint_end);
+      end
       step();
       race_cover();
 
@@ -1384,7 +1715,9 @@ module tb_lsu #(
         end
       end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
-      "exceptions":   ok &= (exc_instr.size() == 5);
+      "exceptions":   ok &= (exc_instr.size() == 6);
+      "atomics":      ok &= (model.atomics_checked == 17) && (model.loads_checked == 14);
+      "io":           ok &= (io_checked > 100) && (interrupts > 5) && (io_sent.size() == 0);
       "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
       default:        ok &= (model.loads_checked > 0);
     endcase
@@ -1397,6 +1730,8 @@ module tb_lsu #(
     $display("tb: load-to-use 4 cycles: %0d from the cache, %0d from the SQ; %0d after rejects",
              load_hits_fast, load_fwd_fast, load_slow);
     $display("tb: dcache fills %0d snoops %0d", dcache.fills, dcache.snoops);
+    $display("tb: SC and AMOs checked %0d, I/O accesses checked %0d, interrupts %0d",
+             model.atomics_checked, io_checked, interrupts);
     if (ok) begin
       $display("TEST PASSED");
     end else begin
