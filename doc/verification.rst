@@ -683,27 +683,29 @@ defined in the tool include (see ``tools/``).
 Results
 -------
 
-The last run of ``make test-top``, with the snoop path, interrupts, the FPU
-and translation in the design, gave 161 passed and 35 failed, every failure
-a listed known failure, in 7.4 minutes with two simulations at a time
-(``DV_JOBS=2``): 118 and 20 in the program runs, 33 and 15 in the coherent
-set, and the 10 reset runs passed. The failures are:
+The last run of ``make test-top``, with the snoop path, the atomic and I/O
+accesses, interrupts, the FPU and translation in the design, gave 177
+passed and 19 failed, every failure a listed known failure, in 4.3 minutes
+with two simulations at a time (``DV_JOBS=2``): 128 and 10 in the program
+runs, 39 and 9 in the coherent set, and the 10 reset runs passed. The
+failures are:
 
-* ``amo``, ``io``, ``amo_rd_rs2``, ``coh_amo_race``, ``coh_sc_race``,
-  ``coh_lrsc_snoop`` and ``gen_atom_1`` to ``gen_atom_4``, on the access
-  fault of the first AMO, LR or I/O access, in the plain runs and in the
-  coherent set;
+* ``amo_rd_rs2`` and ``gen_atom_1`` to ``gen_atom_4``, also
+  ``gen_atom_1@shared`` and ``gen_atom_1@coherent``: the core stops
+  completing at the first AMO whose rd is also its rs2;
 * ``sort@coherent`` and ``list@coherent`` in both dispatch modes and
   ``gen_int_3@coherent`` in grouped dispatch, on a load that returns data
   older than the program's last store to it.
 
-Every ``@shared`` run passes but that of ``gen_atom_1``, so fills granted
-shared or dirty, and the CleanUnique upgrades they need, work. The other
-``@coherent`` runs and the tests of the three snoop findings pass. The
-interrupt programs pass in both dispatch modes with all six inputs driven,
-each ``gen_irq_N`` taking 74 to 94 interrupts, 7 to 11 of them within 16
-cycles of a scalar flush in grouped dispatch. The largest drain time is 307
-cycles (``coh_evict@invalidate``), against the bound of 512.
+Every other ``@shared`` and ``@coherent`` run passes, and so do the race
+tests of AMOs and SC, the LR/SC test under constant snoops and the tests of
+the three snoop findings, so fills granted shared or dirty, the CleanUnique
+upgrades they need, every snoop type and the AMO, SC and LR holds work in
+those runs. The interrupt programs pass in both dispatch modes with all six
+inputs driven, each ``gen_irq_N`` taking 74 to 94 interrupts, 7 to 11 of
+them within 16 cycles of a scalar flush in grouped dispatch. The largest
+drain time is 307 cycles (``coh_evict@invalidate``), against the bound of
+512.
 
 .. list-table:: Measured targets (grouped dispatch, ``make dv-measure``)
    :header-rows: 1
@@ -732,8 +734,8 @@ cycles (``coh_evict@invalidate``), against the bound of 512.
 Known issues
 ~~~~~~~~~~~~
 
-* The core takes an access fault on the first AMO, LR or I/O access, so
-  every program with one fails (see above).
+* An AMO whose rd is also its rs2 never completes (``amo_rd_rs2``, and
+  every ``gen_atom_N``, whose AMO stream draws such AMOs).
 * Under the coherent agent, ``sort``, ``list`` and ``gen_int_3`` read
   stale data after a line was downgraded and upgraded again.
 * The IPC average of 1.075 misses the 1.1 target (``make dv-measure``).
