@@ -37,6 +37,9 @@ handshakes. It runs on the team's simulator and also builds in Verilator
      - Sparse memory, ELF loader and scoreboard class
    * - ``dv/top/enc_tb_commit_mon.sv``
      - Commit monitor, bound into ``enc_core`` with no added ports
+   * - ``dv/top/enc_tb_pipe_mon.sv``
+     - Pipe monitor of load-to-use and branch restart, bound into
+       ``enc_core``
    * - ``rtl/enc_core_chk.sv``
      - Handshake checker, bound into ``enc_core``
    * - ``dv/top/spike_trace.py``
@@ -97,11 +100,95 @@ drives every valid and ready low. The memory contents stay.
    * - ``+L2_SNOOP_AFTER_RESET``
      - off
      - A snoop in the first cycle after each reset
+   * - ``+L2_COHERENT``
+     - off
+     - The coherent agent below; ``+L2_SNOOP`` then defaults to 40
+   * - ``+L2_SNOOP_KINDS=H``
+     - all eight types when coherent, else 0x306
+     - Snoop types drawn, one bit per ACSNOOP code
+   * - ``+L2_SNOOP_BOUND=N``
+     - 512
+     - Cycles from AC valid to the CR handshake (coherent only)
+   * - ``+L2_GRANT_PCT=N``
+     - 30 when coherent, else 0
+     - Chance of a ReadNotSharedDirty fill granted IsShared or PassDirty
+       (half each), and half of it for PassDirty on ReadUnique
+   * - ``+L2_SNOOP_WRITEBACK=N``
+     - 20 when coherent, else 0
+     - Chance of holding a waiting WriteBack AW and snooping its line first
+   * - ``+L2_WRITEBACK_INVALIDATE=N``
+     - 50
+     - Chance that such a ReadOnce follows an invalidating snoop
+   * - ``+L2_RACE_AGENT``
+     - off
+     - Race agent increments on ``enc_race_word``
+   * - ``+L2_RACE_COUNT=N``
+     - 16
+     - Increments of the race agent at most
+   * - ``+L2_RACE_SNOOP=N``, ``+L2_RACE_KINDS=H``
+     - 0, every type but MakeInvalid
+     - A snoop to the race line every N cycles, of the types in the mask
 
-Snoops are ReadShared, ReadClean, CleanShared or CleanInvalid. When the
-response has PassDirty set, the snoop data is written to memory. The error
-ranges lie outside Spike's memory map, so Spike raises the same access
-faults there as the core must.
+Without ``+L2_COHERENT`` snoops go to random lines of the window and only
+the PassDirty rule is checked. When the response has PassDirty set, the
+snoop data is written to memory. The error ranges lie outside Spike's
+memory map, so Spike raises the same access faults there as the core must.
+
+Coherent agent
+~~~~~~~~~~~~~~
+
+With ``+L2_COHERENT`` the L2 model acts for a second coherent agent. It
+keeps, for every line, the most it has granted the core: nothing, shared
+or unique. The core may hold less, because it drops clean lines silently.
+A ReadNotSharedDirty fill is recorded as shared when the model answered
+IsShared and as unique otherwise, ReadUnique and CleanUnique as unique. A
+WriteBack is stored only while the line is recorded unique, and the line is
+then recorded as not held, as the coherence notes require of the L2.
+
+Four times in five a snoop goes to a line the core holds, otherwise to a
+random line of the window, with every snoop type at random. MakeInvalid,
+which drops dirty data, goes only to lines not held unique. The model keeps
+the L2's rules: no snoop to a line between its last R beat and the RACK,
+nor between the AW of its WriteBack and the WACK, nor to the line of a read
+burst in progress. A read of a line under snoop waits, and a WriteBack to
+it is stored only after the answer. Each answer is checked:
+
+* Error is never set, and PassDirty comes only with DataTransfer;
+* PassDirty and WasUnique come only for a line recorded unique;
+* a line not held answers with no data and no IsShared;
+* an invalidating snoop (ReadUnique, CleanInvalid, MakeInvalid) leaves
+  IsShared clear, and MakeInvalid never passes dirty data;
+* data sent without PassDirty equals memory, except on ReadOnce to a line
+  recorded unique, which may stay dirty in the core;
+* a ReadOnce answered with data sets IsShared, so that a victim in the
+  eviction buffer keeps its WriteBack (the first snoop finding of the
+  coherence models);
+* the answer comes within ``+L2_SNOOP_BOUND`` cycles of AC valid.
+
+After the answer the line is not held when the snoop invalidates.
+ReadOnce and CleanShared leave it as it was, whatever IsShared says. After
+the other snoops the line is not held when IsShared is clear, and a unique
+line becomes shared. Dirty data is written to memory,
+so a snoop only moves data and the Spike comparison of every commit stays
+valid.
+
+The race agent works on the doubleword at ``enc_race_word``. With
+``+L2_RACE_AGENT``, each time the core takes the line unique, and in the
+cycle after half of the accepted ATOM_LOCK and ATOM_SC requests to it, the
+agent sends ReadUnique to the line and then adds one to the word in memory,
+its own write. After the ``tohost`` store it takes the line a last time with
+CleanInvalid and checks that the word holds its initial value, plus the
+program's ``enc_race_count``, plus its own increments. The run ends only
+after that check.
+
+Scoreboard regions
+~~~~~~~~~~~~~~~~~~
+
+Code between the labels ``enc_free_NAME_begin`` and ``enc_free_NAME_end``
+is left out of the comparison on both sides: the scoreboard skips the core's
+commits there and the trace entries there. A program uses it for a loop
+whose path depends on another agent, such as an LR/SC retry loop, and
+overwrites every register the region wrote before it uses it.
 
 Commit monitor and scoreboard
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -122,7 +209,9 @@ store to ``tohost`` and checks:
   index and value);
 * each drained store, in order, against the stores committed so far
   (doubleword address, byte mask from the size and offset, data under the
-  mask), and I/O writes the same way;
+  mask), and I/O writes the same way, each kind in its own order. An I/O
+  write leaves at the head before its group completes, so one seen before
+  its commit waits for it;
 * at the end, that every trace entry was matched, that ``tohost`` holds 1
   (exit code 0) and that no committed store is left undrained.
 
@@ -285,6 +374,30 @@ jump and holds at most three micro-ops, a store taking two.
        and 2 ALU ops after a taken jump, a misaligned store in slots 0 and 1
        and in 1 and 2, two faulting loads in one group, two passes; the
        handler resumes after each
+   * - ``amo_rd_rs2``
+     - Every AMO with rd equal to rs2, in both widths and several
+       orderings, each result checked by the program
+   * - ``coh_amo_race``
+     - 32 AMO increments of one doubleword in every width and ordering,
+       with rd = x0. Run with the race agent (design review case 1 for
+       AMOs): the final sum must hold both sides' increments
+   * - ``coh_sc_race``
+     - 32 LR/SC increments in a free region, ``.d`` and ``.w`` with aq and
+       rl, with the race agent (review case 1 for SC)
+   * - ``coh_lrsc_snoop``
+     - 64 LR/SC increments while the L2 snoops the reserved line every 6
+       cycles, each answered within 200 cycles (the LR hold of 128 cycles
+       and a margin). A round that fails more than 4 SCs leaves the free region at
+       a label the reference never reaches; the word is then read and
+       compared
+   * - ``coh_evict``
+     - Twelve lines of one set written over six passes, so dirty victims
+       keep leaving. Run with every WriteBack's line snooped before its AW:
+       with ReadOnce alone, and with CleanInvalid or ReadUnique and then
+       ReadOnce (the first two snoop findings of the coherence models)
+   * - ``coh_clean_shared``
+     - 64 rounds of stores to one line under CleanShared every 8 cycles,
+       then an eviction and a reload (the third finding)
    * - ``drain_poll``
      - One store to a flag, then 3,000 rounds of eight loads to eight flags
        that each start their own line (all in the flag's bank) with no
@@ -306,12 +419,81 @@ A program is a weighted random sequence of stream classes:
 * ``LoopStream``: short counted loops whose exits mispredict;
 * ``CsrStream``: writes and reads of ``mscratch``, ``frm`` and ``fflags``;
 * ``FpStream``: conversions and double-precision arithmetic;
-* ``TrapStream``: ECALL, EBREAK, illegal instructions and misaligned loads.
+* ``TrapStream``: ECALL, EBREAK, illegal instructions and misaligned loads;
+* ``AmoStream``: every AMO in both widths with every aq and rl setting on
+  the alias window;
+* ``LrScStream``: an LR/SC increment whose retry loop is a free region, or
+  an SC to another address than the LR's, which fails on both sides;
+* ``FenceStream``: FENCE with various predecessor and successor sets and
+  FENCE.TSO between window accesses;
+* ``IoStream``: I/O stores and loads of every size at 0x4000_0000.
 
 Page-table streams will be added with the MMU. CI runs seeds 1 to 8
-(``gen_N``) and, with the integer profile that leaves out the FPU and FP
-CSR streams, seeds 1 to 4 (``gen_int_N``). ``make dv-test-long`` runs seeds
-1 to 64.
+(``gen_N``, 600 lines, about 1,000 commits), and 2,400-line programs of
+about 3,500 commits with the integer profile, which leaves out the FPU and
+FP CSR streams, on seeds 1 to 16 (``gen_int_N``) and with interrupts on
+seeds 1 to 4 (``gen_irq_N``, see below). The atomic profile adds the
+last four streams to the integer one (``gen_atom_N``, seeds 1 to 4).
+``make dv-test-long`` runs
+``gen_N`` on seeds 1 to 64 and ``gen_int_N`` on seeds 17 to 64.
+
+Interrupts
+~~~~~~~~~~
+
+Spike cannot see the interrupt inputs, so the core takes interrupts that the
+reference never takes, and the scoreboard keeps the handler's commits apart
+from the program's. The programs ``gen_irq_N`` are integer random programs
+built with ``enc_gen.py --irq``. Their ``main`` points
+``mtvec`` at a vector in vectored mode, sets MEIE, SEIE, MSIE, STIE and
+SSIE in ``mie`` and sets ``mstatus.MIE`` and ``MPIE``, on both sides. Spike
+has no pending source for these causes, so its trace is that of the
+program alone. MTIE
+stays clear because Spike's timer compare register is zero out of reset, so
+its timer interrupt would be due at once.
+
+Slot 0 of the vector jumps to the default exception handler and is part of
+the trace. Every other slot enters a short handler that saves ``t6`` in
+``sscratch``, reads ``mepc`` and ``mcause`` into ``t6``, restores ``t6`` and
+returns. It touches no other register or memory. The scoreboard treats every
+commit from slot 1 to the label ``enc_irq_end`` as a handler commit and
+checks:
+
+* that the ``mepc`` read returns the PC of the next trace entry, unless that
+  entry is the exception slot (an interrupt taken ahead of a faulting
+  instruction);
+* that the ``mcause`` read names an interrupt whose line is high and whose
+  bit the program set in ``mie``.
+
+After the ``mret`` the next commit is compared with the trace as usual, so a
+register or store that the interrupt disturbed shows as a mismatch.
+
+The testbench drives all six interrupt inputs (``irq_m_ext_i``,
+``irq_s_ext_i``, ``irq_m_timer_i``, ``irq_m_soft_i``, ``irq_s_timer_i`` and
+``irq_s_soft_i``) once the program passes the label ``enc_irq_on``. Each
+cycle one line is raised with a chance of one in ``+IRQ_PERIOD`` (150 in
+the suite). An enabled line stays high until the handler's ``mcause`` read
+commits, which stands for the claim read of an interrupt controller. The
+timer line is disabled, drops after 1 to 300 cycles and must never be
+taken. With ``+IRQ_ON_SCALAR`` the testbench also raises the machine
+external line in the cycle after a ``gct_flush`` with ``scalar`` set, at
+most once in 200 cycles, so the interrupt meets the scalar window. It fails
+the run when:
+
+* a trap to an interrupt slot is taken while a line of higher priority has
+  been high for more than 8 cycles;
+* an enabled line has been high for ``+IRQ_TAKE_BOUND`` cycles (1,000)
+  without being taken.
+
+The programs ``gen_irqd_5`` and ``gen_irqd_6`` are built with
+``--delegate`` as well, which sets SSI, STI and SEI in ``mideleg``. They run
+with ``+IRQ_ENABLED=808``, so the testbench fails a run in which a
+delegated interrupt is taken while the program runs in M mode.
+
+At the end of the run the testbench prints the number of lines raised,
+raised on a scalar flush, and taken within 16 cycles of a scalar flush,
+and the mean and worst number of cycles from a line rising to its trap.
+A line that rises while a handler runs waits for its ``mret``, so the
+worst case is well above the mean (about 25 and 160 cycles in the suite).
 
 Dispatch modes
 ~~~~~~~~~~~~~~
@@ -365,30 +547,53 @@ prints one line per figure.
        over the cycles between them
    * - Load-to-use of 4 cycles from the cache
      - ``ltu_cache``
-     - 64 dependent loads around a warm eight-entry pointer ring; the
-       cycles between the completion of the marks around them, over 64
+     - 64 dependent loads around a warm eight-entry pointer ring. The pipe
+       monitor's mean over the loads between the marks
    * - Load-to-use of 4 cycles from the SQ
      - ``ltu_sq``
      - Eight blocks that each store an eight-entry pointer chain and chase
-       it at once. The chase of the last block is measured; cycles over 8
+       it at once. The pipe monitor's mean over every load of the program
+       that took its data from the SQ
    * - First correct-path dispatch at most 10 cycles after a branch resolves
      - ``branch_restart``
-     - A restart monitor bound into the core counts, for every mispredict,
-       the cycles from the branch's EX cycle (one before ``fxu_redirect``)
-       to the first dispatched group, and reports the worst and the mean.
-       A GCT flush or a later mispredict before that dispatch drops the
-       count. The target is judged on the worst value
+     - A loop over 256 random branch directions. The pipe monitor's worst
+       case over the mispredicted branches between the marks
 
-The marks are labels named ``enc_mark_NAME_begin`` and ``enc_mark_NAME_end``
-that the scoreboard watches. Only the first completion at a mark counts. Only completions are visible, so the
-load-to-use figures include whatever completion adds. The SQ figure assumes the stores are still in the
-SQ when the loads run, which holds only while their completion waits
-behind the older loads, and it reads low when the loads' completion waits
-behind the stores. The restart monitor also prints the mispredicts, decode
-redirects (with those of surprise conditional branches and returns) and
-stops of each run, the six branches with the most mispredicts
-and the prefetch hints, probes and fills, and ``dv-measure`` lists them for
-the four kernels.
+The marks are labels named ``enc_mark_NAME_begin`` and ``enc_mark_NAME_end``.
+The scoreboard takes the IPC from the first completion at each mark, and
+the pipe monitor counts an op in window ``NAME`` when its PC lies between
+the two labels.
+
+Pipe monitor
+~~~~~~~~~~~~
+
+``enc_tb_pipe_mon`` is bound into ``enc_core`` and reads only top-level
+nets: ``map_rename`` for the start PC of each group, the issue registers
+and kills of every port, ``fxu_lsu_base``, ``dcu_lsu_resp``,
+``lsu_isu_reject``, the store drain, ``fxu_redirect``, ``idu_dispatch`` and
+``gct_flush``. It prints one ``PIPE`` line per figure and window at the end
+of every run, and ``+PIPE_LOG`` prints each load and drain.
+
+* Load-to-use is the number of cycles from the RF cycle of a load to the RF
+  cycle of the first op that reads its destination and is not killed. A
+  load that is rejected keeps the cycle of its first issue, so a reject
+  shows in the figure and is counted beside it.
+* A load takes its data from the SQ when an STA to its doubleword issued
+  before the load's A0 and the drain of that store was accepted fewer than
+  three cycles before the load's A1 (the drain visibility rule of the unit
+  interface notes), or not at all. Other loads read the cache.
+* Branch restart is the number of cycles from the EX cycle of a
+  mispredicted branch (one before ``fxu_redirect``) to the cycle
+  ``idu_dispatch`` carries the group that starts at the redirect target.
+  A flush in between discards the case, and a first group that starts
+  elsewhere is counted and printed as an error.
+
+The restart monitor ``enc_tb_restart_mon`` measures the same restart over
+every mispredict of a run, and prints the mispredicts, decode redirects
+(with those of surprise conditional branches and returns) and stops of each
+run, the six branches with the most mispredicts and the prefetch hints,
+probes and fills. ``dv-measure`` lists them for the four kernels. The
+target is judged on the pipe monitor's figure for the marked loop.
 
 Cover points
 ------------
@@ -417,6 +622,10 @@ when its count is above zero in some run of the suite.
        ``scalar_surprise_jal`` and random programs in grouped dispatch
    * - Ordering flush
      - ``loadstore``, random programs (alias window)
+   * - Interrupt taken, and taken within 16 cycles of a scalar flush
+     - ``gen_irq_N`` in grouped dispatch (the testbench prints both counts)
+   * - Every snoop type answered, with data and with PassDirty
+     - ``@coherent`` runs (the L2 model prints the counts)
    * - Mispredicted branch in the last slot
      - ``mispredict_slots``, ``BranchStream`` in random programs, not yet
        counted by the monitor
@@ -460,6 +669,12 @@ defined in the tool include (see ``tools/``).
      - The reset runs above
    * - ``dv-measure``
      - The target measurements
+   * - ``dv-coherent``
+     - Kernels, ``loadstore``, three integer seeds and ``gen_atom_1``
+       with fills granted shared or dirty (``@shared``) and with the
+       coherent agent
+       (``@coherent``), and the coherence programs with their agent
+       settings; ``make test`` runs them as ``top_coherent``
    * - ``dv-selftest``
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``
@@ -468,18 +683,29 @@ defined in the tool include (see ``tools/``).
 Results
 -------
 
-The last run covered the RTL as it stood when the unit files first built
-together at the top level. ``make dv-test`` gave 40 passed and 22 failed,
-and ``make dv-reset`` 10 passed and 0 failed. The L2 self-test passed.
+The last run of ``make test-top``, with the snoop path, the atomic and I/O
+accesses, interrupts, the FPU and translation in the design, gave 177
+passed and 19 failed, every failure a listed known failure, in 4.3 minutes
+with two simulations at a time (``DV_JOBS=2``): 128 and 10 in the program
+runs, 39 and 9 in the coherent set, and the 10 reset runs passed. The
+failures are:
 
-The directed programs ``fence_i_smc``, ``scalar_surprise_jal``,
-``mispredict_slots``, ``exception_slots`` and ``drain_poll`` pass in both
-dispatch modes with simulator seeds 1 and 2, and also with
-``+L2_SNOOP=50``. With them ``make test-top`` gives 50 passed and 22
-failed (the known issues below) and 10 reset runs passed. The largest drain
-time in those runs is 109 cycles (``list``), against the bound of 512;
-the flag store of ``drain_poll`` drains 6 cycles (grouped) and 8 cycles
-(scalar) after its group completes.
+* ``amo_rd_rs2`` and ``gen_atom_1`` to ``gen_atom_4``, also
+  ``gen_atom_1@shared`` and ``gen_atom_1@coherent``: the core stops
+  completing at the first AMO whose rd is also its rs2;
+* ``sort@coherent`` and ``list@coherent`` in both dispatch modes and
+  ``gen_int_3@coherent`` in grouped dispatch, on a load that returns data
+  older than the program's last store to it.
+
+Every other ``@shared`` and ``@coherent`` run passes, and so do the race
+tests of AMOs and SC, the LR/SC test under constant snoops and the tests of
+the three snoop findings, so fills granted shared or dirty, the CleanUnique
+upgrades they need, every snoop type and the AMO, SC and LR holds work in
+those runs. The interrupt programs pass in both dispatch modes with all six
+inputs driven, each ``gen_irq_N`` taking 74 to 94 interrupts, 7 to 11 of
+them within 16 cycles of a scalar flush in grouped dispatch. The largest
+drain time is 307 cycles (``coh_evict@invalidate``), against the bound of
+512.
 
 .. list-table:: Measured targets (grouped dispatch, ``make dv-measure``)
    :header-rows: 1
@@ -488,33 +714,40 @@ the flag store of ``drain_poll`` drains 6 cycles (grouped) and 8 cycles
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.044 / 0.903 / 0.735 / 1.506
+     - 1.113 / 0.914 / 0.751 / 1.521
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.047
+     - 1.075
      - missed
    * - Load-to-use from the cache (4 cycles)
-     - 3.84
+     - 4.00 over the 64 loads of the chase, worst 4
      - met
    * - Load-to-use from the SQ (4 cycles)
-     - 3.38
-     - met, see the limits under Targets
+     - 5.06 over the 17 loads that read the SQ, worst 22: 16 loads take 4
+       cycles, and one reports a bank conflict in A2 while the SQ drains
+       the line it reads
+     - missed
    * - First correct-path dispatch after a branch resolves (10 cycles)
-     - about 7.5 (12.5 cycles lost per mispredict)
+     - worst 6, mean 6.00 over 142 mispredicts
      - met
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``amo`` fails in both modes: the core traps on the first AMO
-  (``amoswap.d a1, a0, (s0)``), which Spike completes.
-* ``fp`` and ``gen_1`` to ``gen_8`` fail in both modes: the core traps on
-  the first FP instruction (``fcvt.d.l``) although ``mstatus.FS`` is on.
-* ``io`` fails in both modes: the core traps on the first I/O store
-  (``c.sd a0, 0(s0)`` to 0x4000_0000), which Spike completes.
-* The IPC average of 1.047 misses the 1.1 target (``make dv-measure``).
-* Snoops are not run by default, and the monitor does not count
-  mispredicted branches in the last slot of a group.
+* An AMO whose rd is also its rs2 never completes (``amo_rd_rs2``, and
+  every ``gen_atom_N``, whose AMO stream draws such AMOs).
+* Under the coherent agent, ``sort``, ``list`` and ``gen_int_3`` read
+  stale data after a line was downgraded and upgraded again.
+* The IPC average of 1.075 misses the 1.1 target (``make dv-measure``).
+* Load-to-use from the SQ measures 5.06 cycles against 4
+  (``make dv-measure``): in ``ltu_sq`` the load at 0x8000_02FE reports a
+  bank conflict in A2 while the SQ drains the line it reads, and its
+  consumer issues 22 cycles after it.
+* The monitor does not count mispredicted branches in the last slot of a
+  group.
+* The timer interrupt is driven only as a disabled line, because Spike's
+  timer is due from reset and MTIE would trap there at once. Enabling it
+  needs a write of Spike's timer compare register through an I/O store.
 
 Branch predictor model
 ----------------------

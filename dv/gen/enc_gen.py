@@ -259,6 +259,104 @@ class TrapStream(Stream):
         p.emit(f"mv {self.register()}, t6")
 
 
+AMO_OPS = ["amoswap", "amoadd", "amoxor", "amoand", "amoor", "amomin", "amomax", "amominu",
+           "amomaxu"]
+ORDERINGS = ["", ".aq", ".rl", ".aqrl"]
+FENCES = ["fence", "fence rw, rw", "fence r, rw", "fence rw, w", "fence w, r", "fence.tso",
+          "fence iorw, iorw", "fence o, i"]
+IO_BASE = 0x4000_0000
+IO_BYTES = 256
+
+
+class AmoStream(Stream):
+    """AMOs of every kind, width and ordering on the alias window."""
+
+    weight = 2
+
+    def generate(self):
+        p = self.program
+        for _ in range(self.rng.randint(1, 4)):
+            width, size = self.rng.choice([(".w", 4), (".d", 8)])
+            offset = self.rng.randrange(0, WINDOW_BYTES, size)
+            address = self.register()
+            p.emit(f"addi {address}, s0, {offset}")
+            p.emit(f"{self.rng.choice(AMO_OPS)}{width}{self.rng.choice(ORDERINGS)} "
+                   f"{self.register()}, {self.register()}, ({address})")
+
+
+class LrScStream(Stream):
+    """An LR/SC increment whose retry count is left out of the comparison, and
+    an SC to another address after an LR, which fails on both sides."""
+
+    weight = 2
+
+    def generate(self):
+        p = self.program
+        width, size = self.rng.choice([(".w", 4), (".d", 8)])
+        offset = self.rng.randrange(0, WINDOW_BYTES, size)
+        address, value, status = self.register(), self.register(), self.register()
+        while len({address, value, status}) < 3:
+            value, status = self.register(), self.register()
+        if self.rng.random() < 0.7:
+            region = p.new_label("lrsc").lstrip(".L")
+            retry = p.new_label("retry")
+            p.emit(f"addi {address}, s0, {offset}")
+            p.lines.append(f"  .globl enc_free_{region}_begin")
+            p.label(f"enc_free_{region}_begin")
+            p.label(retry)
+            p.emit(f"lr{width}{self.rng.choice(ORDERINGS)} {value}, ({address})")
+            p.emit(f"addi {value}, {value}, {self.rng.randint(-64, 64)}")
+            p.emit(f"sc{width}{self.rng.choice(ORDERINGS)} {status}, {value}, ({address})")
+            p.emit(f"bnez {status}, {retry}")
+            p.lines.append(f"  .globl enc_free_{region}_end")
+            p.label(f"enc_free_{region}_end")
+            p.emit(f"li {value}, 0")
+            p.emit(f"li {status}, 0")
+        else:
+            other = (offset + 64) % WINDOW_BYTES
+            p.emit(f"addi {address}, s0, {offset}")
+            p.emit(f"lr{width} {value}, ({address})")
+            p.emit(f"addi {address}, s0, {other}")
+            p.emit(f"sc{width} {status}, {value}, ({address})")
+
+
+class FenceStream(Stream):
+    """Fences with every predecessor and successor set between window accesses."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        for _ in range(self.rng.randint(1, 3)):
+            name, size = self.rng.choice(STORES)
+            p.emit(f"{name} {self.register()}, {self.rng.randrange(0, WINDOW_BYTES, size)}(s0)")
+            p.emit(self.rng.choice(FENCES))
+            name, size = self.rng.choice(LOADS)
+            p.emit(f"{name} {self.register()}, {self.rng.randrange(0, WINDOW_BYTES, size)}(s0)")
+
+
+class IoStream(Stream):
+    """Uncached stores and loads of every size in the I/O region."""
+
+    weight = 1
+
+    def generate(self):
+        p = self.program
+        base = self.register()
+        p.emit(f"li {base}, {IO_BASE:#x}")
+        for _ in range(self.rng.randint(2, 6)):
+            if self.rng.random() < 0.5:
+                name, size = self.rng.choice(STORES)
+            else:
+                name, size = self.rng.choice(LOADS)
+            target = self.register()
+            while target == base and name in dict(LOADS):
+                target = self.register()
+            p.emit(f"{name} {target}, {self.rng.randrange(0, IO_BYTES, size)}({base})")
+            if name in dict(LOADS) and target == base:
+                break
+
+
 STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, FpStream,
            TrapStream]
 
@@ -266,10 +364,46 @@ STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, Fp
 PROFILES = {
     "full": STREAMS,
     "int": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream],
+    "atomic": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream, AmoStream,
+               LrScStream, FenceStream, IoStream],
 }
 
 
-def generate(seed, length, profile="full"):
+# Interrupt vector, used with --irq. Slot 0 takes exceptions to the default
+# handler; every interrupt slot enters a handler that restores the one register
+# it writes, so the program sees nothing of it. The testbench checks the
+# handler's reads of mepc and mcause and lowers the line on the mcause read.
+# MEIE, SEIE, MSIE, STIE and SSIE. MTIE stays off, as the reference's timer is due
+# from reset.
+IRQ_ENABLES = 0xA2A
+IRQ_DELEGATED = 0x222   # SSI, STI and SEI to S mode, never taken while the program runs in M
+IRQ_VECTOR = """  .text
+  .option push
+  .option norvc
+  .align 8
+  .globl enc_irq_vector
+enc_irq_vector:
+  j enc_trap_entry
+  .rept 16
+  j enc_irq_entry
+  .endr
+enc_irq_entry:
+  csrw sscratch, t6
+  .globl enc_irq_epc
+enc_irq_epc:
+  csrr t6, mepc
+  .globl enc_irq_cause
+enc_irq_cause:
+  csrr t6, mcause
+  csrr t6, sscratch
+  mret
+  .globl enc_irq_end
+enc_irq_end:
+  .option pop
+"""
+
+
+def generate(seed, length, profile="full", irq=False, delegate=False):
     rng = random.Random(seed)
     program = Program(rng)
     streams = [kind(program) for kind in PROFILES[profile]]
@@ -282,6 +416,19 @@ def generate(seed, length, profile="full"):
     p.emit("addi sp, sp, -16")
     p.emit("sd ra, 8(sp)")
     p.emit("la s0, alias_window")
+    if irq:
+        p.emit("la t0, enc_irq_vector")
+        p.emit("ori t0, t0, 1")
+        p.emit("csrw mtvec, t0")
+        p.emit(f"li t0, {IRQ_ENABLES:#x}")
+        p.emit("csrs mie, t0")
+        if delegate:
+            p.emit(f"li t0, {IRQ_DELEGATED:#x}")
+            p.emit("csrs mideleg, t0")
+        p.emit("li t0, 0x88")
+        p.emit("csrs mstatus, t0")
+        p.lines.append("  .globl enc_irq_on")
+        p.label("enc_irq_on")
     for register in FREE_REGISTERS:
         if register != "x1":
             p.emit(f"li {register}, {rng.randint(-2**63, 2**63 - 1)}")
@@ -291,6 +438,8 @@ def generate(seed, length, profile="full"):
     p.emit("addi sp, sp, 16")
     p.emit("li a0, 0")
     p.emit("ret")
+    if irq:
+        p.lines.append(IRQ_VECTOR)
     p.lines.append("  .data")
     p.lines.append("  .align 8")
     p.label("alias_window")
@@ -304,6 +453,9 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--length", type=int, default=600)
     parser.add_argument("--profile", choices=sorted(PROFILES), default="full")
+    parser.add_argument("--irq", action="store_true", help="enable interrupts through a vector")
+    parser.add_argument("--delegate", action="store_true",
+                        help="with --irq, delegate the supervisor interrupts to S mode")
     parser.add_argument("--out", required=True, help="ELF image to write")
     parser.add_argument("--cases", required=True, help="folder with crt0.S and link.ld")
     parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
@@ -311,7 +463,7 @@ def main():
 
     source = os.path.splitext(args.out)[0] + ".S"
     with open(source, "w") as handle:
-        handle.write(generate(args.seed, args.length, args.profile))
+        handle.write(generate(args.seed, args.length, args.profile, args.irq, args.delegate))
     command = [args.cc, "-march=rv64gc", "-mabi=lp64d", "-mcmodel=medany", "-nostdlib",
                "-nostartfiles", f"-I{args.cases}", "-T", os.path.join(args.cases, "link.ld"),
                "-Wl,--no-warn-rwx-segments", os.path.join(args.cases, "crt0.S"), source,

@@ -170,6 +170,14 @@ package enc_tb_pkg;
 
   localparam int FLAG_SKIP_VALUE = 1;
 
+  // An I/O write seen on the port
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned paddr;
+    logic [7:0]      mask;
+    logic [63:0]     data;
+  } io_write_t;
+
   // One committed instruction of the reference
   typedef struct {
     longint unsigned pc;
@@ -189,6 +197,7 @@ package enc_tb_pkg;
   class enc_tb_scoreboard;
     expect_t         trace [$];
     expect_t         stores [$];
+    io_write_t       early_io [$];
     int unsigned     position;
     longint unsigned sync_pc;
     longint unsigned tohost;
@@ -205,6 +214,23 @@ package enc_tb_pkg;
     longint unsigned mark_pc [string];
     longint unsigned mark_cycle [string];
     int unsigned     mark_commits [string];
+
+    // Interrupt handler of the program, outside the reference trace
+    longint unsigned irq_vector;
+    longint unsigned irq_end;
+    longint unsigned irq_epc_pc;
+    longint unsigned irq_cause_pc;
+    longint unsigned irq_on_pc;
+    bit              irq_armed;
+    int unsigned     irq_taken;
+    int unsigned     irq_commits;
+    longint unsigned irq_acks [$];   // mcause read by each handler
+
+    // Free regions: code whose path depends on another agent, compared only
+    // where it ends
+    longint unsigned free_low [string];
+    longint unsigned free_high [string];
+    int unsigned     free_commits;
 
     function new();
       position = 0;
@@ -239,9 +265,20 @@ package enc_tb_pkg;
       $fclose(fd);
       sync_pc = symbol("enc_sync");
       tohost  = symbol("tohost");
+      irq_vector   = symbol("enc_irq_vector");
+      irq_end      = symbol("enc_irq_end");
+      irq_epc_pc   = symbol("enc_irq_epc");
+      irq_cause_pc = symbol("enc_irq_cause");
+      irq_on_pc    = symbol("enc_irq_on");
       foreach (symbols[name]) begin
         if (name.len() > 9 && name.substr(0, 8) == "enc_mark_") begin
           mark_pc[name.substr(9, name.len()-1)] = symbols[name];
+        end
+        if (name.len() > 15 && name.substr(0, 8) == "enc_free_"
+            && name.substr(name.len() - 6, name.len() - 1) == "_begin"
+            && symbol({name.substr(0, name.len() - 7), "_end"}) != '1) begin
+          free_low[name]  = symbols[name];
+          free_high[name] = symbol({name.substr(0, name.len() - 7), "_end"});
         end
       end
       return trace.size() != 0;
@@ -252,8 +289,11 @@ package enc_tb_pkg;
       position = 0;
       synced   = 0;
       stores.delete();
+      early_io.delete();
       mark_cycle.delete();
       mark_commits.delete();
+      irq_armed = 0;
+      irq_acks.delete();
     endfunction
 
     function void fail(longint unsigned cycle, string text);
@@ -278,6 +318,37 @@ package enc_tb_pkg;
         if (mark_pc[name] == pc && !mark_cycle.exists(name)) begin
           mark_cycle[name]   = cycle;
           mark_commits[name] = commits;
+        end
+      end
+
+      // Interrupt handler: its commits are checked here and not against the
+      // trace. Slot 0 of the vector takes exceptions and is in the trace.
+      if (pc == irq_on_pc) begin
+        irq_armed = 1;
+      end
+      if (irq_vector != '1 && pc > irq_vector && pc < irq_end) begin
+        irq_commits++;
+        if (pc == irq_epc_pc && position < trace.size() && trace[position].pc != irq_vector
+            && value != trace[position].pc) begin
+          fail(cycle, $sformatf("interrupt taken with mepc %h, expected the next instruction %h",
+                                value, trace[position].pc));
+        end
+        if (pc == irq_cause_pc) begin
+          irq_taken++;
+          irq_acks.push_back(value);
+        end
+        return;
+      end
+
+      // A free region is left out on both sides
+      foreach (free_low[name]) begin
+        if (pc >= free_low[name] && pc < free_high[name]) begin
+          while (position < trace.size() && trace[position].pc >= free_low[name]
+                 && trace[position].pc < free_high[name]) begin
+            position++;
+          end
+          free_commits++;
+          return;
         end
       end
 
@@ -315,26 +386,43 @@ package enc_tb_pkg;
                               dst_idx));
       end
 
-      if (e.store_kind == STORE_DRAIN || e.store_kind == STORE_IO) begin
+      if (e.store_kind == STORE_IO && early_io.size() != 0) begin
+        io_write_t early = early_io.pop_front();
+        check_store(early.cycle, e, 1'b1, early.paddr, early.mask, early.data);
+      end else if (e.store_kind == STORE_DRAIN || e.store_kind == STORE_IO) begin
         stores.push_back(e);
       end
     endfunction
 
-    // One doubleword leaving the store queue for the cache or the I/O port
+    // One doubleword leaving the store queue for the cache or the I/O port.
+    // Cache drains keep commit order among themselves, and so do I/O
+    // writes. An I/O write goes out at the head before its group
+    // completes, so it may come before its commit and waits for it.
     function void store(longint unsigned cycle, bit io, longint unsigned paddr,
                         logic [7:0] mask, logic [63:0] data);
-      expect_t     e;
-      int          offset;
-      logic [7:0]  expected_mask;
-      logic [63:0] expected_data;
       if (!synced) begin
         return;
       end
-      if (stores.size() == 0) begin
-        fail(cycle, $sformatf("store to %h with no committed store left", paddr));
+      foreach (stores[i]) begin
+        if ((stores[i].store_kind == STORE_IO) == io) begin
+          expect_t e = stores[i];
+          stores.delete(i);
+          check_store(cycle, e, io, paddr, mask, data);
+          return;
+        end
+      end
+      if (io) begin
+        early_io.push_back('{cycle, paddr, mask, data});
         return;
       end
-      e = stores.pop_front();
+      fail(cycle, $sformatf("store to %h with no committed store left", paddr));
+    endfunction
+
+    function void check_store(longint unsigned cycle, expect_t e, bit io,
+                              longint unsigned paddr, logic [7:0] mask, logic [63:0] data);
+      int          offset;
+      logic [7:0]  expected_mask;
+      logic [63:0] expected_data;
       stores_checked++;
       offset        = int'(e.addr[2:0]);
       expected_mask = 8'(((1 << e.size) - 1) << offset);
@@ -364,13 +452,17 @@ package enc_tb_pkg;
     endfunction
 
     function bit passed();
-      return errors == 0 && done && exit_value == 1 && position == trace.size();
+      return errors == 0 && done && exit_value == 1 && position == trace.size()
+          && early_io.size() == 0;
     endfunction
 
     function void report();
       longint unsigned cycles = end_cycle - sync_cycle;
       $display("RESULT commits %0d of %0d, stores %0d, trap reports %0d, errors %0d",
                position, trace.size(), stores_checked, trap_commits, errors);
+      if (irq_vector != '1) begin
+        $display("RESULT interrupts taken %0d, handler commits %0d", irq_taken, irq_commits);
+      end
       if (done) begin
         $display("RESULT cycles %0d instructions %0d ipc %0d.%03d", cycles, commits,
                  (cycles == 0) ? 0 : 64'(commits) / cycles,
@@ -394,6 +486,10 @@ package enc_tb_pkg;
       end
       if (stores.size() != 0) begin
         $display("RESULT %0d committed stores never left the store queue", stores.size());
+      end
+      if (early_io.size() != 0) begin
+        $display("RESULT %0d I/O writes never committed, first to %h", early_io.size(),
+                 early_io[0].paddr);
       end
     endfunction
   endclass

@@ -10,7 +10,6 @@ KERNELS = ["sort", "hash", "list", "memcpy"]
 IPC_TARGET = 1.1
 LOAD_TO_USE_TARGET = 4
 RESTART_TARGET = 10
-LTU_LINKS = {"ltu_cache": 64, "ltu_sq": 8}
 
 
 def read(logs, name, mode):
@@ -27,6 +26,16 @@ def read(logs, name, mode):
 def measure(text, name):
     match = re.search(rf"^MEASURE {name} cycles (\d+) instructions (\d+)$", text or "", re.M)
     return (int(match.group(1)), int(match.group(2))) if match else None
+
+
+def pipe(text, figure, scope):
+    """Count, mean and worst case of one pipe monitor tally, or None."""
+    match = re.search(rf"^PIPE {figure} {scope} count (\d+) sum (\d+) max (\d+) rejected (\d+)$",
+                      text or "", re.M)
+    if not match or int(match.group(1)) == 0:
+        return None
+    count, total, worst, rejected = (int(group) for group in match.groups())
+    return count, total / count, worst, rejected
 
 
 def verdict(met):
@@ -57,30 +66,37 @@ def main():
         print(f"IPC average of the four kernels: {average:.3f} against {IPC_TARGET}, "
               f"{verdict(average >= IPC_TARGET)}")
 
-    # Load-to-use
-    for program, label, text_name in (("ltu_cache", "cache", "ltu_cache"),
-                                      ("ltu_sq", "store queue", "ltu_sq")):
-        figure = measure(read(args.logs, program, args.mode), text_name)
+    # Load-to-use, from the issue of a load to the first issue of an op that reads it.
+    # Cache loads are those of the marked chase; every load of ltu_sq that took its
+    # data from the SQ counts, because the last stores of that program drain
+    # during the marked chase.
+    for program, label, scope in (("ltu_cache", "cache", "ltu_cache cache"),
+                                  ("ltu_sq", "SQ", "all sq")):
+        figure = pipe(read(args.logs, program, args.mode), "load_to_use", scope)
         if figure is None:
-            print(f"Load-to-use from the {label}: not measured (run missing or failed)")
+            print(f"Load-to-use from the {label}: not measured (run missing, failed or "
+                  f"no such load)")
             missing.append(program)
             continue
-        cycles = figure[0] / LTU_LINKS[program]
-        print(f"Load-to-use from the {label}: {cycles:.2f} cycles against "
-              f"{LOAD_TO_USE_TARGET}, {verdict(cycles <= LOAD_TO_USE_TARGET)}")
+        count, mean, worst, rejected = figure
+        print(f"Load-to-use from the {label}: {mean:.2f} cycles mean over {count} loads "
+              f"(worst {worst}, {rejected} rejected) against {LOAD_TO_USE_TARGET}, "
+              f"{verdict(mean <= LOAD_TO_USE_TARGET)}")
 
-    # Branch restart, from the restart monitor
-    text = read(args.logs, "branch_restart", args.mode)
-    restart = re.search(r"^RESTART measured (\d+), mean ([\d.]+), worst (\d+) cycles$",
-                        text or "", re.M)
-    if restart is None or int(restart.group(1)) == 0:
+    # First correct-path dispatch, from the EX cycle of a mispredicted branch of
+    # the random-direction loop to the dispatch of the group at its target
+    figure = pipe(read(args.logs, "branch_restart", args.mode), "branch_restart",
+                  "restart_random restart")
+    if figure is None:
         print("First correct-path dispatch after a branch resolves: not measured")
         missing.append("branch_restart")
     else:
-        worst = int(restart.group(3))
+        count, mean, worst, _ = figure
         print(f"First correct-path dispatch after a branch resolves: worst {worst} cycles, "
-              f"mean {float(restart.group(2)):.2f} over {restart.group(1)} mispredicts "
-              f"against {RESTART_TARGET}, {verdict(worst <= RESTART_TARGET)}")
+              f"mean {mean:.2f} over {count} mispredicts, against {RESTART_TARGET}, "
+              f"{verdict(worst <= RESTART_TARGET)}")
+
+    # Restarts and dispatch in the kernels, from the restart monitor
     for kernel in KERNELS:
         text = read(args.logs, kernel, args.mode)
         counts = re.search(r"^RESTART mispredicts (\d+), decode redirects (\d+)", text or "", re.M)

@@ -72,6 +72,42 @@ module tb_enc_core;
   end
 
   // ==========================================================================
+  // INTERRUPT SETTINGS
+  // ==========================================================================
+  // One line per cause, numbered as in mcause
+  localparam int unsigned IRQ_CAUSES = 12;
+  localparam int unsigned CAUSE_SSI  = 1;
+  localparam int unsigned CAUSE_MSI  = 3;
+  localparam int unsigned CAUSE_STI  = 5;
+  localparam int unsigned CAUSE_MTI  = 7;
+  localparam int unsigned CAUSE_SEI  = 9;
+  localparam int unsigned CAUSE_MEI  = 11;
+  localparam int unsigned IRQ_PRIORITY [6] = '{CAUSE_MEI, CAUSE_MSI, CAUSE_MTI, CAUSE_SEI,
+                                               CAUSE_SSI, CAUSE_STI};
+  localparam int unsigned IRQ_DRIVEN [6] = '{CAUSE_MEI, CAUSE_SEI, CAUSE_MTI, CAUSE_MSI,
+                                             CAUSE_STI, CAUSE_SSI};
+
+  logic [IRQ_CAUSES-1:0] irq_line;
+  logic [IRQ_CAUSES-1:0] irq_next;
+  logic [IRQ_CAUSES-1:0] irq_enabled;     // mie bits the program sets
+  int unsigned           irq_period;      // mean cycles between raises, 0 keeps the lines low
+  int unsigned           irq_take_bound;
+  bit                    irq_on_scalar;
+
+  initial begin
+    if (!$value$plusargs("IRQ_PERIOD=%d", irq_period)) begin
+      irq_period = 0;
+    end
+    if (!$value$plusargs("IRQ_ENABLED=%h", irq_enabled)) begin
+      irq_enabled = 12'ha2a;
+    end
+    if (!$value$plusargs("IRQ_TAKE_BOUND=%d", irq_take_bound)) begin
+      irq_take_bound = 1000;
+    end
+    irq_on_scalar = $test$plusargs("IRQ_ON_SCALAR");
+  end
+
+  // ==========================================================================
   // CORE AND L2
   // ==========================================================================
   logic                  axi_awvalid;
@@ -131,18 +167,21 @@ module tb_enc_core;
   logic                  ace_cdlast;
   int unsigned           l2_outstanding;
   int unsigned           l2_errors;
+  logic                  race_kick;
+  logic                  race_final;
+  int unsigned           race_result;
 
   enc_core u_core (
     .clk_i          (clk),
     .rst_ni         (rst_n),
     .boot_addr_i    (BOOT_ADDR),
     .hart_id_i      ('0),
-    .irq_m_ext_i    (1'b0),
-    .irq_s_ext_i    (1'b0),
-    .irq_m_timer_i  (1'b0),
-    .irq_m_soft_i   (1'b0),
-    .irq_s_timer_i  (1'b0),
-    .irq_s_soft_i   (1'b0),
+    .irq_m_ext_i    (irq_line[CAUSE_MEI]),
+    .irq_s_ext_i    (irq_line[CAUSE_SEI]),
+    .irq_m_timer_i  (irq_line[CAUSE_MTI]),
+    .irq_m_soft_i   (irq_line[CAUSE_MSI]),
+    .irq_s_timer_i  (irq_line[CAUSE_STI]),
+    .irq_s_soft_i   (irq_line[CAUSE_SSI]),
     .time_i         (time_count),
     .axi_awvalid_o  (axi_awvalid),
     .axi_awready_i  (axi_awready),
@@ -213,6 +252,26 @@ module tb_enc_core;
     .fp_prf              (u_fpu.prf_q)
   );
 
+  bind enc_core enc_tb_pipe_mon u_pipe_mon (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .map_rename          (map_rename),
+    .idu_dispatch        (idu_dispatch),
+    .isu_fx_issue        (isu_fx_issue),
+    .isu_ls_issue        (isu_ls_issue),
+    .isu_fp_issue        (isu_fp_issue),
+    .isu_fx_kill         (isu_fx_kill),
+    .isu_ls_kill         (isu_ls_kill),
+    .isu_fp_kill         (isu_fp_kill),
+    .lsu_isu_reject      (lsu_isu_reject),
+    .fxu_lsu_base        (fxu_lsu_base),
+    .dcu_lsu_resp        (dcu_lsu_resp),
+    .lsu_dcu_drain       (lsu_dcu_drain),
+    .dcu_lsu_drain_ready (dcu_lsu_drain_ready),
+    .fxu_redirect        (fxu_redirect),
+    .gct_flush           (gct_flush)
+  );
+
   bind enc_core enc_tb_restart_mon u_restart_mon (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -274,6 +333,9 @@ module tb_enc_core;
     .ace_cdready_o  (ace_cdready),
     .ace_cddata_i   (ace_cddata),
     .ace_cdlast_i   (ace_cdlast),
+    .race_kick_i    (race_kick),
+    .race_final_i   (race_final),
+    .race_result_o  (race_result),
     .outstanding_o  (l2_outstanding),
     .errors_o       (l2_errors)
   );
@@ -342,6 +404,160 @@ module tb_enc_core;
     end
   end
 
+  // ==========================================================================
+  // INTERRUPTS
+  // ==========================================================================
+  // A line rises at a random moment once the program has turned interrupts
+  // on. An enabled line stays high until the handler reads mcause, which
+  // stands for the claim read of an interrupt controller. A disabled line
+  // drops after a random time and must never be taken.
+  longint unsigned irq_rise [IRQ_CAUSES];
+  longint unsigned irq_drop [IRQ_CAUSES];
+  longint unsigned scalar_flush_cycle;
+  longint unsigned scalar_raise_cycle;
+  bit              scalar_flush_seen;
+  int unsigned     irq_raised;
+  int unsigned     irq_scalar_raised;
+  int unsigned     irq_scalar_taken;
+  int unsigned     irq_traps;
+  longint unsigned irq_latency_sum;
+  longint unsigned irq_latency_worst;
+
+  function automatic int unsigned priority_rank(int unsigned cause);
+    foreach (IRQ_PRIORITY[i]) begin
+      if (IRQ_PRIORITY[i] == cause) begin
+        return i;
+      end
+    end
+    return $size(IRQ_PRIORITY);
+  endfunction
+
+  function automatic void raise(int unsigned cause);
+    if (!irq_next[cause]) begin
+      irq_next[cause] = 1'b1;
+      irq_rise[cause] = cycle;
+      irq_drop[cause] = irq_enabled[cause] ? '1 : cycle + $urandom_range(1, 300);
+      irq_raised++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_next = '0;
+      irq_line <= '0;
+    end else if (enc_tb_pkg::scoreboard != null) begin
+      automatic bit armed = enc_tb_pkg::scoreboard.irq_armed && !enc_tb_pkg::scoreboard.done;
+
+      // Acknowledge by the handler's mcause read
+      while (enc_tb_pkg::scoreboard.irq_acks.size() != 0) begin
+        automatic logic [63:0] mcause = enc_tb_pkg::scoreboard.irq_acks.pop_front();
+        automatic int unsigned cause = int'(mcause[62:0]);
+        if (!mcause[63] || cause >= IRQ_CAUSES) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf("interrupt handler read mcause %h",
+                                                       mcause));
+        end else if (!irq_enabled[cause]) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "interrupt %0d taken while disabled in mie", cause));
+        end else if (!irq_next[cause]) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "interrupt %0d taken while its line is low", cause));
+        end else begin
+          irq_next[cause] = 1'b0;
+        end
+      end
+
+      // Trap to an interrupt slot of the vector: the highest settled line wins
+      if (u_core.gct_flush.valid && u_core.gct_flush.kind == FLUSH_TRAP
+          && enc_tb_pkg::scoreboard.irq_vector != '1
+          && longint'(u_core.gct_flush.pc) > enc_tb_pkg::scoreboard.irq_vector
+          && longint'(u_core.gct_flush.pc)
+             < enc_tb_pkg::scoreboard.irq_vector + 4 * IRQ_CAUSES) begin
+        automatic int unsigned cause = int'((longint'(u_core.gct_flush.pc)
+                                             - enc_tb_pkg::scoreboard.irq_vector) >> 2);
+        if (scalar_flush_seen && cycle < scalar_flush_cycle + 16) begin
+          irq_scalar_taken++;
+        end
+        if (cause < IRQ_CAUSES && irq_next[cause]) begin
+          irq_traps++;
+          irq_latency_sum += cycle - irq_rise[cause];
+          if (cycle - irq_rise[cause] > irq_latency_worst) begin
+            irq_latency_worst = cycle - irq_rise[cause];
+          end
+        end
+        foreach (IRQ_DRIVEN[i]) begin
+          automatic int unsigned other = IRQ_DRIVEN[i];
+          if (irq_next[other] && irq_enabled[other] && cycle > irq_rise[other] + 8
+              && priority_rank(other) < priority_rank(cause)) begin
+            enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+                "interrupt %0d taken while %0d, of higher priority, has been high since cycle %0d",
+                cause, other, irq_rise[other]));
+          end
+        end
+      end
+
+      // Lines that must have been taken by now, and disabled lines that drop
+      foreach (IRQ_DRIVEN[i]) begin
+        automatic int unsigned cause = IRQ_DRIVEN[i];
+        if (irq_next[cause] && cycle >= irq_drop[cause]) begin
+          irq_next[cause] = 1'b0;
+        end
+        if (irq_next[cause] && irq_enabled[cause] && armed
+            && cycle == irq_rise[cause] + irq_take_bound) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "interrupt %0d enabled and pending since cycle %0d, not taken", cause,
+              irq_rise[cause]));
+        end
+      end
+
+      // New lines at random moments, and one right after a scalar flush. An
+      // interrupt on every scalar flush would starve the replayed group, so
+      // such raises are at least 200 cycles apart.
+      if (armed && irq_period != 0 && $urandom_range(1, irq_period) == 1) begin
+        raise(IRQ_DRIVEN[$urandom_range(0, $size(IRQ_DRIVEN) - 1)]);
+      end
+      if (u_core.gct_flush.valid && u_core.gct_flush.scalar) begin
+        scalar_flush_cycle = cycle;
+        scalar_flush_seen  = 1'b1;
+        if (armed && irq_on_scalar && !irq_next[CAUSE_MEI]
+            && (irq_scalar_raised == 0 || cycle > scalar_raise_cycle + 200)) begin
+          raise(CAUSE_MEI);
+          scalar_raise_cycle = cycle;
+          irq_scalar_raised++;
+        end
+      end
+      irq_line <= irq_next;
+    end
+  end
+
+  final begin
+    if (irq_period != 0 || irq_on_scalar) begin
+      $display("MONITOR interrupts raised %0d, on a scalar flush %0d, taken close after one %0d",
+               irq_raised, irq_scalar_raised, irq_scalar_taken);
+      $display("MONITOR cycles from a line rising to its trap: mean %0d, worst %0d",
+               (irq_traps == 0) ? 0 : irq_latency_sum / irq_traps, irq_latency_worst);
+    end
+  end
+
+  // ==========================================================================
+  // RACE AGENT
+  // ==========================================================================
+  // Half of the atomic requests to the race line send the L2 agent in at
+  // once, so its snoop meets the AMO or SC hold. After tohost the agent
+  // takes the line a last time and checks the word.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      race_kick  <= 1'b0;
+      race_final <= 1'b0;
+    end else begin
+      race_kick  <= u_core.lsu_dcu_atomic.valid && u_core.dcu_lsu_atomic_ready
+                 && u_core.lsu_dcu_atomic.op inside {ATOM_LOCK, ATOM_SC}
+                 && (longint'(u_core.lsu_dcu_atomic.paddr) >> LINE_OFF_W)
+                    == (enc_tb_pkg::symbol("enc_race_word") >> LINE_OFF_W)
+                 && $urandom_range(0, 1) == 1;
+      race_final <= enc_tb_pkg::scoreboard != null && enc_tb_pkg::scoreboard.done;
+    end
+  end
+
   // Instruction-fetch reads on the bus, printed with +FETCH_LOG
   bit fetch_log;
 
@@ -373,8 +589,8 @@ module tb_enc_core;
         finish(1'b0, "commit mismatch");
       end else if (l2_errors != 0) begin
         finish(1'b0, "L2 protocol error");
-      end else if (enc_tb_pkg::scoreboard.done) begin
-        finish(enc_tb_pkg::scoreboard.passed(), "tohost written");
+      end else if (enc_tb_pkg::scoreboard.done && race_result != 1) begin
+        finish(enc_tb_pkg::scoreboard.passed() && race_result != 3, "tohost written");
       end else if (cycle >= max_cycles) begin
         finish(1'b0, "cycle watchdog expired");
       end else if (cycle > last_progress + stall_cycles) begin

@@ -22,9 +22,11 @@ DV_DIRECTED   := $(patsubst $(DV_CASES)/directed/%.S,%,$(wildcard $(DV_CASES)/di
 DV_MEASURE    := ltu_cache ltu_sq branch_restart
 DV_SEEDS      ?= 1 2 3 4 5 6 7 8
 DV_LONG_SEEDS ?= $(shell seq 1 64)
-DV_INT_SEEDS  ?= 1 2 3 4
+DV_INT_SEEDS  ?= $(shell seq 1 16)
+DV_INT_LENGTH ?= 2400
 DV_GEN        := $(addprefix gen_,$(DV_SEEDS)) $(addprefix gen_int_,$(DV_INT_SEEDS))
 DV_GEN_LONG   := $(addprefix gen_,$(DV_LONG_SEEDS))
+DV_GEN_LONG   += $(addprefix gen_int_,$(shell seq 17 64))
 DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(DV_DIRECTED) $(DV_MEASURE) $(DV_GEN)
 
 dv_images = $(foreach name,$(1),$(DV_PROG)/$(name).elf $(DV_PROG)/$(name).trace)
@@ -54,8 +56,8 @@ $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_MEASURE))): $(DV_PROG)/%.elf: \
 
 # Integer-only random programs (no FPU streams) on their own seeds
 $(DV_PROG)/gen_int_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
-	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --out $@ --cases $(DV_CASES) \
-	  --cc $(DV_CC)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --length $(DV_INT_LENGTH) --out $@ \
+	  --cases $(DV_CASES) --cc $(DV_CC)
 
 $(DV_PROG)/gen_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --out $@ --cases $(DV_CASES) --cc $(DV_CC)
@@ -81,6 +83,37 @@ DV_RESET_ARGS  = --plusargs "sort@reset=+RESET_AT=2000" \
                  --plusargs "sort@first_access=+RESET_AT=1000 +L2_SNOOP_AFTER_RESET" \
                  --sim-options "sort@random_init=$(SIM_RANDINIT)" \
                  --sim-options "gen_int_1@random_init=$(SIM_RANDINIT)"
+
+# Random integer programs with interrupts on, each run with the inputs
+# raised at random moments and right after scalar flushes
+DV_IRQ_SEEDS  ?= 1 2 3 4
+DV_IRQ        := $(addprefix gen_irq_,$(DV_IRQ_SEEDS))
+DV_PROGRAMS   += $(DV_IRQ)
+DV_PLUSARGS   += $(foreach name,$(DV_IRQ),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ON_SCALAR")
+
+# The same with the supervisor interrupts delegated, so that only the machine
+# ones may be taken while the program runs in M mode
+DV_IRQD_SEEDS ?= 5 6
+DV_IRQD       := $(addprefix gen_irqd_,$(DV_IRQD_SEEDS))
+DV_PROGRAMS   += $(DV_IRQD)
+DV_PLUSARGS   += $(foreach name,$(DV_IRQD),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ENABLED=808")
+
+$(DV_PROG)/gen_irqd_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --delegate \
+	  --length $(DV_INT_LENGTH) --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
+$(DV_PROG)/gen_irq_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --irq --length $(DV_INT_LENGTH) \
+	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
+# Random integer programs with AMO, LR/SC, fence and I/O streams
+DV_ATOM_SEEDS ?= 1 2 3 4
+DV_ATOM       := $(addprefix gen_atom_,$(DV_ATOM_SEEDS))
+DV_PROGRAMS   += $(DV_ATOM)
+
+$(DV_PROG)/gen_atom_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile atomic --length $(DV_INT_LENGTH) \
+	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
 .PHONY: dv-programs dv-programs-long dv-test dv-test-long dv-measure dv-reset dv-all
 
@@ -145,3 +178,39 @@ dv-verilate:
 	  '$(DV_VERILATOR_DIR)/files.f')"
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_enc_core -Mdir $(DV_VERILATOR_DIR) -f $(DV_VERILATOR_DIR)/files.f
+
+# Runs with the L2 model as a second coherent agent. The shared variant
+# only grants fills shared or dirty. The coherent variant also snoops at
+# random and snoops the line of a WriteBack before taking its AW. The
+# directed coherence programs run with their own agent settings.
+DV_COH_PROGRAMS ?= sort hash list memcpy loadstore gen_int_1 gen_int_2 gen_int_3 gen_atom_1
+DV_COH_DIRECTED := coh_amo_race@race coh_sc_race@race coh_lrsc_snoop@snoop coh_evict@readonce \
+                   coh_evict@invalidate coh_clean_shared@clean_shared
+DV_COH_RUNS     := $(addsuffix @shared,$(DV_COH_PROGRAMS)) \
+                   $(addsuffix @coherent,$(DV_COH_PROGRAMS)) $(DV_COH_DIRECTED)
+DV_COH_QUIET    := +L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=0
+DV_COH_EVICT    := +L2_COHERENT +L2_SNOOP=0 +L2_SNOOP_WRITEBACK=100
+DV_COH_ARGS     := $(foreach name,$(DV_COH_PROGRAMS), \
+                     --plusargs "$(name)@shared=$(DV_COH_QUIET)" \
+                     --plusargs "$(name)@coherent=+L2_COHERENT +L2_SNOOP_SPAN=1000000") \
+                   --plusargs "coh_amo_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
+                   --plusargs "coh_sc_race@race=$(DV_COH_QUIET) +L2_RACE_AGENT" \
+                   --plusargs "coh_lrsc_snoop@snoop=$(DV_COH_QUIET) +L2_RACE_SNOOP=6 +L2_SNOOP_BOUND=200" \
+                   --plusargs "coh_evict@readonce=$(DV_COH_EVICT) +L2_WRITEBACK_INVALIDATE=0" \
+                   --plusargs "coh_evict@invalidate=$(DV_COH_EVICT) +L2_WRITEBACK_INVALIDATE=100" \
+                   --plusargs "coh_clean_shared@clean_shared=$(DV_COH_QUIET) +L2_RACE_SNOOP=8 \
+                     +L2_RACE_KINDS=100"
+DV_COH_IMAGES    = $(call dv_images,$(DV_COH_PROGRAMS) coh_amo_race coh_sc_race coh_lrsc_snoop \
+                     coh_evict coh_clean_shared)
+
+.PHONY: dv-coherent
+dv-coherent: $(DV_COH_IMAGES)
+	$(DV_RUN) --tag .coherent $(DV_COH_ARGS) $(DV_COH_RUNS)
+
+TOP_RESULTS += $(RESULTS)/top_coherent.res
+
+$(RESULTS)/top_coherent.res: $(DV_COH_IMAGES) FORCE
+	@mkdir -p $(RESULTS) $(DV_LOGS)
+	@$(DV_RUN) --tag .coherent $(DV_COH_ARGS) $(DV_COH_RUNS) > $(DV_LOGS)/top_coherent.txt 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_coherent.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
+	  | tee $@; tail -n 1 $(DV_LOGS)/top_coherent.txt
