@@ -11,6 +11,10 @@ import sys
 
 MODES = {"grouped": 0, "scalar": 1}
 
+# Privilege and translation modes. Each but M runs its own image from a
+# folder of that name, written with its trace by spike_trace.py.
+PRIVILEGE_MODES = ("m", "s_bare", "s_sv39", "s_sv48", "u_bare", "u_sv39", "u_sv48")
+
 
 def flatten(lists, out_path):
     """Write one file list with nested -f lists expanded."""
@@ -33,17 +37,23 @@ def flatten(lists, out_path):
         handle.write("\n".join(lines) + "\n")
 
 
-def run_one(args, filelist, run, mode, extra, options):
+def run_one(args, filelist, run, privilege, mode, extra, options):
     """A run is a program name, or NAME@VARIANT for the same program with other settings."""
     name, _, variant = run.partition("@")
     suffix = f".{variant}" if variant else ""
-    base = os.path.join(args.programs, name)
+    if privilege == "m":
+        base = os.path.join(args.programs, name)
+        label = f"{run}.{mode}"
+    else:
+        base = os.path.join(args.programs, privilege, name)
+        label = f"{run}.{privilege}.{mode}"
+        suffix = f".{privilege}{suffix}"
     log_path = os.path.join(args.logs, f"{name}.{mode}{suffix}.log")
     if options is not None and not options.strip():
-        return run, mode, False, "simulator option for this run is not set"
+        return label, False, "simulator option for this run is not set"
     for needed in (base + ".elf", base + ".trace"):
         if not os.path.exists(needed):
-            return name, mode, False, f"missing {needed}"
+            return label, False, f"missing {needed}"
     command = (shlex.split(args.sim) + shlex.split(options or "")
                + ["-f", filelist, "--top", args.top, "--seed", str(args.seed),
                   f"+ELF={base}.elf", f"+TRACE={base}.trace", f"+SCALAR={MODES[mode]}",
@@ -55,13 +65,13 @@ def run_one(args, filelist, run, mode, extra, options):
             status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
                                     timeout=args.timeout).returncode
         except subprocess.TimeoutExpired:
-            return run, mode, False, "time-out"
+            return label, False, "time-out"
     with open(log_path, errors="replace") as log:
         text = log.read()
     passed = re.search(r"^TEST PASSED$", text, re.M) is not None
     failed = re.search(r"^TEST FAILED$", text, re.M) is not None
     if passed and not failed and status == 0:
-        return run, mode, True, ""
+        return label, True, ""
     reason = "no verdict" if not (passed or failed) else f"status {status}"
     for pattern in (r"^MISMATCH .*$", r"^ERROR: .*\n.*Scope: .*$", r"^.*: error: .*$",
                     r"^L2 ERROR .*$", r"%Error.*$", r"^TB: .*at cycle.*$"):
@@ -69,7 +79,7 @@ def run_one(args, filelist, run, mode, extra, options):
         if match:
             reason = " ".join(match.group(0).split())
             break
-    return run, mode, False, reason
+    return label, False, reason
 
 
 def main():
@@ -82,6 +92,8 @@ def main():
     parser.add_argument("--programs", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--modes", default="grouped,scalar")
+    parser.add_argument("--privileges", default="m",
+                        help="privilege and translation modes, from " + ", ".join(PRIVILEGE_MODES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800)
@@ -103,17 +115,22 @@ def main():
         name, _, value = item.partition("=")
         options[name] = value
 
-    jobs = [(name, mode) for name in args.names for mode in args.modes.split(",")]
+    privileges = args.privileges.split(",")
+    for privilege in privileges:
+        if privilege not in PRIVILEGE_MODES:
+            parser.error(f"unknown privilege mode {privilege}")
+    jobs = [(name, privilege, mode) for name in args.names for privilege in privileges
+            for mode in args.modes.split(",")]
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, args, filelist, name, mode, extras.get(name, []),
-                               options.get(name))
-                   for name, mode in jobs]
+        futures = [pool.submit(run_one, args, filelist, name, privilege, mode,
+                               extras.get(name, []), options.get(name))
+                   for name, privilege, mode in jobs]
         for future in futures:
-            name, mode, passed, reason = future.result()
+            label, passed, reason = future.result()
             results.append(passed)
             tail = "" if passed else f"  {reason}"
-            print(f"{'PASS' if passed else 'FAIL'} {name}.{mode}{tail}", flush=True)
+            print(f"{'PASS' if passed else 'FAIL'} {label}{tail}", flush=True)
     failed = results.count(False)
     print(f"{results.count(True)} passed, {failed} failed")
     sys.exit(1 if failed else 0)

@@ -4,6 +4,8 @@
 import argparse
 import os
 import re
+import shutil
+import struct
 import subprocess
 import sys
 
@@ -18,6 +20,21 @@ FLAG_SKIP_VALUE = 1
 VOLATILE_CSRS = {0x344, 0x144, 0xF11, 0xF12, 0xF13, 0xC01}
 VOLATILE_CSRS.update(range(0xB00, 0xB20))
 VOLATILE_CSRS.update(range(0xC00, 0xC20))
+
+# Run modes: the value start-up code reads from enc_run_mode (drop bit,
+# target privilege, satp MODE), one image and trace per mode
+RUN_DROP = 0x100
+PRIV_U, PRIV_S = 0, 1
+SATP_BARE, SATP_SV39, SATP_SV48 = 0, 8, 9
+RUN_MODES = {
+    "m": 0,
+    "s_bare": RUN_DROP | PRIV_S,
+    "s_sv39": RUN_DROP | PRIV_S | (SATP_SV39 << 60),
+    "s_sv48": RUN_DROP | PRIV_S | (SATP_SV48 << 60),
+    "u_bare": RUN_DROP | PRIV_U,
+    "u_sv39": RUN_DROP | PRIV_U | (SATP_SV39 << 60),
+    "u_sv48": RUN_DROP | PRIV_U | (SATP_SV48 << 60),
+}
 
 COMMIT_LINE = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)")
 
@@ -39,6 +56,29 @@ def elf_symbols(elf, nm):
         if len(fields) == 3:
             symbols[fields[2]] = int(fields[0], 16)
     return symbols
+
+
+def write_run_mode(source, image, address, value):
+    """Copy an ELF image with the doubleword at a virtual address set to value."""
+    with open(source, "rb") as handle:
+        data = bytearray(handle.read())
+    if data[:4] != b"\x7fELF" or data[4] != 2 or data[5] != 1:
+        sys.exit(f"spike_trace: {source} is not a little-endian ELF64 image")
+    shoff, = struct.unpack_from("<Q", data, 0x28)
+    shentsize, shnum = struct.unpack_from("<HH", data, 0x3A)
+    for index in range(shnum):
+        header = shoff + index * shentsize
+        kind, = struct.unpack_from("<I", data, header + 4)
+        base, offset, size = struct.unpack_from("<QQQ", data, header + 0x10)
+        # SHT_NOBITS sections have no bytes in the file
+        if kind != 8 and base <= address and address + 8 <= base + size:
+            struct.pack_into("<Q", data, offset + address - base, value)
+            break
+    else:
+        sys.exit(f"spike_trace: {source} holds no bytes at {address:#x}")
+    with open(image, "wb") as handle:
+        handle.write(data)
+    shutil.copymode(source, image)
 
 
 def store_size(insn):
@@ -137,12 +177,20 @@ def main():
     parser.add_argument("--nm", default="riscv64-unknown-elf-nm")
     parser.add_argument("--max-instructions", type=int, default=20_000_000)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--mode", choices=sorted(RUN_MODES), default="m",
+                        help="privilege and translation mode of the run")
+    parser.add_argument("--image", help="ELF image to write for the mode, run in place of elf")
     args = parser.parse_args()
 
     symbols = elf_symbols(args.elf, args.nm)
     for name in ("enc_sync", "tohost"):
         if name not in symbols:
             sys.exit(f"spike_trace: {args.elf} has no symbol {name}")
+    if args.mode != "m" or args.image:
+        if not args.image or "enc_run_mode" not in symbols:
+            sys.exit(f"spike_trace: mode {args.mode} needs --image and enc_run_mode in {args.elf}")
+        write_run_mode(args.elf, args.image, symbols["enc_run_mode"], RUN_MODES[args.mode])
+        args.elf = args.image
 
     command = [
         spike_binary(),

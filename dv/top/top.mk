@@ -25,7 +25,22 @@ DV_LONG_SEEDS ?= $(shell seq 1 64)
 DV_INT_SEEDS  ?= 1 2 3 4
 DV_GEN        := $(addprefix gen_,$(DV_SEEDS)) $(addprefix gen_int_,$(DV_INT_SEEDS))
 DV_GEN_LONG   := $(addprefix gen_,$(DV_LONG_SEEDS))
-DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(DV_DIRECTED) $(DV_MEASURE) $(DV_GEN)
+DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(filter-out vm_%,$(DV_DIRECTED)) \
+                 $(DV_MEASURE) $(DV_GEN)
+
+# PRIVILEGE AND TRANSLATION MODES
+# Every program above runs in M mode. The matrix programs also run in S and
+# U mode with each translation, and the vm_ programs, which need
+# translation, run in the four translated modes. dv-test-long runs every
+# program in every mode.
+DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
+DV_TRANSLATED := s_sv39 s_sv48 u_sv39 u_sv48
+DV_MATRIX     ?= sort loadstore trap exception_slots bus_error gen_int_1
+DV_VM         := $(filter vm_%,$(DV_DIRECTED))
+DV_VM_GEN     ?=
+DV_VM_GEN_LONG ?=
+dv_comma      := ,
+dv_list        = $(subst $(eval) ,$(dv_comma),$(strip $(1)))
 
 dv_images = $(foreach name,$(1),$(DV_PROG)/$(name).elf $(DV_PROG)/$(name).trace)
 
@@ -57,11 +72,31 @@ $(DV_PROG)/gen_int_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --out $@ --cases $(DV_CASES) \
 	  --cc $(DV_CC)
 
+# Random programs with the page-table stream, for the translated S-mode runs
+$(DV_PROG)/gen_vm_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile vm --out $@ --cases $(DV_CASES) \
+	  --cc $(DV_CC)
+
 $(DV_PROG)/gen_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
 $(DV_PROG)/%.trace: $(DV_PROG)/%.elf dv/top/spike_trace.py
 	$(DV_PYTHON) dv/top/spike_trace.py $< $@
+
+# The image of a lower-mode run is the program with enc_run_mode set
+define DV_MODE_RULE
+$(DV_PROG)/$(1)/%.elf $(DV_PROG)/$(1)/%.trace: $(DV_PROG)/%.elf dv/top/spike_trace.py
+	@mkdir -p $(DV_PROG)/$(1)
+	$(DV_PYTHON) dv/top/spike_trace.py --mode $(1) --image $(DV_PROG)/$(1)/$$*.elf $$< \
+	  $(DV_PROG)/$(1)/$$*.trace
+endef
+$(foreach mode,$(DV_PRIVILEGES),$(eval $(call DV_MODE_RULE,$(mode))))
+
+dv_mode_images = $(foreach mode,$(2),$(foreach name,$(1),$(DV_PROG)/$(mode)/$(name).elf \
+                   $(DV_PROG)/$(mode)/$(name).trace))
+DV_MODE_IMAGES = $(call dv_mode_images,$(DV_MATRIX),$(DV_PRIVILEGES)) \
+                 $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
+                 $(call dv_mode_images,$(DV_VM_GEN),s_sv39 s_sv48)
 
 # RUNS
 DV_SIM_SEED   ?= 1
@@ -84,16 +119,31 @@ DV_RESET_ARGS  = --plusargs "sort@reset=+RESET_AT=2000" \
 
 .PHONY: dv-programs dv-programs-long dv-test dv-test-long dv-measure dv-reset dv-all
 
-dv-programs: $(call dv_images,$(DV_PROGRAMS))
+dv-programs: $(call dv_images,$(DV_PROGRAMS)) $(DV_MODE_IMAGES)
 
-dv-programs-long: $(call dv_images,$(DV_GEN_LONG))
+dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
+    $(call dv_mode_images,$(DV_PROGRAMS),$(DV_PRIVILEGES)) \
+    $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
+    $(call dv_mode_images,$(DV_VM_GEN_LONG),s_sv39 s_sv48)
 
-# Every program in grouped and scalar dispatch
+# Runs in the lower modes
+DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
+                 $(DV_MATRIX) \
+               $(if $(DV_VM),; $(DV_RUN) --tag .vm --privileges $(call dv_list,$(DV_TRANSLATED)) \
+                 $(DV_VM)) \
+               $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges s_sv39,s_sv48 $(DV_VM_GEN))
+
+# Every program in grouped and scalar dispatch, the matrix in every mode
 dv-test: dv-programs
-	$(DV_RUN) $(DV_PLUSARGS) $(DV_PROGRAMS)
+	-$(DV_RUN) $(DV_PLUSARGS) $(DV_PROGRAMS)
+	$(DV_MODE_RUNS)
 
 dv-test-long: dv-programs-long
-	$(DV_RUN) --tag .long $(DV_GEN_LONG)
+	-$(DV_RUN) --tag .long $(DV_GEN_LONG)
+	-$(DV_RUN) --tag .long_modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
+	  $(DV_PROGRAMS)
+	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
+	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges s_sv39,s_sv48 $(DV_VM_GEN_LONG))
 
 # Target figures from grouped-dispatch runs of the kernels and measurement programs
 dv-measure: $(call dv_images,$(DV_KERNELS) $(DV_MEASURE))
@@ -109,13 +159,19 @@ dv-all: dv-test dv-reset dv-measure
 # Result files for the project's test summary, one PASS or FAIL line a run.
 # The summary judges them, so a failing run does not stop the make.
 RESULTS     ?= build/results
-TOP_RESULTS += $(RESULTS)/top.res $(RESULTS)/top_reset.res
+TOP_RESULTS += $(RESULTS)/top.res $(RESULTS)/top_reset.res $(RESULTS)/top_modes.res
 
 $(RESULTS)/top.res: $(call dv_images,$(DV_PROGRAMS)) FORCE
 	@mkdir -p $(RESULTS) $(DV_LOGS)
 	@$(DV_RUN) $(DV_PLUSARGS) $(DV_PROGRAMS) > $(DV_LOGS)/top.txt 2>&1; \
 	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
 	  | tee $@; tail -n 1 $(DV_LOGS)/top.txt
+
+$(RESULTS)/top_modes.res: $(DV_MODE_IMAGES) FORCE
+	@mkdir -p $(RESULTS) $(DV_LOGS)
+	@{ $(DV_MODE_RUNS); } > $(DV_LOGS)/top_modes.txt 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_modes.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
+	  | tee $@; grep -E '^[0-9]+ passed' $(DV_LOGS)/top_modes.txt
 
 $(RESULTS)/top_reset.res: $(call dv_images,sort memcpy gen_int_1) FORCE
 	@mkdir -p $(RESULTS) $(DV_LOGS)

@@ -12,11 +12,18 @@ _start:
   ld t1, 0(t0)
   csrw CSR_MDISPCTL, t1
 
-  # Program trap handler
+  # Run mode and program trap handler
+  # The call takes the place of loading the handler address, so this section
+  # keeps its size and every program keeps its addresses. It returns with
+  # the handler in t0 in M-mode runs and does not return in the others.
+  .option push
+  .option norelax
+  call enc_mode_setup
+  .option pop
+  csrw mtvec, t0
+
   # The MRET above ran on the reference only and set MPIE there, so MPIE and
   # MPP are written here to the same value on both sides.
-  la t0, enc_trap_entry
-  csrw mtvec, t0
   li t0, MSTATUS_MPIE | MSTATUS_MPP
   csrc mstatus, t0
   li t0, MSTATUS_FS_INITIAL
@@ -122,7 +129,9 @@ enc_skip_trap:
   # program keeps t5 and t6 free for it.
   .align 2
   .weak enc_trap_entry
+  .globl enc_default_trap_entry
 enc_trap_entry:
+enc_default_trap_entry:
   csrr t5, mepc
   lhu t6, 0(t5)
   andi t6, t6, 3
@@ -150,4 +159,249 @@ fromhost:
   .globl enc_dispatch_mode
 enc_dispatch_mode:
   .dword 0
+  .globl enc_run_mode
+enc_run_mode:
+  .dword 0
   .align 6
+
+# ============================================================================
+# LOWER-MODE RUNS
+# ============================================================================
+# This code sits after the stack in its own 2 MiB region, which every
+# translated run maps with supervisor 4 KiB pages. The image below it keeps
+# its addresses.
+  .section .enc_boot, "ax", @progbits
+  .option push
+  .option norelax
+
+  .globl enc_mode_setup
+enc_mode_setup:
+  mv s11, ra
+  la t0, enc_run_mode
+  ld s10, 0(t0)
+  beqz s10, 1f
+
+  # Entry 15 passes every access and the rest start off
+  csrw pmpcfg0, zero
+  li t0, -1
+  csrw pmpaddr15, t0
+  li t0, 0x1f << 56
+  csrw pmpcfg2, t0
+1:
+  call enc_machine_init
+  mv ra, s11
+  la t0, enc_trap_entry
+  bnez s10, enc_drop
+  ret
+
+  # Machine state as in M-mode runs
+enc_drop:
+  csrw mtvec, t0
+  li t0, MSTATUS_MPIE | MSTATUS_MPP
+  csrc mstatus, t0
+  li t0, MSTATUS_FS_INITIAL
+  csrs mstatus, t0
+  csrwi fcsr, 0
+  li t0, 7
+  csrw mcounteren, t0
+  csrw scounteren, t0
+
+  # Target privilege
+  andi t1, s10, ENC_RUN_PRIV_MASK
+  slli t0, t1, 11
+  csrs mstatus, t0
+  bnez t1, 2f
+  # The supervisor handler reads the instruction of a user trap
+  li t0, MSTATUS_SUM
+  csrs mstatus, t0
+2:
+
+  # Delegation
+  # Traps go to the supervisor handler unless the program brings its own
+  # machine handler.
+  la t0, enc_supervisor_trap
+  csrw stvec, t0
+  la t0, enc_trap_entry
+  la t1, enc_default_trap_entry
+  bne t0, t1, 3f
+  li t0, ENC_MEDELEG
+  csrw medeleg, t0
+3:
+
+  # Translation
+  srli a0, s10, ENC_RUN_SATP_SHIFT
+  beqz a0, 4f
+  andi a1, s10, ENC_RUN_PRIV_MASK
+  call enc_build_tables
+  csrw satp, a0
+  sfence.vma
+4:
+
+  # Known register state, then the drop
+  la t0, enc_sync
+  csrw mepc, t0
+  .irp n, 1,2,3,4,5,6,7,8,9,10,11,12,13,14,15,16,17,18,19,20,21,22,23,24,25,26,27,28,29,30,31
+  li x\n, 0
+  .endr
+  .irp n, 0,1,2,3,4,5,6,7,8,9,10,11,12,13,14,15,16,17,18,19,20,21,22,23,24,25,26,27,28,29,30,31
+  fmv.d.x f\n, x0
+  .endr
+  mret
+
+  # Page tables
+  # In a0 the satp mode, in a1 the target privilege. Returns satp in a0. Both
+  # modes share the table of 1 GiB entries, which is the Sv39 root. Sv48 adds
+  # a root above it with a 512 GiB leaf at index 1 that maps physical address
+  # zero. The 2 MiB region of the image is 4 KiB pages in Sv39 and one 2 MiB
+  # page in Sv48. Every other region of 0x8000_0000 to 0xBFFF_FFFF is a
+  # 2 MiB page, except this code's region, which holds supervisor 4 KiB
+  # pages. Every leaf has A and D set, and U set in user runs.
+  .globl enc_build_tables
+enc_build_tables:
+  mv t6, a0
+  li t5, PTE_LEAF
+  bnez a1, 1f
+  ori t5, t5, PTE_U
+1:
+  li t4, 0x80000000
+
+  # 1 GiB table
+  la t0, enc_pt_giga
+  li t1, PTE_G
+  or t1, t1, t5
+  sd t1, 0(t0)
+  li t2, 0x40000000 >> 2
+  or t2, t2, t1
+  sd t2, 8(t0)
+  li t2, 0xc0000000 >> 2
+  or t2, t2, t1
+  sd t2, 24(t0)
+  la t2, enc_pt_mega
+  srli t2, t2, 2
+  ori t2, t2, PTE_V
+  sd t2, 16(t0)
+
+  # 2 MiB table
+  la t0, enc_pt_mega
+  li t2, 512
+  srli t3, t4, 2
+  li a2, 0x200000 >> 2
+  or t3, t3, t5
+2:
+  sd t3, 0(t0)
+  add t3, t3, a2
+  addi t0, t0, 8
+  addi t2, t2, -1
+  bnez t2, 2b
+
+  # Supervisor pages of this region, global and never user
+  la t0, enc_boot_base
+  sub t1, t0, t4
+  srli t1, t1, 21
+  slli t1, t1, 3
+  la t2, enc_pt_mega
+  add t1, t1, t2
+  la t2, enc_pt_super
+  srli t3, t2, 2
+  ori t3, t3, PTE_V
+  sd t3, 0(t1)
+  srli t3, t0, 2
+  li t1, PTE_LEAF | PTE_G
+  or t3, t3, t1
+  li t1, ENC_SUPER_PAGES
+  li a2, 0x1000 >> 2
+3:
+  sd t3, 0(t2)
+  add t3, t3, a2
+  addi t2, t2, 8
+  addi t1, t1, -1
+  bnez t1, 3b
+
+  # Image region in 4 KiB pages for Sv39
+  li t0, SATP_MODE_SV39
+  bne t6, t0, 5f
+  la t2, enc_pt_image
+  srli t3, t2, 2
+  ori t3, t3, PTE_V
+  la t1, enc_pt_mega
+  sd t3, 0(t1)
+  srli t3, t4, 2
+  or t3, t3, t5
+  li t1, 512
+  li a2, 0x1000 >> 2
+4:
+  sd t3, 0(t2)
+  add t3, t3, a2
+  addi t2, t2, 8
+  addi t1, t1, -1
+  bnez t1, 4b
+  la t0, enc_pt_giga
+  j 6f
+
+  # Sv48 root
+5:
+  la t0, enc_pt_root
+  la t2, enc_pt_giga
+  srli t2, t2, 2
+  ori t2, t2, PTE_V
+  sd t2, 0(t0)
+  li t2, PTE_G
+  or t2, t2, t5
+  sd t2, 8(t0)
+
+  # satp
+6:
+  srli t0, t0, 12
+  li t1, ENC_RUN_ASID
+  slli t1, t1, SATP_ASID_SHIFT
+  or t0, t0, t1
+  slli t1, t6, ENC_RUN_SATP_SHIFT
+  or a0, t0, t1
+  ret
+
+  # Default supervisor handler
+  # The same as the machine one. An environment call from U or S reports
+  # cause 11, the value programs see in M-mode runs.
+  .align 2
+  .globl enc_supervisor_trap
+enc_supervisor_trap:
+  csrr t5, sepc
+  lhu t6, 0(t5)
+  andi t6, t6, 3
+  addi t6, t6, -3
+  bnez t6, 1f
+  addi t5, t5, 2
+1:
+  addi t5, t5, 2
+  csrw sepc, t5
+  csrr t6, scause
+  addi t5, t6, -8
+  sltiu t5, t5, 2
+  beqz t5, 2f
+  li t6, 11
+2:
+  sret
+
+  # Machine set-up hook of a program, run in M mode before the drop
+  .weak enc_machine_init
+enc_machine_init:
+  ret
+
+  .option pop
+
+  # Tables of the translated runs, built before the drop
+  .section .enc_tables, "aw", @nobits
+  .align 12
+  .globl enc_pt_root, enc_pt_giga, enc_pt_mega, enc_pt_image, enc_pt_super, enc_pt_spare
+enc_pt_root:
+  .skip 4096
+enc_pt_giga:
+  .skip 4096
+enc_pt_mega:
+  .skip 4096
+enc_pt_image:
+  .skip 4096
+enc_pt_super:
+  .skip 4096
+enc_pt_spare:
+  .skip 4096 * ENC_SPARE_PAGES

@@ -5,6 +5,38 @@
 #define MSTATUS_FS_INITIAL 0x2000
 #define MSTATUS_MPIE       0x80
 #define MSTATUS_MPP        0x1800
+#define MSTATUS_SUM        0x40000
+#define MSTATUS_MXR        0x80000
+#define MSTATUS_MPRV       0x20000
+
+// Run mode in enc_run_mode: zero for M mode, else the drop bit, the target
+// privilege in bits 1:0 and the satp MODE in bits 63:60
+#define ENC_RUN_DROP       0x100
+#define ENC_RUN_PRIV_MASK  0x3
+#define ENC_RUN_SATP_SHIFT 60
+#define SATP_MODE_SV39     8
+#define SATP_MODE_SV48     9
+#define SATP_ASID_SHIFT    44
+#define ENC_RUN_ASID       1
+
+// Page-table entry bits
+#define PTE_V              0x001
+#define PTE_R              0x002
+#define PTE_W              0x004
+#define PTE_X              0x008
+#define PTE_U              0x010
+#define PTE_G              0x020
+#define PTE_A              0x040
+#define PTE_D              0x080
+#define PTE_PPN_SHIFT      10
+#define PTE_LEAF           (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
+
+// Exceptions the supervisor handler takes in S and U runs
+#define ENC_MEDELEG        0xb3fe
+
+// Supervisor 4 KiB pages mapped from enc_boot_base, and spare table pages
+#define ENC_SUPER_PAGES    16
+#define ENC_SPARE_PAGES    8
 
 #ifdef __ASSEMBLER__
 

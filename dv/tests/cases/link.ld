@@ -35,4 +35,14 @@ SECTIONS
   . = . + 0x4000;
   __stack_top = .;
   _end = .;
+
+  /* Supervisor code and page tables of the lower-mode runs */
+  .enc_boot ALIGN(__stack_top, 0x200000) : {
+    enc_boot_base = .;
+    *(.enc_boot)
+  } > ram
+  .enc_tables ALIGN(4096) (NOLOAD) : { *(.enc_tables) } > ram
+  enc_boot_end = .;
+  ASSERT(enc_boot_end - enc_boot_base <= 16 * 4096,
+         "the supervisor region outgrows its mapped pages")
 }
