@@ -52,8 +52,9 @@ package enc_mmu_model_pkg;
   // Page tables live in a sparse doubleword memory. A walk reads one PTE a
   // level as the privileged specification gives it. Hardware never sets A or
   // D, so a leaf with A clear, or D clear on a store, is a page fault, and
-  // such a leaf is found by the walk itself. Doublewords marked as bus errors
-  // make the walk end in an access fault.
+  // such a leaf is found by the walk itself. Doublewords marked as bus errors,
+  // and a leaf above the 48-bit physical range, end the walk in an access
+  // fault.
   class enc_mmu_model;
     longint unsigned mem [longint unsigned];
     bit              bus_error [longint unsigned];
@@ -140,6 +141,10 @@ package enc_mmu_model_pkg;
         return result;
       end
       if ((pte & PTE_A) == 0) begin
+        return result;
+      end
+      if ((ppn >> PPN_W) != 0) begin
+        result.kind = RESULT_ACCESS_FAULT;
         return result;
       end
       result.kind  = RESULT_OK;

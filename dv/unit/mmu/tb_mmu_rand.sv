@@ -143,20 +143,22 @@ module tb_mmu_rand;
     if (is_global) pte |= PTE_G;
     if (user) pte |= PTE_U;
 
-    // Rare broken leaves: reserved bits, misaligned superpage, W without R
+    // Rare broken leaves: reserved bits, misaligned superpage, W without R,
+    // a physical page above 48 bits
     case ($urandom_range(0, 39))
       0: pte |= 64'h1 << 54;
       1: if (level > 0) pte |= 64'h1 << PTE_PPN_LSB;
       2: pte = (pte & ~PTE_R) | PTE_W;
+      3: pte |= 64'h1 << (PTE_PPN_LSB + PPN_W + $urandom_range(0, 7));
       default: ;
     endcase
     return pte;
   endfunction
 
   // Enters a leaf, making pointer tables on the way. Gives up where another
-  // leaf or table is in the way.
+  // leaf or table is in the way. A trial changes nothing.
   function automatic bit map_page(longint unsigned root, longint unsigned vaddr, int level,
-                                  longint unsigned leaf);
+                                  longint unsigned leaf, bit trial = 1'b0);
     longint unsigned table_base;
     longint unsigned entry;
     longint unsigned pte;
@@ -164,7 +166,9 @@ module tb_mmu_rand;
     for (int l = top_level(); l > level; l--) begin
       entry = pte_address(table_base, vaddr, l);
       pte = model.read(entry);
-      if (pte == 0) begin
+      if ((pte == 0) && trial) begin
+        return 1'b1;
+      end else if (pte == 0) begin
         pte = ((new_table() >> 12) << PTE_PPN_LSB) | PTE_V;
         model.write(entry, pte);
       end else if ((pte & (PTE_R | PTE_W | PTE_X)) != 0) begin
@@ -176,7 +180,9 @@ module tb_mmu_rand;
     if (model.read(entry) != 0) begin
       return 1'b0;
     end
-    model.write(entry, leaf);
+    if (!trial) begin
+      model.write(entry, leaf);
+    end
     return 1'b1;
   endfunction
 
@@ -211,7 +217,9 @@ module tb_mmu_rand;
       page.is_global = $urandom_range(0, 3) == 0;
       leaf = random_leaf(page.level, page.is_global, $urandom_range(0, 1));
       if (page.is_global) begin
-        if (map_page(roots[0], page.vaddr, page.level, leaf)) begin
+        if (map_page(roots[0], page.vaddr, page.level, leaf, 1'b1)
+            && map_page(roots[1], page.vaddr, page.level, leaf, 1'b1)) begin
+          void'(map_page(roots[0], page.vaddr, page.level, leaf));
           void'(map_page(roots[1], page.vaddr, page.level, leaf));
           pages.push_back(page);
         end
@@ -257,30 +265,53 @@ module tb_mmu_rand;
   // ==========================================================================
   // WALK MEMORY
   // ==========================================================================
-  // Answers walk reads in order after 1 to 12 cycles, with random ready
-  longint unsigned walk_address [$];
-  longint unsigned walk_due [$];
+  // Answers each walker's read after 1 to 12 cycles, the two walkers in any
+  // order, with random ready
+  localparam int unsigned WALKERS = 2;
+
+  longint unsigned walk_address [WALKERS];
+  longint unsigned walk_due [WALKERS];
+  bit              walk_open [WALKERS];
   int unsigned     walk_reads;
+  int unsigned     both_open;
   int unsigned     walks_at_fence;
 
   always @(posedge clk) begin
+    int first;
     walk_resp <= '0;
     if (!rst_n) begin
-      walk_address.delete();
-      walk_due.delete();
       walk_ready <= 1'b0;
+      for (int w = 0; w < WALKERS; w++) begin
+        walk_open[w] = 1'b0;
+      end
     end else begin
       if (walk_req.valid && walk_ready) begin
-        walk_address.push_back(64'(walk_req.paddr));
-        walk_due.push_back(cycle + 64'($urandom_range(1, 12)));
+        if (walk_open[walk_req.id]) begin
+          errors++;
+          $display("MISMATCH cycle %0d walker %0d sent a second read", cycle, walk_req.id);
+        end
+        walk_open[walk_req.id]    = 1'b1;
+        walk_address[walk_req.id] = 64'(walk_req.paddr);
+        walk_due[walk_req.id]     = cycle + 64'($urandom_range(1, 12));
         walk_reads++;
       end
-      if ((walk_due.size() != 0) && (cycle >= walk_due[0])) begin
-        walk_resp.valid <= 1'b1;
-        walk_resp.data  <= model.read(walk_address[0]);
-        walk_resp.err   <= model.bus_error.exists(walk_address[0] & ~64'h7);
-        void'(walk_address.pop_front());
-        void'(walk_due.pop_front());
+      if (walk_open[0] && walk_open[1]) begin
+        both_open++;
+      end
+
+      // One response a cycle, from a random walker that is due
+      first = $urandom_range(0, 1);
+      for (int k = 0; k < WALKERS; k++) begin
+        int w;
+        w = (first + k) % WALKERS;
+        if (walk_open[w] && (cycle >= walk_due[w])) begin
+          walk_resp.valid <= 1'b1;
+          walk_resp.id    <= 1'(w);
+          walk_resp.data  <= model.read(walk_address[w]);
+          walk_resp.err   <= model.bus_error.exists(walk_address[w] & ~64'h7);
+          walk_open[w] = 1'b0;
+          break;
+        end
       end
       walk_ready <= $urandom_range(0, 3) != 0;
     end
@@ -295,6 +326,7 @@ module tb_mmu_rand;
   typedef struct {
     longint unsigned vaddr;
     bit              store;
+    mem_size_e       size;
     longint unsigned issued;
     longint unsigned missed;
   } op_t;
@@ -326,9 +358,9 @@ module tb_mmu_rand;
       cause = enc_mmu_model::exception_cause(op.store ? ACCESS_STORE : ACCESS_LOAD, wanted.kind);
       if (!resp[pipe].exc.valid || (int'(resp[pipe].exc.cause) != cause)) begin
         errors++;
-        $display("MISMATCH cycle %0d pipe %0d %s %016h: fault %0d cause %0d, expected cause %0d",
-                 cycle, pipe, op.store ? "store" : "load", op.vaddr, resp[pipe].exc.valid,
-                 resp[pipe].exc.cause, cause);
+        $display("MISMATCH cycle %0d pipe %0d %s %016h: paddr %012h fault %0d cause %0d, expected cause %0d",
+                 cycle, pipe, op.store ? "store" : "load", op.vaddr, resp[pipe].paddr,
+                 resp[pipe].exc.valid, resp[pipe].exc.cause, cause);
       end
     end
   endfunction
@@ -392,12 +424,15 @@ module tb_mmu_rand;
           end else begin
             op.vaddr = request_vaddr();
             op.store = $urandom_range(0, 2) == 0;
+            op.size  = mem_size_e'($urandom_range(0, 3));
+            op.vaddr += $urandom_range(0, 7) & ~((1 << op.size) - 1);
           end
           op.issued = cycle;
           in_flight[p].push_back(op);
           req[p].valid <= 1'b1;
           req[p].vaddr <= op.vaddr;
           req[p].store <= op.store;
+          req[p].size  <= op.size;
         end
       end
       count = waiting[0].size() + waiting[1].size();
@@ -428,9 +463,10 @@ module tb_mmu_rand;
   // ==========================================================================
   // FETCH
   // ==========================================================================
-  // One ITLB miss at a time. A fill is checked against the model without
-  // the permission checks, which the IFU makes. A miss whose walk a fence
-  // discards may go unanswered, and is then asked again.
+  // One ITLB miss at a time, held until its fill. A fill is checked against
+  // the model without the permission checks, which the IFU makes. A miss
+  // sent before a fence or state change may be answered either way, and
+  // is not checked.
   longint unsigned itlb_vaddr;
   bit              itlb_busy;
   longint unsigned itlb_sent;
@@ -480,18 +516,17 @@ module tb_mmu_rand;
       itlb_req  <= '0;
       itlb_busy <= 1'b0;
     end else begin
-      itlb_req <= '0;
       if (itlb_fill.valid && itlb_busy) begin
         if (itlb_sent >= epoch_cycle) begin
           check_fill();
         end
+        itlb_req  <= '0;
         itlb_busy <= 1'b0;
       end else if (itlb_busy && (cycle > itlb_sent + FILL_TIMEOUT)) begin
         errors++;
         $display("MISMATCH cycle %0d itlb %016h sent at cycle %0d saw no fill", cycle,
                  itlb_vaddr, itlb_sent);
-        itlb_busy <= 1'b0;
-      end else if (itlb_busy && (itlb_sent < epoch_cycle) && (cycle > epoch_cycle + 600)) begin
+        itlb_req  <= '0;
         itlb_busy <= 1'b0;
       end else if (!itlb_busy && issue_enable && ($urandom_range(0, 7) == 0)) begin
         itlb_vaddr = request_vaddr() & ~64'h1;
@@ -524,13 +559,22 @@ module tb_mmu_rand;
     drop_requests();
   endtask
 
+  // Every write that changes translation ends with a refetch flush
+  task automatic refetch();
+    @(posedge clk);
+    gct_flush.valid <= 1'b1;
+    gct_flush.kind  <= FLUSH_REFETCH;
+    @(posedge clk);
+    gct_flush <= '0;
+  endtask
+
   task automatic set_space(int which);
     space = which;
     @(posedge clk);
     gct_csr.satp_mode <= 4'(satp_mode);
     gct_csr.satp_asid <= asids[which];
     gct_csr.satp_ppn  <= SATP_PPN_W'(roots[which] >> 12);
-    @(posedge clk);
+    refetch();
   endtask
 
   task automatic set_privilege();
@@ -540,13 +584,13 @@ module tb_mmu_rand;
     gct_csr.ls_priv <= ($urandom_range(0, 9) == 0) ? PRIV_M : privileges[$urandom_range(0, 1)];
     gct_csr.sum     <= $urandom_range(0, 1);
     gct_csr.mxr     <= $urandom_range(0, 1);
-    @(posedge clk);
+    refetch();
   endtask
 
   task automatic fence(bit has_addr, bit has_asid, longint unsigned vaddr,
                        logic [ASID_W-1:0] asid);
     int waited;
-    if (walk_address.size() != 0) begin
+    if (walk_open[0] || walk_open[1]) begin
       walks_at_fence++;
     end
     @(posedge clk);
@@ -676,9 +720,10 @@ module tb_mmu_rand;
     end
     quiet();
 
-    $display("tb_mmu_rand: %0d checks, %0d misses, %0d walk reads, %0d ITLB fills, %0d fences (%0d with a walk read open), at most %0d ops waiting",
-             checks, misses, walk_reads, itlb_fills, fences, walks_at_fence, most_waiting);
-    if ((errors == 0) && (checks > 1000) && (walk_reads != 0) && (walks_at_fence != 0)) begin
+    $display("tb_mmu_rand: %0d checks, %0d misses, %0d walk reads, %0d cycles with both walkers reading, %0d ITLB fills, %0d fences (%0d with a walk read open), at most %0d ops waiting",
+             checks, misses, walk_reads, both_open, itlb_fills, fences, walks_at_fence,
+             most_waiting);
+    if ((errors == 0) && (checks > 1000) && (both_open != 0) && (walks_at_fence != 0)) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
