@@ -57,6 +57,14 @@ class Stream:
     def generate(self):
         raise NotImplementedError
 
+    def prologue(self):
+        """Lines run once at the start of main, before the registers are set."""
+        return []
+
+    def data(self):
+        """Lines for the data section."""
+        return []
+
 
 class DependencyChain(Stream):
     """Each op reads the result of the one before it."""
@@ -192,6 +200,344 @@ class TrapStream(Stream):
         p.emit(f"mv {self.register()}, t6")
 
 
+# Windows of the page-table stream: virtual base, size and the physical base
+# they map, also read by the trace converter to turn store addresses
+# physical. The 4 KiB window maps the arena page by page, the others map the
+# image region at 0x8000_0000, and the 512 GiB window (Sv48 only) maps
+# physical address zero.
+VM_ARENA_PAGES = 16
+VM_ARENA_BYTES = 256       # bytes used at the start of each arena page
+VM_WINDOW_4K = 0x1_0000_0000
+VM_WINDOW_2M = 0x1_0020_0000
+VM_WINDOW_1G = 0x1_4000_0000
+VM_WINDOW_512G = 0x100_0000_0000
+VM_IMAGE = 0x8000_0000
+PTE_ALL = 0xCF             # V, R, W, X, A and D
+SPARE_PAGE = 4096
+
+
+class PageTableStream(Stream):
+    """Loads and stores through random 4 KiB, 2 MiB, 1 GiB and 512 GiB leaves.
+
+    Runs in S mode with Sv39 or Sv48. Leaves lose A, D, W, R or V or gain U,
+    each change followed by a fence that covers it, in every form. The trap
+    handler walks the tables of satp to the faulting leaf, gives it every
+    permission, fences its address and retries. satp switches between two
+    address spaces (ASIDs 1 and 2) that share the 4 KiB and 2 MiB tables and
+    have their own 1 GiB and 512 GiB leaves. tp holds the handler's save
+    area and gp is 1 in Sv48 runs.
+    """
+
+    weight = 8
+
+    def __init__(self, program):
+        super().__init__(program)
+        # Global bits of the shared leaves: arena pages and the 2 MiB leaf
+        self.global_leaf = {}
+
+    def prologue(self):
+        return [line.strip() for line in """
+la tp, vm_save
+la t0, vm_trap
+csrw stvec, t0
+la t0, enc_run_mode
+ld t0, 0(t0)
+srli t0, t0, 60
+addi gp, t0, -8
+la t0, enc_pt_spare + 4096
+la t1, vm_arena
+srli t1, t1, 2
+ori t1, t1, 0xcf
+li t2, 16
+li t3, 1024
+101:
+sd t1, 0(t0)
+add t1, t1, t3
+addi t0, t0, 8
+addi t2, t2, -1
+bnez t2, 101b
+la t0, enc_pt_spare
+la t1, enc_pt_spare + 4096
+srli t1, t1, 2
+ori t1, t1, 1
+sd t1, 0(t0)
+li t1, (0x80000000 >> 2) | 0xcf
+sd t1, 8(t0)
+la t0, enc_pt_giga
+la t1, enc_pt_spare + 2 * 4096
+li t2, 512
+102:
+ld t3, 0(t0)
+sd t3, 0(t1)
+addi t0, t0, 8
+addi t1, t1, 8
+addi t2, t2, -1
+bnez t2, 102b
+la t1, enc_pt_spare
+srli t1, t1, 2
+ori t1, t1, 1
+la t0, enc_pt_giga
+sd t1, 32(t0)
+la t0, enc_pt_spare + 2 * 4096
+sd t1, 32(t0)
+li t1, (0x80000000 >> 2) | 0xcf
+la t0, enc_pt_giga
+sd t1, 40(t0)
+la t0, enc_pt_spare + 2 * 4096
+sd t1, 40(t0)
+csrr t0, satp
+la t1, vm_satp
+sd t0, 0(t1)
+srli t2, t0, 60
+slli t2, t2, 60
+li t3, 2
+slli t3, t3, 44
+or t2, t2, t3
+la t3, enc_pt_spare + 2 * 4096
+beqz gp, 104f
+la t0, enc_pt_root
+la t1, enc_pt_spare + 3 * 4096
+li t3, 512
+103:
+ld a0, 0(t0)
+sd a0, 0(t1)
+addi t0, t0, 8
+addi t1, t1, 8
+addi t3, t3, -1
+bnez t3, 103b
+la t1, enc_pt_spare + 3 * 4096
+la t3, enc_pt_spare + 2 * 4096
+srli t3, t3, 2
+ori t3, t3, 1
+sd t3, 0(t1)
+li t3, 0xcf
+sd t3, 16(t1)
+la t0, enc_pt_root
+sd t3, 16(t0)
+la t3, enc_pt_spare + 3 * 4096
+104:
+srli t3, t3, 12
+or t2, t2, t3
+la t1, vm_satp
+sd t2, 8(t1)
+sfence.vma
+""".strip().splitlines()]
+
+    def data(self):
+        lines = ["  .align 12", "vm_arena:"]
+        for _ in range(VM_ARENA_PAGES):
+            for _ in range(VM_ARENA_BYTES // 8):
+                lines.append(f"  .dword {self.rng.getrandbits(64):#x}")
+            lines.append("  .align 12")
+        lines += ["  .align 3", "vm_save:", "  .dword 0, 0, 0, 0", "vm_satp:", "  .dword 0, 0",
+                  "  .globl enc_va_windows", "enc_va_windows:",
+                  f"  .dword {VM_WINDOW_4K:#x}, {VM_ARENA_PAGES * 4096:#x}, vm_arena",
+                  f"  .dword {VM_WINDOW_2M:#x}, 0x200000, {VM_IMAGE:#x}",
+                  f"  .dword {VM_WINDOW_1G:#x}, 0x40000000, {VM_IMAGE:#x}",
+                  f"  .dword {VM_WINDOW_512G:#x}, 0x8000000000, 0",
+                  "  .dword 0, 0, 0"]
+        return lines
+
+    @staticmethod
+    def handler():
+        return [line.strip() for line in """
+.align 2
+vm_trap:
+sd t0, 0(tp)
+sd t1, 8(tp)
+sd t2, 16(tp)
+sd t3, 24(tp)
+csrr t6, scause
+addi t0, t6, -12
+beqz t0, 2f
+addi t0, t6, -13
+beqz t0, 2f
+addi t0, t6, -15
+beqz t0, 2f
+1:
+csrr t5, sepc
+lhu t0, 0(t5)
+andi t0, t0, 3
+addi t0, t0, -3
+bnez t0, 5f
+addi t5, t5, 2
+5:
+addi t5, t5, 2
+csrw sepc, t5
+addi t0, t6, -8
+sltiu t0, t0, 2
+beqz t0, 6f
+li t6, 11
+j 6f
+2:
+csrr t5, stval
+csrr t0, satp
+srli t1, t0, 60
+addi t1, t1, -6
+slli t0, t0, 20
+srli t0, t0, 8
+3:
+slli t2, t1, 3
+add t2, t2, t1
+addi t2, t2, 12
+srl t2, t5, t2
+andi t2, t2, 511
+slli t2, t2, 3
+add t3, t0, t2
+ld t2, 0(t3)
+beqz t2, 1b
+andi t0, t2, 15
+addi t0, t0, -1
+bnez t0, 4f
+beqz t1, 1b
+addi t1, t1, -1
+srli t0, t2, 10
+slli t0, t0, 12
+j 3b
+4:
+ori t2, t2, 0xcf
+andi t2, t2, -17
+sd t2, 0(t3)
+sfence.vma t5
+6:
+ld t0, 0(tp)
+ld t1, 8(tp)
+ld t2, 16(tp)
+ld t3, 24(tp)
+sret
+""".strip().splitlines()]
+
+    def pair(self):
+        first = self.register()
+        second = self.register()
+        while second == first:
+            second = self.register()
+        return first, second
+
+    def access(self, window=None, page=None):
+        p = self.program
+        base, scratch = self.pair()
+        value = self.register()
+        window = window or self.rng.choice(["4k", "2m", "1g", "512g"])
+        store = self.rng.random() < 0.5
+        name, size = self.rng.choice(STORES if store else LOADS)
+        if page is None:
+            page = self.rng.randrange(VM_ARENA_PAGES)
+        offset = self.rng.randrange(0, VM_ARENA_BYTES, size)
+        skip = None
+        if window == "512g":
+            skip = p.new_label("sv39")
+            p.emit(f"beqz gp, {skip}")
+        if window == "4k":
+            p.emit(f"li {base}, {VM_WINDOW_4K + page * 4096 + offset:#x}")
+        else:
+            delta = {"2m": VM_WINDOW_2M - VM_IMAGE, "1g": VM_WINDOW_1G - VM_IMAGE,
+                     "512g": VM_WINDOW_512G}[window]
+            if self.rng.random() < 0.3:
+                # Through the alias window of AliasStream, at s0
+                offset = self.rng.randrange(0, WINDOW_BYTES, size)
+                p.emit(f"li {scratch}, {delta + offset:#x}")
+                p.emit(f"add {base}, {scratch}, s0")
+            else:
+                p.emit(f"la {base}, vm_arena + {page * 4096 + offset}")
+                p.emit(f"li {scratch}, {delta:#x}")
+                p.emit(f"add {base}, {base}, {scratch}")
+        p.emit(f"{name} {value}, 0({base})")
+        if skip:
+            p.label(skip)
+
+    def fence(self, vaddr, asids):
+        """A random fence form that covers vaddr in the given ASIDs (None: global)."""
+        p = self.program
+        address, asid = self.pair()
+        form = self.rng.choice(["all", "address", "asid", "both"])
+        if asids is None and form in ("asid", "both"):
+            form = "all" if form == "asid" else "address"
+        if form == "all":
+            p.emit("sfence.vma")
+            return
+        p.emit(f"li {address}, {vaddr:#x}")
+        if form == "address":
+            p.emit(f"sfence.vma {address}")
+            return
+        for number in asids:
+            p.emit(f"li {asid}, {number}")
+            p.emit(f"sfence.vma {'zero' if form == 'asid' else address}, {asid}")
+
+    def change(self):
+        p = self.program
+        entry, value = self.pair()
+        leaf = self.rng.choice(["4k", "2m", "1g", "512g"])
+        space = self.rng.choice([1, 2])
+        skip = None
+        page = self.rng.randrange(VM_ARENA_PAGES)
+        if leaf == "4k":
+            address = f"enc_pt_spare + {SPARE_PAGE + 8 * page}"
+            vaddr = VM_WINDOW_4K + page * 4096 + self.rng.randrange(4096)
+        elif leaf == "2m":
+            address = "enc_pt_spare + 8"
+            vaddr = VM_WINDOW_2M + self.rng.randrange(1 << 21)
+        elif leaf == "1g":
+            address = "enc_pt_giga + 40" if space == 1 else f"enc_pt_spare + {2 * SPARE_PAGE + 40}"
+            vaddr = VM_WINDOW_1G + self.rng.randrange(1 << 30)
+        else:
+            skip = p.new_label("sv39")
+            p.emit(f"beqz gp, {skip}")
+            address = "enc_pt_root + 16" if space == 1 else f"enc_pt_spare + {3 * SPARE_PAGE + 16}"
+            # Any piece of the 512 GiB page
+            vaddr = VM_WINDOW_512G + self.rng.randrange(1 << 39)
+        shared = leaf in ("4k", "2m")
+        edits = ["andi {0}, {0}, -65", "andi {0}, {0}, -129", "andi {0}, {0}, -5",
+                 "andi {0}, {0}, -2", "andi {0}, {0}, -7", "ori {0}, {0}, 16"]
+        if shared:
+            edits.append("xori {0}, {0}, 32")
+        edit = self.rng.choice(edits)
+        p.emit(f"la {entry}, {address}")
+        p.emit(f"ld {value}, 0({entry})")
+        p.emit(edit.format(value))
+        p.emit(f"sd {value}, 0({entry})")
+        key = address
+        was_global = self.global_leaf.get(key, False)
+        if edit.startswith("xori"):
+            self.global_leaf[key] = not was_global
+        # A leaf that was or is global is fenced without an ASID
+        if was_global or self.global_leaf.get(key, False):
+            asids = None
+        else:
+            asids = [1, 2] if shared else [space]
+        self.fence(vaddr, asids)
+        if skip:
+            p.label(skip)
+
+        # Most changes are tried at once, so the fault comes while the
+        # fence's effects are fresh
+        if self.rng.random() < 0.7:
+            self.access(leaf, page)
+
+    def generate(self):
+        p = self.program
+        kind = self.rng.random()
+        if kind < 0.4:
+            self.access()
+        elif kind < 0.75:
+            self.change()
+        elif kind < 0.85:
+            offset = self.rng.choice([0, 8])
+            pointer, value = self.pair()
+            p.emit(f"la {pointer}, vm_satp")
+            p.emit(f"ld {value}, {offset}({pointer})")
+            p.emit(f"csrw satp, {value}")
+        elif kind < 0.95:
+            bit = self.rng.choice(["0x40000", "0x80000"])
+            value = self.register()
+            p.emit(f"li {value}, {bit}")
+            p.emit(f"{self.rng.choice(['csrs', 'csrc'])} sstatus, {value}")
+        else:
+            vaddr = self.rng.choice([VM_WINDOW_4K, VM_WINDOW_2M, VM_WINDOW_1G]) \
+                + self.rng.randrange(1 << 20)
+            self.fence(vaddr, [self.rng.choice([1, 2, 3])])
+
+
 STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, FpStream,
            TrapStream]
 
@@ -199,6 +545,7 @@ STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, Fp
 PROFILES = {
     "full": STREAMS,
     "int": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream],
+    "vm": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream, PageTableStream],
 }
 
 
@@ -215,6 +562,9 @@ def generate(seed, length, profile="full"):
     p.emit("addi sp, sp, -16")
     p.emit("sd ra, 8(sp)")
     p.emit("la s0, alias_window")
+    for stream in streams:
+        for line in stream.prologue():
+            p.lines.append(line if line.endswith(":") else f"  {line}")
     for register in FREE_REGISTERS:
         if register != "x1":
             p.emit(f"li {register}, {rng.randint(-2**63, 2**63 - 1)}")
@@ -224,11 +574,16 @@ def generate(seed, length, profile="full"):
     p.emit("addi sp, sp, 16")
     p.emit("li a0, 0")
     p.emit("ret")
+    if profile == "vm":
+        for line in PageTableStream.handler():
+            p.lines.append(line if line.endswith(":") else f"  {line}")
     p.lines.append("  .data")
     p.lines.append("  .align 8")
     p.label("alias_window")
     for _ in range(WINDOW_BYTES // 8):
         p.lines.append(f"  .dword {rng.getrandbits(64):#x}")
+    for stream in streams:
+        p.lines.extend(stream.data())
     return "\n".join(p.lines) + "\n"
 
 

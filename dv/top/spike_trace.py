@@ -81,6 +81,46 @@ def write_run_mode(source, image, address, value):
     shutil.copymode(source, image)
 
 
+def read_image(elf, address, length):
+    """Bytes of an ELF image at a virtual address, from its sections."""
+    with open(elf, "rb") as handle:
+        data = handle.read()
+    shoff, = struct.unpack_from("<Q", data, 0x28)
+    shentsize, shnum = struct.unpack_from("<HH", data, 0x3A)
+    for index in range(shnum):
+        header = shoff + index * shentsize
+        kind, = struct.unpack_from("<I", data, header + 4)
+        base, offset, size = struct.unpack_from("<QQQ", data, header + 0x10)
+        if kind != 8 and base <= address and address + length <= base + size:
+            return data[offset + address - base:offset + address - base + length]
+    sys.exit(f"spike_trace: {elf} holds no bytes at {address:#x}")
+
+
+def va_windows(elf, symbols):
+    """Windows (virtual base, size, physical base) that a program maps away
+    from its own addresses, listed at enc_va_windows and ended by size 0."""
+    windows = []
+    if "enc_va_windows" not in symbols:
+        return windows
+    address = symbols["enc_va_windows"]
+    while True:
+        base, size, physical = struct.unpack("<QQQ", read_image(elf, address, 24))
+        if size == 0:
+            return windows
+        windows.append((base, size, physical))
+        address += 24
+
+
+def physical(address, windows):
+    """The reference logs virtual store addresses and the core drains
+    physical ones, so stores through a window are compared at the address
+    they reach."""
+    for base, size, target in windows:
+        if base <= address < base + size:
+            return target + address - base
+    return address
+
+
 def store_size(insn):
     """Bytes written by a plain store, or 0 when the instruction is none."""
     if insn & 3 != 3:
@@ -137,7 +177,7 @@ def parse_effects(text):
     return dst_kind, dst_idx, value, write_addr, write_data, write_bytes
 
 
-def convert(log_lines, sync_pc, tohost, out):
+def convert(log_lines, sync_pc, tohost, out, windows=()):
     started = False
     count = 0
     for line in log_lines:
@@ -151,6 +191,8 @@ def convert(log_lines, sync_pc, tohost, out):
                 continue
             started = True
         dst_kind, dst_idx, value, addr, data, nbytes = parse_effects(match.group(4))
+        if addr is not None:
+            addr = physical(addr, windows)
         kind = STORE_NONE
         size = 0
         if addr is not None:
@@ -204,7 +246,8 @@ def main():
         command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True, bufsize=1 << 20
     )
     with open(args.trace, "w") as out:
-        count, exit_value = convert(process.stderr, symbols["enc_sync"], symbols["tohost"], out)
+        count, exit_value = convert(process.stderr, symbols["enc_sync"], symbols["tohost"], out,
+                                    va_windows(args.elf, symbols))
 
     # Spike polls tohost only now and then, so it runs on after the write
     for _ in process.stderr:

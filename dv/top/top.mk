@@ -30,17 +30,19 @@ DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(filter-out vm_%,$(DV_DIR
 
 # PRIVILEGE AND TRANSLATION MODES
 # Every program above runs in M mode. The matrix programs also run in S and
-# U mode with each translation, and the vm_ programs, which need
-# translation, run in the four translated modes. dv-test-long runs every
-# program in every mode.
+# U mode with each translation. The vm_ programs and the page-table random
+# programs edit page tables, so they run in S mode with Sv39 and Sv48.
+# dv-test-long runs every program in every mode.
 DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
-DV_TRANSLATED := s_sv39 s_sv48 u_sv39 u_sv48
-DV_MATRIX     ?= sort loadstore trap exception_slots bus_error gen_int_1
+DV_TRANSLATED := s_sv39 s_sv48
+DV_MATRIX     ?= sort loadstore trap exception_slots bus_error pmp_granule gen_int_1
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
-DV_VM_GEN     ?=
-DV_VM_GEN_LONG ?=
+DV_VM_GEN     := $(addprefix gen_vm_,$(DV_INT_SEEDS))
+DV_VM_GEN_LONG := $(addprefix gen_vm_,$(DV_LONG_SEEDS))
 dv_comma      := ,
-dv_list        = $(subst $(eval) ,$(dv_comma),$(strip $(1)))
+dv_empty      :=
+dv_space      := $(dv_empty) $(dv_empty)
+dv_list        = $(subst $(dv_space),$(dv_comma),$(strip $(1)))
 
 dv_images = $(foreach name,$(1),$(DV_PROG)/$(name).elf $(DV_PROG)/$(name).trace)
 
@@ -74,8 +76,8 @@ $(DV_PROG)/gen_int_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 
 # Random programs with the page-table stream, for the translated S-mode runs
 $(DV_PROG)/gen_vm_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
-	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile vm --out $@ --cases $(DV_CASES) \
-	  --cc $(DV_CC)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile vm --length 1500 --out $@ \
+	  --cases $(DV_CASES) --cc $(DV_CC)
 
 $(DV_PROG)/gen_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --out $@ --cases $(DV_CASES) --cc $(DV_CC)
@@ -92,11 +94,14 @@ $(DV_PROG)/$(1)/%.elf $(DV_PROG)/$(1)/%.trace: $(DV_PROG)/%.elf dv/top/spike_tra
 endef
 $(foreach mode,$(DV_PRIVILEGES),$(eval $(call DV_MODE_RULE,$(mode))))
 
+# The images of the page-table programs exist only to be written per mode
+.SECONDARY: $(patsubst %,$(DV_PROG)/%.elf,$(DV_VM_GEN) $(DV_VM_GEN_LONG))
+
 dv_mode_images = $(foreach mode,$(2),$(foreach name,$(1),$(DV_PROG)/$(mode)/$(name).elf \
                    $(DV_PROG)/$(mode)/$(name).trace))
 DV_MODE_IMAGES = $(call dv_mode_images,$(DV_MATRIX),$(DV_PRIVILEGES)) \
                  $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
-                 $(call dv_mode_images,$(DV_VM_GEN),s_sv39 s_sv48)
+                 $(call dv_mode_images,$(DV_VM_GEN),$(DV_TRANSLATED))
 
 # RUNS
 DV_SIM_SEED   ?= 1
@@ -124,14 +129,14 @@ dv-programs: $(call dv_images,$(DV_PROGRAMS)) $(DV_MODE_IMAGES)
 dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
     $(call dv_mode_images,$(DV_PROGRAMS),$(DV_PRIVILEGES)) \
     $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
-    $(call dv_mode_images,$(DV_VM_GEN_LONG),s_sv39 s_sv48)
+    $(call dv_mode_images,$(DV_VM_GEN_LONG),$(DV_TRANSLATED))
 
 # Runs in the lower modes
 DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
                  $(DV_MATRIX) \
                $(if $(DV_VM),; $(DV_RUN) --tag .vm --privileges $(call dv_list,$(DV_TRANSLATED)) \
                  $(DV_VM)) \
-               $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges s_sv39,s_sv48 $(DV_VM_GEN))
+               $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN))
 
 # Every program in grouped and scalar dispatch, the matrix in every mode
 dv-test: dv-programs
@@ -143,7 +148,7 @@ dv-test-long: dv-programs-long
 	-$(DV_RUN) --tag .long_modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
 	  $(DV_PROGRAMS)
 	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
-	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges s_sv39,s_sv48 $(DV_VM_GEN_LONG))
+	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN_LONG))
 
 # Target figures from grouped-dispatch runs of the kernels and measurement programs
 dv-measure: $(call dv_images,$(DV_KERNELS) $(DV_MEASURE))
