@@ -108,7 +108,8 @@ First review
      - medium
      - One DTLB copy per load pipe, valid and global bits in flops, ASID
        sweeps one set a cycle.
-     - Comes with the TLBs; not tested yet
+     - MMU test ``tb_mmu_rand`` (ASID fences during traffic); fails on
+       the MMU branch (see the known issues)
    * - 12
      - map, isu and gct estimated at 21 to 30% of standard-cell area.
      - medium
@@ -178,7 +179,10 @@ Second reading
      - high
      - L2 TLB lookups and new walks are blocked until the sweep ends;
        lookups and walks in flight are discarded with their fills.
-     - Comes with the TLBs; not tested yet
+     - MMU test ``tb_mmu_rand`` (fences while walker reads are open, ITLB
+       misses held across them); top-level programs ``vm_fetch_fence`` and
+       ``vm_sfence_walk`` in ``s_sv39`` and ``s_sv48``. None passes yet
+       (see the known failures)
    * - R5
      - Bus errors had no defined outcome; a completed store whose ownership
        request keeps failing never drains and the next FENCE hangs.
@@ -194,4 +198,7 @@ Second reading
      - high
      - Entries that are pieces of a 512 GiB page are marked; a fence with an
        address compares only VA bits 47:39 on them.
-     - Comes with the TLBs; not tested yet
+     - MMU test ``tb_mmu_rand`` (address fences anywhere in a 512 GiB
+       page); top-level program ``vm_superpage_fence`` in ``s_sv48`` and
+       the 512 GiB window of ``gen_vm_N``. None passes yet (see the known
+       failures)

@@ -213,7 +213,10 @@ begins. ``main`` returns an exit code, which is written to ``tohost`` as
 ``(code << 1) | 1``.
 
 The default trap handler resumes after the faulting instruction and leaves
-``mcause`` in ``t6``. Programs keep ``t5`` and ``t6`` free for it.
+``mcause`` in ``t6``. Programs keep ``t5`` and ``t6`` free for it. A
+program may define ``enc_machine_init``, which the start-up code calls in M
+mode before ``enc_sync`` in every run mode, to set up what only M mode can
+write (``pmp_granule`` sets its PMP entries there).
 
 The programs in ``dv/tests/cases/directed/`` are assembled without RVC, so
 their group boundaries follow from the code: a group ends after a taken
@@ -279,6 +282,35 @@ jump and holds at most three micro-ops, a store taking two.
        that each start their own line (all in the flag's bank) with no
        other store, then FENCE and a load of the flag; with the drain bound
        it checks that polling loads do not starve the store
+   * - ``pmp_granule``
+     - Three locked 4-byte PMP entries set in ``enc_machine_init``: a
+       doubleword load and store whose second word has no permission, a
+       doubleword that only partly matches a read-only entry (refused,
+       as the privileged architecture requires, although both words may be
+       read), and a 4-byte instruction whose upper half lies in a granule
+       without X. Runs in every mode
+   * - ``vm_mispredict_fault``
+     - A mispredicted last-slot branch while the load in slot 0 takes a
+       page fault at the end of a full walk (invalid leaf, leaf with A
+       clear), a store to a page with D clear in the group before, and the
+       load address from a divide so the redirect comes first; 48 rounds
+       on random directions
+   * - ``vm_sfence_walk``
+     - Eight cold pages loaded on the wrong path of a branch on a divide,
+       so their walks are in flight, then the eight leaves are moved to
+       another physical page and SFENCE.VMA runs; every page must then
+       read the new page. Eight rounds
+   * - ``vm_fetch_fence``
+     - Review case R4 for fetch: SFENCE.VMA as the last instruction of a
+       page after a store that remaps the next page to other code, so fetch
+       runs ahead into the next page while the fence waits. Sixteen rounds,
+       every other one with the old page already in the ITLB
+   * - ``vm_superpage_fence``
+     - A 1 GiB leaf invalidated and fenced in each form by an address at
+       the far end of the page, then review case R6: the 512 GiB leaf of
+       Sv48 invalidated and fenced by an address in piece 0 after a load
+       through piece 2, global and with an ASID. Sv39 runs do the 1 GiB
+       part only
 
 Random programs
 ~~~~~~~~~~~~~~~
@@ -297,10 +329,24 @@ A program is a weighted random sequence of stream classes:
 * ``FpStream``: conversions and double-precision arithmetic;
 * ``TrapStream``: ECALL, EBREAK, illegal instructions and misaligned loads.
 
-Page-table streams will be added with the MMU. CI runs seeds 1 to 8
+* ``PageTableStream``: loads and stores through four windows that map
+  the data with 4 KiB, 2 MiB, 1 GiB and (in Sv48) 512 GiB leaves, changes
+  to those leaves (A, D, W, R or V cleared, U set, G toggled), each
+  followed by a fence of a random form that covers it, switches of
+  ``satp`` between two address spaces (ASIDs 1 and 2), SUM and MXR
+  toggles and fences of every form. Its supervisor trap handler walks the
+  tables of ``satp`` to the faulting leaf, gives it every permission,
+  fences its address and retries the access.
+
+The page-table profile (``gen_vm_N``) adds ``PageTableStream`` to the
+integer profile and runs in S mode with Sv39 and Sv48 only, as it writes
+page tables. Its programs list their windows at ``enc_va_windows``, and
+``spike_trace.py`` turns the reference's virtual store addresses in a
+window into the physical ones the core drains. CI runs seeds 1 to 8
 (``gen_N``) and, with the integer profile that leaves out the FPU and FP
-CSR streams, seeds 1 to 4 (``gen_int_N``). ``make dv-test-long`` runs seeds
-1 to 64.
+CSR streams, seeds 1 to 4 (``gen_int_N``), and the page-table profile on
+seeds 1 to 4. ``make dv-test-long`` runs seeds 1 to 64 of the full and the
+page-table profiles.
 
 Dispatch modes
 ~~~~~~~~~~~~~~
@@ -309,6 +355,85 @@ Every program runs twice, with ``+SCALAR=0`` (grouped) and ``+SCALAR=1``
 (scalar). Spike sees the same image in both runs. In scalar runs the monitor
 fails the test when a group of more than one instruction completes after
 ``enc_sync``.
+
+Privilege and translation modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A program runs in one of seven modes, chosen by the doubleword
+``enc_run_mode`` in its image. ``spike_trace.py --mode`` writes a copy of
+the image with the value set and the reference trace of that copy, so the
+core and Spike run the same image and no plusarg is needed. The copies lie
+in ``build/dv/prog/<mode>/``.
+
+.. list-table:: Run modes
+   :header-rows: 1
+
+   * - Mode
+     - ``enc_run_mode``
+     - Program runs in
+   * - ``m``
+     - 0
+     - M mode, Bare (the image as built)
+   * - ``s_bare``, ``s_sv39``, ``s_sv48``
+     - 0x101 with ``satp.MODE`` 0, 8 or 9 in bits 63:60
+     - S mode
+   * - ``u_bare``, ``u_sv39``, ``u_sv48``
+     - 0x100 with ``satp.MODE`` 0, 8 or 9 in bits 63:60
+     - U mode
+
+In M mode the start-up code does what it always did, at the same
+addresses. In the other modes it sets PMP entry 15 to pass everything and
+the other entries off (Spike starts with a pass-all entry 0, the core with
+none), opens the counters to S and U, builds the page tables, writes
+``satp`` with ASID 1, and returns to ``enc_sync`` with MRET in the target
+mode and every register clear. Its code and tables lie in the first 2 MiB
+region after the stack, so the image keeps its addresses. When the program
+has no trap handler of its own, the exceptions of ``medeleg`` bits 1 to 9,
+12, 13 and 15 are delegated and a supervisor handler does what the default
+one does: it
+steps over the instruction and leaves ``scause`` in ``t6``, reporting
+environment calls as cause 11 so that programs see the value of M-mode
+runs. U runs set SUM, because that handler reads the faulting instruction
+from a user page.
+
+.. list-table:: Mappings of the translated modes (all identity)
+   :header-rows: 1
+
+   * - Virtual range
+     - Sv39
+     - Sv48
+   * - 0 to 0x7FFF_FFFF
+     - two 1 GiB leaves, global
+     - the same
+   * - the image's 2 MiB region at 0x8000_0000
+     - 512 leaves of 4 KiB
+     - one 2 MiB leaf
+   * - the start-up code's 2 MiB region
+     - 16 supervisor 4 KiB leaves, global, never user
+     - the same
+   * - the rest of 0x8000_0000 to 0xBFFF_FFFF
+     - 2 MiB leaves
+     - the same
+   * - 0xC000_0000 to 0xFFFF_FFFF
+     - one 1 GiB leaf, global
+     - the same
+   * - 0x80_0000_0000 to 0xFF_FFFF_FFFF
+     - not canonical
+     - one 512 GiB leaf on physical zero, global
+
+Every leaf has A and D set, is readable, writable and executable, and
+carries U in user runs. Eight spare table pages (``enc_pt_spare``) are
+left for programs that edit tables in S mode.
+
+Run names add the mode between program and dispatch mode
+(``top.sort.u_sv39.grouped``); M-mode runs keep their names. CI runs
+``sort``, ``loadstore``, ``trap``, ``exception_slots``, ``bus_error``,
+``pmp_granule`` and ``gen_int_1`` in all seven modes, the ``vm_`` directed
+programs and ``gen_vm_1`` to ``gen_vm_4`` in ``s_sv39`` and ``s_sv48``,
+and every other program in M mode. ``make dv-test-long`` runs every
+program in every mode. A program that reads M-mode CSRs (``csr``,
+``trap``) takes illegal-instruction traps in S and U mode on both sides,
+which the comparison covers like any other trap.
 
 Resets and start-up
 -------------------
@@ -407,6 +532,46 @@ when its count is above zero in some run of the suite.
      - ``mispredict_slots``, ``BranchStream`` in random programs, not yet
        counted by the monitor
 
+MMU unit test
+-------------
+
+``tb_mmu_rand`` checks ``enc_mmu`` against ``enc_mmu_model_pkg``, a
+transaction-level model of Sv39 and Sv48 written from the MMU notes and
+the privileged architecture. The model walks page tables held in a sparse
+memory and gives, for a load, store or fetch, the physical address or the
+fault. It knows nothing of the TLBs, so it also stands for every
+translation the MMU may have cached, as long as every table change is
+fenced.
+
+Each of 24 rounds builds two address spaces (two ASIDs) in Sv39 or Sv48
+with 40 random leaves of 4 KiB, 2 MiB, 1 GiB and 512 GiB, random
+permissions, U and G bits, A clear in one leaf of ten and D clear in one of
+five, and rare broken leaves (reserved bits, a misaligned superpage, W
+without R, a page above 48 bits). Global leaves are the same in both
+spaces. Two PTE doublewords answer with a bus error. Then, for 1,500
+cycles:
+
+* both load pipes send a request most cycles (mostly inside mapped pages,
+  some anywhere, some not canonical), each with a random size, and fetch
+  sends ITLB misses that it holds until their fill;
+* a miss waits for ``mmu_lsu_fill`` and is sent again, and a miss that
+  sees no fill in 4,000 cycles is an error;
+* the walker port answers each walker's read after 1 to 12 cycles, the
+  two walkers in any order, with random ready, and flags a walker that
+  sends a read while its last one is open;
+* every 50 cycles it may change a leaf (new page, new permissions or
+  invalid) and send SFENCE.VMA in a random form that covers it, with an
+  address anywhere in the page (any piece of a 512 GiB page), switch
+  ``satp`` to the other address space, or change privilege, SUM and MXR.
+
+Requests in flight at a fence or a state change are dropped, as the core
+would flush them, and the change is followed by a refetch flush. Every
+later answer must equal the model's. The test fails unless it made more
+than 1,000 checks, saw both walkers reading at once and sent at least one
+fence while a walker read was open. It drives the ports of the MMU notes
+(walker IDs, access sizes, held ITLB requests), so it builds only with the
+package fields that the MMU adds.
+
 Mutants
 -------
 
@@ -436,12 +601,14 @@ defined in the tool include (see ``tools/``).
    * - ``dv-programs``
      - Builds every program and its Spike trace into ``build/dv/prog``
    * - ``dv-test``
-     - Every program in both dispatch modes; ends with ``N passed, M failed``
+     - Every program in both dispatch modes, and the mode matrix above;
+       ends with ``N passed, M failed`` for each group of runs
    * - ``test-top`` (project Makefile)
      - The same runs and the reset runs, as result files for the test
        summary
    * - ``dv-test-long``
-     - Random programs on seeds 1 to 64
+     - Random programs on seeds 1 to 64, and every program in every
+       privilege and translation mode
    * - ``dv-reset``
      - The reset runs above
    * - ``dv-measure``
