@@ -289,6 +289,16 @@ jump and holds at most three micro-ops, a store taking two.
        as the privileged architecture requires, although both words may be
        read), and a 4-byte instruction whose upper half lies in a granule
        without X. Runs in every mode
+   * - ``m_mprv``
+     - M mode with MPRV and MPP = S over Sv39 tables it builds itself:
+       loads and stores through supervisor pages, a load and a store page
+       fault on an unmapped address, then user pages refused without SUM,
+       allowed with it and allowed with MPP = U. Runs in M mode only
+   * - ``vm_fetch_cross``
+     - A 4-byte instruction in the last two bytes of a page whose next page
+       is invalid, then readable but not executable, then executable: two
+       precise instruction page faults at the instruction, with the next
+       page's address as ``mtval``, then the instruction runs
    * - ``vm_mispredict_fault``
      - A mispredicted last-slot branch while the load in slot 0 takes a
        page fault at the end of a full walk (invalid leaf, leaf with A
@@ -431,7 +441,7 @@ Run names add the mode between program and dispatch mode
 ``pmp_granule`` and ``gen_int_1`` in all seven modes, the ``vm_`` directed
 programs and ``gen_vm_1`` to ``gen_vm_4`` in ``s_sv39`` and ``s_sv48``,
 and every other program in M mode. ``make dv-test-long`` runs every
-program in every mode. A program that reads M-mode CSRs (``csr``,
+program but the ``m_`` ones in every mode. A program that reads M-mode CSRs (``csr``,
 ``trap``) takes illegal-instruction traps in S and U mode on both sides,
 which the comparison covers like any other trap.
 

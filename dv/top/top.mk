@@ -31,12 +31,14 @@ DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(filter-out vm_%,$(DV_DIR
 # PRIVILEGE AND TRANSLATION MODES
 # Every program above runs in M mode. The matrix programs also run in S and
 # U mode with each translation. The vm_ programs and the page-table random
-# programs edit page tables, so they run in S mode with Sv39 and Sv48.
-# dv-test-long runs every program in every mode.
+# programs edit page tables, so they run in S mode with Sv39 and Sv48, and
+# the m_ programs set up translation themselves and run in M mode only.
+# dv-test-long runs every other program in every mode.
 DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
 DV_TRANSLATED := s_sv39 s_sv48
 DV_MATRIX     ?= sort loadstore trap exception_slots bus_error pmp_granule gen_int_1
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
+DV_ANY_MODE    = $(filter-out m_%,$(DV_PROGRAMS))
 DV_VM_GEN     := $(addprefix gen_vm_,$(DV_INT_SEEDS))
 DV_VM_GEN_LONG := $(addprefix gen_vm_,$(DV_LONG_SEEDS))
 dv_comma      := ,
@@ -127,7 +129,7 @@ DV_RESET_ARGS  = --plusargs "sort@reset=+RESET_AT=2000" \
 dv-programs: $(call dv_images,$(DV_PROGRAMS)) $(DV_MODE_IMAGES)
 
 dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
-    $(call dv_mode_images,$(DV_PROGRAMS),$(DV_PRIVILEGES)) \
+    $(call dv_mode_images,$(DV_ANY_MODE),$(DV_PRIVILEGES)) \
     $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
     $(call dv_mode_images,$(DV_VM_GEN_LONG),$(DV_TRANSLATED))
 
@@ -146,7 +148,7 @@ dv-test: dv-programs
 dv-test-long: dv-programs-long
 	-$(DV_RUN) --tag .long $(DV_GEN_LONG)
 	-$(DV_RUN) --tag .long_modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
-	  $(DV_PROGRAMS)
+	  $(DV_ANY_MODE)
 	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
 	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN_LONG))
 
