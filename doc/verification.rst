@@ -558,8 +558,9 @@ with 40 random leaves of 4 KiB, 2 MiB, 1 GiB and 512 GiB, random
 permissions, U and G bits, A clear in one leaf of ten and D clear in one of
 five, and rare broken leaves (reserved bits, a misaligned superpage, W
 without R, a page above 48 bits). Global leaves are the same in both
-spaces. Two PTE doublewords answer with a bus error. Then, for 1,500
-cycles:
+spaces. Two PTE doublewords answer with a bus error, and in half the rounds
+PMP entry 0 refuses S and U access to one table page, which some leaves
+also point to. Then, for 1,500 cycles:
 
 * both load pipes send a request most cycles (mostly inside mapped pages,
   some anywhere, some not canonical), each with a random size, and fetch
@@ -576,7 +577,9 @@ cycles:
 
 Requests in flight at a fence or a state change are dropped, as the core
 would flush them, and the change is followed by a refetch flush. Every
-later answer must equal the model's. The test fails unless it made more
+later answer must equal the model's. The test prints how many answers were
+translations (and how many of those in 512 GiB pages), page faults and
+access faults, and how many fences of each form it sent. The test fails unless it made more
 than 1,000 checks, saw both walkers reading at once and sent at least one
 fence while a walker read was open. It drives the ports of the MMU notes
 (walker IDs, access sizes, held ITLB requests), so it builds only with the

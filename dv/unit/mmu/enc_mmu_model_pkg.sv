@@ -53,11 +53,21 @@ package enc_mmu_model_pkg;
   // level as the privileged specification gives it. Hardware never sets A or
   // D, so a leaf with A clear, or D clear on a store, is a page fault, and
   // such a leaf is found by the walk itself. Doublewords marked as bus errors,
-  // and a leaf above the 48-bit physical range, end the walk in an access
-  // fault.
+  // PTE reads that PMP refuses and a leaf above the 48-bit physical range end
+  // the walk in an access fault.
   class enc_mmu_model;
     longint unsigned mem [longint unsigned];
     bit              bus_error [longint unsigned];
+    longint unsigned pmp_denied_page;   // one 4 KiB page refused to S and U, 0 for none
+
+    function new();
+      pmp_denied_page = 0;
+    endfunction
+
+    // PMP as the testbench sets it: one page refused below S, the rest open
+    function bit pmp_refuses(longint unsigned paddr, int priv);
+      return (priv != 3) && (pmp_denied_page != 0) && ((paddr & ~64'hFFF) == pmp_denied_page);
+    endfunction
 
     function longint unsigned read(longint unsigned paddr);
       longint unsigned key;
@@ -114,7 +124,7 @@ package enc_mmu_model_pkg;
       level = levels(state.satp_mode) - 1;
       forever begin
         pte_addr = table_base + (((vaddr >> (12 + 9 * level)) & 64'h1FF) << 3);
-        if (bus_error.exists(pte_addr & ~64'h7)) begin
+        if (bus_error.exists(pte_addr & ~64'h7) || pmp_refuses(pte_addr, 1)) begin
           result.kind = RESULT_ACCESS_FAULT;
           return result;
         end
@@ -167,7 +177,8 @@ package enc_mmu_model_pkg;
         result.level = 0;
         result.pte   = 0;
         result.paddr = vaddr & ((64'd1 << PADDR_W) - 1);
-        result.kind  = ((vaddr >> PADDR_W) != 0) ? RESULT_ACCESS_FAULT : RESULT_OK;
+        result.kind  = (((vaddr >> PADDR_W) != 0) || pmp_refuses(result.paddr, state.priv))
+                       ? RESULT_ACCESS_FAULT : RESULT_OK;
         return result;
       end
 
@@ -196,6 +207,8 @@ package enc_mmu_model_pkg;
       endcase
       if (!allowed) begin
         result.kind = RESULT_PAGE_FAULT;
+      end else if (pmp_refuses(result.paddr, state.priv)) begin
+        result.kind = RESULT_ACCESS_FAULT;
       end
       return result;
     endfunction

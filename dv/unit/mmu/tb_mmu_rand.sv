@@ -129,6 +129,9 @@ module tb_mmu_rand;
       ppn = (ppn & 64'hF_FFFF) | 64'h8_0000;
       ppn &= ~((64'd1 << (9 * level)) - 1);
     end
+    if ((level == 0) && (model.pmp_denied_page != 0) && ($urandom_range(0, 15) == 0)) begin
+      ppn = model.pmp_denied_page >> 12;
+    end
     kind = $urandom_range(0, 9);
     case (kind)
       0:       pte = PTE_X;
@@ -339,6 +342,9 @@ module tb_mmu_rand;
   longint unsigned last_fill;
   int unsigned     misses;
   int unsigned     most_waiting;
+  int unsigned     tera_hits;
+
+  int unsigned outcomes [3];
 
   function automatic void check_load(int pipe, op_t op);
     translation_t wanted;
@@ -346,6 +352,10 @@ module tb_mmu_rand;
     wanted = model.translate(op.vaddr, op.store ? ACCESS_STORE : ACCESS_LOAD,
                              current_context(1'b0));
     checks++;
+    outcomes[int'(wanted.kind)]++;
+    if ((wanted.kind == RESULT_OK) && (wanted.level == 3)) begin
+      tera_hits++;
+    end
     if (wanted.kind == RESULT_OK) begin
       if (resp[pipe].exc.valid || (64'(resp[pipe].paddr) != wanted.paddr)
           || (resp[pipe].io != (wanted.paddr < 64'(IO_LIMIT)))) begin
@@ -577,6 +587,19 @@ module tb_mmu_rand;
     refetch();
   endtask
 
+  // Half the rounds refuse S and U access to one table page with PMP entry
+  // 0, which ends walks through it in an access fault
+  task automatic set_pmp();
+    longint unsigned page;
+    page = 0;
+    if ($urandom_range(0, 1) == 0) begin
+      page = TABLE_POOL + 64'h1000 * $urandom_range(2, 6);
+    end
+    model.pmp_denied_page = page;
+    csr_write(CSR_PMPADDR0, (page >> 2) | 64'h1FF);
+    csr_write(CSR_PMPCFG0, (page != 0) ? 64'h18 : 64'h0);
+  endtask
+
   task automatic set_privilege();
     priv_e privileges [3] = '{PRIV_U, PRIV_S, PRIV_M};
     @(posedge clk);
@@ -587,9 +610,12 @@ module tb_mmu_rand;
     refetch();
   endtask
 
+  int unsigned fence_forms [4];
+
   task automatic fence(bit has_addr, bit has_asid, longint unsigned vaddr,
                        logic [ASID_W-1:0] asid);
     int waited;
+    fence_forms[{has_addr, has_asid}]++;
     if (walk_open[0] || walk_open[1]) begin
       walks_at_fence++;
     end
@@ -691,6 +717,7 @@ module tb_mmu_rand;
       quiet();
       satp_mode = ($urandom_range(0, 1) == 0) ? int'(SATP_MODE_SV39) : int'(SATP_MODE_SV48);
       build_tables();
+      set_pmp();
       set_privilege();
       set_space(0);
       fence(1'b0, 1'b0, 0, 0);
@@ -723,6 +750,9 @@ module tb_mmu_rand;
     $display("tb_mmu_rand: %0d checks, %0d misses, %0d walk reads, %0d cycles with both walkers reading, %0d ITLB fills, %0d fences (%0d with a walk read open), at most %0d ops waiting",
              checks, misses, walk_reads, both_open, itlb_fills, fences, walks_at_fence,
              most_waiting);
+    $display("tb_mmu_rand: load-pipe outcomes %0d translated (%0d in 512 GiB pages), %0d page faults, %0d access faults; fences without address or ASID %0d, ASID only %0d, address only %0d, both %0d",
+             outcomes[0], tera_hits, outcomes[1], outcomes[2], fence_forms[0], fence_forms[1],
+             fence_forms[2], fence_forms[3]);
     if ((errors == 0) && (checks > 1000) && (both_open != 0) && (walks_at_fence != 0)) begin
       $display("TEST PASSED");
     end else begin
