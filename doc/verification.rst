@@ -669,9 +669,48 @@ the flag store of ``drain_poll`` drains 6 cycles (grouped) and 8 cycles
      - about 7.5 (12.5 cycles lost per mispredict)
      - met
 
+Run modes and translation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Spike completes every program in every mode: ``make dv-programs-long``
+wrote all the reference traces, 64 page-table seeds included. On the core,
+the M-mode runs give the results above, and ``pmp_granule`` fails in every
+mode. In S and U mode with Bare translation every other matrix program
+passes in both dispatch modes (24 runs). Every run with Sv39 or Sv48 fails
+at its first translated access, since the TLBs and walkers are not yet on
+this branch: 48 matrix runs, 20 runs of the ``vm_`` programs, 16 of
+``gen_vm_1`` to ``gen_vm_4`` and 2 of ``m_mprv``.
+
+``tb_mmu_rand`` needs the package fields of the MMU (walker IDs, access
+size, the ITLB fill's ASID), so it does not build here. Built with the
+translation path of the MMU (``enc_mmu`` with its DTLBs, L2 TLB, walkers
+and PTE cache) on seeds 1 to 3, it makes 7,500 to 8,300 checks a seed with
+both walkers reading at once in about 13,000 cycles and 74 to 97 fences
+sent while a walker read was open. It fails on two faults of that MMU,
+listed below.
+
 Known issues
 ~~~~~~~~~~~~
 
+* ``tb_mmu_rand`` (MMU with translation, seed 1): a walker read accepted
+  in the cycle that SFENCE.VMA arrives is not counted as open. The fence
+  is done 2 cycles later and the walker sends its next read while the
+  first is unanswered (cycles 263,811 to 263,819; 4 to 7 times a seed),
+  so a late answer can be taken for the new read.
+* ``tb_mmu_rand`` (MMU with translation, seed 1, cycle 319,765): a walk
+  whose PTE lies in a page that PMP refuses to S mode is not stopped. A
+  load of 0xFFFF_FFC9_90A3_FDE0 in S mode is translated to 0xF137_ADE0
+  where a load access fault is due; other cases give a page fault in
+  place of the access fault.
+* The LSU drives the walker channel idle (``lsu_mmu_walk_ready`` low), so
+  no translated access can complete at the top level even with the MMU's
+  translation path.
+* ``pmp_granule`` fails in every mode: the doubleword load from ``guard``,
+  whose second word no PMP entry allows, completes where Spike takes a
+  load access fault.
+* A store through a virtual address other than its physical one is
+  compared only where the program lists the mapping at
+  ``enc_va_windows``, because Spike logs virtual store addresses.
 * ``amo`` fails in both modes: the core traps on the first AMO
   (``amoswap.d a1, a0, (s0)``), which Spike completes.
 * ``fp`` and ``gen_1`` to ``gen_8`` fail in both modes: the core traps on
