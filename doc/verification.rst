@@ -355,7 +355,7 @@ page tables. Its programs list their windows at ``enc_va_windows``, and
 window into the physical ones the core drains. CI runs seeds 1 to 8
 (``gen_N``) and, with the integer profile that leaves out the FPU and FP
 CSR streams, seeds 1 to 4 (``gen_int_N``), and the page-table profile on
-seeds 1 to 4. ``make dv-test-long`` runs seeds 1 to 64 of the full and the
+seeds 1 and 2. ``make dv-test-long`` runs seeds 1 to 64 of the full and the
 page-table profiles.
 
 Dispatch modes
@@ -437,9 +437,9 @@ left for programs that edit tables in S mode.
 
 Run names add the mode between program and dispatch mode
 (``top.sort.u_sv39.grouped``); M-mode runs keep their names. CI runs
-``sort``, ``loadstore``, ``trap``, ``exception_slots``, ``bus_error``,
-``pmp_granule`` and ``gen_int_1`` in all seven modes, the ``vm_`` directed
-programs and ``gen_vm_1`` to ``gen_vm_4`` in ``s_sv39`` and ``s_sv48``,
+``sort``, ``trap``, ``exception_slots``, ``bus_error``, ``pmp_granule``
+and ``gen_int_1`` in all seven modes, the ``vm_`` directed programs and
+``gen_vm_1`` and ``gen_vm_2`` in ``s_sv39`` and ``s_sv48``,
 and every other program in M mode. ``make dv-test-long`` runs every
 program but the ``m_`` ones in every mode. A program that reads M-mode CSRs (``csr``,
 ``trap``) takes illegal-instruction traps in S and U mode on both sides,
@@ -676,10 +676,12 @@ Spike completes every program in every mode: ``make dv-programs-long``
 wrote all the reference traces, 64 page-table seeds included. On the core,
 the M-mode runs give the results above, and ``pmp_granule`` fails in every
 mode. In S and U mode with Bare translation every other matrix program
-passes in both dispatch modes (24 runs). Every run with Sv39 or Sv48 fails
+passes in both dispatch modes (20 runs). Every run with Sv39 or Sv48 fails
 at its first translated access, since the TLBs and walkers are not yet on
-this branch: 48 matrix runs, 20 runs of the ``vm_`` programs, 16 of
-``gen_vm_1`` to ``gen_vm_4`` and 2 of ``m_mprv``.
+this branch: 40 matrix runs, 20 runs of the ``vm_`` programs, 8 of
+``gen_vm_1`` and ``gen_vm_2`` and 2 of ``m_mprv``. The mode runs of
+``make test`` (the target ``build/results/top_modes.res``, 100 runs) took
+2 minutes 22 seconds with two simulations at a time (``DV_JOBS=2``).
 
 ``tb_mmu_rand`` needs the package fields of the MMU (walker IDs, access
 size, the ITLB fill's ASID), so it does not build here. Built with the

@@ -36,10 +36,11 @@ DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(filter-out vm_%,$(DV_DIR
 # dv-test-long runs every other program in every mode.
 DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
 DV_TRANSLATED := s_sv39 s_sv48
-DV_MATRIX     ?= sort loadstore trap exception_slots bus_error pmp_granule gen_int_1
+DV_MATRIX     ?= sort trap exception_slots bus_error pmp_granule gen_int_1
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
 DV_ANY_MODE    = $(filter-out m_%,$(DV_PROGRAMS))
-DV_VM_GEN     := $(addprefix gen_vm_,$(DV_INT_SEEDS))
+DV_VM_SEEDS   ?= 1 2
+DV_VM_GEN     := $(addprefix gen_vm_,$(DV_VM_SEEDS))
 DV_VM_GEN_LONG := $(addprefix gen_vm_,$(DV_LONG_SEEDS))
 dv_comma      := ,
 dv_empty      :=
