@@ -676,7 +676,11 @@ Spike completes every program in every mode: ``make dv-programs-long``
 wrote all the reference traces, 64 page-table seeds included. On the core,
 the M-mode runs give the results above, and ``pmp_granule`` fails in every
 mode. In S and U mode with Bare translation every other matrix program
-passes in both dispatch modes (20 runs). Every run with Sv39 or Sv48 fails
+passes in both dispatch modes (20 runs). Beyond CI, 29 programs (all but
+``gen_1`` to ``gen_8`` and the ``m_`` and ``vm_`` programs) ran in
+``s_bare`` and ``u_bare`` in both dispatch modes: 100 runs passed, and the
+16 that failed are ``amo``, ``fp`` and ``io``, which fail in M mode too,
+and ``pmp_granule``. Every run with Sv39 or Sv48 fails
 at its first translated access, since the TLBs and walkers are not yet on
 this branch: 40 matrix runs, 20 runs of the ``vm_`` programs, 8 of
 ``gen_vm_1`` and ``gen_vm_2`` and 2 of ``m_mprv``. The mode runs of
