@@ -563,8 +563,9 @@ PMP entry 0 refuses S and U access to one table page, which some leaves
 also point to. Then, for 1,500 cycles:
 
 * both load pipes send a request most cycles (mostly inside mapped pages,
-  some anywhere, some not canonical), each with a random size, and fetch
-  sends ITLB misses that it holds until their fill;
+  some anywhere, some not canonical), each with a random size and at most
+  eight open per pipe, as the LQ allows, and fetch sends ITLB misses that
+  it holds until their fill;
 * a miss waits for ``mmu_lsu_fill`` and is sent again, and a miss that
   sees no fill in 4,000 cycles is an error;
 * the walker port answers each walker's read after 1 to 12 cycles, the
@@ -573,11 +574,18 @@ also point to. Then, for 1,500 cycles:
 * every 50 cycles it may change a leaf (new page, new permissions or
   invalid) and send SFENCE.VMA in a random form that covers it, with an
   address anywhere in the page (any piece of a 512 GiB page), switch
-  ``satp`` to the other address space, or change privilege, SUM and MXR.
+  ``satp`` to the other address space, or change privilege, SUM and MXR;
+* around half the fences (every fence with ``+FENCE_HOLD``) the walker
+  port accepts no read from two cycles before the request until done, as
+  when LS1 is busy.
 
-Requests in flight at a fence or a state change are dropped, as the core
-would flush them, and the change is followed by a refetch flush. Every
-later answer must equal the model's. The test prints how many answers were
+Requests sent before a fence request or a state change are dropped, as the
+core would flush them, and a state change is followed by a refetch flush.
+Every later answer must equal the model's, with one allowance: a global
+leaf may serve either address space, so where this space's walk fails on
+its path (PMP or a bus error) and the other space's walk reaches a global
+leaf, the other space's result also passes. A pause that waits for open
+requests fails the test when they are not answered within 4,000 cycles. The test prints how many answers were
 translations (and how many of those in 512 GiB pages), page faults and
 access faults, and how many fences of each form it sent. The test fails unless it made more
 than 1,000 checks, saw both walkers reading at once and sent at least one
@@ -690,24 +698,23 @@ this branch: 40 matrix runs, 20 runs of the ``vm_`` programs, 8 of
 ``tb_mmu_rand`` needs the package fields of the MMU (walker IDs, access
 size, the ITLB fill's ASID), so it does not build here. Built with the
 translation path of the MMU (``enc_mmu`` with its DTLBs, L2 TLB, walkers
-and PTE cache) on seeds 1 to 3, it makes 7,500 to 8,300 checks a seed with
-both walkers reading at once in about 13,000 cycles and 74 to 97 fences
-sent while a walker read was open. It fails on two faults of that MMU,
+and PTE cache) on seeds 1 to 6, it fails on every seed with one fault of
+that MMU, listed below, 1 to 4 times a seed. Every other answer matches
+the model. With ``+FENCE_HOLD``, which keeps walker reads away from the
+fences, seeds 1 to 10 pass and seed 11 fails on a second fault, also
 listed below.
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``tb_mmu_rand`` (MMU with translation, seed 1): a walker read accepted
-  in the cycle that SFENCE.VMA arrives is not counted as open. The fence
-  is done 2 cycles later and the walker sends its next read while the
-  first is unanswered (cycles 263,811 to 263,819; 4 to 7 times a seed),
-  so a late answer can be taken for the new read.
-* ``tb_mmu_rand`` (MMU with translation, seed 1, cycle 319,765): a walk
-  whose PTE lies in a page that PMP refuses to S mode is not stopped. A
-  load of 0xFFFF_FFC9_90A3_FDE0 in S mode is translated to 0xF137_ADE0
-  where a load access fault is due; other cases give a page fault in
-  place of the access fault.
+* ``tb_mmu_rand`` (MMU with translation): a walker read accepted in the
+  cycle that SFENCE.VMA arrives is not counted as open. The fence is done
+  2 cycles later and the walker sends its next read while the first is
+  unanswered, so a late answer can be taken for the new read.
+* ``tb_mmu_rand +FENCE_HOLD`` seed 11 (MMU with translation): after a
+  fence with an address and an ASID that covers a changed 4 KiB leaf
+  (request at cycle 70,064, done at 70,067), a load to that page sent at
+  70,066 is answered at 70,069 with the old translation and no miss.
 * The LSU drives the walker channel idle (``lsu_mmu_walk_ready`` low), so
   no translated access can complete at the top level even with the MMU's
   translation path.

@@ -9,6 +9,7 @@ module tb_mmu_rand;
   localparam int unsigned PAGES          = 40;
   localparam int unsigned FILL_TIMEOUT   = 4000;
   localparam int unsigned FENCE_TIMEOUT  = 4000;
+  localparam int unsigned OPS_PER_PIPE   = 8;
   localparam longint unsigned TABLE_POOL = 64'h0000_6000_0000;
 
   // ==========================================================================
@@ -81,6 +82,7 @@ module tb_mmu_rand;
     longint unsigned vaddr;
     int              level;
     bit              is_global;
+    int              owner;      // address space of a non-global page
   } page_t;
 
   page_t           pages [$];
@@ -189,12 +191,17 @@ module tb_mmu_rand;
     return 1'b1;
   endfunction
 
+  // Address of the page's leaf in one address space, 0 where that space
+  // has no table path down to the page's level
   function automatic longint unsigned leaf_address(longint unsigned root, page_t page);
     longint unsigned table_base;
     longint unsigned pte;
     table_base = root;
     for (int l = top_level(); l > page.level; l--) begin
       pte = model.read(pte_address(table_base, page.vaddr, l));
+      if ((pte & (PTE_V | PTE_R | PTE_W | PTE_X)) != PTE_V) begin
+        return 0;
+      end
       table_base = ((pte >> PTE_PPN_LSB) & ((64'd1 << PPN_W) - 1)) << 12;
     end
     return pte_address(table_base, page.vaddr, page.level);
@@ -227,7 +234,8 @@ module tb_mmu_rand;
           pages.push_back(page);
         end
       end else begin
-        if (map_page(roots[i % 2], page.vaddr, page.level, leaf)) begin
+        page.owner = i % 2;
+        if (map_page(roots[page.owner], page.vaddr, page.level, leaf)) begin
           pages.push_back(page);
         end
       end
@@ -278,6 +286,8 @@ module tb_mmu_rand;
   int unsigned     walk_reads;
   int unsigned     both_open;
   int unsigned     walks_at_fence;
+  bit              hold_ready;
+  bit              fence_hold_all;
 
   always @(posedge clk) begin
     int first;
@@ -316,7 +326,7 @@ module tb_mmu_rand;
           break;
         end
       end
-      walk_ready <= $urandom_range(0, 3) != 0;
+      walk_ready <= ($urandom_range(0, 3) != 0) && !hold_ready;
     end
   end
 
@@ -343,14 +353,50 @@ module tb_mmu_rand;
   int unsigned     misses;
   int unsigned     most_waiting;
   int unsigned     tera_hits;
+  int unsigned     global_crossings;
 
   int unsigned outcomes [3];
 
+  // A global leaf may be used in either address space, and the two paths
+  // to it can differ in PMP and bus errors. Where this space's walk fails on
+  // the path, the other space's result stands when it reaches a global leaf.
+  function automatic translation_t other_space(longint unsigned vaddr, access_kind_e access,
+                                               bit fetch);
+    context_t     state;
+    translation_t result;
+    state = current_context(fetch);
+    state.root_ppn = roots[1 - space] >> 12;
+    result = fetch ? model.walk(vaddr, state) : model.translate(vaddr, access, state);
+    if ((result.pte & PTE_G) == 0) begin
+      result.kind = RESULT_ACCESS_FAULT;
+      result.level = -1;
+    end
+    return result;
+  endfunction
+
+  function automatic bit load_matches(int pipe, translation_t wanted, access_kind_e access);
+    if (wanted.kind == RESULT_OK) begin
+      return !resp[pipe].exc.valid && (64'(resp[pipe].paddr) == wanted.paddr)
+             && (resp[pipe].io == (wanted.paddr < 64'(IO_LIMIT)));
+    end
+    return resp[pipe].exc.valid
+           && (int'(resp[pipe].exc.cause) == enc_mmu_model::exception_cause(access, wanted.kind));
+  endfunction
+
   function automatic void check_load(int pipe, op_t op);
     translation_t wanted;
+    translation_t other;
     int           cause;
     wanted = model.translate(op.vaddr, op.store ? ACCESS_STORE : ACCESS_LOAD,
                              current_context(1'b0));
+    if ((wanted.kind == RESULT_ACCESS_FAULT) && (wanted.pte == 0)
+        && !load_matches(pipe, wanted, op.store ? ACCESS_STORE : ACCESS_LOAD)) begin
+      other = other_space(op.vaddr, op.store ? ACCESS_STORE : ACCESS_LOAD, 1'b0);
+      if ((other.level >= 0) && load_matches(pipe, other, op.store ? ACCESS_STORE : ACCESS_LOAD)) begin
+        wanted = other;
+        global_crossings++;
+      end
+    end
     checks++;
     outcomes[int'(wanted.kind)]++;
     if ((wanted.kind == RESULT_OK) && (wanted.level == 3)) begin
@@ -428,7 +474,8 @@ module tb_mmu_rand;
 
         // A0
         req[p] <= '0;
-        if (issue_enable && ((ready_ops[p].size() != 0) || ($urandom_range(0, 2) == 0))) begin
+        if ((ready_ops[p].size() != 0)
+            || (issue_enable && (pipe_ops(p) < OPS_PER_PIPE) && ($urandom_range(0, 2) == 0))) begin
           if (ready_ops[p].size() != 0) begin
             op = ready_ops[p].pop_front();
           end else begin
@@ -451,6 +498,11 @@ module tb_mmu_rand;
       end
     end
   end
+
+  // The LQ holds 16 loads, so each pipe has at most 8 requests open
+  function automatic int pipe_ops(int p);
+    return waiting[p].size() + ready_ops[p].size() + in_flight[p].size();
+  endfunction
 
   function automatic int ops_pending();
     int count;
@@ -488,6 +540,14 @@ module tb_mmu_rand;
     longint unsigned paddr;
     int              cause;
     wanted = model.walk(itlb_vaddr, current_context(1'b1));
+    if ((wanted.kind == RESULT_ACCESS_FAULT) && (wanted.pte == 0) && !itlb_fill.exc.valid) begin
+      translation_t other;
+      other = other_space(itlb_vaddr, ACCESS_FETCH, 1'b1);
+      if ((other.level >= 0) && (other.kind == RESULT_OK)) begin
+        wanted = other;
+        global_crossings++;
+      end
+    end
     checks++;
     itlb_fills++;
     if (itlb_fill.vaddr != itlb_vaddr) begin
@@ -565,6 +625,11 @@ module tb_mmu_rand;
     for (int i = 0; (i < FILL_TIMEOUT) && ((ops_pending() != 0) || itlb_busy); i++) begin
       @(posedge clk);
     end
+    if ((ops_pending() != 0) || itlb_busy) begin
+      errors++;
+      $display("MISMATCH cycle %0d still waiting after %0d cycles: %0d load-pipe requests, ITLB miss %0d (%016h)",
+               cycle, FILL_TIMEOUT, ops_pending(), itlb_busy, itlb_vaddr);
+    end
     repeat (4) @(posedge clk);
     drop_requests();
   endtask
@@ -616,10 +681,20 @@ module tb_mmu_rand;
                        logic [ASID_W-1:0] asid);
     int waited;
     fence_forms[{has_addr, has_asid}]++;
+
+    // Half the fences, or every one with +FENCE_HOLD, find LS1 busy: no
+    // walker read is accepted from two cycles before the request until done,
+    // so walks wait in mid-flight
+    hold_ready = fence_hold_all ? 1'b1 : 1'($urandom_range(0, 1));
+    if (hold_ready) begin
+      repeat (2) @(posedge clk);
+    end
     if (walk_open[0] || walk_open[1]) begin
       walks_at_fence++;
     end
     @(posedge clk);
+    // Requests sent before the fence may use the old tables
+    drop_requests();
     sfence.valid    <= 1'b1;
     sfence.has_addr <= has_addr;
     sfence.has_asid <= has_asid;
@@ -632,6 +707,7 @@ module tb_mmu_rand;
       @(posedge clk);
       waited++;
     end
+    hold_ready = 1'b0;
     if (!sfence_done) begin
       errors++;
       $display("MISMATCH cycle %0d sfence saw no done", cycle);
@@ -655,12 +731,7 @@ module tb_mmu_rand;
     owner = space;
     drop_requests();
     if (!page.is_global) begin
-      for (int s = 0; s < 2; s++) begin
-        entry = leaf_address(roots[s], page);
-        if (model.read(entry) != 0) begin
-          owner = s;
-        end
-      end
+      owner = page.owner;
       entry = leaf_address(roots[owner], page);
       leaf = random_leaf(page.level, 1'b0, $urandom_range(0, 1));
       model.write(entry, ($urandom_range(0, 4) == 0) ? 64'h0 : leaf);
@@ -702,6 +773,8 @@ module tb_mmu_rand;
     sfence = '0;
     fetch_pmp = '0;
     issue_enable = 1'b0;
+    hold_ready = 1'b0;
+    fence_hold_all = $test$plusargs("FENCE_HOLD");
     epoch_cycle = 0;
     last_fill = 0;
     fences = 0;
@@ -750,9 +823,9 @@ module tb_mmu_rand;
     $display("tb_mmu_rand: %0d checks, %0d misses, %0d walk reads, %0d cycles with both walkers reading, %0d ITLB fills, %0d fences (%0d with a walk read open), at most %0d ops waiting",
              checks, misses, walk_reads, both_open, itlb_fills, fences, walks_at_fence,
              most_waiting);
-    $display("tb_mmu_rand: load-pipe outcomes %0d translated (%0d in 512 GiB pages), %0d page faults, %0d access faults; fences without address or ASID %0d, ASID only %0d, address only %0d, both %0d",
+    $display("tb_mmu_rand: load-pipe outcomes %0d translated (%0d in 512 GiB pages), %0d page faults, %0d access faults; fences without address or ASID %0d, ASID only %0d, address only %0d, both %0d; %0d answers from a global leaf of the other space",
              outcomes[0], tera_hits, outcomes[1], outcomes[2], fence_forms[0], fence_forms[1],
-             fence_forms[2], fence_forms[3]);
+             fence_forms[2], fence_forms[3], global_crossings);
     if ((errors == 0) && (checks > 1000) && (both_open != 0) && (walks_at_fence != 0)) begin
       $display("TEST PASSED");
     end else begin
