@@ -400,10 +400,9 @@ mode and every register clear. Its code and tables lie in the first 2 MiB
 region after the stack, so the image keeps its addresses. When the program
 has no trap handler of its own, the exceptions of ``medeleg`` bits 1 to 9,
 12, 13 and 15 are delegated and a supervisor handler does what the default
-one does: it
-steps over the instruction and leaves ``scause`` in ``t6``, reporting
-environment calls as cause 11 so that programs see the value of M-mode
-runs. U runs set SUM, because that handler reads the faulting instruction
+one does. It steps over the instruction and leaves ``scause`` in ``t6``,
+and it reports environment calls as cause 11 so that programs see the
+value of M-mode runs. U runs set SUM, because that handler reads the faulting instruction
 from a user page.
 
 .. list-table:: Mappings of the translated modes (all identity)
