@@ -77,8 +77,11 @@ $(DV_PROG)/gen_int_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --out $@ --cases $(DV_CASES) \
 	  --cc $(DV_CC)
 
-# Random programs with the page-table stream, for the translated S-mode runs
-$(DV_PROG)/gen_vm_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+# Random programs with the page-table stream, for the translated S-mode runs.
+# The rule names its images, so they are never taken as intermediate files
+# of the mode images.
+$(patsubst %,$(DV_PROG)/%.elf,$(DV_VM_GEN_LONG)): $(DV_PROG)/gen_vm_%.elf: dv/gen/enc_gen.py \
+    $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile vm --length 1500 --out $@ \
 	  --cases $(DV_CASES) --cc $(DV_CC)
 
@@ -96,9 +99,6 @@ $(DV_PROG)/$(1)/%.elf $(DV_PROG)/$(1)/%.trace: $(DV_PROG)/%.elf dv/top/spike_tra
 	  $(DV_PROG)/$(1)/$$*.trace
 endef
 $(foreach mode,$(DV_PRIVILEGES),$(eval $(call DV_MODE_RULE,$(mode))))
-
-# The images of the page-table programs exist only to be written per mode
-.SECONDARY: $(patsubst %,$(DV_PROG)/%.elf,$(DV_VM_GEN) $(DV_VM_GEN_LONG))
 
 dv_mode_images = $(foreach mode,$(2),$(foreach name,$(1),$(DV_PROG)/$(mode)/$(name).elf \
                    $(DV_PROG)/$(mode)/$(name).trace))
