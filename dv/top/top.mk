@@ -72,20 +72,22 @@ $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_MEASURE))): $(DV_PROG)/%.elf: \
     $(DV_CASES)/measure/%.S $(DV_DEPS) | $(DV_PROG)
 	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
 
-# Integer-only random programs (no FPU streams) on their own seeds
-$(DV_PROG)/gen_int_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+# Integer-only random programs (no FPU streams) on their own seeds. The
+# random program rules name their images, so the mode images never take
+# them for intermediate files.
+$(patsubst %,$(DV_PROG)/gen_int_%.elf,$(DV_INT_SEEDS)): $(DV_PROG)/gen_int_%.elf: \
+    dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile int --out $@ --cases $(DV_CASES) \
 	  --cc $(DV_CC)
 
-# Random programs with the page-table stream, for the translated S-mode runs.
-# The rule names its images, so they are never taken as intermediate files
-# of the mode images.
+# Random programs with the page-table stream, for the translated S-mode runs
 $(patsubst %,$(DV_PROG)/%.elf,$(DV_VM_GEN_LONG)): $(DV_PROG)/gen_vm_%.elf: dv/gen/enc_gen.py \
     $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile vm --length 1500 --out $@ \
 	  --cases $(DV_CASES) --cc $(DV_CC)
 
-$(DV_PROG)/gen_%.elf: dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+$(patsubst %,$(DV_PROG)/gen_%.elf,$(sort $(DV_SEEDS) $(DV_LONG_SEEDS))): $(DV_PROG)/gen_%.elf: \
+    dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
 $(DV_PROG)/%.trace: $(DV_PROG)/%.elf dv/top/spike_trace.py
