@@ -301,7 +301,9 @@ module tb_mmu_rand;
       if (walk_req.valid && walk_ready) begin
         if (walk_open[walk_req.id]) begin
           errors++;
-          $display("MISMATCH cycle %0d walker %0d sent a second read", cycle, walk_req.id);
+          $display("MISMATCH cycle %0d walker %0d sent a read of %012h while its read of %012h, due at cycle %0d, is open",
+                   cycle, walk_req.id, walk_req.paddr, walk_address[walk_req.id],
+                   walk_due[walk_req.id]);
         end
         walk_open[walk_req.id]    = 1'b1;
         walk_address[walk_req.id] = 64'(walk_req.paddr);
