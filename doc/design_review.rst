@@ -111,7 +111,8 @@ First review
      - medium
      - One DTLB copy per load pipe, valid and global bits in flops, ASID
        sweeps one set a cycle.
-     - MMU testbench ``tb_mmu`` (second pipe's copy, ASID fence)
+     - MMU testbench ``tb_mmu`` (second pipe's copy, ASID fence); MMU
+       random test ``tb_mmu_rand`` (ASID fences during traffic)
    * - 12
      - map, isu and gct estimated at 21 to 30% of standard-cell area.
      - medium
@@ -183,7 +184,10 @@ Second reading
        lookups and walks in flight are discarded with their fills.
      - ``tb_mmu``: a fetch miss to a remapped page during an ASID sweep
        gets the new translation, and a page whose walk a fence discarded
-       misses afterwards
+       misses afterwards; ``tb_mmu_rand`` (fences while walker reads are
+       open, ITLB misses held across them); top-level programs
+       ``vm_fetch_fence`` and ``vm_sfence_walk`` in ``s_sv39`` and
+       ``s_sv48``
    * - R5
      - Bus errors had no defined outcome; a completed store whose ownership
        request keeps failing never drains and the next FENCE hangs.
@@ -200,7 +204,10 @@ Second reading
      - Entries that are pieces of a 512 GiB page are marked; a fence with an
        address compares only VA bits 47:39 on them.
      - ``tb_mmu`` (superpage DTLB) and ``tb_ifu_itlb`` (ITLB): the other
-       piece misses after a fence by address
+       piece misses after a fence by address; ``tb_mmu_rand`` (address
+       fences anywhere in a 512 GiB page); top-level program
+       ``vm_superpage_fence`` in ``s_sv48`` and the 512 GiB window of
+       ``gen_vm_N``
    * - R7
      - The I-cache's set index reaches bit 12, above the page offset. With
        translation, a fill writes the set of the physical address while

@@ -4,6 +4,8 @@
 import argparse
 import os
 import re
+import shutil
+import struct
 import subprocess
 import sys
 
@@ -18,6 +20,21 @@ FLAG_SKIP_VALUE = 1
 VOLATILE_CSRS = {0x344, 0x144, 0xF11, 0xF12, 0xF13, 0xC01}
 VOLATILE_CSRS.update(range(0xB00, 0xB20))
 VOLATILE_CSRS.update(range(0xC00, 0xC20))
+
+# Run modes: the value start-up code reads from enc_run_mode (drop bit,
+# target privilege, satp MODE), one image and trace per mode
+RUN_DROP = 0x100
+PRIV_U, PRIV_S = 0, 1
+SATP_BARE, SATP_SV39, SATP_SV48 = 0, 8, 9
+RUN_MODES = {
+    "m": 0,
+    "s_bare": RUN_DROP | PRIV_S,
+    "s_sv39": RUN_DROP | PRIV_S | (SATP_SV39 << 60),
+    "s_sv48": RUN_DROP | PRIV_S | (SATP_SV48 << 60),
+    "u_bare": RUN_DROP | PRIV_U,
+    "u_sv39": RUN_DROP | PRIV_U | (SATP_SV39 << 60),
+    "u_sv48": RUN_DROP | PRIV_U | (SATP_SV48 << 60),
+}
 
 COMMIT_LINE = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)")
 
@@ -39,6 +56,69 @@ def elf_symbols(elf, nm):
         if len(fields) == 3:
             symbols[fields[2]] = int(fields[0], 16)
     return symbols
+
+
+def write_run_mode(source, image, address, value):
+    """Copy an ELF image with the doubleword at a virtual address set to value."""
+    with open(source, "rb") as handle:
+        data = bytearray(handle.read())
+    if data[:4] != b"\x7fELF" or data[4] != 2 or data[5] != 1:
+        sys.exit(f"spike_trace: {source} is not a little-endian ELF64 image")
+    shoff, = struct.unpack_from("<Q", data, 0x28)
+    shentsize, shnum = struct.unpack_from("<HH", data, 0x3A)
+    for index in range(shnum):
+        header = shoff + index * shentsize
+        kind, = struct.unpack_from("<I", data, header + 4)
+        base, offset, size = struct.unpack_from("<QQQ", data, header + 0x10)
+        # SHT_NOBITS sections have no bytes in the file
+        if kind != 8 and base <= address and address + 8 <= base + size:
+            struct.pack_into("<Q", data, offset + address - base, value)
+            break
+    else:
+        sys.exit(f"spike_trace: {source} holds no bytes at {address:#x}")
+    with open(image, "wb") as handle:
+        handle.write(data)
+    shutil.copymode(source, image)
+
+
+def read_image(elf, address, length):
+    """Bytes of an ELF image at a virtual address, from its sections."""
+    with open(elf, "rb") as handle:
+        data = handle.read()
+    shoff, = struct.unpack_from("<Q", data, 0x28)
+    shentsize, shnum = struct.unpack_from("<HH", data, 0x3A)
+    for index in range(shnum):
+        header = shoff + index * shentsize
+        kind, = struct.unpack_from("<I", data, header + 4)
+        base, offset, size = struct.unpack_from("<QQQ", data, header + 0x10)
+        if kind != 8 and base <= address and address + length <= base + size:
+            return data[offset + address - base:offset + address - base + length]
+    sys.exit(f"spike_trace: {elf} holds no bytes at {address:#x}")
+
+
+def va_windows(elf, symbols):
+    """Windows (virtual base, size, physical base) that a program maps away
+    from its own addresses, listed at enc_va_windows and ended by size 0."""
+    windows = []
+    if "enc_va_windows" not in symbols:
+        return windows
+    address = symbols["enc_va_windows"]
+    while True:
+        base, size, physical = struct.unpack("<QQQ", read_image(elf, address, 24))
+        if size == 0:
+            return windows
+        windows.append((base, size, physical))
+        address += 24
+
+
+def physical(address, windows):
+    """The reference logs virtual store addresses and the core drains
+    physical ones, so stores through a window are compared at the address
+    they reach."""
+    for base, size, target in windows:
+        if base <= address < base + size:
+            return target + address - base
+    return address
 
 
 def store_size(insn):
@@ -97,7 +177,7 @@ def parse_effects(text):
     return dst_kind, dst_idx, value, write_addr, write_data, write_bytes
 
 
-def convert(log_lines, sync_pc, tohost, out):
+def convert(log_lines, sync_pc, tohost, out, windows=()):
     started = False
     count = 0
     for line in log_lines:
@@ -111,6 +191,8 @@ def convert(log_lines, sync_pc, tohost, out):
                 continue
             started = True
         dst_kind, dst_idx, value, addr, data, nbytes = parse_effects(match.group(4))
+        if addr is not None:
+            addr = physical(addr, windows)
         kind = STORE_NONE
         size = 0
         if addr is not None:
@@ -137,12 +219,20 @@ def main():
     parser.add_argument("--nm", default="riscv64-unknown-elf-nm")
     parser.add_argument("--max-instructions", type=int, default=20_000_000)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--mode", choices=sorted(RUN_MODES), default="m",
+                        help="privilege and translation mode of the run")
+    parser.add_argument("--image", help="ELF image to write for the mode, run in place of elf")
     args = parser.parse_args()
 
     symbols = elf_symbols(args.elf, args.nm)
     for name in ("enc_sync", "tohost"):
         if name not in symbols:
             sys.exit(f"spike_trace: {args.elf} has no symbol {name}")
+    if args.mode != "m" or args.image:
+        if not args.image or "enc_run_mode" not in symbols:
+            sys.exit(f"spike_trace: mode {args.mode} needs --image and enc_run_mode in {args.elf}")
+        write_run_mode(args.elf, args.image, symbols["enc_run_mode"], RUN_MODES[args.mode])
+        args.elf = args.image
 
     command = [
         spike_binary(),
@@ -156,7 +246,8 @@ def main():
         command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True, bufsize=1 << 20
     )
     with open(args.trace, "w") as out:
-        count, exit_value = convert(process.stderr, symbols["enc_sync"], symbols["tohost"], out)
+        count, exit_value = convert(process.stderr, symbols["enc_sync"], symbols["tohost"], out,
+                                    va_windows(args.elf, symbols))
 
     # Spike polls tohost only now and then, so it runs on after the write
     for _ in process.stderr:
