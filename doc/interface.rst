@@ -40,12 +40,14 @@ Clock, reset, configuration and interrupts
    * - ``boot_addr_i``
      - in
      - 64
-     - PC of the first instruction after reset. Must stay stable while
-       ``rst_ni`` is low and for two cycles after it rises.
+     - PC of the first instruction after reset. The integrator must hold it
+       stable from before ``rst_ni`` rises until the next reset, because
+       fetch reads it when the reset walk ends. It is not timed.
    * - ``hart_id_i``
      - in
      - 64
-     - Value of ``mhartid``. Static.
+     - Value of ``mhartid``. The integrator must hold it stable while the
+       core is out of reset. It is not timed.
    * - ``irq_m_ext_i``
      - in
      - 1

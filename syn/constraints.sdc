@@ -11,3 +11,8 @@ set_output_delay -min 50   -clock clk [all_outputs]
 
 # The reset is synchronized inside the core and its input is not timed.
 set_false_path -from [get_ports rst_ni]
+
+# Configuration inputs are not timed. The integrator holds boot_addr_i and
+# hart_id_i stable from before the reset is released until the next reset,
+# and the core reads them only while out of reset.
+set_false_path -from [get_ports {boot_addr_i[*] hart_id_i[*]}]
