@@ -95,13 +95,15 @@ module enc_fpu
   // ==========================================================================
   // RF STAGE: READ AND BYPASS SELECT
   // ==========================================================================
-  // The bypass compares finish in RF and the data of the writes is
-  // registered, so the register read alone sits in front of the E1 flops.
+  // The bypass select is done in RF, so E1 starts from registered operands.
+  // The rounded write data of this unit arrives last, and as the highest
+  // priority write it passes only the final mux level.
   ren_uop_t                                   rf_rop;
   logic        [NUM_FP_RD-1:0]                read_enable;
   preg_t       [NUM_FP_RD-1:0]                read_preg;
   xlen_t       [NUM_FP_RD-1:0]                read_raw;
   logic        [NUM_FP_RD-1:0][NUM_FP_WR-1:0] read_hit;
+  xlen_t       [NUM_FP_RD-1:0]                read_operand;
   logic                                       rf_live;
   logic                                       rf_uses_rm;
   round_mode_e                                rf_rm;
@@ -120,6 +122,17 @@ module enc_fpu
       read_raw[r] = read_enable[r] ? prf_q[read_preg[r][FP_PREG_W-1:0]] : '0;
       for (int w = 0; w < NUM_FP_WR; w++) begin
         read_hit[r][w] = read_enable[r] && write_valid[w] && (write_preg[w] == read_preg[r]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_FP_RD; r++) begin
+      read_operand[r] = read_raw[r];
+      for (int w = 0; w < NUM_FP_WR; w++) begin
+        if (read_hit[r][w]) begin
+          read_operand[r] = write_data[w];
+        end
       end
     end
   end
@@ -149,9 +162,7 @@ module enc_fpu
   // The branch and load-queue identifiers of the renamed op are not needed
   ren_uop_t ex_rop_q;
   // verilator lint_on UNUSEDSIGNAL
-  xlen_t [NUM_FP_RD-1:0] ex_raw_q;
-  logic [NUM_FP_RD-1:0][NUM_FP_WR-1:0] ex_hit_q;
-  xlen_t [NUM_FP_WR-1:0] ex_write_data_q;
+  xlen_t [NUM_FP_RD-1:0] ex_operand_q;
   round_mode_e ex_rm_q;
   logic [NUM_DOUBLE-1:0] ex_double_q;  // one copy of the format bit per datapath
   fma_op_t ex_fma_op_q;
@@ -168,26 +179,11 @@ module enc_fpu
   always_ff @(posedge clk_i) begin
     if (rf_live) begin
       ex_rop_q        <= rf_rop;
-      ex_raw_q        <= read_raw;
-      ex_hit_q        <= read_hit;
-      ex_write_data_q <= write_data;
+      ex_operand_q    <= read_operand;
       ex_rm_q         <= rf_rm;
       ex_double_q     <= {NUM_DOUBLE{rf_rop.uop.size == SIZE_D}};
       ex_fma_op_q     <= fma_op_of(fp_op_e'(rf_rop.uop.op));
       ex_rm_illegal_q <= rf_uses_rm && (rf_rm > RM_RMM);
-    end
-  end
-
-  xlen_t [NUM_FP_RD-1:0] ex_operand;
-
-  always_comb begin
-    for (int r = 0; r < NUM_FP_RD; r++) begin
-      ex_operand[r] = ex_raw_q[r];
-      for (int w = 0; w < NUM_FP_WR; w++) begin
-        if (ex_hit_q[r][w]) begin
-          ex_operand[r] = ex_write_data_q[w];
-        end
-      end
     end
   end
 
@@ -212,8 +208,8 @@ module enc_fpu
   enc_fpu_misc u_misc (
       .op_i         (ex_op),
       .double_i     (ex_double_q[DOUBLE_MISC]),
-      .src_a_i      (ex_operand[RD_A]),
-      .src_b_i      (ex_operand[RD_B]),
+      .src_a_i      (ex_operand_q[RD_A]),
+      .src_b_i      (ex_operand_q[RD_B]),
       .int_operand_i(fxu_fpu_operand_i),
       .result_o     (misc_result),
       .fflags_o     (misc_fflags),
@@ -224,7 +220,7 @@ module enc_fpu
       .op_i         (ex_op),
       .double_i     (ex_double_q[DOUBLE_CVT]),
       .rm_i         (ex_rm_q),
-      .src_i        (ex_operand[RD_A]),
+      .src_i        (ex_operand_q[RD_A]),
       .int_operand_i(fxu_fpu_operand_i),
       .result_o     (cvt_result),
       .fflags_o     (cvt_fflags),
@@ -240,7 +236,7 @@ module enc_fpu
 
     fpu_lsu_std_o       = '0;
     fpu_lsu_std_o.sq_id = ex_rop_q.sq_id;
-    fpu_lsu_std_o.data  = ex_operand[RD_B];
+    fpu_lsu_std_o.data  = ex_operand_q[RD_B];
 
     if ((ex_rop_q.uop.fu != FU_FMA) && (ex_rop_q.uop.fu != FU_FDIV)) begin
       ex_result.valid = ex_live;
@@ -310,9 +306,9 @@ module enc_fpu
       .e1_op_i    (ex_fma_op_q),
       .e1_double_i(ex_double_q[DOUBLE_FMA]),
       .e1_rm_i    (ex_rm_q),
-      .e1_src_a_i (ex_operand[RD_A]),
-      .e1_src_b_i (ex_operand[RD_B]),
-      .e1_src_c_i (ex_operand[RD_C]),
+      .e1_src_a_i (ex_operand_q[RD_A]),
+      .e1_src_b_i (ex_operand_q[RD_B]),
+      .e1_src_c_i (ex_operand_q[RD_C]),
       .e3_result_o(fma_result),
       .e3_fflags_o(fma_fflags),
       .e3_round_o (fma_round)
@@ -366,8 +362,8 @@ module enc_fpu
       .double_i   (ex_double_q[DOUBLE_DIV]),
       .rm_i       (ex_rm_q),
       .illegal_i  (ex_rm_illegal_q),
-      .src_a_i    (ex_operand[RD_A]),
-      .src_b_i    (ex_operand[RD_B]),
+      .src_a_i    (ex_operand_q[RD_A]),
+      .src_b_i    (ex_operand_q[RD_B]),
       .tag_i      (div_start_tag),
       .flush_i    (gct_flush_i.valid),
       .redirect_i (fxu_redirect_i),
