@@ -16,11 +16,24 @@ module enc_idu_fetch_buffer
   output logic [IBUF_IDX_W:0]            count_o
 );
 
+  // Fields that steer extraction, kept apart from the packet data
+  typedef struct packed {
+    logic [HALF_W-1:0]       first;
+    logic [HALF_W:0]         last;
+    logic                    exc_valid;
+    logic                    pred_taken;
+    logic [HALF_W-1:0]       pred_half;
+    logic                    follows;
+    logic [CHUNK_HALVES-1:0] wide;       // halfword opens a 32-bit instruction
+  } steer_t;
+
   // ==========================================================================
   // BUFFER STATE
   // ==========================================================================
   fetch_entry_t [IBUF_DEPTH-1:0] entry_q;
+  steer_t [IBUF_DEPTH-1:0]       steer_q;
   logic [IBUF_IDX_W-1:0]         head_q;
+  logic [IBUF_DEPTH-1:0]         head_select_q;   // one-hot copy of head_q
   logic [IBUF_IDX_W-1:0]         tail_q;
   logic [IBUF_IDX_W:0]           count_q;
   logic [HALF_W-1:0]             offset_q;        // next halfword to extract in the head
@@ -39,6 +52,7 @@ module enc_idu_fetch_buffer
   // ==========================================================================
   logic         push;
   fetch_entry_t incoming;
+  steer_t       incoming_steer;
 
   assign push = fetch_valid_i && fetch_ready_o && !kill_i;
 
@@ -58,12 +72,30 @@ module enc_idu_fetch_buffer
                            && (fetch_i.pc[VADDR_W-1:4] == follow_chunk_q);
   end
 
+  always_comb begin
+    incoming_steer            = '0;
+    incoming_steer.first      = incoming.first;
+    incoming_steer.last       = incoming.last;
+    incoming_steer.exc_valid  = incoming.exc.valid;
+    incoming_steer.pred_taken = incoming.pred_taken;
+    incoming_steer.pred_half  = incoming.pred_half;
+    incoming_steer.follows    = incoming.follows;
+    for (int h = 0; h < CHUNK_HALVES; h++) begin
+      incoming_steer.wide[h] = (incoming.data[16*h+:2] == 2'b11);
+    end
+  end
+
   // ==========================================================================
   // EXTRACTION WINDOW
   // ==========================================================================
   fetch_entry_t                  head_entry;
   fetch_entry_t                  next_entry;
   fetch_entry_t                  stored_head;
+  steer_t                        stored_head_steer;
+  steer_t                        stored_next_steer;
+  steer_t                        head_steer;
+  steer_t                        next_steer;
+  logic [IBUF_DEPTH-1:0]         next_select;
   logic                          arriving;
   logic                          empty;
   logic                          single;
@@ -75,12 +107,14 @@ module enc_idu_fetch_buffer
   logic [WINDOW_W-1:0]           limit;
   logic [WINDOW_W-1:0]           start;
   logic [(1 << WINDOW_W)-1:0][15:0] window;
+  logic [(1 << WINDOW_W)-1:0]       window_wide;
 
   // The arriving packet stands in for the head or next packet while the
   // buffer holds fewer than two, so extraction sees what it would see a cycle
   // later without the bypass. It is still written at tail_q and retired by
   // the pops below. The kill is left out: it clears D2 and the pointers.
   assign stored_head = entry_q[head_q];
+  assign next_select = {head_select_q[IBUF_DEPTH-2:0], head_select_q[IBUF_DEPTH-1]};
   assign arriving    = fetch_valid_i && ready_q;
   assign empty       = (count_q == (IBUF_IDX_W + 1)'(0));
   assign single      = (count_q == (IBUF_IDX_W + 1)'(1));
@@ -88,27 +122,45 @@ module enc_idu_fetch_buffer
   assign next_entry  = single ? incoming : entry_q[head_q + 1'b1];
   assign have_head   = !empty || arriving;
   assign have_next   = (count_q > (IBUF_IDX_W + 1)'(1)) || (single && arriving);
-  assign joined      = have_next && next_entry.follows;
-  assign head_end    = WINDOW_W'(head_entry.last);
-  assign next_end    = WINDOW_W'(CHUNK_HALVES) + WINDOW_W'(next_entry.last);
+  assign joined      = have_next && next_steer.follows;
+  assign head_end    = WINDOW_W'(head_steer.last);
+  assign next_end    = WINDOW_W'(CHUNK_HALVES) + WINDOW_W'(next_steer.last);
   assign limit       = joined ? next_end : head_end;
+  // The steering fields are read through the one-hot head, because the
+  // binary head pointer also selects the wide packet data and its fan-out
+  // is too slow for the extraction chain.
+  always_comb begin
+    stored_head_steer = '0;
+    stored_next_steer = '0;
+    for (int i = 0; i < IBUF_DEPTH; i++) begin
+      stored_head_steer |= steer_q[i] & {$bits(steer_t){head_select_q[i]}};
+      stored_next_steer |= steer_q[i] & {$bits(steer_t){next_select[i]}};
+    end
+  end
+
+  assign head_steer = empty ? incoming_steer : stored_head_steer;
+  assign next_steer = single ? incoming_steer : stored_next_steer;
+
   // offset_q is zero while the buffer is empty, keep its compare off the port
   always_comb begin
     if (empty) begin
-      start = WINDOW_W'(incoming.first);
-    end else if (offset_q > stored_head.first) begin
+      start = WINDOW_W'(incoming_steer.first);
+    end else if (offset_q > stored_head_steer.first) begin
       start = WINDOW_W'(offset_q);
     end else begin
-      start = WINDOW_W'(stored_head.first);
+      start = WINDOW_W'(stored_head_steer.first);
     end
   end
 
   // Halfwords past the second chunk read as zero
   always_comb begin
-    window = '0;
+    window      = '0;
+    window_wide = '0;
     for (int h = 0; h < CHUNK_HALVES; h++) begin
-      window[h]                = head_entry.data[16*h+:16];
-      window[h + CHUNK_HALVES] = next_entry.data[16*h+:16];
+      window[h]                     = head_entry.data[16*h+:16];
+      window[h + CHUNK_HALVES]      = next_entry.data[16*h+:16];
+      window_wide[h]                = head_steer.wide[h];
+      window_wide[h + CHUNK_HALVES] = next_steer.wide[h];
     end
   end
 
@@ -132,6 +184,7 @@ module enc_idu_fetch_buffer
     logic                can_wait;
     /* verilator lint_off UNUSEDSIGNAL */ // data and chaining bits come from the window
     fetch_entry_t        packet;
+    steer_t              steer;
     /* verilator lint_on UNUSEDSIGNAL */
 
     extract  = '0;
@@ -143,14 +196,15 @@ module enc_idu_fetch_buffer
     for (int k = 0; k < DECODE_WIDTH; k++) begin
       low_half  = window[position];
       high_half = window[position + 1'b1];
-      wide      = (low_half[1:0] == 2'b11);
+      wide      = window_wide[position];
       stop_at   = position + (wide ? WINDOW_W'(2) : WINDOW_W'(1));
       in_next   = position[HALF_W];
       half      = position[HALF_W-1:0];
       packet    = in_next ? next_entry : head_entry;
+      steer     = in_next ? next_steer : head_steer;
       straddle  = !in_next && wide && (half == HALF_W'(CHUNK_HALVES - 1));
-      can_wait  = in_next ? (next_entry.last == (HALF_W + 1)'(CHUNK_HALVES))
-                          : (head_entry.last == (HALF_W + 1)'(CHUNK_HALVES) && !have_next);
+      can_wait  = in_next ? (next_steer.last == (HALF_W + 1)'(CHUNK_HALVES))
+                          : (head_steer.last == (HALF_W + 1)'(CHUNK_HALVES) && !have_next);
 
       parcel[k]              = low_half;
       extract[k].pc          = {packet.chunk, half, 1'b0};
@@ -162,7 +216,7 @@ module enc_idu_fetch_buffer
       extract[k].pred_pc     = {packet.chunk, packet.pred_half, 1'b0};
 
       if (live && position < limit) begin
-        if (packet.exc.valid) begin
+        if (steer.exc_valid) begin
           // Faulting packet: one carrier, the rest of the packet is dropped
           extract[k].valid = 1'b1;
           extract[k].exc   = packet.exc;
@@ -176,7 +230,7 @@ module enc_idu_fetch_buffer
             consumed           = limit;
           end
           live = 1'b0;
-        end else if (straddle && next_entry.exc.valid) begin
+        end else if (straddle && next_steer.exc_valid) begin
           extract[k].valid       = 1'b1;
           extract[k].exc         = next_entry.exc;
           extract[k].exc_tval_hi = 1'b1;
@@ -185,7 +239,7 @@ module enc_idu_fetch_buffer
         end else begin
           extract[k].valid = 1'b1;
           consumed         = stop_at;
-          if (straddle && next_entry.pred_taken && next_entry.pred_half == '0) begin
+          if (straddle && next_steer.pred_taken && next_steer.pred_half == '0) begin
             // Prediction on the second half of a straddling instruction
             extract[k].pred_kind   = next_entry.pred_kind;
             extract[k].pred_target = next_entry.pred_target;
@@ -193,8 +247,8 @@ module enc_idu_fetch_buffer
             extract[k].pred_taken  = 1'b1;
             live                   = 1'b0;
             consumed               = next_end;
-          end else if (packet.pred_taken && (packet.pred_half == half
-              || (wide && !straddle && packet.pred_half == half + 1'b1))) begin
+          end else if (steer.pred_taken && (steer.pred_half == half
+              || (wide && !straddle && steer.pred_half == half + 1'b1))) begin
             // Predicted taken: the rest of the packet is not on the path
             extract[k].pred_taken = 1'b1;
             live                  = 1'b0;
@@ -240,6 +294,7 @@ module enc_idu_fetch_buffer
   logic                  pop_next;
   logic [1:0]            pops;
   logic [HALF_W-1:0]     offset_next;
+  logic [IBUF_DEPTH-1:0] head_select_next;
 
   assign d2_load          = !d2_valid_q[0] || d2_accept_i;
   assign advance          = have_head && d2_load;
@@ -249,6 +304,14 @@ module enc_idu_fetch_buffer
 
   assign count_next = count_q + (IBUF_IDX_W + 1)'(push)
                       - (advance ? (IBUF_IDX_W + 1)'(pops) : '0);
+
+  always_comb begin
+    case (pops)
+      2'd1:    head_select_next = next_select;
+      2'd2:    head_select_next = {next_select[IBUF_DEPTH-2:0], next_select[IBUF_DEPTH-1]};
+      default: head_select_next = head_select_q;
+    endcase
+  end
 
   always_comb begin
     if (pop_next || (pop_head && !joined)) begin
@@ -262,6 +325,7 @@ module enc_idu_fetch_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q         <= '0;
+      head_select_q  <= IBUF_DEPTH'(1);
       tail_q         <= '0;
       count_q        <= '0;
       ready_q        <= 1'b0;
@@ -271,6 +335,7 @@ module enc_idu_fetch_buffer
       prev_full_q    <= 1'b0;
     end else if (kill_i) begin
       head_q         <= '0;
+      head_select_q  <= IBUF_DEPTH'(1);
       tail_q         <= '0;
       count_q        <= '0;
       ready_q        <= 1'b1;
@@ -284,8 +349,9 @@ module enc_idu_fetch_buffer
         prev_full_q    <= (incoming.last == (HALF_W + 1)'(CHUNK_HALVES)) && !incoming.exc.valid;
       end
       if (advance) begin
-        head_q   <= head_q + IBUF_IDX_W'(pops);
-        offset_q <= offset_next;
+        head_q        <= head_q + IBUF_IDX_W'(pops);
+        head_select_q <= head_select_next;
+        offset_q      <= offset_next;
       end
       count_q <= count_next;
       ready_q <= (count_next != (IBUF_IDX_W + 1)'(IBUF_DEPTH));
@@ -296,6 +362,7 @@ module enc_idu_fetch_buffer
   always_ff @(posedge clk_i) begin
     if (push) begin
       entry_q[tail_q] <= incoming;
+      steer_q[tail_q] <= incoming_steer;
     end
   end
 
