@@ -29,11 +29,11 @@ counted from issue to the issue of a dependent op.
      - FMA pipe
      - Divider
    * - RF
-     - register read, bypass compares, frm, kill and flush check
+     - register read, bypass compares and mux, frm, kill and flush check
      - same
      - same
    * - E1
-     - bypass mux, datapath, store data to the SQ
+     - datapath, store data to the SQ
      - unpack, exponent sums, two partial products
      - operands captured, special cases
    * - E2
@@ -79,10 +79,10 @@ register (f0). There are three write ports (LS0 and LS1 when ``lsu_wb.is_fp``
 is set, and the unit's own WB) and three read ports, the third for the addend
 of the FMA.
 
-The bypass is split across two stages to keep the register read alone in
-front of the E1 flops. RF compares each source with the three writes of the
-cycle and registers the hits along with the write data. E1 then picks the
-operand with a four-way mux. A disabled read gives zero.
+RF compares each source with the three writes of the cycle and picks the
+operand there, so E1 starts from registered operands. The unit's own WB
+write has the highest priority, so its rounded data, which arrives last,
+passes only the final level of the mux. A disabled read gives zero.
 
 Single-precision values live NaN-boxed. An operand of a single-precision op
 that is not properly boxed reads as the canonical NaN (0x7FC00000). Results
@@ -306,9 +306,21 @@ Three choices carry the timing:
 
 * no normalizing shift before the multiplier, and the rounding of FMA
   results and of integer conversions in WB;
-* the register read alone in RF, with the bypass mux in E1;
+* the bypass mux in RF, so the E1 datapath starts from flops;
 * explicit carry-save trees and prefix adders in the multiplier, the FMA
   adder, the divider loop and every rounding increment.
+
+In the synthesis of the whole core (``make synth``) the unit missed the clock
+by 261 ps while the bypass mux sat in E1, on the path from the registered
+bypass hits through the mux and the conversion datapath into the WB
+register. With the mux moved to RF the worst slack is -159 ps, on the path
+from the WB register through the rounding and the last mux level into the
+operand registers, and the path from an E1 operand through the short pipe
+into the WB register has -105 ps.
+The synthesis of the unit alone estimates wire loads from the unit's own
+area, while the core's path report estimates them from the area of the whole
+core, so every net is heavier there. We have not measured how much of the
+difference between the two figures this accounts for.
 
 Assertions
 ----------

@@ -116,6 +116,14 @@ path from the port, the buffer keeps the chunk that follows the last packet
 rather than the last chunk. ``offset_q`` is zero while the buffer is empty,
 so the start of the walk in the arriving packet is its first halfword.
 
+The fields that steer the walk (first and last halfword, fault, prediction,
+continuation, and a bit per halfword that opens a 32-bit instruction) are
+written into a narrow copy beside each entry. The walk reads them through a
+one-hot copy of the head pointer, while the binary pointer selects only the
+packet data. This keeps the fan-out of the data select off the path from the
+head through the three extraction steps into the pointers and the count. A
+bound checker asserts that the two head pointers agree.
+
 Extraction stops after an instruction that
 
 * matches the packet's prediction. An instruction matches when
@@ -299,6 +307,8 @@ Implementation
      - grouping, steering, G2 register, scalar count and serializer wait
    * - ``enc_idu_chk.sv``
      - bound assertions
+   * - ``enc_idu_fetch_buffer_chk.sv``
+     - bound assertion on the two head pointers
 
 All storage is in flops. Packet, instruction and group payloads are not
 reset, but their valid bits and the pointers are.
@@ -315,6 +325,12 @@ pointers. In the core the fetch port comes straight from the IFU's output
 register, so the last of these has more room than the unit's constraints
 give it. The period gatesyn reaches with a fast build grew from 2,228 ps to
 2,580 ps: the clock is met by sizing, with less to spare than before.
+
+In the synthesis of the whole core (``make synth``) the unit missed the clock
+by 372 ps on the path from the head pointer through the three extraction
+steps into the buffer count. With the steering copy and the one-hot head
+that path has -20 ps, and the worst slack of the unit is -47 ps, from the D2
+register through decode into the G2 register.
 
 Verification
 ------------
