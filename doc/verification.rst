@@ -262,6 +262,17 @@ jump and holds at most three micro-ops, a store taking two.
        middle slot, two passes: each load traps once and the program goes on
        (design review finding 3, with a misaligned load in Bare mode in place
        of the page fault)
+   * - ``call_return``
+     - Six passes of a recursion 20 deep (past the 16-entry return stack),
+       nested 2-byte and 4-byte calls, an indirect call that cycles through
+       four targets and an indirect jump through a two-entry table, so the
+       return stack, its repair, surprise returns and the CTB run against
+       Spike
+   * - ``surprise_direction``
+     - A loop branch trained taken, then branches on the same halfword
+       16 KiB and 32 KiB further on that the BTB has never seen: decode
+       follows the surprise table, right for one and wrong for the other,
+       which is then installed not taken; three passes
    * - ``mispredict_slots``
      - Conditional branches in slot 0, 1 and 2 of a group on random
        directions, one on loaded data, one behind a store; a mispredicted
@@ -362,19 +373,22 @@ prints one line per figure.
        it at once. The chase of the last block is measured; cycles over 8
    * - First correct-path dispatch at most 10 cycles after a branch resolves
      - ``branch_restart``
-     - The same loop over 256 random and 256 constant branch directions.
-       The extra cycles over 128 expected mispredicts give the cycles lost
-       per mispredict, less 5 cycles from dispatch to the finish of an ALU
-       op
+     - A restart monitor bound into the core counts, for every mispredict,
+       the cycles from the branch's EX cycle (one before ``fxu_redirect``)
+       to the first dispatched group, and reports the worst and the mean.
+       A GCT flush or a later mispredict before that dispatch drops the
+       count. The target is judged on the worst value
 
 The marks are labels named ``enc_mark_NAME_begin`` and ``enc_mark_NAME_end``
 that the scoreboard watches. Only the first completion at a mark counts. Only completions are visible, so the
-load-to-use figures include whatever completion adds, and the restart
-figure is an estimate. The SQ figure assumes the stores are still in the
+load-to-use figures include whatever completion adds. The SQ figure assumes the stores are still in the
 SQ when the loads run, which holds only while their completion waits
 behind the older loads, and it reads low when the loads' completion waits
-behind the stores. The restart figure is reported as not measured when the
-constant-direction loop is not the faster one.
+behind the stores. The restart monitor also prints the mispredicts, decode
+redirects (with those of surprise conditional branches and returns) and
+stops of each run, the six branches with the most mispredicts
+and the prefetch hints, probes and fills, and ``dv-measure`` lists them for
+the four kernels.
 
 Cover points
 ------------

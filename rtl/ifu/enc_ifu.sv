@@ -32,11 +32,6 @@ module enc_ifu
     input  logic                     lsu_gct_sq_empty_i
 );
 
-  /* verilator lint_off UNUSEDSIGNAL */  // input of prefetch, not built yet
-  prefetch_t  unused_prefetch;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_prefetch = bpu_ifu_prefetch_i;
 
   // ==========================================================================
   // REDIRECTS
@@ -290,6 +285,11 @@ module enc_ifu
   logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way;
   logic                                        miss_free;
   logic                                        miss_done;
+  logic                                        prefetch_probe;
+  ic_row_t                                     prefetch_row;
+  logic                                        prefetch_alloc;
+  line_t                                       prefetch_line;
+  logic           [IC_WAY_W-1:0]               prefetch_way;
 
   always_comb begin
     tag_write      = tag_fill || walk_active_q;
@@ -303,8 +303,8 @@ module enc_ifu
 
   enc_ifu_array u_array (
       .clk_i            (clk_i),
-      .read_i           (f0_issue),
-      .read_row_i       ({f0_ppn[0], f0_pc[11:CHUNK_OFF_W]}),
+      .read_i           (f0_issue || prefetch_probe),
+      .read_row_i       (f0_issue ? {f0_ppn[0], f0_pc[11:CHUNK_OFF_W]} : prefetch_row),
       .tag_write_i      (tag_write),
       .tag_write_data_i (tag_write_data),
       .data_write_i     (data_fill),
@@ -316,9 +316,9 @@ module enc_ifu
   enc_ifu_miss u_miss (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .alloc_i          (miss_alloc),
-      .alloc_line_i     (miss_alloc_line),
-      .alloc_way_i      (miss_alloc_way),
+      .alloc_i          (miss_alloc || prefetch_alloc),
+      .alloc_line_i     (miss_alloc ? miss_alloc_line : prefetch_line),
+      .alloc_way_i      (miss_alloc ? miss_alloc_way : prefetch_way),
       .clear_errors_i   (restart),
       .consume_i        (miss_consume),
       .state_o          (miss_state),
@@ -334,6 +334,38 @@ module enc_ifu
       .tag_write_data_o (fill_tag_write),
       .data_write_o     (data_fill),
       .data_write_data_o(fill_data_write)
+  );
+
+  // ==========================================================================
+  // PREFETCH
+  // ==========================================================================
+  // The probe takes the arrays only in a cycle that F0 leaves idle and once
+  // F1 has passed its chunk on, because F1 reads the array output until then
+  // Hints are predicted virtual addresses, so they are only taken while
+  // fetch runs untranslated. A prefetch never reads a line through a
+  // mapping that has not been checked.
+  prefetch_t prefetch_hint;
+
+  always_comb begin
+    prefetch_hint       = bpu_ifu_prefetch_i;
+    prefetch_hint.valid = bpu_ifu_prefetch_i.valid && !f0_translate;
+  end
+
+  enc_ifu_prefetch u_prefetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hint_i        (prefetch_hint),
+      .restart_i     (restart),
+      .slot_free_i   (!f0_issue && (!f1_valid_q || f1_move) && !fill_busy),
+      .fence_idle_i  (fence_state_q == FENCE_IDLE),
+      .tag_i         (array_tag),
+      .miss_state_i  (miss_state),
+      .demand_alloc_i(miss_alloc),
+      .probe_o       (prefetch_probe),
+      .probe_row_o   (prefetch_row),
+      .alloc_o       (prefetch_alloc),
+      .alloc_line_o  (prefetch_line),
+      .alloc_way_o   (prefetch_way)
   );
 
   // ==========================================================================
@@ -591,6 +623,7 @@ module enc_ifu
     packet.pred_kind = check_entry.br_kind;
     packet.pred_target = check_entry.target;
     packet.meta = check_entry.meta;
+    packet.sdt_taken = f2_chunk_q[0] ? check_entry.sdt_taken[15:8] : check_entry.sdt_taken[7:0];
     packet_final = 1'b0;
     tail_next = 1'b0;
     tail_last_next = '0;
