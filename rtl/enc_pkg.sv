@@ -874,4 +874,29 @@ package enc_pkg;
     return n;
   endfunction
 
+  // Sklansky prefix sum of two words. Sums on critical paths use it, so
+  // their carry path stays logarithmic whatever adder synthesis would pick.
+  localparam int unsigned SUM_LEVELS = $clog2(XLEN);
+
+  function automatic xlen_t prefix_sum(xlen_t a, xlen_t b, logic carry_in);
+    xlen_t propagate;
+    xlen_t generate_group;
+    xlen_t propagate_group;
+    propagate         = a ^ b;
+    generate_group    = a & b;
+    propagate_group   = propagate;
+    generate_group[0] = generate_group[0] || (propagate[0] && carry_in);
+    for (int level = 0; level < SUM_LEVELS; level++) begin
+      for (int i = 0; i < XLEN; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          logic [SUM_LEVELS-1:0] j;
+          j                  = SUM_LEVELS'(((i >> level) << level) - 1);
+          generate_group[i]  = generate_group[i] || (propagate_group[i] && generate_group[j]);
+          propagate_group[i] = propagate_group[i] && propagate_group[j];
+        end
+      end
+    end
+    return propagate ^ {generate_group[XLEN-2:0], carry_in};
+  endfunction
+
 endpackage

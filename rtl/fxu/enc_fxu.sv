@@ -199,11 +199,20 @@ module enc_fxu
       rf_imm_offset[p] = {{(XLEN - 32) {uop.imm[31]}}, uop.imm} + vaddr_t'(uop.pc_offset);
       rf_link_offset[p] = 5'(uop.pc_offset) + (uop.rvc ? 5'd2 : 5'd4);
       rf_fault_offset[p] = 5'(uop.pc_offset) + (uop.exc_tval_hi ? 5'd2 : 5'd0);
-      rf_jump_expect[p] = isu_fx_issue_i[p].pred_target - {{(XLEN - 32) {uop.imm[31]}}, uop.imm};
+      // The prediction arrives late from the payload read, so both subtracts
+      // are prefix sums of the inverted immediate
+      rf_jump_expect[p] = prefix_sum(
+          isu_fx_issue_i[p].pred_target,
+          ~{{(XLEN - 32) {uop.imm[31]}}, uop.imm},
+          1'b1
+      );
       // The immediate less one is a short sum, so both values take one wide subtract
       rf_imm_less_one = {uop.imm[31], uop.imm} - 33'd1;
-      rf_jump_expect_odd[p] = isu_fx_issue_i[p].pred_target
-                            - {{(XLEN - 33) {rf_imm_less_one[32]}}, rf_imm_less_one};
+      rf_jump_expect_odd[p] = prefix_sum(
+          isu_fx_issue_i[p].pred_target,
+          ~{{(XLEN - 33) {rf_imm_less_one[32]}}, rf_imm_less_one},
+          1'b1
+      );
     end
   end
 
