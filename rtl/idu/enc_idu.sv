@@ -91,7 +91,11 @@ module enc_idu
     redirect_request = '0;
     for (int k = 0; k < DECODE_WIDTH; k++) begin
       next_pc     = d2_inst[k].pc + (d2_inst[k].rvc ? 64'd2 : 64'd4);
-      jump_target = d2_inst[k].pc + {{32{decoded[k].uop[0].imm[31]}}, decoded[k].uop[0].imm};
+      jump_target = prefix_sum(
+          d2_inst[k].pc,
+          {{32{decoded[k].uop[0].imm[31]}}, decoded[k].uop[0].imm},
+          1'b0
+      );
       is_jal      = decoded[k].uop[0].fu == FU_BR && decoded[k].uop[0].op == op_t'(BR_JAL);
       is_jalr     = decoded[k].uop[0].fu == FU_BR && decoded[k].uop[0].op == op_t'(BR_JALR);
 
