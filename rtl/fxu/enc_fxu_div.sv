@@ -168,19 +168,29 @@ module enc_fxu_div
   // verilator lint_on UNUSEDSIGNAL
 
   assign shifted = {1'b0, remainder_q, quotient_q[XLEN-1:XLEN-2]};
-  // Each subtract is split at SPLIT_W with the upper half computed for both
-  // borrows, so an iteration holds about half a 67-bit carry chain
-  localparam int unsigned SPLIT_W = PARTIAL_W / 2;
-  localparam int unsigned UPPER_W = PARTIAL_W - SPLIT_W;
+  // The subtracts are Sklansky prefix sums, because the sign of each one
+  // picks the digit and a carry chain of 67 bits does not fit the cycle
+  localparam int unsigned SUBTRACT_LEVELS = $clog2(PARTIAL_W);
 
   function automatic partial_t subtract(partial_t minuend, partial_t subtrahend);
-    logic [  SPLIT_W:0] lower;
-    logic [UPPER_W-1:0] upper_no_borrow;
-    logic [UPPER_W-1:0] upper_borrow;
-    lower           = {1'b0, minuend[SPLIT_W-1:0]} - {1'b0, subtrahend[SPLIT_W-1:0]};
-    upper_no_borrow = minuend[PARTIAL_W-1:SPLIT_W] - subtrahend[PARTIAL_W-1:SPLIT_W];
-    upper_borrow    = minuend[PARTIAL_W-1:SPLIT_W] + ~subtrahend[PARTIAL_W-1:SPLIT_W];
-    return {lower[SPLIT_W] ? upper_borrow : upper_no_borrow, lower[SPLIT_W-1:0]};
+    partial_t propagate;
+    partial_t generate_group;
+    partial_t propagate_group;
+    propagate         = minuend ^ ~subtrahend;
+    generate_group    = minuend & ~subtrahend;
+    propagate_group   = propagate;
+    generate_group[0] = generate_group[0] || propagate[0];
+    for (int level = 0; level < SUBTRACT_LEVELS; level++) begin
+      for (int i = 0; i < PARTIAL_W; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          logic [SUBTRACT_LEVELS-1:0] j;
+          j                  = SUBTRACT_LEVELS'(((i >> level) << level) - 1);
+          generate_group[i]  = generate_group[i] || (propagate_group[i] && generate_group[j]);
+          propagate_group[i] = propagate_group[i] && propagate_group[j];
+        end
+      end
+    end
+    return propagate ^ {generate_group[PARTIAL_W-2:0], 1'b1};
   endfunction
 
   assign minus_1 = subtract(shifted, divisor_1_q);
