@@ -37,9 +37,10 @@ is selected in the cycle after its producer.
 
 Everything a request needs besides the ready bits is known a cycle ahead:
 the entry is valid and not issued, the head rule holds, and the write port
-of its class is free. These are registered as one candidate bit per entry
-and port, so a request is the candidate bit ANDed with the ready bits. The
-age matrix keeps only its upper triangle, since the lower one is its
+of its class is free. These conditions and the next cycle's ready bits are
+registered as one request bit per entry and port, so the wakeup and select
+loop starts at a flop rather than at the AND of the ready bits. The age
+matrix keeps only its upper triangle, since the lower one is its
 complement.
 
 Sides and ports
@@ -168,7 +169,7 @@ latency op is selected only if its slot is free and claims it at select,
 whether or not it is later killed. A dropped pick claims nothing. FX1 and
 the LS ports have one latency each and need none. An announcement claims
 slot a+2. The port blocks are computed from the next cycle's slots and
-divider state, so they can enter the candidate bits.
+divider state, so they can enter the request bits.
 
 Only one divide and one FP divide are in flight. A second one is not
 selected until ``WAKE_AHEAD`` cycles after the first announced, or until the
@@ -297,7 +298,10 @@ issued only after the recycled load can feed it. A run without a ``+test``
 plusarg runs every test in turn, and ``+test=NAME`` runs one. ``+seed=N``
 fixes the stimulus seed, and without it the simulator's seed is used. The bound checker asserts the dispatch bounds, one
 FP winner, the port classes of FX1, head-only issue, the recycle rule and
-that kills name a valid op and that a dropped FX pick issues nothing.
+that kills name a valid op and that a dropped FX pick issues nothing. A
+second checker, bound into each side, asserts that a registered request
+belongs to a valid entry that has not issued, has every source ready and
+names one port.
 
 .. list-table::
    :header-rows: 1

@@ -1,1 +1,2 @@
 rtl/isu/enc_isu_chk.sv
+rtl/isu/enc_isu_side_chk.sv

@@ -42,7 +42,7 @@ module enc_isu_side
   port_e    [DEPTH-1:0]                port_q;
   wake_e    [DEPTH-1:0]                wake_q;
   logic     [DEPTH-1:0]                at_head_q;
-  logic     [NUM_PORT_CLASSES-1:0][DEPTH-1:0] candidate_q;   // may request, ready bits aside
+  logic     [NUM_PORT_CLASSES-1:0][DEPTH-1:0] request_q;
   isu_tag_t [DEPTH-1:0]                tag_q;      // payload lives in the arrays
 
   logic     [DEPTH-1:0]                valid_d;
@@ -84,7 +84,6 @@ module enc_isu_side
   logic    [DEPTH-1:0][NUM_SRC-1:0] src_match;
   shadow_t [DEPTH-1:0][NUM_SRC-1:0] src_wake_shadow;
   logic    [DEPTH-1:0][NUM_SRC-1:0] src_rejected;
-  logic    [DEPTH-1:0]              all_ready;
   shadow_t [DEPTH-1:0]              entry_shadow;
 
   always_comb begin
@@ -110,7 +109,6 @@ module enc_isu_side
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      all_ready[e]    = &ready_q[e];
       entry_shadow[e] = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         src_rejected[e][s] = |(shadow_q[e][s] & reject_i);
@@ -137,7 +135,6 @@ module enc_isu_side
   // REQUEST
   // ==========================================================================
   logic [DEPTH-1:0]                        removed;
-  logic [NUM_PORT_CLASSES-1:0][DEPTH-1:0]  request;
   logic [NUM_PORT_CLASSES-1:0][DEPTH-1:0]  grant;
 
   always_comb begin
@@ -145,9 +142,6 @@ module enc_isu_side
       removed[e] = flush_i ||
                    (redirect_i.valid &&
                     younger_than(tag_q[e].gct, tag_q[e].slot, redirect_i.gct, redirect_i.slot));
-      for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
-        request[p][e] = candidate_q[p][e] && all_ready[e];
-      end
     end
   end
 
@@ -155,7 +149,7 @@ module enc_isu_side
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .alloc_i   (alloc_onehot),
-    .request_i (request),
+    .request_i (request_q),
     .grant_o   (grant)
   );
 
@@ -306,15 +300,17 @@ module enc_isu_side
   end
 
   // ==========================================================================
-  // CLASS STATE AND CANDIDATES
+  // CLASS STATE AND REQUESTS
   // ==========================================================================
-  // Everything a request needs besides the ready bits is known a cycle
-  // ahead, so it is registered per entry and port as a candidate bit.
+  // The request of each entry and port is registered, with the next ready
+  // bits folded in, so the wakeup and select loop starts at a flop instead
+  // of the ready AND.
   port_e [DEPTH-1:0]                       port_d;
   wake_e [DEPTH-1:0]                       wake_d;
   logic  [DEPTH-1:0]                       at_head_d;
   logic  [DEPTH-1:0]                       head_d;     // group is the head now
   logic  [NUM_PORT_CLASSES-1:0][DEPTH-1:0] candidate_d;
+  logic  [NUM_PORT_CLASSES-1:0][DEPTH-1:0] request_d;
 
   always_comb begin
     port_d    = port_q;
@@ -340,6 +336,9 @@ module enc_isu_side
       candidate_d[PORT_FX][e] = open && (port_d[e] == PORT_FX) && !fx_block_next_i[wake_d[e]];
       candidate_d[PORT_LS][e] = open && (port_d[e] == PORT_LS);
       candidate_d[PORT_FP][e] = open && (port_d[e] == PORT_FP) && !fp_block_next_i[wake_d[e]];
+      for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+        request_d[p][e] = candidate_d[p][e] && (&ready_d[e]);
+      end
     end
   end
 
@@ -349,12 +348,12 @@ module enc_isu_side
       port_q      <= '{default: PORT_FX};
       wake_q      <= '{default: WAKE_NONE};
       at_head_q   <= '0;
-      candidate_q <= '0;
+      request_q   <= '0;
     end else begin
       port_q      <= port_d;
       wake_q      <= wake_d;
       at_head_q   <= at_head_d;
-      candidate_q <= candidate_d;
+      request_q   <= request_d;
     end
   end
 

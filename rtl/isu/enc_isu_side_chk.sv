@@ -1,0 +1,45 @@
+// Assertions on the registered requests of one issue side, bound into enc_isu_side.
+module enc_isu_side_chk
+  import enc_pkg::*;
+  import enc_isu_pkg::*;
+(
+  input logic                                       clk_i,
+  input logic                                       rst_ni,
+  input logic [ISU_DEPTH-1:0]                       valid_q,
+  input logic [ISU_DEPTH-1:0]                       issued_q,
+  input logic [ISU_DEPTH-1:0][NUM_SRC-1:0]          ready_q,
+  input logic [NUM_PORT_CLASSES-1:0][ISU_DEPTH-1:0] request_q
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  // Assertions sample the reset synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_ni);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // REQUESTS
+  for (genvar p = 0; p < NUM_PORT_CLASSES; p++) begin : g_port
+    for (genvar e = 0; e < ISU_DEPTH; e++) begin : g_entry
+      a_request_ready: assert property (request_q[p][e] |-> &ready_q[e])
+        else $error("port %0d entry %0d requests with a source not ready", p, e);
+      a_request_open:  assert property (request_q[p][e] |-> valid_q[e] && !issued_q[e])
+        else $error("port %0d entry %0d requests while empty or issued", p, e);
+    end
+  end
+
+  a_one_port: assert property ((request_q[PORT_FX] & request_q[PORT_LS]) == '0
+                                && (request_q[PORT_FX] & request_q[PORT_FP]) == '0
+                                && (request_q[PORT_LS] & request_q[PORT_FP]) == '0)
+    else $error("an entry requests more than one port");
+
+endmodule
+
+bind enc_isu_side enc_isu_side_chk u_chk (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .valid_q   (valid_q),
+  .issued_q  (issued_q),
+  .ready_q   (ready_q),
+  .request_q (request_q)
+);
