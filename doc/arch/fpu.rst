@@ -313,10 +313,14 @@ Three choices carry the timing:
 In the synthesis of the whole core (``make synth``) the unit missed the clock
 by 261 ps while the bypass mux sat in E1, on the path from the registered
 bypass hits through the mux and the conversion datapath into the WB
-register. With the mux moved to RF the worst slack is -159 ps, on the path
-from the WB register through the rounding and the last mux level into the
-operand registers, and the path from an E1 operand through the short pipe
-into the WB register has -105 ps.
+register. In the first build with the mux moved to RF the worst slack was
+-159 ps, on the path from the WB register through the rounding and the last
+mux level into the operand registers, and the path from an E1 operand
+through the short pipe into the WB register had -105 ps. The latest build
+puts the unit at -191 ps on that same path from the WB register into the
+operand registers. The copies of the format bit in E1 are equal registers,
+and synthesis merges them, so the bit reaches the conversion datapath
+through a buffer tree.
 The synthesis of the unit alone estimates wire loads from the unit's own
 area, while the core's path report estimates them from the area of the whole
 core, so every net is heavier there. We have not measured how much of the

@@ -197,9 +197,10 @@ forms sign- or zero-extended to 64 bits first:
 The number of iterations is half the dividend's significant bits, which is
 the early out. When the write slot is free at once, a full 64-bit division
 takes 39 cycles from EX to WB and a word division at most 23. Each subtract
-of an iteration is split in the middle, with the upper half computed for
-both borrows, and the sign correction is split the same way over FIX and
-SIGN, so no cycle holds a full 67-bit carry chain. Divide by zero returns all ones or the dividend, and the
+of an iteration is a Sklansky prefix sum, because the signs of the three
+subtracts pick the digit and a carry-select split still left a 34-bit ripple
+in the loop. The sign correction is split in the middle over FIX and SIGN,
+so no cycle holds a full 67-bit carry chain. Divide by zero returns all ones or the dividend, and the
 signed overflow case falls out of the magnitude arithmetic, as the ISA
 defines.
 
@@ -303,6 +304,15 @@ estimate names the output paths of EX and WB (``fxu_isu_resolve`` after the
 branch compare, the finish valid after the flush) as the latest, which the
 40% output budget makes tight for the same reason. The seven 96-entry read
 ports are about a third of the gates.
+
+In the synthesis of the whole core (``make synth``) the JALR compare values
+were built as ripple subtracts behind the payload read of the ISU, and the
+unit missed the clock by up to 225 ps there. Both compare values are now
+prefix sums (``prefix_sum`` in the shared package), as are the divider's
+digit subtracts, whose loop missed by 86 ps. The latest build puts the unit
+at -432 ps, on a path from the EX issue register through the execute logic
+into the WB register, which none of these changes touched. The figures of
+``make synth`` move by up to 300 ps between builds of nearly the same text.
 
 Assertions
 ----------

@@ -339,9 +339,12 @@ give it. The period gatesyn reaches with a fast build grew from 2,228 ps to
 
 In the synthesis of the whole core (``make synth``) the unit missed the clock
 by 372 ps on the path from the head pointer through the three extraction
-steps into the buffer count. With the steering copy and the one-hot head
-that path has -20 ps, and the worst slack of the unit is -47 ps, from the D2
-register through decode into the G2 register.
+steps into the buffer count. In the first build with the steering copy and
+the one-hot head that path had -20 ps. The latest build puts the unit at
+-234 ps, on the path from the count through the empty and single selects
+and the extraction into the count. The figures of ``make synth`` move by up
+to 300 ps between builds of nearly the same text, so a single build does not
+rank two versions of a path.
 
 Verification
 ------------
