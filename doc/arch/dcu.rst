@@ -230,7 +230,10 @@ Store drain
 
 The bank's row follows a valid drain whenever the drain may have the bank,
 and the ownership check only gates the bank's enable. This keeps the line
-state lookup of the drain off the macro address.
+state lookup of the drain off the macro address. A drain that passes every
+check but the bank's marks its line M even when a load keeps the bank, so
+the load grants stay off the state flops. A line marked early costs at most
+one extra write-back, and the drain is tried again.
 
 The LSU drops a captured way on every event that names its set and way,
 including one in the STA's A2, so a refused drain is followed by an
@@ -352,6 +355,27 @@ so its line goes out on ``dcu_gct_bus_err_o`` with ``writeback`` clear. A
 WriteBack error goes out with ``writeback`` set. A WriteBack error takes the
 output first and a store error waits one cycle behind it.
 
+Timing
+------
+
+Three cuts keep the line states and the MSHRs off the data macros' pins:
+
+* the MSHRs offer their next fill from a register;
+* the bank row follows a valid drain before its ownership check, which
+  only gates the enable, and a drain marks its line M before its bank is
+  granted;
+* LP1 reads the line states of its set from a register loaded at the end
+  of LP0, and an ownership or atomic op in LP1 keeps the cycle's MSHR
+  allocation, so the pipes' allocation does not wait for LP1's tag
+  compare.
+
+In ``make synth`` of the whole core, the worst path that ends in the
+D-cache has 68 ps of slack. It runs from a load's address in the LSU to a
+data macro's write data, and no D-cache endpoint fails. Before these cuts
+the fill path from an MSHR entry through the bank arbitration to a data
+macro's address was 266 ps short. The unit's standard cells take
+9,464 um2, against 8,559 um2 before the snoop path.
+
 Modules
 -------
 
@@ -429,6 +453,9 @@ the checker module's assertions are on.
    * - snoop against an arrived fill
      - a fill waits behind a full eviction buffer after its RACK, a
        ReadShared to its line is held and then answered from E
+   * - snoop against an upgrade in flight
+     - a ReadUnique takes a line in S while its CleanUnique waits, the MSHR
+       then sends ReadUnique and the store lands
    * - snoop holds of LR and AMO
      - a snoop to a reserved line waits for the SC, which succeeds and is
        in the data sent; without an SC it waits 128 cycles and the SC then
@@ -456,8 +483,9 @@ Verilator with ``--binary --timing --assert``.
    * - Run
      - Result
    * - seeds 1 to 8 in the simulator
-     - pass (about 1,270 loads, 650 stores, 126 I-cache lines, 8 I/O and
-       9 atomic accesses each)
+     - pass (about 2,400 loads, 1,180 stores, 224 I-cache lines, 8 I/O,
+       17 atomic accesses and 510 snoops each, of which about 260 carry
+       data that is checked)
    * - Verilator build and run, seeds 1 to 4
      - pass
    * - lint (Verilator ``-Wall`` and slang) of the unit and its checker
@@ -469,9 +497,8 @@ Known weaknesses of the tests:
 
 * MakeInvalid is sent only in the directed tests, because its dropped data
   has no place in the random reference.
-* A snoop against a store about to drain and against an upgrade in flight
-  is reached only by random traffic; the testbench counts hold cycles but
-  not these races.
+* A snoop against a store about to drain is reached only by random
+  traffic, and the testbench does not count how often it happens.
 * The drain guard, the stale-read reject in A2 and the stale-miss refusal
   in A3 can each be removed without a failure in four seeds. The
   testbench's own event checks and the bank arbitration cover most of the

@@ -88,13 +88,16 @@ no cycle and the load-to-use latency stays 4 cycles.
 
 A load with ``miss`` set is rejected by the LSU for a TLB miss, and the
 MMU takes its virtual page into the miss slot of that pipe at the end of A2.
-An STA with ``miss`` set finishes with the internal cause of an ordering
-flush, so its group is refetched once it reaches the head of the GCT. The
-walk goes on meanwhile and has normally filled the DTLB when the STA comes
-back. The SQ would otherwise need its own retry state.
 The slot is free when it is empty or when its own request ends in that
-cycle. A miss that finds its slot taken is not queued, and its load waits
+cycle. A miss that finds its slot taken is not queued, and its access waits
 for the end of the request in the slot.
+
+An STA with ``miss`` set is held in the LSU's retry entry of its pipe and
+sent again through LS1 at the next ``mmu_lsu_fill``, taking the slot as a
+PTE read does when no PTE read wants it. When that entry is taken, the STA
+finishes instead with the internal cause of an ordering flush, so its group
+is refetched at the head of the GCT, by which time the walk has normally
+filled the DTLB.
 
 ``mmu_lsu_fill`` is high for one cycle whenever a request from a load-pipe
 slot ends, whether it filled a DTLB or ended in a fault, and once after
@@ -128,22 +131,31 @@ then LS1.
    * - 3
      - L2 TLB miss: the walk starts, or the slot joins a walk in flight
 
-The L2 TLB hit latency is therefore three cycles from the A2 of the miss to
-the fill, when the slot wins its lookup at once. On an L2 TLB miss the slot
-joins a walk in flight for the same page and ASID. Otherwise it takes a
-free walker, and with both walkers busy it waits until one ends and looks up
-the L2 TLB again.
+The fill stage takes one result a cycle: a finished walk first, then a
+fetch answer that needed no walk, then an L2 TLB hit. A hit that loses goes
+back to wait for another lookup, so the walkers always drain. The L2 TLB
+hit latency is therefore three cycles from the A2 of the miss to the fill,
+when the slot wins its lookup at once and no walk ends in that cycle.
+
+On an L2 TLB miss the slot joins a walk in flight for the same page and
+ASID. Otherwise it takes a free walker, and with both walkers busy it waits
+until one ends and looks up the L2 TLB again.
 
 Page walks
 ----------
 
 A walker starts at the level the PTE cache allows. Every non-leaf PTE it
 reads is written into the PTE cache. It issues one PTE read at a time on
-``mmu_lsu_walk_req``. The LSU reads the doubleword through LS1 as a cached
-load (a D-cache miss goes out as ReadNotSharedDirty) and answers on
-``lsu_mmu_walk_resp`` with the walker's ``id``. The response is checked in
-the cycle after it arrives, and the next read goes out in the cycle after
-that.
+``mmu_lsu_walk_req``. The PTE address is PMP-checked as an S-mode read on
+both of its granules before the read is sent. The LSU reads the doubleword
+through LS1 as a cached load (a D-cache miss goes out as
+ReadNotSharedDirty) and answers on ``lsu_mmu_walk_resp`` with the walker's
+``id``. The response is checked in the cycle after it arrives, and the next
+read goes out in the cycle after that. A PMP refusal, a PTE address above
+48 bits or ``err`` in the response ends the walk with an access fault. A
+walk discarded by a fence waits for the answer of a read already taken,
+even one taken in the cycle of the fence, so no late answer reaches the
+next walk of that walker.
 
 In the LSU a PTE read claims LS1 one cycle before IS, in place of a
 recycled load, and is announced on ``lsu_isu_recycle`` with no destination.
@@ -153,11 +165,7 @@ one cycle later. A miss goes to the DCU as a load miss and the read is
 sent again when its MSHR's fill completes. A set mispredict or a bank
 conflict sends it again at once, and a fill that ends with an error
 answers with ``err``. PTE reads are not killed by flushes and never search
-the SQ or the LQ. The PTE address is PMP-checked as an S-mode read on both of its
-granules before the read is sent. A walk discarded by a fence waits for
-the answer of a read already taken, even one taken in the cycle of the
-fence, so no late answer reaches the next walk of that walker. A PMP refusal, a PTE address above 48
-bits or ``err`` in the response ends the walk with an access fault.
+the SQ or the LQ.
 
 .. list-table:: Walk latency
    :header-rows: 1
@@ -231,13 +239,15 @@ read, because set bit 12 of the I-cache lies above the page offset and is
 taken from the physical address. A hit gives the PPN and the X and U checks
 at once, so a hit adds no cycle. A non-canonical address or a refused leaf
 gives an instruction page fault, which travels with the chunk and comes
-before the access faults of I/O space and PMP. On a miss F0 does not
-issue, and the IFU sends ``ifu_mmu_itlb_req``. It holds the request, and may change its
-address, until a fill for the page it wants arrives. The MMU takes the
-request into the fetch slot when the slot is empty and no fence is running.
-A non-canonical address is answered at once with an instruction page fault.
-With translation off the fill is a 4 KiB page equal to the address with R,
-W, X and G set and U equal to the mode being U, so the IFU's checks pass.
+before the access faults of I/O space and PMP.
+
+On a miss F0 does not issue, and the IFU sends ``ifu_mmu_itlb_req``. It
+holds the request, and may change its address, until a fill for the page
+it wants arrives. The MMU takes the request into the fetch slot when the
+slot is empty and no fence is running. A non-canonical address is answered
+at once with an instruction page fault. With translation off the fill is a
+4 KiB page equal to the address with R, W, X and G set and U equal to the
+mode being U, so the IFU's checks pass.
 
 .. list-table:: ``mmu_ifu_itlb_fill``, one cycle
    :header-rows: 1
@@ -470,37 +480,52 @@ access and ITLB fill with a reference walk of the same tables.
      - the MMU with the real LSU and D-cache: PTE reads through LS1 with
        D-cache misses, fetch misses and loads on both pipes at once, and
        fences, against a walk of the AXI memory's tables
+   * - ``tb_mmu_lsu_err``
+     - the same with the LSU's behavioural D-cache, which refuses misses,
+       rejects for bank conflicts and ends some fills in a bus error, so
+       walks end in access faults
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
+   * - ``tb_ifu``
+     - a page whose chunks have refused granules from byte 8: the packet is
+       cut before the granule and the fetch from it faults
 
-On seed 1 ``tb_mmu`` makes 2,081 checks and ``tb_mmu_lsu`` 93, with no
-error; ``tb_mmu`` also passes on seeds 2 and 3. ``enc_mmu_chk`` checks that
-every request is answered in A2, that an M-mode access never misses, that
-a miss carries no fault, that a PTE read stays on the port until taken
-and is doubleword aligned, that done is one cycle long and that no ITLB
-fill follows a fence request.
+On seed 1 ``tb_mmu`` makes 2,081 checks, ``tb_mmu_lsu`` 93 and
+``tb_mmu_lsu_err`` 93 (7 of them access faults from failed fills), with no
+error. ``tb_mmu`` and ``tb_mmu_lsu_err`` also pass on seeds 2 and 3.
+
+``enc_mmu_chk`` checks that every request is answered in A2, that an M-mode
+access never misses, that a miss carries no fault, that a PTE read stays on
+the port until taken and is doubleword aligned, that done is one cycle long
+and that no ITLB fill follows a fence request. The LSU's checkers of the
+PTE reads and STA retries check that a claimed LS1 slot is announced in the
+next cycle, that a PTE read has the slot before an STA retry, and that an
+STA is held only where its A2 found room.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
-with 500 ps on each side of its ports. It gives 47,784 cells, 6,516 of them
-flops, and an area of 10,704 square microns, and meets 2.5 ns by the
-layout estimate with 9 ps to spare. The longest path is the combinational
+with 500 ps on each side of its ports. It gives 47,613 cells, 6,516 of them
+flops, and an area of 10,695 square microns, and meets 2.5 ns by the
+layout estimate with 52 ps to spare. The longest path is the combinational
 fetch check from ``ifu_mmu_pmp`` to ``mmu_ifu_pmp_fault``, now four granule
-checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 66 ps to spare, and
-the longest path between flops (the M1 lookup into a walker's start) 198
+checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 73 ps to spare, and
+the longest path between flops (the M1 lookup into a walker's start) 149
 ps.
+
+``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
+meets 2.5 ns with 124 ps to spare. Its longest path runs from the restart
+address through the ITLB CAM to ``ifu_mmu_itlb_req``.
 
 With the start code that runs programs in S and U mode, the top-level
 programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
 ``bus_error`` and ``gen_int_1`` matched Spike on every commit in S and U
 mode with Bare, Sv39 and Sv48 translation, in grouped and scalar dispatch
-(72 runs on seed 1).
+(72 runs on each of seeds 1 and 2).
 
 Limits
 ------
 
-* An STA that misses the DTLB costs a refetch of its group.
-* The ITLB CAM in F0 ahead of the I-cache index has not been timed, since
-  the IFU has not been synthesized with it.
+* An STA that misses the DTLB while its pipe's retry entry is taken costs
+  a refetch of its group.
 * An I-cache line is filled even when some of its granules are refused to
   fetch, because PMP is judged when the bytes are delivered.
