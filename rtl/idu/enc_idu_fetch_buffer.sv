@@ -35,17 +35,25 @@ module enc_idu_fetch_buffer
   logic [IBUF_IDX_W-1:0]         head_q;
   logic [IBUF_DEPTH-1:0]         head_select_q;   // one-hot copy of head_q
   logic [IBUF_IDX_W-1:0]         tail_q;
-  logic [IBUF_IDX_W:0]           count_q;
+  logic [IBUF_DEPTH:0]           fill_q;          // packets held, one-hot
   logic [HALF_W-1:0]             offset_q;        // next halfword to extract in the head
   logic                          prev_valid_q;
   logic [CHUNK_W-1:0]            follow_chunk_q;  // chunk after the last packet
   logic                          prev_full_q;     // last packet ran to the chunk end
-  logic [IBUF_IDX_W:0]           count_next;
+  logic [IBUF_DEPTH:0]           fill_next;
   logic                          ready_q;
 
   // Ready is a flop, low in reset, so no packet is taken while in reset
   assign fetch_ready_o = ready_q;
-  assign count_o       = count_q;
+
+  always_comb begin
+    count_o = '0;
+    for (int i = 0; i <= IBUF_DEPTH; i++) begin
+      if (fill_q[i]) begin
+        count_o |= (IBUF_IDX_W + 1)'(i);
+      end
+    end
+  end
 
   // ==========================================================================
   // PACKET WRITE
@@ -117,12 +125,12 @@ module enc_idu_fetch_buffer
   assign stored_head = entry_q[head_q];
   assign next_select = {head_select_q[IBUF_DEPTH-2:0], head_select_q[IBUF_DEPTH-1]};
   assign arriving    = fetch_valid_i && ready_q;
-  assign empty       = (count_q == (IBUF_IDX_W + 1)'(0));
-  assign single      = (count_q == (IBUF_IDX_W + 1)'(1));
+  assign empty       = fill_q[0];
+  assign single      = fill_q[1];
   assign head_entry  = empty ? incoming : stored_head;
   assign next_entry  = single ? incoming : entry_q[head_q + 1'b1];
   assign have_head   = !empty || arriving;
-  assign have_next   = (count_q > (IBUF_IDX_W + 1)'(1)) || (single && arriving);
+  assign have_next   = !(fill_q[0] || fill_q[1]) || (single && arriving);
   assign joined      = have_next && next_steer.follows;
   assign head_end    = WINDOW_W'(head_steer.last);
   assign next_end    = WINDOW_W'(CHUNK_HALVES) + WINDOW_W'(next_steer.last);
@@ -304,8 +312,18 @@ module enc_idu_fetch_buffer
   assign pop_next         = joined && consumed >= next_end;
   assign pops             = {1'b0, pop_head} + {1'b0, pop_next};
 
-  assign count_next = count_q + (IBUF_IDX_W + 1)'(push)
-                      - (advance ? (IBUF_IDX_W + 1)'(pops) : '0);
+  // The count is kept one-hot, so the pops shift it instead of passing an
+  // adder and a compare at the end of the extraction path
+  always_comb begin
+    logic [1:0] removed;
+    removed = advance ? pops : 2'd0;
+    unique case ({push, removed})
+      {1'b1, 2'd0}:                fill_next = fill_q << 1;
+      {1'b0, 2'd1}, {1'b1, 2'd2}:  fill_next = fill_q >> 1;
+      {1'b0, 2'd2}:                fill_next = fill_q >> 2;
+      default:                     fill_next = fill_q;
+    endcase
+  end
 
   always_comb begin
     case (pops)
@@ -329,7 +347,7 @@ module enc_idu_fetch_buffer
       head_q         <= '0;
       head_select_q  <= IBUF_DEPTH'(1);
       tail_q         <= '0;
-      count_q        <= '0;
+      fill_q         <= (IBUF_DEPTH + 1)'(1);
       ready_q        <= 1'b0;
       offset_q       <= '0;
       prev_valid_q   <= 1'b0;
@@ -339,7 +357,7 @@ module enc_idu_fetch_buffer
       head_q         <= '0;
       head_select_q  <= IBUF_DEPTH'(1);
       tail_q         <= '0;
-      count_q        <= '0;
+      fill_q         <= (IBUF_DEPTH + 1)'(1);
       ready_q        <= 1'b1;
       offset_q       <= '0;
       prev_valid_q   <= 1'b0;
@@ -355,8 +373,8 @@ module enc_idu_fetch_buffer
         head_select_q <= head_select_next;
         offset_q      <= offset_next;
       end
-      count_q <= count_next;
-      ready_q <= (count_next != (IBUF_IDX_W + 1)'(IBUF_DEPTH));
+      fill_q  <= fill_next;
+      ready_q <= !fill_next[IBUF_DEPTH];
     end
   end
 
