@@ -317,8 +317,8 @@ register. In the first build with the mux moved to RF the worst slack was
 -159 ps, on the path from the WB register through the rounding and the last
 mux level into the operand registers, and the path from an E1 operand
 through the short pipe into the WB register had -105 ps. The latest build
-puts the unit at -191 ps on that same path from the WB register into the
-operand registers. The copies of the format bit in E1 are equal registers,
+puts the unit at -232 ps on the short-pipe path and at -66 ps on the path
+into the operand registers. The copies of the format bit in E1 are equal registers,
 and synthesis merges them, so the bit reaches the conversion datapath
 through a buffer tree.
 The synthesis of the unit alone estimates wire loads from the unit's own

@@ -121,8 +121,11 @@ continuation, and a bit per halfword that opens a 32-bit instruction) are
 written into a narrow copy beside each entry. The walk reads them through a
 one-hot copy of the head pointer, while the binary pointer selects only the
 packet data. This keeps the fan-out of the data select off the path from the
-head through the three extraction steps into the pointers and the count. A
-bound checker asserts that the two head pointers agree.
+head through the three extraction steps into the pointers and the count.
+The packet count is held one-hot, so the empty and single selects come
+straight from flops and the pops shift the count rather than pass an adder.
+A bound checker asserts that the two head pointers agree and that the count
+stays one-hot.
 
 Extraction stops after an instruction that
 
@@ -340,11 +343,12 @@ give it. The period gatesyn reaches with a fast build grew from 2,228 ps to
 In the synthesis of the whole core (``make synth``) the unit missed the clock
 by 372 ps on the path from the head pointer through the three extraction
 steps into the buffer count. In the first build with the steering copy and
-the one-hot head that path had -20 ps. The latest build puts the unit at
--234 ps, on the path from the count through the empty and single selects
-and the extraction into the count. The figures of ``make synth`` move by up
-to 300 ps between builds of nearly the same text, so a single build does not
-rank two versions of a path.
+the one-hot head that path had -20 ps. With the one-hot count as well, the
+latest build meets the clock on the buffer pointers, the count and the ready
+flop with 64 ps or more to spare. The unit's worst slack there is -118 ps,
+from the D2 register through decode into the G2 register. The figures of
+``make synth`` move by up to 300 ps between builds of nearly the same text,
+so a single build does not rank two versions of a path.
 
 Verification
 ------------

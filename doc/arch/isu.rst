@@ -438,7 +438,7 @@ setup slack of the endpoints inside it.
    * - Payload macros
      - 35 (2,884 um2)
    * - Worst setup slack of an endpoint in the unit
-     - -430 ps
+     - -236 ps
 
 Moving the payload out of the entries took the unit from 12,022 registers
 and 9,833 um2 of standard cells to the figures above. The macros add more
@@ -446,10 +446,10 @@ area than the cells they replace (about 650 um2 net), which the
 standard-cell budget of the area plan accepts. The worst paths are still
 the wakeup and select loop (a ready bit through request, age select, the
 pick and the source compare into a shadow bit). The payload read starts
-with 910 ps to spare. With the requests registered the loop starts at the
-age matrix, and the slack above is from that build. Builds of nearly the
-same text have given this unit between -175 and -430 ps, so the figure is
-not a ranking of the two versions of the loop.
+with 910 ps to spare. With the requests registered the loop starts at a
+request flop, and the slack above is from the latest build. Builds of
+nearly the same text have given this unit between -175 and -430 ps, so the
+figure does not rank the two versions of the loop.
 
 Known limits
 ------------
