@@ -318,13 +318,15 @@ register. In the first build with the mux moved to RF the worst slack was
 mux level into the operand registers, and the path from an E1 operand
 through the short pipe into the WB register had -105 ps. The latest build
 puts the unit at -232 ps on the short-pipe path and at -66 ps on the path
-into the operand registers. The copies of the format bit in E1 are equal registers,
-and synthesis merges them, so the bit reaches the conversion datapath
-through a buffer tree.
+into the operand registers.
+
 The synthesis of the unit alone estimates wire loads from the unit's own
 area, while the core's path report estimates them from the area of the whole
-core, so every net is heavier there. We have not measured how much of the
-difference between the two figures this accounts for.
+core, so every net is heavier there. Synthesis itself aims at its own layout
+estimate, by which every build of the core in this work met the clock with
+15 to 107 ps to spare, so it does not work further on paths that only the
+path report shows late. We have not measured how much of the difference
+between the unit and core figures each of the two accounts for.
 
 Assertions
 ----------
