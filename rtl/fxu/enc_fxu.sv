@@ -302,7 +302,7 @@ module enc_fxu
   always_comb begin
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
       ex_pc[p]       = ex_pc_base_q[p] + vaddr_t'(ex_issue_q[p].rop.uop.pc_offset);
-      ex_pc_imm[p]   = ex_pc_base_q[p] + ex_imm_offset_q[p];
+      ex_pc_imm[p]   = prefix_sum(ex_pc_base_q[p], ex_imm_offset_q[p], 1'b0);
       ex_link[p]     = ex_pc_base_q[p] + vaddr_t'(ex_link_offset_q[p]);
       ex_fault_pc[p] = ex_pc_base_q[p] + vaddr_t'(ex_fault_offset_q[p]);
     end
