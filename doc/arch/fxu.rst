@@ -309,12 +309,14 @@ In the synthesis of the whole core (``make synth``) the JALR compare values
 were built as ripple subtracts behind the payload read of the ISU, and the
 unit missed the clock by up to 225 ps there. Both compare values are now
 prefix sums (``prefix_sum`` in the shared package), as are the divider's
-digit subtracts, whose loop missed by 86 ps. In the latest build the JALR
-compare registers meet the clock with 249 ps to spare and the divider loop
-with 179 ps. The unit's worst slack there is -177 ps, from the registered
-bypass select through the operand mux into the multiplier's partial
-products. The figures of ``make synth`` move by up to 300 ps between builds
-of nearly the same text.
+digit subtracts, whose loop missed by 86 ps. The branch target of EX (group
+base plus immediate offset) missed by 63 ps on its way into the redirect
+register and is a prefix sum as well. In the latest build the redirect
+register meets the clock with 65 ps to spare, and the unit's worst slack is
+-133 ps, from the registered bypass select through the operand mux into the
+multiplier's partial products, whose 16 by 8 products synthesis builds as
+ripple arrays. The figures of ``make synth`` move by up to 300 ps between
+builds of nearly the same text.
 
 Assertions
 ----------
