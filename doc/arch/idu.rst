@@ -343,12 +343,13 @@ give it. The period gatesyn reaches with a fast build grew from 2,228 ps to
 In the synthesis of the whole core (``make synth``) the unit missed the clock
 by 372 ps on the path from the head pointer through the three extraction
 steps into the buffer count. In the first build with the steering copy and
-the one-hot head that path had -20 ps. With the one-hot count as well, the
-latest build meets the clock on the buffer pointers, the count and the ready
-flop with 64 ps or more to spare. The unit's worst slack there is -118 ps,
-from the D2 register through decode into the G2 register. The figures of
-``make synth`` move by up to 300 ps between builds of nearly the same text,
-so a single build does not rank two versions of a path.
+the one-hot head that path had -20 ps. With the one-hot count as well, one
+build met the clock on the buffer pointers, the count and the ready flop
+with 64 ps or more to spare, and the next build, with no change to this
+unit, missed it there by up to 105 ps. The latest build puts the unit at
+-126 ps, from the D2 register through decode into the G2 register. The
+figures of ``make synth`` move by up to 300 ps between builds of nearly the
+same text, so a single build does not rank two versions of a path.
 
 Verification
 ------------

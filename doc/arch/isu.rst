@@ -438,7 +438,7 @@ setup slack of the endpoints inside it.
    * - Payload macros
      - 35 (2,884 um2)
    * - Worst setup slack of an endpoint in the unit
-     - -236 ps
+     - -272 ps
 
 Moving the payload out of the entries took the unit from 12,022 registers
 and 9,833 um2 of standard cells to the figures above. The macros add more
@@ -449,7 +449,9 @@ pick and the source compare into a shadow bit). The payload read starts
 with 910 ps to spare. With the requests registered the loop starts at a
 request flop, and the slack above is from the latest build. Builds of
 nearly the same text have given this unit between -175 and -430 ps, so the
-figure does not rank the two versions of the loop.
+figure does not rank the two versions of the loop. In the latest build the
+worst path starts at the store queue head of the LSU and ends in a shadow
+bit.
 
 Known limits
 ------------
