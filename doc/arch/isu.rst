@@ -450,7 +450,7 @@ with 910 ps to spare. With the requests registered the loop starts at a
 request flop, and the slack above is from the latest build. Builds of
 nearly the same text have given this unit between -175 and -430 ps, so the
 figure does not rank the two versions of the loop. In the latest build the
-worst path starts at the store queue head of the LSU and ends in a shadow
+worst path starts at the store queue head of the LSU and ends in a request
 bit.
 
 Known limits
