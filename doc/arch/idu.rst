@@ -116,6 +116,17 @@ path from the port, the buffer keeps the chunk that follows the last packet
 rather than the last chunk. ``offset_q`` is zero while the buffer is empty,
 so the start of the walk in the arriving packet is its first halfword.
 
+The fields that steer the walk (first and last halfword, fault, prediction,
+continuation, and a bit per halfword that opens a 32-bit instruction) are
+written into a narrow copy beside each entry. The walk reads them through a
+one-hot copy of the head pointer, while the binary pointer selects only the
+packet data. This keeps the fan-out of the data select off the path from the
+head through the three extraction steps into the pointers and the count.
+The packet count is held one-hot, so the empty and single selects come
+straight from flops and the pops shift the count rather than pass an adder.
+A bound checker asserts that the two head pointers agree and that the count
+stays one-hot.
+
 Extraction stops after an instruction that
 
 * matches the packet's prediction. An instruction matches when
@@ -310,6 +321,8 @@ Implementation
      - grouping, steering, G2 register, scalar count and serializer wait
    * - ``enc_idu_chk.sv``
      - bound assertions
+   * - ``enc_idu_fetch_buffer_chk.sv``
+     - bound assertion on the two head pointers
 
 All storage is in flops. Packet, instruction and group payloads are not
 reset, but their valid bits and the pointers are.
@@ -326,6 +339,17 @@ pointers. In the core the fetch port comes straight from the IFU's output
 register, so the last of these has more room than the unit's constraints
 give it. The period gatesyn reaches with a fast build grew from 2,228 ps to
 2,580 ps: the clock is met by sizing, with less to spare than before.
+
+In the synthesis of the whole core (``make synth``) the unit missed the clock
+by 372 ps on the path from the head pointer through the three extraction
+steps into the buffer count. In the first build with the steering copy and
+the one-hot head that path had -20 ps. With the one-hot count as well, one
+build met the clock on the buffer pointers, the count and the ready flop
+with 64 ps or more to spare, and the next build, with no change to this
+unit, missed it there by up to 105 ps. The latest build puts the unit at
+-126 ps, from the D2 register through decode into the G2 register. The
+figures of ``make synth`` move by up to 300 ps between builds of nearly the
+same text, so a single build does not rank two versions of a path.
 
 Verification
 ------------
