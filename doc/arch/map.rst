@@ -68,8 +68,12 @@ Rename
 
 In G2 the group on ``idu_dispatch`` is renamed against the unified mapper.
 The mapper is walked slot by slot, so a source reads the destination of an
-earlier slot of the same group when the logical registers match. A source
-that is not valid is given physical register 0. The identifiers come from
+earlier instruction of the same group when the logical registers match. A
+micro-op that is not the first of its instruction reads the mapper as it was
+before that instruction. This matters for the STD of an SC or AMO whose rd
+is also its rs2. The STD must read the old rs2, because the new register is
+written by the head op, which waits for the STD's data. A source that is not
+valid is given physical register 0. The identifiers come from
 the tails read in the same cycle:
 
 .. list-table::

@@ -171,12 +171,16 @@ module enc_map
     logic [LSQ_IDX_W:0]               loads;
     logic [LSQ_IDX_W:0]               stores;
     logic                             br_side;
+    logic [ARCH_REGS-1:0][PREG_W-1:0] int_inst_walk;
+    fp_preg_t [ARCH_REGS-1:0]         fp_inst_walk;
     uop_t                             uop;
     lreg_t                            src;
     preg_t                            psrc;
 
     int_walk  = restore ? {snap_rdata.int_map, PREG_W'(0)} : int_map_q;
     fp_walk   = restore ? snap_rdata.fp_map : fp_map_q;
+    int_inst_walk = int_walk;
+    fp_inst_walk  = fp_walk;
     int_count = '0;
     fp_count  = '0;
     loads     = '0;
@@ -214,14 +218,20 @@ module enc_map
         pdst[k] = PREG_W'(fp_pop_preg[fp_count]);
       end
 
-      // Sources see the destinations of earlier slots through the walk
+      // Sources see the destinations of earlier instructions only. The STD
+      // of an SC or AMO whose rd is its rs2 must read the old rs2, because
+      // the new one is written by the head op that waits for this data.
+      if (uop.first) begin
+        int_inst_walk = int_walk;
+        fp_inst_walk  = fp_walk;
+      end
       for (int s = 0; s < 3; s++) begin
         src  = (s == 0) ? uop.src1 : (s == 1) ? uop.src2 : uop.src3;
         psrc = '0;
         if (src.is_fp) begin
-          psrc = PREG_W'(fp_walk[src.idx]);
+          psrc = PREG_W'(fp_inst_walk[src.idx]);
         end else begin
-          psrc = int_walk[src.idx];
+          psrc = int_inst_walk[src.idx];
         end
         case (s)
           0:       rename_d.uop[k].psrc1 = uop.src1_valid ? psrc : '0;

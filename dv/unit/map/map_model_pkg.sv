@@ -49,17 +49,20 @@ package map_model_pkg;
       for (int p = 32; p < NUM_PREG_FP; p++) free_fp.push_back(p);
     endfunction
 
-    function int lookup(lreg_t r);
-      if (r.is_fp) return spec_fp[r.idx];
+    function int lookup(lreg_t r, int map_int [32], int map_fp [32]);
+      if (r.is_fp) return map_fp[r.idx];
       if (r.idx == 0) return 0;
-      return spec_int[r.idx];
+      return map_int[r.idx];
     endfunction
 
-    // Rename one group; fills psrc and pdst of the returned expectation
+    // Rename one group; fills psrc and pdst of the returned expectation.
+    // Every micro-op reads its sources as they were before its instruction.
     function map_group dispatch(disp_group_t g, gct_tag_t tag, int cycle, bq_id_t bq,
                                 output int psrc [3][3]);
       map_group m;
       lreg_t    src;
+      int       inst_int [32];
+      int       inst_fp [32];
       m        = new();
       m.grp    = g;
       m.tag    = tag;
@@ -71,9 +74,13 @@ package map_model_pkg;
         for (int s = 0; s < 3; s++) psrc[k][s] = 0;
         if (!g.uop[k].valid) continue;
         m.live[k] = 1'b1;
+        if (g.uop[k].first) begin
+          inst_int = spec_int;
+          inst_fp  = spec_fp;
+        end
         for (int s = 0; s < 3; s++) begin
           src = (s == 0) ? g.uop[k].src1 : (s == 1) ? g.uop[k].src2 : g.uop[k].src3;
-          psrc[k][s] = lookup(src);
+          psrc[k][s] = lookup(src, inst_int, inst_fp);
         end
         if (g.uop[k].dst_valid) begin
           if (g.uop[k].dst.is_fp) begin

@@ -78,6 +78,7 @@ module tb_map;
   int n_complete_with_redirect;
   int n_complete_with_flush;
   int n_intra_dependence;
+  int n_own_destination;
   int n_int_full;
   int n_resets;
 
@@ -127,6 +128,16 @@ module tb_map;
       if (kind == 0 && k < SLOTS - 1) begin
         g.uop[k]   = make_uop(FU_STA, 1'b1, side);
         g.uop[k+1] = make_uop(FU_STD, 1'b0, side);
+
+        // SC or AMO, often with rd equal to rs2
+        if ($urandom_range(0, 1) == 0) begin
+          g.uop[k].dst       = pick_reg(1'b0);
+          g.uop[k].dst_valid = (g.uop[k].dst.idx != 0);
+          if ($urandom_range(0, 1) == 0) begin
+            g.uop[k+1].src2_valid = 1'b1;
+            g.uop[k+1].src2       = g.uop[k].dst;
+          end
+        end
         k += 2;
       end else if (kind == 1 && !g.br.valid) begin
         g.uop[k]       = make_uop(FU_BR, 1'b1, side);
@@ -399,6 +410,10 @@ module tb_map;
           if (g.uop[j].dst_valid && g.uop[k].src1_valid && g.uop[k].src1 == g.uop[j].dst)
             n_intra_dependence++;
         end
+        if (k > 0 && g.uop[k].valid && !g.uop[k].first && g.uop[k-1].dst_valid
+            && g.uop[k].src2_valid && g.uop[k].src2 == g.uop[k-1].dst) begin
+          n_own_destination++;
+        end
       end
       tail_tag = gct_next(tail_tag);
       n_dispatch++;
@@ -432,6 +447,7 @@ module tb_map;
     n_complete_with_redirect = 0;
     n_complete_with_flush = 0;
     n_intra_dependence = 0;
+    n_own_destination  = 0;
     n_int_full = 0;
     n_resets = 0;
     in_reset = 1'b1;
@@ -492,11 +508,13 @@ module tb_map;
              n_complete_with_flush);
     $display("intra-group dependences %0d, integer list short %0d, resets %0d", n_intra_dependence,
              n_int_full, n_resets);
+    $display("atomics with rd equal to rs2 %0d", n_own_destination);
 
     // Every scenario must have been reached
     if (n_dispatch_after_redirect == 0 || n_back_to_back_redirect == 0 ||
         n_complete_with_redirect == 0 || n_complete_with_flush == 0 ||
-        n_intra_dependence == 0 || n_int_full == 0 || n_resets == 0) begin
+        n_intra_dependence == 0 || n_int_full == 0 || n_resets == 0 ||
+        n_own_destination == 0) begin
       fail("a required scenario was not reached");
     end
 
