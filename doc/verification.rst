@@ -377,6 +377,10 @@ jump and holds at most three micro-ops, a store taking two.
    * - ``amo_rd_rs2``
      - Every AMO with rd equal to rs2, in both widths and several
        orderings, each result checked by the program
+   * - ``sc_rd_rs2``
+     - SC with rd equal to rs2 in both widths, succeeding and failing, once
+       in the group after its data's producer, each result checked by the
+       program
    * - ``coh_amo_race``
      - 32 AMO increments of one doubleword in every width and ordering,
        with rd = x0. Run with the race agent (design review case 1 for
@@ -697,6 +701,13 @@ failures are:
   ``gen_int_3@coherent`` in grouped dispatch, on a load that returns data
   older than the program's last store to it.
 
+The STD of an SC or AMO now renames its rs2 against the mapper as it was
+before its own instruction, so it no longer waits for the register that the
+head op writes. Since then ``amo_rd_rs2``, ``sc_rd_rs2``, ``gen_atom_1`` to
+``gen_atom_4``, ``gen_atom_1@shared`` and ``gen_atom_1@coherent`` pass in
+both dispatch modes, and they are off the known failures. The full
+``make test-top`` has not been run again.
+
 Every other ``@shared`` and ``@coherent`` run passes, and so do the race
 tests of AMOs and SC, the LR/SC test under constant snoops and the tests of
 the three snoop findings, so fills granted shared or dirty, the CleanUnique
@@ -724,8 +735,7 @@ drain time is 307 cycles (``coh_evict@invalidate``), against the bound of
      - met
    * - Load-to-use from the SQ (4 cycles)
      - 5.06 over the 17 loads that read the SQ, worst 22: 16 loads take 4
-       cycles, and one reports a bank conflict in A2 while the SQ drains
-       the line it reads
+       cycles, and the consumer of one waits for an I-cache fill
      - missed
    * - First correct-path dispatch after a branch resolves (10 cycles)
      - worst 6, mean 6.00 over 142 mispredicts
@@ -734,15 +744,19 @@ drain time is 307 cycles (``coh_evict@invalidate``), against the bound of
 Known issues
 ~~~~~~~~~~~~
 
-* An AMO whose rd is also its rs2 never completes (``amo_rd_rs2``, and
-  every ``gen_atom_N``, whose AMO stream draws such AMOs).
 * Under the coherent agent, ``sort``, ``list`` and ``gen_int_3`` read
   stale data after a line was downgraded and upgraded again.
 * The IPC average of 1.075 misses the 1.1 target (``make dv-measure``).
 * Load-to-use from the SQ measures 5.06 cycles against 4
-  (``make dv-measure``): in ``ltu_sq`` the load at 0x8000_02FE reports a
-  bank conflict in A2 while the SQ drains the line it reads, and its
-  consumer issues 22 cycles after it.
+  (``make dv-measure``), because of the front end. In ``ltu_sq`` the load
+  at 0x8000_02FE issues at cycle 1576 and takes all eight bytes from the
+  SQ. The bank conflict that the D-cache reports in its A2 is ignored, and
+  the load is not rejected. Its consumer at 0x8000_0300 starts a new
+  I-cache line, whose read goes out at cycle 1559 and whose last beat
+  arrives at 1597. The consumer is dispatched with that line and issues at
+  1598. The IFU prefetches only
+  the targets of predicted-taken branches and only while both miss buffers
+  are idle, so the next sequential line is never fetched ahead.
 * The monitor does not count mispredicted branches in the last slot of a
   group.
 * The timer interrupt is driven only as a disabled line, because Spike's
