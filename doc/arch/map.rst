@@ -200,7 +200,8 @@ cycle it may complete the oldest group, send a flush or a mispredict on a
 random unresolved branch, and dispatch a random group of one to three
 micro-ops (ALU, load, FMA, store as STA and STD, branch, no-op) whose
 registers are drawn often from a small set to force dependences inside a
-group. Every valid source, destination and identifier of ``map_rename`` is
+group. Half of the STA and STD pairs stand for an SC or AMO, with a
+destination on the STA that the STD often reads as its rs2. Every valid source, destination and identifier of ``map_rename`` is
 compared with the model, and the free counts must equal the model's except
 in the cycle after a mispredict, where they may be lower. Phases of 400
 cycles change the completion, mispredict and flush rates, and one phase in
@@ -208,8 +209,8 @@ four fills the integer list. The reset is asserted once in mid-traffic and a
 group is dispatched in the first cycle after it. The test fails if any of
 these cases was not reached: dispatch in the cycle after a mispredict, two
 mispredicts in consecutive cycles, completion together with a mispredict,
-completion together with a flush, a dependence inside a group, a short
-integer list and the reset.
+completion together with a flush, a dependence inside a group, an SC or
+AMO whose rd is its rs2, a short integer list and the reset.
 
 .. list-table::
    :header-rows: 1
@@ -227,10 +228,10 @@ integer list and the reset.
      - 1
      - passed
 
-Four faults planted by hand in a copy of the RTL were all caught: renaming
+Five faults planted by hand in a copy of the RTL were all caught: renaming
 against the stale mapper after a mispredict, a lost intra-group dependence,
-freeing the register of the wrong slot, and a flush from the stale
-architected mapper.
+freeing the register of the wrong slot, a flush from the stale architected
+mapper, and an STD that reads the new rd of its own SC or AMO.
 
 Synthesis
 ---------
