@@ -379,7 +379,7 @@ jump and holds at most three micro-ops, a store taking two.
        orderings, each result checked by the program
    * - ``sc_rd_rs2``
      - SC with rd equal to rs2 in both widths, succeeding and failing, once
-       in the group after its data's producer, each result checked by the
+       right behind the producer of its data, each result checked by the
        program
    * - ``coh_amo_race``
      - 32 AMO increments of one doubleword in every width and ordering,

@@ -23,7 +23,7 @@ main:
   ld a2, 0(s0)
   ENC_CHECK(a2, 111, 4)
 
-  # Word SC, then one in the same group as its producer
+  # Word SC, then one right behind the producer of its data
   lr.w a3, (s1)
   addi a3, a3, -1
   sc.w a3, a3, (s1)
