@@ -151,6 +151,7 @@ module enc_dcu
   logic [LINE_BITS-1:0]                     fill_data;
   logic                                     fill_done;
   logic                                     fill_reissue;
+  logic                                     lp1_upgrade;
   logic [1:0]                               iline_busy;
   logic                                     iline_miss;
   iline_resp_t                              iline_bus_resp;
@@ -315,6 +316,7 @@ module enc_dcu
     .miss_o             (dcu_lsu_miss_o),
     .fill_done_o        (fill_done),
     .fill_reissue_o     (fill_reissue),
+    .lp1_upgrade_o      (lp1_upgrade),
     .iline_busy_i       (iline_busy),
     .iline_miss_o       (iline_miss),
     .iline_send_o       (iline_send),
@@ -394,6 +396,7 @@ module enc_dcu
       .state_i         (state_q),
       .tag_write_i     (lp1_fill),
       .tag_write_set_i (lp1_q.set),
+      .upgrade_i       (lp1_upgrade),
       .tag_i           (lsu_dcu_tag_i[p]),
       .resp_o          (dcu_lsu_resp_o[p]),
       .hit_o           (a2_hit[p]),
@@ -438,7 +441,7 @@ module enc_dcu
         state_q[lp1_q.set][lp1_q.way] <= lp1_fill_state;
         plru_q[lp1_q.set] <= plru_touch(plru_q[lp1_q.set], lp1_q.way);
       end
-      if (lp1_q.op == LP_UPGRADE && fill_done) begin
+      if (lp1_upgrade) begin
         state_q[lp1_q.set][lp1_hit_way] <= MESI_E;
       end
       if (atomic_bank_write) begin

@@ -75,6 +75,7 @@ module enc_dcu_line
   output dc_miss_resp_t [NUM_LS_PIPES-1:0]        miss_o,
   output logic                                    fill_done_o,
   output logic                                    fill_reissue_o,
+  output logic                                    lp1_upgrade_o,
   input  logic [1:0]                              iline_busy_i,
   output logic                                    iline_miss_o,
   output logic                                    iline_send_o,
@@ -365,9 +366,13 @@ module enc_dcu_line
 
   assign own_ready_o = (lp1_q.op == LP_OWN) && (!own_need_alloc || alloc_free_i);
 
-  assign fill_done    = (lp1_q.op == LP_FILL)
-                        || ((lp1_q.op == LP_UPGRADE) && lp1_hit && lp1_hit_state == MESI_S);
-  assign fill_reissue = (lp1_q.op == LP_UPGRADE) && !(lp1_hit && lp1_hit_state == MESI_S);
+  // An upgrade that finds its line in E or M completes as it is. A second
+  // CleanUnique can follow the first when a store read the line in S just
+  // before the first one's LP1, and a ReadUnique for it would refill the
+  // line over the stores drained since.
+  assign fill_done    = (lp1_q.op == LP_FILL) || ((lp1_q.op == LP_UPGRADE) && lp1_hit);
+  assign fill_reissue = (lp1_q.op == LP_UPGRADE) && !lp1_hit;
+  assign lp1_upgrade_o = (lp1_q.op == LP_UPGRADE) && lp1_hit && (lp1_hit_state == MESI_S);
   assign iline_miss   = (lp1_q.op == LP_ILINE) && !lp1_hit;
 
 
@@ -392,7 +397,7 @@ module enc_dcu_line
       LP_UPGRADE: begin
         event_d.valid      = fill_done;
         event_d.way        = lp1_hit_way;
-        event_d.state      = MESI_E;
+        event_d.state      = (lp1_hit_state == MESI_S) ? MESI_E : lp1_hit_state;
         event_d.mshr_valid = 1'b1;
       end
       LP_OWN: begin

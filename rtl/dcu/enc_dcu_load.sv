@@ -19,6 +19,7 @@ module enc_dcu_load
   // Tag write of the line pipe on this edge
   input  logic                               tag_write_i,
   input  logic [DC_SET_W-1:0]                tag_write_set_i,
+  input  logic                               upgrade_i,
 
   // A2
   input  dc_tag_a2_t                         tag_i,
@@ -78,8 +79,10 @@ module enc_dcu_load
       a2_stale_q <= tag_write_i && (tag_write_set_i == a1_q.set);
 
       a3_valid_q  <= a2_q.valid;
+      // An upgrade in A2 turns the S that A2 read into E, so a CleanUnique
+      // asked for in A3 would be a second one for a line that is now owned
       a3_stale_q  <= a2_stale_q || a2_q.reject
-                     || (tag_write_i && (tag_write_set_i == a2_q.set));
+                     || ((tag_write_i || upgrade_i) && (tag_write_set_i == a2_q.set));
       a3_shared_q <= hit_o && (a2_state == MESI_S);
     end
   end
