@@ -366,10 +366,10 @@ module enc_dcu_line
 
   assign own_ready_o = (lp1_q.op == LP_OWN) && (!own_need_alloc || alloc_free_i);
 
-  // An upgrade that finds its line in E or M completes as it is. A second
-  // CleanUnique can follow the first when a store read the line in S just
-  // before the first one's LP1, and a ReadUnique for it would refill the
-  // line over the stores drained since.
+  // An upgrade that finds its line in E or M completes as it is, because a
+  // ReadUnique would refill the line over the stores drained into it. The
+  // load pipes refuse the A3 request that would send such a CleanUnique, so
+  // this only guards the data.
   assign fill_done    = (lp1_q.op == LP_FILL) || ((lp1_q.op == LP_UPGRADE) && lp1_hit);
   assign fill_reissue = (lp1_q.op == LP_UPGRADE) && !lp1_hit;
   assign lp1_upgrade_o = (lp1_q.op == LP_UPGRADE) && lp1_hit && (lp1_hit_state == MESI_S);
