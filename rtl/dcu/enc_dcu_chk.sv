@@ -59,6 +59,8 @@ module enc_dcu_chk
   input  logic                               atomic_bank_write,
   input  logic                               snoop_state_we,
   input  logic                               drain_fire,
+  input  logic                               lp1_fill,
+  input  logic                               lp1_hit,
   input  bus_err_t                           dcu_gct_bus_err_o
 );
 
@@ -158,6 +160,9 @@ module enc_dcu_chk
 
   error_names_mshr: assert property (
     dcu_lsu_event_o.valid && dcu_lsu_event_o.err |-> dcu_lsu_event_o.mshr_valid);
+
+  // A line is never installed twice, so no fill finds its line present
+  fill_into_absent_line: assert property (lp1_fill |-> !lp1_hit);
 
   tag_copies_together: assert property (
     tag_we[0] == tag_we[1] && (!tag_we[0] || tag_addr[0] == tag_addr[1]));

@@ -1010,6 +1010,55 @@ module tb_dcu;
     end
   endtask
 
+  // A second store reads the line in S in the cycle the first store's
+  // CleanUnique completes. Its ownership request must not become a second
+  // CleanUnique, whose answer once started a ReadUnique over the drained data.
+  task automatic test_upgrade_race();
+    bit              err;
+    bit              stored;
+    paddr_t          addr;
+    dc_resp_a2_t     resp;
+    dc_miss_resp_t   miss;
+    longint unsigned a2_cycle;
+    int unsigned     races;
+    $display("test: store that reads S as its line is upgraded");
+    races = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      addr = addr_in_set(44, 2000 + offset, 2);
+      u_l2.shared_percent = 100;
+      do_load(0, addr, err);
+      u_l2.shared_percent = 0;
+      u_l2.upgrade_delay  = 60;
+      stored = 1'b0;
+      fork
+        begin
+          do_store(1, addr, 64'h7ace_0000_0000_0000 | 64'(offset), 8'hff, 1'b0);
+          stored = 1'b1;
+        end
+        begin
+          repeat (offset) @(negedge clk);
+          while (!stored) begin
+            pipe_pass(0, addr + 8, 1'b1, 1'b1, hash_of(addr + 8), resp, miss, a2_cycle);
+            if (resp.hit && resp.state == MESI_S && !resp.bank_conflict && !miss.ack) begin
+              races++;
+            end
+          end
+        end
+      join
+      repeat (150) @(posedge clk);
+      u_l2.upgrade_delay = 0;
+      if (u_l2.upgrade_count[line_of(addr)] != 1) begin
+        races++;
+        fail($sformatf("line %h was upgraded %0d times", addr, u_l2.upgrade_count[line_of(addr)]));
+      end
+      do_load(0, addr, err);
+    end
+    $display("  %0d stores read the line in S as it was upgraded", races);
+    if (races == 0) begin
+      fail("no store read the line in the cycle of its upgrade");
+    end
+  endtask
+
   task automatic test_iline();
     paddr_t addr;
     $display("test: I-cache line requests");
@@ -1676,6 +1725,7 @@ module tb_dcu;
     test_store_and_evict();
     test_upgrade();
     test_upgrade_lost();
+    test_upgrade_race();
     test_iline();
     test_errors();
     test_io();
