@@ -149,6 +149,16 @@ Snoop against an upgrade
   ReadUnique on the same ID and nothing is installed. The same path covers
   a line in S that is evicted by a fill while its CleanUnique is in flight.
 
+Upgrade against a second ownership request
+  A store whose STA reads its line in S in the cycle that the line's
+  CleanUnique completes would otherwise allocate a second CleanUnique,
+  because the first MSHR is freed in that cycle. The DCU refuses that A3
+  request as it does after a fill, and the store takes ownership from the
+  line event. A CleanUnique answer that still finds its line in E or M
+  frees the MSHR and leaves the line as it is. Sending ReadUnique there
+  would refill the line over the stores drained since the first upgrade,
+  and install it in a second way.
+
 Snoop against an eviction
   The victim answers from the eviction buffer as described above. Its
   WriteBack still goes out, and the L2 discards it if the snoop took the

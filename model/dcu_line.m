@@ -265,6 +265,9 @@ begin
     if state = MESI_S then
       state := MESI_E;
       mshr := REQ_NONE;
+    elsif state = MESI_E | state = MESI_M then
+      -- already owned: a ReadUnique would refill over our stores
+      mshr := REQ_NONE;
     else
       -- a snoop took the line while CleanUnique was in flight
       mshr := REQ_READ_UNIQUE;

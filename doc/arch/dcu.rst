@@ -152,7 +152,10 @@ line allocated in that cycle joins it. A request is refused (no ``ack``)
 when no MSHR is free, when the pipe lost its one allocation to an earlier
 requester, or when the line pipe wrote the set after the request's tag
 read, in which case the line may already be present and the LSU should
-recycle the op. An ownership or atomic op in LP1 keeps the cycle's
+recycle the op. A CleanUnique completing in the request's A2 cycle counts
+as such a write, because the S that A2 read has become E. Without this
+refusal the store would send a second CleanUnique for a line that it
+already owns. An ownership or atomic op in LP1 keeps the cycle's
 allocation even when it finds its line, so that the pipes do not wait for
 its tag compare. A pipe request to that op's line that joins no MSHR is
 refused in that cycle. A load miss asks ReadNotSharedDirty. With ``own`` set the
@@ -194,9 +197,10 @@ drain may still make a clean victim dirty in the LP0 cycle.
      - nothing installed, free the MSHR
      - ``LINE_FILL`` with ``err`` and the MSHR
    * - CleanUnique answer
-     - line still in S: set E and free the MSHR; line gone: send ReadUnique
-       on the same ID
-     - ``LINE_FILL`` with state E and the MSHR, when installed
+     - line still in S: set E and free the MSHR; line in E or M: free the
+       MSHR and keep the state; line gone: send ReadUnique on the same ID
+     - ``LINE_FILL`` with the MSHR and state E (or the line's E or M),
+       when the line is present
    * - ownership (``lsu_dcu_own``)
      - hit in E or M: nothing; otherwise join or allocate an MSHR
        (CleanUnique for S, ReadUnique for I); ready is raised in LP1 unless
@@ -430,6 +434,12 @@ the checker module's assertions are on.
    * - CleanUnique that loses its line
      - the line is evicted while CleanUnique waits, ReadUnique follows and
        the store lands
+   * - store that reads S as its line is upgraded
+     - a second STA to a line in S passes the load pipe back to back while
+       a first store's delayed CleanUnique completes, at eight start
+       offsets; the STA that read S in the completion cycle is refused,
+       the line sees exactly one CleanUnique and the drained store reads
+       back
    * - I-cache line requests
      - hit with dirty data, miss as ReadOnce
    * - bus errors
@@ -504,4 +514,8 @@ Known weaknesses of the tests:
   testbench's own event checks and the bank arbitration cover most of the
   same cycles, and the remaining windows are one cycle wide.
 * Walker reads are not exercised apart from ordinary load misses.
+* A CleanUnique answer that finds its line in E or M is not reached by any
+  test, because the A3 refusal removes the only way to it. With seed 1,
+  one of the eight offsets of the upgrade race test reaches the refused
+  cycle.
 * The reference model checks values, not the timing of the line states.
