@@ -515,7 +515,9 @@ Known weaknesses of the tests:
   same cycles, and the remaining windows are one cycle wide.
 * Walker reads are not exercised apart from ordinary load misses.
 * A CleanUnique answer that finds its line in E or M is not reached by any
-  test, because the A3 refusal removes the only way to it. With seed 1,
-  one of the eight offsets of the upgrade race test reaches the refused
-  cycle.
+  test, because the A3 refusal removes the only way to it.
+* The upgrade race test runs with the L2 always ready, so that two of its
+  eight offsets reach the refused cycle (seeds 1 to 3). Against the DCU
+  without the refusal and the E or M case, it fails on the checker's
+  fill assertion and on the CleanUnique count.
 * The reference model checks values, not the timing of the line states.

@@ -1023,6 +1023,9 @@ module tb_dcu;
     int unsigned     races;
     $display("test: store that reads S as its line is upgraded");
     races = 0;
+    // Steady handshakes fix the upgrade's cycle, so the offsets cover every
+    // phase of the four-cycle pass
+    u_l2.ready_percent = 100;
     for (int offset = 0; offset < 8; offset++) begin
       addr = addr_in_set(44, 2000 + offset, 2);
       u_l2.shared_percent = 100;
@@ -1053,6 +1056,7 @@ module tb_dcu;
       end
       do_load(0, addr, err);
     end
+    u_l2.ready_percent = 70;
     $display("  %0d stores read the line in S as it was upgraded", races);
     if (races == 0) begin
       fail("no store read the line in the cycle of its upgrade");
