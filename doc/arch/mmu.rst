@@ -219,7 +219,7 @@ by the LSU before the MMU.
    set. S mode may not fetch from a page with U set, and may load or store
    there only with ``mstatus.SUM``.
 #. PMP refuses any 4-byte granule of the access at the effective
-   privilege: access fault.
+   privilege, or an entry matches the access only in part: access fault.
 
 Faults are precise. The LSU reports the virtual address as ``tval``, and
 the GCT writes it into ``mtval`` or ``stval``.
@@ -390,7 +390,11 @@ granule that no entry matches passes in M mode and fails in S and U modes.
 Every granule that an access touches is checked, and the access is refused
 when any one is refused. A doubleword load, store or AMO and every PTE read
 cover two granules, and smaller aligned accesses one. The load pipes send
-``lsu_mmu_req.size`` for this.
+``lsu_mmu_req.size`` for this. A doubleword whose two granules have
+different lowest matching entries, or one granule matched and the other
+not, matches an entry only in part and is refused as the privileged
+architecture requires, even when each granule alone would pass. Fetch
+judges each granule alone.
 
 Ports
 -----

@@ -360,9 +360,13 @@ module enc_mmu
       end
     end
 
-    // A2: PMP on every granule of the access
-    logic allow_low;
-    logic allow_high;
+    // A2: PMP on every granule of the access. A doubleword whose two words
+    // have different lowest matching entries matches one of them only in
+    // part, which the privileged architecture refuses.
+    logic               allow_low;
+    logic               allow_high;
+    logic [NUM_PMP-1:0] first_low;
+    logic [NUM_PMP-1:0] first_high;
 
     enc_mmu_pmp_check u_pmp_low (
         .cfg_i   (pmp_cfg_q),
@@ -370,7 +374,8 @@ module enc_mmu
         .paddr_i (a2_q.paddr),
         .priv_i  (a2_q.priv),
         .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
-        .allow_o (allow_low)
+        .allow_o (allow_low),
+        .first_o (first_low)
     );
 
     enc_mmu_pmp_check u_pmp_high (
@@ -379,12 +384,14 @@ module enc_mmu
         .paddr_i (a2_q.paddr | paddr_t'(4)),
         .priv_i  (a2_q.priv),
         .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
-        .allow_o (allow_high)
+        .allow_o (allow_high),
+        .first_o (first_high)
     );
 
     always_comb begin
       logic pmp_fault;
-      pmp_fault               = !allow_low || ((a2_q.size == SIZE_D) && !allow_high);
+      pmp_fault               = !allow_low
+                                || ((a2_q.size == SIZE_D) && (!allow_high || (first_low != first_high)));
 
       mmu_lsu_resp_o[p]       = '0;
       mmu_lsu_resp_o[p].valid = a2_q.valid;
@@ -407,7 +414,10 @@ module enc_mmu
   // ==========================================================================
   // Every granule of the chunk; fetch from I/O space is refused as well
   for (genvar g = 0; g < FETCH_GRANULES; g++) begin : g_fetch
-    logic allow;
+    logic               allow;
+    /* verilator lint_off UNUSEDSIGNAL */  // each fetch granule is judged alone
+    logic [NUM_PMP-1:0] first;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     enc_mmu_pmp_check u_pmp_fetch (
         .cfg_i   (pmp_cfg_q),
@@ -415,7 +425,8 @@ module enc_mmu
         .paddr_i (ifu_mmu_pmp_i.paddr | paddr_t'(4 * g)),
         .priv_i  (gct_csr_i.priv),
         .access_i(ACCESS_EXEC),
-        .allow_o (allow)
+        .allow_o (allow),
+        .first_o (first)
     );
 
     assign mmu_ifu_pmp_fault_o[g] = ifu_mmu_pmp_i.valid

@@ -11,7 +11,8 @@ module enc_mmu_pmp_check
     // verilator lint_on UNUSEDSIGNAL
     input  priv_e                                  priv_i,
     input  access_e                                access_i,
-    output logic                                   allow_o
+    output logic                                   allow_o,
+    output logic     [NUM_PMP-1:0]                 first_o     // lowest matching entry, one-hot
 );
 
   logic [PMP_ADDR_W-1:0] word;
@@ -44,8 +45,11 @@ module enc_mmu_pmp_check
   // LOWEST MATCHING ENTRY DECIDES
   always_comb begin
     allow_o = (priv_i == PRIV_M);
+    first_o = '0;
     for (int i = NUM_PMP - 1; i >= 0; i--) begin
       if (match[i]) begin
+        first_o    = '0;
+        first_o[i] = 1'b1;
         if ((priv_i == PRIV_M) && !cfg_i[i].lock) begin
           allow_o = 1'b1;
         end else begin

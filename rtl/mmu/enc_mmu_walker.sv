@@ -89,6 +89,8 @@ module enc_mmu_walker
   logic   pte_allow;
   logic   allow_low;
   logic   allow_high;
+  logic   [NUM_PMP-1:0] first_low;
+  logic   [NUM_PMP-1:0] first_high;
 
   assign pte_paddr        = {table_q[PPN_W-1:0], vpn_part(vpn_q, level_q), 3'b000};
   assign pte_out_of_range = |table_q[PTE_PPN_W-1:PPN_W];
@@ -100,7 +102,8 @@ module enc_mmu_walker
       .paddr_i (pte_paddr),
       .priv_i  (PRIV_S),
       .access_i(ACCESS_READ),
-      .allow_o (allow_low)
+      .allow_o (allow_low),
+      .first_o (first_low)
   );
 
   enc_mmu_pmp_check u_pmp_high (
@@ -109,10 +112,12 @@ module enc_mmu_walker
       .paddr_i (pte_paddr | paddr_t'(4)),
       .priv_i  (PRIV_S),
       .access_i(ACCESS_READ),
-      .allow_o (allow_high)
+      .allow_o (allow_high),
+      .first_o (first_high)
   );
 
-  assign pte_allow = allow_low && allow_high && !pte_out_of_range;
+  // A PTE that one entry matches only in part is refused
+  assign pte_allow = allow_low && allow_high && (first_low == first_high) && !pte_out_of_range;
 
   assign read_valid_o = (state_q == WALK_ISSUE) && pte_allow;
   assign read_paddr_o = pte_paddr;
