@@ -87,15 +87,35 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--work", default="build/dv/mutants")
     parser.add_argument("--table", default="dv/mutants/mutants.rst")
+    parser.add_argument("--add-control", type=int, default=0,
+                        help="append this many control rows to the table instead of drawing it anew")
+    parser.add_argument("--add-data", type=int, default=0,
+                        help="append this many data rows to the table instead of drawing it anew")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
 
+    adding = args.add_control + args.add_data > 0
+    taken = set()
+    first = 1
+    if adding:
+        with open(args.table) as handle:
+            for line in handle:
+                match = re.match(r"^   M(\d+),\w+,([^,]+),", line)
+                if match:
+                    first = max(first, int(match.group(1)) + 1)
+                    taken.add(match.group(2))
+        wanted = {"control": args.add_control, "data": args.add_data}
+    else:
+        wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    count = sum(wanted.values())
+
     rng = random.Random(args.seed)
-    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
     rows = []
     for location in shuffled(candidates(args.root), args.seed, args.work):
-        if len(rows) == args.count:
+        if len(rows) == count:
             break
+        if location in taken:
+            continue
         path, number = location.rsplit(":", 1)
         with open(os.path.join(args.root, path)) as handle:
             text = handle.read().splitlines()[int(number) - 1]
@@ -110,7 +130,7 @@ def main():
             if match:
                 new = code[:match.start()] + replacement + code[match.end():]
                 unit = path.split("/")[1]
-                rows.append([f"M{len(rows) + 1:02d}", unit, location, literal(code.strip()),
+                rows.append([f"M{len(rows) + first:02d}", unit, location, literal(code.strip()),
                              literal(new.strip()), name, kind, test_for(args.root, unit)])
                 wanted[kind] -= 1
                 break
@@ -119,11 +139,23 @@ def main():
     writer = csv.writer(body, lineterminator="\n")
     for row in rows:
         writer.writerow(row)
+    if adding:
+        append_rows(args.table, [f"   {line}\n" for line in body.getvalue().splitlines()])
+        return
     with open(args.table, "w") as handle:
         handle.write(TABLE_TEMPLATE.format(count=len(rows), seed=args.seed,
                                            header=", ".join(f'"{h}"' for h in TABLE_HEADER),
                                            rows="".join(f"   {line}\n" for line in
                                                         body.getvalue().splitlines())))
+
+
+def append_rows(table, new_rows):
+    """Put new rows after the last row of the table; earlier rows stay as they are."""
+    with open(table) as handle:
+        lines = handle.readlines()
+    last = max(i for i, line in enumerate(lines) if re.match(r"^   M\d+,", line))
+    with open(table, "w") as handle:
+        handle.writelines(lines[:last + 1] + new_rows + lines[last + 1:])
 
 
 TABLE_TEMPLATE = """Mutants
