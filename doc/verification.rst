@@ -959,9 +959,13 @@ listed below.
 Known issues
 ~~~~~~~~~~~~
 
-* Under the coherent agent, ``sort``, ``list`` and ``gen_int_3`` read
-  stale data after a line was downgraded and upgraded again.
-* The IPC average of 1.075 misses the 1.1 target (``make dv-measure``).
+* The IPC average misses the 1.1 target (``make dv-measure``; the figure
+  is in the README).
+* A store through a virtual address other than its physical one is
+  compared only where the program lists the mapping at
+  ``enc_va_windows``, because Spike logs virtual store addresses.
+* ``tb_mmu_rand +FENCE_HOLD`` passes seed 11 since the walker fix; seeds
+  other than 1 and 11 were not rerun after it.
 * Load-to-use from the SQ measures 5.06 cycles against 4
   (``make dv-measure``), because of the front end. In ``ltu_sq`` the load
   at 0x8000_02FE issues at cycle 1576 and takes all eight bytes from the
@@ -1142,10 +1146,3 @@ Results
      - none
 
 Seeds 1 to 16 pass, each in 214,000 to 235,000 cycles.
-* ``tb_mmu_rand +FENCE_HOLD`` seed 11: after a fence with an address and
-  an ASID that covers a changed 4 KiB leaf (request at cycle 70,064, done
-  at 70,067), a load to that page sent at 70,066 is answered at 70,069 with
-  the old translation and no miss.
-* A store through a virtual address other than its physical one is
-  compared only where the program lists the mapping at
-  ``enc_va_windows``, because Spike logs virtual store addresses.

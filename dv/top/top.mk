@@ -112,7 +112,7 @@ DV_MODE_IMAGES = $(call dv_mode_images,$(DV_MATRIX),$(DV_PRIVILEGES)) \
 
 # RUNS
 DV_SIM_SEED   ?= 1
-DV_JOBS       ?= 4
+DV_JOBS       ?= $(shell nproc)
 DV_FILELISTS  := --filelist rtl/enc_core.f --filelist rtl/enc_core_chk_all.f \
                  --filelist dv/top/tb_enc_core.f
 DV_RUN         = $(DV_PYTHON) dv/top/run_suite.py --sim "$(SIM_RUN)" $(DV_FILELISTS) \
