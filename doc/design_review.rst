@@ -74,7 +74,8 @@ First review
      - An access that cannot be repeated goes out only when its instruction
        is alone in its group at the head; in a larger group it raises the
        scalar flush first.
-     - Comes with I/O accesses; not tested yet
+     - Top-level ``io`` (three scalar flushes in grouped dispatch);
+       ``tb_lsu_exceptions`` and ``tb_lsu_io``
    * - 7
      - WFI wakes, the interrupt check flushes it and mepc names the WFI, so
        MRET returns to sleep.
@@ -195,8 +196,9 @@ Second reading
      - Errored fills are never installed; loads, fetches and walks take
        precise access faults; a completed store that gets an error is
        discarded and recorded. See the interface specification.
-     - ``tb_dcu`` error cases; top-level program ``bus_error``. The error
-       record for a discarded store is not built yet
+     - ``tb_dcu`` error cases, including the bus error records of a
+       discarded store and a failed WriteBack; ``tb_gct`` (the record and
+       its interrupt); top-level program ``bus_error``
    * - R6
      - SFENCE.VMA with an address inside an Sv48 512 GiB page leaves the
        other 1 GiB pieces of that page in the superpage DTLB and ITLB.

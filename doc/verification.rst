@@ -875,36 +875,24 @@ defined in the tool include (see ``tools/``).
 Results
 -------
 
-The last run of ``make test-top``, with the snoop path, the atomic and I/O
-accesses, interrupts, the FPU and translation in the design, gave 177
-passed and 19 failed, every failure a listed known failure, in 4.3 minutes
-with two simulations at a time (``DV_JOBS=2``): 128 and 10 in the program
-runs, 39 and 9 in the coherent set, and the 10 reset runs passed. The
-failures are:
+The last full ``make test``, with every unit of the core merged, gave 317
+passed and 18 failed in 8 minutes 18 seconds with six simulations at a time
+(``DV_JOBS=6``). Every failure is a listed known failure:
 
-* ``amo_rd_rs2`` and ``gen_atom_1`` to ``gen_atom_4``, also
-  ``gen_atom_1@shared`` and ``gen_atom_1@coherent``: the core stops
-  completing at the first AMO whose rd is also its rs2;
-* ``sort@coherent`` and ``list@coherent`` in both dispatch modes and
-  ``gen_int_3@coherent`` in grouped dispatch, on a load that returns data
-  older than the program's last store to it.
+* ``pmp_granule`` in every mode stops committing at a 4-byte instruction
+  whose second half lies in a granule that a locked entry makes
+  non-executable. Its data accesses, including the doubleword that an entry
+  matches only in part, now take their access faults.
+* ``m_mprv`` in M mode: a load with ``mstatus.MPRV`` set and MPP = S traps
+  where Spike completes it.
+* ``vm_sfence_walk`` in ``s_sv39`` and ``s_sv48`` stops committing in scalar
+  dispatch; it passes in grouped dispatch.
 
-The STD of an SC or AMO now renames its rs2 against the mapper as it was
-before its own instruction, so it no longer waits for the register that the
-head op writes. Since then ``amo_rd_rs2``, ``sc_rd_rs2``, ``gen_atom_1`` to
-``gen_atom_4``, ``gen_atom_1@shared`` and ``gen_atom_1@coherent`` pass in
-both dispatch modes, and they are off the known failures. The full
-``make test-top`` has not been run again.
-
-Every other ``@shared`` and ``@coherent`` run passes, and so do the race
-tests of AMOs and SC, the LR/SC test under constant snoops and the tests of
-the three snoop findings, so fills granted shared or dirty, the CleanUnique
-upgrades they need, every snoop type and the AMO, SC and LR holds work in
-those runs. The interrupt programs pass in both dispatch modes with all six
-inputs driven, each ``gen_irq_N`` taking 74 to 94 interrupts, 7 to 11 of
-them within 16 cycles of a scalar flush in grouped dispatch. The largest
-drain time is 307 cycles (``coh_evict@invalidate``), against the bound of
-512.
+Every other program passes in M mode in both dispatch modes, the matrix
+programs pass in all six lower modes, the ``vm_`` programs and
+``gen_vm_1`` and ``gen_vm_2`` pass in ``s_sv39`` and ``s_sv48``, and every
+``@shared`` and ``@coherent`` run and every ``coh_`` program passes. The
+interrupt programs pass in both dispatch modes with all six inputs driven.
 
 .. list-table:: Measured targets (grouped dispatch, ``make dv-measure``)
    :header-rows: 1
@@ -913,69 +901,39 @@ drain time is 307 cycles (``coh_evict@invalidate``), against the bound of
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.113 / 0.914 / 0.751 / 1.521
+     - 1.112 / 0.913 / 0.753 / 1.533
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.075
+     - 1.078
      - missed
    * - Load-to-use from the cache (4 cycles)
      - 4.00 over the 64 loads of the chase, worst 4
      - met
    * - Load-to-use from the SQ (4 cycles)
-     - 5.06 over the 17 loads that read the SQ, worst 22: 16 loads take 4
-       cycles, and the consumer of one waits for an I-cache fill
-     - missed
+     - 4.00 over the 10 loads that read the SQ, worst 4
+     - met
    * - First correct-path dispatch after a branch resolves (10 cycles)
-     - worst 6, mean 6.00 over 142 mispredicts
+     - worst 6, mean 6.00 over 142 mispredicts in ``branch_restart``
      - met
 
-Run modes and translation
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Spike completes every program in every mode: ``make dv-programs-long``
-wrote all the reference traces, 64 page-table seeds included. On the core,
-the M-mode runs give the results above, and ``pmp_granule`` fails in every
-mode. In S and U mode with Bare translation every other matrix program
-passes in both dispatch modes (20 runs). Beyond CI, 29 programs (all but
-``gen_1`` to ``gen_8`` and the ``m_`` and ``vm_`` programs) ran in
-``s_bare`` and ``u_bare`` in both dispatch modes: 100 runs passed, and the
-16 that failed are ``amo``, ``fp`` and ``io``, which fail in M mode too,
-and ``pmp_granule``. Every run with Sv39 or Sv48 fails
-at its first translated access, since the TLBs and walkers are not yet on
-this branch: 40 matrix runs, 20 runs of the ``vm_`` programs, 8 of
-``gen_vm_1`` and ``gen_vm_2`` and 2 of ``m_mprv``. The mode runs of
-``make test`` (the target ``build/results/top_modes.res``, 100 runs) took
-2 minutes 22 seconds with two simulations at a time (``DV_JOBS=2``).
-
-``tb_mmu_rand`` needs the package fields of the MMU (walker IDs, access
-size, the ITLB fill's ASID), so it does not build here. Built with the
-translation path of the MMU (``enc_mmu`` with its DTLBs, L2 TLB, walkers
-and PTE cache) on seeds 1 to 6, it fails on every seed with one fault of
-that MMU, listed below, 1 to 4 times a seed. Every other answer matches
-the model. With ``+FENCE_HOLD``, which keeps walker reads away from the
-fences, seeds 1 to 10 pass and seed 11 fails on a second fault, also
-listed below.
+In the kernels the restart monitor measures a mean of 6.06 to 9.09 cycles
+and a worst case of 42, where the target's line misses in the I-cache. An
+earlier build measured the SQ figure at 5.06 over 17 loads, because the
+consumer of one load waited for an I-cache fill.
 
 Known issues
 ~~~~~~~~~~~~
 
-* The IPC average misses the 1.1 target (``make dv-measure``; the figure
-  is in the README).
+* The IPC average misses the 1.1 target (see Results).
 * A store through a virtual address other than its physical one is
   compared only where the program lists the mapping at
   ``enc_va_windows``, because Spike logs virtual store addresses.
-* ``tb_mmu_rand +FENCE_HOLD`` passes seed 11 since the walker fix; seeds
-  other than 1 and 11 were not rerun after it.
-* Load-to-use from the SQ measures 5.06 cycles against 4
-  (``make dv-measure``), because of the front end. In ``ltu_sq`` the load
-  at 0x8000_02FE issues at cycle 1576 and takes all eight bytes from the
-  SQ. The bank conflict that the D-cache reports in its A2 is ignored, and
-  the load is not rejected. Its consumer at 0x8000_0300 starts a new
-  I-cache line, whose read goes out at cycle 1559 and whose last beat
-  arrives at 1597. The consumer is dispatched with that line and issues at
-  1598. The IFU prefetches only
-  the targets of predicted-taken branches and only while both miss buffers
-  are idle, so the next sequential line is never fetched ahead.
+* ``tb_mmu_rand`` runs seed 1 in ``make test``; with ``+FENCE_HOLD``,
+  seed 11 was rerun after the walker fix and passes, other seeds were not
+  rerun.
+* The IFU fetches a sequential line only on a miss, so a consumer or a
+  branch target at the start of a line that was not fetched yet waits for
+  an I-cache fill (see Results).
 * The monitor does not count mispredicted branches in the last slot of a
   group.
 * The timer interrupt is driven only as a disabled line, because Spike's

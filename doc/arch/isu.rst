@@ -432,16 +432,19 @@ setup slack of the endpoints inside it.
    * - Figure (``make synth``)
      - Value
    * - Registers
-     - 6,305
+     - 7,347
    * - Standard-cell area (um2)
-     - 7,606
+     - 8,309
    * - Payload macros
      - 35 (2,884 um2)
    * - Worst setup slack of an endpoint in the unit
-     - -272 ps
+     - -440 ps
 
 Moving the payload out of the entries took the unit from 12,022 registers
-and 9,833 um2 of standard cells to the figures above. The macros add more
+and 9,833 um2 of standard cells to 6,305 registers and 7,606 um2. The
+registered requests and the branch length in the branch queues, added
+since, brought it to the figures above, 347 registers over the 7,000 of the
+area plan. The macros add more
 area than the cells they replace (about 650 um2 net), which the
 standard-cell budget of the area plan accepts. The worst paths are still
 the wakeup and select loop (a ready bit through request, age select, the
@@ -450,14 +453,15 @@ with 910 ps to spare. With the requests registered the loop starts at a
 request flop, and the slack above is from the latest build. Builds of
 nearly the same text have given this unit between -175 and -430 ps, so the
 figure does not rank the two versions of the loop. In the latest build the
-worst path starts at the store queue head of the LSU and ends in a request
-bit.
+worst path starts at an A3 register of the first load pipe and ends in a
+request bit.
 
 Known limits
 ------------
 
-* The wakeup and select loop and the redirect paths miss 2.5 ns in the
-  whole-core synthesis (see above).
+* The wakeup and select loop misses 2.5 ns in the whole-core synthesis
+  (see above).
+* The unit holds 7,347 registers, 347 over the area plan's budget.
 * A load reject idles the port of a dropped pick for a cycle.
 * The pred fields of a branch's issue payload come from a branch-queue read
   in RF, after the issue register, not from a flop.
