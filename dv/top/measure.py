@@ -46,6 +46,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--logs", required=True)
     parser.add_argument("--mode", default="grouped")
+    parser.add_argument("--load-to-use-in", action="append", default=[],
+                        help="privilege and translation mode of extra load-to-use runs")
     args = parser.parse_args()
     missing = []
 
@@ -70,18 +72,20 @@ def main():
     # Cache loads are those of the marked chase; every load of ltu_sq that took its
     # data from the SQ counts, because the last stores of that program drain
     # during the marked chase.
-    for program, label, scope in (("ltu_cache", "cache", "ltu_cache cache"),
-                                  ("ltu_sq", "SQ", "all sq")):
-        figure = pipe(read(args.logs, program, args.mode), "load_to_use", scope)
-        if figure is None:
-            print(f"Load-to-use from the {label}: not measured (run missing, failed or "
-                  f"no such load)")
-            missing.append(program)
-            continue
-        count, mean, worst, rejected = figure
-        print(f"Load-to-use from the {label}: {mean:.2f} cycles mean over {count} loads "
-              f"(worst {worst}, {rejected} rejected) against {LOAD_TO_USE_TARGET}, "
-              f"{verdict(mean <= LOAD_TO_USE_TARGET)}")
+    for run_mode, where in [(args.mode, "")] + [(f"{args.mode}.{privilege}", f" in {privilege}")
+                                               for privilege in args.load_to_use_in]:
+        for program, label, scope in (("ltu_cache", "cache", "ltu_cache cache"),
+                                      ("ltu_sq", "SQ", "all sq")):
+            figure = pipe(read(args.logs, program, run_mode), "load_to_use", scope)
+            if figure is None:
+                print(f"Load-to-use from the {label}{where}: not measured (run missing, failed "
+                      f"or no such load)")
+                missing.append(program + where)
+                continue
+            count, mean, worst, rejected = figure
+            print(f"Load-to-use from the {label}{where}: {mean:.2f} cycles mean over {count} "
+                  f"loads (worst {worst}, {rejected} rejected) against {LOAD_TO_USE_TARGET}, "
+                  f"{verdict(mean <= LOAD_TO_USE_TARGET)}")
 
     # First correct-path dispatch, from the EX cycle of a mispredicted branch of
     # the random-direction loop to the dispatch of the group at its target

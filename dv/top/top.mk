@@ -192,9 +192,16 @@ dv-test-long: dv-programs-long
 	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN_LONG))
 
 # Target figures from grouped-dispatch runs of the kernels and measurement programs
-dv-measure: $(call dv_images,$(DV_KERNELS) $(DV_MEASURE))
+# Load-to-use is measured again with Sv39 and Sv48 translation in S mode
+DV_LTU        := ltu_cache ltu_sq
+
+dv-measure: $(call dv_images,$(DV_KERNELS) $(DV_MEASURE)) \
+    $(call dv_mode_images,$(DV_LTU),$(DV_TRANSLATED))
 	-$(DV_RUN) --tag .measure --modes grouped $(DV_KERNELS) $(DV_MEASURE)
-	$(DV_PYTHON) dv/top/measure.py --logs $(DV_LOGS)
+	-$(DV_RUN) --tag .measure --modes grouped --privileges $(call dv_list,$(DV_TRANSLATED)) \
+	  $(DV_LTU)
+	$(DV_PYTHON) dv/top/measure.py --logs $(DV_LOGS) \
+	  $(addprefix --load-to-use-in ,$(DV_TRANSLATED))
 
 dv-reset: SEED = $(DV_SIM_SEED)
 dv-reset: $(call dv_images,sort memcpy gen_int_1)
