@@ -701,6 +701,8 @@ package enc_pkg;
     logic [DC_SET_W-1:0]          set;
     logic [DC_BANK_W-1:0]         bank;
     logic [SETPRED_HASH_W-1:0]    hash;      // from base and displacement bits, no carry
+    logic                         way_valid; // way known from an earlier set mispredict
+    logic [DC_WAY_W-1:0]          way;
   } dc_req_a0_t;
 
   // A2: translated tag for the compare

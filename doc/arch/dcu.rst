@@ -24,7 +24,7 @@ Ports
    * - ``lsu_dcu_req_i``
      - in
      - ``dc_req_a0_t`` per pipe
-     - A0 access: set, bank, predictor hash, STA flag
+     - A0 access: set, bank, predictor hash or a known way, STA flag
    * - ``lsu_dcu_tag_i``
      - in
      - ``dc_tag_a2_t`` per pipe
@@ -126,8 +126,9 @@ Load pipes
    * - Stage
      - Work in the DCU
    * - A0
-     - read the set predictor with the hash, grant the tag copy and the bank,
-       latch set and predicted way into the arrays on the closing edge
+     - read the set predictor with the hash, or take the request's way when
+       ``way_valid`` is set, grant the tag copy and the bank, latch set and
+       predicted way into the arrays on the closing edge
    * - A1
      - tags and the predicted way's doubleword come out of the RAMs and are
        registered

@@ -168,10 +168,11 @@ later and A1 three cycles later. A fill that ends with ``err`` makes the
 recycled load finish with a load access fault.
 
 Two loads whose hashes meet in the D-cache's set predictor can retrain it
-against each other on every recycle, because the request carries no way.
-To avoid that livelock, only one set-mispredicted load is recycled at a
-time. The proper fix reads the way the tags found, which needs a way field
-in ``dc_req_a0_t``.
+against each other on every recycle, because a recycled load carries no
+way. To avoid that livelock, only one set-mispredicted load is recycled at
+a time. ``dc_req_a0_t`` has a way field that overrides the predictor, but
+only PTE reads use it so far. A recycled load could carry the way its tags
+found in the same field, at the cost of a way number per LQ entry.
 
 Ordering
 --------

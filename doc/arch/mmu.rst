@@ -164,8 +164,13 @@ MMU nothing. A D-cache hit answers in A3, and the response reaches the MMU
 one cycle later. A miss goes to the DCU as a load miss and the read is
 sent again when its MSHR's fill completes. A set mispredict or a bank
 conflict sends it again at once, and a fill that ends with an error
-answers with ``err``. PTE reads are not killed by flushes and never search
-the SQ or the LQ.
+answers with ``err``. A read sent again after a set mispredict names the
+way its tags hit (``way_valid`` and ``way`` of ``dc_req_a0_t``), so the
+D-cache reads that way and leaves its predictor alone. Without this, the
+two walkers' reads and a recycled load with the same predictor hash but
+another way kept retraining the predictor for each other, and the walks
+never ended. PTE reads are not killed by flushes and never search the SQ or
+the LQ.
 
 .. list-table:: Walk latency
    :header-rows: 1

@@ -338,7 +338,8 @@ module enc_dcu
   // ==========================================================================
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      a0_pred_way[p] = setpred_q[lsu_dcu_req_i[p].hash];
+      a0_pred_way[p] = lsu_dcu_req_i[p].way_valid ? lsu_dcu_req_i[p].way
+                                                  : setpred_q[lsu_dcu_req_i[p].hash];
     end
   end
 

@@ -7,7 +7,10 @@ module enc_dcu_load
   input  logic                               rst_ni,
 
   // A0
+  // verilator lint_off UNUSEDSIGNAL
+  // The request's way arrives already folded into pred_way_i
   input  dc_req_a0_t                         req_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic                               reject_i,
   input  logic [DC_WAY_W-1:0]                pred_way_i,
 

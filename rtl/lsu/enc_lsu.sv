@@ -143,6 +143,7 @@ module enc_lsu
   ls_op_t     [NUM_LS_PIPES-1:0]                 pipe_op;
   vaddr_t     [NUM_LS_PIPES-1:0]                 pipe_vaddr;
   logic       [NUM_LS_PIPES-1:0][SETPRED_HASH_W-1:0] pipe_hash;
+  way_hint_t  [NUM_LS_PIPES-1:0]                 pipe_way;
   walk_outcome_t [NUM_LS_PIPES-1:0]              walk_outcome;
   lq_vec_t                                       lq_alone;
   sq_vec_t                                       sq_alone;
@@ -194,6 +195,7 @@ module enc_lsu
       .recycle_op_i     (pipe_op[p]),
       .recycle_vaddr_i  (pipe_vaddr[p]),
       .recycle_hash_i   (pipe_hash[p]),
+      .recycle_way_i    (pipe_way[p]),
       .mmu_req_o        (lsu_mmu_req_o[p]),
       .mmu_resp_i       (mmu_lsu_resp_i[p]),
       .mmu_fill_i       (mmu_lsu_fill_i),
@@ -254,6 +256,7 @@ module enc_lsu
   ls_op_t                          walk_op;
   vaddr_t                          walk_vaddr;
   logic [SETPRED_HASH_W-1:0]       walk_hash;
+  way_hint_t                       walk_way;
 
   enc_lsu_walk u_walk (
     .clk_i                (clk_i),
@@ -266,6 +269,7 @@ module enc_lsu
     .op_o                 (walk_op),
     .vaddr_o              (walk_vaddr),
     .hash_o               (walk_hash),
+    .way_o                (walk_way),
     .outcome_i            (walk_outcome),
     .dcu_event_i          (dcu_lsu_event_i)
   );
@@ -299,6 +303,7 @@ module enc_lsu
     pipe_op           = recycle_op;
     pipe_vaddr        = recycle_vaddr;
     pipe_hash         = recycle_hash;
+    pipe_way          = '0;
     if (walk_is || sta_is) begin
       lsu_isu_recycle_o[WALK_PIPE]       = '0;
       lsu_isu_recycle_o[WALK_PIPE].valid = 1'b1;
@@ -307,6 +312,7 @@ module enc_lsu
       pipe_op[WALK_PIPE]    = walk_op;
       pipe_vaddr[WALK_PIPE] = walk_vaddr;
       pipe_hash[WALK_PIPE]  = walk_hash;
+      pipe_way[WALK_PIPE]   = walk_way;
     end else if (sta_op.valid) begin
       pipe_op[WALK_PIPE]    = sta_op;
       pipe_vaddr[WALK_PIPE] = sta_vaddr;

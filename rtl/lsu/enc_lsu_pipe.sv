@@ -22,6 +22,7 @@ module enc_lsu_pipe
   input  ls_op_t                  recycle_op_i,
   input  vaddr_t                  recycle_vaddr_i,
   input  logic [SETPRED_HASH_W-1:0] recycle_hash_i,
+  input  way_hint_t               recycle_way_i,
 
   // MMU
   output tlb_req_t                mmu_req_o,
@@ -205,12 +206,14 @@ module enc_lsu_pipe
     mmu_req_o.exec  = 1'b0;
     mmu_req_o.size  = a0_op.size;
 
-    dcu_req_o       = '0;
-    dcu_req_o.valid = a0_op.valid && !a0_op.result && !a0_misaligned;
-    dcu_req_o.sta   = !a0_op.load;
-    dcu_req_o.set   = a0_vaddr[LINE_OFF_W +: DC_SET_W];
-    dcu_req_o.bank  = a0_vaddr[3 +: DC_BANK_W];
-    dcu_req_o.hash  = a0_hash;
+    dcu_req_o           = '0;
+    dcu_req_o.valid     = a0_op.valid && !a0_op.result && !a0_misaligned;
+    dcu_req_o.sta       = !a0_op.load;
+    dcu_req_o.set       = a0_vaddr[LINE_OFF_W +: DC_SET_W];
+    dcu_req_o.bank      = a0_vaddr[3 +: DC_BANK_W];
+    dcu_req_o.hash      = a0_hash;
+    dcu_req_o.way_valid = recycle_op_i.valid && recycle_way_i.valid;
+    dcu_req_o.way       = recycle_way_i.way;
   end
 
   // ==========================================================================
@@ -487,6 +490,7 @@ module enc_lsu_pipe
   byte_mask_t                a3_fwd_hit_q;
   logic [DW_BYTES*8-1:0]     a3_fwd_data_q;
   xlen_t                     a3_cache_data_q;
+  logic [DC_WAY_W-1:0]       a3_way_q;
   logic [LSQ_IDX_W-1:0]      a3_block_idx_q;
   logic [PPN_W-1:0]          a3_ppn_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -522,6 +526,7 @@ module enc_lsu_pipe
       a3_fwd_hit_q    <= fwd_i.hit;
       a3_fwd_data_q   <= fwd_i.data;
       a3_cache_data_q <= dcu_resp_i.data;
+      a3_way_q        <= dcu_resp_i.way;
       a3_block_idx_q  <= fwd_i.block_idx;
       a3_ppn_q        <= a2_ppn;
     end
@@ -612,6 +617,7 @@ module enc_lsu_pipe
     walk_outcome_o.mshr      = dcu_miss_i.mshr;
     walk_outcome_o.err       = outcome_o.fill_err;
     walk_outcome_o.data      = a3_cache_data_q;
+    walk_outcome_o.way       = a3_way_q;
   end
 
   // An ordering flush that names the op's own group refetches the op too,

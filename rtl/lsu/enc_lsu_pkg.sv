@@ -143,7 +143,14 @@ package enc_lsu_pkg;
     logic [MSHR_ID_W-1:0]  mshr;
     logic                  err;
     xlen_t                 data;
+    logic [DC_WAY_W-1:0]   way;         // hit way, read on a set mispredict
   } walk_outcome_t;
+
+  // Way that a resent PTE read asks the D-cache for in place of the predictor
+  typedef struct packed {
+    logic                  valid;
+    logic [DC_WAY_W-1:0]   way;
+  } way_hint_t;
 
   // Search of younger loads by a store address (A2) or an older load (A2)
   typedef struct packed {

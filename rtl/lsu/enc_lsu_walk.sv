@@ -17,6 +17,7 @@ module enc_lsu_walk
     output ls_op_t                             op_o,
     output vaddr_t                             vaddr_o,
     output logic          [SETPRED_HASH_W-1:0] hash_o,
+    output way_hint_t                          way_o,
     input  walk_outcome_t [  NUM_LS_PIPES-1:0] outcome_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only fills that complete an MSHR matter here
@@ -38,6 +39,7 @@ module enc_lsu_walk
     read_state_e          state;
     paddr_t               paddr;
     logic [MSHR_ID_W-1:0] mshr;
+    way_hint_t            way;
   } read_t;
 
   typedef struct packed {
@@ -101,6 +103,7 @@ module enc_lsu_walk
     op_o.walk_id  = a0_q.id;
     vaddr_o       = VADDR_W'(read_q[a0_q.id].paddr);
     hash_o        = read_q[a0_q.id].paddr[LINE_OFF_W+:SETPRED_HASH_W];
+    way_o         = read_q[a0_q.id].way;
   end
 
   // ==========================================================================
@@ -156,6 +159,9 @@ module enc_lsu_walk
   // ==========================================================================
   // READ STATE
   // ==========================================================================
+  // A read resent after a set mispredict names its way and leaves the
+  // predictor alone. Two PTE reads and a recycled load that share a hash but
+  // not a way otherwise retrain the predictor for each other without end.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= '0;
@@ -180,6 +186,9 @@ module enc_lsu_walk
         end else begin
           read_q[outcome.id].state <= READ_READY;
         end
+        if (outcome.reason == REJ_SET_MISPREDICT) begin
+          read_q[outcome.id].way <= '{valid: 1'b1, way: outcome.way};
+        end
       end
 
       if (claim_o) begin
@@ -189,6 +198,7 @@ module enc_lsu_walk
       if (mmu_lsu_walk_req_i.valid && lsu_mmu_walk_ready_o) begin
         read_q[mmu_lsu_walk_req_i.id].state <= READ_READY;
         read_q[mmu_lsu_walk_req_i.id].paddr <= mmu_lsu_walk_req_i.paddr;
+        read_q[mmu_lsu_walk_req_i.id].way   <= '0;
       end
     end
   end

@@ -270,7 +270,8 @@ module lsu_dcache_model
       a2_q <= a1_q;
       for (int p = 0; p < NUM_LS_PIPES; p++) begin
         logic [DC_WAY_W-1:0] way;
-        way          = pred_q[pred_index(a1_q[p].hash, a1_q[p].set)];
+        way          = a1_q[p].way_valid ? a1_q[p].way
+                                         : pred_q[pred_index(a1_q[p].hash, a1_q[p].set)];
         a2_pred_q[p] <= way;
         a2_bank_q[p] <= !a1_q[p].sta && (($urandom % 100) < bank_rate);
         for (int w = 0; w < DC_WAYS; w++) begin
