@@ -64,7 +64,9 @@ A fetch packet is at most one aligned 16-byte chunk. With ``pred_taken`` set,
 the packet at or after the branch's last byte, so the next packet is the
 target. A predicted branch that straddles two chunks is predicted on the
 second chunk with ``pred_offset`` 0. ``first``, ``last`` and targets are
-always even. The IDU drops a packet presented in a cycle that carries
+always even. ``pmp_cut`` marks a packet that ends before a 4-byte granule
+that PMP refuses to execute, and the next packet then starts at that
+granule with an instruction access fault. The IDU drops a packet presented in a cycle that carries
 ``gct_flush``, ``fxu_redirect`` or ``idu_redirect``, and the IFU does not
 present it again.
 

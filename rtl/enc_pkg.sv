@@ -357,6 +357,7 @@ package enc_pkg;
     vaddr_t                     pred_target;
     bp_meta_t                   meta;
     logic [7:0]                 sdt_taken;   // the chunk's halfwords of ftq_entry_t.sdt_taken
+    logic                       pmp_cut;     // ends before a granule that PMP refuses
   } fetch_packet_t;
 
   // Redirect of the front end from the IDU (decode redirect)

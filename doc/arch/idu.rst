@@ -141,7 +141,12 @@ Extraction stops after an instruction that
   refetch marker, and D2 redirects fetch to its own address.
 
 An instruction that runs past the end of a full packet waits for the next
-packet.
+packet. So does one that runs past the end of a packet with ``pmp_cut``
+set, whose next packet starts at a granule that PMP refuses. When that
+packet arrives, the instruction becomes an exception carrier with its fault
+and ``exc_tval_hi`` set, so the trap value is the address of the refused
+granule. The faulting packet stays in the buffer, and the carrier it makes
+in turn is younger than the trap and is flushed with it.
 
 Decode and micro-ops
 --------------------

@@ -64,7 +64,9 @@ gets the entry's eight surprise-table bits of the chunk.
 A fault (address above 48 bits, below 0x8000_0000, PMP, or a line that came
 back with an error) is delivered as a packet with ``exc`` set to an
 instruction access fault and its data zeroed. Fetch then stops until the
-next redirect. A decode redirect with ``stop`` set also stops fetch.
+next redirect. PMP is judged per 4-byte granule. A packet whose first
+granule is refused faults, and a packet with a refused later granule ends
+before it with ``pmp_cut`` set, so that the faulting packet follows it. A decode redirect with ``stop`` set also stops fetch.
 
 I-cache
 -------

@@ -280,9 +280,12 @@ the next section in the cycle it arrives.
 A bit is high when the PMP refuses execution of its granule at
 ``gct_csr.priv``, or the chunk is below 0x8000_0000. The IFU faults a packet
 whose first granule is refused. When a later granule is refused, it ends
-the packet before that granule and fetches the chunk again from there, so
-the fault is taken by the instruction that reaches the granule and by no
-instruction before it.
+the packet before that granule, marks it with ``pmp_cut`` and fetches the
+chunk again from there, so the fault is taken by the instruction that
+reaches the granule and by no instruction before it. A 4-byte instruction
+whose second half lies in the refused granule takes the fault too, with
+the granule's address as the trap value, as the privileged specification
+gives it for an instruction that straddles into a faulting access.
 
 SFENCE.VMA
 ----------

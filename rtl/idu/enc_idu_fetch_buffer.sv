@@ -24,6 +24,7 @@ module enc_idu_fetch_buffer
     logic                    pred_taken;
     logic [HALF_W-1:0]       pred_half;
     logic                    follows;
+    logic                    pmp_cut;
     logic [CHUNK_HALVES-1:0] wide;       // halfword opens a 32-bit instruction
   } steer_t;
 
@@ -79,6 +80,7 @@ module enc_idu_fetch_buffer
     incoming.sdt_taken   = fetch_i.sdt_taken;
     incoming.follows     = prev_valid_q && prev_full_q && (fetch_i.first == 4'd0)
                            && (fetch_i.pc[VADDR_W-1:4] == follow_chunk_q);
+    incoming.pmp_cut     = fetch_i.pmp_cut;
   end
 
   always_comb begin
@@ -89,6 +91,7 @@ module enc_idu_fetch_buffer
     incoming_steer.pred_taken = incoming.pred_taken;
     incoming_steer.pred_half  = incoming.pred_half;
     incoming_steer.follows    = incoming.follows;
+    incoming_steer.pmp_cut    = incoming.pmp_cut;
     for (int h = 0; h < CHUNK_HALVES; h++) begin
       incoming_steer.wide[h] = (incoming.data[16*h+:2] == 2'b11);
     end
@@ -212,8 +215,9 @@ module enc_idu_fetch_buffer
       packet    = in_next ? next_entry : head_entry;
       steer     = in_next ? next_steer : head_steer;
       straddle  = !in_next && wide && (half == HALF_W'(CHUNK_HALVES - 1));
-      can_wait  = in_next ? (next_steer.last == (HALF_W + 1)'(CHUNK_HALVES))
-                          : (head_steer.last == (HALF_W + 1)'(CHUNK_HALVES) && !have_next);
+      can_wait  = in_next ? (next_steer.last == (HALF_W + 1)'(CHUNK_HALVES) || next_steer.pmp_cut)
+                          : ((head_steer.last == (HALF_W + 1)'(CHUNK_HALVES) || head_steer.pmp_cut)
+                             && !have_next);
 
       parcel[k]              = low_half;
       extract[k].pc          = {packet.chunk, half, 1'b0};
@@ -233,7 +237,16 @@ module enc_idu_fetch_buffer
           live             = 1'b0;
           consumed         = in_next ? next_end : head_end;
         end else if (stop_at > limit) begin
-          if (!can_wait) begin
+          if (steer.pmp_cut && !in_next && have_next) begin
+            // The upper half sits in the refused granule, so the instruction
+            // takes the fault of the packet behind. That packet stays in the
+            // buffer and its own carrier follows on a path the trap flushes.
+            extract[k].valid       = 1'b1;
+            extract[k].exc         = next_entry.exc;
+            extract[k].exc_tval_hi = 1'b1;
+            extract[k].refetch     = !next_steer.exc_valid;
+            consumed               = limit;
+          end else if (!can_wait) begin
             // Cut off by a taken prediction: fetch again from this pc
             extract[k].valid   = 1'b1;
             extract[k].refetch = 1'b1;

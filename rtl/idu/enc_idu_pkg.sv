@@ -58,6 +58,7 @@ package enc_idu_pkg;
     bp_meta_t                 meta;
     logic [CHUNK_HALVES-1:0]  sdt_taken;    // surprise-table guess per halfword
     logic                     follows;      // continues the previous packet
+    logic                     pmp_cut;      // the next packet starts at a refused granule
   } fetch_entry_t;
 
   // Instruction extracted at D1, held in the D2 register

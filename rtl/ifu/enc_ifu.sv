@@ -662,6 +662,7 @@ module enc_ifu
 
     if (!fault && (pmp_cut_at < packet.last)) begin
       pmp_cut            = 1'b1;
+      packet.pmp_cut     = 1'b1;
       packet.last        = pmp_cut_at;
       packet.pred_taken  = 1'b0;
       packet_final       = 1'b0;

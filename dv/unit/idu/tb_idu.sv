@@ -241,6 +241,7 @@ module tb_idu;
   int unsigned     btb_length[longint unsigned];
   bit              btb_learns;
   int unsigned     fault_chunk[longint unsigned];  // faults until its trap is seen
+  bit              refused_granule[longint unsigned];  // PMP refuses it until its trap
 
   function automatic byte unsigned read_byte(longint unsigned address);
     if (memory.exists(address)) return memory[address];
@@ -254,6 +255,7 @@ module tb_idu;
     btb_kind.delete();
     btb_length.delete();
     fault_chunk.delete();
+    refused_granule.delete();
   endfunction
 
   function automatic void place(longint unsigned address, int unsigned index);
@@ -439,6 +441,7 @@ module tb_idu;
       expect_uop_t     main_uop;
       bit              straddle_fault;
       bit              fetch_fault;
+      longint unsigned fault_key;
       longint unsigned next;
 
       if (last_taken) begin
@@ -453,14 +456,19 @@ module tb_idu;
       item     = cases[index];
       main_uop    = item.uop[0];
 
-      fetch_fault    = fault_chunk.exists(pc & ~64'hF);
-      straddle_fault = !fetch_fault && item.length == 4 && pc[3:0] == 4'hE
-                       && fault_chunk.exists((pc & ~64'hF) + 16);
+      fetch_fault    = fault_chunk.exists(pc & ~64'hF) || refused_granule.exists(pc & ~64'h3);
+      straddle_fault = !fetch_fault && item.length == 4
+                       && ((pc[3:0] == 4'hE && fault_chunk.exists((pc & ~64'hF) + 16))
+                           || refused_granule.exists((pc + 2) & ~64'h3));
+      fault_key      = fault_chunk.exists(pc & ~64'hF) ? (pc & ~64'hF)
+                     : refused_granule.exists(pc & ~64'h3) ? (pc & ~64'h3)
+                     : fault_chunk.exists((pc & ~64'hF) + 16) ? (pc & ~64'hF) + 16
+                     : (pc + 2) & ~64'h3;
       if (fetch_fault || straddle_fault) begin
         main_uop           = '0;
         main_uop.valid     = 1'b1;
         main_uop.exc_valid = 1'b1;
-        main_uop.cause     = fetch_fault ? fault_chunk[pc & ~64'hF] : fault_chunk[(pc & ~64'hF) + 16];
+        main_uop.cause     = fault_chunk.exists(fault_key) ? fault_chunk[fault_key] : EXC_INSTR_ACCESS;
         main_uop.first     = 1'b1;
         item.uop[1]     = '0;
         item.alone      = 1'b1;
@@ -529,7 +537,8 @@ module tb_idu;
       if (fetch_fault || straddle_fault) begin
         // The trap handler mends the page. The rest of the faulting packet
         // is dropped, so wait for the trap flush.
-        fault_chunk.delete(fetch_fault ? (pc & ~64'hF) : (pc & ~64'hF) + 16);
+        fault_chunk.delete(fault_key);
+        refused_granule.delete(fault_key);
         if (trap_on_fetch_fault && !fault_flush_pending) begin
           fault_flush_pending = 1'b1;
           fault_flush_cycle   = cycle + 3;
@@ -603,7 +612,27 @@ module tb_idu;
       packet.exc.valid = 1'b1;
       packet.exc.cause = exc_cause_e'(fault_chunk[chunk]);
     end
-    fetch_pc = packet.pred_taken && !packet.exc.valid ? packet.pred_target : chunk + 16;
+
+    // A refused first granule faults the packet, a later one cuts it short
+    for (int offset = fetch_pc[3:0] & 4'hC; offset < FETCH_BYTES && !packet.exc.valid; offset += 4) begin
+      if (refused_granule.exists(chunk + offset)) begin
+        if (offset == (fetch_pc[3:0] & 4'hC)) begin
+          packet.exc.valid = 1'b1;
+          packet.exc.cause = EXC_INSTR_ACCESS;
+        end else if (offset < packet.last) begin
+          packet.last       = 5'(offset);
+          packet.pred_taken = 1'b0;
+          packet.pmp_cut    = 1'b1;
+        end
+        break;
+      end
+    end
+
+    if (packet.pmp_cut) begin
+      fetch_pc = chunk + packet.last;
+    end else begin
+      fetch_pc = packet.pred_taken && !packet.exc.valid ? packet.pred_target : chunk + 16;
+    end
     if (trace) begin
       $display("%0d: packet %h first %0d last %0d pred %0d at %0d to %h exc %0d", cycle, packet.pc,
                packet.first, packet.last, packet.pred_taken, packet.pred_offset, packet.pred_target, packet.exc.valid);
@@ -859,6 +888,9 @@ module tb_idu;
         end
         if ($urandom_range(0, 199) == 0) begin
           fault_chunk[starts[i] & ~64'hF] = $urandom_range(0, 1) ? EXC_INSTR_PAGE : EXC_INSTR_ACCESS;
+        end
+        if ($urandom_range(0, 149) == 0) begin
+          refused_granule[(starts[i] + ($urandom_range(0, 1) ? 2 : 0)) & ~64'h3] = 1'b1;
         end
       end
 
