@@ -384,7 +384,8 @@ tables. Regenerate it with ``python3 dv/unit/idu/gen_idu_cases.py``.
    * - random programs
      - 40 programs of 160 instructions drawn from the cases, with correct,
        wrong and stale predictions (also on the second halfword of an
-       instruction), fetch bubbles, fetch faults, resource stalls, random
+       instruction), fetch bubbles, fetch faults, 4-byte granules that PMP
+       refuses (packets cut before them), resource stalls, random
        scalar flushes, ``scalar_mode`` and one reset in mid-traffic. Every
        group is checked against the grouping rules above
    * - bypasses

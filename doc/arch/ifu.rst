@@ -215,7 +215,8 @@ redirects to cached lines check the four-cycle packet latency and that a
 chunk streams every cycle. After that window, prefetch hints to random
 lines of the memory come every 16 cycles on average, and the run must start
 at least 20 prefetch fills. The bound checker asserts both handshakes, the
-line request hold, packet shape, FENCE.I order, that reads never meet
+line request hold, packet shape, that a packet cut before a refused granule
+is followed by that granule's fault, FENCE.I order, that reads never meet
 fills, and that a prefetch probes only an idle array and starts a fill only
 with both miss buffers idle. ``make test-units`` runs the test with the unit's RTL and checker.
 

@@ -482,15 +482,15 @@ access and ITLB fill with a reference walk of the same tables.
    * - Test
      - What it covers
    * - ``tb_mmu``
-     - the PMP cases and random PMP rounds, every doubleword granule case,
-       leaf checks (R, W, X, U with SUM and MXR, A, D, reserved bits,
-       misaligned superpage, canonical form in Sv39 and Sv48), the fault
-       records, PMP on the translated address, PMP refusal and a bus error
-       on a PTE read, the four fence forms, global entries and another ASID,
-       the pieces of a 512 GiB page (R6), both walkers busy with a third miss
-       waiting, a join, a fence during a walk and one in the cycle a PTE read
-       is taken, a fetch miss during an ASID sweep (R4), and random tables
-       in Sv39 and Sv48. It also checks the L2 TLB hit latency of 3 cycles
+     - the PMP reset state, the PMP cases and random PMP rounds, every
+       doubleword granule case, leaf checks (R, W, X, U with SUM and MXR, A,
+       D, reserved bits, misaligned superpage, canonical form in Sv39 and
+       Sv48), the fault records, PMP on the translated address, PMP refusal
+       and a bus error on a PTE read, the four fence forms, global entries
+       and another ASID, the pieces of a 512 GiB page (R6), both walkers
+       busy with a third miss waiting, a join, a fence during a walk and one
+       in the cycle a PTE read is taken, a fetch miss during an ASID sweep
+       (R4), and random tables in Sv39 and Sv48. It also checks the L2 TLB hit latency of 3 cycles
        and the walk latency formula.
    * - ``tb_mmu_lsu``
      - the MMU with the real LSU and D-cache: PTE reads through LS1 with

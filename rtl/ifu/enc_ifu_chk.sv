@@ -69,6 +69,34 @@ module enc_ifu_chk
     ifu_idu_fetch_valid_o && ifu_idu_fetch_o.pred_taken
     |-> ifu_idu_fetch_o.pred_offset >= ifu_idu_fetch_o.first);
 
+  // A packet cut before a refused granule is followed by that granule's fault
+  logic   cut_taken_q;
+  vaddr_t cut_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_taken_q <= 1'b0;
+      cut_end_q   <= '0;
+    end else if (restart) begin
+      cut_taken_q <= 1'b0;
+    end else if (ifu_idu_fetch_valid_o && idu_ifu_fetch_ready_i) begin
+      cut_taken_q <= ifu_idu_fetch_o.pmp_cut;
+      cut_end_q   <= ifu_idu_fetch_o.pc + VADDR_W'(ifu_idu_fetch_o.last);
+    end
+  end
+
+  a_pmp_cut_packet :
+  assert property (
+    ifu_idu_fetch_valid_o && ifu_idu_fetch_o.pmp_cut
+    |-> !ifu_idu_fetch_o.pred_taken && !ifu_idu_fetch_o.exc.valid
+        && (ifu_idu_fetch_o.last < 5'd16));
+
+  a_pmp_cut_then_fault :
+  assert property (
+    cut_taken_q && ifu_idu_fetch_valid_o && !restart
+    |-> ifu_idu_fetch_o.exc.valid
+        && (ifu_idu_fetch_o.pc + VADDR_W'(ifu_idu_fetch_o.first) == cut_end_q));
+
   a_stopped_quiet :
   assert property (stop_q && !restart |-> !f0_issue && !deliver);
 
@@ -135,6 +163,8 @@ module enc_ifu_chk
   cover property (prefetch_alloc);
   c_fault :
   cover property (fault_deliver);
+  c_pmp_cut :
+  cover property (ifu_idu_fetch_valid_o && ifu_idu_fetch_o.pmp_cut);
   c_both_busy :
   cover property (!miss_free && !miss_idle);
   c_tail :
