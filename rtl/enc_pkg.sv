@@ -357,6 +357,7 @@ package enc_pkg;
     vaddr_t                     pred_target;
     bp_meta_t                   meta;
     logic [7:0]                 sdt_taken;   // the chunk's halfwords of ftq_entry_t.sdt_taken
+    logic                       pmp_cut;     // ends before a granule that PMP refuses
   } fetch_packet_t;
 
   // Redirect of the front end from the IDU (decode redirect)
@@ -701,6 +702,8 @@ package enc_pkg;
     logic [DC_SET_W-1:0]          set;
     logic [DC_BANK_W-1:0]         bank;
     logic [SETPRED_HASH_W-1:0]    hash;      // from base and displacement bits, no carry
+    logic                         way_valid; // way known from an earlier set mispredict
+    logic [DC_WAY_W-1:0]          way;
   } dc_req_a0_t;
 
   // A2: translated tag for the compare

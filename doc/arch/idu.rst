@@ -141,7 +141,12 @@ Extraction stops after an instruction that
   refetch marker, and D2 redirects fetch to its own address.
 
 An instruction that runs past the end of a full packet waits for the next
-packet.
+packet. So does one that runs past the end of a packet with ``pmp_cut``
+set, whose next packet starts at a granule that PMP refuses. When that
+packet arrives, the instruction becomes an exception carrier with its fault
+and ``exc_tval_hi`` set, so the trap value is the address of the refused
+granule. The faulting packet stays in the buffer, and the carrier it makes
+in turn is younger than the trap and is flushed with it.
 
 Decode and micro-ops
 --------------------
@@ -379,7 +384,8 @@ tables. Regenerate it with ``python3 dv/unit/idu/gen_idu_cases.py``.
    * - random programs
      - 40 programs of 160 instructions drawn from the cases, with correct,
        wrong and stale predictions (also on the second halfword of an
-       instruction), fetch bubbles, fetch faults, resource stalls, random
+       instruction), fetch bubbles, fetch faults, 4-byte granules that PMP
+       refuses (packets cut before them), resource stalls, random
        scalar flushes, ``scalar_mode`` and one reset in mid-traffic. Every
        group is checked against the grouping rules above
    * - bypasses

@@ -64,7 +64,9 @@ gets the entry's eight surprise-table bits of the chunk.
 A fault (address above 48 bits, below 0x8000_0000, PMP, or a line that came
 back with an error) is delivered as a packet with ``exc`` set to an
 instruction access fault and its data zeroed. Fetch then stops until the
-next redirect. A decode redirect with ``stop`` set also stops fetch.
+next redirect. PMP is judged per 4-byte granule. A packet whose first
+granule is refused faults, and a packet with a refused later granule ends
+before it with ``pmp_cut`` set, so that the faulting packet follows it. A decode redirect with ``stop`` set also stops fetch.
 
 I-cache
 -------
@@ -213,7 +215,8 @@ redirects to cached lines check the four-cycle packet latency and that a
 chunk streams every cycle. After that window, prefetch hints to random
 lines of the memory come every 16 cycles on average, and the run must start
 at least 20 prefetch fills. The bound checker asserts both handshakes, the
-line request hold, packet shape, FENCE.I order, that reads never meet
+line request hold, packet shape, that a packet cut before a refused granule
+is followed by that granule's fault, FENCE.I order, that reads never meet
 fills, and that a prefetch probes only an idle array and starts a fill only
 with both miss buffers idle. ``make test-units`` runs the test with the unit's RTL and checker.
 

@@ -164,8 +164,13 @@ MMU nothing. A D-cache hit answers in A3, and the response reaches the MMU
 one cycle later. A miss goes to the DCU as a load miss and the read is
 sent again when its MSHR's fill completes. A set mispredict or a bank
 conflict sends it again at once, and a fill that ends with an error
-answers with ``err``. PTE reads are not killed by flushes and never search
-the SQ or the LQ.
+answers with ``err``. A read sent again after a set mispredict names the
+way its tags hit (``way_valid`` and ``way`` of ``dc_req_a0_t``), so the
+D-cache reads that way and leaves its predictor alone. Without this, the
+two walkers' reads and a recycled load with the same predictor hash but
+another way kept retraining the predictor for each other, and the walks
+never ended. PTE reads are not killed by flushes and never search the SQ or
+the LQ.
 
 .. list-table:: Walk latency
    :header-rows: 1
@@ -275,9 +280,12 @@ the next section in the cycle it arrives.
 A bit is high when the PMP refuses execution of its granule at
 ``gct_csr.priv``, or the chunk is below 0x8000_0000. The IFU faults a packet
 whose first granule is refused. When a later granule is refused, it ends
-the packet before that granule and fetches the chunk again from there, so
-the fault is taken by the instruction that reaches the granule and by no
-instruction before it.
+the packet before that granule, marks it with ``pmp_cut`` and fetches the
+chunk again from there, so the fault is taken by the instruction that
+reaches the granule and by no instruction before it. A 4-byte instruction
+whose second half lies in the refused granule takes the fault too, with
+the granule's address as the trap value, as the privileged specification
+gives it for an instruction that straddles into a faulting access.
 
 SFENCE.VMA
 ----------
@@ -378,7 +386,11 @@ MMU.
      - a locked entry ignores writes to its byte and its ``pmpaddr``
 
 A write to ``pmpaddr`` i is also ignored while entry i+1 is locked and in
-TOR mode. Reset clears every register.
+TOR mode. Reset leaves entry 0 as an unlocked NAPOT entry over every
+address with R, W and X set (``pmpcfg0`` reads 0x1f and ``pmpaddr0`` all
+ones), and clears every other entry. A program in M mode can therefore use
+MPRV or drop to S or U before it writes the PMP, as it can on the reference
+model, and it closes entry 0 by writing ``pmpcfg0``.
 
 Each entry matches a 4-byte granule on address bits 47:2 in its own mode.
 TOR matches ``pmpaddr[i-1] <= a < pmpaddr[i]`` (0 below entry 0), NA4 the
@@ -470,15 +482,15 @@ access and ITLB fill with a reference walk of the same tables.
    * - Test
      - What it covers
    * - ``tb_mmu``
-     - the PMP cases and random PMP rounds, every doubleword granule case,
-       leaf checks (R, W, X, U with SUM and MXR, A, D, reserved bits,
-       misaligned superpage, canonical form in Sv39 and Sv48), the fault
-       records, PMP on the translated address, PMP refusal and a bus error
-       on a PTE read, the four fence forms, global entries and another ASID,
-       the pieces of a 512 GiB page (R6), both walkers busy with a third miss
-       waiting, a join, a fence during a walk and one in the cycle a PTE read
-       is taken, a fetch miss during an ASID sweep (R4), and random tables
-       in Sv39 and Sv48. It also checks the L2 TLB hit latency of 3 cycles
+     - the PMP reset state, the PMP cases and random PMP rounds, every
+       doubleword granule case, leaf checks (R, W, X, U with SUM and MXR, A,
+       D, reserved bits, misaligned superpage, canonical form in Sv39 and
+       Sv48), the fault records, PMP on the translated address, PMP refusal
+       and a bus error on a PTE read, the four fence forms, global entries
+       and another ASID, the pieces of a 512 GiB page (R6), both walkers
+       busy with a third miss waiting, a join, a fence during a walk and one
+       in the cycle a PTE read is taken, a fetch miss during an ASID sweep
+       (R4), and random tables in Sv39 and Sv48. It also checks the L2 TLB hit latency of 3 cycles
        and the walk latency formula.
    * - ``tb_mmu_lsu``
      - the MMU with the real LSU and D-cache: PTE reads through LS1 with
