@@ -386,11 +386,7 @@ MMU.
      - a locked entry ignores writes to its byte and its ``pmpaddr``
 
 A write to ``pmpaddr`` i is also ignored while entry i+1 is locked and in
-TOR mode. Reset leaves entry 0 as an unlocked NAPOT entry over every
-address with R, W and X set (``pmpcfg0`` reads 0x1f and ``pmpaddr0`` all
-ones), and clears every other entry. A program in M mode can therefore use
-MPRV or drop to S or U before it writes the PMP, as it can on the reference
-model, and it closes entry 0 by writing ``pmpcfg0``.
+TOR mode. Reset clears every register.
 
 Each entry matches a 4-byte granule on address bits 47:2 in its own mode.
 TOR matches ``pmpaddr[i-1] <= a < pmpaddr[i]`` (0 below entry 0), NA4 the

@@ -71,15 +71,10 @@ module enc_mmu
     end
   end
 
-  // Entry 0 comes out of reset as a NAPOT entry over every address with R, W
-  // and X, so that S and U accesses pass until M mode programs the PMP. The
-  // reference model resets the same way.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pmp_cfg_q     <= '0;
-      pmp_addr_q    <= '0;
-      pmp_cfg_q[0]  <= PMP_CFG_RESET;
-      pmp_addr_q[0] <= '1;
+      pmp_cfg_q  <= '0;
+      pmp_addr_q <= '0;
     end else begin
       for (int i = 0; i < NUM_PMP; i++) begin
         if (cfg_write[i]) begin

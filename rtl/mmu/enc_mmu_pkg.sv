@@ -26,15 +26,6 @@ package enc_mmu_pkg;
     logic       r;
   } pmp_cfg_t;
 
-  localparam pmp_cfg_t PMP_CFG_RESET = '{
-      lock: 1'b0,
-      reserved: 2'b00,
-      mode: PMP_NAPOT,
-      x: 1'b1,
-      w: 1'b1,
-      r: 1'b1
-  };
-
   // Kind of access checked
   typedef enum logic [1:0] {
     ACCESS_READ,

@@ -87,8 +87,6 @@ module tb_mmu;
         cfg[i]  = 0;
         addr[i] = 0;
       end
-      cfg[0]  = 8'h1f;
-      addr[0] = (64'd1 << 54) - 1;
     endfunction
 
     function bit locked(int i);
@@ -644,18 +642,9 @@ module tb_mmu;
   // PMP TESTS
   // ==========================================================================
   task automatic pmp_tests();
-    // Reset: entry 0 open to every mode
+    // Reset: every entry off, M passes, S fails
     access(0, 64'h8000_1000, 1'b0, 1'b0);
     access(1, 64'h0000_1000, 1'b1, 1'b0);
-    set_mode(PRIV_S, SATP_MODE_BARE);
-    access(0, 64'h8000_1000, 1'b0, 1'b0);
-    fetch(64'h8000_0000);
-    csr_check('h3a0);
-    csr_check('h3b0);
-
-    // Every entry off: M passes, S fails
-    set_mode(PRIV_M, SATP_MODE_BARE);
-    csr_write('h3a0, 64'h0);
     set_mode(PRIV_S, SATP_MODE_BARE);
     access(0, 64'h8000_1000, 1'b0, 1'b1);
     fetch(64'h8000_0000);

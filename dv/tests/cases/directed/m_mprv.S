@@ -2,6 +2,18 @@
 #define MSTATUS_MPP_S 0x800
   .option norvc
   .text
+
+  # MPRV accesses are checked by PMP at the S level, and no entry allows
+  # them out of reset: open entry 15 over every address, as the runs in the
+  # lower modes do
+  .globl enc_machine_init
+enc_machine_init:
+  li t0, -1
+  csrw pmpaddr15, t0
+  li t0, 0x1f << 56
+  csrw pmpcfg2, t0
+  ret
+
   .globl main
 main:
   addi sp, sp, -16
