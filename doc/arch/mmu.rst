@@ -478,7 +478,7 @@ access and ITLB fill with a reference walk of the same tables.
    * - Test
      - What it covers
    * - ``tb_mmu``
-     - the PMP reset state, the PMP cases and random PMP rounds, every
+     - the PMP cases and random PMP rounds, every
        doubleword granule case, leaf checks (R, W, X, U with SUM and MXR, A,
        D, reserved bits, misaligned superpage, canonical form in Sv39 and
        Sv48), the fault records, PMP on the translated address, PMP refusal
