@@ -877,18 +877,14 @@ Results
 
 The last full ``make test``, with every unit of the core merged, gave 317
 passed and 18 failed in 8 minutes 18 seconds with six simulations at a time
-(``DV_JOBS=6``). Every failure is a listed known failure:
+(``DV_JOBS=6``), every failure a listed known failure: ``pmp_granule`` in
+every mode, ``m_mprv``, and ``vm_sfence_walk`` in scalar dispatch. All
+three have since been fixed (a fetch packet cut before a refused granule,
+the MPRV program opening a PMP entry as firmware would, and the walkers'
+set-predictor livelock), and the known-failure list is empty. The CI run
+of the final tree gives the current count.
 
-* ``pmp_granule`` in every mode stops committing at a 4-byte instruction
-  whose second half lies in a granule that a locked entry makes
-  non-executable. Its data accesses, including the doubleword that an entry
-  matches only in part, now take their access faults.
-* ``m_mprv`` in M mode: a load with ``mstatus.MPRV`` set and MPP = S traps
-  where Spike completes it.
-* ``vm_sfence_walk`` in ``s_sv39`` and ``s_sv48`` stops committing in scalar
-  dispatch; it passes in grouped dispatch.
-
-Every other program passes in M mode in both dispatch modes, the matrix
+Apart from those, every program passes in M mode in both dispatch modes, the matrix
 programs pass in all six lower modes, the ``vm_`` programs and
 ``gen_vm_1`` and ``gen_vm_2`` pass in ``s_sv39`` and ``s_sv48``, and every
 ``@shared`` and ``@coherent`` run and every ``coh_`` program passes. The
