@@ -881,8 +881,11 @@ passed and 18 failed in 8 minutes 18 seconds with six simulations at a time
 every mode, ``m_mprv``, and ``vm_sfence_walk`` in scalar dispatch. All
 three have since been fixed (a fetch packet cut before a refused granule,
 the MPRV program opening a PMP entry as firmware would, and the walkers'
-set-predictor livelock), and the known-failure list is empty. The CI run
-of the final tree gives the current count.
+set-predictor livelock), and the known-failure list is empty. A run of
+``.ci/run`` on a fresh clone of the final tree, with an empty ``HOME``,
+then gave 335 passed and 0 failed in ``make test``, and 27 of 30 mutants
+killed with the three others listed, in 8 minutes 20 seconds for the whole
+script on eight cores.
 
 Apart from those, every program passes in M mode in both dispatch modes, the matrix
 programs pass in all six lower modes, the ``vm_`` programs and
