@@ -16,3 +16,9 @@ set_false_path -from [get_ports rst_ni]
 # hart_id_i stable from before the reset is released until the next reset,
 # and the core reads them only while out of reset.
 set_false_path -from [get_ports {boot_addr_i[*] hart_id_i[*]}]
+
+# Design rules
+# The library's slew limit is set on the design so that synthesis buffers
+# high fan-out nets itself. Without it the netlist keeps single gates driving
+# a hundred pins, which layout repairs, and its timing report is not usable.
+set_max_transition 320 [current_design]

@@ -10,3 +10,6 @@ set_output_delay -max 500 -clock clk [all_outputs]
 set_output_delay -min 50  -clock clk [all_outputs]
 
 set_false_path -from [get_ports rst_ni]
+
+# Design rules, as for the core
+set_max_transition 320 [current_design]
