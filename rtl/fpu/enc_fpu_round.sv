@@ -47,30 +47,39 @@ module enc_fpu_round
   logic                 rest;
   logic                 inexact;
   logic                 increment;
+  logic    [  KEEP_D:0] kept_plus;
+  logic                 kept_ones;
   logic    [  KEEP_D:0] rounded;
   logic                 carry;
   logic                 hidden;
-  fp_exp_t              final_exponent;
+  fp_exp_t              exponent_plus;
+  logic    [      10:0] final_exponent;
   logic    [KEEP_D-2:0] fraction;
 
   always_comb begin
     if (double_i) begin
-      kept  = work[ROUND_W-1-:KEEP_D];
-      guard = work[GUARD_D];
-      rest  = (work[GUARD_D-1:0] != '0) || work_sticky;
+      kept      = work[ROUND_W-1-:KEEP_D];
+      guard     = work[GUARD_D];
+      rest      = (work[GUARD_D-1:0] != '0) || work_sticky;
+      kept_ones = (work[ROUND_W-1-:KEEP_D] == '1);
     end else begin
-      kept  = KEEP_D'(work[ROUND_W-1-:KEEP_S]);
-      guard = work[GUARD_S];
-      rest  = (work[GUARD_S-1:0] != '0) || work_sticky;
+      kept      = KEEP_D'(work[ROUND_W-1-:KEEP_S]);
+      guard     = work[GUARD_S];
+      rest      = (work[GUARD_S-1:0] != '0) || work_sticky;
+      kept_ones = (work[ROUND_W-1-:KEEP_S] == '1);
     end
   end
 
+  // The incremented value, the carry out and the exponent are formed beside
+  // the rounding decision, which then only selects
   assign inexact = guard || rest;
   assign increment = round_up(rm_i, sign_i, kept[0], guard, rest);
-  assign rounded = (KEEP_D + 1)'(prefix_add(add_t'(kept), '0, increment));
-  assign carry = double_i ? rounded[KEEP_D] : rounded[KEEP_S];
+  assign kept_plus = (KEEP_D + 1)'(prefix_add(add_t'(kept), '0, 1'b1));
+  assign rounded = increment ? kept_plus : {1'b0, kept};
+  assign carry = increment && kept_ones;
   assign hidden = carry || (double_i ? rounded[KEEP_D-1] : rounded[KEEP_S-1]);
-  assign final_exponent = work_exponent + fp_exp_t'(carry);
+  assign exponent_plus = work_exponent + fp_exp_t'(1);
+  assign final_exponent = carry ? exponent_plus[10:0] : work_exponent[10:0];
 
   // A carry leaves the fraction all zero, so it needs no shift
   always_comb begin
@@ -118,14 +127,14 @@ module enc_fpu_round
   fp_exp_t exponent_max;
 
   assign exponent_max = double_i ? fp_exp_t'(2047) : fp_exp_t'(255);
-  assign overflow = (final_exponent >= exponent_max);
+  assign overflow = carry ? (exponent_plus >= exponent_max) : (work_exponent >= exponent_max);
   assign to_infinity = (rm_i == RM_RNE) || (rm_i == RM_RMM)
                     || ((rm_i == RM_RUP) && !sign_i) || ((rm_i == RM_RDN) && sign_i);
 
   always_comb begin
     logic [10:0] exponent_field;
     logic [51:0] fraction_field;
-    exponent_field = hidden ? final_exponent[10:0] : 11'd0;
+    exponent_field = hidden ? final_exponent : 11'd0;
     fraction_field = fraction;
     fflags_o = '0;
     fflags_o[FLAG_NX] = inexact;
