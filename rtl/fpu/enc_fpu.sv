@@ -340,6 +340,7 @@ module enc_fpu
   fpu_tag_t          div_tag;
   xlen_t             div_result;
   logic        [4:0] div_fflags;
+  fp_round_t         div_round;
   logic              div_illegal;
   fpu_tag_t          div_start_tag;
   fpu_result_t       div_finish;
@@ -374,6 +375,7 @@ module enc_fpu
       .tag_o      (div_tag),
       .result_o   (div_result),
       .fflags_o   (div_fflags),
+      .round_o    (div_round),
       .illegal_o  (div_illegal)
   );
 
@@ -386,6 +388,7 @@ module enc_fpu
     div_finish.slot      = div_tag.slot;
     div_finish.data      = div_result;
     div_finish.fflags    = div_fflags;
+    div_finish.fp_round  = div_round;
     div_finish.exc.valid = div_illegal;
     div_finish.exc.cause = EXC_ILLEGAL;
   end

@@ -20,8 +20,9 @@ module enc_fpu_divsqrt
     output wakeup_t           wakeup_o,
     output logic              done_o,       // result in the WB register at the next edge
     output fpu_tag_t          tag_o,
-    output xlen_t             result_o,
+    output xlen_t             result_o,     // special value, or the significand to round
     output logic        [4:0] fflags_o,
+    output fp_round_t         round_o,      // rounding in WB
     output logic              illegal_o
 );
 
@@ -165,10 +166,28 @@ module enc_fpu_divsqrt
     end
   end
 
+  // The leading zeros of a subnormal significand are counted at the start,
+  // so NORM only shifts
+  localparam int unsigned ZEROS_W = $clog2(SIG_W + 1);
+
+  logic [ZEROS_W-1:0] start_zeros_a;
+  logic [ZEROS_W-1:0] start_zeros_b;
+  logic [ZEROS_W-1:0] zeros_a_q;
+  logic [ZEROS_W-1:0] zeros_b_q;
+
+  assign start_zeros_a = start_a.is_zero ? '0 : ZEROS_W'(leading_zeros(
+      {start_a.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)}
+  ));
+  assign start_zeros_b = start_b.is_zero ? '0 : ZEROS_W'(leading_zeros(
+      {start_b.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)}
+  ));
+
   always_ff @(posedge clk_i) begin
     if (start) begin
-      a_q <= start_a;
-      b_q <= start_b;
+      a_q       <= start_a;
+      b_q       <= start_b;
+      zeros_a_q <= start_zeros_a;
+      zeros_b_q <= start_zeros_b;
     end
   end
 
@@ -183,8 +202,14 @@ module enc_fpu_divsqrt
   logic      [RADICAND_W-1:0] norm_radicand;
   logic                       norm_adjust;
 
-  assign a = normalize(a_q);
-  assign b = normalize(b_q);
+  always_comb begin
+    a             = a_q;
+    b             = b_q;
+    a.significand = a_q.significand << zeros_a_q;
+    a.exponent    = a_q.exponent - fp_exp_t'(zeros_a_q);
+    b.significand = b_q.significand << zeros_b_q;
+    b.exponent    = b_q.exponent - fp_exp_t'(zeros_b_q);
+  end
 
   always_comb begin
     logic a_less;
@@ -316,35 +341,38 @@ module enc_fpu_divsqrt
   // ==========================================================================
   // ROUND
   // ==========================================================================
+  // The result is rounded in WB, by the rounding of the FMA results. ROUND
+  // only captures the significand and the sticky bit.
   logic  [ROUND_W-1:0] round_significand;
-  xlen_t               rounded;
-  logic  [        4:0] rounded_fflags;
+  xlen_t               result_q;
+  logic  [        4:0] fflags_q;
+  logic                round_q;
+  logic                sticky_q;
 
   assign round_significand = double_q ? {root_q, (ROUND_W - ROOT_W)'(0)}
                                       : {root_q[2*CYCLES_S-1:0], (ROUND_W - 2 * CYCLES_S)'(0)};
-
-  enc_fpu_round u_round (
-      .double_i     (double_q),
-      .rm_i         (rm_q),
-      .sign_i       (sign_q),
-      .exponent_i   (exponent_q),
-      .significand_i(round_significand),
-      .sticky_i     (remainder_q != '0),
-      .result_o     (rounded),
-      .fflags_o     (rounded_fflags)
-  );
-
-  xlen_t       result_q;
-  logic  [4:0] fflags_q;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
       result_q <= special_result;
       fflags_q <= special_fflags;
+      round_q  <= 1'b0;
     end else if (state_q == DS_ROUND) begin
-      result_q <= rounded;
-      fflags_q <= rounded_fflags;
+      result_q <= round_significand;
+      fflags_q <= '0;
+      round_q  <= 1'b1;
+      sticky_q <= (remainder_q != '0);
     end
+  end
+
+  always_comb begin
+    round_o           = '0;
+    round_o.valid     = round_q;
+    round_o.is_double = double_q;
+    round_o.rm        = rm_q;
+    round_o.sign      = sign_q;
+    round_o.exponent  = exponent_q;
+    round_o.sticky    = sticky_q;
   end
 
   // ==========================================================================
