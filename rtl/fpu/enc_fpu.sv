@@ -34,7 +34,8 @@ module enc_fpu
   localparam int unsigned DOUBLE_CVT = 1;
   localparam int unsigned DOUBLE_FMA = 2;
   localparam int unsigned DOUBLE_DIV = 3;
-  localparam int unsigned NUM_DOUBLE = 4;
+  localparam int unsigned DOUBLE_TO_INT = 4;
+  localparam int unsigned NUM_DOUBLE = 5;
 
   typedef struct packed {
     logic              valid;
@@ -203,6 +204,7 @@ module enc_fpu
   logic        [4:0] cvt_fflags;
   logic              cvt_supported;
   int_round_t        cvt_int_round;
+  fp_round_t         cvt_fp_round;
   fpu_result_t       ex_result;
 
   enc_fpu_misc u_misc (
@@ -217,15 +219,17 @@ module enc_fpu
   );
 
   enc_fpu_cvt u_cvt (
-      .op_i         (ex_op),
-      .double_i     (ex_double_q[DOUBLE_CVT]),
-      .rm_i         (ex_rm_q),
-      .src_i        (ex_operand_q[RD_A]),
-      .int_operand_i(fxu_fpu_operand_i),
-      .result_o     (cvt_result),
-      .fflags_o     (cvt_fflags),
-      .supported_o  (cvt_supported),
-      .int_round_o  (cvt_int_round)
+      .op_i           (ex_op),
+      .double_i       (ex_double_q[DOUBLE_CVT]),
+      .to_int_double_i(ex_double_q[DOUBLE_TO_INT]),
+      .rm_i           (ex_rm_q),
+      .src_i          (ex_operand_q[RD_A]),
+      .int_operand_i  (fxu_fpu_operand_i),
+      .result_o       (cvt_result),
+      .fflags_o       (cvt_fflags),
+      .supported_o    (cvt_supported),
+      .int_round_o    (cvt_int_round),
+      .fp_round_o     (cvt_fp_round)
   );
 
   always_comb begin
@@ -254,6 +258,7 @@ module enc_fpu
       ex_result.data      = cvt_supported ? cvt_result : misc_result;
       ex_result.fflags    = cvt_supported ? cvt_fflags : misc_fflags;
       ex_result.int_round = cvt_int_round;
+      ex_result.fp_round  = cvt_fp_round;
     end else begin
       ex_result.exc.valid = 1'b1;
       ex_result.exc.cause = EXC_ILLEGAL;

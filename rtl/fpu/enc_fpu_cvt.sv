@@ -4,14 +4,16 @@ module enc_fpu_cvt
   import enc_fpu_pkg::*;
 (
     input  fp_op_e            op_i,
-    input  logic              double_i,       // destination format, or source for FP to integer
+    input  logic              double_i,         // destination format
+    input  logic              to_int_double_i,  // copy of double_i for FP to integer
     input  round_mode_e       rm_i,
-    input  xlen_t             src_i,          // FP register value
-    input  xlen_t             int_operand_i,  // integer source from the FXU
+    input  xlen_t             src_i,            // FP register value
+    input  xlen_t             int_operand_i,    // integer source from the FXU
     output xlen_t             result_o,
     output logic        [4:0] fflags_o,
     output logic              supported_o,
-    output int_round_t        int_round_o     // E1 half of an integer to FP conversion
+    output int_round_t        int_round_o,      // E1 half of an integer to FP conversion
+    output fp_round_t         fp_round_o        // double to single, rounded in WB
 );
 
   logic to_int;
@@ -30,18 +32,16 @@ module enc_fpu_cvt
   // ==========================================================================
   // FP RESULTS: BETWEEN FORMATS AND FROM INTEGERS
   // ==========================================================================
-  fp_value_t       source;
+  fp_value_t source;
   // verilator lint_off UNUSEDSIGNAL
   // Only the sign, exponent and significand of the widened value are read
-  fp_value_t       widened;
+  fp_value_t widened;
   // verilator lint_on UNUSEDSIGNAL
-  xlen_t           integer_value;
-  logic            integer_negative;
-  xlen_t           integer_inverted;
-  lzc_t            integer_shift;
-  xlen_t           rounded;
-  logic      [4:0] rounded_fflags;
-  xlen_t           widened_result;
+  xlen_t     integer_value;
+  logic      integer_negative;
+  xlen_t     integer_inverted;
+  lzc_t      integer_shift;
+  xlen_t     widened_result;
 
   assign source = unpack(src_i, !double_i);
 
@@ -52,16 +52,18 @@ module enc_fpu_cvt
     widened.sign, 11'(widened.exponent + fp_exp_t'(BIAS_D)), widened.significand[SIG_W-2:0]
   };
 
-  enc_fpu_round u_round (
-      .double_i     (1'b0),
-      .rm_i         (rm_i),
-      .sign_i       (source.sign),
-      .exponent_i   (source.exponent + fp_exp_t'(BIAS_S)),
-      .significand_i({source.significand, (ROUND_W - SIG_W)'(0)}),
-      .sticky_i     (1'b0),
-      .result_o     (rounded),
-      .fflags_o     (rounded_fflags)
-  );
+  // Double to single is rounded in WB, by the rounding of the FMA results.
+  // The significand travels in the result.
+  always_comb begin
+    fp_round_o = '0;
+    fp_round_o.valid     = (op_i == FP_FCVT_F_F) && !double_i
+                        && !(source.is_nan || source.is_inf || source.is_zero);
+    fp_round_o.is_double = 1'b0;
+    fp_round_o.rm = rm_i;
+    fp_round_o.sign = source.sign;
+    fp_round_o.exponent = source.exponent + fp_exp_t'(BIAS_S);
+    fp_round_o.sticky = 1'b0;
+  end
 
   always_comb begin
     integer_value = int_operand_i;
@@ -74,9 +76,18 @@ module enc_fpu_cvt
   // The integer operand arrives late in E1, so only its inverted form and
   // the leading zeros of that are found here. The increment of a negative
   // value, the shift and the rounding follow in WB.
+  // The increment of a negative value moves the leading one up a place
+  // exactly when it carries through every bit below it, that is when the
+  // inverted value is a run of ones at the bottom
+  logic integer_carries;
+
   assign integer_negative = !unsigned_op && integer_value[XLEN-1];
   assign integer_inverted = integer_value ^ {XLEN{integer_negative}};
-  assign integer_shift = leading_zeros({integer_inverted, 1'b1, (LZC_W - XLEN - 1)'(0)});
+  assign integer_carries = integer_negative
+                        && (((integer_inverted >> 1) & ~integer_inverted) == '0);
+  assign integer_shift = leading_zeros(
+      {integer_inverted, 1'b1, (LZC_W - XLEN - 1)'(0)}
+  ) - lzc_t'(integer_carries);
 
   always_comb begin
     int_round_o           = '0;
@@ -92,8 +103,8 @@ module enc_fpu_cvt
   logic  [4:0] float_fflags;
 
   always_comb begin
-    float_result = double_i ? widened_result : rounded;
-    float_fflags = double_i ? 5'd0 : rounded_fflags;
+    float_result = double_i ? widened_result : {source.significand, (ROUND_W - SIG_W)'(0)};
+    float_fflags = '0;
     if (from_int) begin
       float_result = integer_inverted;
       float_fflags = '0;
@@ -123,7 +134,7 @@ module enc_fpu_cvt
   xlen_t                int_result;
   logic      [     4:0] int_fflags;
 
-  assign value = unpack(src_i, double_i);
+  assign value = unpack(src_i, to_int_double_i);
 
   // Place the leading bit at 2^exponent and keep the integer bits
   always_comb begin
@@ -151,7 +162,7 @@ module enc_fpu_cvt
 
   // The range is checked on the truncated value and the increment, so the
   // check runs beside the add. A negative result adds the complement of the
-  // increment to the inverted value, so it needs no second carry chain.
+  // increment to the inverted value.
   logic increment;
   logic ones_low31;
   logic ones_low32;
@@ -190,11 +201,14 @@ module enc_fpu_cvt
     endcase
   end
 
+  // Both sums are formed beside the rounding decision, which only selects
+  xlen_t signed_base;
+  xlen_t signed_plus;
   xlen_t signed_result;
 
-  assign signed_result = XLEN'(prefix_add(
-      add_t'(xlen_t'(integer_part ^ {XLEN{value.sign}})), '0, increment ^ value.sign
-  ));
+  assign signed_base = integer_part ^ {XLEN{value.sign}};
+  assign signed_plus = XLEN'(prefix_add(add_t'(signed_base), '0, 1'b1));
+  assign signed_result = (increment ^ value.sign) ? signed_plus : signed_base;
 
   assign invalid = value.is_nan || (value.exponent > fp_exp_t'(XLEN - 1)) || too_large;
 

@@ -14,43 +14,47 @@ module enc_fpu_int_round
 
   localparam int unsigned KEEP_S = 24;
 
-  // The increment moves the leading one up a place only when it carries
-  // through every bit below it, and then the sum shares no bit with the
-  // inverted value
   xlen_t             magnitude;
-  logic              shift_back;
   xlen_t             normalized;
   logic  [SIG_W-1:0] kept;
+  logic              kept_ones;
   logic              guard;
   logic              rest;
-  logic  [  SIG_W:0] sum;
+  logic              increment;
+  logic  [SIG_W-2:0] kept_plus;
+  logic  [SIG_W-2:0] sum;
   logic              carry;
+  logic  [     10:0] exponent_base;
   logic  [     10:0] exponent;
 
   assign magnitude  = XLEN'(prefix_add(add_t'(inverted_i), '0, int_round_i.sign));
-  assign shift_back = int_round_i.sign && ((magnitude & inverted_i) == '0);
 
   // An integer never reaches the subnormal or the overflow range
-  assign normalized = magnitude << (int_round_i.shift - lzc_t'(shift_back));
+  assign normalized = magnitude << int_round_i.shift;
 
   always_comb begin
     if (int_round_i.is_double) begin
-      kept  = normalized[XLEN-1-:SIG_W];
-      guard = normalized[XLEN-SIG_W-1];
-      rest  = (normalized[XLEN-SIG_W-2:0] != '0);
+      kept      = normalized[XLEN-1-:SIG_W];
+      kept_ones = (normalized[XLEN-1-:SIG_W] == '1);
+      guard     = normalized[XLEN-SIG_W-1];
+      rest      = (normalized[XLEN-SIG_W-2:0] != '0);
     end else begin
-      kept  = SIG_W'(normalized[XLEN-1-:KEEP_S]);
-      guard = normalized[XLEN-KEEP_S-1];
-      rest  = (normalized[XLEN-KEEP_S-2:0] != '0);
+      kept      = SIG_W'(normalized[XLEN-1-:KEEP_S]);
+      kept_ones = (normalized[XLEN-1-:KEEP_S] == '1);
+      guard     = normalized[XLEN-KEEP_S-1];
+      rest      = (normalized[XLEN-KEEP_S-2:0] != '0);
     end
   end
 
-  assign sum = (SIG_W + 1)'(prefix_add(
-      add_t'(kept), '0, round_up(int_round_i.rm, int_round_i.sign, kept[0], guard, rest)
-  ));
-  assign carry = int_round_i.is_double ? sum[SIG_W] : sum[KEEP_S];
-  assign exponent = 11'(XLEN - 1) - 11'(int_round_i.shift) + 11'(shift_back) + 11'(carry)
-                  + (int_round_i.is_double ? 11'(BIAS_D) : 11'(BIAS_S));
+  // The incremented value and both exponents are formed beside the rounding
+  // decision, which only selects
+  assign increment = round_up(int_round_i.rm, int_round_i.sign, kept[0], guard, rest);
+  assign kept_plus = (SIG_W - 1)'(prefix_add(add_t'(kept), '0, 1'b1));
+  assign sum = increment ? kept_plus : kept[SIG_W-2:0];
+  assign carry = increment && kept_ones;
+  assign exponent_base = 11'(XLEN - 1) - 11'(int_round_i.shift)
+                       + (int_round_i.is_double ? 11'(BIAS_D) : 11'(BIAS_S));
+  assign exponent = carry ? exponent_base + 11'd1 : exponent_base;
 
   always_comb begin
     if (int_round_i.is_zero) begin

@@ -56,14 +56,14 @@ package enc_fpu_pkg;
   } fp_value_t;
 
   // Integer converted to FP: the inverted value of a negative integer and the
-  // leading zeros of the inverted value come from E1, the rest is done in WB
+  // leading zeros of its magnitude come from E1, the rest is done in WB
   typedef struct packed {
     logic        valid;
     logic        is_double;
     round_mode_e rm;
     logic        sign;
     logic        is_zero;
-    lzc_t        shift;      // leading zeros of the inverted value
+    lzc_t        shift;      // leading zeros of the magnitude
   } int_round_t;
 
   // Normalized FMA result, rounded in WB. The significand travels in the
