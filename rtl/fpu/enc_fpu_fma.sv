@@ -8,11 +8,13 @@ module enc_fpu_fma
     input  logic              e1_valid_i,
     input  fma_op_t           e1_op_i,
     input  logic              e1_double_i,
+    input  logic              e1_sig_double_i,    // copy of the format for the significands
+    input  logic              e1_sig_add_only_i,  // copy of add_only for the significands
     input  round_mode_e       e1_rm_i,
     input  xlen_t             e1_src_a_i,
     input  xlen_t             e1_src_b_i,
     input  xlen_t             e1_src_c_i,
-    output xlen_t             e3_result_o,  // final value, or the significand to round
+    output xlen_t             e3_result_o,        // final value, or the significand to round
     output logic        [4:0] e3_fflags_o,
     output fp_round_t         e3_round_o
 );
@@ -95,9 +97,10 @@ module enc_fpu_fma
   fp_sig_t e1_sig_c;
 
   always_comb begin
-    e1_sig_a = raw_significand(e1_src_a_i, e1_double_i);
-    e1_sig_b = e1_add_only ? VALUE_ONE.significand : raw_significand(e1_src_b_i, e1_double_i);
-    e1_sig_c = raw_significand(e1_add_only ? e1_src_b_i : e1_src_c_i, e1_double_i);
+    e1_sig_a = raw_significand(e1_src_a_i, e1_sig_double_i);
+    e1_sig_b = e1_sig_add_only_i ? VALUE_ONE.significand :
+        raw_significand(e1_src_b_i, e1_sig_double_i);
+    e1_sig_c = raw_significand(e1_sig_add_only_i ? e1_src_b_i : e1_src_c_i, e1_sig_double_i);
   end
 
   // Subnormal factors enter the multiplier as they are, to keep the
@@ -218,6 +221,27 @@ module enc_fpu_fma
       .product_o(e1_product_high)
   );
 
+  // Addend bit i lands below the window when the alignment passes i plus
+  // LOST_BASE, so bits are lost exactly when it passes LOST_BASE plus the
+  // trailing zeros of the addend. This compare replaces an OR of the
+  // shifted-out bits in E2, which fed the carry-in of the adder.
+  localparam int unsigned LOST_BASE = WINDOW_W - SIG_W;
+  localparam logic [7:0] LOST_NEVER = 8'hFF;
+
+  logic    [7:0] e1_lost_limit;
+  fp_sig_t       e1_addend;
+
+  always_comb begin
+    fp_sig_t       reversed;
+    logic    [5:0] trailing;
+    e1_addend = e1_mul_only ? '0 : e1_sig_c;
+    for (int i = 0; i < SIG_W; i++) begin
+      reversed[i] = e1_addend[SIG_W-1-i];
+    end
+    trailing      = 6'(leading_zeros({reversed, 1'b1, (LZC_W - SIG_W - 1)'(0)}));
+    e1_lost_limit = (e1_addend == '0) ? LOST_NEVER : 8'(trailing) + 8'(LOST_BASE);
+  end
+
   logic                         e2_valid_q;
   fma_ctrl_t                    e2_ctrl_q;
   logic      [ SIG_W+LOW_W-1:0] e2_product_low_q;
@@ -225,6 +249,7 @@ module enc_fpu_fma
   logic      [             6:0] e2_product_shift_q;
   fp_sig_t                      e2_addend_q;
   logic      [             7:0] e2_align_q;
+  logic      [             7:0] e2_lost_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,15 +265,19 @@ module enc_fpu_fma
       e2_product_low_q   <= e1_product_low;
       e2_product_high_q  <= e1_product_high;
       e2_product_shift_q <= e1_product_shift;
-      e2_addend_q        <= e1_mul_only ? '0 : e1_sig_c;
+      e2_addend_q        <= e1_addend;
       e2_align_q         <= e1_align;
+      e2_lost_limit_q    <= e1_lost_limit;
     end
   end
 
   // ==========================================================================
   // E2: ALIGN AND ADD
   // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // The bits below the window are found lost from the trailing zeros in E1
   logic [ ALIGN_W-1:0] e2_aligned;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WINDOW_W-1:0] e2_addend_window;
   logic                e2_lost;
   logic [  WINDOW_W:0] e2_sum;
@@ -266,9 +295,7 @@ module enc_fpu_fma
   });
   assign e2_aligned = {e2_addend_q, WINDOW_W'(0)} >> e2_align_q;
   assign e2_addend_window = e2_aligned[ALIGN_W-1-:WINDOW_W];
-  // An addend shifted past the whole window is only sticky
-  assign e2_lost = (e2_align_q > 8'(WINDOW_W)) ? (e2_addend_q != '0)
-                                               : (e2_aligned[SIG_W-1:0] != '0);
+  assign e2_lost = (e2_align_q > e2_lost_limit_q);
 
   // Addend bits lost below the window borrow one from the difference, and
   // the remainder shows up as sticky in E3. The reverse difference is formed
