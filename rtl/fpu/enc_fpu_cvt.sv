@@ -32,9 +32,11 @@ module enc_fpu_cvt
   // ==========================================================================
   // FP RESULTS: BETWEEN FORMATS AND FROM INTEGERS
   // ==========================================================================
-  fp_value_t source;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the sign, exponent and significand of the widened value are read
+  // Each view of the source supplies only some of its fields
+  fp_value_t source;
+  fp_value_t single_source;
+  fp_value_t double_source;
   fp_value_t widened;
   // verilator lint_on UNUSEDSIGNAL
   xlen_t     integer_value;
@@ -43,11 +45,15 @@ module enc_fpu_cvt
   lzc_t      integer_shift;
   xlen_t     widened_result;
 
-  assign source = unpack(src_i, !double_i);
+  // Each direction unpacks its source in a fixed format, so the format bit
+  // only selects the classes and the result
+  assign single_source = unpack(src_i, 1'b0);
+  assign double_source = unpack(src_i, 1'b1);
+  assign source = double_i ? single_source : double_source;
 
   // Single to double is exact, so it only normalizes a subnormal. Double to
   // single rounds, and a subnormal double is far below the single range.
-  assign widened = normalize(source);
+  assign widened = normalize(single_source);
   assign widened_result = {
     widened.sign, 11'(widened.exponent + fp_exp_t'(BIAS_D)), widened.significand[SIG_W-2:0]
   };
@@ -60,8 +66,8 @@ module enc_fpu_cvt
                         && !(source.is_nan || source.is_inf || source.is_zero);
     fp_round_o.is_double = 1'b0;
     fp_round_o.rm = rm_i;
-    fp_round_o.sign = source.sign;
-    fp_round_o.exponent = source.exponent + fp_exp_t'(BIAS_S);
+    fp_round_o.sign = double_source.sign;
+    fp_round_o.exponent = double_source.exponent + fp_exp_t'(BIAS_S);
     fp_round_o.sticky = 1'b0;
   end
 
@@ -103,7 +109,7 @@ module enc_fpu_cvt
   logic  [4:0] float_fflags;
 
   always_comb begin
-    float_result = double_i ? widened_result : {source.significand, (ROUND_W - SIG_W)'(0)};
+    float_result = double_i ? widened_result : {double_source.significand, (ROUND_W - SIG_W)'(0)};
     float_fflags = '0;
     if (from_int) begin
       float_result = integer_inverted;

@@ -8,8 +8,8 @@ module enc_fpu_fma
     input  logic              e1_valid_i,
     input  fma_op_t           e1_op_i,
     input  logic              e1_double_i,
-    input  logic              e1_sig_double_i,    // copy of the format for the significands
-    input  logic              e1_sig_add_only_i,  // copy of add_only for the significands
+    input  logic        [2:0] e1_sig_double_i,    // copies of the format for each significand
+    input  logic        [1:0] e1_sig_add_only_i,  // copies of add_only for the second and third
     input  round_mode_e       e1_rm_i,
     input  xlen_t             e1_src_a_i,
     input  xlen_t             e1_src_b_i,
@@ -97,10 +97,10 @@ module enc_fpu_fma
   fp_sig_t e1_sig_c;
 
   always_comb begin
-    e1_sig_a = raw_significand(e1_src_a_i, e1_sig_double_i);
-    e1_sig_b = e1_sig_add_only_i ? VALUE_ONE.significand :
-        raw_significand(e1_src_b_i, e1_sig_double_i);
-    e1_sig_c = raw_significand(e1_sig_add_only_i ? e1_src_b_i : e1_src_c_i, e1_sig_double_i);
+    e1_sig_a = raw_significand(e1_src_a_i, e1_sig_double_i[0]);
+    e1_sig_b = e1_sig_add_only_i[0] ? VALUE_ONE.significand :
+        raw_significand(e1_src_b_i, e1_sig_double_i[1]);
+    e1_sig_c = raw_significand(e1_sig_add_only_i[1] ? e1_src_b_i : e1_src_c_i, e1_sig_double_i[2]);
   end
 
   // Subnormal factors enter the multiplier as they are, to keep the
@@ -246,10 +246,15 @@ module enc_fpu_fma
   fma_ctrl_t                    e2_ctrl_q;
   logic      [ SIG_W+LOW_W-1:0] e2_product_low_q;
   logic      [SIG_W+HIGH_W-1:0] e2_product_high_q;
-  logic      [             6:0] e2_product_shift_q;
   fp_sig_t                      e2_addend_q;
-  logic      [             7:0] e2_align_q;
   logic      [             7:0] e2_lost_limit_q;
+
+  // The shift amounts drive every mux of their shifters, so each is held in
+  // several copies that split the shifter's bits between them
+  localparam int unsigned SHIFT_COPIES = 4;
+
+  logic [SHIFT_COPIES-1:0][6:0] e2_product_shift_q;
+  logic [SHIFT_COPIES-1:0][7:0] e2_align_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,9 +269,9 @@ module enc_fpu_fma
       e2_ctrl_q          <= e1_ctrl;
       e2_product_low_q   <= e1_product_low;
       e2_product_high_q  <= e1_product_high;
-      e2_product_shift_q <= e1_product_shift;
+      e2_product_shift_q <= {SHIFT_COPIES{e1_product_shift}};
       e2_addend_q        <= e1_addend;
-      e2_align_q         <= e1_align;
+      e2_align_q         <= {SHIFT_COPIES{e1_align}};
       e2_lost_limit_q    <= e1_lost_limit;
     end
   end
@@ -287,15 +292,40 @@ module enc_fpu_fma
   logic [  WINDOW_W:0] e2_low_window;
   logic [  WINDOW_W:0] e2_high_window;
 
-  assign e2_low_window = (WINDOW_W + 1)'({
-    PRODUCT_W'(e2_product_low_q) << e2_product_shift_q, 2'b00
-  });
-  assign e2_high_window = (WINDOW_W + 1)'({
-    (PRODUCT_W'(e2_product_high_q) << LOW_W) << e2_product_shift_q, 2'b00
-  });
-  assign e2_aligned = {e2_addend_q, WINDOW_W'(0)} >> e2_align_q;
+  // Shifters written by levels, two copies of the product shift for each
+  // partial product and a quarter of the window for each copy of the alignment
+  always_comb begin
+    logic [PRODUCT_W-1:0] low;
+    logic [PRODUCT_W-1:0] high;
+    low  = PRODUCT_W'(e2_product_low_q);
+    high = PRODUCT_W'(e2_product_high_q) << LOW_W;
+    for (int level = 0; level < 7; level++) begin
+      for (int i = PRODUCT_W - 1; i >= 0; i--) begin
+        if (e2_product_shift_q[(2*i)/PRODUCT_W][level]) begin
+          low[i] = (i >= (1 << level)) ? low[i-(1<<level)] : 1'b0;
+        end
+        if (e2_product_shift_q[2+(2*i)/PRODUCT_W][level]) begin
+          high[i] = (i >= (1 << level)) ? high[i-(1<<level)] : 1'b0;
+        end
+      end
+    end
+    e2_low_window  = (WINDOW_W + 1)'({low, 2'b00});
+    e2_high_window = (WINDOW_W + 1)'({high, 2'b00});
+  end
+
+  always_comb begin
+    e2_aligned = {e2_addend_q, WINDOW_W'(0)};
+    for (int level = 0; level < 8; level++) begin
+      for (int i = 0; i < ALIGN_W; i++) begin
+        if (e2_align_q[(SHIFT_COPIES*i)/ALIGN_W][level]) begin
+          e2_aligned[i] = (i + (1 << level) < ALIGN_W) ? e2_aligned[i+(1<<level)] : 1'b0;
+        end
+      end
+    end
+  end
+
   assign e2_addend_window = e2_aligned[ALIGN_W-1-:WINDOW_W];
-  assign e2_lost = (e2_align_q > e2_lost_limit_q);
+  assign e2_lost = (e2_align_q[0] > e2_lost_limit_q);
 
   // Addend bits lost below the window borrow one from the difference, and
   // the remainder shows up as sticky in E3. The reverse difference is formed
