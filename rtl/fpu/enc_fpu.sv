@@ -567,6 +567,7 @@ module enc_fpu
       .rm_i         (wb_q.fp_round.rm),
       .sign_i       (wb_q.fp_round.sign),
       .exponent_i   (wb_q.fp_round.exponent),
+      .shift_i      (wb_q.fp_round.shift),
       .significand_i(wb_q.data),
       .sticky_i     (wb_q.fp_round.sticky),
       .result_o     (fp_rounded),

@@ -372,6 +372,7 @@ module enc_fpu_divsqrt
     round_o.rm        = rm_q;
     round_o.sign      = sign_q;
     round_o.exponent  = exponent_q;
+    round_o.shift     = denormal_shift(exponent_q);
     round_o.sticky    = sticky_q;
   end
 

@@ -428,6 +428,7 @@ module enc_fpu_fma
     e3_round_o.rm        = e3_ctrl_q.rm;
     e3_round_o.sign      = e3_sign;
     e3_round_o.exponent  = e3_ctrl_q.top_exponent - fp_exp_t'(e3_shift);
+    e3_round_o.shift     = denormal_shift(e3_round_o.exponent);
     e3_round_o.sticky    = (e3_normalized[WINDOW_W-ROUND_W-1:0] != '0) || e3_lost_q;
     if (e3_ctrl_q.special) begin
       e3_result_o      = e3_ctrl_q.special_result;

@@ -74,6 +74,7 @@ package enc_fpu_pkg;
     round_mode_e rm;
     logic        sign;
     fp_exp_t     exponent;   // biased, of significand bit 63
+    logic [6:0]  shift;      // denormalizing right shift, from denormal_shift
     logic        sticky;
   } fp_round_t;
 
@@ -224,6 +225,19 @@ package enc_fpu_pkg;
       n.exponent    = f.exponent - fp_exp_t'(shift);
     end
     return n;
+  endfunction
+
+  // Right shift that brings a result below the normal range to exponent one.
+  // The producers of a rounding find it, so that WB starts with the shift.
+  localparam int unsigned DENORMAL_LIMIT = ROUND_W + 1;
+
+  function automatic logic [6:0] denormal_shift(fp_exp_t exponent);
+    fp_exp_t shift;
+    shift = fp_exp_t'(1) - exponent;
+    if (exponent >= fp_exp_t'(1)) begin
+      return '0;
+    end
+    return (shift > fp_exp_t'(DENORMAL_LIMIT)) ? 7'(DENORMAL_LIMIT) : shift[6:0];
   endfunction
 
   function automatic logic round_up(round_mode_e rm, logic sign, logic lsb, logic guard,

@@ -7,6 +7,7 @@ module enc_fpu_round
     input round_mode_e rm_i,
     input logic sign_i,
     input fp_exp_t exponent_i,  // biased, of significand bit 63
+    input logic [6:0] shift_i,  // denormal_shift of exponent_i
     input logic [ROUND_W-1:0] significand_i,  // bit 63 set, unless far below the normal range
     input logic sticky_i,  // nonzero bits below the significand
     output xlen_t result_o,
@@ -17,24 +18,18 @@ module enc_fpu_round
   localparam int unsigned KEEP_S = 24;
   localparam int unsigned GUARD_D = ROUND_W - KEEP_D - 1;
   localparam int unsigned GUARD_S = ROUND_W - KEEP_S - 1;
-  localparam int unsigned SHIFT_LIMIT = ROUND_W + 1;
 
   // ==========================================================================
   // DENORMALIZE
   // ==========================================================================
   logic                    tiny_range;
-  fp_exp_t                 shift_wide;
-  logic    [          6:0] shift;
   logic    [2*ROUND_W-1:0] shifted;
   logic    [  ROUND_W-1:0] work;
   logic                    work_sticky;
   fp_exp_t                 work_exponent;
 
   assign tiny_range = (exponent_i < fp_exp_t'(1));
-  assign shift_wide = fp_exp_t'(1) - exponent_i;
-  assign shift = !tiny_range ? 7'd0
-               : (shift_wide > fp_exp_t'(SHIFT_LIMIT)) ? 7'(SHIFT_LIMIT) : shift_wide[6:0];
-  assign shifted = {significand_i, ROUND_W'(0)} >> shift;
+  assign shifted = {significand_i, ROUND_W'(0)} >> shift_i;
   assign work = shifted[2*ROUND_W-1:ROUND_W];
   assign work_sticky = sticky_i || (shifted[ROUND_W-1:0] != '0);
   assign work_exponent = tiny_range ? fp_exp_t'(1) : exponent_i;
