@@ -35,9 +35,10 @@ counted from issue to the issue of a dependent op.
    * - E1
      - datapath, store data to the SQ
      - unpack, exponent sums, two partial products
-     - operands captured, special cases
+     - operands and their leading zeros captured, special cases
    * - E2
-     - WB: write and finish
+     - WB: rounding of FCVT.S.D and of integer-to-FP conversions, write
+       and finish
      - product normalize shift, addend align, add
      - normalize, then two digits a cycle
    * - E3
@@ -47,7 +48,7 @@ counted from issue to the issue of a dependent op.
    * - WB
      -
      - rounding, write and finish (t+5)
-     - write and finish
+     - rounding, write and finish
 
 .. list-table::
    :header-rows: 1
@@ -132,11 +133,15 @@ increment, so the check runs beside the add.
 
 The integer source of FMV and FCVT from an integer comes from the FXU on
 ``fxu_fpu_operand`` late in E1. For an integer-to-FP conversion E1 only
-inverts a negative value and counts the leading zeros of the inverted value.
-The increment, the normalizing shift and the rounding follow in WB, in
-``enc_fpu_int_round``, before the register file write and the bypass
-registers. The increment moves the leading one up by a place exactly when
-the sum shares no bit with the inverted value, which corrects the count.
+inverts a negative value and counts the leading zeros of its magnitude. The
+increment of a negative value moves the leading one up a place exactly when
+the inverted value is a run of ones at the bottom, so E1 tests for that
+pattern and corrects the count without the add. The increment, the
+normalizing shift and the rounding follow in WB, in ``enc_fpu_int_round``,
+before the register file write and the bypass registers.
+
+FCVT.S.D hands its significand and exponent to WB, where the rounding of the
+FMA results rounds it. FCVT.D.S is exact and finishes in E1.
 
 Integer results go to the FXU on ``fpu_fxu_wb``, which the FXU treats as a
 write port of its own.
@@ -164,7 +169,9 @@ zero.
   bit, and an addend shifted out of the window is sticky alone. A carry-save
   row and a prefix adder form the sum, and a second adder forms the reverse
   difference beside it, so E3 needs no negation. Addend bits lost below the
-  window borrow one from the difference and show up as sticky.
+  window borrow one from the difference and show up as sticky. Whether any
+  are lost is known from the alignment and the trailing zeros of the addend,
+  which E1 counts, so the borrow does not wait for the shifted-out bits.
 * E3 counts the leading zeros of the magnitude and shifts it up.
 * WB rounds the 64-bit significand in ``enc_fpu_round`` with the sticky bit,
   and the rounded value goes to the register file write and the bypass
@@ -177,7 +184,9 @@ Divide and square root
 ----------------------
 
 ``enc_fpu_divsqrt`` is a restoring digit recurrence that retires two
-quotient or root bits a cycle. The second digit is formed for both values of
+quotient or root bits a cycle. It counts the leading zeros of subnormal
+operands at the start, so NORM only shifts them, and its results are
+rounded in WB by the rounding of the FMA results. The second digit is formed for both values of
 the first at once (2R - d or 2R - 3d for a divide, and the matching terms of
 the root), so one carry-propagate add sits in the loop.
 
@@ -198,7 +207,7 @@ the root), so one carry-propagate add sits in the loop.
      - 54 or 26 result bits, the last one a guard bit
    * - ROUND
      - 1
-     - round with the remainder as sticky
+     - capture the result bits and the remainder as sticky
    * - WAIT
      - 1 or more
      - announce on ``fpu_isu_wakeup`` when the write slot two cycles ahead
@@ -243,7 +252,9 @@ Rounding, flags and NaNs
 * DZ is raised by a finite nonzero value over zero.
 * Wide adds and increments are written as a Sklansky prefix tree
   (``prefix_add``) so that their carry path stays short at any synthesis
-  effort.
+  effort. The rounding increments of ``enc_fpu_round``,
+  ``enc_fpu_int_round`` and the FP-to-integer conversion are formed beside
+  the rounding decision, which only selects the incremented value.
 
 Flushes
 -------
