@@ -35,8 +35,8 @@ module enc_fpu
   localparam int unsigned DOUBLE_FMA = 2;
   localparam int unsigned DOUBLE_DIV = 3;
   localparam int unsigned DOUBLE_TO_INT = 4;
-  localparam int unsigned DOUBLE_FMA_SIG = 5;  // three copies, one for each significand
-  localparam int unsigned NUM_DOUBLE = 8;
+  localparam int unsigned DOUBLE_FMA_SIG = 5;  // five copies for the FMA significands
+  localparam int unsigned NUM_DOUBLE = 10;
 
   typedef struct packed {
     logic              valid;
@@ -168,7 +168,7 @@ module enc_fpu
   round_mode_e ex_rm_q;
   logic [NUM_DOUBLE-1:0] ex_double_q;  // one copy of the format bit per datapath
   fma_op_t ex_fma_op_q;
-  logic [1:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
+  logic [3:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
   logic ex_rm_illegal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,7 +186,7 @@ module enc_fpu
       ex_rm_q           <= rf_rm;
       ex_double_q       <= {NUM_DOUBLE{rf_rop.uop.size == SIZE_D}};
       ex_fma_op_q       <= fma_op_of(fp_op_e'(rf_rop.uop.op));
-      ex_sig_add_only_q <= {2{fma_op_of(fp_op_e'(rf_rop.uop.op)).add_only}};
+      ex_sig_add_only_q <= {4{fma_op_of(fp_op_e'(rf_rop.uop.op)).add_only}};
       ex_rm_illegal_q   <= rf_uses_rm && (rf_rm > RM_RMM);
     end
   end
@@ -313,7 +313,7 @@ module enc_fpu
       .e1_valid_i       (fma_start),
       .e1_op_i          (ex_fma_op_q),
       .e1_double_i      (ex_double_q[DOUBLE_FMA]),
-      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:3]),
+      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:5]),
       .e1_sig_add_only_i(ex_sig_add_only_q),
       .e1_rm_i          (ex_rm_q),
       .e1_src_a_i       (ex_operand_q[RD_A]),

@@ -8,8 +8,8 @@ module enc_fpu_fma
     input  logic              e1_valid_i,
     input  fma_op_t           e1_op_i,
     input  logic              e1_double_i,
-    input  logic        [2:0] e1_sig_double_i,    // copies of the format for each significand
-    input  logic        [1:0] e1_sig_add_only_i,  // copies of add_only for the second and third
+    input  logic        [4:0] e1_sig_double_i,    // copies of the format, see SIG_*
+    input  logic        [3:0] e1_sig_add_only_i,  // copies of add_only, see ADD_*
     input  round_mode_e       e1_rm_i,
     input  xlen_t             e1_src_a_i,
     input  xlen_t             e1_src_b_i,
@@ -20,6 +20,15 @@ module enc_fpu_fma
 );
 
   localparam int unsigned PRODUCT_W = 2 * SIG_W;
+  localparam int unsigned SIG_A = 0;  // copies of the format and add_only
+  localparam int unsigned SIG_B_LOW = 1;
+  localparam int unsigned SIG_B_HIGH = 2;
+  localparam int unsigned SIG_C = 3;
+  localparam int unsigned SIG_ZEROS = 4;
+  localparam int unsigned ADD_B_LOW = 0;
+  localparam int unsigned ADD_B_HIGH = 1;
+  localparam int unsigned ADD_C = 2;
+  localparam int unsigned ADD_ZEROS = 3;
   localparam int unsigned LOW_W = 27;  // multiplier bits of the low partial product
   localparam int unsigned HIGH_W = SIG_W - LOW_W;
   localparam int unsigned WINDOW_W = 3 * SIG_W + 4;  // addend, guard gap, product, two low bits
@@ -97,10 +106,19 @@ module enc_fpu_fma
   fp_sig_t e1_sig_c;
 
   always_comb begin
-    e1_sig_a = raw_significand(e1_src_a_i, e1_sig_double_i[0]);
-    e1_sig_b = e1_sig_add_only_i[0] ? VALUE_ONE.significand :
-        raw_significand(e1_src_b_i, e1_sig_double_i[1]);
-    e1_sig_c = raw_significand(e1_sig_add_only_i[1] ? e1_src_b_i : e1_src_c_i, e1_sig_double_i[2]);
+    // verilator lint_off UNUSEDSIGNAL
+    // Each supplies its own half of the significand
+    fp_sig_t sig_b_low;
+    fp_sig_t sig_b_high;
+    // verilator lint_on UNUSEDSIGNAL
+    e1_sig_a = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A]);
+    sig_b_low = e1_sig_add_only_i[ADD_B_LOW] ? VALUE_ONE.significand :
+        raw_significand(e1_src_b_i, e1_sig_double_i[SIG_B_LOW]);
+    sig_b_high = e1_sig_add_only_i[ADD_B_HIGH] ? VALUE_ONE.significand :
+        raw_significand(e1_src_b_i, e1_sig_double_i[SIG_B_HIGH]);
+    e1_sig_b = {sig_b_high[SIG_W-1:LOW_W], sig_b_low[LOW_W-1:0]};
+    e1_sig_c =
+        raw_significand(e1_sig_add_only_i[ADD_C] ? e1_src_b_i : e1_src_c_i, e1_sig_double_i[SIG_C]);
   end
 
   // Subnormal factors enter the multiplier as they are, to keep the
@@ -110,8 +128,19 @@ module enc_fpu_fma
   lzc_t       e1_zeros_b;
   logic [6:0] e1_product_shift;
 
-  assign e1_zeros_a = leading_zeros({e1_sig_a, 1'b1, (LZC_W - SIG_W - 1)'(0)});
-  assign e1_zeros_b = leading_zeros({e1_sig_b, 1'b1, (LZC_W - SIG_W - 1)'(0)});
+  // Both formats are counted and the format selects, off the significand mux
+  function automatic lzc_t significand_zeros(xlen_t value, logic double);
+    lzc_t zeros_d;
+    lzc_t zeros_s;
+    zeros_d = leading_zeros({raw_significand(value, 1'b1), 1'b1, (LZC_W - SIG_W - 1)'(0)});
+    zeros_s = leading_zeros({raw_significand(value, 1'b0), 1'b1, (LZC_W - SIG_W - 1)'(0)});
+    return double ? zeros_d : zeros_s;
+  endfunction
+
+  assign e1_zeros_a = significand_zeros(e1_src_a_i, e1_sig_double_i[SIG_ZEROS]);
+  assign e1_zeros_b = e1_sig_add_only_i[ADD_ZEROS] ? '0 : significand_zeros(
+      e1_src_b_i, e1_sig_double_i[SIG_ZEROS]
+  );
   assign e1_product_shift = (e1_a.is_zero || e1_b.is_zero) ? '0 : 7'(e1_zeros_a + e1_zeros_b);
 
   fma_ctrl_t       e1_ctrl;
@@ -251,10 +280,11 @@ module enc_fpu_fma
 
   // The shift amounts drive every mux of their shifters, so each is held in
   // several copies that split the shifter's bits between them
-  localparam int unsigned SHIFT_COPIES = 4;
+  localparam int unsigned PRODUCT_COPIES = 4;  // for each partial product
+  localparam int unsigned ALIGN_COPIES = 8;
 
-  logic [SHIFT_COPIES-1:0][6:0] e2_product_shift_q;
-  logic [SHIFT_COPIES-1:0][7:0] e2_align_q;
+  logic [2*PRODUCT_COPIES-1:0][6:0] e2_product_shift_q;
+  logic [ALIGN_COPIES-1:0][7:0] e2_align_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,9 +299,9 @@ module enc_fpu_fma
       e2_ctrl_q          <= e1_ctrl;
       e2_product_low_q   <= e1_product_low;
       e2_product_high_q  <= e1_product_high;
-      e2_product_shift_q <= {SHIFT_COPIES{e1_product_shift}};
+      e2_product_shift_q <= {(2 * PRODUCT_COPIES) {e1_product_shift}};
       e2_addend_q        <= e1_addend;
-      e2_align_q         <= {SHIFT_COPIES{e1_align}};
+      e2_align_q         <= {ALIGN_COPIES{e1_align}};
       e2_lost_limit_q    <= e1_lost_limit;
     end
   end
@@ -292,8 +322,8 @@ module enc_fpu_fma
   logic [  WINDOW_W:0] e2_low_window;
   logic [  WINDOW_W:0] e2_high_window;
 
-  // Shifters written by levels, two copies of the product shift for each
-  // partial product and a quarter of the window for each copy of the alignment
+  // Shifters written by levels, each copy of a shift amount serving a run of
+  // adjacent bits. Alignment bits below the window are never used.
   always_comb begin
     logic [PRODUCT_W-1:0] low;
     logic [PRODUCT_W-1:0] high;
@@ -301,10 +331,10 @@ module enc_fpu_fma
     high = PRODUCT_W'(e2_product_high_q) << LOW_W;
     for (int level = 0; level < 7; level++) begin
       for (int i = PRODUCT_W - 1; i >= 0; i--) begin
-        if (e2_product_shift_q[(2*i)/PRODUCT_W][level]) begin
+        if (e2_product_shift_q[(PRODUCT_COPIES*i)/PRODUCT_W][level]) begin
           low[i] = (i >= (1 << level)) ? low[i-(1<<level)] : 1'b0;
         end
-        if (e2_product_shift_q[2+(2*i)/PRODUCT_W][level]) begin
+        if (e2_product_shift_q[PRODUCT_COPIES+(PRODUCT_COPIES*i)/PRODUCT_W][level]) begin
           high[i] = (i >= (1 << level)) ? high[i-(1<<level)] : 1'b0;
         end
       end
@@ -317,7 +347,7 @@ module enc_fpu_fma
     e2_aligned = {e2_addend_q, WINDOW_W'(0)};
     for (int level = 0; level < 8; level++) begin
       for (int i = 0; i < ALIGN_W; i++) begin
-        if (e2_align_q[(SHIFT_COPIES*i)/ALIGN_W][level]) begin
+        if (e2_align_q[(i<SIG_W)?0 : (ALIGN_COPIES*(i-SIG_W))/WINDOW_W][level]) begin
           e2_aligned[i] = (i + (1 << level) < ALIGN_W) ? e2_aligned[i+(1<<level)] : 1'b0;
         end
       end
