@@ -301,43 +301,75 @@ Ports
      - out
      - finish with exception and fflags, one per op
 
-Synthesis
----------
+Timing and area
+---------------
 
-``make synth-unit UNIT=fpu`` synthesizes the unit alone at the ASAP7 slow
-corner under the project constraints (2.5 ns clock, inputs arriving and
-outputs due at 40% of the cycle) at the project's default effort. The result
-is 52,497 cells, 5,900 of them registers, and 6,920 um2. The worst netlist
-path has a slack of +42 ps and runs from the format bit in E1 through the
-multiplier into the E2 partial-product register. The layout estimate meets
-the clock with 28 ps to spare, on the path from the WB register through the
-rounding to the fflags of ``fpu_gct_finish_o``.
+The unit must meet the 2.5 ns clock at the ASAP7 slow corner in the
+synthesis of the whole core. ``make synth`` measured the unit as follows
+(worst setup slack of the endpoints inside it, and the number that fail):
 
-Three choices carry the timing:
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Worst slack
+     - Failing endpoints
+     - Worst path
+   * - before the changes below
+     - -220 ps
+     - 568
+     - format copy in E1 through FCVT.S.D rounding into the WB register
+   * - rounding select, divider and short-pipe changes
+     - -166 ps
+     - 134
+     - FMA E2 alignment into the E3 register
+   * - with the denormalizing shift found before WB and the E1 copies
+     - -151 ps
+     - 33
+     - FMA E2 alignment into the E3 register
+   * - with more copies of the FMA shift amounts
+     - -289 ps
+     - 1,733
+     - WB register through the rounding into the operand registers and
+       the register file
+
+The last two builds differ only in the FMA, yet the paths from the WB
+register moved from +11 ps to -289 ps, and the divider's NORM paths from
++72 ps to -99 ps. In that build a registered shift amount of the WB rounding
+drives its shifter through a chain of inverters with fan-outs near 60, which
+takes 800 ps before the first mux. Synthesis buffers nets into register data
+pins but leaves wide mux selects to such chains, so every registered shift
+amount or format bit with a fan-out in the hundreds is at risk from build to
+build. The FMA's alignment and product shifts are held in several copies for
+that reason, and its E2 path met the clock with 24 ps to spare in the last
+build.
+
+``make synth-unit UNIT=fpu`` synthesizes the unit alone under the port
+budget of the unit constraints. It gave 50,300 cells, 5,763 of them
+registers, and 6,645 um2, down from 51,157 cells and 6,762 um2 before the
+changes, because the divider and FCVT.S.D no longer have rounding logic of
+their own. Its layout estimate meets the clock with 18 ps to spare, while
+its netlist report shows -144 ps from an E1 operand into the WB register.
+The unit alone and the whole core both build their buffer trees, so their
+netlist figures differ by the wire loads, which the core estimates from its
+own larger area, and by the paths that synthesis happens to buffer well.
+The ports were not the cause: in the core builds above, the paths from the
+FXU's integer operand and redirect into the unit had 180 ps or more to
+spare.
+
+The timing rests on these choices:
 
 * no normalizing shift before the multiplier, and the rounding of FMA
-  results and of integer conversions in WB;
+  results, divides, FCVT.S.D and integer conversions in WB, by one rounding
+  block whose denormalizing shift is found by the producer;
 * the bypass mux in RF, so the E1 datapath starts from flops;
 * explicit carry-save trees and prefix adders in the multiplier, the FMA
-  adder, the divider loop and every rounding increment.
-
-In the synthesis of the whole core (``make synth``) the unit missed the clock
-by 261 ps while the bypass mux sat in E1, on the path from the registered
-bypass hits through the mux and the conversion datapath into the WB
-register. In the first build with the mux moved to RF the worst slack was
--159 ps, on the path from the WB register through the rounding and the last
-mux level into the operand registers, and the path from an E1 operand
-through the short pipe into the WB register had -105 ps. The latest build
-puts the unit at -232 ps on the short-pipe path and at -66 ps on the path
-into the operand registers.
-
-The synthesis of the unit alone estimates wire loads from the unit's own
-area, while the core's path report estimates them from the area of the whole
-core, so every net is heavier there. Synthesis itself aims at its own layout
-estimate, by which every build of the core in this work met the clock with
-15 to 107 ps to spare, so it does not work further on paths that only the
-path report shows late. We have not measured how much of the difference
-between the unit and core figures each of the two accounts for.
+  adder and the divider loop, and rounding increments formed beside the
+  decision that selects them;
+* copies of the format, the FMA's add select and the FMA's shift amounts,
+  each copy serving a part of the datapath;
+* leading-zero counts in the cycle before the shift that uses them, for the
+  divider's operands and the addend's trailing zeros in the FMA.
 
 Assertions
 ----------
