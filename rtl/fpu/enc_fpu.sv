@@ -30,13 +30,13 @@ module enc_fpu
   localparam int unsigned RD_A = 0;
   localparam int unsigned RD_B = 1;
   localparam int unsigned RD_C = 2;
-  localparam int unsigned DOUBLE_MISC = 0;
-  localparam int unsigned DOUBLE_CVT = 1;
-  localparam int unsigned DOUBLE_FMA = 2;
-  localparam int unsigned DOUBLE_DIV = 3;
-  localparam int unsigned DOUBLE_TO_INT = 4;
-  localparam int unsigned DOUBLE_FMA_SIG = 5;  // five copies for the FMA significands
-  localparam int unsigned NUM_DOUBLE = 10;
+  localparam int unsigned DOUBLE_MISC = 0;  // three copies for the short pipe
+  localparam int unsigned DOUBLE_CVT = 3;
+  localparam int unsigned DOUBLE_FMA = 4;
+  localparam int unsigned DOUBLE_DIV = 5;
+  localparam int unsigned DOUBLE_TO_INT = 6;
+  localparam int unsigned DOUBLE_FMA_SIG = 7;  // six copies for the FMA significands
+  localparam int unsigned NUM_DOUBLE = 13;
 
   typedef struct packed {
     logic              valid;
@@ -212,7 +212,7 @@ module enc_fpu
 
   enc_fpu_misc u_misc (
       .op_i         (ex_op),
-      .double_i     (ex_double_q[DOUBLE_MISC]),
+      .double_i     (ex_double_q[DOUBLE_MISC+:3]),
       .src_a_i      (ex_operand_q[RD_A]),
       .src_b_i      (ex_operand_q[RD_B]),
       .int_operand_i(fxu_fpu_operand_i),
@@ -313,7 +313,7 @@ module enc_fpu
       .e1_valid_i       (fma_start),
       .e1_op_i          (ex_fma_op_q),
       .e1_double_i      (ex_double_q[DOUBLE_FMA]),
-      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:5]),
+      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:6]),
       .e1_sig_add_only_i(ex_sig_add_only_q),
       .e1_rm_i          (ex_rm_q),
       .e1_src_a_i       (ex_operand_q[RD_A]),

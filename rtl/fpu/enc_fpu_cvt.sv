@@ -68,7 +68,8 @@ module enc_fpu_cvt
     fp_round_o.rm = rm_i;
     fp_round_o.sign = double_source.sign;
     fp_round_o.exponent = double_source.exponent + fp_exp_t'(BIAS_S);
-    fp_round_o.shift = denormal_shift(double_source.exponent + fp_exp_t'(BIAS_S));
+    fp_round_o.shift = {
+        ROUND_SHIFT_COPIES{denormal_shift(double_source.exponent + fp_exp_t'(BIAS_S))}};
     fp_round_o.sticky = 1'b0;
   end
 

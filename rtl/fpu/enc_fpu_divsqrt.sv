@@ -167,13 +167,15 @@ module enc_fpu_divsqrt
   end
 
   // The leading zeros of a subnormal significand are counted at the start,
-  // so NORM only shifts
+  // so NORM only shifts. Each count drives every mux of its shifter and is
+  // held in copies, each serving a run of adjacent bits.
   localparam int unsigned ZEROS_W = $clog2(SIG_W + 1);
+  localparam int unsigned ZEROS_COPIES = 4;
 
   logic [ZEROS_W-1:0] start_zeros_a;
   logic [ZEROS_W-1:0] start_zeros_b;
-  logic [ZEROS_W-1:0] zeros_a_q;
-  logic [ZEROS_W-1:0] zeros_b_q;
+  logic [ZEROS_COPIES-1:0][ZEROS_W-1:0] zeros_a_q;
+  logic [ZEROS_COPIES-1:0][ZEROS_W-1:0] zeros_b_q;
 
   assign start_zeros_a = start_a.is_zero ? '0 : ZEROS_W'(leading_zeros(
       {start_a.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)}
@@ -186,8 +188,8 @@ module enc_fpu_divsqrt
     if (start) begin
       a_q       <= start_a;
       b_q       <= start_b;
-      zeros_a_q <= start_zeros_a;
-      zeros_b_q <= start_zeros_b;
+      zeros_a_q <= {ZEROS_COPIES{start_zeros_a}};
+      zeros_b_q <= {ZEROS_COPIES{start_zeros_b}};
     end
   end
 
@@ -203,12 +205,20 @@ module enc_fpu_divsqrt
   logic                       norm_adjust;
 
   always_comb begin
-    a             = a_q;
-    b             = b_q;
-    a.significand = a_q.significand << zeros_a_q;
-    a.exponent    = a_q.exponent - fp_exp_t'(zeros_a_q);
-    b.significand = b_q.significand << zeros_b_q;
-    b.exponent    = b_q.exponent - fp_exp_t'(zeros_b_q);
+    a          = a_q;
+    b          = b_q;
+    a.exponent = a_q.exponent - fp_exp_t'(zeros_a_q[0]);
+    b.exponent = b_q.exponent - fp_exp_t'(zeros_b_q[0]);
+    for (int level = 0; level < ZEROS_W; level++) begin
+      for (int i = SIG_W - 1; i >= 0; i--) begin
+        if (zeros_a_q[(ZEROS_COPIES*i)/SIG_W][level]) begin
+          a.significand[i] = (i >= (1 << level)) ? a.significand[i-(1<<level)] : 1'b0;
+        end
+        if (zeros_b_q[(ZEROS_COPIES*i)/SIG_W][level]) begin
+          b.significand[i] = (i >= (1 << level)) ? b.significand[i-(1<<level)] : 1'b0;
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -372,7 +382,7 @@ module enc_fpu_divsqrt
     round_o.rm        = rm_q;
     round_o.sign      = sign_q;
     round_o.exponent  = exponent_q;
-    round_o.shift     = denormal_shift(exponent_q);
+    round_o.shift     = {ROUND_SHIFT_COPIES{denormal_shift(exponent_q)}};
     round_o.sticky    = sticky_q;
   end
 

@@ -8,7 +8,7 @@ module enc_fpu_fma
     input  logic              e1_valid_i,
     input  fma_op_t           e1_op_i,
     input  logic              e1_double_i,
-    input  logic        [4:0] e1_sig_double_i,    // copies of the format, see SIG_*
+    input  logic        [5:0] e1_sig_double_i,    // copies of the format, see SIG_*
     input  logic        [3:0] e1_sig_add_only_i,  // copies of add_only, see ADD_*
     input  round_mode_e       e1_rm_i,
     input  xlen_t             e1_src_a_i,
@@ -20,11 +20,12 @@ module enc_fpu_fma
 );
 
   localparam int unsigned PRODUCT_W = 2 * SIG_W;
-  localparam int unsigned SIG_A = 0;  // copies of the format and add_only
-  localparam int unsigned SIG_B_LOW = 1;
-  localparam int unsigned SIG_B_HIGH = 2;
-  localparam int unsigned SIG_C = 3;
-  localparam int unsigned SIG_ZEROS = 4;
+  localparam int unsigned SIG_A_LOW = 0;  // copies of the format
+  localparam int unsigned SIG_A_HIGH = 1;
+  localparam int unsigned SIG_B_LOW = 2;
+  localparam int unsigned SIG_B_HIGH = 3;
+  localparam int unsigned SIG_C = 4;
+  localparam int unsigned SIG_ZEROS = 5;
   localparam int unsigned ADD_B_LOW = 0;
   localparam int unsigned ADD_B_HIGH = 1;
   localparam int unsigned ADD_C = 2;
@@ -101,7 +102,8 @@ module enc_fpu_fma
 
   // The datapath takes the significands without the NaN-box check, because
   // an unboxed single operand only leads to the canonical NaN
-  fp_sig_t e1_sig_a;
+  fp_sig_t e1_sig_a_low;  // one copy for each partial product
+  fp_sig_t e1_sig_a_high;
   fp_sig_t e1_sig_b;
   fp_sig_t e1_sig_c;
 
@@ -111,7 +113,8 @@ module enc_fpu_fma
     fp_sig_t sig_b_low;
     fp_sig_t sig_b_high;
     // verilator lint_on UNUSEDSIGNAL
-    e1_sig_a = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A]);
+    e1_sig_a_low = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_LOW]);
+    e1_sig_a_high = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_HIGH]);
     sig_b_low = e1_sig_add_only_i[ADD_B_LOW] ? VALUE_ONE.significand :
         raw_significand(e1_src_b_i, e1_sig_double_i[SIG_B_LOW]);
     sig_b_high = e1_sig_add_only_i[ADD_B_HIGH] ? VALUE_ONE.significand :
@@ -236,7 +239,7 @@ module enc_fpu_fma
       .A_W(SIG_W),
       .B_W(LOW_W)
   ) u_multiply_low (
-      .a_i      (e1_sig_a),
+      .a_i      (e1_sig_a_low),
       .b_i      (e1_sig_b[LOW_W-1:0]),
       .product_o(e1_product_low)
   );
@@ -245,7 +248,7 @@ module enc_fpu_fma
       .A_W(SIG_W),
       .B_W(HIGH_W)
   ) u_multiply_high (
-      .a_i      (e1_sig_a),
+      .a_i      (e1_sig_a_high),
       .b_i      (e1_sig_b[SIG_W-1:LOW_W]),
       .product_o(e1_product_high)
   );
@@ -458,7 +461,7 @@ module enc_fpu_fma
     e3_round_o.rm        = e3_ctrl_q.rm;
     e3_round_o.sign      = e3_sign;
     e3_round_o.exponent  = e3_ctrl_q.top_exponent - fp_exp_t'(e3_shift);
-    e3_round_o.shift     = denormal_shift(e3_round_o.exponent);
+    e3_round_o.shift     = {ROUND_SHIFT_COPIES{denormal_shift(e3_round_o.exponent)}};
     e3_round_o.sticky    = (e3_normalized[WINDOW_W-ROUND_W-1:0] != '0) || e3_lost_q;
     if (e3_ctrl_q.special) begin
       e3_result_o      = e3_ctrl_q.special_result;

@@ -3,7 +3,7 @@ module enc_fpu_misc
   import enc_pkg::*;
 (
     input  fp_op_e       op_i,
-    input  logic         double_i,
+    input  logic   [2:0] double_i,       // copies of the format: source 1, source 2, result
     input  xlen_t        src_a_i,        // FP register values as stored
     input  xlen_t        src_b_i,
     input  xlen_t        int_operand_i,  // integer source of FMV.W.X and FMV.D.X
@@ -71,8 +71,8 @@ module enc_fpu_misc
   fp_fields_t b;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign a = unpack(src_a_i, double_i);
-  assign b = unpack(src_b_i, double_i);
+  assign a = unpack(src_a_i, double_i[0]);
+  assign b = unpack(src_b_i, double_i[1]);
 
   // ==========================================================================
   // COMPARE
@@ -131,9 +131,9 @@ module enc_fpu_misc
     supported_o = 1'b1;
     pick_a      = 1'b0;
     unique case (op_i)
-      FP_FSGNJ:   result_o = pack(b.sign, a.magnitude, double_i);
-      FP_FSGNJN:  result_o = pack(!b.sign, a.magnitude, double_i);
-      FP_FSGNJX:  result_o = pack(a.sign ^ b.sign, a.magnitude, double_i);
+      FP_FSGNJ:   result_o = pack(b.sign, a.magnitude, double_i[2]);
+      FP_FSGNJN:  result_o = pack(!b.sign, a.magnitude, double_i[2]);
+      FP_FSGNJX:  result_o = pack(a.sign ^ b.sign, a.magnitude, double_i[2]);
       FP_FMIN, FP_FMAX: begin
         // -0 orders below +0 here, unlike the compare instructions
         if (a.sign != b.sign) begin
@@ -143,13 +143,13 @@ module enc_fpu_misc
                                      : (a.sign ? (a.magnitude <= b.magnitude) : (a.magnitude >= b.magnitude));
         end
         if (a.is_nan && b.is_nan) begin
-          result_o = double_i ? CANONICAL_NAN_D : CANONICAL_NAN_S;
+          result_o = double_i[2] ? CANONICAL_NAN_D : CANONICAL_NAN_S;
         end else if (a.is_nan) begin
-          result_o = pack(b.sign, b.magnitude, double_i);
+          result_o = pack(b.sign, b.magnitude, double_i[2]);
         end else if (b.is_nan || pick_a) begin
-          result_o = pack(a.sign, a.magnitude, double_i);
+          result_o = pack(a.sign, a.magnitude, double_i[2]);
         end else begin
-          result_o = pack(b.sign, b.magnitude, double_i);
+          result_o = pack(b.sign, b.magnitude, double_i[2]);
         end
         fflags_o[FLAG_NV] = any_snan;
       end
@@ -166,8 +166,8 @@ module enc_fpu_misc
         fflags_o[FLAG_NV] = any_nan;
       end
       FP_FCLASS:  result_o = xlen_t'(class_mask);
-      FP_FMV_X_F: result_o = double_i ? src_a_i : {{32{src_a_i[31]}}, src_a_i[31:0]};
-      FP_FMV_F_X: result_o = double_i ? int_operand_i : {32'hFFFF_FFFF, int_operand_i[31:0]};
+      FP_FMV_X_F: result_o = double_i[2] ? src_a_i : {{32{src_a_i[31]}}, src_a_i[31:0]};
+      FP_FMV_F_X: result_o = double_i[2] ? int_operand_i : {32'hFFFF_FFFF, int_operand_i[31:0]};
       default:    supported_o = 1'b0;
     endcase
   end

@@ -67,15 +67,18 @@ package enc_fpu_pkg;
   } int_round_t;
 
   // Normalized FMA result, rounded in WB. The significand travels in the
-  // data field of the WB register.
+  // data field of the WB register. The denormalizing shift drives every mux
+  // of its shifter, so it is held in several copies.
+  localparam int unsigned ROUND_SHIFT_COPIES = 4;
+
   typedef struct packed {
-    logic        valid;
-    logic        is_double;
-    round_mode_e rm;
-    logic        sign;
-    fp_exp_t     exponent;   // biased, of significand bit 63
-    logic [6:0]  shift;      // denormalizing right shift, from denormal_shift
-    logic        sticky;
+    logic                               valid;
+    logic                               is_double;
+    round_mode_e                        rm;
+    logic                               sign;
+    fp_exp_t                            exponent;   // biased, of significand bit 63
+    logic [ROUND_SHIFT_COPIES-1:0][6:0] shift;      // copies of denormal_shift
+    logic                               sticky;
   } fp_round_t;
 
   // FMA operation, decoded in RF

@@ -7,7 +7,7 @@ module enc_fpu_round
     input round_mode_e rm_i,
     input logic sign_i,
     input fp_exp_t exponent_i,  // biased, of significand bit 63
-    input logic [6:0] shift_i,  // denormal_shift of exponent_i
+    input logic [ROUND_SHIFT_COPIES-1:0][6:0] shift_i,  // copies of denormal_shift(exponent_i)
     input logic [ROUND_W-1:0] significand_i,  // bit 63 set, unless far below the normal range
     input logic sticky_i,  // nonzero bits below the significand
     output xlen_t result_o,
@@ -29,7 +29,17 @@ module enc_fpu_round
   fp_exp_t                 work_exponent;
 
   assign tiny_range = (exponent_i < fp_exp_t'(1));
-  assign shifted = {significand_i, ROUND_W'(0)} >> shift_i;
+  // Shifter by levels, each copy of the shift serving a run of adjacent bits
+  always_comb begin
+    shifted = {significand_i, ROUND_W'(0)};
+    for (int level = 0; level < 7; level++) begin
+      for (int i = 0; i < 2 * ROUND_W; i++) begin
+        if (shift_i[(ROUND_SHIFT_COPIES*i)/(2*ROUND_W)][level]) begin
+          shifted[i] = (i + (1 << level) < 2 * ROUND_W) ? shifted[i+(1<<level)] : 1'b0;
+        end
+      end
+    end
+  end
   assign work = shifted[2*ROUND_W-1:ROUND_W];
   assign work_sticky = sticky_i || (shifted[ROUND_W-1:0] != '0);
   assign work_exponent = tiny_range ? fp_exp_t'(1) : exponent_i;
