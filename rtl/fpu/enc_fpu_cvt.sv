@@ -29,6 +29,20 @@ module enc_fpu_cvt
     supported_o = to_int || from_int || (op_i == FP_FCVT_F_F);
   end
 
+  // The datapaths take the fields of a single value without the NaN-box
+  // check, which only marks an unboxed value as the canonical NaN
+  function automatic fp_value_t unpack_late_box(xlen_t value, logic double);
+    fp_value_t f;
+    f = unpack({double ? value[63:32] : 32'hFFFF_FFFF, value[31:0]}, double);
+    if (!double && (value[63:32] != '1)) begin
+      f.is_zero = 1'b0;
+      f.is_inf  = 1'b0;
+      f.is_nan  = 1'b1;
+      f.is_snan = 1'b0;
+    end
+    return f;
+  endfunction
+
   // ==========================================================================
   // FP RESULTS: BETWEEN FORMATS AND FROM INTEGERS
   // ==========================================================================
@@ -47,7 +61,7 @@ module enc_fpu_cvt
 
   // Each direction unpacks its source in a fixed format, so the format bit
   // only selects the classes and the result
-  assign single_source = unpack(src_i, 1'b0);
+  assign single_source = unpack_late_box(src_i, 1'b0);
   assign double_source = unpack(src_i, 1'b1);
   assign source = double_i ? single_source : double_source;
 
@@ -137,12 +151,11 @@ module enc_fpu_cvt
   logic      [XLEN-1:0] integer_part;
   logic                 guard;
   logic                 rest;
-  logic                 too_large;
   logic                 invalid;
   xlen_t                int_result;
   logic      [     4:0] int_fflags;
 
-  assign value = unpack(src_i, to_int_double_i);
+  assign value = unpack_late_box(src_i, to_int_double_i);
 
   // Place the leading bit at 2^exponent and keep the integer bits
   always_comb begin
@@ -170,73 +183,76 @@ module enc_fpu_cvt
 
   // The range is checked on the truncated value and the increment, so the
   // check runs beside the add. A negative result adds the complement of the
-  // increment to the inverted value.
-  logic increment;
-  logic ones_low31;
-  logic ones_low32;
-  logic ones_low63;
-  logic ones_all;
-
-  assign increment  = round_up(rm_i, value.sign, lsb, guard, rest);
-  assign ones_low31 = (integer_part[30:0] == '1);
-  assign ones_low32 = ones_low31 && integer_part[31];
-  assign ones_low63 = (integer_part[62:0] == '1);
-  assign ones_all   = ones_low63 && integer_part[63];
-
-  always_comb begin
+  // increment to the inverted value. Both outcomes of the rounding decision
+  // are formed in full, saturation included, and the decision selects.
+  function automatic logic out_of_range(fp_op_e op, logic sign, xlen_t part, logic increment);
     logic upper_zero;
     logic nonzero;
-    upper_zero = (integer_part[63:32] == '0);
-    nonzero    = (integer_part != '0) || increment;
-    unique case (op_i)
+    logic ones_low31;
+    logic ones_low32;
+    logic ones_low63;
+    logic ones_all;
+    upper_zero = (part[63:32] == '0);
+    nonzero    = (part != '0) || increment;
+    ones_low31 = (part[30:0] == '1);
+    ones_low32 = ones_low31 && part[31];
+    ones_low63 = (part[62:0] == '1);
+    ones_all   = ones_low63 && part[63];
+    unique case (op)
       FP_FCVT_W_F: begin
-        if (value.sign) begin
-          too_large = !upper_zero
-                   || (integer_part[31] && ((integer_part[30:0] != '0) || increment));
-        end else begin
-          too_large = !upper_zero || integer_part[31] || (ones_low31 && increment);
+        if (sign) begin
+          return !upper_zero || (part[31] && ((part[30:0] != '0) || increment));
         end
+        return !upper_zero || part[31] || (ones_low31 && increment);
       end
-      FP_FCVT_WU_F: too_large = value.sign ? nonzero : (!upper_zero || (ones_low32 && increment));
+      FP_FCVT_WU_F: return sign ? nonzero : (!upper_zero || (ones_low32 && increment));
       FP_FCVT_L_F: begin
-        if (value.sign) begin
-          too_large = integer_part[63] && ((integer_part[62:0] != '0) || increment);
-        end else begin
-          too_large = integer_part[63] || (ones_low63 && increment);
+        if (sign) begin
+          return part[63] && ((part[62:0] != '0) || increment);
         end
+        return part[63] || (ones_low63 && increment);
       end
-      default: too_large = value.sign ? nonzero : (ones_all && increment);
+      default: return sign ? nonzero : (ones_all && increment);
     endcase
-  end
-
-  // Both sums are formed beside the rounding decision, which only selects
-  xlen_t signed_base;
-  xlen_t signed_plus;
-  xlen_t signed_result;
-
-  assign signed_base = integer_part ^ {XLEN{value.sign}};
-  assign signed_plus = XLEN'(prefix_add(add_t'(signed_base), '0, 1'b1));
-  assign signed_result = (increment ^ value.sign) ? signed_plus : signed_base;
-
-  assign invalid = value.is_nan || (value.exponent > fp_exp_t'(XLEN - 1)) || too_large;
+  endfunction
 
   // NaN converts like positive overflow
+  function automatic xlen_t saturated(fp_op_e op, logic high);
+    unique case (op)
+      FP_FCVT_W_F:  return high ? 64'h0000_0000_7FFF_FFFF : 64'hFFFF_FFFF_8000_0000;
+      FP_FCVT_WU_F: return high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
+      FP_FCVT_L_F:  return high ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h8000_0000_0000_0000;
+      default:      return high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
+    endcase
+  endfunction
+
+  logic  increment;
+  xlen_t signed_base;
+  xlen_t signed_plus;
+
+  assign increment   = round_up(rm_i, value.sign, lsb, guard, rest);
+  assign signed_base = integer_part ^ {XLEN{value.sign}};
+  assign signed_plus = XLEN'(prefix_add(add_t'(signed_base), '0, 1'b1));
+
   always_comb begin
-    logic high;
-    high       = value.is_nan || !value.sign;
-    int_fflags = '0;
-    if (invalid) begin
-      int_fflags[FLAG_NV] = 1'b1;
-      unique case (op_i)
-        FP_FCVT_W_F:  int_result = high ? 64'h0000_0000_7FFF_FFFF : 64'hFFFF_FFFF_8000_0000;
-        FP_FCVT_WU_F: int_result = high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
-        FP_FCVT_L_F:  int_result = high ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h8000_0000_0000_0000;
-        default:      int_result = high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
-      endcase
-    end else begin
-      int_fflags[FLAG_NX] = guard || rest;
-      int_result          = word ? {{32{signed_result[31]}}, signed_result[31:0]} : signed_result;
+    logic  [1:0] outcome_invalid;
+    xlen_t [1:0] outcome_result;
+    logic        beyond;
+    logic        high;
+    xlen_t       sum;
+    beyond = value.is_nan || (value.exponent > fp_exp_t'(XLEN - 1));
+    high   = value.is_nan || !value.sign;
+    for (int up = 0; up < 2; up++) begin
+      sum = ((up == 1) ^ value.sign) ? signed_plus : signed_base;
+      outcome_invalid[up] = beyond || out_of_range(op_i, value.sign, integer_part, up == 1);
+      outcome_result[up] = outcome_invalid[up] ?
+          saturated(op_i, high) : (word ? {{32{sum[31]}}, sum[31:0]} : sum);
     end
+    invalid             = outcome_invalid[increment];
+    int_result          = outcome_result[increment];
+    int_fflags          = '0;
+    int_fflags[FLAG_NV] = invalid;
+    int_fflags[FLAG_NX] = !invalid && (guard || rest);
   end
 
   assign result_o = to_int ? int_result : float_result;
