@@ -48,16 +48,16 @@ module enc_fpu_cvt
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
   // Each view of the source supplies only some of its fields
-  fp_value_t source;
-  fp_value_t single_source;
-  fp_value_t double_source;
-  fp_value_t widened;
+  fp_value_t       source;
+  fp_value_t       single_source;
+  fp_value_t       double_source;
+  fp_value_t       widened;
   // verilator lint_on UNUSEDSIGNAL
-  xlen_t     integer_value;
-  logic      integer_negative;
-  xlen_t     integer_inverted;
-  lzc_t      integer_shift;
-  xlen_t     widened_result;
+  xlen_t           integer_value;
+  logic            integer_negative;
+  xlen_t           integer_inverted;
+  logic      [5:0] integer_shift;  // a zero integer is flagged apart
+  xlen_t           widened_result;
 
   // Each direction unpacks its source in a fixed format, so the format bit
   // only selects the classes and the result
@@ -107,9 +107,9 @@ module enc_fpu_cvt
   assign integer_inverted = integer_value ^ {XLEN{integer_negative}};
   assign integer_carries = integer_negative
                         && (((integer_inverted >> 1) & ~integer_inverted) == '0);
-  assign integer_shift = leading_zeros(
+  assign integer_shift = 6'(leading_zeros(
       {integer_inverted, 1'b1, (LZC_W - XLEN - 1)'(0)}
-  ) - lzc_t'(integer_carries);
+  ) - lzc_t'(integer_carries));
 
   always_comb begin
     int_round_o           = '0;
@@ -118,7 +118,7 @@ module enc_fpu_cvt
     int_round_o.rm        = rm_i;
     int_round_o.sign      = integer_negative;
     int_round_o.is_zero   = (integer_value == '0);
-    int_round_o.shift     = integer_shift;
+    int_round_o.shift     = {INT_SHIFT_COPIES{integer_shift}};
   end
 
   xlen_t       float_result;

@@ -27,10 +27,20 @@ module enc_fpu_int_round
   logic  [     10:0] exponent_base;
   logic  [     10:0] exponent;
 
-  assign magnitude  = XLEN'(prefix_add(add_t'(inverted_i), '0, int_round_i.sign));
+  assign magnitude = XLEN'(prefix_add(add_t'(inverted_i), '0, int_round_i.sign));
 
   // An integer never reaches the subnormal or the overflow range
-  assign normalized = magnitude << int_round_i.shift;
+  // Shifter by levels, each copy of the count serving half of the bits
+  always_comb begin
+    normalized = magnitude;
+    for (int level = 0; level < 6; level++) begin
+      for (int i = XLEN - 1; i >= 0; i--) begin
+        if (int_round_i.shift[(INT_SHIFT_COPIES*i)/XLEN][level]) begin
+          normalized[i] = (i >= (1 << level)) ? normalized[i-(1<<level)] : 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (int_round_i.is_double) begin
@@ -52,7 +62,7 @@ module enc_fpu_int_round
   assign kept_plus = (SIG_W - 1)'(prefix_add(add_t'(kept), '0, 1'b1));
   assign sum = increment ? kept_plus : kept[SIG_W-2:0];
   assign carry = increment && kept_ones;
-  assign exponent_base = 11'(XLEN - 1) - 11'(int_round_i.shift)
+  assign exponent_base = 11'(XLEN - 1) - 11'(int_round_i.shift[0])
                        + (int_round_i.is_double ? 11'(BIAS_D) : 11'(BIAS_S));
   assign exponent = carry ? exponent_base + 11'd1 : exponent_base;
 

@@ -56,14 +56,17 @@ package enc_fpu_pkg;
   } fp_value_t;
 
   // Integer converted to FP: the inverted value of a negative integer and the
-  // leading zeros of its magnitude come from E1, the rest is done in WB
+  // leading zeros of its magnitude come from E1, the rest is done in WB. A
+  // zero integer is flagged, so the count needs only six bits.
+  localparam int unsigned INT_SHIFT_COPIES = 2;
+
   typedef struct packed {
-    logic        valid;
-    logic        is_double;
-    round_mode_e rm;
-    logic        sign;
-    logic        is_zero;
-    lzc_t        shift;      // leading zeros of the magnitude
+    logic                             valid;
+    logic                             is_double;
+    round_mode_e                      rm;
+    logic                             sign;
+    logic                             is_zero;
+    logic [INT_SHIFT_COPIES-1:0][5:0] shift;      // copies of the leading zeros of the magnitude
   } int_round_t;
 
   // Normalized FMA result, rounded in WB. The significand travels in the
