@@ -59,7 +59,8 @@ module enc_fpu
   xlen_t prf_q[NUM_PREG_FP];
   logic flush_last_q;
   redirect_t redirect_last_q;  // the ISU may still issue in the cycle it sees a redirect
-  fpu_result_t wb_q;
+  // Copies of a register are kept, because synthesis joins equal registers
+  (* keep *) fpu_result_t wb_q;  // holds copies of the rounding shifts
 
   // ==========================================================================
   // REGISTER FILE WRITE PORTS
@@ -166,9 +167,9 @@ module enc_fpu
   // verilator lint_on UNUSEDSIGNAL
   xlen_t [NUM_FP_RD-1:0] ex_operand_q;
   round_mode_e ex_rm_q;
-  logic [NUM_DOUBLE-1:0] ex_double_q;  // one copy of the format bit per datapath
+  (* keep *) logic [NUM_DOUBLE-1:0] ex_double_q;  // copies of the format bit
   fma_op_t ex_fma_op_q;
-  logic [3:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
+  (* keep *) logic [3:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
   logic ex_rm_illegal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

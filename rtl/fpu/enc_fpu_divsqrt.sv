@@ -168,14 +168,15 @@ module enc_fpu_divsqrt
 
   // The leading zeros of a subnormal significand are counted at the start,
   // so NORM only shifts. Each count drives every mux of its shifter and is
-  // held in copies, each serving a run of adjacent bits.
+  // held in copies, each serving a run of adjacent bits. The copies are kept,
+  // because synthesis joins equal registers.
   localparam int unsigned ZEROS_W = $clog2(SIG_W + 1);
   localparam int unsigned ZEROS_COPIES = 4;
 
   logic [ZEROS_W-1:0] start_zeros_a;
   logic [ZEROS_W-1:0] start_zeros_b;
-  logic [ZEROS_COPIES-1:0][ZEROS_W-1:0] zeros_a_q;
-  logic [ZEROS_COPIES-1:0][ZEROS_W-1:0] zeros_b_q;
+  (* keep *) logic [ZEROS_COPIES-1:0][ZEROS_W-1:0] zeros_a_q;
+  (* keep *) logic [ZEROS_COPIES-1:0][ZEROS_W-1:0] zeros_b_q;
 
   assign start_zeros_a = start_a.is_zero ? '0 : ZEROS_W'(leading_zeros(
       {start_a.significand, 1'b1, (LZC_W - SIG_W - 1)'(0)}

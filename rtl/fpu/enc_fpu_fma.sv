@@ -278,16 +278,18 @@ module enc_fpu_fma
   fma_ctrl_t                    e2_ctrl_q;
   logic      [ SIG_W+LOW_W-1:0] e2_product_low_q;
   logic      [SIG_W+HIGH_W-1:0] e2_product_high_q;
-  fp_sig_t                      e2_addend_q;
+  fp_sig_t                      e2_addend_q;  // inverted for a subtraction
   logic      [             7:0] e2_lost_limit_q;
 
   // The shift amounts drive every mux of their shifters, so each is held in
-  // several copies that split the shifter's bits between them
+  // several copies that split the shifter's bits between them. The copies are
+  // kept, because synthesis joins equal registers.
   localparam int unsigned PRODUCT_COPIES = 4;  // for each partial product
   localparam int unsigned ALIGN_COPIES = 8;
 
-  logic [2*PRODUCT_COPIES-1:0][6:0] e2_product_shift_q;
-  logic [ALIGN_COPIES-1:0][7:0] e2_align_q;
+  (* keep *) logic [2*PRODUCT_COPIES-1:0][6:0] e2_product_shift_q;
+  (* keep *) logic [ALIGN_COPIES-1:0][7:0] e2_align_q;
+  (* keep *) logic [ALIGN_COPIES-1:0] e2_fill_q;  // copies of subtract, which fills the window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,8 +305,9 @@ module enc_fpu_fma
       e2_product_low_q   <= e1_product_low;
       e2_product_high_q  <= e1_product_high;
       e2_product_shift_q <= {(2 * PRODUCT_COPIES) {e1_product_shift}};
-      e2_addend_q        <= e1_addend;
+      e2_addend_q        <= e1_addend ^ {SIG_W{e1_ctrl.subtract}};
       e2_align_q         <= {ALIGN_COPIES{e1_align}};
+      e2_fill_q          <= {ALIGN_COPIES{e1_ctrl.subtract}};
       e2_lost_limit_q    <= e1_lost_limit;
     end
   end
@@ -327,6 +330,10 @@ module enc_fpu_fma
 
   // Shifters written by levels, each copy of a shift amount serving a run of
   // adjacent bits. Alignment bits below the window are never used.
+  function automatic int unsigned align_copy(int unsigned position);
+    return (position < SIG_W) ? 0 : (ALIGN_COPIES * (position - SIG_W)) / WINDOW_W;
+  endfunction
+
   always_comb begin
     logic [PRODUCT_W-1:0] low;
     logic [PRODUCT_W-1:0] high;
@@ -346,12 +353,17 @@ module enc_fpu_fma
     e2_high_window = (WINDOW_W + 1)'({high, 2'b00});
   end
 
+  // The addend of a subtraction arrives inverted, and ones fill the window
+  // around it, so the window needs no inversion after the shift
   always_comb begin
-    e2_aligned = {e2_addend_q, WINDOW_W'(0)};
+    for (int i = 0; i < ALIGN_W; i++) begin
+      e2_aligned[i] = (i >= WINDOW_W) ? e2_addend_q[i-WINDOW_W] : e2_fill_q[align_copy(i)];
+    end
     for (int level = 0; level < 8; level++) begin
       for (int i = 0; i < ALIGN_W; i++) begin
-        if (e2_align_q[(i<SIG_W)?0 : (ALIGN_COPIES*(i-SIG_W))/WINDOW_W][level]) begin
-          e2_aligned[i] = (i + (1 << level) < ALIGN_W) ? e2_aligned[i+(1<<level)] : 1'b0;
+        if (e2_align_q[align_copy(i)][level]) begin
+          e2_aligned[i] = (i + (1 << level) < ALIGN_W) ? e2_aligned[i+(1<<level)]
+                                                        : e2_fill_q[align_copy(i)];
         end
       end
     end
@@ -378,7 +390,7 @@ module enc_fpu_fma
     logic [WINDOW_W-1:0] high_inverted;
     logic [WINDOW_W-1:0] reverse;
 
-    addend_window = e2_ctrl_q.subtract ? {1'b1, ~e2_addend_window} : {1'b0, e2_addend_window};
+    addend_window = {e2_fill_q[ALIGN_COPIES-1], e2_addend_window};
     forward_sum = e2_low_window ^ e2_high_window ^ addend_window;
     forward_carry = (e2_low_window[WINDOW_W-1:0] & e2_high_window[WINDOW_W-1:0])
                   | (e2_low_window[WINDOW_W-1:0] & addend_window[WINDOW_W-1:0])
@@ -393,9 +405,9 @@ module enc_fpu_fma
 
     low_inverted = ~e2_low_window[WINDOW_W-1:0];
     high_inverted = ~e2_high_window[WINDOW_W-1:0];
-    reverse_sum = e2_addend_window ^ low_inverted ^ high_inverted;
-    reverse_carry = (e2_addend_window[WINDOW_W-2:0] & low_inverted[WINDOW_W-2:0])
-                  | (e2_addend_window[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0])
+    reverse_sum = ~e2_addend_window ^ low_inverted ^ high_inverted;
+    reverse_carry = (~e2_addend_window[WINDOW_W-2:0] & low_inverted[WINDOW_W-2:0])
+                  | (~e2_addend_window[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0])
                   | (low_inverted[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0]);
     reverse = WINDOW_W'(prefix_add(add_t'(reverse_sum), add_t'({reverse_carry, 1'b1}), 1'b1));
 
