@@ -34,9 +34,9 @@ module enc_fpu
   localparam int unsigned DOUBLE_CVT = 3;
   localparam int unsigned DOUBLE_FMA = 4;
   localparam int unsigned DOUBLE_DIV = 5;
-  localparam int unsigned DOUBLE_TO_INT = 6;
-  localparam int unsigned DOUBLE_FMA_SIG = 7;  // six copies for the FMA significands
-  localparam int unsigned NUM_DOUBLE = 13;
+  localparam int unsigned DOUBLE_TO_INT = 6;  // three copies for FP to integer
+  localparam int unsigned DOUBLE_FMA_SIG = 9;  // seven copies for the FMA significands
+  localparam int unsigned NUM_DOUBLE = 16;
 
   typedef struct packed {
     logic              valid;
@@ -169,7 +169,7 @@ module enc_fpu
   round_mode_e ex_rm_q;
   (* keep *) logic [NUM_DOUBLE-1:0] ex_double_q;  // copies of the format bit
   fma_op_t ex_fma_op_q;
-  (* keep *) logic [3:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
+  (* keep *) logic [4:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
   logic ex_rm_illegal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,7 +187,7 @@ module enc_fpu
       ex_rm_q           <= rf_rm;
       ex_double_q       <= {NUM_DOUBLE{rf_rop.uop.size == SIZE_D}};
       ex_fma_op_q       <= fma_op_of(fp_op_e'(rf_rop.uop.op));
-      ex_sig_add_only_q <= {4{fma_op_of(fp_op_e'(rf_rop.uop.op)).add_only}};
+      ex_sig_add_only_q <= {5{fma_op_of(fp_op_e'(rf_rop.uop.op)).add_only}};
       ex_rm_illegal_q   <= rf_uses_rm && (rf_rm > RM_RMM);
     end
   end
@@ -225,7 +225,7 @@ module enc_fpu
   enc_fpu_cvt u_cvt (
       .op_i           (ex_op),
       .double_i       (ex_double_q[DOUBLE_CVT]),
-      .to_int_double_i(ex_double_q[DOUBLE_TO_INT]),
+      .to_int_double_i(ex_double_q[DOUBLE_TO_INT+:3]),
       .rm_i           (ex_rm_q),
       .src_i          (ex_operand_q[RD_A]),
       .int_operand_i  (fxu_fpu_operand_i),
@@ -314,7 +314,7 @@ module enc_fpu
       .e1_valid_i       (fma_start),
       .e1_op_i          (ex_fma_op_q),
       .e1_double_i      (ex_double_q[DOUBLE_FMA]),
-      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:6]),
+      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:7]),
       .e1_sig_add_only_i(ex_sig_add_only_q),
       .e1_rm_i          (ex_rm_q),
       .e1_src_a_i       (ex_operand_q[RD_A]),

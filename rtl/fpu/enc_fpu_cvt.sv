@@ -5,7 +5,7 @@ module enc_fpu_cvt
 (
     input  fp_op_e            op_i,
     input  logic              double_i,         // destination format
-    input  logic              to_int_double_i,  // copy of double_i for FP to integer
+    input  logic        [2:0] to_int_double_i,  // copies of double_i for FP to integer
     input  round_mode_e       rm_i,
     input  xlen_t             src_i,            // FP register value
     input  xlen_t             int_operand_i,    // integer source from the FXU
@@ -145,8 +145,10 @@ module enc_fpu_cvt
   // INTEGER RESULTS
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  // Infinities fall out of the exponent range check
-  fp_value_t            value;
+  // Each view supplies some fields, and infinities fall out of the range check
+  fp_value_t            value;  // sign and classes
+  fp_value_t            exponent_view;
+  fp_value_t            significand_view;
   // verilator lint_on UNUSEDSIGNAL
   logic      [XLEN-1:0] integer_part;
   logic                 guard;
@@ -155,13 +157,16 @@ module enc_fpu_cvt
   xlen_t                int_result;
   logic      [     4:0] int_fflags;
 
-  assign value = unpack_late_box(src_i, to_int_double_i);
+  // Each view takes its own copy of the format, which drives its muxes alone
+  assign value = unpack_late_box(src_i, to_int_double_i[0]);
+  assign exponent_view = unpack_late_box(src_i, to_int_double_i[1]);
+  assign significand_view = unpack_late_box(src_i, to_int_double_i[2]);
 
   // Place the leading bit at 2^exponent and keep the integer bits
   always_comb begin
     integer_part = '0;
-    if (value.exponent >= fp_exp_t'(0) && value.exponent <= fp_exp_t'(XLEN - 1)) begin
-      integer_part = {value.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - value.exponent[5:0]);
+    if (exponent_view.exponent >= fp_exp_t'(0) && exponent_view.exponent <= fp_exp_t'(XLEN - 1)) begin
+      integer_part = {significand_view.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - exponent_view.exponent[5:0]);
     end
   end
 
@@ -170,14 +175,14 @@ module enc_fpu_cvt
 
   always_comb begin
     fp_exp_t point;  // significand bit of weight one half
-    point = fp_exp_t'(SIG_W - 2) - value.exponent;
+    point = fp_exp_t'(SIG_W - 2) - exponent_view.exponent;
     lsb   = 1'b0;
     guard = 1'b0;
     rest  = 1'b0;
     for (int k = 0; k < SIG_W; k++) begin
-      lsb   = lsb || (value.significand[k] && (fp_exp_t'(k) == point + fp_exp_t'(1)));
-      guard = guard || (value.significand[k] && (fp_exp_t'(k) == point));
-      rest  = rest || (value.significand[k] && (fp_exp_t'(k) < point));
+      lsb   = lsb || (significand_view.significand[k] && (fp_exp_t'(k) == point + fp_exp_t'(1)));
+      guard = guard || (significand_view.significand[k] && (fp_exp_t'(k) == point));
+      rest  = rest || (significand_view.significand[k] && (fp_exp_t'(k) < point));
     end
   end
 
@@ -240,7 +245,7 @@ module enc_fpu_cvt
     logic        beyond;
     logic        high;
     xlen_t       sum;
-    beyond = value.is_nan || (value.exponent > fp_exp_t'(XLEN - 1));
+    beyond = value.is_nan || (exponent_view.exponent > fp_exp_t'(XLEN - 1));
     high   = value.is_nan || !value.sign;
     for (int up = 0; up < 2; up++) begin
       sum = ((up == 1) ^ value.sign) ? signed_plus : signed_base;
