@@ -72,7 +72,7 @@ package enc_fpu_pkg;
   // Normalized FMA result, rounded in WB. The significand travels in the
   // data field of the WB register. The denormalizing shift drives every mux
   // of its shifter, so it is held in several copies.
-  localparam int unsigned ROUND_SHIFT_COPIES = 4;
+  localparam int unsigned ROUND_SHIFT_COPIES = 8;
 
   typedef struct packed {
     logic                               valid;
