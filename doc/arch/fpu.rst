@@ -168,7 +168,9 @@ zero.
   the product clamps to the top, where the product can only reach the sticky
   bit, and an addend shifted out of the window is sticky alone. A carry-save
   row and a prefix adder form the sum, and a second adder forms the reverse
-  difference beside it, so E3 needs no negation. Addend bits lost below the
+  difference beside it, so E3 needs no negation. The addend of a
+  subtraction is inverted in E1 and shifted in among ones, so the window
+  needs no inversion after the shift. Addend bits lost below the
   window borrow one from the difference and show up as sticky. Whether any
   are lost is known from the alignment and the trailing zeros of the addend,
   which E1 counts, so the borrow does not wait for the shifted-out bits.
@@ -315,11 +317,11 @@ synthesis of the whole core. ``make synth`` measured the unit as follows
      - Worst slack
      - Failing endpoints
      - Worst path
-   * - before the changes below
+   * - before the changes of this section
      - -220 ps
      - 568
      - format copy in E1 through FCVT.S.D rounding into the WB register
-   * - rounding select, divider and short-pipe changes
+   * - rounding by select, divider rounding in WB, FMA lost-bit count
      - -166 ps
      - 134
      - FMA E2 alignment into the E3 register
@@ -327,34 +329,59 @@ synthesis of the whole core. ``make synth`` measured the unit as follows
      - -151 ps
      - 33
      - FMA E2 alignment into the E3 register
-   * - with more copies of the FMA shift amounts
+   * - with copies of the FMA shift amounts
      - -289 ps
      - 1,733
      - WB register through the rounding into the operand registers and
        the register file
 
 The last two builds differ only in the FMA, yet the paths from the WB
-register moved from +11 ps to -289 ps, and the divider's NORM paths from
-+72 ps to -99 ps. In that build a registered shift amount of the WB rounding
-drives its shifter through a chain of inverters with fan-outs near 60, which
-takes 800 ps before the first mux. Synthesis buffers nets into register data
-pins but leaves wide mux selects to such chains, so every registered shift
-amount or format bit with a fan-out in the hundreds is at risk from build to
-build. The FMA's alignment and product shifts are held in several copies for
-that reason, and its E2 path met the clock with 24 ps to spare in the last
-build.
+register moved from +11 ps to -289 ps and the divider's NORM paths from
++72 ps to -99 ps. In that build one bit of the registered denormalizing
+shift reaches its 128 muxes through a chain of single inverters with
+fan-outs near 60, which takes 800 ps. Synthesis buffers nets into register
+data pins, but a wide mux select gets such a chain, and it also joins
+registers that load the same value, so copies written in the RTL vanish.
+The changes after that build hold every registered shift amount and format
+bit with a fan-out in the hundreds in copies marked ``keep``, each copy
+serving a run of adjacent bits. They were not measured in the whole core,
+because the round of work allowed four runs of ``make synth``.
 
 ``make synth-unit UNIT=fpu`` synthesizes the unit alone under the port
-budget of the unit constraints. It gave 50,300 cells, 5,763 of them
-registers, and 6,645 um2, down from 51,157 cells and 6,762 um2 before the
-changes, because the divider and FCVT.S.D no longer have rounding logic of
-their own. Its layout estimate meets the clock with 18 ps to spare, while
-its netlist report shows -144 ps from an E1 operand into the WB register.
-The unit alone and the whole core both build their buffer trees, so their
-netlist figures differ by the wire loads, which the core estimates from its
-own larger area, and by the paths that synthesis happens to buffer well.
-The ports were not the cause: in the core builds above, the paths from the
-FXU's integer operand and redirect into the unit had 180 ps or more to
+budget of the unit constraints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area
+     - Layout estimate
+     - Worst netlist path
+   * - before the changes of this section
+     - 51,157
+     - 6,762 um2
+     - +15 ps
+     - -95 ps, WB register into the operand registers
+   * - the last build of the table above
+     - 50,300
+     - 6,645 um2
+     - +18 ps
+     - -144 ps, E1 operand into the WB register
+   * - with the kept copies and the later short-pipe changes
+     - 51,822
+     - 6,777 um2
+     - +1 ps
+     - -60 ps, FMA E2 alignment into the E3 register
+
+The divider and FCVT.S.D lost their own rounding logic, and the copies and
+their ``keep`` gave back about as much area. In the last unit build the
+worst path again starts with an inverter of the smallest size driving 24
+alignment muxes at a slew of 265 ps, and 150 E2 endpoints fail. Single
+builds of unchanged logic moved by 100 to 300 ps on such paths in this
+work, so a figure of one build is a sample. The ports were not the cause of
+the gap between unit and core: in every core build above, the endpoints of
+the unit whose worst path starts in another unit had 180 ps or more to
 spare.
 
 The timing rests on these choices:
@@ -366,8 +393,8 @@ The timing rests on these choices:
 * explicit carry-save trees and prefix adders in the multiplier, the FMA
   adder and the divider loop, and rounding increments formed beside the
   decision that selects them;
-* copies of the format, the FMA's add select and the FMA's shift amounts,
-  each copy serving a part of the datapath;
+* kept copies of the format, the FMA's add select and subtract, and every
+  registered shift amount, each copy serving a part of the datapath;
 * leading-zero counts in the cycle before the shift that uses them, for the
   divider's operands and the addend's trailing zeros in the FMA.
 
