@@ -288,7 +288,7 @@ module enc_fpu_fma
   // several copies that split the shifter's bits between them. The copies are
   // kept, because synthesis joins equal registers.
   localparam int unsigned PRODUCT_COPIES = 4;  // for each partial product
-  localparam int unsigned ALIGN_COPIES = 8;
+  localparam int unsigned ALIGN_COPIES = 16;
 
   (* keep *) logic [2*PRODUCT_COPIES-1:0][6:0] e2_product_shift_q;
   (* keep *) logic [ALIGN_COPIES-1:0][7:0] e2_align_q;
