@@ -373,13 +373,19 @@ budget of the unit constraints:
      - 6,777 um2
      - +1 ps
      - -60 ps, FMA E2 alignment into the E3 register
+   * - with sixteen copies of the alignment instead of eight
+     - 52,049
+     - 6,822 um2
+     - +54 ps
+     - -7 ps, E1 operand through FP to integer into the WB register
 
 The divider and FCVT.S.D lost their own rounding logic, and the copies and
-their ``keep`` gave back about as much area. In the last unit build the
-worst path again starts with an inverter of the smallest size driving 24
-alignment muxes at a slew of 265 ps, and 150 E2 endpoints fail. Single
-builds of unchanged logic moved by 100 to 300 ps on such paths in this
-work, so a figure of one build is a sample. The ports were not the cause of
+their ``keep`` gave back a little more area than that saved. With eight
+alignment copies the worst path still began with an inverter of the
+smallest size driving 24 alignment muxes at a slew of 265 ps, and 150 E2
+endpoints failed. With sixteen, one endpoint fails, by 7 ps. Single builds
+of unchanged logic moved by 100 to 300 ps on such paths in this work, so a
+figure of one build is a sample. The ports were not the cause of
 the gap between unit and core: in every core build above, the endpoints of
 the unit whose worst path starts in another unit had 180 ps or more to
 spare.
