@@ -10,7 +10,7 @@ UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth synth-unit model mutants clean test-units test-top summary
+.PHONY: all lint test elab synth synth-unit model formal mutants clean test-units test-top summary
 
 all: lint test elab
 
@@ -109,6 +109,7 @@ synth-unit:
 	  $(BUILD)/synth_$(UNIT) 2>&1 | tee $(BUILD)/synth_$(UNIT)/synth.log
 
 -include model/model.mk
+include dv/formal/formal.mk
 
 # ============================================================================
 # MUTANTS

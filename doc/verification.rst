@@ -820,6 +820,40 @@ fence while a walker read was open. It drives the ports of the MMU notes
 (walker IDs, access sizes, held ITLB requests), so it builds only with the
 package fields that the MMU adds.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal``. Each harness
+holds the block at a reduced size, drives its inputs freely within the
+stated assumptions and keeps a reference of its own. The same properties
+are written as concurrent assertions in a bound checker, so they also run
+in every unit and top-level simulation that includes the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block and property
+     - Size and assumptions
+     - Proof
+     - Checker in simulation
+   * - Age matrix select (``enc_isu_age``): each port grants at most one
+       entry, only an entry that requests, some entry whenever one
+       requests, and never an entry over an older requester, where age is
+       the order of writing, by group and then by slot
+     - 6 entries, 2 ports, 3 slots. Each slot writes at most one entry,
+       slots write different entries, and only entries written in an
+       earlier cycle request. Writing stops after 31 groups, so the
+       reference's group number never wraps
+     - unbounded (``abc pdr``), about 30 s
+     - ``enc_isu_age_chk``
+
+The free list of the mapper was tried as a second harness, with a
+reference that tracks whether each register is free, in flight or mapped,
+through renames, snapshot restores, completions and flushes. At 4 and 8
+entries neither the unbounded engine nor a bounded one reached 6 cycles in
+several minutes, so it is not part of ``make formal``; the invariant is
+checked in simulation by ``enc_map_chk``.
+
 Mutants
 -------
 

@@ -1,0 +1,17 @@
+# Formal proofs with SymbiYosys at reduced sizes. Each harness under
+# dv/formal states its size and whether its proof is bounded.
+FORMAL_JOBS := isu_age
+FORMAL_DIR  := $(BUILD)/formal
+
+.PHONY: formal
+formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .pass,$(FORMAL_JOBS)))
+	@echo "formal: $(words $(FORMAL_JOBS)) proofs passed"
+
+# sby exits non-zero on a failed or undecided proof, so the stamp is only
+# written on a pass
+$(FORMAL_DIR)/%.pass: dv/formal/%.sby dv/formal/*.sv rtl/enc_pkg.sv FORCE
+	@mkdir -p $(FORMAL_DIR)
+	cp $< dv/formal/*.sv $(FORMAL_DIR)/
+	sed -i 's#\.\./\.\./rtl/#$(CURDIR)/rtl/#' $(FORMAL_DIR)/$*.sby
+	cd $(FORMAL_DIR) && sby -f $*.sby > $*.log 2>&1 || { tail -20 $*.log; exit 1; }
+	touch $@
