@@ -846,6 +846,17 @@ in every unit and top-level simulation that includes the block.
        reference's group number never wraps
      - unbounded (``abc pdr``), about 30 s
      - ``enc_isu_age_chk``
+   * - Fetch target queue (``enc_bpu_ftq``): the count equals the entries
+       pushed and not taken, the head is valid exactly when an entry is
+       held or pushed, and every entry reaches the head in push order and
+       leaves once. One entry, chosen freely when it is pushed, is followed
+       with two bits of its start and of its target and the number of
+       entries ahead of it
+     - Full size (16 entries). The predictor pushes only while the queue
+       has room
+     - unbounded (``abc pdr``), about 3 to 5 minutes
+     - ``enc_bpu_ftq_chk``, with a reference queue of whole start and
+       target addresses
 
 The free list of the mapper was tried as a second harness, with a
 reference that tracks whether each register is free, in flight or mapped,
