@@ -53,14 +53,14 @@ module enc_gct_exc
   // ==========================================================================
   // HELPERS
   // ==========================================================================
+  // The selects are exclusive. An OR of them builds a tree, where a chain of
+  // conditional assignments was kept as a priority chain by synthesis.
   function automatic logic slot_live(logic [GCT_IDX_W-1:0] index, logic [SLOT_W-1:0] slot);
     logic live;
     live = 1'b0;
     for (int e = 0; e < GCT_DEPTH; e++) begin
       for (int k = 0; k < SLOTS; k++) begin
-        if (index == GCT_IDX_W'(e) && slot == SLOT_W'(k)) begin
-          live = live_i[e][k];
-        end
+        live = live || ((index == GCT_IDX_W'(e)) && (slot == SLOT_W'(k)) && live_i[e][k]);
       end
     end
     return live;
