@@ -388,6 +388,12 @@ MMU.
 A write to ``pmpaddr`` i is also ignored while entry i+1 is locked and in
 TOR mode. Reset clears every register.
 
+Next to each ``pmpaddr`` the MMU keeps the count of its trailing ones,
+taken from the write data in the same write. The checks decode the NAPOT
+range from this count, so no carry chain on the address registers lies in
+front of the A2 answer, the walkers or fetch. The count is written with the
+address and needs no extra cycle.
+
 Each entry matches a 4-byte granule on address bits 47:2 in its own mode.
 TOR matches ``pmpaddr[i-1] <= a < pmpaddr[i]`` (0 below entry 0), NA4 the
 one word, and NAPOT the naturally aligned range given by the trailing ones
@@ -396,12 +402,16 @@ unlocked entry whatever its bits, and a locked entry binds M mode too. A
 granule that no entry matches passes in M mode and fails in S and U modes.
 
 Every granule that an access touches is checked, and the access is refused
-when any one is refused. A doubleword load, store or AMO and every PTE read
+when any one is refused. One check covers the granules of a doubleword or a
+fetch chunk. It compares the address bits above the granule number with
+each entry once and only the granule bits for each granule. A doubleword load, store or AMO and every PTE read
 cover two granules, and smaller aligned accesses one. The load pipes send
 ``lsu_mmu_req.size`` for this. A doubleword whose two granules have
 different lowest matching entries, or one granule matched and the other
 not, matches an entry only in part and is refused as the privileged
-architecture requires, even when each granule alone would pass. Fetch
+architecture requires, even when each granule alone would pass. The check
+finds this as an entry that one granule matches and the other does not,
+with no lower entry matching either. Fetch
 judges each granule alone.
 
 Ports

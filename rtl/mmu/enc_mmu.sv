@@ -39,9 +39,12 @@ module enc_mmu
   // PMP REGISTERS
   // ==========================================================================
   localparam int unsigned CFG_PER_CSR = XLEN / 8;
+  localparam int unsigned ONES_W = $clog2(PMP_ADDR_W);
 
   pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_q;
   logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_q;
+  logic     [NUM_PMP-1:0][    ONES_W-1:0] pmp_ones_q;  // trailing ones of pmpaddr
+  logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_ignore;
 
   function automatic pmp_cfg_t legal_cfg(logic [7:0] value);
     pmp_cfg_t cfg;
@@ -50,6 +53,23 @@ module enc_mmu
     // R=0 with W=1 is reserved; the write keeps W clear
     cfg.w        = value[1] && value[0];
     return cfg;
+  endfunction
+
+  // Trailing ones of bits 52:0, which size a NAPOT range
+  function automatic logic [ONES_W-1:0] trailing_ones(logic [PMP_ADDR_W-1:0] value);
+    logic [PMP_ADDR_W-1:0] below;
+    logic [    ONES_W-1:0] count;
+    count = '0;
+    for (int k = 0; k < PMP_ADDR_W - 1; k++) begin
+      below = (PMP_ADDR_W'(1) << k) - 1'b1;
+      if (!value[k] && (&(value | ~below))) begin
+        count = count | ONES_W'(k);
+      end
+    end
+    if (&value[PMP_ADDR_W-2:0]) begin
+      count = ONES_W'(PMP_ADDR_W - 1);
+    end
+    return count;
   endfunction
 
   // Write enables per entry; a locked entry, or the address below a locked
@@ -75,6 +95,7 @@ module enc_mmu
     if (!rst_ni) begin
       pmp_cfg_q  <= '0;
       pmp_addr_q <= '0;
+      pmp_ones_q <= '0;
     end else begin
       for (int i = 0; i < NUM_PMP; i++) begin
         if (cfg_write[i]) begin
@@ -82,7 +103,19 @@ module enc_mmu
         end
         if (addr_write[i]) begin
           pmp_addr_q[i] <= gct_mmu_csr_i.wdata[PMP_ADDR_W-1:0];
+          pmp_ones_q[i] <= trailing_ones(gct_mmu_csr_i.wdata[PMP_ADDR_W-1:0]);
         end
+      end
+    end
+  end
+
+  // NAPOT leaves out the trailing ones of pmpaddr and the bit above them.
+  // The size is counted when pmpaddr is written, to keep the count off the
+  // paths from the address registers into the checks.
+  always_comb begin
+    for (int i = 0; i < NUM_PMP; i++) begin
+      for (int k = 0; k < PMP_ADDR_W; k++) begin
+        pmp_ignore[i][k] = (pmp_cfg_q[i].mode == PMP_NAPOT) && (ONES_W'(k) <= pmp_ones_q[i]);
       end
     end
   end
@@ -155,6 +188,7 @@ module enc_mmu
       .ifu_mmu_itlb_req_i  (ifu_mmu_itlb_req_i),
       .pmp_cfg_i           (pmp_cfg_q),
       .pmp_addr_i          (pmp_addr_q),
+      .pmp_ignore_i        (pmp_ignore),
       .mmu_lsu_walk_req_o  (mmu_lsu_walk_req_o),
       .lsu_mmu_walk_ready_i(lsu_mmu_walk_ready_i),
       .lsu_mmu_walk_resp_i (lsu_mmu_walk_resp_i),
@@ -363,35 +397,25 @@ module enc_mmu
     // A2: PMP on every granule of the access. A doubleword whose two words
     // have different lowest matching entries matches one of them only in
     // part, which the privileged architecture refuses.
-    logic               allow_low;
-    logic               allow_high;
-    logic [NUM_PMP-1:0] first_low;
-    logic [NUM_PMP-1:0] first_high;
+    logic [1:0] allow;
+    logic       split;
 
-    enc_mmu_pmp_check u_pmp_low (
+    enc_mmu_pmp_check #(
+        .GRANULES(2)
+    ) u_pmp (
         .cfg_i   (pmp_cfg_q),
         .addr_i  (pmp_addr_q),
+        .ignore_i(pmp_ignore),
         .paddr_i (a2_q.paddr),
         .priv_i  (a2_q.priv),
         .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
-        .allow_o (allow_low),
-        .first_o (first_low)
-    );
-
-    enc_mmu_pmp_check u_pmp_high (
-        .cfg_i   (pmp_cfg_q),
-        .addr_i  (pmp_addr_q),
-        .paddr_i (a2_q.paddr | paddr_t'(4)),
-        .priv_i  (a2_q.priv),
-        .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
-        .allow_o (allow_high),
-        .first_o (first_high)
+        .allow_o (allow),
+        .split_o (split)
     );
 
     always_comb begin
       logic pmp_fault;
-      pmp_fault               = !allow_low
-                                || ((a2_q.size == SIZE_D) && (!allow_high || (first_low != first_high)));
+      pmp_fault               = !allow[0] || ((a2_q.size == SIZE_D) && (!allow[1] || split));
 
       mmu_lsu_resp_o[p]       = '0;
       mmu_lsu_resp_o[p].valid = a2_q.valid;
@@ -413,24 +437,28 @@ module enc_mmu
   // FETCH
   // ==========================================================================
   // Every granule of the chunk; fetch from I/O space is refused as well
+  logic [FETCH_GRANULES-1:0] fetch_allow;
+  // verilator lint_off UNUSEDSIGNAL
+  // Each fetch granule is judged alone
+  logic                      fetch_split;
+  // verilator lint_on UNUSEDSIGNAL
+
+  enc_mmu_pmp_check #(
+      .GRANULES(FETCH_GRANULES)
+  ) u_pmp_fetch (
+      .cfg_i   (pmp_cfg_q),
+      .addr_i  (pmp_addr_q),
+      .ignore_i(pmp_ignore),
+      .paddr_i (ifu_mmu_pmp_i.paddr),
+      .priv_i  (gct_csr_i.priv),
+      .access_i(ACCESS_EXEC),
+      .allow_o (fetch_allow),
+      .split_o (fetch_split)
+  );
+
   for (genvar g = 0; g < FETCH_GRANULES; g++) begin : g_fetch
-    logic               allow;
-    /* verilator lint_off UNUSEDSIGNAL */  // each fetch granule is judged alone
-    logic [NUM_PMP-1:0] first;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    enc_mmu_pmp_check u_pmp_fetch (
-        .cfg_i   (pmp_cfg_q),
-        .addr_i  (pmp_addr_q),
-        .paddr_i (ifu_mmu_pmp_i.paddr | paddr_t'(4 * g)),
-        .priv_i  (gct_csr_i.priv),
-        .access_i(ACCESS_EXEC),
-        .allow_o (allow),
-        .first_o (first)
-    );
-
     assign mmu_ifu_pmp_fault_o[g] = ifu_mmu_pmp_i.valid
-                                    && (!allow || (ifu_mmu_pmp_i.paddr < IO_LIMIT));
+                                    && (!fetch_allow[g] || (ifu_mmu_pmp_i.paddr < IO_LIMIT));
   end
 
   always_comb begin

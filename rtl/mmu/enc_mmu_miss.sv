@@ -27,6 +27,7 @@ module enc_mmu_miss
     // PMP OF THE PTE READS
     input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
     input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
+    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_ignore_i,
 
     // PTE READS THROUGH LS1
     output walk_req_t  mmu_lsu_walk_req_o,
@@ -244,6 +245,7 @@ module enc_mmu_miss
         .asid_o      (walker_asid[w]),
         .pmp_cfg_i   (pmp_cfg_i),
         .pmp_addr_i  (pmp_addr_i),
+        .pmp_ignore_i(pmp_ignore_i),
         .read_valid_o(walker_read_valid[w]),
         .read_paddr_o(walker_read_paddr[w]),
         .read_ready_i(walker_read_ready[w]),

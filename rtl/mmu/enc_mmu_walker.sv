@@ -17,6 +17,7 @@ module enc_mmu_walker
     // PMP OF THE PTE READS
     input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
     input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
+    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_ignore_i,
 
     // PTE READ
     output logic   read_valid_o,
@@ -87,37 +88,28 @@ module enc_mmu_walker
   paddr_t pte_paddr;
   logic   pte_out_of_range;
   logic   pte_allow;
-  logic   allow_low;
-  logic   allow_high;
-  logic   [NUM_PMP-1:0] first_low;
-  logic   [NUM_PMP-1:0] first_high;
+  logic   [1:0] allow;
+  logic         split;
 
   assign pte_paddr        = {table_q[PPN_W-1:0], vpn_part(vpn_q, level_q), 3'b000};
   assign pte_out_of_range = |table_q[PTE_PPN_W-1:PPN_W];
 
   // Page table reads are checked as S-mode reads on both granules
-  enc_mmu_pmp_check u_pmp_low (
+  enc_mmu_pmp_check #(
+      .GRANULES(2)
+  ) u_pmp (
       .cfg_i   (pmp_cfg_i),
       .addr_i  (pmp_addr_i),
+      .ignore_i(pmp_ignore_i),
       .paddr_i (pte_paddr),
       .priv_i  (PRIV_S),
       .access_i(ACCESS_READ),
-      .allow_o (allow_low),
-      .first_o (first_low)
-  );
-
-  enc_mmu_pmp_check u_pmp_high (
-      .cfg_i   (pmp_cfg_i),
-      .addr_i  (pmp_addr_i),
-      .paddr_i (pte_paddr | paddr_t'(4)),
-      .priv_i  (PRIV_S),
-      .access_i(ACCESS_READ),
-      .allow_o (allow_high),
-      .first_o (first_high)
+      .allow_o (allow),
+      .split_o (split)
   );
 
   // A PTE that one entry matches only in part is refused
-  assign pte_allow = allow_low && allow_high && (first_low == first_high) && !pte_out_of_range;
+  assign pte_allow = (&allow) && !split && !pte_out_of_range;
 
   assign read_valid_o = (state_q == WALK_ISSUE) && pte_allow;
   assign read_paddr_o = pte_paddr;
