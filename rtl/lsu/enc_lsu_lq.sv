@@ -92,11 +92,33 @@ module enc_lsu_lq
 
   assign count = lsq_dist(tail_q, head_q);
 
+  // Live entries lie from the head up to the tail, compared by index rather
+  // than through the count, which kept a subtractor in front of the picks. A
+  // count above the depth marks every entry live, as the count compare does.
+  always_comb begin
+    logic same_wrap;
+    logic in_order;
+    same_wrap = (head_q.wrap == tail_q.wrap);
+    in_order  = same_wrap ? (tail_q.idx >= head_q.idx) : (tail_q.idx <= head_q.idx);
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      logic from_head;
+      logic before_tail;
+      from_head   = (LSQ_IDX_W'(i) >= head_q.idx);
+      before_tail = (LSQ_IDX_W'(i) < tail_q.idx);
+      if (!in_order) begin
+        live[i] = 1'b1;
+      end else if (same_wrap) begin
+        live[i] = from_head && before_tail;
+      end else begin
+        live[i] = from_head || before_tail;
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       logic [LSQ_IDX_W:0] pos;
       pos          = {1'b0, queue_pos(LSQ_IDX_W'(i), head_q.idx)};
-      live[i]      = pos < count;
       allocated[i] = alloc_i && (pos >= count) && (pos < count + {3'b000, alloc_count_i});
     end
   end
@@ -266,6 +288,7 @@ module enc_lsu_lq
 
   lq_vec_t                              ready;
   lq_vec_t                              ready_rest;
+  lq_vec_t [NUM_LS_PIPES-1:0]           picked;
   recycle_slot_t [NUM_LS_PIPES-1:0]     pick;
   recycle_slot_t [NUM_LS_PIPES-1:0]     is_q;
   recycle_slot_t [NUM_LS_PIPES-1:0]     rf_q;
@@ -291,14 +314,15 @@ module enc_lsu_lq
     for (int i = 0; i < LQ_DEPTH; i++) begin
       setpred_ready[i] = live[i] && (state_q[i] == LQ_READY) && setpred[i] && !setpred_busy;
     end
-    if (|setpred_ready) begin
-      ready[first_from(setpred_ready, head_q.idx)] = 1'b1;
-    end
+    ready = ready | first_from_vec(setpred_ready, head_q.idx);
 
-    pick[0].idx   = first_from(ready, head_q.idx);
+    picked[0]     = first_from_vec(ready, head_q.idx);
+    ready_rest    = ready & ~picked[0];
+    picked[1]     = first_from_vec(ready_rest, head_q.idx);
+
+    pick[0].idx   = encode(queue_vec_t'(picked[0]));
     pick[0].valid = |ready && !flushing;
-    ready_rest    = ready & ~(lq_vec_t'(1) << pick[0].idx);
-    pick[1].idx   = first_from(ready_rest, head_q.idx);
+    pick[1].idx   = encode(queue_vec_t'(picked[1]));
     pick[1].valid = |ready_rest && !flushing && !walk_claim_i;
   end
 
@@ -400,7 +424,7 @@ module enc_lsu_lq
 
         // Recycle picked
         for (int p = 0; p < NUM_LS_PIPES; p++) begin
-          if (pick[p].valid && (pick[p].idx == LSQ_IDX_W'(i))) begin
+          if (pick[p].valid && picked[p][i]) begin
             state_q[i] <= LQ_RECYCLE;
           end
         end

@@ -242,49 +242,69 @@ package enc_lsu_pkg;
     return lsq_id_t'({a.wrap, a.idx} + n);
   endfunction
 
-  // Lowest set bit at or above start, else lowest set bit overall
-  function automatic logic [LSQ_IDX_W-1:0] first_from(logic [LQ_DEPTH-1:0] vec,
-                                                      logic [LSQ_IDX_W-1:0] start);
-    logic [LSQ_IDX_W-1:0] upper;
-    logic [LSQ_IDX_W-1:0] lower;
-    logic                 upper_found;
-    logic                 lower_found;
-    upper       = '0;
-    lower       = '0;
-    upper_found = 1'b0;
-    lower_found = 1'b0;
-    for (int i = LQ_DEPTH - 1; i >= 0; i--) begin
-      if (vec[i]) begin
-        lower       = LSQ_IDX_W'(i);
-        lower_found = 1'b1;
-        if (LSQ_IDX_W'(i) >= start) begin
-          upper       = LSQ_IDX_W'(i);
-          upper_found = 1'b1;
-        end
-      end
+  // The searches below are written as one-hot selects over masks, because
+  // synthesis kept a loop of conditional assignments as a priority chain
+  localparam int unsigned QUEUE_DEPTH = (LQ_DEPTH > SQ_DEPTH) ? LQ_DEPTH : SQ_DEPTH;
+
+  typedef logic [QUEUE_DEPTH-1:0] queue_vec_t;
+
+  function automatic queue_vec_t lowest_bit(queue_vec_t vec);
+    queue_vec_t lowest;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      lowest[i] = vec[i] && !(|(vec & ((queue_vec_t'(1) << i) - 1'b1)));
     end
-    return upper_found ? upper : (lower_found ? lower : '0);
+    return lowest;
   endfunction
 
-  // Highest set bit below limit, else highest set bit overall
+  function automatic queue_vec_t highest_bit(queue_vec_t vec);
+    queue_vec_t highest;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      highest[i] = vec[i] && !(|(vec & ~((queue_vec_t'(2) << i) - 1'b1)));
+    end
+    return highest;
+  endfunction
+
+  function automatic logic [LSQ_IDX_W-1:0] encode(queue_vec_t onehot);
+    logic [LSQ_IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      idx = idx | (onehot[i] ? LSQ_IDX_W'(i) : '0);
+    end
+    return idx;
+  endfunction
+
+  // Lowest set bit at or above start, else lowest set bit overall, one-hot
+  function automatic logic [LQ_DEPTH-1:0] first_from_vec(logic [LQ_DEPTH-1:0] vec,
+                                                         logic [LSQ_IDX_W-1:0] start);
+    queue_vec_t from_start;
+    queue_vec_t upper;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      from_start[i] = (LSQ_IDX_W'(i) >= start);
+    end
+    upper = queue_vec_t'(vec) & from_start;
+    return LQ_DEPTH'(lowest_bit((|upper) ? upper : queue_vec_t'(vec)));
+  endfunction
+
+  function automatic logic [LSQ_IDX_W-1:0] first_from(logic [LQ_DEPTH-1:0] vec,
+                                                      logic [LSQ_IDX_W-1:0] start);
+    return encode(queue_vec_t'(first_from_vec(vec, start)));
+  endfunction
+
+  // Highest set bit below limit, else highest set bit overall, one-hot
+  function automatic logic [SQ_DEPTH-1:0] last_before_vec(logic [SQ_DEPTH-1:0] vec,
+                                                          logic [LSQ_IDX_W-1:0] limit);
+    queue_vec_t below_limit;
+    queue_vec_t below;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      below_limit[i] = (LSQ_IDX_W'(i) < limit);
+    end
+    below = queue_vec_t'(vec) & below_limit;
+    return SQ_DEPTH'(highest_bit((|below) ? below : queue_vec_t'(vec)));
+  endfunction
+
   function automatic logic [LSQ_IDX_W-1:0] last_before(logic [SQ_DEPTH-1:0] vec,
                                                        logic [LSQ_IDX_W-1:0] limit);
-    logic [LSQ_IDX_W-1:0] below;
-    logic [LSQ_IDX_W-1:0] any;
-    logic                 below_found;
-    below       = '0;
-    any         = '0;
-    below_found = 1'b0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (vec[i]) begin
-        any = LSQ_IDX_W'(i);
-        if (LSQ_IDX_W'(i) < limit) begin
-          below       = LSQ_IDX_W'(i);
-          below_found = 1'b1;
-        end
-      end
-    end
-    return below_found ? below : any;
+    return encode(queue_vec_t'(last_before_vec(vec, limit)));
   endfunction
 
 endpackage

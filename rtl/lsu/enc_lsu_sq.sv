@@ -362,27 +362,35 @@ module enc_lsu_sq
   // A2: physical page check and youngest older store per byte
   always_comb begin
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
-      sq_vec_t page_ok;
+      sq_vec_t                    page_ok;
+      logic    [DW_BYTES-1:0]     waiting;
+      logic    [DW_BYTES-1:0]     last_waiting;
+      sq_vec_t [DW_BYTES-1:0]     waiting_at;
       fwd_o[p] = '0;
       for (int i = 0; i < SQ_DEPTH; i++) begin
         page_ok[i] = !ppn_valid_q[i] || (ppn_q[i] == fwd_ppn_i[p]);
       end
+      // The youngest store per byte is one-hot, so the data and its flags
+      // are AND-OR selects. The highest waiting byte names the store.
       for (int b = 0; b < DW_BYTES; b++) begin
-        sq_vec_t              select;
-        logic [LSQ_IDX_W-1:0] youngest;
+        sq_vec_t select;
+        sq_vec_t youngest;
         select   = fwd_cand_a2_i[p][b] & page_ok;
-        youngest = last_before(select, fwd_sq_id_a2_i[p].idx);
-        if (|select) begin
-          fwd_o[p].hit[b]         = 1'b1;
-          fwd_o[p].data[b*8 +: 8] = aligned[youngest][b*8 +: 8];
-          if (!ppn_valid_q[youngest]) begin
-            fwd_o[p].addr_wait = 1'b1;
-          end
-          if (!data_valid_q[youngest]) begin
-            fwd_o[p].not_ready = 1'b1;
-            fwd_o[p].block_idx = youngest;
-          end
+        youngest = last_before_vec(select, fwd_sq_id_a2_i[p].idx);
+        fwd_o[p].hit[b] = |select;
+        for (int i = 0; i < SQ_DEPTH; i++) begin
+          fwd_o[p].data[b*8+:8] = fwd_o[p].data[b*8+:8]
+                                  | (youngest[i] ? aligned[i][b*8+:8] : 8'h00);
         end
+        waiting[b]      = |(youngest & ~data_valid_q);
+        waiting_at[b]   = youngest;
+        fwd_o[p].addr_wait = fwd_o[p].addr_wait || (|(youngest & ~ppn_valid_q));
+      end
+      fwd_o[p].not_ready = |waiting;
+      last_waiting       = DW_BYTES'(highest_bit(queue_vec_t'(waiting)));
+      for (int b = 0; b < DW_BYTES; b++) begin
+        fwd_o[p].block_idx = fwd_o[p].block_idx
+                             | (last_waiting[b] ? encode(queue_vec_t'(waiting_at[b])) : '0);
       end
     end
   end
