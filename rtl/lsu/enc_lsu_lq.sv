@@ -218,10 +218,18 @@ module enc_lsu_lq
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Entry i lies at or after from_id counted from the head. The indexes are
+  // compared directly to keep a subtractor off the search, and a distance
+  // from the head above the depth matches nothing, as the count compare did.
   function automatic logic younger_from(logic [LSQ_IDX_W-1:0] i, lsq_id_t from_id);
-    logic [LSQ_IDX_W:0] pos;
-    pos = {1'b0, queue_pos(i, head_q.idx)};
-    return pos >= lsq_dist(from_id, head_q);
+    logic same_wrap;
+    same_wrap = (from_id.wrap == head_q.wrap);
+    if (same_wrap && (from_id.idx >= head_q.idx)) begin
+      return (i >= from_id.idx) || (i < head_q.idx);
+    end else if (!same_wrap && (from_id.idx <= head_q.idx)) begin
+      return (i >= from_id.idx) && (i < head_q.idx);
+    end
+    return 1'b0;
   endfunction
 
   always_comb begin
@@ -287,7 +295,6 @@ module enc_lsu_lq
   } recycle_slot_t;
 
   lq_vec_t                              ready;
-  lq_vec_t                              ready_rest;
   lq_vec_t [NUM_LS_PIPES-1:0]           picked;
   recycle_slot_t [NUM_LS_PIPES-1:0]     pick;
   recycle_slot_t [NUM_LS_PIPES-1:0]     is_q;
@@ -302,28 +309,79 @@ module enc_lsu_lq
   // each other forever, so one set-mispredicted load is recycled at a time.
   lq_vec_t setpred;
   lq_vec_t setpred_ready;
+  lq_vec_t other_ready;
   logic    setpred_busy;
 
   always_comb begin
     setpred_busy = 1'b0;
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      setpred[i]   = (reason_q[i] == REJ_SET_MISPREDICT);
-      ready[i]     = live[i] && (state_q[i] == LQ_READY) && !setpred[i];
-      setpred_busy = setpred_busy || (live[i] && setpred[i] && (state_q[i] == LQ_RECYCLE));
+      setpred[i]     = (reason_q[i] == REJ_SET_MISPREDICT);
+      other_ready[i] = live[i] && (state_q[i] == LQ_READY) && !setpred[i];
+      setpred_busy   = setpred_busy || (live[i] && setpred[i] && (state_q[i] == LQ_RECYCLE));
     end
     for (int i = 0; i < LQ_DEPTH; i++) begin
       setpred_ready[i] = live[i] && (state_q[i] == LQ_READY) && setpred[i] && !setpred_busy;
     end
-    ready = ready | first_from_vec(setpred_ready, head_q.idx);
+  end
 
-    picked[0]     = first_from_vec(ready, head_q.idx);
-    ready_rest    = ready & ~picked[0];
-    picked[1]     = first_from_vec(ready_rest, head_q.idx);
+  // The two oldest ready loads are found side by side rather than one after
+  // the other. Each entry counts, up to two, the ready loads between the
+  // head and itself, and the first set-mispredicted load counts as one of
+  // them whenever any of those lies in that stretch.
+  function automatic lq_vec_t below_entry(int unsigned entry);
+    return lq_vec_t'((lq_vec_t'(1) << entry) - 1'b1);
+  endfunction
+
+  always_comb begin
+    lq_vec_t from_head;
+    lq_vec_t upper;
+    lq_vec_t upper_one;
+    lq_vec_t all_one;
+    lq_vec_t setpred_upper;
+    logic    upper_any;
+    logic    upper_two;
+    logic    setpred_upper_any;
+
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      from_head[i] = (LSQ_IDX_W'(i) >= head_q.idx);
+    end
+    upper         = other_ready & from_head;
+    setpred_upper = setpred_ready & from_head;
+
+    // At least one ready load below each entry, from the head and from 0
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      upper_one[i] = |(upper & below_entry(i));
+      all_one[i]   = |(other_ready & below_entry(i));
+    end
+    upper_any         = |upper;
+    upper_two         = |(upper & upper_one);
+    setpred_upper_any = |setpred_upper;
+
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      logic one;
+      logic two;
+      logic setpred_before;
+      if (from_head[i]) begin
+        one            = upper_one[i];
+        two            = |(upper & upper_one & below_entry(i));
+        setpred_before = |(setpred_upper & below_entry(i));
+      end else begin
+        one            = upper_any || all_one[i];
+        two            = upper_two || (|(other_ready & all_one & below_entry(i)))
+                         || (upper_any && all_one[i]);
+        setpred_before = setpred_upper_any || (|(setpred_ready & below_entry(i)));
+      end
+      two          = two || (one && setpred_before);
+      one          = one || setpred_before;
+      ready[i]     = other_ready[i] || (setpred_ready[i] && !setpred_before);
+      picked[0][i] = ready[i] && !one;
+      picked[1][i] = ready[i] && one && !two;
+    end
 
     pick[0].idx   = encode(queue_vec_t'(picked[0]));
     pick[0].valid = |ready && !flushing;
     pick[1].idx   = encode(queue_vec_t'(picked[1]));
-    pick[1].valid = |ready_rest && !flushing && !walk_claim_i;
+    pick[1].valid = |picked[1] && !flushing && !walk_claim_i;
   end
 
   // A redirect may remove the entry between IS and A0, so A0 checks again
