@@ -163,7 +163,10 @@ is held in its LQ entry with one reason.
 
 The LQ picks the oldest ready loads, up to one per pipe a cycle, and
 announces each on ``lsu_isu_recycle`` in IS, so the ISU leaves that port
-free in RF and wakes the destination again. The load enters A0 two cycles
+free in RF and wakes the destination again. The two picks are made side by
+side. Each entry counts, up to two, the ready loads between the head and
+itself, and the first set-mispredicted load is one of them when it lies in
+that stretch. The load enters A0 two cycles
 later and A1 three cycles later. A fill that ends with ``err`` makes the
 recycled load finish with a load access fault.
 
@@ -505,9 +508,8 @@ functions of ``enc_lsu_head``, which Verilator does not count although
      - 728 to 788 a seed, none ahead of the write response
    * - ``enc_lsu`` in the synthesis of the core (``make synth``), with the
        head unit
-     - 53,269 cells, 7,613 of them flops, 7,166 um2 of standard cells (12.5%
-       of the core). The layout estimate of the core misses 2.5 ns by 9 ps,
-       on a path from the FXU's multiplier to its write-back register
+     - 55,029 cells, 8,043 of them flops, 7,428 um2 of standard cells (10.4%
+       of the core), every endpoint met, see Timing and area
 
 Known weaknesses:
 
@@ -536,3 +538,45 @@ Known weaknesses:
 * LR, SC and AMOs run in ``tb_lsu_atomics`` only, not in the random
   streams, and the D-cache's side of them only in the top-level ``amo``
   program.
+
+Timing and area
+---------------
+
+The LSU's slowest paths were its queue searches. Synthesis kept every loop
+of conditional assignments that picked a queue entry as a priority chain,
+and the recycle pick ran three such searches in series: the first
+set-mispredicted load, the oldest ready load, then the next one. We changed
+the following without changing any cycle of behaviour:
+
+* The shared searches (``first_from``, ``last_before``) are one-hot selects
+  over masks taken from the start index, with the binary index encoded
+  after them. Forwarding selects the data and flags of the youngest store
+  of each byte with the one-hot vector.
+* The two recycle picks are found side by side, as described under Rejects
+  and recycle.
+* The LQ's live test and the age test of its searches compare indexes with
+  the head, the tail and the search id, in place of a distance from the
+  head.
+* The PMP check in the MMU, which feeds the A2 fault into the SQ, is
+  described in the MMU's note.
+
+.. list-table:: ``make synth``, whole core, slow corner
+   :header-rows: 1
+
+   * - Build
+     - Worst slack in the LSU
+     - Failing endpoints
+     - Worst path
+   * - before
+     - -51 ps
+     - 64
+     - ``u_mmu/pmp_addr_q`` through the PMP check into ``u_sq.mask_q``
+   * - after
+     - +115 ps
+     - 0
+     - ``u_sq.head_q`` into ``u_lq.exposed_q``
+
+The layout estimate that the same run prints for the whole core meets
+2.5 ns with 26 ps to spare, on a path from ``u_head.result_q`` to
+``u_head.write_data_q`` (the AMO result into its write data).
+

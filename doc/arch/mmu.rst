@@ -544,6 +544,34 @@ programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
 mode with Bare, Sv39 and Sv48 translation, in grouped and scalar dispatch
 (72 runs on each of seeds 1 and 2).
 
+Timing and area
+---------------
+
+The PMP check lay on the slowest paths of the LSU and the MMU. Its NAPOT
+match took the trailing ones of ``pmpaddr`` through a carry chain, and every
+access ran two or four full checks side by side. We count the trailing ones
+when ``pmpaddr`` is written and compare the bits above the granule number
+once for all granules of an access (see PMP). The answers are the same in
+every cycle.
+
+.. list-table:: ``make synth``, whole core, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+   * - LSU, worst slack and failing endpoints
+     - -51 ps, 64 (``pmp_addr_q`` into ``u_sq.mask_q``)
+     - +115 ps, 0
+   * - MMU, worst slack and failing endpoints
+     - -19 ps, 2 (``pmp_addr_q`` into a walker's ``state_q``)
+     - +114 ps, 0 (a walker's ``level_q`` into its ``state_q``)
+   * - MMU cells, flops, standard-cell area
+     - 48,311, 6,476, 6,673 um2
+     - 47,308, 6,572, 6,608 um2
+
+The 96 added flops hold the trailing-ones counts, six bits for each entry.
+
 Limits
 ------
 
