@@ -526,13 +526,13 @@ next cycle, that a PTE read has the slot before an STA retry, and that an
 STA is held only where its A2 found room.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
-with 500 ps on each side of its ports. It gives 47,613 cells, 6,516 of them
-flops, and an area of 10,695 square microns, and meets 2.5 ns by the
-layout estimate with 52 ps to spare. The longest path is the combinational
-fetch check from ``ifu_mmu_pmp`` to ``mmu_ifu_pmp_fault``, now four granule
-checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 73 ps to spare, and
-the longest path between flops (the M1 lookup into a walker's start) 149
-ps.
+with 500 ps on each side of its ports. It gives 46,828 cells, 6,612 of them
+flops, and an area of 10,639 square microns, and meets 2.5 ns by the
+layout estimate with 59 ps to spare. The longest path runs from a walker's
+level through the PTE address and its PMP check to
+``mmu_lsu_walk_req``. The A2 PMP check into ``mmu_lsu_resp`` has 76 ps to
+spare, the combinational fetch check 96 ps, and the longest path between
+flops (the M1 lookup into a walker's start) 224 ps.
 
 ``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
 meets 2.5 ns with 124 ps to spare. Its longest path runs from the restart
