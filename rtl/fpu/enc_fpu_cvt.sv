@@ -157,10 +157,11 @@ module enc_fpu_cvt
   xlen_t                int_result;
   logic      [     4:0] int_fflags;
 
-  // Each view takes its own copy of the format, which drives its muxes alone
-  assign value = unpack_late_box(src_i, to_int_double_i[0]);
-  assign exponent_view = unpack_late_box(src_i, to_int_double_i[1]);
-  assign significand_view = unpack_late_box(src_i, to_int_double_i[2]);
+  // Each view selects between the two fixed-format unpacks with its own copy
+  // of the format, so the format bit passes one mux and no exponent adder
+  assign value = to_int_double_i[0] ? double_source : single_source;
+  assign exponent_view = to_int_double_i[1] ? double_source : single_source;
+  assign significand_view = to_int_double_i[2] ? double_source : single_source;
 
   // Place the leading bit at 2^exponent and keep the integer bits
   always_comb begin
@@ -186,38 +187,43 @@ module enc_fpu_cvt
     end
   end
 
-  // The range is checked on the truncated value and the increment, so the
-  // check runs beside the add. A negative result adds the complement of the
-  // increment to the inverted value. Both outcomes of the rounding decision
-  // are formed in full, saturation included, and the decision selects.
-  function automatic logic out_of_range(fp_op_e op, logic sign, xlen_t part, logic increment);
-    logic upper_zero;
-    logic nonzero;
-    logic ones_low31;
-    logic ones_low32;
-    logic ones_low63;
-    logic ones_all;
-    upper_zero = (part[63:32] == '0);
-    nonzero    = (part != '0) || increment;
-    ones_low31 = (part[30:0] == '1);
-    ones_low32 = ones_low31 && part[31];
-    ones_low63 = (part[62:0] == '1);
-    ones_all   = ones_low63 && part[63];
+  // The range is checked on the exponent and the significand, beside the
+  // shift and the add. A 53-bit significand never fills 63 or 64 integer
+  // bits, so only the word limits look at the increment with the ones below.
+  // A negative result adds the complement of the increment to the inverted
+  // value. Both outcomes of the rounding decision are formed in full,
+  // saturation included, and the decision selects.
+  function automatic logic out_of_range(fp_op_e op, logic sign, fp_exp_t exponent,
+                                        fp_sig_t significand, logic increment);
+    logic word_high;   // 2^32 or more
+    logic word_top;    // leading bit 31
+    logic word_below;  // leading bit 30
+    logic long_top;    // leading bit 63
+    word_high  = exponent >= fp_exp_t'(32);
+    word_top   = exponent == fp_exp_t'(31);
+    word_below = exponent == fp_exp_t'(30);
+    long_top   = exponent == fp_exp_t'(63);
     unique case (op)
       FP_FCVT_W_F: begin
         if (sign) begin
-          return !upper_zero || (part[31] && ((part[30:0] != '0) || increment));
+          return word_high || (word_top && ((significand[SIG_W-2:SIG_W-32] != '0) || increment));
         end
-        return !upper_zero || part[31] || (ones_low31 && increment);
+        return word_high || word_top
+            || (word_below && (significand[SIG_W-1:SIG_W-31] == '1) && increment);
       end
-      FP_FCVT_WU_F: return sign ? nonzero : (!upper_zero || (ones_low32 && increment));
+      FP_FCVT_WU_F: begin
+        if (sign) begin
+          return (exponent >= fp_exp_t'(0)) || increment;
+        end
+        return word_high || (word_top && (significand[SIG_W-1:SIG_W-32] == '1) && increment);
+      end
       FP_FCVT_L_F: begin
         if (sign) begin
-          return part[63] && ((part[62:0] != '0) || increment);
+          return long_top && ((significand[SIG_W-2:0] != '0) || increment);
         end
-        return part[63] || (ones_low63 && increment);
+        return long_top;
       end
-      default: return sign ? nonzero : (ones_all && increment);
+      default: return sign && ((exponent >= fp_exp_t'(0)) || increment);
     endcase
   endfunction
 
@@ -249,7 +255,9 @@ module enc_fpu_cvt
     high   = value.is_nan || !value.sign;
     for (int up = 0; up < 2; up++) begin
       sum = ((up == 1) ^ value.sign) ? signed_plus : signed_base;
-      outcome_invalid[up] = beyond || out_of_range(op_i, value.sign, integer_part, up == 1);
+      outcome_invalid[up] = beyond || out_of_range(
+          op_i, value.sign, exponent_view.exponent, significand_view.significand, up == 1
+      );
       outcome_result[up] = outcome_invalid[up] ?
           saturated(op_i, high) : (word ? {{32{sum[31]}}, sum[31:0]} : sum);
     end
