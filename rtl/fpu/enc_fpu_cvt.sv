@@ -175,15 +175,15 @@ module enc_fpu_cvt
   logic lsb;
 
   always_comb begin
-    fp_exp_t point;  // significand bit of weight one half
-    point = fp_exp_t'(SIG_W - 2) - exponent_view.exponent;
-    lsb   = 1'b0;
-    guard = 1'b0;
-    rest  = 1'b0;
+    fp_exp_t exponent;
+    exponent = exponent_view.exponent;
+    lsb      = 1'b0;
+    guard    = 1'b0;
+    rest     = 1'b0;
     for (int k = 0; k < SIG_W; k++) begin
-      lsb   = lsb || (significand_view.significand[k] && (fp_exp_t'(k) == point + fp_exp_t'(1)));
-      guard = guard || (significand_view.significand[k] && (fp_exp_t'(k) == point));
-      rest  = rest || (significand_view.significand[k] && (fp_exp_t'(k) < point));
+      lsb   = lsb || (significand_view.significand[k] && (exponent == fp_exp_t'(SIG_W - 1 - k)));
+      guard = guard || (significand_view.significand[k] && (exponent == fp_exp_t'(SIG_W - 2 - k)));
+      rest  = rest || (significand_view.significand[k] && (exponent < fp_exp_t'(SIG_W - 2 - k)));
     end
   end
 
