@@ -35,8 +35,8 @@ module enc_fpu
   localparam int unsigned DOUBLE_FMA = 4;
   localparam int unsigned DOUBLE_DIV = 5;
   localparam int unsigned DOUBLE_TO_INT = 6;  // three copies for FP to integer
-  localparam int unsigned DOUBLE_FMA_SIG = 9;  // seven copies for the FMA significands
-  localparam int unsigned NUM_DOUBLE = 16;
+  localparam int unsigned DOUBLE_FMA_SIG = 9;  // nine copies for the FMA significands
+  localparam int unsigned NUM_DOUBLE = 18;
 
   typedef struct packed {
     logic              valid;
@@ -314,7 +314,7 @@ module enc_fpu
       .e1_valid_i       (fma_start),
       .e1_op_i          (ex_fma_op_q),
       .e1_double_i      (ex_double_q[DOUBLE_FMA]),
-      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:7]),
+      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:9]),
       .e1_sig_add_only_i(ex_sig_add_only_q),
       .e1_rm_i          (ex_rm_q),
       .e1_src_a_i       (ex_operand_q[RD_A]),

@@ -8,7 +8,7 @@ module enc_fpu_fma
     input  logic              e1_valid_i,
     input  fma_op_t           e1_op_i,
     input  logic              e1_double_i,
-    input  logic        [6:0] e1_sig_double_i,    // copies of the format, see SIG_*
+    input  logic        [8:0] e1_sig_double_i,    // copies of the format, see SIG_*
     input  logic        [4:0] e1_sig_add_only_i,  // copies of add_only, see ADD_*
     input  round_mode_e       e1_rm_i,
     input  xlen_t             e1_src_a_i,
@@ -20,12 +20,12 @@ module enc_fpu_fma
 );
 
   localparam int unsigned PRODUCT_W = 2 * SIG_W;
-  localparam int unsigned SIG_A_LOW = 0;  // copies of the format
-  localparam int unsigned SIG_A_HIGH = 1;
-  localparam int unsigned SIG_B_LOW = 2;  // two copies, for the halves of the low part
-  localparam int unsigned SIG_B_HIGH = 4;
-  localparam int unsigned SIG_C = 5;
-  localparam int unsigned SIG_ZEROS = 6;
+  localparam int unsigned SIG_A_LOW = 0;  // two copies each, for the halves of the significand
+  localparam int unsigned SIG_A_HIGH = 2;
+  localparam int unsigned SIG_B_LOW = 4;  // two copies, for the halves of the low part
+  localparam int unsigned SIG_B_HIGH = 6;
+  localparam int unsigned SIG_C = 7;
+  localparam int unsigned SIG_ZEROS = 8;
   localparam int unsigned ADD_B_LOW = 0;  // two copies, as for the format
   localparam int unsigned ADD_B_HIGH = 2;
   localparam int unsigned ADD_C = 3;
@@ -110,12 +110,20 @@ module enc_fpu_fma
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
     // Each supplies its own half of the significand
+    fp_sig_t sig_a_low_0;
+    fp_sig_t sig_a_low_1;
+    fp_sig_t sig_a_high_0;
+    fp_sig_t sig_a_high_1;
     fp_sig_t sig_b_low_0;
     fp_sig_t sig_b_low_1;
     fp_sig_t sig_b_high;
     // verilator lint_on UNUSEDSIGNAL
-    e1_sig_a_low = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_LOW]);
-    e1_sig_a_high = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_HIGH]);
+    sig_a_low_0 = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_LOW]);
+    sig_a_low_1 = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_LOW+1]);
+    sig_a_high_0 = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_HIGH]);
+    sig_a_high_1 = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_HIGH+1]);
+    e1_sig_a_low = {sig_a_low_1[SIG_W-1:LOW_W], sig_a_low_0[LOW_W-1:0]};
+    e1_sig_a_high = {sig_a_high_1[SIG_W-1:LOW_W], sig_a_high_0[LOW_W-1:0]};
     sig_b_low_0 = e1_sig_add_only_i[ADD_B_LOW] ? VALUE_ONE.significand :
         raw_significand(e1_src_b_i, e1_sig_double_i[SIG_B_LOW]);
     sig_b_low_1 = e1_sig_add_only_i[ADD_B_LOW+1] ? VALUE_ONE.significand :
