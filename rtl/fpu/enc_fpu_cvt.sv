@@ -147,9 +147,9 @@ module enc_fpu_cvt
   // verilator lint_off UNUSEDSIGNAL
   // Each view supplies some fields, and infinities fall out of the range check
   fp_value_t            value;  // sign and classes
-  fp_value_t            exponent_view;
   fp_value_t            significand_view;
   // verilator lint_on UNUSEDSIGNAL
+  fp_exp_t              int_exponent;  // unbiased
   logic      [XLEN-1:0] integer_part;
   logic                 guard;
   logic                 rest;
@@ -160,14 +160,18 @@ module enc_fpu_cvt
   // Each view selects between the two fixed-format unpacks with its own copy
   // of the format, so the format bit passes one mux and no exponent adder
   assign value = to_int_double_i[0] ? double_source : single_source;
-  assign exponent_view = to_int_double_i[1] ? double_source : single_source;
   assign significand_view = to_int_double_i[2] ? double_source : single_source;
+
+  // The exponent skips the correction of a subnormal, which stays below one
+  // half either way, to keep the zero test of the field off the path
+  assign int_exponent = to_int_double_i[1] ? fp_exp_t'({3'b000, src_i[62:52]}) - fp_exp_t'(BIAS_D)
+                                           : fp_exp_t'({6'b000000, src_i[30:23]}) - fp_exp_t'(BIAS_S);
 
   // Place the leading bit at 2^exponent and keep the integer bits
   always_comb begin
     integer_part = '0;
-    if (exponent_view.exponent >= fp_exp_t'(0) && exponent_view.exponent <= fp_exp_t'(XLEN - 1)) begin
-      integer_part = {significand_view.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - exponent_view.exponent[5:0]);
+    if (int_exponent >= fp_exp_t'(0) && int_exponent <= fp_exp_t'(XLEN - 1)) begin
+      integer_part = {significand_view.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - int_exponent[5:0]);
     end
   end
 
@@ -176,7 +180,7 @@ module enc_fpu_cvt
 
   always_comb begin
     fp_exp_t exponent;
-    exponent = exponent_view.exponent;
+    exponent = int_exponent;
     lsb      = 1'b0;
     guard    = 1'b0;
     rest     = 1'b0;
@@ -251,12 +255,12 @@ module enc_fpu_cvt
     logic        beyond;
     logic        high;
     xlen_t       sum;
-    beyond = value.is_nan || (exponent_view.exponent > fp_exp_t'(XLEN - 1));
+    beyond = value.is_nan || (int_exponent > fp_exp_t'(XLEN - 1));
     high   = value.is_nan || !value.sign;
     for (int up = 0; up < 2; up++) begin
       sum = ((up == 1) ^ value.sign) ? signed_plus : signed_base;
       outcome_invalid[up] = beyond || out_of_range(
-          op_i, value.sign, exponent_view.exponent, significand_view.significand, up == 1
+          op_i, value.sign, int_exponent, significand_view.significand, up == 1
       );
       outcome_result[up] = outcome_invalid[up] ?
           saturated(op_i, high) : (word ? {{32{sum[31]}}, sum[31:0]} : sum);
