@@ -295,7 +295,7 @@ module enc_fpu_fma
   // The shift amounts drive every mux of their shifters, so each is held in
   // several copies that split the shifter's bits between them. The copies are
   // kept, because synthesis joins equal registers.
-  localparam int unsigned PRODUCT_COPIES = 4;  // for each partial product
+  localparam int unsigned PRODUCT_COPIES = 8;  // for each partial product
   localparam int unsigned ALIGN_COPIES = 16;
 
   (* keep *) logic [2*PRODUCT_COPIES-1:0][6:0] e2_product_shift_q;
