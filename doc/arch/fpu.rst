@@ -128,8 +128,12 @@ Short pipe
 An out-of-range or NaN input to an FP-to-integer conversion gives the largest
 value of the type when positive or NaN and the smallest when negative. A
 negative input that rounds to zero gives zero with NX and no NV for the
-unsigned types. The range is checked on the truncated value and the rounding
-increment, so the check runs beside the add.
+unsigned types. The range is checked on the exponent, the significand and
+the rounding increment, so the check runs beside the shift and the add. A
+53-bit significand never fills the 63 or 64 bits of a long, so only the
+word limits test a run of ones below the leading bit. The conversion takes
+its exponent from the field without the correction of a subnormal, which
+lies below one half either way.
 
 The integer source of FMV and FCVT from an integer comes from the FXU on
 ``fxu_fpu_operand`` late in E1. For an integer-to-FP conversion E1 only
@@ -334,18 +338,43 @@ synthesis of the whole core. ``make synth`` measured the unit as follows
      - 1,733
      - WB register through the rounding into the operand registers and
        the register file
+   * - with the kept copies, sixteen alignment copies and the later
+       short-pipe changes
+     - -66 ps
+     - 20
+     - format copy in E1 through FP to integer into the WB register
+   * - with the FP-to-integer range checked on the exponent
+     - -104 ps
+     - 45
+     - format copy in E1 through the FMA's multiplicand select into the
+       E2 product register
+   * - with a format copy for each multiplicand half and the integer
+       conversion's exponent taken from the field
+     - -75 ps
+     - 144
+     - FMA product shift in E2 through the sum's sign into the E3 register
+   * - with eight copies of each product shift instead of four
+     - +9 ps
+     - 0
+     - FMA E2 alignment into the E3 register
 
-The last two builds differ only in the FMA, yet the paths from the WB
-register moved from +11 ps to -289 ps and the divider's NORM paths from
-+72 ps to -99 ps. In that build one bit of the registered denormalizing
-shift reaches its 128 muxes through a chain of single inverters with
-fan-outs near 60, which takes 800 ps. Synthesis buffers nets into register
+The builds of the third and fourth rows differ only in the FMA, yet the
+paths from the WB register moved from +11 ps to -289 ps and the divider's
+NORM paths from +72 ps to -99 ps. In the fourth, one bit of the registered
+denormalizing shift reaches its 128 muxes through a chain of single
+inverters with fan-outs near 60, which takes 800 ps. Synthesis buffers nets into register
 data pins, but a wide mux select gets such a chain, and it also joins
 registers that load the same value, so copies written in the RTL vanish.
 The changes after that build hold every registered shift amount and format
 bit with a fan-out in the hundreds in copies marked ``keep``, each copy
-serving a run of adjacent bits. They were not measured in the whole core,
-because the round of work allowed four runs of ``make synth``.
+serving a run of adjacent bits.
+
+In the last build every endpoint of the unit meets the clock, but 19 have
+less than 30 ps to spare: 14 on the FMA alignment into the E3 register
+(+9 ps) and 5 on FP to integer into the WB register (+16 ps). The two
+builds before it show how far untouched paths move. The E1 multiplicand
+select went from met to -104 ps, and the E2 product shift from met to
+-75 ps, in builds that changed neither.
 
 ``make synth-unit UNIT=fpu`` synthesizes the unit alone under the port
 budget of the unit constraints:
@@ -402,7 +431,10 @@ The timing rests on these choices:
 * kept copies of the format, the FMA's add select and subtract, and every
   registered shift amount, each copy serving a part of the datapath;
 * leading-zero counts in the cycle before the shift that uses them, for the
-  divider's operands and the addend's trailing zeros in the FMA.
+  divider's operands and the addend's trailing zeros in the FMA;
+* an FP-to-integer range check on the exponent and the significand, beside
+  the shift, and a format bit that only selects between two fixed-format
+  unpacks.
 
 Assertions
 ----------
