@@ -114,6 +114,7 @@ package enc_isu_ref_pkg;
 
     // Statistics
     int           n_issue, n_kill, n_drop, n_replace, n_maybe_cycles;
+    int           n_fp_both, n_div_kill, n_head_only, n_rekill;
 
     function new(int rule);
       this.rule = rule;
@@ -485,6 +486,12 @@ package enc_isu_ref_pkg;
           continue;
         end
         list = cand[p];
+        if (p == P_FP) begin
+          bit side_ready [2];
+          side_ready = '{0, 0};
+          foreach (list[i]) if (list[i].elig == YES) side_ready[list[i].rop.uop.side] = 1'b1;
+          if (side_ready[0] && side_ready[1]) n_fp_both++;
+        end
         walk(list, '0, allowed[p], c, rejected, 1'b0);
         if (allowed[p].size() > 1) n_maybe_cycles++;
       end
@@ -530,6 +537,7 @@ package enc_isu_ref_pkg;
       op.sel_cycle = c;
       op.issues++;
       op.sel_shadow = op.shadow;
+      if (op.head_only()) n_head_only++;
       live = op.shadow & ~decided_ids(c);
       op.hold = (live != 0);
       op.hold_maybe = (live == 0) && (op.shadow != 0);
@@ -644,6 +652,8 @@ package enc_isu_ref_pkg;
           op.avail = c + 1;
           op.kills++;
           n_kill++;
+          if (op.kills > 1) n_rekill++;
+          if (op.rop.uop.fu == FU_DIV || op.rop.uop.fu == FU_FDIV) n_div_kill++;
           for (int d = 0; d < 2; d++) begin
             if (div_busy[d] && (div_uid[d] == op.uid)) div_leave(d, c + 1, c + 2, c, c + 2);
           end

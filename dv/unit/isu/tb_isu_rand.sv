@@ -4,7 +4,7 @@ module tb_isu_rand;
   import enc_pkg::*;
   import enc_isu_ref_pkg::*;
 
-  localparam int SEGMENT_CYCLES = 1500;
+  localparam int SEGMENT_CYCLES = 3000;
   localparam int SEGMENTS       = 7;
   localparam int DRAIN_CYCLES   = 3000;
   localparam int QUARANTINE     = 8;       // cycles before a freed register is renamed again
@@ -188,6 +188,7 @@ module tb_isu_rand;
   // Statistics
   int n_groups, n_issue, n_kill, n_reject, n_recycle, n_redirect, n_flush, n_reset;
   int n_div, n_fdiv, n_complete, n_train, n_checks;
+  int n_side_full, n_rf_removed, n_redirect_reject;
 
   int errors_of [string];
 
@@ -716,6 +717,7 @@ module tb_isu_rand;
     model.occupancy(cycle - 1, held, maybe);
     for (int s = 0; s < ISU_SIDES; s++) begin
       int hi, lo;
+      if (isu_idu_free[s] == 0) n_side_full++;
       hi = ISU_DEPTH - held[s] - reserve_prev[s] + reserve_none_prev[s];
       lo = hi - maybe[s] - reserve_none_prev[s];
       if (int'(isu_idu_free[s]) > hi || int'(isu_idu_free[s]) < lo) begin
@@ -1177,7 +1179,13 @@ module tb_isu_rand;
     model.compute_allowed(cycle, flush, redirect, fxu_redirect.gct, fxu_redirect.slot, reject,
                           {rc[1].valid, rc[0].valid});
     if (flush) model.flush_all();
-    if (redirect) model.redirect_to(fxu_redirect.gct, fxu_redirect.slot);
+    if (redirect) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (model.rf[p] != null && enc_isu_ref::younger(model.rf[p], fxu_redirect.gct, fxu_redirect.slot)) n_rf_removed++;
+      end
+      if (reject != 0) n_redirect_reject++;
+      model.redirect_to(fxu_redirect.gct, fxu_redirect.slot);
+    end
     model.decide(cycle, reject);
     env_issued(expect_kill);
     model.broadcast(cycle);
@@ -1295,6 +1303,9 @@ module tb_isu_rand;
     $display("tb_isu_rand: %0d divides, %0d FP divides, %0d completions, %0d trainings, %0d port checks, %0d with more than one allowed outcome, %0d picks dropped and %0d replaced for a reject",
              n_div, n_fdiv, n_complete, n_train, n_checks, model.n_maybe_cycles, model.n_drop,
              model.n_replace);
+    $display("tb_isu_rand: %0d cycles with a full side, %0d with both FP candidates ready, %0d head-only issues, %0d divide kills, %0d second kills, %0d ops in RF removed by a redirect, %0d redirects with a reject",
+             n_side_full, model.n_fp_both, model.n_head_only, model.n_div_kill, model.n_rekill,
+             n_rf_removed, n_redirect_reject);
     foreach (errors_of[k]) $display("tb_isu_rand: %0d errors of kind '%s'", errors_of[k], k);
     if ((errors == 0) && (n_issue > 1000) && (n_kill > 0) && (n_redirect > 0)) begin
       $display("TEST PASSED");
