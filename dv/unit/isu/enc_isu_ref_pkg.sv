@@ -19,16 +19,6 @@ package enc_isu_ref_pkg;
   localparam int S_RF    = 1;      // selected, in RF this or next cycle
   localparam int S_GONE  = 2;      // left its entry
 
-  // Answers of a rule that the documents leave open in one cycle
-  localparam int NO      = 0;
-  localparam int MAYBE   = 1;
-  localparam int YES     = 2;
-
-  // Write-slot states
-  localparam int SLOT_FREE  = 0;
-  localparam int SLOT_MAYBE = 1;
-  localparam int SLOT_TAKEN = 2;
-  localparam int SLOT_SPAN  = 16;
 
   // Reject rules of the model
   localparam int RULE_DROP    = 0; // a pick carrying the rejected shadow issues nothing
@@ -53,8 +43,7 @@ package enc_isu_ref_pkg;
     shadow_t   shadow;         // union of its sources' shadows at the last evaluation
     shadow_t   sel_shadow;     // shadow when last selected
     bit        hold;           // keeps its entry through RF
-    bit        hold_maybe;     // may keep it (only ids decided at select)
-    int        elig;           // eligibility in the cycle being evaluated
+    bit        elig;           // eligible in the cycle being evaluated
     string     reason;         // why it was not eligible
     int        d3_cycle;
     int        br_kind;
@@ -92,28 +81,24 @@ package enc_isu_ref_pkg;
     bit           fp_rdy [NUM_PREG_FP];
     shadow_t      fp_sh [NUM_PREG_FP];
     delayed_t     delayed [$];
-    int           fx0_slot [int];          // absolute cycle to slot state
-    int           fp_slot [int];
-    string        slot_owner [int][int];       // port, cycle: claimer
+    string        fx0_slot [int];          // claimed write slots by cycle, with their claimer
+    string        fp_slot [int];
     gct_tag_t     head_prev;
     bit           head_prev_valid;
     int           reserve [ISU_SIDES];     // G2 reservations of this cycle
 
-    // Divider and FP divide: selection, end of the block and of the maybe window
-    bit           div_busy [2];
+    // Divider and FP divide
+    bit           div_busy [2];            // selected and not yet announced, killed or removed
     int           div_sel [2];
     int           div_uid [2];
-    int           div_end [2];             // first cycle a second one is allowed for sure
-    int           div_maybe_from [2];      // from here to div_end - 1 the rule is open
-    int           adj_end [2];
-    int           adj_maybe_from [2];
+    int           div_free_from [2];       // first cycle a second one may be selected
 
-    // Outcomes allowed for the selection of the current cycle, checked next cycle
-    int           allowed [PORTS][$];
+    // Expected selection of the current cycle, checked in RF next cycle
+    int           expected [PORTS];
     string        why [PORTS];
 
     // Statistics
-    int           n_issue, n_kill, n_drop, n_replace, n_maybe_cycles;
+    int           n_issue, n_kill, n_drop, n_replace;
     int           n_fp_both, n_div_kill, n_head_only, n_rekill;
 
     function new(int rule);
@@ -129,8 +114,7 @@ package enc_isu_ref_pkg;
       fp_slot.delete();
       for (int p = 0; p < PORTS; p++) begin
         rf[p] = null;
-        allowed[p].delete();
-        allowed[p].push_back(NONE);
+        expected[p] = NONE;
       end
       for (int i = 0; i < NUM_PREG_INT; i++) begin
         int_rdy[i] = 1'b1;
@@ -142,10 +126,7 @@ package enc_isu_ref_pkg;
       end
       for (int d = 0; d < 2; d++) begin
         div_busy[d] = 1'b0;
-        div_end[d] = 0;
-        div_maybe_from[d] = 0;
-        adj_end[d] = 0;
-        adj_maybe_from[d] = 0;
+        div_free_from[d] = 0;
         div_uid[d] = NONE;
       end
       head_prev_valid = 1'b0;
@@ -175,17 +156,14 @@ package enc_isu_ref_pkg;
         FU_MUL: return LAT_MUL + 2;
         FU_FMA: return LAT_FMA + 2;
         FU_FMISC: return LAT_FMISC + 2;
-        FU_STD: return fp_data(uop) ? 0 : LAT_ALU + 2;
         default: return 0;
       endcase
     endfunction
 
-    // An op without a register result may or may not claim its slot
-    static function int claims(uop_t uop, int port);
-      if ((port != P_FX0) && (port != P_FP)) return NO;
-      if (write_slot(uop) == 0) return NO;
-      if ((uop.fu == FU_STD) || !uop.dst_valid) return MAYBE;
-      return YES;
+    // Only a register result claims a slot of the write port
+    static function bit claims(uop_t uop, int port);
+      if ((port != P_FX0) && (port != P_FP)) return 1'b0;
+      return (write_slot(uop) != 0) && uop.dst_valid;
     endfunction
 
     // Cycles from select to the broadcast, or -1 when nothing is woken here
@@ -282,14 +260,13 @@ package enc_isu_ref_pkg;
     // ------------------------------------------------------------------------
     // WRITE SLOTS AND DIVIDERS
     // ------------------------------------------------------------------------
-    function int slot_state(int port, int at);
-      if (port == P_FX0) return fx0_slot.exists(at) ? fx0_slot[at] : SLOT_FREE;
-      return fp_slot.exists(at) ? fp_slot[at] : SLOT_FREE;
+    function bit slot_taken(int port, int at);
+      return (port == P_FX0) ? fx0_slot.exists(at) : fp_slot.exists(at);
     endfunction
 
-    function void set_slot(int port, int at, int state);
-      if (port == P_FX0) fx0_slot[at] = state;
-      else fp_slot[at] = state;
+    function void claim_slot(int port, int at, string owner);
+      if (port == P_FX0) fx0_slot[at] = owner;
+      else fp_slot[at] = owner;
     endfunction
 
     function void age_slots();
@@ -301,18 +278,13 @@ package enc_isu_ref_pkg;
       foreach (keys[i]) fp_slot.delete(keys[i]);
     endfunction
 
-    // Claims of removed ops may or may not be given back
-    function void soften_slots();
-      foreach (fx0_slot[k]) if ((k > cycle) && (fx0_slot[k] == SLOT_TAKEN)) fx0_slot[k] = SLOT_MAYBE;
-      foreach (fp_slot[k]) if ((k > cycle) && (fp_slot[k] == SLOT_TAKEN)) fp_slot[k] = SLOT_MAYBE;
-    endfunction
-
     function string slots_text(int port, int from, int to);
       string t;
       t = "";
       for (int at = from; at <= to; at++) begin
-        t = {t, $sformatf(" [%0d: %0d %s]", at, slot_state(port, at),
-                          (slot_owner.exists(port) && slot_owner[port].exists(at)) ? slot_owner[port][at] : "")};
+        if (!slot_taken(port, at)) t = {t, $sformatf(" [%0d free]", at)};
+        else if (port == P_FX0) t = {t, $sformatf(" [%0d %s]", at, fx0_slot[at])};
+        else t = {t, $sformatf(" [%0d %s]", at, fp_slot[at])};
       end
       return t;
     endfunction
@@ -321,101 +293,58 @@ package enc_isu_ref_pkg;
       return (port == P_FX0) ? 0 : 1;
     endfunction
 
-    // Second divide blocked in cycle c
-    function int div_block(int d, int c);
-      if (div_busy[d]) return YES;
-      if (c >= div_end[d]) return NO;
-      if (c >= div_maybe_from[d]) return MAYBE;
-      return YES;
-    endfunction
-
-    // Adjacent-slot rule in force in cycle c
-    function int adj_block(int d, int c);
-      if (div_busy[d]) return (c == div_sel[d] + 1) ? MAYBE : YES;
-      if (c >= adj_end[d]) return NO;
-      if (c >= adj_maybe_from[d]) return MAYBE;
-      return YES;
-    endfunction
-
-    // The divide leaves: block open in [maybe_from, end)
-    function void div_leave(int d, int maybe_from, int end_at, int adj_from, int adj_to);
+    function void div_leave(int d, int free_from);
       div_busy[d] = 1'b0;
       div_uid[d] = NONE;
-      div_maybe_from[d] = maybe_from;
-      div_end[d] = end_at;
-      adj_maybe_from[d] = adj_from;
-      adj_end[d] = adj_to;
+      div_free_from[d] = free_from;
     endfunction
 
     // ------------------------------------------------------------------------
     // ELIGIBILITY
     // ------------------------------------------------------------------------
-    static function int weaker(int a, int b);
-      return (a < b) ? a : b;
-    endfunction
-
-    function int eligible(isu_ref_op op, int c);
+    function bit eligible(isu_ref_op op, int c);
       shadow_t sh;
-      int      result;
-      int      claim;
       int      at;
       int      d;
       op.reason = "";
       if (op.removed || (op.state != S_WAIT) || (op.avail > c)) begin
         op.reason = $sformatf("not waiting (state %0d, from cycle %0d)", op.state, op.avail);
-        return NO;
+        return 1'b0;
       end
       if (!op_ready(op, sh)) begin
         op.reason = $sformatf("sources not ready (%s)", sources_text(op));
-        return NO;
+        return 1'b0;
       end
       op.shadow = sh;
       if (op.head_only() && !(head_prev_valid && (head_prev == op.rop.gct))) begin
         op.reason = "head-only op whose group was not the head last cycle";
-        return NO;
+        return 1'b0;
       end
-      result = YES;
 
-      // Write slot
-      claim = claims(op.rop.uop, op.port);
-      if (claim != NO) begin
+      // Write slot, and no claim next to a claimed slot while a divide is in flight
+      if (claims(op.rop.uop, op.port)) begin
         at = c + write_slot(op.rop.uop);
-        case (slot_state(op.port, at))
-          SLOT_TAKEN: result = weaker(result, (claim == YES) ? NO : MAYBE);
-          SLOT_MAYBE: result = weaker(result, MAYBE);
-          default: ;
-        endcase
-        if (result == NO) op.reason = $sformatf("write slot %0d taken", at);
+        if (slot_taken(op.port, at)) begin
+          op.reason = $sformatf("write slot %0d taken", at);
+          return 1'b0;
+        end
         d = div_of_port(op.port);
-        if (adj_block(d, c) != NO) begin
-          if ((slot_state(op.port, at - 1) != SLOT_FREE)
-              || (slot_state(op.port, at + 1) != SLOT_FREE)) begin
-            if ((adj_block(d, c) == YES) && (claim == YES)
-                && ((slot_state(op.port, at - 1) == SLOT_TAKEN)
-                    || (slot_state(op.port, at + 1) == SLOT_TAKEN))) begin
-              result = NO;
-              op.reason = $sformatf("divide in flight and a slot next to %0d taken", at);
-            end else begin
-              result = weaker(result, MAYBE);
-            end
-          end
+        if (div_busy[d] && (slot_taken(op.port, at - 1) || slot_taken(op.port, at + 1))) begin
+          op.reason = $sformatf("divide in flight and a slot next to %0d taken", at);
+          return 1'b0;
         end
       end
 
       // One divide of each kind in flight
       if ((op.rop.uop.fu == FU_DIV) || (op.rop.uop.fu == FU_FDIV)) begin
         d = (op.rop.uop.fu == FU_DIV) ? 0 : 1;
-        case (div_block(d, c))
-          YES: begin
-            result = NO;
-            op.reason = $sformatf("divide in flight (busy %0d, selected %0d, free from %0d)",
-                                  div_busy[d], div_sel[d], div_end[d]);
-          end
-          MAYBE: result = weaker(result, MAYBE);
-          default: ;
-        endcase
+        if (div_busy[d] || (c < div_free_from[d])) begin
+          op.reason = $sformatf("divide in flight (selected %0d, busy %0d, free from %0d)",
+                                div_sel[d], div_busy[d], div_free_from[d]);
+          return 1'b0;
+        end
       end
-      return result;
+      return 1'b1;
     endfunction
 
     function string src_text(logic valid, lreg_t lreg, preg_t preg);
@@ -430,38 +359,23 @@ package enc_isu_ref_pkg;
                        src_text(op.rop.uop.src3_valid, op.rop.uop.src3, op.rop.psrc3));
     endfunction
 
-    // The entries are kept in dispatch order, so the walk needs no sort.
-    function void walk(ref isu_ref_op cand [$], input shadow_t avoid, ref int out [$],
-                       input int c, input shadow_t rejected, input bit second);
-      bit definite;
-      definite = 1'b0;
-      foreach (cand[i]) begin
-        if (cand[i].elig == NO) continue;
-        if ((cand[i].shadow & avoid) != 0) continue;
-        if ((cand[i].shadow & rejected) == 0) begin
-          out.push_back(cand[i].uid);
-        end else if (!second && (rule == RULE_REPLACE)) begin
-          walk(cand, decided_ids(c), out, c, rejected, 1'b1);
-          n_replace++;
-        end else begin
-          out.push_back(NONE);
-          n_drop++;
-        end
-        if (cand[i].elig == YES) begin
-          definite = 1'b1;
-          break;
-        end
+    // Oldest eligible op of a list, skipping those that carry any id of a mask. The entries
+    // are kept in dispatch order, so the list needs no sort.
+    static function isu_ref_op oldest(ref isu_ref_op list [$], input shadow_t avoid);
+      foreach (list[i]) begin
+        if (list[i].elig && ((list[i].shadow & avoid) == 0)) return list[i];
       end
-      if (!definite) out.push_back(NONE);
+      return null;
     endfunction
 
-    // Allowed outcomes of the selection in cycle c (before this cycle's events)
-    function void compute_allowed(int c, bit flush, bit redirect, gct_tag_t redir_gct,
-                                  logic [SLOT_W-1:0] redir_slot,
-                                  logic [NUM_LS_PIPES-1:0] reject,
-                                  logic [NUM_LS_PIPES-1:0] recycle);
+    // Expected selection of cycle c, before this cycle's events
+    function void compute_expected(int c, bit flush, bit redirect, gct_tag_t redir_gct,
+                                   logic [SLOT_W-1:0] redir_slot,
+                                   logic [NUM_LS_PIPES-1:0] reject,
+                                   logic [NUM_LS_PIPES-1:0] recycle);
       isu_ref_op cand [PORTS][$];
       isu_ref_op list [$];
+      isu_ref_op pick;
       shadow_t   rejected;
       rejected = rejected_ids(c, reject);
       foreach (ops[i]) begin
@@ -470,18 +384,16 @@ package enc_isu_ref_pkg;
         if (op.removed || (op.state != S_WAIT)) continue;
         if (redirect && younger(op, redir_gct, redir_slot)) continue;
         op.elig = eligible(op, c);
-        if (op.elig != NO) cand[op.port].push_back(op);
+        if (op.elig) cand[op.port].push_back(op);
       end
       for (int p = 0; p < PORTS; p++) begin
-        allowed[p].delete();
-        why[p] = "";
+        expected[p] = NONE;
+        why[p] = "no op ready";
         if (flush) begin
-          allowed[p].push_back(NONE);
           why[p] = "flush cycle";
           continue;
         end
         if ((p == P_LS0 || p == P_LS1) && recycle[p - P_LS0]) begin
-          allowed[p].push_back(NONE);
           why[p] = "recycle takes the port";
           continue;
         end
@@ -489,11 +401,21 @@ package enc_isu_ref_pkg;
         if (p == P_FP) begin
           bit side_ready [2];
           side_ready = '{0, 0};
-          foreach (list[i]) if (list[i].elig == YES) side_ready[list[i].rop.uop.side] = 1'b1;
+          foreach (list[i]) side_ready[list[i].rop.uop.side] = 1'b1;
           if (side_ready[0] && side_ready[1]) n_fp_both++;
         end
-        walk(list, '0, allowed[p], c, rejected, 1'b0);
-        if (allowed[p].size() > 1) n_maybe_cycles++;
+        pick = oldest(list, '0);
+        if (pick != null && ((pick.shadow & rejected) != 0)) begin
+          why[p] = $sformatf("%s carries a rejected load shadow", op_text(pick));
+          if (rule == RULE_REPLACE) begin
+            pick = oldest(list, decided_ids(c));
+            n_replace++;
+          end else begin
+            pick = null;
+            n_drop++;
+          end
+        end
+        if (pick != null) expected[p] = pick.uid;
       end
     endfunction
 
@@ -508,14 +430,9 @@ package enc_isu_ref_pkg;
       return null;
     endfunction
 
-    function string allowed_text(int p);
-      string s;
-      s = "";
-      foreach (allowed[p][i]) begin
-        if (allowed[p][i] == NONE) s = {s, " none"};
-        else s = {s, $sformatf(" %s", op_text(by_uid[allowed[p][i]]))};
-      end
-      return s;
+    function string expected_text(int p);
+      if (expected[p] == NONE) return $sformatf("none (%s)", why[p]);
+      return op_text(by_uid[expected[p]]);
     endfunction
 
     static function string op_text(isu_ref_op op);
@@ -529,7 +446,6 @@ package enc_isu_ref_pkg;
     // ------------------------------------------------------------------------
     // Op picked in cycle c (seen in RF in c + 1)
     function void take_pick(isu_ref_op op, int c);
-      int      claim;
       int      at;
       int      delay;
       shadow_t live;
@@ -540,15 +456,12 @@ package enc_isu_ref_pkg;
       if (op.head_only()) n_head_only++;
       live = op.shadow & ~decided_ids(c);
       op.hold = (live != 0);
-      op.hold_maybe = (live == 0) && (op.shadow != 0);
       n_issue++;
 
-      claim = claims(op.rop.uop, op.port);
-      if (claim != NO) begin
+      // The claim stays when the op is later killed or removed
+      if (claims(op.rop.uop, op.port)) begin
         at = c + write_slot(op.rop.uop);
-        slot_owner[op.port][at] = $sformatf("%s selected in %0d", op_text(op), c);
-        if (claim == YES) set_slot(op.port, at, SLOT_TAKEN);
-        else if (slot_state(op.port, at) == SLOT_FREE) set_slot(op.port, at, SLOT_MAYBE);
+        claim_slot(op.port, at, $sformatf("%s selected in %0d", op_text(op), c));
       end
 
       if (op.rop.uop.fu == FU_DIV || op.rop.uop.fu == FU_FDIV) begin
@@ -581,14 +494,14 @@ package enc_isu_ref_pkg;
       op.removed = 1'b1;
       op.state = S_GONE;
       for (int d = 0; d < 2; d++) begin
-        if (div_busy[d] && (div_uid[d] == op.uid)) div_leave(d, cycle, cycle + 2, cycle, cycle + 2);
+        if (div_busy[d] && (div_uid[d] == op.uid)) div_leave(d, cycle + 1);
       end
     endfunction
 
     function void flush_all();
       foreach (ops[i]) remove_op(ops[i]);
       for (int d = 0; d < 2; d++) begin
-        if (div_busy[d]) div_leave(d, cycle, cycle + 2, cycle, cycle + 2);
+        if (div_busy[d]) div_leave(d, cycle + 1);
       end
       ops.delete();
       delayed.delete();
@@ -601,26 +514,16 @@ package enc_isu_ref_pkg;
         fp_rdy[i] = 1'b1;
         fp_sh[i]  = '0;
       end
-      soften_slots();
     endfunction
 
     function void redirect_to(gct_tag_t gct, logic [SLOT_W-1:0] slot);
-      bit any;
-      any = 1'b0;
       foreach (ops[i]) begin
-        if (!ops[i].removed && younger(ops[i], gct, slot)) begin
-          remove_op(ops[i]);
-          any = 1'b1;
-        end
+        if (!ops[i].removed && younger(ops[i], gct, slot)) remove_op(ops[i]);
       end
       // A divide that left its entry is still in flight
       for (int d = 0; d < 2; d++) begin
-        if (div_busy[d] && younger(by_uid[div_uid[d]], gct, slot)) begin
-          div_leave(d, cycle, cycle + 2, cycle, cycle + 2);
-          any = 1'b1;
-        end
+        if (div_busy[d] && younger(by_uid[div_uid[d]], gct, slot)) div_leave(d, cycle + 1);
       end
-      if (any) soften_slots();
     endfunction
 
     // Load decisions of cycle c: clears, kills and releases
@@ -655,7 +558,7 @@ package enc_isu_ref_pkg;
           if (op.kills > 1) n_rekill++;
           if (op.rop.uop.fu == FU_DIV || op.rop.uop.fu == FU_FDIV) n_div_kill++;
           for (int d = 0; d < 2; d++) begin
-            if (div_busy[d] && (div_uid[d] == op.uid)) div_leave(d, c + 1, c + 2, c, c + 2);
+            if (div_busy[d] && (div_uid[d] == op.uid)) div_leave(d, c + 1);
           end
         end else begin
           op.state = S_GONE;
@@ -703,9 +606,8 @@ package enc_isu_ref_pkg;
     function void announce(int d, int c, wakeup_t wk);
       if (!wk.valid) return;
       set_ready(wk.is_fp, wk.preg, '0);
-      set_slot((d == 0) ? P_FX0 : P_FP, c + WAKE_AHEAD, SLOT_TAKEN);
-      slot_owner[(d == 0) ? P_FX0 : P_FP][c + WAKE_AHEAD] = $sformatf("announcement in %0d", c);
-      if (div_busy[d]) div_leave(d, c + WAKE_AHEAD, c + WAKE_AHEAD + 1, c, c + WAKE_AHEAD + 1);
+      claim_slot((d == 0) ? P_FX0 : P_FP, c + WAKE_AHEAD, $sformatf("announcement in %0d", c));
+      if (div_busy[d]) div_leave(d, c + WAKE_AHEAD);
     endfunction
 
     function void write_entry(isu_ref_op op, int c);
@@ -749,7 +651,6 @@ package enc_isu_ref_pkg;
         if (op.state == S_WAIT) held[s]++;
         else if (op.state == S_RF && op.sel_cycle == c) begin
           if (op.hold) held[s]++;
-          else if (op.hold_maybe) maybe[s]++;
         end
       end
     endfunction

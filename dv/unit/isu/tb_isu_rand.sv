@@ -671,7 +671,6 @@ module tb_isu_rand;
       issue_t    is;
       isu_ref_op op;
       int        seen;
-      bit        ok;
       is = rf_issue(p);
       model.rf[p] = null;
       seen = NONE;
@@ -685,14 +684,12 @@ module tb_isu_rand;
           seen = op.uid;
         end
       end
-      ok = 1'b0;
-      foreach (model.allowed[p][i]) if (model.allowed[p][i] == seen) ok = 1'b1;
       n_checks++;
-      if (!ok) begin
-        error($sformatf("port %0d selection of cycle %0d: expected%s, seen %s %s",
-                        p, cycle - 1, model.allowed_text(p),
+      if (seen != model.expected[p]) begin
+        error($sformatf("port %0d selection of cycle %0d: expected %s, seen %s%s",
+                        p, cycle - 1, model.expected_text(p),
                         (op == null) ? "none" : enc_isu_ref::op_text(op),
-                        (op == null) ? model.why[p] : op.reason));
+                        (op == null || op.reason == "") ? "" : {", which was not eligible: ", op.reason}));
       end
       if (op == null) continue;
       if (op.state != S_WAIT || op.port != p) begin
@@ -969,16 +966,12 @@ module tb_isu_rand;
     for (int d = 0; d < 2; d++) begin
       tb_uop u;
       int    port;
-      int    st;
       wakeup_t w;
       u = div_wait[d];
       if (u == null || cycle < div_ready[d]) continue;
       port = (d == 0) ? P_FX0 : P_FP;
-      st = model.slot_state(port, cycle + WAKE_AHEAD);
-      // Only a run of slots that are surely taken breaks the two-cycle promise
-      if (st != SLOT_FREE) begin
-        if (st == SLOT_TAKEN) div_blocked[d]++;
-        else div_blocked[d] = 0;
+      if (model.slot_taken(port, cycle + WAKE_AHEAD)) begin
+        div_blocked[d]++;
         if (div_blocked[d] > 2) begin
           error($sformatf("%s found no free write slot for three cycles, divide selected in %0d:%s",
                           (d == 0) ? "divider" : "FP divider", model.div_sel[d],
@@ -1176,7 +1169,7 @@ module tb_isu_rand;
     end
 
     // The model's selection of this cycle, then its events
-    model.compute_allowed(cycle, flush, redirect, fxu_redirect.gct, fxu_redirect.slot, reject,
+    model.compute_expected(cycle, flush, redirect, fxu_redirect.gct, fxu_redirect.slot, reject,
                           {rc[1].valid, rc[0].valid});
     if (flush) model.flush_all();
     if (redirect) begin
@@ -1300,8 +1293,8 @@ module tb_isu_rand;
     $display("tb_isu_rand: rule %s, %0d cycles, %0d groups, %0d issues, %0d kills, %0d rejects, %0d recycles, %0d redirects, %0d flushes, %0d resets",
              rule_name, cycle, n_groups, n_issue, n_kill, n_reject, n_recycle, n_redirect,
              n_flush, n_reset);
-    $display("tb_isu_rand: %0d divides, %0d FP divides, %0d completions, %0d trainings, %0d port checks, %0d with more than one allowed outcome, %0d picks dropped and %0d replaced for a reject",
-             n_div, n_fdiv, n_complete, n_train, n_checks, model.n_maybe_cycles, model.n_drop,
+    $display("tb_isu_rand: %0d divides, %0d FP divides, %0d completions, %0d trainings, %0d port checks, %0d picks dropped and %0d replaced for a reject",
+             n_div, n_fdiv, n_complete, n_train, n_checks, model.n_drop,
              model.n_replace);
     $display("tb_isu_rand: %0d cycles with a full side, %0d with both FP candidates ready, %0d head-only issues, %0d divide kills, %0d second kills, %0d ops in RF removed by a redirect, %0d redirects with a reject",
              n_side_full, model.n_fp_both, model.n_head_only, model.n_div_kill, model.n_rekill,
