@@ -368,6 +368,24 @@ package enc_isu_ref_pkg;
       return null;
     endfunction
 
+    // Pick of one list under the reject rule
+    function isu_ref_op pick_of(ref isu_ref_op list [$], input int c, input shadow_t rejected,
+                                input int p);
+      isu_ref_op pick;
+      pick = oldest(list, '0);
+      if (pick != null && ((pick.shadow & rejected) != 0)) begin
+        why[p] = $sformatf("%s carries a rejected load shadow", op_text(pick));
+        if (rule == RULE_REPLACE) begin
+          pick = oldest(list, decided_ids(c));
+          n_replace++;
+        end else begin
+          pick = null;
+          n_drop++;
+        end
+      end
+      return pick;
+    endfunction
+
     // Expected selection of cycle c, before this cycle's events
     function void compute_expected(int c, bit flush, bit redirect, gct_tag_t redir_gct,
                                    logic [SLOT_W-1:0] redir_slot,
@@ -404,16 +422,19 @@ package enc_isu_ref_pkg;
           foreach (list[i]) side_ready[list[i].rop.uop.side] = 1'b1;
           if (side_ready[0] && side_ready[1]) n_fp_both++;
         end
-        pick = oldest(list, '0);
-        if (pick != null && ((pick.shadow & rejected) != 0)) begin
-          why[p] = $sformatf("%s carries a rejected load shadow", op_text(pick));
-          if (rule == RULE_REPLACE) begin
-            pick = oldest(list, decided_ids(c));
-            n_replace++;
-          end else begin
-            pick = null;
-            n_drop++;
+        if ((p == P_FP) && (rule == RULE_REPLACE)) begin
+          // The rule applies on each side, and the port takes the older side pick
+          isu_ref_op side_list [$];
+          isu_ref_op side_pick [2];
+          for (int s = 0; s < ISU_SIDES; s++) begin
+            side_list.delete();
+            foreach (list[i]) if (int'(list[i].rop.uop.side) == s) side_list.push_back(list[i]);
+            side_pick[s] = pick_of(side_list, c, rejected, p);
           end
+          pick = side_pick[0];
+          if (pick == null || (side_pick[1] != null && older(side_pick[1], pick))) pick = side_pick[1];
+        end else begin
+          pick = pick_of(list, c, rejected, p);
         end
         if (pick != null) expected[p] = pick.uid;
       end
