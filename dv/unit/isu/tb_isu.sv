@@ -1119,7 +1119,10 @@ module tb_isu;
 
     // D3: write the group dispatched last cycle
     if (d3_group != null) begin
+      // Like the map, keep the dropped group's tag on the bus with the valid
+      // low, since the ISU writes its payload row regardless
       if (gct_flush.valid || fxu_redirect.valid) begin
+        map_rename.gct = d3_group.gct;
         d3_group = null;
       end else begin
         map_rename.valid    = 1'b1;
