@@ -87,9 +87,10 @@ Wakeup
 ------
 
 Each source of an entry has a ready bit and four shadow bits. Results are
-broadcast on seven buses: FX0, FX1, LS0, LS1, FP, the divider announcement
-and the FP divide announcement. A match sets the ready bit in the same cycle,
-so the consumer can be selected in the next one.
+broadcast on nine buses: FX0, FX1, LS0, LS1, FP, the divider announcement,
+the FP divide announcement and the second picks of FX0 and FX1 (see "Load
+shadows"). A match sets the ready bit in the same cycle, so the consumer can
+be selected in the next one.
 
 .. list-table::
    :header-rows: 1
@@ -142,16 +143,41 @@ issued in that cycle on that pipe.
   clears every ready bit (in entries and in the ready table) carrying that
   id, drops delayed wakeups carrying it and raises ``isu_*_kill`` for every
   op in RF carrying it. Without a reject the id is cleared everywhere.
-* The reject does not take requests out of select in t+5. A pick whose
-  shadow holds the rejected id is dropped after select, so its port issues
-  nothing in that cycle, even when a younger op of the port was ready, and
-  a dropped ALU pick wakes nothing.
+* The reject does not take requests out of select in t+5. Every port
+  makes two picks from the same age matrix in parallel: the first over all
+  its requests, the second over the requests of entries that carry no id
+  decided in this cycle. When the first pick carries the rejected id, the
+  port issues the second pick instead, and the first wakes nothing.
 
-Dropping the pick keeps ``lsu_isu_reject``, which arrives early in the
-cycle from a register in the LSU, out of the wakeup and select loop. Each
-entry precomputes from flops whether it carries the id decided in this
-cycle, so the reject only meets the pick. The cost is an idle port in a
-cycle in which the oldest op of that port was just rejected.
+Each entry precomputes from flops whether it carries an id decided in this
+cycle, so the second set of requests is ready as early as the first, and
+``lsu_isu_reject``, which arrives early in the cycle from a register in the
+LSU, only chooses between the two picks after select. It stays out of the
+wakeup and select loop.
+
+From the point of select on, the chosen pick is the only one. It claims the
+write slot of its class, enters the delay line, reads the payload, sets the
+divider state and leaves or keeps its entry. Its request already met the
+write-port and divider blocks, so those rules hold for either pick. The
+ALU results of the two FX picks are broadcast on buses of their own, each
+gated by the reject, so the tag compare does not wait for the choice.
+
+The two picks meet in these cases:
+
+* The second pick is never the rejected first pick, because that entry
+  carries the decided id and makes no second request. When the first pick
+  is not rejected, the second is discarded.
+* The second pick is younger than the first. A redirect that removes the
+  first therefore removes the second, and the port issues nothing live.
+* A recycle or a flush removes both picks of the port, as it removes the
+  first.
+* An entry whose decided id belongs to the other load pipe, or is
+  confirmed, is not a second pick even though the reject does not reach
+  it. The port then issues a younger clean op or nothing. Selecting over
+  exactly the unrejected entries would put the reject back into select.
+
+The FP port applies the rule on each side and then takes the older of the
+two sides' picks.
 
 This covers the case of review finding 2: a consumer issued in t+4 is killed
 in RF, and its own consumer, woken in t+4, is dropped if it is picked in t+5
@@ -166,7 +192,8 @@ Write ports and dividers
 
 FX0 and FP each have a reservation shift register of write slots. A fixed
 latency op is selected only if its slot is free and claims it at select,
-whether or not it is later killed. A dropped pick claims nothing. FX1 and
+whether or not it is later killed. A rejected first pick claims nothing,
+and the second pick that replaces it claims its own slot. FX1 and
 the LS ports have one latency each and need none. An announcement claims
 slot a+2. The port blocks are computed from the next cycle's slots and
 divider state, so they can enter the request bits.
@@ -277,15 +304,17 @@ mid-traffic. A transaction-level model, written from the rules above,
 decides for every cycle which op each port must issue: the oldest op of the
 port whose sources are ready by the stated latencies, taking rejects,
 kills, write-port claims, divider occupancy, head-only ops and recycles
-into account. Its pick is then dropped when a source came from a load
-rejected in that cycle or from an ALU op killed in that cycle. Every issue is compared with it, so the test checks:
+into account. When a source of that op came from a load rejected in that
+cycle or from an ALU op killed in that cycle, the model takes instead the
+oldest such op with no source whose load is decided in that cycle (on each
+side for FP). Every issue is compared with it, so the test checks:
 
 * oldest-ready selection on each port, and that a port issues nothing when
   no op qualifies;
 * that no op reaches EX with a stale operand, including ops in the shadow
   of a rejected load;
 * that every op issues exactly once unless killed, and that each kill is
-  the one the model expects;
+  the one the model expects (each op of a completing group is counted);
 * that no two results claim one write slot of FX0 or FP;
 * the free counts, the branch-queue tails and free counts, the prediction
   carried by each branch, and the training data and order;
@@ -297,11 +326,12 @@ until the load's first pass is decided, rejects that pass, and checks that the f
 issued only after the recycled load can feed it. A run without a ``+test``
 plusarg runs every test in turn, and ``+test=NAME`` runs one. ``+seed=N``
 fixes the stimulus seed, and without it the simulator's seed is used. The bound checker asserts the dispatch bounds, one
-FP winner, the port classes of FX1, head-only issue, the recycle rule and
-that kills name a valid op and that a dropped FX pick issues nothing. A
+FP winner, the port classes of FX1, head-only issue, the recycle rule,
+that kills name a valid op and that a live second FX pick issues. A
 second checker, bound into each side, asserts that a registered request
 belongs to a valid entry that has not issued, has every source ready and
-names one port.
+names one port, that no pick a reject reaches is issued, and that the
+second pick differs from a rejected first one.
 
 .. list-table::
    :header-rows: 1
@@ -462,7 +492,10 @@ Known limits
 * The wakeup and select loop misses 2.5 ns in the whole-core synthesis
   (see above).
 * The unit holds 7,347 registers, 347 over the area plan's budget.
-* A load reject idles the port of a dropped pick for a cycle.
+* When a reject reaches the first pick of a port, the second pick skips
+  every entry that carries an id decided in that cycle, including one the
+  reject does not reach, so the port can issue a younger op than the
+  oldest ready one, or none.
 * The pred fields of a branch's issue payload come from a branch-queue read
   in RF, after the issue register, not from a flop.
 * An SC or AMO destination relies on the LSU waking it through the recycle

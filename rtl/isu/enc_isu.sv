@@ -234,6 +234,7 @@ module enc_isu
   select_t [ISU_SIDES-1:0]                    fx_select;
   select_t [ISU_SIDES-1:0]                    ls_select;
   select_t [ISU_SIDES-1:0]                    fp_candidate;
+  wake_bus_t [ISU_SIDES-1:0][1:0]             fx_wake;
   logic [ISU_SIDES-1:0][ISU_CNT_W-1:0]        used_early;
   logic [ISU_SIDES-1:0][NUM_PORT_CLASSES-1:0] select_free;
 
@@ -259,6 +260,7 @@ module enc_isu
       .fx_select_o    (fx_select[s]),
       .ls_select_o    (ls_select[s]),
       .fp_select_o    (fp_candidate[s]),
+      .fx_wake_o      (fx_wake[s]),
       .used_early_o   (used_early[s]),
       .select_free_o  (select_free[s])
     );
@@ -312,6 +314,7 @@ module enc_isu
     .fx_select_i   (fx_select),
     .ls_select_i   (ls_select),
     .fp_select_i   (fp_select),
+    .fx_wake_i     (fx_wake),
     .recycle_i     (lsu_isu_recycle_i),
     .div_wakeup_i  (fxu_isu_wakeup_i),
     .fdiv_wakeup_i (fpu_isu_wakeup_i),

@@ -82,7 +82,8 @@ module enc_isu_chk
 
   for (genvar f = 0; f < NUM_FX_PIPES; f++) begin : g_fx
     a_fx_kill : assert property (isu_fx_kill_o[f] |-> isu_fx_issue_o[f].valid);
-    a_fx_dropped : assert property (fx_select[f].valid && fx_select[f].dropped |=> !isu_fx_issue_o[f].valid);
+    a_fx_replaced : assert property (
+      fx_select[f].live && fx_select[f].replaced |=> isu_fx_issue_o[f].valid || $past(gct_flush_i.valid));
   end
 
   a_fp_kill : assert property (isu_fp_kill_o |-> isu_fp_issue_o.valid);

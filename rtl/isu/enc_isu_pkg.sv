@@ -10,7 +10,7 @@ package enc_isu_pkg;
   localparam int unsigned NUM_SRC   = 3;
   localparam int unsigned PHASES    = 2;                 // shadow ids per load pipe
   localparam int unsigned SHADOW_W  = NUM_LS_PIPES * PHASES;
-  localparam int unsigned NUM_BUSES = 7;
+  localparam int unsigned NUM_BUSES = 9;
   localparam int unsigned RESV_W    = 8;                 // write-slot horizon
   localparam int unsigned PIPE_W    = 3;                 // wakeup delay stages
   localparam int unsigned BQ_CNT_W  = 3;
@@ -26,6 +26,8 @@ package enc_isu_pkg;
   localparam int unsigned BUS_FP   = 4;
   localparam int unsigned BUS_DIV  = 5;
   localparam int unsigned BUS_FDIV = 6;
+  localparam int unsigned BUS_FX0_SECOND = 7;     // second pick of FX0 after a reject
+  localparam int unsigned BUS_FX1_SECOND = 8;
 
   // Write slot of a result, counted from its issue cycle
   localparam int unsigned WRITE_ALU   = LAT_ALU + 2;
@@ -103,7 +105,7 @@ package enc_isu_pkg;
   typedef struct packed {
     logic     valid;
     logic     live;      // not removed by a flush in its select cycle
-    logic     dropped;   // carries the load shadow rejected in its select cycle
+    logic     replaced;  // first pick was rejected, this is the second pick
     entry_t   entry;
     wake_e    wake;
     shadow_t  shadow;

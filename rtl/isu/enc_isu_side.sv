@@ -26,6 +26,7 @@ module enc_isu_side
   output select_t                               fx_select_o,
   output select_t                               ls_select_o,
   output select_t                               fp_select_o,
+  output wake_bus_t [1:0]                       fx_wake_o,      // ALU result of the first and second FX pick
   output logic      [ISU_CNT_W-1:0]             used_early_o,   // entries kept, before select releases
   output logic      [NUM_PORT_CLASSES-1:0]      select_free_o   // a port's pick leaves its entry now
 );
@@ -134,8 +135,13 @@ module enc_isu_side
   // ==========================================================================
   // REQUEST
   // ==========================================================================
+  localparam int unsigned PICKS = 2 * NUM_PORT_CLASSES;
+
   logic [DEPTH-1:0]                        removed;
+  logic [NUM_PORT_CLASSES-1:0][DEPTH-1:0]  request_clean;   // no shadow id decided this cycle
+  logic [PICKS-1:0][DEPTH-1:0]             grant_all;
   logic [NUM_PORT_CLASSES-1:0][DEPTH-1:0]  grant;
+  logic [NUM_PORT_CLASSES-1:0][DEPTH-1:0]  grant_second;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -143,42 +149,69 @@ module enc_isu_side
                    (redirect_i.valid &&
                     younger_than(tag_q[e].gct, tag_q[e].slot, redirect_i.gct, redirect_i.slot));
     end
+    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        request_clean[p][e] = request_q[p][e] && !(|decided[e]);
+      end
+    end
   end
 
-  enc_isu_age u_age (
+  // Every port selects twice from the same matrix: over all requests, and
+  // over those that no reject of this cycle can reach
+  enc_isu_age #(
+    .PORTS (PICKS)
+  ) u_age (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .alloc_i   (alloc_onehot),
-    .request_i (request_q),
-    .grant_o   (grant)
+    .request_i ({request_clean, request_q}),
+    .grant_o   (grant_all)
   );
+
+  assign grant        = grant_all[NUM_PORT_CLASSES-1:0];
+  assign grant_second = grant_all[PICKS-1:NUM_PORT_CLASSES];
 
   // A flush or redirect is kept out of the select loop. An entry it removes
   // can still win select in that cycle, but every ready op of its port is
-  // then younger still, so nothing live loses the port; the pick is dropped.
-  // A load reject is kept out as well, to take it off the wakeup and select
-  // loop. A pick that carries the rejected shadow is dropped, and its port
-  // issues nothing in that cycle even when a younger op was ready.
+  // then younger still, so nothing live loses the port and the pick is not
+  // issued. The load reject is kept out as well. It meets the two picks
+  // only after select and chooses the second when the first carries the
+  // rejected shadow. The second pick is younger than the first, so a
+  // redirect that removes the first also removes the second.
 
   // ==========================================================================
-  // PAYLOAD READ
+  // PICK
   // ==========================================================================
+  select_t [NUM_PORT_CLASSES-1:0] select_first;
+  select_t [NUM_PORT_CLASSES-1:0] select_second;
+  logic    [NUM_PORT_CLASSES-1:0] first_hit;
   select_t [NUM_PORT_CLASSES-1:0] select;
 
   always_comb begin
     for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
-      select[p] = '0;
+      select_first[p]  = '0;
+      select_second[p] = '0;
+      first_hit[p]     = |(grant[p] & hit_by_reject);
       for (int e = 0; e < DEPTH; e++) begin
         if (grant[p][e]) begin
-          select[p].valid   = 1'b1;
-          select[p].live    = !removed[e] && !hit_by_reject[e];
-          select[p].dropped = hit_by_reject[e];
-          select[p].entry   = ENTRY_W'(e);
-          select[p].wake    = wake_q[e];
-          select[p].shadow  = entry_shadow[e] & ~confirm_i;
-          select[p].tag     = tag_q[e];
+          select_first[p].valid  = 1'b1;
+          select_first[p].live   = !removed[e];
+          select_first[p].entry  = ENTRY_W'(e);
+          select_first[p].wake   = wake_q[e];
+          select_first[p].shadow = entry_shadow[e] & ~confirm_i;
+          select_first[p].tag    = tag_q[e];
+        end
+        if (grant_second[p][e]) begin
+          select_second[p].valid    = 1'b1;
+          select_second[p].live     = !removed[e];
+          select_second[p].replaced = 1'b1;
+          select_second[p].entry    = ENTRY_W'(e);
+          select_second[p].wake     = wake_q[e];
+          select_second[p].shadow   = entry_shadow[e];
+          select_second[p].tag      = tag_q[e];
         end
       end
+      select[p] = first_hit[p] ? select_second[p] : select_first[p];
     end
 
     // A recycle takes the whole LS port, so dropping the pick after select
@@ -187,6 +220,21 @@ module enc_isu_side
       select[PORT_LS].valid = 1'b0;
       select[PORT_LS].live  = 1'b0;
     end
+  end
+
+  // Single-cycle wakeup of both FX picks on buses of their own, so the
+  // reject only gates the two valids and stays off the tag compare
+  always_comb begin
+    fx_wake_o[0].valid  = select_first[PORT_FX].valid && !first_hit[PORT_FX] &&
+                          (select_first[PORT_FX].wake == WAKE_ALU);
+    fx_wake_o[0].is_fp  = select_first[PORT_FX].tag.dst_fp;
+    fx_wake_o[0].preg   = select_first[PORT_FX].tag.pdst;
+    fx_wake_o[0].shadow = select_first[PORT_FX].shadow;
+    fx_wake_o[1].valid  = select_second[PORT_FX].valid && first_hit[PORT_FX] &&
+                          (select_second[PORT_FX].wake == WAKE_ALU);
+    fx_wake_o[1].is_fp  = select_second[PORT_FX].tag.dst_fp;
+    fx_wake_o[1].preg   = select_second[PORT_FX].tag.pdst;
+    fx_wake_o[1].shadow = select_second[PORT_FX].shadow;
   end
 
   assign fx_select_o = select[PORT_FX];

@@ -16,6 +16,7 @@ module enc_isu_wake
   input  select_t   [NUM_FX_PIPES-1:0]                      fx_select_i,
   input  select_t   [NUM_LS_PIPES-1:0]                      ls_select_i,
   input  select_t                                           fp_select_i,
+  input  wake_bus_t [NUM_FX_PIPES-1:0][1:0]                 fx_wake_i,        // ALU results of both FX picks
   input  recycle_t  [NUM_LS_PIPES-1:0]                      recycle_i,
   input  wakeup_t                                           div_wakeup_i,
   input  wakeup_t                                           fdiv_wakeup_i,
@@ -163,13 +164,12 @@ module enc_isu_wake
 
     // Single-cycle results wake in their select cycle
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
-      if (fx_select_i[f].valid && !fx_select_i[f].dropped && (fx_select_i[f].wake == WAKE_ALU)) begin
-        wake_o[f].valid  = 1'b1;
-        wake_o[f].is_fp  = fx_select_i[f].tag.dst_fp;
-        wake_o[f].preg   = fx_select_i[f].tag.pdst;
-        wake_o[f].shadow = fx_select_i[f].shadow;
+      if (fx_wake_i[f][0].valid) begin
+        wake_o[f] = fx_wake_i[f][0];
       end
     end
+    wake_o[BUS_FX0_SECOND] = fx_wake_i[0][1];
+    wake_o[BUS_FX1_SECOND] = fx_wake_i[1][1];
 
     wake_o[BUS_DIV].valid   = div_wakeup_i.valid;
     wake_o[BUS_DIV].is_fp   = div_wakeup_i.is_fp;

@@ -150,6 +150,10 @@ module tb_isu;
   int        stat_kill;
   int        stat_reject;
   int        stat_dropped;
+  int        stat_replaced;
+  int        stat_replaced_fx;
+  int        stat_replaced_ls;
+  int        stat_replaced_fp;
   int        stat_recycle;
   int        stat_redirect;
   int        stat_flush;
@@ -580,6 +584,28 @@ module tb_isu;
     return 1'b0;
   endfunction
 
+  // Producer whose value the op saw and that a reject decided in t could
+  // take back, whether or not it comes: a load whose data event is decided
+  // in t, or a single-cycle op selected in t-1 in such a load's shadow
+  function automatic bit decided_source(op_rec p, int t);
+    if (p.wake_class() == CLASS_LOAD) begin
+      int e;
+      e = p.enabling_event(t);
+      return (e >= 0) && (p.event_time[e] + LAT_LOAD + 1 == t);
+    end
+    if (p.wake_class() == CLASS_ALU) begin
+      return (p.sel_last == t - 1) && p.held;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit decided_now(op_rec op, int t);
+    for (int k = 0; k < 3; k++) begin
+      if (op.src_valid[k] && op.producer[k] != null && decided_source(op.producer[k], t)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit rejected_now(op_rec op, int t);
     for (int k = 0; k < 3; k++) begin
       if (op.src_valid[k] && op.producer[k] != null && rejected_source(op.producer[k], t)) return 1'b1;
@@ -672,7 +698,7 @@ module tb_isu;
   function automatic void trace_cycle();
     string text;
     text = $sformatf("T %0d wake:", now);
-    for (int b = 0; b < 7; b++) begin
+    for (int b = 0; b < enc_isu_pkg::NUM_BUSES; b++) begin
       if (u_dut.wake[b].valid) text = {text, $sformatf(" b%0d=%s%0d/%h", b, u_dut.wake[b].is_fp ? "f" : "x",
                                                       u_dut.wake[b].preg, u_dut.wake[b].shadow)};
     end
@@ -691,32 +717,50 @@ module tb_isu;
     $display("%s", text);
   endfunction
 
-  // Oldest eligible op for each port in the current cycle
+  // Oldest eligible op for each port in the current cycle. When a reject
+  // reaches it, the port takes instead the oldest eligible op that no
+  // decision of this cycle reaches. The FP port does this on each side and
+  // then takes the older of the two sides' picks.
   function automatic void compute_expect();
-    int redirect_seq;
+    int    redirect_seq;
     op_rec b;
+    op_rec first [7];      // FX0, FX1, LS0, LS1, FP of side 0, FP of side 1
+    op_rec second [7];
     redirect_seq = -1;
     if (fxu_redirect.valid) begin
       b = find_any(fxu_redirect.gct, fxu_redirect.slot);
       if (b != null) redirect_seq = b.seq;
     end
-    for (int p = 0; p < 5; p++) expect_port[p] = null;
+    for (int c = 0; c < 7; c++) begin
+      first[c]  = null;
+      second[c] = null;
+    end
     foreach (live_ops[i]) begin
       op_rec op;
       op = live_ops[i];
       if (eligible(op, now, fxu_redirect.valid, redirect_seq, gct_flush.valid)) begin
-        int p;
-        p = port_index(op);
-        if (expect_port[p] == null || op.older_than(expect_port[p])) expect_port[p] = op;
+        int c;
+        c = port_index(op);
+        if (c == 4) c = 5 + op.side;
+        if (first[c] == null || op.older_than(first[c])) first[c] = op;
+        if (!decided_now(op, now) && (second[c] == null || op.older_than(second[c]))) second[c] = op;
       end
     end
-    // The oldest pick of a port is dropped when a reject reaches it
-    for (int p = 0; p < 5; p++) begin
-      if (expect_port[p] != null && rejected_now(expect_port[p], now)) begin
-        expect_port[p] = null;
+    for (int c = 0; c < 7; c++) begin
+      if (first[c] != null && rejected_now(first[c], now)) begin
         stat_dropped++;
+        if (second[c] != null) begin
+          stat_replaced++;
+          if (c == 0 || c == 1) stat_replaced_fx++;
+          if (c == 2 || c == 3) stat_replaced_ls++;
+          if (c >= 5) stat_replaced_fp++;
+        end
+        first[c] = second[c];
       end
     end
+    for (int p = 0; p < 4; p++) expect_port[p] = first[p];
+    expect_port[4] = first[5];
+    if (first[6] != null && (first[5] == null || first[6].older_than(first[5]))) expect_port[4] = first[6];
   endfunction
 
   // ==========================================================================
@@ -774,6 +818,14 @@ module tb_isu;
         if (iss.pred_taken != op.pred_taken || iss.pred_target != op.pred_target ||
             iss.meta != op.meta) begin
           fail($sformatf("branch op %0d issued with a wrong prediction", op.id));
+          if (debug) begin
+            $display("  bq %0d.%0d issues %0d kills %0d resolved %0b: got %0b %h, expected %0b %h", op.bq_id.side,
+                     op.bq_id.idx, op.issues, op.kills, op.resolved, iss.pred_taken, iss.pred_target,
+                     op.pred_taken, op.pred_target);
+            $display("  %s", explain(op, now - 1));
+            $display("  issued fu %s op %0d gct %0d slot %0d, model op %0d gct %0d", iss.rop.uop.fu.name(),
+                     iss.rop.uop.op, iss.rop.gct, iss.rop.slot, op.opcode, op.gct);
+          end
         end
       end
       if (op.sel_ok >= 0) fail($sformatf("op %0d issued twice", op.id));
@@ -1105,6 +1157,13 @@ module tb_isu;
         expect_train.mispredict = b.mispredict;
         expect_train.meta       = b.meta;
       end
+      // Every op of a completing group reached EX exactly once
+      foreach (g.ops[i]) begin
+        if (g.ops[i].entered && !g.ops[i].removed && (g.ops[i].issues != g.ops[i].kills + 1)) begin
+          fail($sformatf("op %0d completes after %0d issues and %0d kills", g.ops[i].id, g.ops[i].issues,
+                         g.ops[i].kills));
+        end
+      end
       foreach (g.ops[i]) begin
         release_sources(g.ops[i]);
         if (g.ops[i].dst_valid && g.ops[i].entered) settle_preg(g.ops[i].dst_fp, g.ops[i].pdst);
@@ -1410,6 +1469,13 @@ module tb_isu;
         pct_mispredict = 10;
         reset_period = 700;
       end
+      "replace": begin
+        pct_dispatch = 100;
+        pct_load = 40;
+        pct_fp = 25;
+        pct_reject = 50;
+        pct_mispredict = 2;
+      end
       "mix": ;
       default: return 1'b0;
     endcase
@@ -1442,6 +1508,10 @@ module tb_isu;
     stat_kill = 0;
     stat_reject = 0;
     stat_dropped = 0;
+    stat_replaced = 0;
+    stat_replaced_fx = 0;
+    stat_replaced_ls = 0;
+    stat_replaced_fp = 0;
     stat_recycle = 0;
     stat_redirect = 0;
     stat_flush = 0;
@@ -1487,8 +1557,13 @@ module tb_isu;
     end
 
     if (name == "review2") check_review2();
-    $display("%s cycles %0d groups %0d issues %0d kills %0d rejects %0d dropped %0d recycles %0d redirects %0d flushes %0d trains %0d resets %0d errors %0d",
-             name, now - start_cycle, groups_done, stat_issue, stat_kill, stat_reject, stat_dropped, stat_recycle, stat_redirect,
+    // Rejects must have met picks that another op of the port replaced
+    if (name == "replace" && (stat_replaced_fx == 0 || stat_replaced_ls == 0 || stat_replaced_fp == 0)) begin
+      fail("replace test: a port class never replaced a rejected pick");
+    end
+    $display("%s cycles %0d groups %0d issues %0d kills %0d rejects %0d rejected picks %0d replaced %0d (fx %0d ls %0d fp %0d) recycles %0d redirects %0d flushes %0d trains %0d resets %0d errors %0d",
+             name, now - start_cycle, groups_done, stat_issue, stat_kill, stat_reject, stat_dropped, stat_replaced,
+             stat_replaced_fx, stat_replaced_ls, stat_replaced_fp, stat_recycle, stat_redirect,
              stat_flush - stat_reset, stat_train, stat_reset, errors - errors_before);
   endtask
 
@@ -1513,7 +1588,7 @@ module tb_isu;
     if ($value$plusargs("test=%s", test_name)) begin
       tests.push_back(test_name);
     end else begin
-      tests = '{"review2", "alu", "load", "fp", "flush", "full", "reset", "mix"};
+      tests = '{"review2", "alu", "load", "fp", "flush", "full", "reset", "replace", "mix"};
     end
     foreach (tests[i]) begin
       if (!set_knobs(tests[i])) begin
