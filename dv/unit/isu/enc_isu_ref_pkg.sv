@@ -98,7 +98,7 @@ package enc_isu_ref_pkg;
     string        why [PORTS];
 
     // Statistics
-    int           n_issue, n_kill, n_drop, n_replace;
+    int           n_issue, n_kill, n_drop, n_replace, n_replace_op, n_replace_skip;
     int           n_fp_both, n_div_kill, n_head_only, n_rekill;
 
     function new(int rule);
@@ -368,6 +368,16 @@ package enc_isu_ref_pkg;
       return null;
     endfunction
 
+    // An op the reject does not reach was passed over for a decided id
+    static function bit oldest_clean_skipped(ref isu_ref_op list [$], input isu_ref_op first,
+                                             input isu_ref_op pick, input shadow_t rejected);
+      foreach (list[i]) begin
+        if (list[i] == pick) return 1'b0;
+        if (list[i] != first && list[i].elig && ((list[i].shadow & rejected) == 0)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Pick of one list under the reject rule
     function isu_ref_op pick_of(ref isu_ref_op list [$], input int c, input shadow_t rejected,
                                 input int p);
@@ -376,8 +386,12 @@ package enc_isu_ref_pkg;
       if (pick != null && ((pick.shadow & rejected) != 0)) begin
         why[p] = $sformatf("%s carries a rejected load shadow", op_text(pick));
         if (rule == RULE_REPLACE) begin
+          isu_ref_op first;
+          first = pick;
           pick = oldest(list, decided_ids(c));
           n_replace++;
+          if (pick != null) n_replace_op++;
+          if (oldest_clean_skipped(list, first, pick, rejected)) n_replace_skip++;
         end else begin
           pick = null;
           n_drop++;

@@ -1274,7 +1274,7 @@ module tb_isu_rand;
     int seeds [$];
     int one;
     string rule_name;
-    if (!$value$plusargs("rule=%s", rule_name)) rule_name = "drop";
+    if (!$value$plusargs("rule=%s", rule_name)) rule_name = "replace";
     model = new((rule_name == "replace") ? RULE_REPLACE : RULE_DROP);
     errors = 0;
     cycle = 0;
@@ -1293,9 +1293,9 @@ module tb_isu_rand;
     $display("tb_isu_rand: rule %s, %0d cycles, %0d groups, %0d issues, %0d kills, %0d rejects, %0d recycles, %0d redirects, %0d flushes, %0d resets",
              rule_name, cycle, n_groups, n_issue, n_kill, n_reject, n_recycle, n_redirect,
              n_flush, n_reset);
-    $display("tb_isu_rand: %0d divides, %0d FP divides, %0d completions, %0d trainings, %0d port checks, %0d picks dropped and %0d replaced for a reject",
-             n_div, n_fdiv, n_complete, n_train, n_checks, model.n_drop,
-             model.n_replace);
+    $display("tb_isu_rand: %0d divides, %0d FP divides, %0d completions, %0d trainings, %0d port checks, %0d picks dropped and %0d replaced for a reject (%0d by an op, %0d passing over an op the reject does not reach)",
+             n_div, n_fdiv, n_complete, n_train, n_checks, model.n_drop, model.n_replace,
+             model.n_replace_op, model.n_replace_skip);
     $display("tb_isu_rand: %0d cycles with a full side, %0d with both FP candidates ready, %0d head-only issues, %0d divide kills, %0d second kills, %0d ops in RF removed by a redirect, %0d redirects with a reject",
              n_side_full, model.n_fp_both, model.n_head_only, model.n_div_kill, model.n_rekill,
              n_rf_removed, n_redirect_reject);
