@@ -5,7 +5,7 @@ module tb_isu_rand;
   import enc_isu_ref_pkg::*;
 
   localparam int SEGMENT_CYCLES = 3000;
-  localparam int SEGMENTS       = 7;
+  localparam int SEGMENTS       = 8;
   localparam int DRAIN_CYCLES   = 3000;
   localparam int QUARANTINE     = 8;       // cycles before a freed register is renamed again
   localparam int MAX_ERRORS     = 5;
@@ -1031,6 +1031,10 @@ module tb_isu_rand;
       5: begin                                 // slow front end
         dispatch_pct = 25;
       end
+      6: begin                                 // reject storm
+        mix[K_LD] = 35; mix[K_ALU] = 45; mix[K_FMA] = 2; mix[K_FMISC] = 6; mix[K_FLD] = 6;
+        reject_pct = 60; dispatch_pct = 100;
+      end
       default: ;
     endcase
   endfunction
@@ -1233,7 +1237,7 @@ module tb_isu_rand;
     n_reset++;
     reset_at = SEGMENT_CYCLES * urange(2, SEGMENTS - 1) + urange(0, SEGMENT_CYCLES - 1);
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      set_mix((seg + s) % 7);
+      set_mix((seg + s) % 8);
       for (int i = 0; i < SEGMENT_CYCLES; i++) begin
         step();
         if (seg * SEGMENT_CYCLES + i == reset_at) begin
