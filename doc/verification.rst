@@ -1103,3 +1103,143 @@ Results
      - none
 
 Seeds 1 to 16 pass, each in 214,000 to 235,000 cycles.
+
+Issue unit model
+----------------
+
+``tb_isu_rand`` checks ``enc_isu`` against ``enc_isu_ref_pkg``, a
+transaction-level model written from the issue unit note, the unit
+interface notes and the package types alone. The model follows every
+micro-op from its D3 write until it leaves its entry, and keeps the ready
+bit and shadow bits of every physical register, the delayed wakeups, the
+write slots of FX0 and FP and the state of both dividers. From these it
+predicts, for every cycle, the one op each of the five ports selects or that
+the port selects nothing. The issue register in the next cycle must hold
+exactly that op.
+
+Stimulus
+~~~~~~~~
+
+The testbench plays the IDU, the map, the GCT and the execution units:
+
+* It forms groups of one to three micro-ops of every class, store pairs,
+  head-only LR, SC and AMO ops and serializers alone, and dispatches them
+  within the free counts and branch-queue tails the unit reports.
+* It renames with its own mapper and free lists. Sources come mostly from
+  the last six destinations, so dependence chains form within and across
+  groups. A freed register waits eight cycles before it is renamed again.
+* Loads are rejected in A3 at the rate of the segment and recycled 0 to 40
+  cycles later on either pipe, where they can be rejected again. LS1 also
+  takes walker reads, and the destination of an SC or AMO is woken through
+  the recycle port.
+* Branches resolve in EX with random outcomes. A mispredict becomes a
+  redirect in the next cycle, and the older branch wins.
+* Divides and FP divides announce 6 to 30 cycles after RF, in the first
+  cycle whose write slot two cycles later is free.
+* Groups complete in order at the head. Half of the serializers end with a
+  refetch flush, GCT flushes come at random, and each seed resets the unit
+  once in mid-traffic.
+
+Each seed runs eight segments of 3,000 cycles: integer ops with many
+multiplies and divides, loads with 40% rejects, FP ops, frequent mispredicts
+and flushes, dispatch in every cycle, a slow front end, a mix of all, and a
+storm of loads and ALU consumers with 60% rejects. Then dispatch stops and
+every group in flight must complete. ``make`` runs seeds 1 to 4 in one
+simulation, and ``+seed=N`` runs one seed.
+
+Checks
+~~~~~~
+
+* The selection of every port in every cycle, including flush cycles,
+  recycles, redirects and the reject rule.
+* The payload of every issued op against its renamed op, and the
+  prediction of every branch against its group.
+* Every kill against the model, and no kill without an op in RF.
+* The free count of each side after the releases of every cycle, the
+  branch-queue tails and free counts, and the training data one cycle after
+  each completion.
+* No side ever holds more than 20 entries, a waiting divide finds a free
+  write slot within two cycles, and 500 cycles without a completion while
+  groups are in flight end the run.
+* The bound checker ``tb_isu_rand_chk`` asserts dispatch within the free
+  counts, no dispatch or rename in a flush or redirect cycle, no issue after
+  a flush, the recycle rule, the classes and sides of each port, that a
+  kill names an op in RF and that training follows a completion.
+
+``+rule=replace``, the default, applies the reject rule of the note: a port
+whose first pick carries the rejected shadow issues its oldest ready op that
+carries no id decided in that cycle, and the FP port does so on each side
+before it takes the older pick. ``+rule=drop`` applies the earlier rule, in
+which such a port issues nothing. Each model fails against the unit built
+for the other rule at its first reject that reaches a pick, so the test
+tells the two rules apart.
+
+Readings of the note
+~~~~~~~~~~~~~~~~~~~~
+
+Where the note leaves a rule open, the model takes one reading. The unit
+agrees with each of them on every seed we ran.
+
+* Only an op with a register result claims a write slot. An STD, and an
+  ALU op or branch without a destination, claim none.
+* The shadow of a selected op leaves out the ids decided in its select
+  cycle, so an op whose only ids are decided then leaves its entry at
+  select.
+* A second divide may be selected ``WAKE_AHEAD`` cycles after the first
+  announces, or in the cycle after the first is killed in RF or removed.
+* The rule against claims next to a claimed slot holds from the cycle
+  after the divide is selected to the cycle it announces.
+* A claim stays when its op is later killed, removed or flushed.
+* The ready table is all ready after reset.
+* A group in G2 may or may not reserve entries for its ``FU_NONE``
+  micro-ops, so the free count is checked against both. The unit does not
+  reserve them.
+* When a flush or redirect clears ``map_rename.valid`` in D3, the other
+  fields keep the dropped group, as the interface note says. The unit writes
+  that group's payload row, so a rename bus cleared to zero would overwrite
+  row 0.
+
+Not covered
+~~~~~~~~~~~
+
+* Micro-ops with a carried exception. Only ``FU_NONE`` ops stand for ops
+  that are not entered.
+* A recycled load removed by a redirect while its wakeup is on the way. Its
+  register waits eight cycles before reuse, so the late wakeup is never
+  seen.
+* A branch that completes without an outcome. Every branch resolves before
+  its group completes.
+* The branch-queue tail after a flush or reset. The note does not give it,
+  so the testbench takes the tail the unit reports then and checks every
+  later one against its own count.
+
+Results
+~~~~~~~
+
+``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,211 cycles) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Value
+   * - Groups dispatched and completed
+     - 33,389 and 25,169
+   * - Port selections compared, issues
+     - 481,055 and 85,114
+   * - Rejects, recycles, kills, ops killed twice
+     - 7,359, 7,384, 4,650 and 844
+   * - Picks replaced for a reject, by an op
+     - 2,254 and 350
+   * - Replacements that passed over an op the reject does not reach
+     - 21
+   * - Divides and FP divides announced, divides killed
+     - 1,163, 1,017 and 61
+   * - Redirects, ops in RF they removed, flushes, resets
+     - 913, 1,132, 305 and 8
+   * - Cycles with a full side, with both FP candidates ready
+     - 4,083 and 2,538
+   * - Head-only issues, trainings
+     - 746 and 5,439
+   * - Errors
+     - none

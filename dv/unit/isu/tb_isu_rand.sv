@@ -161,7 +161,6 @@ module tb_isu_rand;
   gct_tag_t   bq_gct [ISU_SIDES][$];
   logic [SLOT_W-1:0] bq_slot [ISU_SIDES][$];
   bit         bq_resync;
-  int         bq_released_prev [ISU_SIDES];
   ren_group_t rename_next;
   tb_group    rename_group;
   redirect_t  redirect_next;
@@ -223,7 +222,6 @@ module tb_isu_rand;
       bq_gct[t].delete();
       bq_slot[t].delete();
       bq_tail[t] = 0;
-      bq_released_prev[t] = 0;
       reserve_prev[t] = 0;
       reserve_none_prev[t] = 0;
     end
@@ -727,11 +725,9 @@ module tb_isu_rand;
                           isu_map_bq_tail[s], bq_tail[s]));
           bq_tail[s] = isu_map_bq_tail[s];
         end
-        hi = BQ_DEPTH - bq_live[s].size();
-        lo = hi - bq_released_prev[s];
-        if (int'(isu_idu_bq_free[s]) > hi || int'(isu_idu_bq_free[s]) < lo) begin
-          error($sformatf("side %0d branch-queue free count %0d, expected %0d to %0d", s,
-                          isu_idu_bq_free[s], lo, hi));
+        if (int'(isu_idu_bq_free[s]) != BQ_DEPTH - bq_live[s].size()) begin
+          error($sformatf("side %0d branch-queue free count %0d, expected %0d", s,
+                          isu_idu_bq_free[s], BQ_DEPTH - bq_live[s].size()));
         end
       end
     end
@@ -757,7 +753,6 @@ module tb_isu_rand;
     tb_group g;
     cp = '0;
     train_expect = 1'b0;
-    bq_released_prev = '{0, 0};
     if (groups.size() == 0) return;
     g = groups[0];
     foreach (g.uops[i]) begin
@@ -786,7 +781,6 @@ module tb_isu_rand;
         void'(bq_gct[s].pop_front());
         void'(bq_slot[s].pop_front());
       end
-      bq_released_prev[s] = 1;
       train_expect = 1'b1;
       train_next = '0;
       train_next.valid = 1'b1;
@@ -1117,7 +1111,6 @@ module tb_isu_rand;
     gct_head = (groups.size() > 0) ? groups[0].gct : gct_tail;
     cp = '0;
     train_expect = 1'b0;
-    bq_released_prev = '{0, 0};
     if (!flush) env_complete(cp);
     gct_complete = cp;
     if (groups.size() == 0) serial_hold = 1'b0;
