@@ -1243,3 +1243,6 @@ Results
      - 746 and 5,439
    * - Errors
      - none
+
+Seeds 5 to 64, one seed a run with ``+seed=N``, pass as well, each in about
+24,000 cycles.
