@@ -19,7 +19,6 @@ package enc_isu_ref_pkg;
   localparam int S_RF    = 1;      // selected, in RF this or next cycle
   localparam int S_GONE  = 2;      // left its entry
 
-
   // Reject rules of the model
   localparam int RULE_DROP    = 0; // a pick carrying the rejected shadow issues nothing
   localparam int RULE_REPLACE = 1; // the port issues its oldest ready op without a decided shadow
@@ -46,7 +45,6 @@ package enc_isu_ref_pkg;
     bit        elig;           // eligible in the cycle being evaluated
     string     reason;         // why it was not eligible
     int        d3_cycle;
-    int        br_kind;
     bit        br_owner;       // owns a branch-queue entry
     logic      pred_taken;
     vaddr_t    pred_target;
@@ -85,7 +83,6 @@ package enc_isu_ref_pkg;
     string        fp_slot [int];
     gct_tag_t     head_prev;
     bit           head_prev_valid;
-    int           reserve [ISU_SIDES];     // G2 reservations of this cycle
 
     // Divider and FP divide
     bit           div_busy [2];            // selected and not yet announced, killed or removed
@@ -130,7 +127,6 @@ package enc_isu_ref_pkg;
         div_uid[d] = NONE;
       end
       head_prev_valid = 1'b0;
-      reserve = '{0, 0};
     endfunction
 
     // ------------------------------------------------------------------------
@@ -187,7 +183,7 @@ package enc_isu_ref_pkg;
       return a.age < b.age;
     endfunction
 
-    // Shadow ids decided in cycle c: loads issued in c - 5 on each pipe
+    // Shadow ids decided in cycle c, of the loads issued in c - 5
     static function shadow_t decided_ids(int c);
       shadow_t ids;
       ids = '0;
@@ -561,7 +557,7 @@ package enc_isu_ref_pkg;
       end
     endfunction
 
-    // Load decisions of cycle c: clears, kills and releases
+    // Load decisions of cycle c, with their clears, kills and releases
     function void decide(int c, logic [NUM_LS_PIPES-1:0] reject);
       shadow_t rejected;
       shadow_t decided;
@@ -637,7 +633,7 @@ package enc_isu_ref_pkg;
       delayed.push_back(w);
     endfunction
 
-    // Divide announcement in cycle c: claims c + WAKE_AHEAD
+    // Divide announcement in cycle c, which claims slot c + WAKE_AHEAD
     function void announce(int d, int c, wakeup_t wk);
       if (!wk.valid) return;
       set_ready(wk.is_fp, wk.preg, '0);
@@ -651,18 +647,8 @@ package enc_isu_ref_pkg;
       op.avail = c + 1;
       op.d3_cycle = c;
       ops.push_back(op);
-
       by_uid[op.uid] = op;
       if (op.rop.uop.dst_valid) clear_ready(op.rop.uop.dst.is_fp, op.rop.pdst);
-    endfunction
-
-    function int side_count(int side);
-      int n;
-      n = 0;
-      foreach (ops[i]) begin
-        if (!ops[i].removed && ops[i].state == S_WAIT && int'(ops[i].rop.uop.side) == side) n++;
-      end
-      return n;
     endfunction
 
     function void drop_gone();
@@ -673,10 +659,9 @@ package enc_isu_ref_pkg;
       ops = keep;
     endfunction
 
-    // Entries held at the end of cycle c: definite and possible
-    function void occupancy(int c, output int held [ISU_SIDES], output int maybe [ISU_SIDES]);
+    // Entries held at the end of cycle c
+    function void occupancy(int c, output int held [ISU_SIDES]);
       held = '{0, 0};
-      maybe = '{0, 0};
       foreach (ops[i]) begin
         isu_ref_op op;
         int        s;

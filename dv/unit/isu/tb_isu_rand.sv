@@ -161,7 +161,6 @@ module tb_isu_rand;
   gct_tag_t   bq_gct [ISU_SIDES][$];
   logic [SLOT_W-1:0] bq_slot [ISU_SIDES][$];
   bit         bq_resync;
-  ren_group_t rename_next;
   tb_group    rename_group;
   redirect_t  redirect_next;
   bit         train_expect;
@@ -229,7 +228,6 @@ module tb_isu_rand;
     quarantine_fp.delete();
     quarantine_at.delete();
     for (int p = 0; p < NUM_LS_PIPES; p++) ls_hist[p].delete();
-    rename_next = '0;
     rename_group = null;
     redirect_next = '0;
     train_expect = 1'b0;
@@ -261,7 +259,7 @@ module tb_isu_rand;
     if (recent[is_fp].size() > 0 && chance(65)) begin
       idx = recent[is_fp][urange(0, recent[is_fp].size() - 1)];
     end else begin
-      idx = is_fp ? urange(0, 31) : urange(0, 31);
+      idx = urange(0, 31);
     end
     lreg.is_fp = is_fp;
     lreg.idx = idx;
@@ -281,7 +279,7 @@ module tb_isu_rand;
     if (recent[is_fp].size() > 6) void'(recent[is_fp].pop_front());
   endfunction
 
-  // Undo the youngest groups down to and excluding keep_slot of keep_gct
+  // Undo the renaming of a group from one slot on, youngest first
   function automatic void unwind(tb_group g, int first_removed_slot);
     for (int i = g.uops.size() - 1; i >= 0; i--) begin
       tb_uop u;
@@ -359,7 +357,7 @@ module tb_isu_rand;
     endcase
   endfunction
 
-  // Builds one micro-op or a store pair of a kind; returns the slots used
+  // One micro-op or a store pair of a kind, returning the slots it takes
   function automatic int build(tb_group g, int slot, kind_e kind, int side);
     tb_uop u;
     tb_uop d;
@@ -453,7 +451,7 @@ module tb_isu_rand;
     return 1;
   endfunction
 
-  // G2: forms and dispatches one group if every resource allows it
+  // G2 dispatch of one group when every resource allows it
   function automatic void dispatch(output disp_group_t dg, output tb_group gout);
     tb_group g;
     kind_e   kinds [$];
@@ -506,7 +504,7 @@ module tb_isu_rand;
     need = '{0, 0};
     foreach (g.uops[i]) need[g.uops[i].rop.uop.side]++;
     if (need[0] > isu_idu_free[0] || need[1] > isu_idu_free[1]) begin
-      // Roll the renaming back: the group does not go
+      // The group does not fit, so its renaming is rolled back
       unwind(g, 0);
       return;
     end
@@ -708,16 +706,16 @@ module tb_isu_rand;
 
   function automatic void check_counts();
     int held [ISU_SIDES];
-    int maybe [ISU_SIDES];
-    model.occupancy(cycle - 1, held, maybe);
+    model.occupancy(cycle - 1, held);
     for (int s = 0; s < ISU_SIDES; s++) begin
       int hi, lo;
       if (isu_idu_free[s] == 0) n_side_full++;
+      if (held[s] > ISU_DEPTH) error($sformatf("side %0d holds %0d entries", s, held[s]));
       hi = ISU_DEPTH - held[s] - reserve_prev[s] + reserve_none_prev[s];
-      lo = hi - maybe[s] - reserve_none_prev[s];
+      lo = hi - reserve_none_prev[s];
       if (int'(isu_idu_free[s]) > hi || int'(isu_idu_free[s]) < lo) begin
-        error($sformatf("side %0d free count %0d, expected %0d to %0d (%0d held, %0d may be held, %0d reserved in G2)",
-                        s, isu_idu_free[s], lo, hi, held[s], maybe[s], reserve_prev[s]));
+        error($sformatf("side %0d free count %0d, expected %0d to %0d (%0d held, %0d reserved in G2)",
+                        s, isu_idu_free[s], lo, hi, held[s], reserve_prev[s]));
       end
       if (!bq_resync) begin
         if (int'(isu_map_bq_tail[s]) != bq_tail[s]) begin
@@ -802,7 +800,7 @@ module tb_isu_rand;
 
   // Outcome of ops that left RF last cycle
   function automatic void env_after_rf(logic [NUM_LS_PIPES-1:0] reject);
-    // Loads in A3: issued five cycles ago
+    // Loads in A3, issued five cycles ago
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       ls_slot_t s;
       if (!ls_hist[p].exists(cycle - 5)) continue;
@@ -824,7 +822,7 @@ module tb_isu_rand;
     end
   endfunction
 
-  // Rejects of cycle cycle: loads and recycles of five cycles ago
+  // Rejects of this cycle, for loads and recycles of five cycles ago
   function automatic logic [NUM_LS_PIPES-1:0] pick_rejects();
     logic [NUM_LS_PIPES-1:0] reject;
     reject = '0;
@@ -838,7 +836,7 @@ module tb_isu_rand;
     return reject;
   endfunction
 
-  // Recycles: rejected loads, LSU wakes of SC and AMO destinations, walker reads
+  // Recycles of rejected loads, SC and AMO destinations and walker reads
   function automatic void pick_recycles(output recycle_t [NUM_LS_PIPES-1:0] rc);
     rc = '0;
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
@@ -916,7 +914,7 @@ module tb_isu_rand;
     end
   endfunction
 
-  // Branches in EX: picked two cycles ago
+  // Branches in EX, picked two cycles ago
   function automatic void pick_resolves(output bq_resolve_t [NUM_FX_PIPES-1:0] res,
                                         output redirect_t mis);
     res = '0;
@@ -1085,7 +1083,7 @@ module tb_isu_rand;
     model.cycle = cycle;
     age_quarantine();
 
-    // Registered outputs: selections of the last cycle, counts, training
+    // Registered outputs of the last cycle
     observe_rf();
     check_counts();
 
@@ -1143,7 +1141,6 @@ module tb_isu_rand;
     if (!flush && !redirect) dispatch(dg, gnew);
     idu_dispatch = dg;
 
-
     // Kills of the ops in RF
     #1;
     for (int p = 0; p < PORTS; p++) begin
@@ -1195,13 +1192,7 @@ module tb_isu_rand;
         op.pred_taken = rename_group.br.pred_taken;
         op.pred_target = rename_group.br.pred_target;
         op.meta = rename_group.br.meta;
-        op.br_kind = rename_group.br.kind;
         model.write_entry(op, cycle);
-      end
-      for (int s = 0; s < ISU_SIDES; s++) begin
-        if (model.side_count(s) > ISU_DEPTH) begin
-          error($sformatf("side %0d holds %0d entries after D3", s, model.side_count(s)));
-        end
       end
     end
     for (int p = 0; p < NUM_LS_PIPES; p++) model.recycle(p, cycle, rc[p]);
@@ -1241,7 +1232,7 @@ module tb_isu_rand;
       end
     end
 
-    // Drain: everything dispatched must complete
+    // Drain, in which every dispatched group must complete
     draining = 1'b1;
     mispredict_pct = 0;
     last_complete = n_complete;
