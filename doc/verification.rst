@@ -1216,7 +1216,7 @@ Not covered
 Results
 ~~~~~~~
 
-``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,211 cycles) gave:
+``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,211 cycles, about 9 s) gave:
 
 .. list-table::
    :header-rows: 1
