@@ -227,18 +227,26 @@ younger still, so its pick is only dropped and no live op loses the port.
 Branch queues
 -------------
 
-Each entry holds the group tag and slot, the kind, ``meta``, the branch PC
-(``start_pc`` plus the slot's ``pc_offset``), a taken bit and a target, a
-resolved bit and the mispredict bit. The taken bit and target hold the
-prediction until ``fxu_isu_resolve`` writes the outcome over them in EX.
-The prediction is read only in RF, which the branch has left by then, so it
-needs no copy of its own. A branch's issue payload reads ``pred_taken``,
-``pred_target`` and ``meta`` from its entry in RF. A branch released
-without an outcome trains as not taken with target 0. The PC is built in D3
-from a four-bit add and a choice between the upper bits of ``start_pc`` and
-their increment, which uses a prefix AND instead of a 60-bit carry chain. ``gct_complete`` with
+Each entry holds the group tag and slot, the kind, the branch PC
+(``start_pc`` plus the slot's ``pc_offset``), the outcome (a taken bit and
+a target, written by ``fxu_isu_resolve`` in EX), a resolved bit and the
+mispredict bit. A branch released without an outcome trains as not taken
+with target 0. The PC is built in D3 from a four-bit add and a choice
+between the upper bits of ``start_pc`` and their increment, which uses a
+prefix AND instead of a 60-bit carry chain. ``gct_complete`` with
 ``has_branch`` releases entry ``bq_id`` at the head of its queue and drives
 ``isu_bpu_train`` in the next cycle.
+
+The prediction (``pred_taken``, ``pred_target`` and ``meta``) is not kept
+in the queues. It is written in D3 into branch arrays that have one row per
+group, indexed by GCT entry like the payload arrays (see below), since a
+group holds at most one branch. FX0 and FX1 each read their own copy with
+the pick's GCT index at select, so a branch's issue payload gets its
+prediction in RF with the rest of its row. A third copy is read with the
+index of the completing group, and its output gives the ``meta`` of
+``isu_bpu_train`` in the next cycle, next to the registered fields from the
+queue. The 172-bit rows fit four ``fakeregfile_32x46`` macros a copy. In
+flops, the meta alone took about 1,250 registers in the two queues.
 
 Ports
 -----
@@ -439,7 +447,11 @@ The rows are written for every group renamed in D3, including one that a
 flush or mispredict removes in that cycle. Such a group is younger than
 everything left in flight, so its row is never read, and the write enable
 comes from a flop of its own instead of loading the rename valid with the
-35 macro enables.
+47 macro enables of the payload and branch arrays. This relies on the map
+keeping ``map_rename.gct`` of the dropped group on the bus while it clears
+``map_rename.valid``, which it does, since the fields are registered
+apart from the valid. A bus that zeroed the tag would write row 0, which
+may belong to a live group.
 
 A port reads its copy with the picked entry's GCT index at the end of IS,
 and the row arrives in RF together with the issue register, which holds
@@ -496,8 +508,6 @@ Known limits
   every entry that carries an id decided in that cycle, including one the
   reject does not reach, so the port can issue a younger op than the
   oldest ready one, or none.
-* The pred fields of a branch's issue payload come from a branch-queue read
-  in RF, after the issue register, not from a flop.
 * An SC or AMO destination relies on the LSU waking it through the recycle
   port, and the divider must announce into a free FX0 slot as described
   above. Both are contracts with other units.

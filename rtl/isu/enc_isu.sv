@@ -456,9 +456,6 @@ module enc_isu
   ren_uop_t              branch_rop_d3;     // side, offset and bq_id only
   /* verilator lint_on UNUSEDSIGNAL */
   bp_train_t [ISU_SIDES-1:0] train;
-  logic      [ISU_SIDES-1:0] bq_pred_taken;
-  vaddr_t    [ISU_SIDES-1:0] bq_pred_target;
-  bp_meta_t  [ISU_SIDES-1:0] bq_meta;
 
   assign branch_rop_d3  = (map_rename_i.br.slot == 2'd2) ? map_rename_i.uop[2] :
                           (map_rename_i.br.slot == 2'd1) ? map_rename_i.uop[1] :
@@ -519,34 +516,85 @@ module enc_isu
       .release_i           (gct_complete_i.valid && gct_complete_i.has_branch &&
                             (gct_complete_i.bq_id.side == 1'(s))),
       .release_index_i     (gct_complete_i.bq_id.idx),
-      .issue_index_i       (fx_tag_q[s].bq_id.idx),
-      .issue_pred_taken_o  (bq_pred_taken[s]),
-      .issue_pred_target_o (bq_pred_target[s]),
-      .issue_meta_o        (bq_meta[s]),
       .train_o             (train[s]),
       .tail_o              (isu_map_bq_tail_o[s]),
       .free_o              (isu_idu_bq_free_o[s])
     );
   end
 
-  // Branch prediction is read from the branch queue in RF
+  // ==========================================================================
+  // BRANCH PREDICTION ARRAYS
+  // ==========================================================================
+  // The prediction of a group's branch is written with its payload row and
+  // read like it: by FX0 and FX1 at select, and by the training at
+  // completion. It is wide enough for register-file macros, which the
+  // branch-queue flops it replaces were not.
+  localparam int unsigned BRANCH_READS = NUM_FX_PIPES + 1;
+  localparam int unsigned TRAIN_READ   = NUM_FX_PIPES;
+  localparam int unsigned GCT_ROWS     = 2 ** GCT_IDX_W;
+
+  logic        [BRANCH_READS-1:0]                branch_read_valid;
+  logic        [BRANCH_READS-1:0][GCT_IDX_W-1:0] branch_read_index;
+  isu_branch_t [BRANCH_READS-1:0]                branch_rf;
+  isu_branch_t                                   branch_write;
+  logic                                          train_read;
+
+  assign train_read = gct_complete_i.valid && gct_complete_i.has_branch;
+
+  always_comb begin
+    branch_write.pred_taken  = map_rename_i.br.pred_taken;
+    branch_write.pred_target = map_rename_i.br.pred_target;
+    branch_write.meta        = map_rename_i.br.meta;
+    for (int f = 0; f < NUM_FX_PIPES; f++) begin
+      branch_read_valid[f] = fx_select[f].valid;
+      branch_read_index[f] = fx_select[f].tag.gct.idx;
+    end
+    branch_read_valid[TRAIN_READ] = train_read;
+    branch_read_index[TRAIN_READ] = gct_complete_i.gct.idx;
+  end
+
+  for (genvar r = 0; r < BRANCH_READS; r++) begin : g_branch
+    enc_ram_1r1w #(
+      .DEPTH (GCT_ROWS),
+      .WIDTH ($bits(isu_branch_t))
+    ) u_ram (
+      .clk_i   (clk_i),
+      .re_i    (branch_read_valid[r]),
+      .raddr_i (branch_read_index[r]),
+      .rdata_o (branch_rf[r]),
+      .we_i    (payload_write_q),
+      .waddr_i (map_rename_i.gct.idx),
+      .wdata_i (branch_write)
+    );
+  end
+
   always_comb begin
     for (int f = 0; f < NUM_FX_PIPES; f++) begin
       isu_fx_issue_o[f] = fx_issue[f];
       if ((fx_issue[f].rop.uop.fu == FU_BR) && (fx_issue[f].rop.uop.op != op_t'(BR_JAL))) begin
-        isu_fx_issue_o[f].pred_taken  = bq_pred_taken[f];
-        isu_fx_issue_o[f].pred_target = bq_pred_target[f];
-        isu_fx_issue_o[f].meta        = bq_meta[f];
+        isu_fx_issue_o[f].pred_taken  = branch_rf[f].pred_taken;
+        isu_fx_issue_o[f].pred_target = branch_rf[f].pred_target;
+        isu_fx_issue_o[f].meta        = branch_rf[f].meta;
       end
     end
   end
 
+  // ==========================================================================
+  // TRAINING
+  // ==========================================================================
+  bp_train_t train_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      isu_bpu_train_o <= '0;
+      train_q <= '0;
     end else begin
-      isu_bpu_train_o <= train[gct_complete_i.bq_id.side];
+      train_q <= train[gct_complete_i.bq_id.side];
     end
+  end
+
+  always_comb begin
+    isu_bpu_train_o      = train_q;
+    isu_bpu_train_o.meta = train_q.valid ? branch_rf[TRAIN_READ].meta : '0;
   end
 
   // ==========================================================================

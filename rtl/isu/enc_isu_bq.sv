@@ -16,32 +16,26 @@ module enc_isu_bq
   input  gct_tag_t                            write_gct_i,
   input  logic        [SLOT_W-1:0]            write_slot_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  group_branch_t                       write_branch_i,   // valid and slot used elsewhere
+  input  group_branch_t                       write_branch_i,   // kind and rvc only
   /* verilator lint_on UNUSEDSIGNAL */
   input  vaddr_t                              write_pc_i,
   input  bq_resolve_t [NUM_FX_PIPES-1:0]      resolve_i,
   input  logic                                release_i,
   input  logic        [BQ_IDX_W-1:0]          release_index_i,
-  input  logic        [BQ_IDX_W-1:0]          issue_index_i,
-  output logic                                issue_pred_taken_o,
-  output vaddr_t                              issue_pred_target_o,
-  output bp_meta_t                            issue_meta_o,
-  output bp_train_t                           train_o,          // combinational read at release
+  output bp_train_t                           train_o,          // read at release, less the meta
   output logic        [BQ_IDX_W-1:0]          tail_o,
   output logic        [BQ_IDX_W-1:0]          free_o
 );
 
   localparam int unsigned DEPTH = BQ_DEPTH;
 
-  // The outcome overwrites the prediction, which is only read in RF and so
-  // never after the branch reaches EX
+  // The prediction sits in the branch arrays, so an entry holds the outcome only
   typedef struct packed {
     gct_tag_t          gct;
     logic [SLOT_W-1:0] slot;
     br_kind_e          kind;
-    logic              taken;        // predicted, then resolved
-    vaddr_t            target;       // predicted, then resolved
-    bp_meta_t          meta;
+    logic              taken;        // resolved
+    vaddr_t            target;       // resolved
     vaddr_t            pc;
     logic              rvc;
     logic              resolved;
@@ -172,9 +166,6 @@ module enc_isu_bq
       entry_q[write_entry].gct         <= write_gct_i;
       entry_q[write_entry].slot        <= write_slot_i;
       entry_q[write_entry].kind        <= write_branch_i.kind;
-      entry_q[write_entry].taken       <= write_branch_i.pred_taken;
-      entry_q[write_entry].target      <= write_branch_i.pred_target;
-      entry_q[write_entry].meta        <= write_branch_i.meta;
       entry_q[write_entry].pc          <= write_pc_i;
       entry_q[write_entry].rvc         <= write_branch_i.rvc;
       entry_q[write_entry].resolved    <= 1'b0;
@@ -193,10 +184,6 @@ module enc_isu_bq
   // ==========================================================================
   // READS
   // ==========================================================================
-  assign issue_pred_taken_o  = entry_q[in_range(issue_index_i)].taken;
-  assign issue_pred_target_o = entry_q[in_range(issue_index_i)].target;
-  assign issue_meta_o        = entry_q[in_range(issue_index_i)].meta;
-
   always_comb begin
     train_o            = '0;
     train_o.valid      = release_i;
@@ -205,7 +192,6 @@ module enc_isu_bq
     train_o.taken      = entry_q[in_range(release_entry)].resolved && entry_q[in_range(release_entry)].taken;
     train_o.target     = entry_q[in_range(release_entry)].resolved ? entry_q[in_range(release_entry)].target : '0;
     train_o.mispredict = entry_q[in_range(release_entry)].mispredict;
-    train_o.meta       = entry_q[in_range(release_entry)].meta;
     train_o.rvc        = entry_q[in_range(release_entry)].rvc;
   end
 

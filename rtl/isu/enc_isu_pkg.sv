@@ -101,6 +101,13 @@ package enc_isu_pkg;
     lsq_id_t              sq_id;
   } isu_payload_t;
 
+  // Prediction of a group's branch, kept in RAM by GCT index
+  typedef struct packed {
+    logic                 pred_taken;
+    vaddr_t               pred_target;
+    bp_meta_t             meta;
+  } isu_branch_t;
+
   // Selection handed from a side to the wakeup logic and the issue registers
   typedef struct packed {
     logic     valid;
