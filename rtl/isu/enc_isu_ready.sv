@@ -79,35 +79,13 @@ module enc_isu_ready
   // ==========================================================================
   // READ
   // ==========================================================================
-  // The table is read from its flops, and the register is compared with the
-  // buses of this cycle as an entry's source is. Reading the next state
-  // instead put a 96:1 mux behind the bus decode, in the wakeup loop.
   always_comb begin
     for (int i = 0; i < READS; i++) begin
-      logic    in_range;
-      logic    bus_hit;
-      shadow_t bus_shadow;
-      logic    stored_ready;
-      shadow_t stored_shadow;
-      in_range      = 32'(read_preg_i[i]) < NUM_REGS;
-      stored_ready  = ready_q[INDEX_W'(read_preg_i[i])];
-      stored_shadow = shadow_q[INDEX_W'(read_preg_i[i])];
-      bus_hit       = 1'b0;
-      bus_shadow    = '0;
-      for (int b = 0; b < NUM_BUSES; b++) begin
-        if (wake_i[b].valid && (wake_i[b].is_fp == IS_FP) && (wake_i[b].preg == read_preg_i[i])) begin
-          bus_hit    = 1'b1;
-          bus_shadow = bus_shadow | wake_i[b].shadow;
-        end
-      end
       read_ready_o[i]  = 1'b0;
       read_shadow_o[i] = '0;
-      if (in_range && bus_hit) begin
-        read_ready_o[i]  = 1'b1;
-        read_shadow_o[i] = bus_shadow;
-      end else if (in_range && !(|(stored_shadow & reject_i))) begin
-        read_ready_o[i]  = stored_ready;
-        read_shadow_o[i] = stored_shadow & ~confirm_i;
+      if (32'(read_preg_i[i]) < NUM_REGS) begin
+        read_ready_o[i]  = ready_next[INDEX_W'(read_preg_i[i])];
+        read_shadow_o[i] = shadow_next[INDEX_W'(read_preg_i[i])];
       end
     end
   end

@@ -119,11 +119,9 @@ module enc_isu_side
   end
 
   // Decided shadow ids per load pipe, from flops only. The reject stays out
-  // of the requests and only chooses between the two picks after select.
+  // of the requests and only drops the pick after select (see below).
   logic [DEPTH-1:0][NUM_LS_PIPES-1:0] decided;
   logic [DEPTH-1:0]                   hit_by_reject;
-  logic [DEPTH-1:0]                   clean_q;        // carries no id decided this cycle
-  logic [DEPTH-1:0]                   clean_d;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
@@ -153,7 +151,7 @@ module enc_isu_side
     end
     for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        request_clean[p][e] = request_q[p][e] && clean_q[e];
+        request_clean[p][e] = request_q[p][e] && !(|decided[e]);
       end
     end
   end
@@ -327,22 +325,8 @@ module enc_isu_side
     end
   end
 
-  // The ids decided in the next cycle are the complement of this cycle's, so
-  // the clean bit is registered and the second requests start at flops
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      shadow_t next_shadow;
-      next_shadow = '0;
-      for (int s = 0; s < NUM_SRC; s++) begin
-        next_shadow = next_shadow | shadow_d[e][s];
-      end
-      clean_d[e] = !(|(next_shadow & ~confirm_i));
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clean_q     <= '1;
       valid_q     <= '0;
       issued_q    <= '0;
       ready_q     <= '0;
@@ -351,7 +335,6 @@ module enc_isu_side
       rf_entry_q  <= '0;
       rf_shadow_q <= '0;
     end else begin
-      clean_q  <= clean_d;
       valid_q  <= valid_d;
       issued_q <= issued_d;
       ready_q  <= ready_d;

@@ -10,8 +10,6 @@ module enc_isu_side_chk
   input logic [ISU_DEPTH-1:0][NUM_SRC-1:0]          ready_q,
   input logic [NUM_PORT_CLASSES-1:0][ISU_DEPTH-1:0] request_q,
   input logic [ISU_DEPTH-1:0]                       hit_by_reject,
-  input logic [ISU_DEPTH-1:0][NUM_LS_PIPES-1:0]     decided,
-  input logic [ISU_DEPTH-1:0]                       clean_q,
   input logic [NUM_PORT_CLASSES-1:0]                first_hit,
   input logic [NUM_PORT_CLASSES-1:0][ISU_DEPTH-1:0] grant,
   input logic [NUM_PORT_CLASSES-1:0][ISU_DEPTH-1:0] grant_second,
@@ -45,11 +43,6 @@ module enc_isu_side_chk
       else $error("port %0d grants more than one entry", p);
   end
 
-  for (genvar e = 0; e < ISU_DEPTH; e++) begin : g_clean
-    a_clean: assert property (clean_q[e] == !(|decided[e]))
-      else $error("entry %0d clean bit differs from its decided ids", e);
-  end
-
   a_one_port: assert property ((request_q[PORT_FX] & request_q[PORT_LS]) == '0
                                 && (request_q[PORT_FX] & request_q[PORT_FP]) == '0
                                 && (request_q[PORT_LS] & request_q[PORT_FP]) == '0)
@@ -65,8 +58,6 @@ bind enc_isu_side enc_isu_side_chk u_chk (
   .ready_q       (ready_q),
   .request_q     (request_q),
   .hit_by_reject (hit_by_reject),
-  .decided       (decided),
-  .clean_q       (clean_q),
   .first_hit     (first_hit),
   .grant         (grant),
   .grant_second  (grant_second),
