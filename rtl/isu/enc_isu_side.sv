@@ -245,10 +245,31 @@ module enc_isu_side
   // ISSUE, KILL AND RELEASE
   // ==========================================================================
   logic [NUM_PORT_CLASSES-1:0] issued_now;
+  logic [NUM_PORT_CLASSES-1:0] port_open;
+  logic [DEPTH-1:0]            issue_entry;     // picked, issued and live
+  logic [DEPTH-1:0]            keep_entry;      // has a shadow, stays until RF
 
   assign issued_now[PORT_FX] = select[PORT_FX].live;
   assign issued_now[PORT_LS] = select[PORT_LS].live;
   assign issued_now[PORT_FP] = select[PORT_FP].live && fp_take_i;
+
+  assign port_open[PORT_FX] = 1'b1;
+  assign port_open[PORT_LS] = !ls_block_i;
+  assign port_open[PORT_FP] = fp_take_i;
+
+  // The entry bits are updated from the one-hot picks and per-entry terms,
+  // so the encoded entry index stays off the loop into the next requests
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      logic picked;
+      picked = 1'b0;
+      for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
+        picked = picked | ((first_hit[p] ? grant_second[p][e] : grant[p][e]) && port_open[p]);
+      end
+      issue_entry[e] = picked && !removed[e];
+      keep_entry[e]  = |(entry_shadow[e] & ~confirm_i);
+    end
+  end
 
   // Released picks never overlap the other valid changes: a removed pick is
   // not live, an entry in RF cannot be picked and new entries were free.
@@ -291,9 +312,9 @@ module enc_isu_side
     end
 
     // An op selected with no shadow can never be cancelled
-    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
-      if (issued_now[p] && (|select[p].shadow)) begin
-        issued_d[select[p].entry] = 1'b1;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (issue_entry[e] && keep_entry[e]) begin
+        issued_d[e] = 1'b1;
       end
     end
 
@@ -318,9 +339,9 @@ module enc_isu_side
     end
 
     // Picks that leave their entry now
-    for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
-      if (select_free_o[p]) begin
-        valid_d[select[p].entry] = 1'b0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (issue_entry[e] && !keep_entry[e]) begin
+        valid_d[e] = 1'b0;
       end
     end
   end
