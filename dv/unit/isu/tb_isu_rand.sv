@@ -174,6 +174,7 @@ module tb_isu_rand;
   int         rf_uid_prev [NUM_FX_PIPES];
   int         mis_uid;
   bit         serial_hold;
+  int         gct_used;           // GCT entries in use at the start of the cycle, as the GCT counts them
 
   // Traffic of the current segment
   int         mix [kind_e];
@@ -462,7 +463,7 @@ module tb_isu_rand;
     dg = '0;
     gout = null;
     if (draining || serial_hold || !chance(dispatch_pct)) return;
-    if (groups.size() >= GCT_DEPTH) return;
+    if (gct_used >= GCT_DEPTH) return;
 
     // Shape
     slots = 0;
@@ -1106,6 +1107,7 @@ module tb_isu_rand;
     end
 
     // Head and completion
+    gct_used = groups.size();
     gct_head = (groups.size() > 0) ? groups[0].gct : gct_tail;
     cp = '0;
     train_expect = 1'b0;
