@@ -1128,6 +1128,8 @@ The testbench plays the IDU, the map, the GCT and the execution units:
 * It renames with its own mapper and free lists. Sources come mostly from
   the last six destinations, so dependence chains form within and across
   groups. A freed register waits eight cycles before it is renamed again.
+  A group dropped in D3 by a flush or redirect keeps its fields on
+  ``map_rename`` with only the valid bit low, as the map does.
 * Loads are rejected in A3 at the rate of the segment and recycled 0 to 40
   cycles later on either pipe, where they can be rejected again. LS1 also
   takes walker reads, and the destination of an SC or AMO is woken through
@@ -1194,10 +1196,6 @@ agrees with each of them on every seed we ran.
 * A group in G2 may or may not reserve entries for its ``FU_NONE``
   micro-ops, so the free count is checked against both. The unit does not
   reserve them.
-* When a flush or redirect clears ``map_rename.valid`` in D3, the other
-  fields keep the dropped group, as the interface note says. The unit writes
-  that group's payload row, so a rename bus cleared to zero would overwrite
-  row 0.
 
 Not covered
 ~~~~~~~~~~~
@@ -1216,7 +1214,7 @@ Not covered
 Results
 ~~~~~~~
 
-``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,211 cycles, about 9 s) gave:
+``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,141 cycles, about 9 s) gave:
 
 .. list-table::
    :header-rows: 1
@@ -1224,23 +1222,23 @@ Results
    * - Count
      - Value
    * - Groups dispatched and completed
-     - 33,389 and 25,169
+     - 32,965 and 24,823
    * - Port selections compared, issues
-     - 481,055 and 85,114
+     - 480,705 and 84,318
    * - Rejects, recycles, kills, ops killed twice
-     - 7,359, 7,384, 4,650 and 844
+     - 7,697, 7,732, 4,822 and 865
    * - Picks replaced for a reject, by an op
-     - 2,254 and 350
+     - 2,371 and 421
    * - Replacements that passed over an op the reject does not reach
-     - 21
+     - 25
    * - Divides and FP divides announced, divides killed
-     - 1,163, 1,017 and 61
+     - 1,149, 1,005 and 94
    * - Redirects, ops in RF they removed, flushes, resets
-     - 913, 1,132, 305 and 8
+     - 948, 1,125, 283 and 8
    * - Cycles with a full side, with both FP candidates ready
-     - 4,083 and 2,538
+     - 4,308 and 2,511
    * - Head-only issues, trainings
-     - 746 and 5,439
+     - 739 and 5,319
    * - Errors
      - none
 

@@ -645,8 +645,7 @@ module tb_isu_rand;
     endcase
   endfunction
 
-  // The prediction is read from the branch queue in RF, so it is sampled once this cycle's inputs
-  // are driven.
+  // Prediction of a branch in RF against its group
   function automatic void check_prediction(int p);
     issue_t    is;
     isu_ref_op op;
