@@ -1123,8 +1123,9 @@ Stimulus
 The testbench plays the IDU, the map, the GCT and the execution units:
 
 * It forms groups of one to three micro-ops of every class, store pairs,
-  head-only LR, SC and AMO ops and serializers alone, and dispatches them
-  within the free counts and branch-queue tails the unit reports.
+  head-only LR, SC and AMO ops, serializers alone and a few ops that are
+  never entered (``FU_NONE`` or with a carried exception), and dispatches
+  them within the free counts and branch-queue tails the unit reports.
 * It renames with its own mapper and free lists. Sources come mostly from
   the last six destinations, so dependence chains form within and across
   groups. A freed register waits eight cycles before it is renamed again.
@@ -1193,15 +1194,13 @@ agrees with each of them on every seed we ran.
   after the divide is selected to the cycle it announces.
 * A claim stays when its op is later killed, removed or flushed.
 * The ready table is all ready after reset.
-* A group in G2 may or may not reserve entries for its ``FU_NONE``
-  micro-ops, so the free count is checked against both. The unit does not
-  reserve them.
+* A group in G2 may or may not reserve entries for the micro-ops that are
+  never entered (``FU_NONE`` and those with a carried exception), so the
+  free count is checked against both. The unit does not reserve them.
 
 Not covered
 ~~~~~~~~~~~
 
-* Micro-ops with a carried exception. Only ``FU_NONE`` ops stand for ops
-  that are not entered.
 * A recycled load removed by a redirect while its wakeup is on the way. Its
   register waits eight cycles before reuse, so the late wakeup is never
   seen.
@@ -1214,7 +1213,7 @@ Not covered
 Results
 ~~~~~~~
 
-``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,141 cycles, about 9 s) gave:
+``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,240 cycles, about 9 s) gave:
 
 .. list-table::
    :header-rows: 1
@@ -1222,23 +1221,23 @@ Results
    * - Count
      - Value
    * - Groups dispatched and completed
-     - 32,965 and 24,823
+     - 33,290 and 25,424
    * - Port selections compared, issues
-     - 480,705 and 84,318
+     - 481,200 and 85,720
    * - Rejects, recycles, kills, ops killed twice
-     - 7,697, 7,732, 4,822 and 865
+     - 7,566, 7,605, 4,825 and 830
    * - Picks replaced for a reject, by an op
-     - 2,371 and 421
+     - 2,339 and 424
    * - Replacements that passed over an op the reject does not reach
-     - 25
+     - 14
    * - Divides and FP divides announced, divides killed
-     - 1,149, 1,005 and 94
+     - 1,154, 1,018 and 60
    * - Redirects, ops in RF they removed, flushes, resets
-     - 948, 1,125, 283 and 8
+     - 933, 1,167, 282 and 8
    * - Cycles with a full side, with both FP candidates ready
-     - 4,308 and 2,511
+     - 5,081 and 2,484
    * - Head-only issues, trainings
-     - 739 and 5,319
+     - 709 and 5,469
    * - Errors
      - none
 

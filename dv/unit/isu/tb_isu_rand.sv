@@ -297,6 +297,10 @@ module tb_isu_rand;
   // ==========================================================================
   // GROUP GENERATION
   // ==========================================================================
+  function automatic bit entered(uop_t uop);
+    return (uop.fu != FU_NONE) && !uop.exc.valid;
+  endfunction
+
   function automatic kind_e pick_kind();
     int total;
     int r;
@@ -446,7 +450,14 @@ module tb_isu_rand;
         rename_dst(u, 1);
       end
       default: begin
-        u = new_uop(g, slot, side, FU_NONE);
+        // Half of them carry a fetch or decode exception on an op of a real class
+        if (chance(50)) begin
+          u = new_uop(g, slot, side, FU_NONE);
+        end else begin
+          u = new_uop(g, slot, side, chance(50) ? FU_LD : FU_ALU);
+          u.rop.uop.exc.valid = 1'b1;
+          u.rop.uop.exc.cause = chance(50) ? EXC_ILLEGAL : EXC_INSTR_PAGE;
+        end
       end
     endcase
     return 1;
@@ -513,7 +524,7 @@ module tb_isu_rand;
     gct_tail = gct_next(gct_tail);
     foreach (g.uops[i]) begin
       uops[g.uops[i].uid] = g.uops[i];
-      if (g.uops[i].rop.uop.fu == FU_NONE) begin
+      if (!entered(g.uops[i].rop.uop)) begin
         g.uops[i].finished = 1'b1;
         g.uops[i].finish_at = cycle;
       end
@@ -536,11 +547,11 @@ module tb_isu_rand;
     dg.serial = g.serial;
     dg.br = g.br;
     foreach (g.uops[i]) dg.uop[i] = g.uops[i].rop.uop;
-    // An op that is never entered (FU_NONE) may or may not be reserved in G2
+    // An op that is never entered may or may not be reserved in G2
     reserve_now = need;
     reserve_none_now = '{0, 0};
     foreach (g.uops[i]) begin
-      if (g.uops[i].rop.uop.fu == FU_NONE) reserve_none_now[g.uops[i].rop.uop.side]++;
+      if (!entered(g.uops[i].rop.uop)) reserve_none_now[g.uops[i].rop.uop.side]++;
     end
     gout = g;
   endfunction
@@ -1184,7 +1195,7 @@ module tb_isu_rand;
         tb_uop     u;
         isu_ref_op op;
         u = rename_group.uops[i];
-        if (u.rop.uop.fu == FU_NONE || u.rop.uop.exc.valid) continue;
+        if (!entered(u.rop.uop)) continue;
         op = new();
         op.uid = u.uid;
         op.age = next_age++;
