@@ -245,8 +245,10 @@ the pick's GCT index at select, so a branch's issue payload gets its
 prediction in RF with the rest of its row. A third copy is read with the
 index of the completing group, and its output gives the ``meta`` of
 ``isu_bpu_train`` in the next cycle, next to the registered fields from the
-queue. The 172-bit rows fit four ``fakeregfile_32x46`` macros a copy. In
-flops, the meta alone took about 1,250 registers in the two queues.
+queue. The 172-bit rows take four ``fakeregfile_32x46`` macros a copy, and
+synthesis removes one from the training copy, whose prediction columns are
+never read. In flops, the meta alone took about 1,250 registers in the two
+queues.
 
 Ports
 -----
@@ -298,7 +300,8 @@ Ports
      - Branch outcome in EX
    * - ``isu_bpu_train_o``
      - out
-     - Registered training of a completed branch
+     - Training of a completed branch, registered but for ``meta``, which
+       comes from a branch array read in the completion cycle
 
 Verification
 ------------
@@ -350,86 +353,108 @@ second pick differs from a rejected first one.
      - Issues
      - Kills
      - Rejects
-     - Dropped picks
+     - Rejected picks
+     - Replaced (FX, LS, FP)
      - Redirects, flushes, resets
      - Errors
    * - review2
      - directed case, then 400 mixed groups
-     - 609
-     - 757
-     - 12
-     - 26
-     - 5
-     - 4, 0, 0
+     - 628
+     - 739
+     - 9
+     - 22
+     - 8
+     - 1 (0, 1, 0)
+     - 2, 0, 0
      - none
    * - alu
      - ALU, branch, multiply, divide, ``FU_SYS``
-     - 4,682
-     - 5,565
+     - 4,764
+     - 5,550
      - 0
      - 0
      - 0
+     - 0 (0, 0, 0)
      - 0, 0, 0
      - none
    * - load
      - 45% loads, 35% rejected
-     - 7,037
-     - 6,106
-     - 620
-     - 1,424
-     - 236
+     - 7,330
+     - 6,090
+     - 638
+     - 1,438
+     - 177
+     - 32 (13, 19, 0)
      - 0, 0, 0
      - none
    * - fp
      - 55% FP ops with FP divide
-     - 5,799
-     - 5,400
-     - 9
-     - 94
-     - 5
-     - 26, 0, 0
+     - 6,257
+     - 5,517
+     - 16
+     - 88
+     - 6
+     - 1 (0, 0, 1)
+     - 29, 0, 0
      - none
    * - flush
      - 25% mispredicts, GCT flushes
-     - 4,169
-     - 5,177
-     - 83
-     - 164
-     - 35
-     - 96, 9, 0
+     - 4,127
+     - 5,172
+     - 77
+     - 178
+     - 32
+     - 5 (4, 1, 0)
+     - 92, 12, 0
      - none
    * - full
      - dispatch every cycle, many divides and rejects
-     - 6,115
-     - 5,656
-     - 353
-     - 829
-     - 102
-     - 27, 0, 0
+     - 6,107
+     - 5,905
+     - 434
+     - 864
+     - 122
+     - 21 (9, 11, 1)
+     - 20, 0, 0
      - none
    * - reset
      - reset every 700 cycles
-     - 4,435
-     - 5,365
-     - 95
-     - 187
-     - 51
-     - 44, 0, 6
+     - 4,368
+     - 5,438
+     - 69
+     - 198
+     - 40
+     - 5 (5, 0, 0)
+     - 29, 0, 6
+     - none
+   * - replace
+     - dispatch every cycle, 40% loads, 25% FP ops, 50% rejected
+     - 8,487
+     - 6,376
+     - 969
+     - 2,151
+     - 229
+     - 35 (11, 19, 5)
+     - 10, 0, 0
      - none
    * - mix
      - all classes
-     - 4,291
-     - 5,607
-     - 80
-     - 214
+     - 4,170
+     - 5,462
+     - 68
+     - 157
      - 33
-     - 25, 0, 0
+     - 11 (11, 0, 0)
+     - 23, 0, 0
      - none
 
-The whole run passes on seeds 1 to 10 in the team simulator, and on seed 1
-in Verilator (``--binary --timing --assert``). A build that
-still takes rejected requests out of select fails the load test, so the
-model tells the two select rules apart.
+The figures are from ``make build/results/tb_isu.res``, whose seed is the
+simulator's seed 1. The whole run passes on seeds 1 to 40 in the team
+simulator. The run in Verilator was not repeated since the second pick was
+added. A copy of the unit that drops a rejected pick instead of replacing
+it fails the load test with 32 errors, so the model tells the two rules
+apart. The replace test fails unless each of FX, LS and FP replaces at
+least one rejected pick.
 
 Payload arrays
 --------------
@@ -447,7 +472,7 @@ The rows are written for every group renamed in D3, including one that a
 flush or mispredict removes in that cycle. Such a group is younger than
 everything left in flight, so its row is never read, and the write enable
 comes from a flop of its own instead of loading the rename valid with the
-47 macro enables of the payload and branch arrays. This relies on the map
+macro enables of the payload and branch arrays. This relies on the map
 keeping ``map_rename.gct`` of the dropped group on the bus while it clears
 ``map_rename.valid``, which it does, since the fields are registered
 apart from the valid. A bus that zeroed the tag would write row 0, which
@@ -465,8 +490,9 @@ Timing and area
 ---------------
 
 ``make synth`` synthesizes the whole core at the ASAP7 slow corner with a
-2.5 ns clock and prints the standard-cell area of every unit and the worst
-setup slack of the endpoints inside it.
+2.5 ns clock and a slew limit on the design, and prints the standard-cell
+area of every unit and the worst setup slack of the endpoints inside it.
+Registers are the DFF cells of ``enc_isu`` in ``build/synth/area.rpt``.
 
 .. list-table::
    :header-rows: 1
@@ -474,36 +500,62 @@ setup slack of the endpoints inside it.
    * - Figure (``make synth``)
      - Value
    * - Registers
-     - 7,347
+     - 5,673 (area plan: 7,000)
    * - Standard-cell area (um2)
-     - 8,309
-   * - Payload macros
-     - 35 (2,884 um2)
+     - 8,270
+   * - Register-file macros (payload and branch arrays)
+     - 46 (3,791 um2)
    * - Worst setup slack of an endpoint in the unit
-     - -440 ps
+     - +69 ps, no endpoint failing
+   * - Share of map, ISU and GCT in the core's standard-cell area
+     - 18.5% (limit 20%)
 
-Moving the payload out of the entries took the unit from 12,022 registers
-and 9,833 um2 of standard cells to 6,305 registers and 7,606 um2. The
-registered requests and the branch length in the branch queues, added
-since, brought it to the figures above, 347 registers over the 7,000 of the
-area plan. The macros add more
-area than the cells they replace (about 650 um2 net), which the
-standard-cell budget of the area plan accepts. The worst paths are still
-the wakeup and select loop (a ready bit through request, age select, the
-pick and the source compare into a shadow bit). The payload read starts
-with 910 ps to spare. With the requests registered the loop starts at a
-request flop, and the slack above is from the latest build. Builds of
-nearly the same text have given this unit between -175 and -430 ps, so the
-figure does not rank the two versions of the loop. In the latest build the
-worst path starts at an A3 register of the first load pipe and ends in a
-request bit.
+Before the branch arrays the unit held 7,347 registers, of which the
+prediction meta of the twelve branch-queue entries took about 1,250. The
+arrays add eleven macros (about 900 um2), more than the flops they replace,
+which the standard-cell budget of the area plan accepts. The second picks
+(see "Load shadows") are in these figures, and their select logic and the
+arrays together left the standard-cell area about where it was (8,290 um2
+before).
+
+The worst paths are the wakeup and select loop: a request flop through
+the age select, the pick, the broadcast of the destination tag and the
+source compare into a ready or shadow bit. Most of the delay past the
+select is in the buffer trees that drive the broadcast tags into 120
+source compares and the ready tables. The worst slacks at a request bit
+and at a shadow bit were, in four builds with the same script:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Request bit
+     - Shadow bit
+   * - Before the second picks (seven buses)
+     - -18 ps
+     - +23 ps
+   * - Second picks and branch arrays
+     - +83 ps
+     - +80 ps
+   * - Clean bit registered, ready tables read from their flops
+     - +62 ps (-65 ps at the clean bit)
+     - +77 ps
+   * - Entry bits updated from the one-hot picks (kept)
+     - +105 ps
+     - +69 ps
+
+The third row was taken out again. A clean bit registered per entry ends
+the loop later than the AND at the start of the second select, and
+comparing the table reads with the buses added loads to the broadcast
+nets. Builds of nearly the same text have differed by more than 100 ps
+before, so the rows show that the loop now meets the clock, not which
+variant is faster.
 
 Known limits
 ------------
 
-* The wakeup and select loop misses 2.5 ns in the whole-core synthesis
-  (see above).
-* The unit holds 7,347 registers, 347 over the area plan's budget.
+* The wakeup and select loop meets 2.5 ns by 69 ps in the latest build,
+  less than the spread between builds of nearly the same text.
 * When a reject reaches the first pick of a port, the second pick skips
   every entry that carries an id decided in that cycle, including one the
   reject does not reach, so the port can issue a younger op than the
