@@ -1241,7 +1241,7 @@ Results
    * - Errors
      - none
 
-Seeds 5 to 64, one seed a run with ``+seed=N``, pass as well, each in about
+Seeds 5 to 164, one seed a run with ``+seed=N``, pass as well, each in about
 24,000 cycles. The test draws its stimulus from a generator of its own, so
 a seed gives the same run in any simulator. Built with Verilator
 (``--binary --timing --assert``), seed 1 passes in the same 24,089 cycles.
