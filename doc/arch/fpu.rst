@@ -35,9 +35,10 @@ counted from issue to the issue of a dependent op.
    * - E1
      - datapath, store data to the SQ
      - unpack, exponent sums, two partial products
-     - operands captured, special cases
+     - operands and their leading zeros captured, special cases
    * - E2
-     - WB: write and finish
+     - WB: rounding of FCVT.S.D and of integer-to-FP conversions, write
+       and finish
      - product normalize shift, addend align, add
      - normalize, then two digits a cycle
    * - E3
@@ -47,7 +48,7 @@ counted from issue to the issue of a dependent op.
    * - WB
      -
      - rounding, write and finish (t+5)
-     - write and finish
+     - rounding, write and finish
 
 .. list-table::
    :header-rows: 1
@@ -132,11 +133,15 @@ increment, so the check runs beside the add.
 
 The integer source of FMV and FCVT from an integer comes from the FXU on
 ``fxu_fpu_operand`` late in E1. For an integer-to-FP conversion E1 only
-inverts a negative value and counts the leading zeros of the inverted value.
-The increment, the normalizing shift and the rounding follow in WB, in
-``enc_fpu_int_round``, before the register file write and the bypass
-registers. The increment moves the leading one up by a place exactly when
-the sum shares no bit with the inverted value, which corrects the count.
+inverts a negative value and counts the leading zeros of its magnitude. The
+increment of a negative value moves the leading one up a place exactly when
+the inverted value is a run of ones at the bottom, so E1 tests for that
+pattern and corrects the count without the add. The increment, the
+normalizing shift and the rounding follow in WB, in ``enc_fpu_int_round``,
+before the register file write and the bypass registers.
+
+FCVT.S.D hands its significand and exponent to WB, where the rounding of the
+FMA results rounds it. FCVT.D.S is exact and finishes in E1.
 
 Integer results go to the FXU on ``fpu_fxu_wb``, which the FXU treats as a
 write port of its own.
@@ -163,8 +168,12 @@ zero.
   the product clamps to the top, where the product can only reach the sticky
   bit, and an addend shifted out of the window is sticky alone. A carry-save
   row and a prefix adder form the sum, and a second adder forms the reverse
-  difference beside it, so E3 needs no negation. Addend bits lost below the
-  window borrow one from the difference and show up as sticky.
+  difference beside it, so E3 needs no negation. The addend of a
+  subtraction is inverted in E1 and shifted in among ones, so the window
+  needs no inversion after the shift. Addend bits lost below the
+  window borrow one from the difference and show up as sticky. Whether any
+  are lost is known from the alignment and the trailing zeros of the addend,
+  which E1 counts, so the borrow does not wait for the shifted-out bits.
 * E3 counts the leading zeros of the magnitude and shifts it up.
 * WB rounds the 64-bit significand in ``enc_fpu_round`` with the sticky bit,
   and the rounded value goes to the register file write and the bypass
@@ -177,7 +186,9 @@ Divide and square root
 ----------------------
 
 ``enc_fpu_divsqrt`` is a restoring digit recurrence that retires two
-quotient or root bits a cycle. The second digit is formed for both values of
+quotient or root bits a cycle. It counts the leading zeros of subnormal
+operands at the start, so NORM only shifts them, and its results are
+rounded in WB by the rounding of the FMA results. The second digit is formed for both values of
 the first at once (2R - d or 2R - 3d for a divide, and the matching terms of
 the root), so one carry-propagate add sits in the loop.
 
@@ -198,7 +209,7 @@ the root), so one carry-propagate add sits in the loop.
      - 54 or 26 result bits, the last one a guard bit
    * - ROUND
      - 1
-     - round with the remainder as sticky
+     - capture the result bits and the remainder as sticky
    * - WAIT
      - 1 or more
      - announce on ``fpu_isu_wakeup`` when the write slot two cycles ahead
@@ -243,7 +254,9 @@ Rounding, flags and NaNs
 * DZ is raised by a finite nonzero value over zero.
 * Wide adds and increments are written as a Sklansky prefix tree
   (``prefix_add``) so that their carry path stays short at any synthesis
-  effort.
+  effort. The rounding increments of ``enc_fpu_round``,
+  ``enc_fpu_int_round`` and the FP-to-integer conversion are formed beside
+  the rounding decision, which only selects the incremented value.
 
 Flushes
 -------
@@ -290,43 +303,106 @@ Ports
      - out
      - finish with exception and fflags, one per op
 
-Synthesis
----------
+Timing and area
+---------------
 
-``make synth-unit UNIT=fpu`` synthesizes the unit alone at the ASAP7 slow
-corner under the project constraints (2.5 ns clock, inputs arriving and
-outputs due at 40% of the cycle) at the project's default effort. The result
-is 52,497 cells, 5,900 of them registers, and 6,920 um2. The worst netlist
-path has a slack of +42 ps and runs from the format bit in E1 through the
-multiplier into the E2 partial-product register. The layout estimate meets
-the clock with 28 ps to spare, on the path from the WB register through the
-rounding to the fflags of ``fpu_gct_finish_o``.
+The unit must meet the 2.5 ns clock at the ASAP7 slow corner in the
+synthesis of the whole core. ``make synth`` measured the unit as follows
+(worst setup slack of the endpoints inside it, and the number that fail):
 
-Three choices carry the timing:
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Worst slack
+     - Failing endpoints
+     - Worst path
+   * - before the changes of this section
+     - -220 ps
+     - 568
+     - format copy in E1 through FCVT.S.D rounding into the WB register
+   * - rounding by select, divider rounding in WB, FMA lost-bit count
+     - -166 ps
+     - 134
+     - FMA E2 alignment into the E3 register
+   * - with the denormalizing shift found before WB and the E1 copies
+     - -151 ps
+     - 33
+     - FMA E2 alignment into the E3 register
+   * - with copies of the FMA shift amounts
+     - -289 ps
+     - 1,733
+     - WB register through the rounding into the operand registers and
+       the register file
+
+The last two builds differ only in the FMA, yet the paths from the WB
+register moved from +11 ps to -289 ps and the divider's NORM paths from
++72 ps to -99 ps. In that build one bit of the registered denormalizing
+shift reaches its 128 muxes through a chain of single inverters with
+fan-outs near 60, which takes 800 ps. Synthesis buffers nets into register
+data pins, but a wide mux select gets such a chain, and it also joins
+registers that load the same value, so copies written in the RTL vanish.
+The changes after that build hold every registered shift amount and format
+bit with a fan-out in the hundreds in copies marked ``keep``, each copy
+serving a run of adjacent bits. They were not measured in the whole core,
+because the round of work allowed four runs of ``make synth``.
+
+``make synth-unit UNIT=fpu`` synthesizes the unit alone under the port
+budget of the unit constraints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Area
+     - Layout estimate
+     - Worst netlist path
+   * - before the changes of this section
+     - 51,157
+     - 6,762 um2
+     - +15 ps
+     - -95 ps, WB register into the operand registers
+   * - the last build of the table above
+     - 50,300
+     - 6,645 um2
+     - +18 ps
+     - -144 ps, E1 operand into the WB register
+   * - with the kept copies and the later short-pipe changes
+     - 51,822
+     - 6,777 um2
+     - +1 ps
+     - -60 ps, FMA E2 alignment into the E3 register
+   * - with sixteen copies of the alignment instead of eight
+     - 52,049
+     - 6,822 um2
+     - +54 ps
+     - -7 ps, E1 operand through FP to integer into the WB register
+
+The divider and FCVT.S.D lost their own rounding logic, and the copies and
+their ``keep`` gave back a little more area than that saved. With eight
+alignment copies the worst path still began with an inverter of the
+smallest size driving 24 alignment muxes at a slew of 265 ps, and 150 E2
+endpoints failed. With sixteen, one endpoint fails, by 7 ps. Single builds
+of unchanged logic moved by 100 to 300 ps on such paths in this work, so a
+figure of one build is a sample. The ports were not the cause of
+the gap between unit and core: in every core build above, the endpoints of
+the unit whose worst path starts in another unit had 180 ps or more to
+spare.
+
+The timing rests on these choices:
 
 * no normalizing shift before the multiplier, and the rounding of FMA
-  results and of integer conversions in WB;
+  results, divides, FCVT.S.D and integer conversions in WB, by one rounding
+  block whose denormalizing shift is found by the producer;
 * the bypass mux in RF, so the E1 datapath starts from flops;
 * explicit carry-save trees and prefix adders in the multiplier, the FMA
-  adder, the divider loop and every rounding increment.
-
-In the synthesis of the whole core (``make synth``) the unit missed the clock
-by 261 ps while the bypass mux sat in E1, on the path from the registered
-bypass hits through the mux and the conversion datapath into the WB
-register. In the first build with the mux moved to RF the worst slack was
--159 ps, on the path from the WB register through the rounding and the last
-mux level into the operand registers, and the path from an E1 operand
-through the short pipe into the WB register had -105 ps. The latest build
-puts the unit at -232 ps on the short-pipe path and at -66 ps on the path
-into the operand registers.
-
-The synthesis of the unit alone estimates wire loads from the unit's own
-area, while the core's path report estimates them from the area of the whole
-core, so every net is heavier there. Synthesis itself aims at its own layout
-estimate, by which every build of the core in this work met the clock with
-15 to 107 ps to spare, so it does not work further on paths that only the
-path report shows late. We have not measured how much of the difference
-between the unit and core figures each of the two accounts for.
+  adder and the divider loop, and rounding increments formed beside the
+  decision that selects them;
+* kept copies of the format, the FMA's add select and subtract, and every
+  registered shift amount, each copy serving a part of the datapath;
+* leading-zero counts in the cycle before the shift that uses them, for the
+  divider's operands and the addend's trailing zeros in the FMA.
 
 Assertions
 ----------

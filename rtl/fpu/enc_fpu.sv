@@ -30,11 +30,13 @@ module enc_fpu
   localparam int unsigned RD_A = 0;
   localparam int unsigned RD_B = 1;
   localparam int unsigned RD_C = 2;
-  localparam int unsigned DOUBLE_MISC = 0;
-  localparam int unsigned DOUBLE_CVT = 1;
-  localparam int unsigned DOUBLE_FMA = 2;
-  localparam int unsigned DOUBLE_DIV = 3;
-  localparam int unsigned NUM_DOUBLE = 4;
+  localparam int unsigned DOUBLE_MISC = 0;  // three copies for the short pipe
+  localparam int unsigned DOUBLE_CVT = 3;
+  localparam int unsigned DOUBLE_FMA = 4;
+  localparam int unsigned DOUBLE_DIV = 5;
+  localparam int unsigned DOUBLE_TO_INT = 6;  // three copies for FP to integer
+  localparam int unsigned DOUBLE_FMA_SIG = 9;  // seven copies for the FMA significands
+  localparam int unsigned NUM_DOUBLE = 16;
 
   typedef struct packed {
     logic              valid;
@@ -57,7 +59,8 @@ module enc_fpu
   xlen_t prf_q[NUM_PREG_FP];
   logic flush_last_q;
   redirect_t redirect_last_q;  // the ISU may still issue in the cycle it sees a redirect
-  fpu_result_t wb_q;
+  // Copies of a register are kept, because synthesis joins equal registers
+  (* keep *) fpu_result_t wb_q;  // holds copies of the rounding shifts
 
   // ==========================================================================
   // REGISTER FILE WRITE PORTS
@@ -164,8 +167,9 @@ module enc_fpu
   // verilator lint_on UNUSEDSIGNAL
   xlen_t [NUM_FP_RD-1:0] ex_operand_q;
   round_mode_e ex_rm_q;
-  logic [NUM_DOUBLE-1:0] ex_double_q;  // one copy of the format bit per datapath
+  (* keep *) logic [NUM_DOUBLE-1:0] ex_double_q;  // copies of the format bit
   fma_op_t ex_fma_op_q;
+  (* keep *) logic [4:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
   logic ex_rm_illegal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,12 +182,13 @@ module enc_fpu
 
   always_ff @(posedge clk_i) begin
     if (rf_live) begin
-      ex_rop_q        <= rf_rop;
-      ex_operand_q    <= read_operand;
-      ex_rm_q         <= rf_rm;
-      ex_double_q     <= {NUM_DOUBLE{rf_rop.uop.size == SIZE_D}};
-      ex_fma_op_q     <= fma_op_of(fp_op_e'(rf_rop.uop.op));
-      ex_rm_illegal_q <= rf_uses_rm && (rf_rm > RM_RMM);
+      ex_rop_q          <= rf_rop;
+      ex_operand_q      <= read_operand;
+      ex_rm_q           <= rf_rm;
+      ex_double_q       <= {NUM_DOUBLE{rf_rop.uop.size == SIZE_D}};
+      ex_fma_op_q       <= fma_op_of(fp_op_e'(rf_rop.uop.op));
+      ex_sig_add_only_q <= {5{fma_op_of(fp_op_e'(rf_rop.uop.op)).add_only}};
+      ex_rm_illegal_q   <= rf_uses_rm && (rf_rm > RM_RMM);
     end
   end
 
@@ -203,11 +208,12 @@ module enc_fpu
   logic        [4:0] cvt_fflags;
   logic              cvt_supported;
   int_round_t        cvt_int_round;
+  fp_round_t         cvt_fp_round;
   fpu_result_t       ex_result;
 
   enc_fpu_misc u_misc (
       .op_i         (ex_op),
-      .double_i     (ex_double_q[DOUBLE_MISC]),
+      .double_i     (ex_double_q[DOUBLE_MISC+:3]),
       .src_a_i      (ex_operand_q[RD_A]),
       .src_b_i      (ex_operand_q[RD_B]),
       .int_operand_i(fxu_fpu_operand_i),
@@ -217,15 +223,17 @@ module enc_fpu
   );
 
   enc_fpu_cvt u_cvt (
-      .op_i         (ex_op),
-      .double_i     (ex_double_q[DOUBLE_CVT]),
-      .rm_i         (ex_rm_q),
-      .src_i        (ex_operand_q[RD_A]),
-      .int_operand_i(fxu_fpu_operand_i),
-      .result_o     (cvt_result),
-      .fflags_o     (cvt_fflags),
-      .supported_o  (cvt_supported),
-      .int_round_o  (cvt_int_round)
+      .op_i           (ex_op),
+      .double_i       (ex_double_q[DOUBLE_CVT]),
+      .to_int_double_i(ex_double_q[DOUBLE_TO_INT+:3]),
+      .rm_i           (ex_rm_q),
+      .src_i          (ex_operand_q[RD_A]),
+      .int_operand_i  (fxu_fpu_operand_i),
+      .result_o       (cvt_result),
+      .fflags_o       (cvt_fflags),
+      .supported_o    (cvt_supported),
+      .int_round_o    (cvt_int_round),
+      .fp_round_o     (cvt_fp_round)
   );
 
   always_comb begin
@@ -254,6 +262,7 @@ module enc_fpu
       ex_result.data      = cvt_supported ? cvt_result : misc_result;
       ex_result.fflags    = cvt_supported ? cvt_fflags : misc_fflags;
       ex_result.int_round = cvt_int_round;
+      ex_result.fp_round  = cvt_fp_round;
     end else begin
       ex_result.exc.valid = 1'b1;
       ex_result.exc.cause = EXC_ILLEGAL;
@@ -300,18 +309,20 @@ module enc_fpu
   end
 
   enc_fpu_fma u_fma (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .e1_valid_i (fma_start),
-      .e1_op_i    (ex_fma_op_q),
-      .e1_double_i(ex_double_q[DOUBLE_FMA]),
-      .e1_rm_i    (ex_rm_q),
-      .e1_src_a_i (ex_operand_q[RD_A]),
-      .e1_src_b_i (ex_operand_q[RD_B]),
-      .e1_src_c_i (ex_operand_q[RD_C]),
-      .e3_result_o(fma_result),
-      .e3_fflags_o(fma_fflags),
-      .e3_round_o (fma_round)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .e1_valid_i       (fma_start),
+      .e1_op_i          (ex_fma_op_q),
+      .e1_double_i      (ex_double_q[DOUBLE_FMA]),
+      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:7]),
+      .e1_sig_add_only_i(ex_sig_add_only_q),
+      .e1_rm_i          (ex_rm_q),
+      .e1_src_a_i       (ex_operand_q[RD_A]),
+      .e1_src_b_i       (ex_operand_q[RD_B]),
+      .e1_src_c_i       (ex_operand_q[RD_C]),
+      .e3_result_o      (fma_result),
+      .e3_fflags_o      (fma_fflags),
+      .e3_round_o       (fma_round)
   );
 
   always_comb begin
@@ -340,6 +351,7 @@ module enc_fpu
   fpu_tag_t          div_tag;
   xlen_t             div_result;
   logic        [4:0] div_fflags;
+  fp_round_t         div_round;
   logic              div_illegal;
   fpu_tag_t          div_start_tag;
   fpu_result_t       div_finish;
@@ -374,6 +386,7 @@ module enc_fpu
       .tag_o      (div_tag),
       .result_o   (div_result),
       .fflags_o   (div_fflags),
+      .round_o    (div_round),
       .illegal_o  (div_illegal)
   );
 
@@ -386,6 +399,7 @@ module enc_fpu
     div_finish.slot      = div_tag.slot;
     div_finish.data      = div_result;
     div_finish.fflags    = div_fflags;
+    div_finish.fp_round  = div_round;
     div_finish.exc.valid = div_illegal;
     div_finish.exc.cause = EXC_ILLEGAL;
   end
@@ -554,6 +568,7 @@ module enc_fpu
       .rm_i         (wb_q.fp_round.rm),
       .sign_i       (wb_q.fp_round.sign),
       .exponent_i   (wb_q.fp_round.exponent),
+      .shift_i      (wb_q.fp_round.shift),
       .significand_i(wb_q.data),
       .sticky_i     (wb_q.fp_round.sticky),
       .result_o     (fp_rounded),

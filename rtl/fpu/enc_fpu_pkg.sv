@@ -56,25 +56,32 @@ package enc_fpu_pkg;
   } fp_value_t;
 
   // Integer converted to FP: the inverted value of a negative integer and the
-  // leading zeros of the inverted value come from E1, the rest is done in WB
+  // leading zeros of its magnitude come from E1, the rest is done in WB. A
+  // zero integer is flagged, so the count needs only six bits.
+  localparam int unsigned INT_SHIFT_COPIES = 2;
+
   typedef struct packed {
-    logic        valid;
-    logic        is_double;
-    round_mode_e rm;
-    logic        sign;
-    logic        is_zero;
-    lzc_t        shift;      // leading zeros of the inverted value
+    logic                             valid;
+    logic                             is_double;
+    round_mode_e                      rm;
+    logic                             sign;
+    logic                             is_zero;
+    logic [INT_SHIFT_COPIES-1:0][5:0] shift;      // copies of the leading zeros of the magnitude
   } int_round_t;
 
   // Normalized FMA result, rounded in WB. The significand travels in the
-  // data field of the WB register.
+  // data field of the WB register. The denormalizing shift drives every mux
+  // of its shifter, so it is held in several copies.
+  localparam int unsigned ROUND_SHIFT_COPIES = 8;
+
   typedef struct packed {
-    logic        valid;
-    logic        is_double;
-    round_mode_e rm;
-    logic        sign;
-    fp_exp_t     exponent;   // biased, of significand bit 63
-    logic        sticky;
+    logic                               valid;
+    logic                               is_double;
+    round_mode_e                        rm;
+    logic                               sign;
+    fp_exp_t                            exponent;   // biased, of significand bit 63
+    logic [ROUND_SHIFT_COPIES-1:0][6:0] shift;      // copies of denormal_shift
+    logic                               sticky;
   } fp_round_t;
 
   // FMA operation, decoded in RF
@@ -224,6 +231,19 @@ package enc_fpu_pkg;
       n.exponent    = f.exponent - fp_exp_t'(shift);
     end
     return n;
+  endfunction
+
+  // Right shift that brings a result below the normal range to exponent one.
+  // The producers of a rounding find it, so that WB starts with the shift.
+  localparam int unsigned DENORMAL_LIMIT = ROUND_W + 1;
+
+  function automatic logic [6:0] denormal_shift(fp_exp_t exponent);
+    fp_exp_t shift;
+    shift = fp_exp_t'(1) - exponent;
+    if (exponent >= fp_exp_t'(1)) begin
+      return '0;
+    end
+    return (shift > fp_exp_t'(DENORMAL_LIMIT)) ? 7'(DENORMAL_LIMIT) : shift[6:0];
   endfunction
 
   function automatic logic round_up(round_mode_e rm, logic sign, logic lsb, logic guard,
