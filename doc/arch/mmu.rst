@@ -388,6 +388,12 @@ MMU.
 A write to ``pmpaddr`` i is also ignored while entry i+1 is locked and in
 TOR mode. Reset clears every register.
 
+Next to each ``pmpaddr`` the MMU keeps the count of its trailing ones,
+taken from the write data in the same write. The checks decode the NAPOT
+range from this count, so no carry chain on the address registers lies in
+front of the A2 answer, the walkers or fetch. The count is written with the
+address and needs no extra cycle.
+
 Each entry matches a 4-byte granule on address bits 47:2 in its own mode.
 TOR matches ``pmpaddr[i-1] <= a < pmpaddr[i]`` (0 below entry 0), NA4 the
 one word, and NAPOT the naturally aligned range given by the trailing ones
@@ -396,12 +402,16 @@ unlocked entry whatever its bits, and a locked entry binds M mode too. A
 granule that no entry matches passes in M mode and fails in S and U modes.
 
 Every granule that an access touches is checked, and the access is refused
-when any one is refused. A doubleword load, store or AMO and every PTE read
+when any one is refused. One check covers the granules of a doubleword or a
+fetch chunk. It compares the address bits above the granule number with
+each entry once and only the granule bits for each granule. A doubleword load, store or AMO and every PTE read
 cover two granules, and smaller aligned accesses one. The load pipes send
 ``lsu_mmu_req.size`` for this. A doubleword whose two granules have
 different lowest matching entries, or one granule matched and the other
 not, matches an entry only in part and is refused as the privileged
-architecture requires, even when each granule alone would pass. Fetch
+architecture requires, even when each granule alone would pass. The check
+finds this as an entry that one granule matches and the other does not,
+with no lower entry matching either. Fetch
 judges each granule alone.
 
 Ports
@@ -516,13 +526,13 @@ next cycle, that a PTE read has the slot before an STA retry, and that an
 STA is held only where its A2 found room.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
-with 500 ps on each side of its ports. It gives 47,613 cells, 6,516 of them
-flops, and an area of 10,695 square microns, and meets 2.5 ns by the
-layout estimate with 52 ps to spare. The longest path is the combinational
-fetch check from ``ifu_mmu_pmp`` to ``mmu_ifu_pmp_fault``, now four granule
-checks wide. The A2 PMP check into ``mmu_lsu_resp`` has 73 ps to spare, and
-the longest path between flops (the M1 lookup into a walker's start) 149
-ps.
+with 500 ps on each side of its ports. It gives 46,828 cells, 6,612 of them
+flops, and an area of 10,639 square microns, and meets 2.5 ns by the
+layout estimate with 59 ps to spare. The longest path runs from a walker's
+level through the PTE address and its PMP check to
+``mmu_lsu_walk_req``. The A2 PMP check into ``mmu_lsu_resp`` has 76 ps to
+spare, the combinational fetch check 96 ps, and the longest path between
+flops (the M1 lookup into a walker's start) 224 ps.
 
 ``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
 meets 2.5 ns with 124 ps to spare. Its longest path runs from the restart
@@ -533,6 +543,34 @@ programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
 ``bus_error`` and ``gen_int_1`` matched Spike on every commit in S and U
 mode with Bare, Sv39 and Sv48 translation, in grouped and scalar dispatch
 (72 runs on each of seeds 1 and 2).
+
+Timing and area
+---------------
+
+The PMP check lay on the slowest paths of the LSU and the MMU. Its NAPOT
+match took the trailing ones of ``pmpaddr`` through a carry chain, and every
+access ran two or four full checks side by side. We count the trailing ones
+when ``pmpaddr`` is written and compare the bits above the granule number
+once for all granules of an access (see PMP). The answers are the same in
+every cycle.
+
+.. list-table:: ``make synth``, whole core, slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+   * - LSU, worst slack and failing endpoints
+     - -51 ps, 64 (``pmp_addr_q`` into ``u_sq.mask_q``)
+     - +115 ps, 0
+   * - MMU, worst slack and failing endpoints
+     - -19 ps, 2 (``pmp_addr_q`` into a walker's ``state_q``)
+     - +114 ps, 0 (a walker's ``level_q`` into its ``state_q``)
+   * - MMU cells, flops, standard-cell area
+     - 48,311, 6,476, 6,673 um2
+     - 47,308, 6,572, 6,608 um2
+
+The 96 added flops hold the trailing-ones counts, six bits for each entry.
 
 Limits
 ------

@@ -4,14 +4,16 @@ module enc_fpu_cvt
   import enc_fpu_pkg::*;
 (
     input  fp_op_e            op_i,
-    input  logic              double_i,       // destination format, or source for FP to integer
+    input  logic              double_i,         // destination format
+    input  logic        [2:0] to_int_double_i,  // copies of double_i for FP to integer
     input  round_mode_e       rm_i,
-    input  xlen_t             src_i,          // FP register value
-    input  xlen_t             int_operand_i,  // integer source from the FXU
+    input  xlen_t             src_i,            // FP register value
+    input  xlen_t             int_operand_i,    // integer source from the FXU
     output xlen_t             result_o,
     output logic        [4:0] fflags_o,
     output logic              supported_o,
-    output int_round_t        int_round_o     // E1 half of an integer to FP conversion
+    output int_round_t        int_round_o,      // E1 half of an integer to FP conversion
+    output fp_round_t         fp_round_o        // double to single, rounded in WB
 );
 
   logic to_int;
@@ -27,41 +29,63 @@ module enc_fpu_cvt
     supported_o = to_int || from_int || (op_i == FP_FCVT_F_F);
   end
 
+  // The datapaths take the fields of a single value without the NaN-box
+  // check, which only marks an unboxed value as the canonical NaN
+  function automatic fp_value_t unpack_late_box(xlen_t value, logic double);
+    fp_value_t f;
+    f = unpack({double ? value[63:32] : 32'hFFFF_FFFF, value[31:0]}, double);
+    if (!double && (value[63:32] != '1)) begin
+      f.is_zero = 1'b0;
+      f.is_inf  = 1'b0;
+      f.is_nan  = 1'b1;
+      f.is_snan = 1'b0;
+    end
+    return f;
+  endfunction
+
   // ==========================================================================
   // FP RESULTS: BETWEEN FORMATS AND FROM INTEGERS
   // ==========================================================================
-  fp_value_t       source;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the sign, exponent and significand of the widened value are read
+  // Each view of the source supplies only some of its fields
+  fp_value_t       source;
+  fp_value_t       single_source;
+  fp_value_t       double_source;
   fp_value_t       widened;
   // verilator lint_on UNUSEDSIGNAL
   xlen_t           integer_value;
   logic            integer_negative;
   xlen_t           integer_inverted;
-  lzc_t            integer_shift;
-  xlen_t           rounded;
-  logic      [4:0] rounded_fflags;
+  logic      [5:0] integer_shift;  // a zero integer is flagged apart
   xlen_t           widened_result;
 
-  assign source = unpack(src_i, !double_i);
+  // Each direction unpacks its source in a fixed format, so the format bit
+  // only selects the classes and the result
+  assign single_source = unpack_late_box(src_i, 1'b0);
+  assign double_source = unpack(src_i, 1'b1);
+  assign source = double_i ? single_source : double_source;
 
   // Single to double is exact, so it only normalizes a subnormal. Double to
   // single rounds, and a subnormal double is far below the single range.
-  assign widened = normalize(source);
+  assign widened = normalize(single_source);
   assign widened_result = {
     widened.sign, 11'(widened.exponent + fp_exp_t'(BIAS_D)), widened.significand[SIG_W-2:0]
   };
 
-  enc_fpu_round u_round (
-      .double_i     (1'b0),
-      .rm_i         (rm_i),
-      .sign_i       (source.sign),
-      .exponent_i   (source.exponent + fp_exp_t'(BIAS_S)),
-      .significand_i({source.significand, (ROUND_W - SIG_W)'(0)}),
-      .sticky_i     (1'b0),
-      .result_o     (rounded),
-      .fflags_o     (rounded_fflags)
-  );
+  // Double to single is rounded in WB, by the rounding of the FMA results.
+  // The significand travels in the result.
+  always_comb begin
+    fp_round_o = '0;
+    fp_round_o.valid     = (op_i == FP_FCVT_F_F) && !double_i
+                        && !(source.is_nan || source.is_inf || source.is_zero);
+    fp_round_o.is_double = 1'b0;
+    fp_round_o.rm = rm_i;
+    fp_round_o.sign = double_source.sign;
+    fp_round_o.exponent = double_source.exponent + fp_exp_t'(BIAS_S);
+    fp_round_o.shift = {
+        ROUND_SHIFT_COPIES{denormal_shift(double_source.exponent + fp_exp_t'(BIAS_S))}};
+    fp_round_o.sticky = 1'b0;
+  end
 
   always_comb begin
     integer_value = int_operand_i;
@@ -74,9 +98,18 @@ module enc_fpu_cvt
   // The integer operand arrives late in E1, so only its inverted form and
   // the leading zeros of that are found here. The increment of a negative
   // value, the shift and the rounding follow in WB.
+  // The increment of a negative value moves the leading one up a place
+  // exactly when it carries through every bit below it, that is when the
+  // inverted value is a run of ones at the bottom
+  logic integer_carries;
+
   assign integer_negative = !unsigned_op && integer_value[XLEN-1];
   assign integer_inverted = integer_value ^ {XLEN{integer_negative}};
-  assign integer_shift = leading_zeros({integer_inverted, 1'b1, (LZC_W - XLEN - 1)'(0)});
+  assign integer_carries = integer_negative
+                        && (((integer_inverted >> 1) & ~integer_inverted) == '0);
+  assign integer_shift = 6'(leading_zeros(
+      {integer_inverted, 1'b1, (LZC_W - XLEN - 1)'(0)}
+  ) - lzc_t'(integer_carries));
 
   always_comb begin
     int_round_o           = '0;
@@ -85,15 +118,15 @@ module enc_fpu_cvt
     int_round_o.rm        = rm_i;
     int_round_o.sign      = integer_negative;
     int_round_o.is_zero   = (integer_value == '0);
-    int_round_o.shift     = integer_shift;
+    int_round_o.shift     = {INT_SHIFT_COPIES{integer_shift}};
   end
 
   xlen_t       float_result;
   logic  [4:0] float_fflags;
 
   always_comb begin
-    float_result = double_i ? widened_result : rounded;
-    float_fflags = double_i ? 5'd0 : rounded_fflags;
+    float_result = double_i ? widened_result : {double_source.significand, (ROUND_W - SIG_W)'(0)};
+    float_fflags = '0;
     if (from_int) begin
       float_result = integer_inverted;
       float_fflags = '0;
@@ -112,24 +145,28 @@ module enc_fpu_cvt
   // INTEGER RESULTS
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
-  // Infinities fall out of the exponent range check
-  fp_value_t            value;
+  // Each view supplies some fields, and infinities fall out of the range check
+  fp_value_t            value;  // sign and classes
+  fp_value_t            exponent_view;
+  fp_value_t            significand_view;
   // verilator lint_on UNUSEDSIGNAL
   logic      [XLEN-1:0] integer_part;
   logic                 guard;
   logic                 rest;
-  logic                 too_large;
   logic                 invalid;
   xlen_t                int_result;
   logic      [     4:0] int_fflags;
 
-  assign value = unpack(src_i, double_i);
+  // Each view takes its own copy of the format, which drives its muxes alone
+  assign value = unpack_late_box(src_i, to_int_double_i[0]);
+  assign exponent_view = unpack_late_box(src_i, to_int_double_i[1]);
+  assign significand_view = unpack_late_box(src_i, to_int_double_i[2]);
 
   // Place the leading bit at 2^exponent and keep the integer bits
   always_comb begin
     integer_part = '0;
-    if (value.exponent >= fp_exp_t'(0) && value.exponent <= fp_exp_t'(XLEN - 1)) begin
-      integer_part = {value.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - value.exponent[5:0]);
+    if (exponent_view.exponent >= fp_exp_t'(0) && exponent_view.exponent <= fp_exp_t'(XLEN - 1)) begin
+      integer_part = {significand_view.significand, (XLEN - SIG_W)'(0)} >> (6'(XLEN - 1) - exponent_view.exponent[5:0]);
     end
   end
 
@@ -138,83 +175,89 @@ module enc_fpu_cvt
 
   always_comb begin
     fp_exp_t point;  // significand bit of weight one half
-    point = fp_exp_t'(SIG_W - 2) - value.exponent;
+    point = fp_exp_t'(SIG_W - 2) - exponent_view.exponent;
     lsb   = 1'b0;
     guard = 1'b0;
     rest  = 1'b0;
     for (int k = 0; k < SIG_W; k++) begin
-      lsb   = lsb || (value.significand[k] && (fp_exp_t'(k) == point + fp_exp_t'(1)));
-      guard = guard || (value.significand[k] && (fp_exp_t'(k) == point));
-      rest  = rest || (value.significand[k] && (fp_exp_t'(k) < point));
+      lsb   = lsb || (significand_view.significand[k] && (fp_exp_t'(k) == point + fp_exp_t'(1)));
+      guard = guard || (significand_view.significand[k] && (fp_exp_t'(k) == point));
+      rest  = rest || (significand_view.significand[k] && (fp_exp_t'(k) < point));
     end
   end
 
   // The range is checked on the truncated value and the increment, so the
   // check runs beside the add. A negative result adds the complement of the
-  // increment to the inverted value, so it needs no second carry chain.
-  logic increment;
-  logic ones_low31;
-  logic ones_low32;
-  logic ones_low63;
-  logic ones_all;
-
-  assign increment  = round_up(rm_i, value.sign, lsb, guard, rest);
-  assign ones_low31 = (integer_part[30:0] == '1);
-  assign ones_low32 = ones_low31 && integer_part[31];
-  assign ones_low63 = (integer_part[62:0] == '1);
-  assign ones_all   = ones_low63 && integer_part[63];
-
-  always_comb begin
+  // increment to the inverted value. Both outcomes of the rounding decision
+  // are formed in full, saturation included, and the decision selects.
+  function automatic logic out_of_range(fp_op_e op, logic sign, xlen_t part, logic increment);
     logic upper_zero;
     logic nonzero;
-    upper_zero = (integer_part[63:32] == '0);
-    nonzero    = (integer_part != '0) || increment;
-    unique case (op_i)
+    logic ones_low31;
+    logic ones_low32;
+    logic ones_low63;
+    logic ones_all;
+    upper_zero = (part[63:32] == '0);
+    nonzero    = (part != '0) || increment;
+    ones_low31 = (part[30:0] == '1);
+    ones_low32 = ones_low31 && part[31];
+    ones_low63 = (part[62:0] == '1);
+    ones_all   = ones_low63 && part[63];
+    unique case (op)
       FP_FCVT_W_F: begin
-        if (value.sign) begin
-          too_large = !upper_zero
-                   || (integer_part[31] && ((integer_part[30:0] != '0) || increment));
-        end else begin
-          too_large = !upper_zero || integer_part[31] || (ones_low31 && increment);
+        if (sign) begin
+          return !upper_zero || (part[31] && ((part[30:0] != '0) || increment));
         end
+        return !upper_zero || part[31] || (ones_low31 && increment);
       end
-      FP_FCVT_WU_F: too_large = value.sign ? nonzero : (!upper_zero || (ones_low32 && increment));
+      FP_FCVT_WU_F: return sign ? nonzero : (!upper_zero || (ones_low32 && increment));
       FP_FCVT_L_F: begin
-        if (value.sign) begin
-          too_large = integer_part[63] && ((integer_part[62:0] != '0) || increment);
-        end else begin
-          too_large = integer_part[63] || (ones_low63 && increment);
+        if (sign) begin
+          return part[63] && ((part[62:0] != '0) || increment);
         end
+        return part[63] || (ones_low63 && increment);
       end
-      default: too_large = value.sign ? nonzero : (ones_all && increment);
+      default: return sign ? nonzero : (ones_all && increment);
     endcase
-  end
-
-  xlen_t signed_result;
-
-  assign signed_result = XLEN'(prefix_add(
-      add_t'(xlen_t'(integer_part ^ {XLEN{value.sign}})), '0, increment ^ value.sign
-  ));
-
-  assign invalid = value.is_nan || (value.exponent > fp_exp_t'(XLEN - 1)) || too_large;
+  endfunction
 
   // NaN converts like positive overflow
+  function automatic xlen_t saturated(fp_op_e op, logic high);
+    unique case (op)
+      FP_FCVT_W_F:  return high ? 64'h0000_0000_7FFF_FFFF : 64'hFFFF_FFFF_8000_0000;
+      FP_FCVT_WU_F: return high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
+      FP_FCVT_L_F:  return high ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h8000_0000_0000_0000;
+      default:      return high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
+    endcase
+  endfunction
+
+  logic  increment;
+  xlen_t signed_base;
+  xlen_t signed_plus;
+
+  assign increment   = round_up(rm_i, value.sign, lsb, guard, rest);
+  assign signed_base = integer_part ^ {XLEN{value.sign}};
+  assign signed_plus = XLEN'(prefix_add(add_t'(signed_base), '0, 1'b1));
+
   always_comb begin
-    logic high;
-    high       = value.is_nan || !value.sign;
-    int_fflags = '0;
-    if (invalid) begin
-      int_fflags[FLAG_NV] = 1'b1;
-      unique case (op_i)
-        FP_FCVT_W_F:  int_result = high ? 64'h0000_0000_7FFF_FFFF : 64'hFFFF_FFFF_8000_0000;
-        FP_FCVT_WU_F: int_result = high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
-        FP_FCVT_L_F:  int_result = high ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h8000_0000_0000_0000;
-        default:      int_result = high ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0;
-      endcase
-    end else begin
-      int_fflags[FLAG_NX] = guard || rest;
-      int_result          = word ? {{32{signed_result[31]}}, signed_result[31:0]} : signed_result;
+    logic  [1:0] outcome_invalid;
+    xlen_t [1:0] outcome_result;
+    logic        beyond;
+    logic        high;
+    xlen_t       sum;
+    beyond = value.is_nan || (exponent_view.exponent > fp_exp_t'(XLEN - 1));
+    high   = value.is_nan || !value.sign;
+    for (int up = 0; up < 2; up++) begin
+      sum = ((up == 1) ^ value.sign) ? signed_plus : signed_base;
+      outcome_invalid[up] = beyond || out_of_range(op_i, value.sign, integer_part, up == 1);
+      outcome_result[up] = outcome_invalid[up] ?
+          saturated(op_i, high) : (word ? {{32{sum[31]}}, sum[31:0]} : sum);
     end
+    invalid             = outcome_invalid[increment];
+    int_result          = outcome_result[increment];
+    int_fflags          = '0;
+    int_fflags[FLAG_NV] = invalid;
+    int_fflags[FLAG_NX] = !invalid && (guard || rest);
   end
 
   assign result_o = to_int ? int_result : float_result;

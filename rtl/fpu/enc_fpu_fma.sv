@@ -8,16 +8,28 @@ module enc_fpu_fma
     input  logic              e1_valid_i,
     input  fma_op_t           e1_op_i,
     input  logic              e1_double_i,
+    input  logic        [6:0] e1_sig_double_i,    // copies of the format, see SIG_*
+    input  logic        [4:0] e1_sig_add_only_i,  // copies of add_only, see ADD_*
     input  round_mode_e       e1_rm_i,
     input  xlen_t             e1_src_a_i,
     input  xlen_t             e1_src_b_i,
     input  xlen_t             e1_src_c_i,
-    output xlen_t             e3_result_o,  // final value, or the significand to round
+    output xlen_t             e3_result_o,        // final value, or the significand to round
     output logic        [4:0] e3_fflags_o,
     output fp_round_t         e3_round_o
 );
 
   localparam int unsigned PRODUCT_W = 2 * SIG_W;
+  localparam int unsigned SIG_A_LOW = 0;  // copies of the format
+  localparam int unsigned SIG_A_HIGH = 1;
+  localparam int unsigned SIG_B_LOW = 2;  // two copies, for the halves of the low part
+  localparam int unsigned SIG_B_HIGH = 4;
+  localparam int unsigned SIG_C = 5;
+  localparam int unsigned SIG_ZEROS = 6;
+  localparam int unsigned ADD_B_LOW = 0;  // two copies, as for the format
+  localparam int unsigned ADD_B_HIGH = 2;
+  localparam int unsigned ADD_C = 3;
+  localparam int unsigned ADD_ZEROS = 4;
   localparam int unsigned LOW_W = 27;  // multiplier bits of the low partial product
   localparam int unsigned HIGH_W = SIG_W - LOW_W;
   localparam int unsigned WINDOW_W = 3 * SIG_W + 4;  // addend, guard gap, product, two low bits
@@ -90,14 +102,29 @@ module enc_fpu_fma
 
   // The datapath takes the significands without the NaN-box check, because
   // an unboxed single operand only leads to the canonical NaN
-  fp_sig_t e1_sig_a;
+  fp_sig_t e1_sig_a_low;  // one copy for each partial product
+  fp_sig_t e1_sig_a_high;
   fp_sig_t e1_sig_b;
   fp_sig_t e1_sig_c;
 
   always_comb begin
-    e1_sig_a = raw_significand(e1_src_a_i, e1_double_i);
-    e1_sig_b = e1_add_only ? VALUE_ONE.significand : raw_significand(e1_src_b_i, e1_double_i);
-    e1_sig_c = raw_significand(e1_add_only ? e1_src_b_i : e1_src_c_i, e1_double_i);
+    // verilator lint_off UNUSEDSIGNAL
+    // Each supplies its own half of the significand
+    fp_sig_t sig_b_low_0;
+    fp_sig_t sig_b_low_1;
+    fp_sig_t sig_b_high;
+    // verilator lint_on UNUSEDSIGNAL
+    e1_sig_a_low = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_LOW]);
+    e1_sig_a_high = raw_significand(e1_src_a_i, e1_sig_double_i[SIG_A_HIGH]);
+    sig_b_low_0 = e1_sig_add_only_i[ADD_B_LOW] ? VALUE_ONE.significand :
+        raw_significand(e1_src_b_i, e1_sig_double_i[SIG_B_LOW]);
+    sig_b_low_1 = e1_sig_add_only_i[ADD_B_LOW+1] ? VALUE_ONE.significand :
+        raw_significand(e1_src_b_i, e1_sig_double_i[SIG_B_LOW+1]);
+    sig_b_high = e1_sig_add_only_i[ADD_B_HIGH] ? VALUE_ONE.significand :
+        raw_significand(e1_src_b_i, e1_sig_double_i[SIG_B_HIGH]);
+    e1_sig_b = {sig_b_high[SIG_W-1:LOW_W], sig_b_low_1[LOW_W-1:LOW_W/2], sig_b_low_0[LOW_W/2-1:0]};
+    e1_sig_c =
+        raw_significand(e1_sig_add_only_i[ADD_C] ? e1_src_b_i : e1_src_c_i, e1_sig_double_i[SIG_C]);
   end
 
   // Subnormal factors enter the multiplier as they are, to keep the
@@ -107,8 +134,19 @@ module enc_fpu_fma
   lzc_t       e1_zeros_b;
   logic [6:0] e1_product_shift;
 
-  assign e1_zeros_a = leading_zeros({e1_sig_a, 1'b1, (LZC_W - SIG_W - 1)'(0)});
-  assign e1_zeros_b = leading_zeros({e1_sig_b, 1'b1, (LZC_W - SIG_W - 1)'(0)});
+  // Both formats are counted and the format selects, off the significand mux
+  function automatic lzc_t significand_zeros(xlen_t value, logic double);
+    lzc_t zeros_d;
+    lzc_t zeros_s;
+    zeros_d = leading_zeros({raw_significand(value, 1'b1), 1'b1, (LZC_W - SIG_W - 1)'(0)});
+    zeros_s = leading_zeros({raw_significand(value, 1'b0), 1'b1, (LZC_W - SIG_W - 1)'(0)});
+    return double ? zeros_d : zeros_s;
+  endfunction
+
+  assign e1_zeros_a = significand_zeros(e1_src_a_i, e1_sig_double_i[SIG_ZEROS]);
+  assign e1_zeros_b = e1_sig_add_only_i[ADD_ZEROS] ? '0 : significand_zeros(
+      e1_src_b_i, e1_sig_double_i[SIG_ZEROS]
+  );
   assign e1_product_shift = (e1_a.is_zero || e1_b.is_zero) ? '0 : 7'(e1_zeros_a + e1_zeros_b);
 
   fma_ctrl_t       e1_ctrl;
@@ -204,7 +242,7 @@ module enc_fpu_fma
       .A_W(SIG_W),
       .B_W(LOW_W)
   ) u_multiply_low (
-      .a_i      (e1_sig_a),
+      .a_i      (e1_sig_a_low),
       .b_i      (e1_sig_b[LOW_W-1:0]),
       .product_o(e1_product_low)
   );
@@ -213,18 +251,48 @@ module enc_fpu_fma
       .A_W(SIG_W),
       .B_W(HIGH_W)
   ) u_multiply_high (
-      .a_i      (e1_sig_a),
+      .a_i      (e1_sig_a_high),
       .b_i      (e1_sig_b[SIG_W-1:LOW_W]),
       .product_o(e1_product_high)
   );
+
+  // Addend bit i lands below the window when the alignment passes i plus
+  // LOST_BASE, so bits are lost exactly when it passes LOST_BASE plus the
+  // trailing zeros of the addend. This compare replaces an OR of the
+  // shifted-out bits in E2, which fed the carry-in of the adder.
+  localparam int unsigned LOST_BASE = WINDOW_W - SIG_W;
+  localparam logic [7:0] LOST_NEVER = 8'hFF;
+
+  logic    [7:0] e1_lost_limit;
+  fp_sig_t       e1_addend;
+
+  always_comb begin
+    fp_sig_t       reversed;
+    logic    [5:0] trailing;
+    e1_addend = e1_mul_only ? '0 : e1_sig_c;
+    for (int i = 0; i < SIG_W; i++) begin
+      reversed[i] = e1_addend[SIG_W-1-i];
+    end
+    trailing      = 6'(leading_zeros({reversed, 1'b1, (LZC_W - SIG_W - 1)'(0)}));
+    e1_lost_limit = (e1_addend == '0) ? LOST_NEVER : 8'(trailing) + 8'(LOST_BASE);
+  end
 
   logic                         e2_valid_q;
   fma_ctrl_t                    e2_ctrl_q;
   logic      [ SIG_W+LOW_W-1:0] e2_product_low_q;
   logic      [SIG_W+HIGH_W-1:0] e2_product_high_q;
-  logic      [             6:0] e2_product_shift_q;
-  fp_sig_t                      e2_addend_q;
-  logic      [             7:0] e2_align_q;
+  fp_sig_t                      e2_addend_q;  // inverted for a subtraction
+  logic      [             7:0] e2_lost_limit_q;
+
+  // The shift amounts drive every mux of their shifters, so each is held in
+  // several copies that split the shifter's bits between them. The copies are
+  // kept, because synthesis joins equal registers.
+  localparam int unsigned PRODUCT_COPIES = 4;  // for each partial product
+  localparam int unsigned ALIGN_COPIES = 16;
+
+  (* keep *) logic [2*PRODUCT_COPIES-1:0][6:0] e2_product_shift_q;
+  (* keep *) logic [ALIGN_COPIES-1:0][7:0] e2_align_q;
+  (* keep *) logic [ALIGN_COPIES-1:0] e2_fill_q;  // copies of subtract, which fills the window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,16 +307,21 @@ module enc_fpu_fma
       e2_ctrl_q          <= e1_ctrl;
       e2_product_low_q   <= e1_product_low;
       e2_product_high_q  <= e1_product_high;
-      e2_product_shift_q <= e1_product_shift;
-      e2_addend_q        <= e1_mul_only ? '0 : e1_sig_c;
-      e2_align_q         <= e1_align;
+      e2_product_shift_q <= {(2 * PRODUCT_COPIES) {e1_product_shift}};
+      e2_addend_q        <= e1_addend ^ {SIG_W{e1_ctrl.subtract}};
+      e2_align_q         <= {ALIGN_COPIES{e1_align}};
+      e2_fill_q          <= {ALIGN_COPIES{e1_ctrl.subtract}};
+      e2_lost_limit_q    <= e1_lost_limit;
     end
   end
 
   // ==========================================================================
   // E2: ALIGN AND ADD
   // ==========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  // The bits below the window are found lost from the trailing zeros in E1
   logic [ ALIGN_W-1:0] e2_aligned;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WINDOW_W-1:0] e2_addend_window;
   logic                e2_lost;
   logic [  WINDOW_W:0] e2_sum;
@@ -258,17 +331,49 @@ module enc_fpu_fma
   logic [  WINDOW_W:0] e2_low_window;
   logic [  WINDOW_W:0] e2_high_window;
 
-  assign e2_low_window = (WINDOW_W + 1)'({
-    PRODUCT_W'(e2_product_low_q) << e2_product_shift_q, 2'b00
-  });
-  assign e2_high_window = (WINDOW_W + 1)'({
-    (PRODUCT_W'(e2_product_high_q) << LOW_W) << e2_product_shift_q, 2'b00
-  });
-  assign e2_aligned = {e2_addend_q, WINDOW_W'(0)} >> e2_align_q;
+  // Shifters written by levels, each copy of a shift amount serving a run of
+  // adjacent bits. Alignment bits below the window are never used.
+  function automatic int unsigned align_copy(int unsigned position);
+    return (position < SIG_W) ? 0 : (ALIGN_COPIES * (position - SIG_W)) / WINDOW_W;
+  endfunction
+
+  always_comb begin
+    logic [PRODUCT_W-1:0] low;
+    logic [PRODUCT_W-1:0] high;
+    low  = PRODUCT_W'(e2_product_low_q);
+    high = PRODUCT_W'(e2_product_high_q) << LOW_W;
+    for (int level = 0; level < 7; level++) begin
+      for (int i = PRODUCT_W - 1; i >= 0; i--) begin
+        if (e2_product_shift_q[(PRODUCT_COPIES*i)/PRODUCT_W][level]) begin
+          low[i] = (i >= (1 << level)) ? low[i-(1<<level)] : 1'b0;
+        end
+        if (e2_product_shift_q[PRODUCT_COPIES+(PRODUCT_COPIES*i)/PRODUCT_W][level]) begin
+          high[i] = (i >= (1 << level)) ? high[i-(1<<level)] : 1'b0;
+        end
+      end
+    end
+    e2_low_window  = (WINDOW_W + 1)'({low, 2'b00});
+    e2_high_window = (WINDOW_W + 1)'({high, 2'b00});
+  end
+
+  // The addend of a subtraction arrives inverted, and ones fill the window
+  // around it, so the window needs no inversion after the shift
+  always_comb begin
+    for (int i = 0; i < ALIGN_W; i++) begin
+      e2_aligned[i] = (i >= WINDOW_W) ? e2_addend_q[i-WINDOW_W] : e2_fill_q[align_copy(i)];
+    end
+    for (int level = 0; level < 8; level++) begin
+      for (int i = 0; i < ALIGN_W; i++) begin
+        if (e2_align_q[align_copy(i)][level]) begin
+          e2_aligned[i] = (i + (1 << level) < ALIGN_W) ? e2_aligned[i+(1<<level)]
+                                                        : e2_fill_q[align_copy(i)];
+        end
+      end
+    end
+  end
+
   assign e2_addend_window = e2_aligned[ALIGN_W-1-:WINDOW_W];
-  // An addend shifted past the whole window is only sticky
-  assign e2_lost = (e2_align_q > 8'(WINDOW_W)) ? (e2_addend_q != '0)
-                                               : (e2_aligned[SIG_W-1:0] != '0);
+  assign e2_lost = (e2_align_q[0] > e2_lost_limit_q);
 
   // Addend bits lost below the window borrow one from the difference, and
   // the remainder shows up as sticky in E3. The reverse difference is formed
@@ -288,7 +393,7 @@ module enc_fpu_fma
     logic [WINDOW_W-1:0] high_inverted;
     logic [WINDOW_W-1:0] reverse;
 
-    addend_window = e2_ctrl_q.subtract ? {1'b1, ~e2_addend_window} : {1'b0, e2_addend_window};
+    addend_window = {e2_fill_q[ALIGN_COPIES-1], e2_addend_window};
     forward_sum = e2_low_window ^ e2_high_window ^ addend_window;
     forward_carry = (e2_low_window[WINDOW_W-1:0] & e2_high_window[WINDOW_W-1:0])
                   | (e2_low_window[WINDOW_W-1:0] & addend_window[WINDOW_W-1:0])
@@ -303,9 +408,9 @@ module enc_fpu_fma
 
     low_inverted = ~e2_low_window[WINDOW_W-1:0];
     high_inverted = ~e2_high_window[WINDOW_W-1:0];
-    reverse_sum = e2_addend_window ^ low_inverted ^ high_inverted;
-    reverse_carry = (e2_addend_window[WINDOW_W-2:0] & low_inverted[WINDOW_W-2:0])
-                  | (e2_addend_window[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0])
+    reverse_sum = ~e2_addend_window ^ low_inverted ^ high_inverted;
+    reverse_carry = (~e2_addend_window[WINDOW_W-2:0] & low_inverted[WINDOW_W-2:0])
+                  | (~e2_addend_window[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0])
                   | (low_inverted[WINDOW_W-2:0] & high_inverted[WINDOW_W-2:0]);
     reverse = WINDOW_W'(prefix_add(add_t'(reverse_sum), add_t'({reverse_carry, 1'b1}), 1'b1));
 
@@ -371,6 +476,7 @@ module enc_fpu_fma
     e3_round_o.rm        = e3_ctrl_q.rm;
     e3_round_o.sign      = e3_sign;
     e3_round_o.exponent  = e3_ctrl_q.top_exponent - fp_exp_t'(e3_shift);
+    e3_round_o.shift     = {ROUND_SHIFT_COPIES{denormal_shift(e3_round_o.exponent)}};
     e3_round_o.sticky    = (e3_normalized[WINDOW_W-ROUND_W-1:0] != '0) || e3_lost_q;
     if (e3_ctrl_q.special) begin
       e3_result_o      = e3_ctrl_q.special_result;
