@@ -177,9 +177,6 @@ module enc_fxu
   vaddr_t [NUM_FX_PIPES-1:0] rf_imm_offset;
   logic [NUM_FX_PIPES-1:0][4:0] rf_link_offset;
   logic [NUM_FX_PIPES-1:0][4:0] rf_fault_offset;
-  vaddr_t [NUM_FX_PIPES-1:0] rf_jump_expect;
-  vaddr_t [NUM_FX_PIPES-1:0] rf_jump_expect_odd;
-  logic [32:0] rf_imm_less_one;
 
   // The PC table is read here, but the group base is added to the op's
   // offsets only in EX, because the issue register arrives late in RF.
@@ -199,20 +196,6 @@ module enc_fxu
       rf_imm_offset[p] = {{(XLEN - 32) {uop.imm[31]}}, uop.imm} + vaddr_t'(uop.pc_offset);
       rf_link_offset[p] = 5'(uop.pc_offset) + (uop.rvc ? 5'd2 : 5'd4);
       rf_fault_offset[p] = 5'(uop.pc_offset) + (uop.exc_tval_hi ? 5'd2 : 5'd0);
-      // The prediction arrives late from the payload read, so both subtracts
-      // are prefix sums of the inverted immediate
-      rf_jump_expect[p] = prefix_sum(
-          isu_fx_issue_i[p].pred_target,
-          ~{{(XLEN - 32) {uop.imm[31]}}, uop.imm},
-          1'b1
-      );
-      // The immediate less one is a short sum, so both values take one wide subtract
-      rf_imm_less_one = {uop.imm[31], uop.imm} - 33'd1;
-      rf_jump_expect_odd[p] = prefix_sum(
-          isu_fx_issue_i[p].pred_target,
-          ~{{(XLEN - 33) {rf_imm_less_one[32]}}, rf_imm_less_one},
-          1'b1
-      );
     end
   end
 
@@ -225,8 +208,6 @@ module enc_fxu
   vaddr_t [NUM_FX_PIPES-1:0] ex_imm_offset_q;
   logic [NUM_FX_PIPES-1:0][4:0] ex_link_offset_q;
   logic [NUM_FX_PIPES-1:0][4:0] ex_fault_offset_q;
-  vaddr_t [NUM_FX_PIPES-1:0] ex_jump_expect_q;
-  vaddr_t [NUM_FX_PIPES-1:0] ex_jump_expect_odd_q;
   xlen_t [NUM_INT_RD-1:0] operand_q;
   logic [NUM_INT_RD-1:0][NUM_FX_PIPES-1:0] bypass_select_q;
 
@@ -246,8 +227,6 @@ module enc_fxu
         ex_imm_offset_q[p]      <= rf_imm_offset[p];
         ex_link_offset_q[p]     <= rf_link_offset[p];
         ex_fault_offset_q[p]    <= rf_fault_offset[p];
-        ex_jump_expect_q[p]     <= rf_jump_expect[p];
-        ex_jump_expect_odd_q[p] <= rf_jump_expect_odd[p];
       end
     end
     operand_q       <= read_data;
@@ -313,8 +292,6 @@ module enc_fxu
         .uop_i            (ex_issue_q[p].rop.uop),
         .pc_imm_i         (ex_pc_imm[p]),
         .link_i           (ex_link[p]),
-        .jump_expect_i    (ex_jump_expect_q[p]),
-        .jump_expect_odd_i(ex_jump_expect_odd_q[p]),
         .src_a_i          (operand[RD_FX0_A+2*p]),
         .src_b_i          (operand[RD_FX0_B+2*p]),
         .pred_taken_i     (ex_issue_q[p].pred_taken),

@@ -8,8 +8,6 @@ module enc_fxu_alu
     // verilator lint_on UNUSEDSIGNAL
     input  vaddr_t   pc_imm_i,           // op PC plus immediate
     input  vaddr_t   link_i,             // op PC plus its length
-    input  vaddr_t   jump_expect_i,      // JALR source 1 that hits the prediction
-    input  vaddr_t   jump_expect_odd_i,
     input  xlen_t    src_a_i,
     input  xlen_t    src_b_i,
     input  logic     pred_taken_i,
@@ -118,14 +116,34 @@ module enc_fxu_alu
   // target does not wait for the operands, so its compare runs beside the
   // direction compare.
   logic relative_match;
-  logic jump_match;
 
   assign relative_match = (pc_imm_i == pred_target_i);
-  // JALR is checked on its source against the predicted target minus the
-  // immediate (or one more, which bit 0 clearing maps to the same target),
-  // so the compare does not wait for the add
-  assign jump_match = !pred_target_i[0]
-                   && ((src_a_i == jump_expect_i) || (src_a_i == jump_expect_odd_i));
+
+  // JALR TARGET CHECK
+  // Source 1 plus the immediate is compared with the predicted target bit
+  // by bit, without the add. Each bit takes the carry it would receive if
+  // every lower bit already matched, which depends only on the next lower
+  // source bit, so the check is a mux and an AND tree behind the bypass.
+  // Bit 0 is cleared in the target and only passes on its true carry.
+  xlen_t jump_half;
+  xlen_t carry_if_one;
+  xlen_t carry_if_zero;
+  logic  [XLEN-1:1] jump_bit_match;
+  logic jump_match;
+
+  always_comb begin
+    jump_half        = imm ^ pred_target_i;
+    carry_if_one     = imm | ~pred_target_i;
+    carry_if_zero    = imm & ~pred_target_i;
+    carry_if_one[0]  = imm[0];
+    carry_if_zero[0] = 1'b0;
+    for (int i = 1; i < XLEN; i++) begin
+      jump_bit_match[i] = (src_a_i[i] ^ jump_half[i])
+                       == (src_a_i[i-1] ? carry_if_one[i-1] : carry_if_zero[i-1]);
+    end
+  end
+
+  assign jump_match = !pred_target_i[0] && (&jump_bit_match);
 
   always_comb begin
     unique case (branch_op)
