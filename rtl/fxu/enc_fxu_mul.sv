@@ -28,8 +28,11 @@ module enc_fxu_mul
   localparam int unsigned PRODUCT_W = 2 * XLEN;
   localparam int unsigned NUM_TERMS = PARTIALS + 3;
   localparam int unsigned POOL = 3 * NUM_TERMS - 4;
+  localparam int unsigned PARTIAL_W = DIGIT_A_W + DIGIT_B_W;
+  localparam int unsigned ROW_POOL = 3 * DIGIT_B_W - 4;
+  localparam int unsigned PARTIAL_LEVELS = $clog2(PARTIAL_W);
 
-  typedef logic [DIGIT_A_W+DIGIT_B_W-1:0] partial_t;
+  typedef logic [PARTIAL_W-1:0] partial_t;
   typedef logic [PRODUCT_W-1:0] wide_t;
 
   // ==========================================================================
@@ -58,10 +61,53 @@ module enc_fxu_mul
     endcase
   end
 
+  // Each digit product is written out as rows, a carry-save tree and a
+  // prefix add, because synthesis builds the plain product as a ripple
+  // array that does not fit behind the bypass mux.
+  function automatic partial_t digit_product(logic [DIGIT_A_W-1:0] a, logic [DIGIT_B_W-1:0] b);
+    partial_t row[ROW_POOL];
+    partial_t propagate;
+    partial_t generate_group;
+    partial_t propagate_group;
+
+    // ROWS
+    for (int k = 0; k < DIGIT_B_W; k++) begin
+      row[k] = b[k] ? (partial_t'(a) << k) : '0;
+    end
+    for (int k = DIGIT_B_W; k < ROW_POOL; k++) begin
+      row[k] = '0;
+    end
+
+    // CARRY-SAVE TREE
+    for (int k = 0; k < DIGIT_B_W - 2; k++) begin
+      row[DIGIT_B_W+2*k] = row[3*k] ^ row[3*k+1] ^ row[3*k+2];
+      row[DIGIT_B_W+2*k+1] = ((row[3*k] & row[3*k+1]) | (row[3*k] & row[3*k+2])
+                           | (row[3*k+1] & row[3*k+2])) << 1;
+    end
+
+    // PREFIX ADD
+    propagate       = row[ROW_POOL-2] ^ row[ROW_POOL-1];
+    generate_group  = row[ROW_POOL-2] & row[ROW_POOL-1];
+    propagate_group = propagate;
+    for (int level = 0; level < PARTIAL_LEVELS; level++) begin
+      for (int i = 0; i < PARTIAL_W; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          logic [PARTIAL_LEVELS-1:0] j;
+          j                  = PARTIAL_LEVELS'(((i >> level) << level) - 1);
+          generate_group[i]  = generate_group[i] || (propagate_group[i] && generate_group[j]);
+          propagate_group[i] = propagate_group[i] && propagate_group[j];
+        end
+      end
+    end
+    return propagate ^ {generate_group[PARTIAL_W-2:0], 1'b0};
+  endfunction
+
   always_comb begin
     for (int i = 0; i < DIGITS_A; i++) begin
       for (int j = 0; j < DIGITS_B; j++) begin
-        partial_d[i*DIGITS_B+j] = src_a_i[i*DIGIT_A_W+:DIGIT_A_W] * src_b_i[j*DIGIT_B_W+:DIGIT_B_W];
+        partial_d[i*DIGITS_B+j] = digit_product(
+            src_a_i[i*DIGIT_A_W+:DIGIT_A_W], src_b_i[j*DIGIT_B_W+:DIGIT_B_W]
+        );
       end
     end
   end
