@@ -39,10 +39,22 @@ module enc_fxu_alu
   assign shamt           = operand_b[5:0];
   assign word_shamt      = operand_b[4:0];
 
-  assign sum             = src_a_i + operand_b;
-  assign difference      = src_a_i - operand_b;
+  // Both sums are prefix sums, because synthesis builds a plain add as a
+  // carry chain that does not fit behind the bypass mux
+  assign sum             = prefix_sum(src_a_i, operand_b, 1'b0);
+  assign difference      = prefix_sum(src_a_i, ~operand_b, 1'b1);
   assign word_sum        = sum[31:0];
   assign word_difference = difference[31:0];
+
+  // Set-less-than from the difference: with equal signs the difference
+  // cannot overflow and its sign is the answer
+  logic less_signed;
+  logic less_unsigned;
+
+  assign less_signed   = (src_a_i[XLEN-1] != operand_b[XLEN-1]) ? src_a_i[XLEN-1]
+                                                                : difference[XLEN-1];
+  assign less_unsigned = (src_a_i[XLEN-1] != operand_b[XLEN-1]) ? operand_b[XLEN-1]
+                                                                : difference[XLEN-1];
 
   // ==========================================================================
   // ALU
@@ -57,8 +69,8 @@ module enc_fxu_alu
       ALU_ADD:   alu_result = sum;
       ALU_SUB:   alu_result = difference;
       ALU_SLL:   alu_result = src_a_i << shamt;
-      ALU_SLT:   alu_result = {63'b0, $signed(src_a_i) < $signed(operand_b)};
-      ALU_SLTU:  alu_result = {63'b0, src_a_i < operand_b};
+      ALU_SLT:   alu_result = {63'b0, less_signed};
+      ALU_SLTU:  alu_result = {63'b0, less_unsigned};
       ALU_XOR:   alu_result = src_a_i ^ operand_b;
       ALU_SRL:   alu_result = src_a_i >> shamt;
       ALU_SRA:   alu_result = $unsigned($signed(src_a_i) >>> shamt);
