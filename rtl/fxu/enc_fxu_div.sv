@@ -172,14 +172,14 @@ module enc_fxu_div
   // picks the digit and a carry chain of 67 bits does not fit the cycle
   localparam int unsigned SUBTRACT_LEVELS = $clog2(PARTIAL_W);
 
-  function automatic partial_t subtract(partial_t minuend, partial_t subtrahend);
+  function automatic partial_t add(partial_t a, partial_t b, logic carry_in);
     partial_t propagate;
     partial_t generate_group;
     partial_t propagate_group;
-    propagate         = minuend ^ ~subtrahend;
-    generate_group    = minuend & ~subtrahend;
+    propagate         = a ^ b;
+    generate_group    = a & b;
     propagate_group   = propagate;
-    generate_group[0] = generate_group[0] || propagate[0];
+    generate_group[0] = generate_group[0] || (propagate[0] && carry_in);
     for (int level = 0; level < SUBTRACT_LEVELS; level++) begin
       for (int i = 0; i < PARTIAL_W; i++) begin
         if (((i >> level) & 1) == 1) begin
@@ -190,7 +190,11 @@ module enc_fxu_div
         end
       end
     end
-    return propagate ^ {generate_group[PARTIAL_W-2:0], 1'b1};
+    return propagate ^ {generate_group[PARTIAL_W-2:0], carry_in};
+  endfunction
+
+  function automatic partial_t subtract(partial_t minuend, partial_t subtrahend);
+    return add(minuend, ~subtrahend, 1'b1);
   endfunction
 
   assign minus_1 = subtract(shifted, divisor_1_q);
@@ -244,6 +248,15 @@ module enc_fxu_div
     end
   end
 
+  // MAGNITUDES
+  // The negations and the divisor times three are prefix sums as well, to
+  // keep their carry chains short.
+  xlen_t dividend_negated;
+  xlen_t divisor_negated;
+
+  assign dividend_negated = prefix_sum(~dividend_q, '0, 1'b1);
+  assign divisor_negated  = prefix_sum(~divisor_q, '0, 1'b1);
+
   // ==========================================================================
   // DATAPATH REGISTERS
   // ==========================================================================
@@ -261,13 +274,13 @@ module enc_fxu_div
         negative_quotient_q <= signed_op && (dividend_q[XLEN-1] ^ divisor_q[XLEN-1]);
         negative_remainder_q <= signed_op && dividend_q[XLEN-1];
         divide_by_zero_q <= (divisor_q == '0);
-        dividend_q <= (signed_op && dividend_q[XLEN-1]) ? (~dividend_q + 1'b1) : dividend_q;
-        divisor_1_q <= {3'b0, (signed_op && divisor_q[XLEN-1]) ? (~divisor_q + 1'b1) : divisor_q};
+        dividend_q <= (signed_op && dividend_q[XLEN-1]) ? dividend_negated : dividend_q;
+        divisor_1_q <= {3'b0, (signed_op && divisor_q[XLEN-1]) ? divisor_negated : divisor_q};
         divisor_q <= dividend_q;
       end
       DIV_NORM: begin
         divisor_2_q <= {divisor_1_q[PARTIAL_W-2:0], 1'b0};
-        divisor_3_q <= divisor_1_q + {divisor_1_q[PARTIAL_W-2:0], 1'b0};
+        divisor_3_q <= add(divisor_1_q, {divisor_1_q[PARTIAL_W-2:0], 1'b0}, 1'b0);
         remainder_q <= '0;
         quotient_q  <= dividend_q << leading_even;
         count_q     <= COUNT_W'((7'(XLEN) - leading_even) >> 1);
