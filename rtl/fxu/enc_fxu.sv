@@ -85,15 +85,26 @@ module enc_fxu
   end
 
   // One process per register keeps the file in flops with a write decode
-  // per entry, rather than a memory that synthesis would refuse.
+  // per entry, rather than a memory that synthesis would refuse. At most one
+  // port writes a register in a cycle (the checker asserts it), so the write
+  // data is an AND-OR of the ports rather than a priority chain.
   assign prf_q[0] = '0;
 
   for (genvar i = 1; i < NUM_PREG_INT; i++) begin : g_prf
-    always_ff @(posedge clk_i) begin
+    logic [NUM_INT_WR-1:0] write_hit;
+    xlen_t write_value;
+
+    always_comb begin
+      write_value = '0;
       for (int w = 0; w < NUM_INT_WR; w++) begin
-        if (write_valid[w] && (write_preg[w] == preg_t'(i))) begin
-          prf_q[i] <= write_data[w];
-        end
+        write_hit[w] = write_valid[w] && (write_preg[w] == preg_t'(i));
+        write_value  = write_value | ({XLEN{write_hit[w]}} & write_data[w]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (|write_hit) begin
+        prf_q[i] <= write_value;
       end
     end
   end
@@ -154,14 +165,21 @@ module enc_fxu
     end
   end
 
+  // The write ports bypass the file as an AND-OR for the same reason as the
+  // write data above
   always_comb begin
     for (int r = 0; r < NUM_INT_RD; r++) begin
+      automatic logic  written = 1'b0;
+      automatic xlen_t written_data = '0;
+      for (int w = 0; w < NUM_INT_WR; w++) begin
+        automatic logic hit = write_valid[w] && (write_preg[w] == read_preg[r]);
+        written      = written || hit;
+        written_data = written_data | ({XLEN{hit}} & write_data[w]);
+      end
       // Tags past the last register never occur. Zero there keeps the netlist defined.
       read_data[r] = (32'(read_preg[r]) < NUM_PREG_INT) ? prf_q[read_preg[r]] : '0;
-      for (int w = 0; w < NUM_INT_WR; w++) begin
-        if (write_valid[w] && (write_preg[w] == read_preg[r])) begin
-          read_data[r] = write_data[w];
-        end
+      if (written) begin
+        read_data[r] = written_data;
       end
       if (!read_enable[r] || (read_preg[r] == '0)) begin
         read_data[r] = '0;
