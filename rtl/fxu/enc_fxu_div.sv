@@ -151,7 +151,6 @@ module enc_fxu_div
   // ==========================================================================
   // ITERATION
   // ==========================================================================
-  xlen_t          remainder_q;
   xlen_t          quotient_q;  // dividend bits shift out, quotient digits shift in
   partial_t       divisor_1_q;
   partial_t       divisor_2_q;
@@ -162,12 +161,26 @@ module enc_fxu_div
   partial_t       minus_2;
   partial_t       minus_3;
   logic     [1:0] digit;
-  // verilator lint_off UNUSEDSIGNAL
-  // A kept remainder is below the divisor, so its top bits are zero
-  partial_t       next_remainder;
-  // verilator lint_on UNUSEDSIGNAL
+  logic     [3:0] pick;
 
-  assign shifted = {1'b0, remainder_q, quotient_q[XLEN-1:XLEN-2]};
+  // The remainder is kept as its four candidates and a one-hot pick, and
+  // the candidates are merged at the start of the next cycle. The digit
+  // decision comes at the end of the subtracts and now drives six flops
+  // instead of a 64-bit mux, whose fan-out synthesis leaves unbuffered.
+  // A kept remainder is below the divisor, so the top bits of a candidate
+  // are zero and are not stored.
+  xlen_t    [3:0] candidate_q;
+  logic     [3:0] pick_q;
+  xlen_t          remainder;
+
+  always_comb begin
+    remainder = '0;
+    for (int k = 0; k < 4; k++) begin
+      remainder = remainder | ({XLEN{pick_q[k]}} & candidate_q[k]);
+    end
+  end
+
+  assign shifted = {1'b0, remainder, quotient_q[XLEN-1:XLEN-2]};
   // The subtracts are Sklansky prefix sums, because the sign of each one
   // picks the digit and a carry chain of 67 bits does not fit the cycle
   localparam int unsigned SUBTRACT_LEVELS = $clog2(PARTIAL_W);
@@ -202,19 +215,11 @@ module enc_fxu_div
   assign minus_3 = subtract(shifted, divisor_3_q);
 
   always_comb begin
-    if (!minus_3[PARTIAL_W-1]) begin
-      digit          = 2'd3;
-      next_remainder = minus_3;
-    end else if (!minus_2[PARTIAL_W-1]) begin
-      digit          = 2'd2;
-      next_remainder = minus_2;
-    end else if (!minus_1[PARTIAL_W-1]) begin
-      digit          = 2'd1;
-      next_remainder = minus_1;
-    end else begin
-      digit          = 2'd0;
-      next_remainder = shifted;
-    end
+    pick[3] = !minus_3[PARTIAL_W-1];
+    pick[2] = minus_3[PARTIAL_W-1] && !minus_2[PARTIAL_W-1];
+    pick[1] = minus_3[PARTIAL_W-1] && minus_2[PARTIAL_W-1] && !minus_1[PARTIAL_W-1];
+    pick[0] = minus_3[PARTIAL_W-1] && minus_2[PARTIAL_W-1] && minus_1[PARTIAL_W-1];
+    digit   = {pick[3] || pick[2], pick[3] || pick[1]};
   end
 
   // ==========================================================================
@@ -232,7 +237,7 @@ module enc_fxu_div
 
   // The sign correction is split at bit 32 over FIX and SIGN, so each cycle
   // holds a 32-bit carry chain
-  assign magnitude = rem_op ? remainder_q : quotient_q;
+  assign magnitude = rem_op ? remainder : quotient_q;
   assign negate    = rem_op ? negative_remainder_q : negative_quotient_q;
   assign low_sum   = negate ? ({1'b0, ~magnitude[31:0]} + 33'd1) : {1'b0, magnitude[31:0]};
   assign corrected = {fix_high_q + 32'(fix_carry_q), fix_low_q};
@@ -281,13 +286,16 @@ module enc_fxu_div
       DIV_NORM: begin
         divisor_2_q <= {divisor_1_q[PARTIAL_W-2:0], 1'b0};
         divisor_3_q <= add(divisor_1_q, {divisor_1_q[PARTIAL_W-2:0], 1'b0}, 1'b0);
-        remainder_q <= '0;
+        candidate_q <= '0;
+        pick_q      <= 4'b0001;
         quotient_q  <= dividend_q << leading_even;
         count_q     <= COUNT_W'((7'(XLEN) - leading_even) >> 1);
       end
       DIV_ITER: begin
         if (count_q != '0) begin
-          remainder_q <= next_remainder[XLEN-1:0];
+          candidate_q <= {minus_3[XLEN-1:0], minus_2[XLEN-1:0], minus_1[XLEN-1:0],
+                          shifted[XLEN-1:0]};
+          pick_q      <= pick;
           quotient_q  <= {quotient_q[XLEN-3:0], digit};
           count_q     <= count_q - 1'b1;
         end
