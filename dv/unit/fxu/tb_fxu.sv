@@ -686,6 +686,9 @@ module tb_fxu;
   endtask
 
   // A branch in the given slot and pipe; younger ops behind it are dropped
+  // JALR with any 12-bit immediate and a wrong target that differs in one bit
+  bit jalr_any_target;
+
   task automatic branch_case(int pipe, int slot, bit mispredict, br_op_e op);
     issue_t branch;
     issue_t younger;
@@ -720,6 +723,9 @@ module tb_fxu;
         1'b1,
         alloc_preg()
     );
+    if (jalr_any_target) begin
+      branch.rop.uop.imm = 32'($urandom_range(0, 4095)) - 32'd2048;
+    end
     a = source_value(branch, 1);
     b = source_value(branch, 2);
     taken = ref_branch_taken(op, a, b);
@@ -728,6 +734,9 @@ module tb_fxu;
     correct = taken ? target : op_pc(branch) + (branch.rop.uop.rvc ? 2 : 4);
     branch.pred_taken = mispredict ? !taken : taken;
     branch.pred_target = (mispredict && taken) ? target + 64'd16 : target;
+    if (jalr_any_target && mispredict) begin
+      branch.pred_target = target ^ (64'd2 << $urandom_range(0, 62));
+    end
     if (mispredict && taken && ($urandom_range(0, 1) == 1)) begin
       // Right direction, wrong target
       branch.pred_taken = 1'b1;
@@ -787,6 +796,12 @@ module tb_fxu;
         end
       end
     end
+    jalr_any_target = 1'b1;
+    for (int n = 0; n < 200; n++) begin
+      branch_case($urandom_range(0, NUM_FX_PIPES - 1), $urandom_range(0, SLOTS - 1),
+                  1'($urandom_range(0, 1)), BR_JALR);
+    end
+    jalr_any_target = 1'b0;
   endtask
 
   // Both pipes mispredict in one cycle: the older branch wins
