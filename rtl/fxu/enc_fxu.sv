@@ -296,12 +296,38 @@ module enc_fxu
   vaddr_t      [NUM_FX_PIPES-1:0] ex_fault_pc;
 
   // PC SUMS
+  // The op's PC, its link and its fault PC add less than 32 to the group
+  // base. They share one prefix increment of the base above bit 5, and
+  // each only adds its offset to the low five bits.
+  localparam int unsigned PC_LOW_W = 5;
+
+  vaddr_t [NUM_FX_PIPES-1:0] ex_base_stepped;
+  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_pc_low;
+  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_link_low;
+  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_fault_low;
+
   always_comb begin
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      ex_pc[p]       = ex_pc_base_q[p] + vaddr_t'(ex_issue_q[p].rop.uop.pc_offset);
-      ex_pc_imm[p]   = prefix_sum(ex_pc_base_q[p], ex_imm_offset_q[p], 1'b0);
-      ex_link[p]     = ex_pc_base_q[p] + vaddr_t'(ex_link_offset_q[p]);
-      ex_fault_pc[p] = ex_pc_base_q[p] + vaddr_t'(ex_fault_offset_q[p]);
+      ex_base_stepped[p] = prefix_sum(
+          {ex_pc_base_q[p][XLEN-1:PC_LOW_W], PC_LOW_W'(0)},
+          vaddr_t'(1) << PC_LOW_W,
+          1'b0
+      );
+      ex_pc_low[p]    = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]}
+                      + (PC_LOW_W + 1)'(ex_issue_q[p].rop.uop.pc_offset);
+      ex_link_low[p]  = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]} + {1'b0, ex_link_offset_q[p]};
+      ex_fault_low[p] = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]} + {1'b0, ex_fault_offset_q[p]};
+
+      ex_pc[p] = {ex_pc_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
+                                         : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
+                  ex_pc_low[p][PC_LOW_W-1:0]};
+      ex_link[p] = {ex_link_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
+                                             : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
+                    ex_link_low[p][PC_LOW_W-1:0]};
+      ex_fault_pc[p] = {ex_fault_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
+                                                  : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
+                        ex_fault_low[p][PC_LOW_W-1:0]};
+      ex_pc_imm[p] = prefix_sum(ex_pc_base_q[p], ex_imm_offset_q[p], 1'b0);
     end
   end
 
