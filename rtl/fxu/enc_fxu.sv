@@ -185,6 +185,15 @@ module enc_fxu
         read_data[r] = '0;
       end
     end
+
+    // The immediate forms read the immediate as source 2, so the ALU has no
+    // operand mux behind the bypass
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      if (!isu_fx_issue_i[p].rop.uop.src2_valid) begin
+        read_data[RD_FX0_B+2*p] = {{(XLEN - 32) {isu_fx_issue_i[p].rop.uop.imm[31]}},
+                                   isu_fx_issue_i[p].rop.uop.imm};
+      end
+    end
   end
 
   // ==========================================================================
@@ -377,7 +386,7 @@ module enc_fxu
 
       fxu_lsu_std_o[p] = '0;
       fxu_lsu_std_o[p].sq_id = ex_issue_q[p].rop.sq_id;
-      fxu_lsu_std_o[p].data = operand[RD_FX0_B+2*p];
+      fxu_lsu_std_o[p].data = ex_issue_q[p].rop.uop.src2_valid ? operand[RD_FX0_B+2*p] : '0;
 
       fxu_isu_resolve_o[p] = '0;
       fxu_isu_resolve_o[p].bq_id = ex_issue_q[p].rop.bq_id;
@@ -465,7 +474,7 @@ module enc_fxu
     fxu_gct_sys_o.csr = ex_issue_q[0].rop.uop.imm[11:0];
     fxu_gct_sys_o.operand  = immediate_csr ? xlen_t'(ex_issue_q[0].rop.uop.imm[16:12])
                                            : operand[RD_FX0_A];
-    fxu_gct_sys_o.operand2 = operand[RD_FX0_B];
+    fxu_gct_sys_o.operand2 = ex_issue_q[0].rop.uop.src2_valid ? operand[RD_FX0_B] : '0;
     fxu_gct_sys_o.rs1_zero = immediate_csr ? (ex_issue_q[0].rop.uop.imm[16:12] == '0)
                                            : (!ex_issue_q[0].rop.uop.src1_valid
                                               || (ex_issue_q[0].rop.uop.src1.idx == '0));

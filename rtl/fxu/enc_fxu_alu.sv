@@ -34,7 +34,8 @@ module enc_fxu_alu
   logic  [31:0] word_difference;
 
   assign imm             = {{(XLEN - 32) {uop_i.imm[31]}}, uop_i.imm};
-  assign operand_b       = uop_i.src2_valid ? src_b_i : imm;
+  // The register read puts the immediate on source 2 when source 2 is not valid
+  assign operand_b       = src_b_i;
   assign word_a          = src_a_i[31:0];
   assign shamt           = operand_b[5:0];
   assign word_shamt      = operand_b[4:0];
