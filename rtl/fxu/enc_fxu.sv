@@ -282,6 +282,29 @@ module enc_fxu
     end
   end
 
+  // The multiplier has its own registered select and mux for FX0's two
+  // sources. Its operand bits each drive 64 partial-product gates, and
+  // sharing the ALU's mux left them at the end of a slow select tree.
+  localparam int unsigned MUL_SOURCES = 2;
+
+  logic  [MUL_SOURCES-1:0][NUM_FX_PIPES-1:0] mul_select_q;
+  xlen_t [MUL_SOURCES-1:0]                   mul_operand;
+
+  always_ff @(posedge clk_i) begin
+    mul_select_q <= {bypass_select[RD_FX0_B], bypass_select[RD_FX0_A]};
+  end
+
+  always_comb begin
+    for (int k = 0; k < MUL_SOURCES; k++) begin
+      mul_operand[k] = operand_q[RD_FX0_A+k];
+      for (int p = 0; p < NUM_FX_PIPES; p++) begin
+        if (mul_select_q[k][p]) begin
+          mul_operand[k] = wb_q[p].data;
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_ls_base
     assign fxu_lsu_base_o[p] = operand[RD_LS0+p];
   end
@@ -516,8 +539,8 @@ module enc_fxu
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .op_i          (ex_issue_q[0].rop.uop.op),
-      .src_a_i       (operand[RD_FX0_A]),
-      .src_b_i       (operand[RD_FX0_B]),
+      .src_a_i       (mul_operand[0]),
+      .src_b_i       (mul_operand[1]),
       .tag_i         (long_tag),
       .flush_i       (gct_flush_i.valid),
       .redirect_i    (redirect_local_q),
