@@ -217,7 +217,17 @@ module enc_fxu_mul
   xlen_t product_select;
   logic  stage2_live;
 
-  assign product = stage2_sum_q + stage2_carry_q;
+  // Two 64-bit prefix sums, the upper one taking the carry of the lower,
+  // because synthesis builds the plain 128-bit add as a long carry chain
+  xlen_t product_low;
+  logic  carry_middle;
+
+  assign product_low  = prefix_sum(stage2_sum_q[XLEN-1:0], stage2_carry_q[XLEN-1:0], 1'b0);
+  assign carry_middle = (stage2_sum_q[XLEN-1] & stage2_carry_q[XLEN-1])
+                      | ((stage2_sum_q[XLEN-1] | stage2_carry_q[XLEN-1])
+                         & (product_low[XLEN-1] ^ stage2_sum_q[XLEN-1] ^ stage2_carry_q[XLEN-1]));
+  assign product      = {prefix_sum(stage2_sum_q[PRODUCT_W-1:XLEN], stage2_carry_q[PRODUCT_W-1:XLEN],
+                                    carry_middle), product_low};
   assign stage2_live = stage2_valid_q && !flush_i && !uop_younger(
       stage2_tag_q.gct, stage2_tag_q.slot, redirect_i
   );
