@@ -616,11 +616,32 @@ module enc_fxu
     end
   end
 
+  // Only the valid bits are reset. The other fields are read only with
+  // their valid bit, and they are written every cycle.
+  logic        [NUM_FX_PIPES-1:0] wb_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The valid bit of the payload copy is not read
+  fxu_result_t [NUM_FX_PIPES-1:0] wb_payload_q;
+  // verilator lint_on UNUSEDSIGNAL
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_q <= '0;
+      wb_valid_q <= '0;
     end else begin
-      wb_q <= wb_d;
+      for (int p = 0; p < NUM_FX_PIPES; p++) begin
+        wb_valid_q[p] <= wb_d[p].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_payload_q <= wb_d;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      wb_q[p]       = wb_payload_q[p];
+      wb_q[p].valid = wb_valid_q[p];
     end
   end
 

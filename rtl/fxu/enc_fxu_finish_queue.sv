@@ -69,11 +69,36 @@ module enc_fxu_finish_queue
     end
   end
 
+  // Only the valid bits are reset. An entry's other fields are read only
+  // while it is valid, and they are written whenever it is.
+  logic        [DEPTH-1:0] valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The valid bit of the payload copy is not read
+  fxu_result_t [DEPTH-1:0] payload_q;
+  // verilator lint_on UNUSEDSIGNAL
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q <= '0;
+      valid_q <= '0;
     end else begin
-      entry_q <= entry_d;
+      for (int i = 0; i < DEPTH; i++) begin
+        valid_q[i] <= entry_d[i].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (entry_d[i].valid) begin
+        payload_q[i] <= entry_d[i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      entry_q[i]       = payload_q[i];
+      entry_q[i].valid = valid_q[i];
     end
   end
 
