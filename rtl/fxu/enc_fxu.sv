@@ -43,11 +43,7 @@ module enc_fxu
   vaddr_t pc_table_q[GCT_DEPTH];
 
   redirect_t redirect_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the age fields of these two are read
-  redirect_t redirect_local_q;  // the unit's own copy, so the other units' register has no load here
   redirect_t redirect_last_q;  // the ISU may still issue in the cycle it sees a redirect
-  // verilator lint_on UNUSEDSIGNAL
   logic flush_last_q;
 
   fxu_result_t [NUM_FX_PIPES-1:0] wb_q;
@@ -63,7 +59,7 @@ module enc_fxu
   always_comb begin
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
       wb_live[p] = wb_q[p].valid && !gct_flush_i.valid &&
-          !uop_younger(wb_q[p].gct, wb_q[p].slot, redirect_local_q);
+          !uop_younger(wb_q[p].gct, wb_q[p].slot, redirect_q);
       // A flushed op still writes: its register is free until a later
       // dispatch, and keeping the flush off this enable keeps it off the
       // bypass path into EX.
@@ -218,7 +214,7 @@ module enc_fxu
       // verilator lint_on UNUSEDSIGNAL
       rf_live[p] = isu_fx_issue_i[p].valid && !isu_fx_kill_i[p]
                 && !gct_flush_i.valid && !flush_last_q
-                && !uop_younger(isu_fx_issue_i[p].rop.gct, isu_fx_issue_i[p].rop.slot, redirect_local_q)
+                && !uop_younger(isu_fx_issue_i[p].rop.gct, isu_fx_issue_i[p].rop.slot, redirect_q)
           && !uop_younger(isu_fx_issue_i[p].rop.gct, isu_fx_issue_i[p].rop.slot, redirect_last_q);
       rf_pc_base[p] = '0;
       if (32'(isu_fx_issue_i[p].rop.gct.idx) < GCT_DEPTH) begin
@@ -402,7 +398,7 @@ module enc_fxu
       automatic logic is_branch = (uop.fu == FU_BR);
 
       ex_live[p] = ex_valid_q[p] && !gct_flush_i.valid &&
-          !uop_younger(ex_issue_q[p].rop.gct, ex_issue_q[p].rop.slot, redirect_local_q);
+          !uop_younger(ex_issue_q[p].rop.gct, ex_issue_q[p].rop.slot, redirect_q);
 
       ex_result[p] = '0;
       ex_result[p].valid = ex_live[p];
@@ -543,7 +539,7 @@ module enc_fxu
       .src_b_i       (mul_operand[1]),
       .tag_i         (long_tag),
       .flush_i       (gct_flush_i.valid),
-      .redirect_i    (redirect_local_q),
+      .redirect_i    (redirect_q),
       .stage1_valid_o(mul_stage1_valid),
       .stage2_valid_o(mul_stage2_valid),
       .stage2_tag_o  (mul_stage2_tag),
@@ -568,7 +564,7 @@ module enc_fxu
       .src_b_i    (operand[RD_FX0_B]),
       .tag_i      (long_tag),
       .flush_i    (gct_flush_i.valid),
-      .redirect_i (redirect_local_q),
+      .redirect_i (redirect_q),
       .slot_free_i(div_slot_free),
       .busy_o     (div_busy),
       .writing_o  (div_writing),
@@ -650,7 +646,7 @@ module enc_fxu
       .rst_ni     (rst_ni),
       .push_i     (late_finish),
       .flush_i    (gct_flush_i.valid),
-      .redirect_i (redirect_local_q),
+      .redirect_i (redirect_q),
       .port_free_i(~wb_live),
       .pop_o      (queued_finish),
       .full_o     (finish_queue_full)
@@ -702,14 +698,12 @@ module enc_fxu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      redirect_q       <= '0;
-      redirect_local_q <= '0;
-      redirect_last_q  <= '0;
+      redirect_q      <= '0;
+      redirect_last_q <= '0;
       flush_last_q    <= 1'b0;
     end else begin
-      redirect_q       <= redirect_d;
-      redirect_local_q <= redirect_d;
-      redirect_last_q  <= redirect_local_q;
+      redirect_q      <= redirect_d;
+      redirect_last_q <= redirect_q;
       flush_last_q    <= gct_flush_i.valid;
     end
   end
