@@ -47,6 +47,10 @@ module enc_fxu
   logic flush_last_q;
 
   fxu_result_t [NUM_FX_PIPES-1:0] wb_q;
+  // The register file takes its write data from a copy of the WB data,
+  // zeroed without a write so that synthesis keeps it apart. The WB data
+  // itself then drives only the operand bypass.
+  xlen_t       [NUM_FX_PIPES-1:0] wb_write_data_q;
 
   // ==========================================================================
   // REGISTER FILE WRITE PORTS
@@ -65,7 +69,7 @@ module enc_fxu
       // bypass path into EX.
       write_valid[WR_FX0+p] = wb_q[p].valid && wb_q[p].write;
       write_preg[WR_FX0+p] = wb_q[p].pdst;
-      write_data[WR_FX0+p] = wb_q[p].data;
+      write_data[WR_FX0+p] = wb_write_data_q[p];
     end
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       write_valid[WR_LS0+p] = lsu_wb_i[p].valid && !lsu_wb_i[p].is_fp;
@@ -286,8 +290,13 @@ module enc_fxu
   logic  [MUL_SOURCES-1:0][NUM_FX_PIPES-1:0] mul_select_q;
   xlen_t [MUL_SOURCES-1:0]                   mul_operand;
 
+  // The select is cleared unless a multiply enters EX. The multiplier reads
+  // its operands only then, and the copy differs from the ALU's select, so
+  // synthesis does not merge the two.
   always_ff @(posedge clk_i) begin
-    mul_select_q <= {bypass_select[RD_FX0_B], bypass_select[RD_FX0_A]};
+    for (int k = 0; k < MUL_SOURCES; k++) begin
+      mul_select_q[k] <= (isu_fx_issue_i[0].rop.uop.fu == FU_MUL) ? bypass_select[RD_FX0_A+k] : '0;
+    end
   end
 
   always_comb begin
@@ -632,6 +641,9 @@ module enc_fxu
 
   always_ff @(posedge clk_i) begin
     wb_payload_q <= wb_d;
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      wb_write_data_q[p] <= wb_d[p].write ? wb_d[p].data : '0;
+    end
   end
 
   always_comb begin
