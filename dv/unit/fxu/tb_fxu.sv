@@ -845,6 +845,23 @@ module tb_fxu;
       model_reg[a] = lsu_wb[0].data;
       model_reg[b] = lsu_wb[1].data;
       step();
+      if (n % 3 == 2) begin
+        // Sources from ALU ops of the cycle before, through the WB bypass.
+        // The idle cycles keep the ALU op on FX0 out of an earlier
+        // product's write slot, as the ISU does.
+        issue_t producer_a;
+        issue_t producer_b;
+        idle(3);
+        producer_a = make_op(FU_ALU, ALU_XOR, 1'b1, a, 1'b0, '0, 32'h3C3, 1'b1, alloc_preg());
+        producer_b = make_op(FU_ALU, ALU_ADD, 1'b1, b, 1'b0, '0, 32'h1F, 1'b1, alloc_preg());
+        expect_op(producer_a, 1'b1);
+        expect_op(producer_b, 1'b1);
+        isu_fx_issue[n%2]   = producer_a;
+        isu_fx_issue[1-n%2] = producer_b;
+        a = producer_a.rop.pdst;
+        b = producer_b.rop.pdst;
+        step();
+      end
       op    = mul_op_e'($urandom_range(0, 4));
       issue = make_op(FU_MUL, op, 1'b1, a, 1'b1, b, '0, 1'b1, alloc_preg());
       expect_op(issue, 1'b1);
