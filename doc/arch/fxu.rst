@@ -36,9 +36,13 @@ in t+2 and in WB in t+3.
 
 The multiplier takes three stages: thirty-two 16 x 8 partial products, a
 carry-save tree over the partial products and the sign corrections, and a
-128-bit final add. The partial products are kept short so that they fit
-behind the operand bypass in the first stage. Its result is in WB in t+5 for an op issued in t, which
-matches ``LAT_MUL``. The ISU reserves FX0's write slot for it.
+128-bit final add (two 64-bit prefix sums, the upper one taking the carry
+of the lower). The partial products are kept short so that they fit
+behind the operand bypass in the first stage. Each one is built from eight
+rows, a carry-save tree and a prefix add, because synthesis builds a plain
+16 x 8 product as a ripple array. Its result is in WB in t+5 for an op
+issued in t, which matches ``LAT_MUL``. The ISU reserves FX0's write slot
+for it.
 
 Register file and bypass
 ------------------------
@@ -72,14 +76,21 @@ ports.
      - source 1 when it is an integer register, out on ``fxu_fpu_operand``
      - RF
 
+At most one port writes a register in a cycle, so the write data of each
+register and the write-port bypass of each read are AND-OR selects rather
+than priority chains.
+
 A read in RF takes the register file value, or the data of any write port
 that writes the same register in that cycle. The value is registered, and in
 the next cycle (EX, A0 or the first FP execute cycle) it is replaced by the
 FX0 or FX1 WB result if one of them writes the register. The select for that
 second level is found in RF, from the destinations that will be in WB next
 cycle (the op in EX, a product in stage 2, or a quotient being written), and
-registered, so only a two-way mux sits in front of the ALU. These two
-levels cover every producer:
+registered, so only a two-way mux sits in front of the ALU. The multiplier
+has its own select, cleared unless a multiply enters EX, and its own mux
+for FX0's two sources, because each of its operand bits drives 64
+partial-product gates.
+These two levels cover every producer:
 
 * an ALU op issued one cycle before its consumer is in WB during the
   consumer's EX,
@@ -89,26 +100,37 @@ levels cover every producer:
   the multiply, and a quotient during the EX of a consumer issued in the
   cycle of the divider's wakeup.
 
-A source that is not valid or that is an FP register reads as zero. Reads of
-a tag beyond register 95 also return zero, so the netlist stays defined.
+A source that is not valid or that is an FP register reads as zero, except
+source 2 of an FX op, which reads as the sign-extended immediate when it is
+not valid. The ALU then takes source 2 as it is, with no immediate mux
+behind the bypass. Store data and the system-op request still see zero for
+a source 2 that is not valid, and multiply and divide ops always have one.
+Reads of a tag beyond register 95 also return zero, so the netlist stays
+defined.
 
 The WB registers write the file even when their op was flushed in that
 cycle. The register is free until a later dispatch allocates it, and its new
 producer writes later still, so the stale value is never read. Keeping the
 flush out of the write enable keeps it off the bypass path. Finishes of
-flushed ops are suppressed.
+flushed ops are suppressed. Only the valid bits of the WB registers and of
+the finish queue are reset.
 
 ALU and branches
 ----------------
 
 The ALU implements every RV64I operation of ``alu_op_e``, including the word
 forms. The second operand is source 2 when it is valid and the immediate
-otherwise. LUI takes ``imm`` as it is (the decoder already shifted it), and
-AUIPC adds it to the op's PC.
+otherwise. The add and the subtract are prefix sums, and SLT and SLTU take
+their result from the subtract (the sign of the difference when the operand
+signs agree, the sign of one operand otherwise). LUI takes ``imm`` as it
+is (the decoder already shifted it), and AUIPC adds it to the op's PC.
 
 The PC of an op is read in RF from a 24-entry table indexed by the GCT
 entry, which ``map_rename`` writes with the group's start PC, plus the op's
-``pc_offset``. JAL and JALR write their link (PC plus 2 or 4).
+``pc_offset``. JAL and JALR write their link (PC plus 2 or 4). The op's PC,
+its link and its fault PC add less than 32 to the group base, so EX adds
+each offset to the low five bits only and takes the upper bits from the
+base or from one shared increment of it.
 
 Every branch is checked in EX:
 
@@ -120,10 +142,15 @@ Every branch is checked in EX:
 * JAL never mispredicts and has no branch-queue entry, but it reports
   ``taken`` and ``next_pc`` in its finish like every taken branch.
 
-The JALR target check does not wait for the add. RF computes the predicted
-target minus the immediate, and EX compares source 1 with that value and
-with the value one higher (bit 0 of the sum is cleared). The target itself
-is still added for the redirect and the resolve bus.
+The JALR target check does not wait for the add. Bit i of source 1 plus
+the immediate equals bit i of the predicted target exactly when the lower
+bits match and the carry into bit i is the one that the match implies.
+That carry depends only on bit i-1 of source 1, the immediate and the
+target, so EX checks every bit from 1 to 63 with an XOR and a two-way mux
+and ANDs the results. Bit 0 of the sum is cleared in the target and only
+passes on its true carry, and a predicted target with bit 0 set always
+mispredicts. The target itself is still added for the redirect and the
+resolve bus.
 
 ``fxu_isu_resolve`` carries the outcome of every branch except JAL in EX.
 The mispredict is registered, so ``fxu_redirect`` is valid for one cycle,
@@ -199,10 +226,15 @@ the early out. When the write slot is free at once, a full 64-bit division
 takes 39 cycles from EX to WB and a word division at most 23. Each subtract
 of an iteration is a Sklansky prefix sum, because the signs of the three
 subtracts pick the digit and a carry-select split still left a 34-bit ripple
-in the loop. The sign correction is split in the middle over FIX and SIGN,
-so no cycle holds a full 67-bit carry chain. Divide by zero returns all ones or the dividend, and the
-signed overflow case falls out of the magnitude arithmetic, as the ISA
-defines.
+in the loop. The remainder is not muxed at the end of ITER. The four
+candidates (the shifted remainder and the three differences) are registered
+with a one-hot pick and merged at the start of the next cycle, so the late
+digit decision drives six flops rather than a 64-bit mux. The negations of
+ABS and the divisor times three of NORM are prefix sums as well. The sign
+correction is split in the middle over FIX and SIGN, so no cycle holds a
+full 67-bit carry chain. Divide by zero returns all ones or the dividend,
+and the signed overflow case falls out of the magnitude arithmetic, as the
+ISA defines.
 
 In WAIT the divider claims the write slot two cycles ahead only when the op
 now in RF on FX0 is not a one-cycle op with a destination and no product is
@@ -271,52 +303,83 @@ Ports
      - out, in
      - system-op request and answer within EX
 
-Synthesis
----------
+Timing and area
+---------------
 
-The unit alone was synthesized at the ASAP7 slow corner under the project
-constraints (inputs arrive and outputs leave at 40% of the 2.5 ns period):
+``make synth`` synthesizes the whole core at the ASAP7 slow corner with the
+2.5 ns clock and prints the worst setup slack of the endpoints in each unit
+and the unit's standard-cell area. The table gives the unit's figures before
+the changes listed below and in the last build that was run. Between the
+two, synthesis of the same text in the other units moved their figures by
+more than 200 ps, so the table compares builds, not designs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Measure
-     - Low effort (project default)
-     - High effort
-   * - Cells, of them registers
-     - 101,320 / 12,120
-     - 98,979 / 12,120
-   * - Area
-     - 13,847 um2
-     - 13,787 um2
-   * - Clock, layout estimate
-     - missed by 48 ps
-     - met with 4 ps to spare
-   * - Worst setup slack of the netlist
-     - -174 ps
-     - -175 ps
+   * - Figure (``make synth``)
+     - Before
+     - Last build
+   * - Worst setup slack of an endpoint in the unit
+     - -13.9 ps
+     - -14.5 ps
+   * - Failing endpoints in the unit
+     - 4
+     - 2
+   * - Registers
+     - 11,662
+     - 11,606
+   * - Standard-cell area
+     - 13,492 um2
+     - 14,114 um2
 
-In both netlists the worst path runs from the issue register through the
-JALR compare value (predicted target minus immediate) into its RF register.
-It only fails because the constraints place the issue register at 40% of
-the cycle, although it comes straight from an ISU register. The layout
-estimate names the output paths of EX and WB (``fxu_isu_resolve`` after the
-branch compare, the finish valid after the flush) as the latest, which the
-40% output budget makes tight for the same reason. The seven 96-entry read
-ports are about a third of the gates.
+The paths that failed or came within 30 ps of the clock in one of these
+builds, and what was done about them:
 
-In the synthesis of the whole core (``make synth``) the JALR compare values
-were built as ripple subtracts behind the payload read of the ISU, and the
-unit missed the clock by up to 225 ps there. Both compare values are now
-prefix sums (``prefix_sum`` in the shared package), as are the divider's
-digit subtracts, whose loop missed by 86 ps. The branch target of EX (group
-base plus immediate offset) missed by 63 ps on its way into the redirect
-register and is a prefix sum as well. In the latest build the redirect
-register meets the clock with 65 ps to spare, and the unit's worst slack is
--133 ps, from the registered bypass select through the operand mux into the
-multiplier's partial products, whose 16 by 8 products synthesis builds as
-ripple arrays. The figures of ``make synth`` move by up to 300 ps between
-builds of nearly the same text.
+* The JALR compare values (predicted target minus the immediate) were
+  computed in RF behind the ISU's payload read. EX now checks the target
+  bit by bit without them, which also removed 256 registers and two 64-bit
+  prefix sums per pipe.
+* The multiplier's partial products behind the bypass mux. Each digit
+  product is now rows, a carry-save tree and a prefix add, and the
+  multiplier has its own select and mux for its operands.
+* The ALU's add, the divider's negations and its divisor times three, and
+  the PC sums of EX were carry chains. They are prefix sums now, and the
+  PC sums share one increment of the group base.
+* The divider's iteration, where the digit decision drove an unbuffered
+  64-bit mux. The remainder is now kept as four candidates and a pick.
+* The immediate mux of the ALU's second operand, whose select drove over
+  300 loads. The immediate now enters through the register read in RF.
+* In the last build the worst path ran from FX1's WB data, which drives the
+  register file write of every entry and every bypass mux (108 loads on one
+  inverter), through the multiplier's operand mux into a partial product.
+
+Synthesis merges registers whose inputs are equal, and with them the logic
+behind them, so a plain copy of a register does not survive. After the last
+build the register file was given its own copy of the WB data, zeroed when
+the op does not write, and the multiplier's select is cleared unless a
+multiply enters EX. Both copies differ from the originals only where they
+are not read. With them, ``make synth-unit UNIT=fxu`` gives the unit's
+worst internal path (into the partial products) 62 ps to spare and an area
+of 13,753 um2. The whole core has not been synthesized with them.
+
+Synthesis rebuilds some of the written prefix sums as carry chains, and
+which ones changes from build to build. The figures of ``make synth`` move
+by 100 to 300 ps between builds of nearly the same text, so a path with
+less than about 50 ps to spare can fail in the next build.
+
+The area grew by 622 um2. In the cell report the full adders and the AO21,
+OR2 and NAND2 cells, which the prefix sums and carry-save rows are built
+from, grew by 833 um2, the large AND-OR cells (OA332, AO221, AO32, AO332)
+of the register file ports and the operand muxes shrank by 372 um2, and
+the registers by 68 um2.
+
+The register file holds 6,080 of the unit's registers and has five write
+ports and seven read ports that read in the cycle the tag arrives. It does
+not fit the register-file macros of the library, which have one write port
+and a registered read. Building seven read and five write ports from them
+would take 35 macros of 128 x 64 bits, 9,631 um2 by the library's macro
+area (two thirds of the unit's area above), and the ISU would have to send
+the tags a cycle earlier.
 
 Assertions
 ----------
@@ -360,12 +423,16 @@ compared with the model in the cycle after.
      - every branch op, mispredicted and not, in each slot and on each pipe,
        with the redirect fields checked and a younger op on the other pipe
        dropped
+   * - JALR targets
+     - 200 JALR ops with any 12-bit immediate and any source, predicted
+       right or with a target that differs in one bit
    * - double mispredict
      - both pipes mispredict in one cycle, the older wins
    * - multiply
      - 400 multiplies back to back with random and corner operands,
-       consumers at the multiply latency, and ops without a destination
-       landing in the product's WB cycle
+       consumers at the multiply latency, sources from ALU ops of the cycle
+       before on both pipes, and ops without a destination landing in the
+       product's WB cycle
    * - divide
      - 300 divisions with random, zero, overflow and small divisors while
        FX0 keeps issuing ALU and store-data ops. The wakeup must come
@@ -393,4 +460,15 @@ divider writing without a free slot, a wrong fetch-fault tval, a lost
 queued finish, a product or quotient left out of the bypass select, a wrong
 carry or borrow in the divider's split subtracts and sign correction, wrong
 partial-product alignment or carries in the multiplier's tree, and either
-half of the JALR target compare dropped.
+half of the JALR target compare dropped. After the timing changes these
+were planted in a copy and caught on seed 1 or 2 of the simulator: bit 0's
+carry or the source-bit dependence dropped from the JALR check, two
+candidates of the divider's pick swapped, a wrong carry-in of the
+divider's negation or of its divisor times three, the last carry row of a
+digit product dropped, the middle carry of the final product add dropped,
+the wrong sign taken for SLT or SLTU, a wrong carry-in of the ALU subtract,
+one write port left out of the file's write or bypass AND-OR, the link
+taken without the base increment, and the multiplier's bypass select
+cleared or taken from the wrong source. Without the JALR targets test the
+dropped bit 0 carry survived, and without the multiplies fed through the
+WB bypass the cleared select did.
