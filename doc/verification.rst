@@ -1225,8 +1225,9 @@ tells the two rules apart.
 Readings of the note
 ~~~~~~~~~~~~~~~~~~~~
 
-Where the note leaves a rule open, the model takes one reading. The unit
-agrees with each of them on every seed we ran.
+Where the note left a rule open, the model took one reading. The unit
+agrees with each of them on every seed we ran, and the note now states
+them as rules.
 
 * Only an op with a register result claims a write slot. An STD, and an
   ALU op or branch without a destination, claim none.
@@ -1251,9 +1252,9 @@ Not covered
   seen.
 * A branch that completes without an outcome. Every branch resolves before
   its group completes.
-* The branch-queue tail after a flush or reset. The note does not give it,
-  so the testbench takes the tail the unit reports then and checks every
-  later one against its own count.
+* The branch-queue tail after a flush or reset. The testbench takes the
+  tail the unit reports then and checks every later one against its own
+  count.
 
 Results
 ~~~~~~~

@@ -208,6 +208,24 @@ guarantee such a cycle, while a divide is in flight the ISU claims no FX0
 slot next to one already claimed. The FP port follows the same rules with
 the FP divide.
 
+The following hold as well, and the independent model of ``tb_isu_rand``
+checks them:
+
+* Only an op with a register result claims a write slot. An STD, and an ALU
+  op or branch without a destination, claim none.
+* A claim stays when its op is later killed, removed or flushed.
+* A second divide may be selected ``WAKE_AHEAD`` cycles after the first
+  announces, or in the cycle after the first is killed in RF or removed.
+  The rule against claims next to a claimed slot holds from the cycle after
+  the divide is selected to the cycle it announces.
+* The shadow of a selected op leaves out the ids decided in its select
+  cycle, so an op whose only ids are decided then leaves its entry at
+  select.
+* G2 reserves no entries for micro-ops that are never entered (``FU_NONE``
+  and those carrying an exception).
+* After reset and after a flush the ready table is all ready and both
+  branch-queue tails are 0.
+
 Release and flushes
 -------------------
 
