@@ -10,7 +10,7 @@ UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth synth-unit model mutants clean test-units test-top summary
+.PHONY: all lint test elab synth synth-unit model mutants coverage clean test-units test-top summary
 
 all: lint test elab
 
@@ -114,6 +114,13 @@ synth-unit:
 # MUTANTS
 # ============================================================================
 -include dv/mutants/mutants.mk
+
+# ============================================================================
+# COVERAGE
+# ============================================================================
+# Line and branch coverage of rtl/ from the unit tests and a top-level set,
+# built by Verilator, in build/coverage/report.txt
+include dv/coverage/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

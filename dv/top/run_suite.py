@@ -54,10 +54,16 @@ def run_one(args, filelist, run, privilege, mode, extra, options):
     for needed in (base + ".elf", base + ".trace"):
         if not os.path.exists(needed):
             return label, False, f"missing {needed}"
-    command = (shlex.split(args.sim) + shlex.split(options or "")
-               + ["-f", filelist, "--top", args.top, "--seed", str(args.seed),
-                  f"+ELF={base}.elf", f"+TRACE={base}.trace", f"+SCALAR={MODES[mode]}",
-                  f"+SEED={args.seed}"] + extra)
+    plusargs = [f"+ELF={base}.elf", f"+TRACE={base}.trace", f"+SCALAR={MODES[mode]}",
+                f"+SEED={args.seed}"] + extra
+    if args.prebuilt:
+        # A built testbench takes run options only; {seed} and {stem} (the
+        # log path without .log) name per-run files such as coverage data.
+        sim = args.sim.format(seed=args.seed, stem=log_path[:-len(".log")])
+        command = shlex.split(sim) + shlex.split(options or "") + plusargs
+    else:
+        command = (shlex.split(args.sim) + shlex.split(options or "")
+                   + ["-f", filelist, "--top", args.top, "--seed", str(args.seed)] + plusargs)
     with open(log_path, "w") as log:
         log.write(" ".join(shlex.quote(part) for part in command) + "\n")
         log.flush()
@@ -87,7 +93,9 @@ def main():
     parser.add_argument("--sim", required=True, help="simulator command that compiles and runs")
     parser.add_argument("--sim-options", action="append", default=[],
                         help="RUN=OPTIONS: simulator options for one run, which fails when empty")
-    parser.add_argument("--filelist", action="append", required=True)
+    parser.add_argument("--prebuilt", action="store_true",
+                        help="--sim is a built testbench that takes no file list or top")
+    parser.add_argument("--filelist", action="append", default=[])
     parser.add_argument("--top", default="tb_enc_core")
     parser.add_argument("--programs", required=True)
     parser.add_argument("--logs", required=True)
@@ -102,10 +110,13 @@ def main():
                         help="NAME=+ARG+ARG applied to one program")
     parser.add_argument("names", nargs="+")
     args = parser.parse_args()
+    if not args.prebuilt and not args.filelist:
+        parser.error("--filelist is needed unless the testbench is prebuilt")
 
     os.makedirs(args.logs, exist_ok=True)
     filelist = os.path.join(args.logs, f"files{args.tag}.f")
-    flatten(args.filelist, filelist)
+    if not args.prebuilt:
+        flatten(args.filelist, filelist)
     extras = {}
     for item in args.plusargs:
         name, _, value = item.partition("=")

@@ -121,11 +121,12 @@ DV_PLUSARGS   := --plusargs "bus_error=+L2_ERRORS"
 
 # Reset runs: in mid-traffic (twice), with a snoop in the first cycle after
 # reset, and from a random start state
-DV_RESET_RUNS := sort@reset memcpy@reset_twice sort@first_access sort@random_init \
-                 gen_int_1@random_init
-DV_RESET_ARGS  = --plusargs "sort@reset=+RESET_AT=2000" \
+DV_RESET_MID  := sort@reset memcpy@reset_twice sort@first_access
+DV_RESET_RUNS := $(DV_RESET_MID) sort@random_init gen_int_1@random_init
+DV_RESET_PLUSARGS := --plusargs "sort@reset=+RESET_AT=2000" \
                  --plusargs "memcpy@reset_twice=+RESET_AT=1500 +RESET_COUNT=2" \
-                 --plusargs "sort@first_access=+RESET_AT=1000 +L2_SNOOP_AFTER_RESET" \
+                 --plusargs "sort@first_access=+RESET_AT=1000 +L2_SNOOP_AFTER_RESET"
+DV_RESET_ARGS  = $(DV_RESET_PLUSARGS) \
                  --sim-options "sort@random_init=$(SIM_RANDINIT)" \
                  --sim-options "gen_int_1@random_init=$(SIM_RANDINIT)"
 
