@@ -157,7 +157,40 @@ module enc_tb_commit_mon
     return value << (8 * paddr[2:0]);
   endfunction
 
-  // Cover points, read from the log
+  // ==========================================================================
+  // COVER POINTS
+  // ==========================================================================
+  function automatic int unsigned group_instructions(complete_t complete);
+    int unsigned count = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      count += int'(complete.slot[s].live && complete.slot[s].first);
+    end
+    return count;
+  endfunction
+
+  int unsigned group_size;
+  assign group_size = group_instructions(gct_complete);
+
+  c_group_of_1: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_complete.valid && group_size == 1);
+  c_group_of_2: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_complete.valid && group_size == 2);
+  c_group_of_3: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_complete.valid && group_size == 3);
+  c_group_two_stores: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_complete.valid && gct_complete.n_stores >= 2);
+  c_flush_trap: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush.valid && gct_flush.kind == FLUSH_TRAP);
+  c_flush_xret: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush.valid && gct_flush.kind == FLUSH_XRET);
+  c_flush_refetch: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush.valid && gct_flush.kind == FLUSH_REFETCH);
+  c_flush_scalar: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush.valid && gct_flush.kind == FLUSH_SCALAR);
+  c_flush_order: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_flush.valid && gct_flush.kind == FLUSH_ORDER);
+
+  // The same counts in the log
   final begin
     $display("MONITOR groups %0d, flushes trap %0d xret %0d refetch %0d scalar %0d order %0d",
              groups, flushes[FLUSH_TRAP], flushes[FLUSH_XRET], flushes[FLUSH_REFETCH],
