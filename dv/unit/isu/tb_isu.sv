@@ -1101,7 +1101,8 @@ module tb_isu;
         expect_train.pc         = b.pc;
         expect_train.kind       = b.kind;
         expect_train.taken      = b.taken;
-        expect_train.target     = b.target;
+        // A branch released without an outcome trains with target 0
+        expect_train.target     = b.resolved ? b.target : '0;
         expect_train.mispredict = b.mispredict;
         expect_train.meta       = b.meta;
       end
