@@ -739,8 +739,13 @@ Cover points
 
 The monitor prints at the end of each run the number of groups holding one,
 two and three instructions, groups completing two or more stores, and each
-kind of flush (trap, xRET, refetch, scalar, ordering). A cover point is hit
-when its count is above zero in some run of the suite.
+kind of flush (trap, xRET, refetch, scalar, ordering). The same nine points
+are cover properties of the commit monitor (``c_group_of_1`` to
+``c_group_of_3``, ``c_group_two_stores`` and ``c_flush_*``). The interrupt
+and snoop points are counts that the testbench and the L2 model print, and
+the last one is not counted yet. A cover point is hit when its count is
+above zero in some run of the suite. ``make coverage`` reports both kinds
+(see Coverage).
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -835,6 +840,172 @@ counts only when the same test passes on an unchanged copy. ``make mutants``
 runs the table, and ``MUTANT_UNITS`` limits it to the units whose own tests
 pass.
 
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage``
+measures it in Verilator. Verilator builds every unit testbench and the
+top-level testbench with ``--coverage-line`` and ``--coverage-user``, the
+unit tests and a top-level set run on these builds, and
+``verilator_coverage`` merges the data. ``dv/coverage/report.py`` then
+writes ``build/coverage/report.txt``, with the figures per unit, the
+exclusions used and the cover points, and lists the lines and branches
+never hit in ``build/coverage/uncovered.txt``. The merged data is also
+written as an lcov file, ``build/coverage/coverage.info``.
+
+We count coverage as Verilator gives it:
+
+* A line is a line of procedural code (``always`` blocks, functions and
+  tasks) that Verilator marks. It is hit when one of the points spanning it
+  was hit. A continuous assignment counts only through its ``?:`` arms.
+* A branch is an arm of ``if``, ``else`` or ``?:``. Case items count as
+  lines.
+* A module's figures are summed over all its instances, in every
+  testbench.
+* Only ``rtl/`` counts, without the bound checkers (``*_chk.sv``), so
+  testbench code, monitors and assertions are left out. A unit is a folder
+  of ``rtl/``, and ``enc_core.sv`` with ``enc_pkg.sv`` is ``core``.
+
+Every entry of ``dv/coverage/exclusions.txt`` names a file, optionally a
+line range, the kinds it removes and a reason. The report fails on an entry
+without a reason and on one that matches no point, so a stale entry is
+noticed. Today the entries are constant functions that run at elaboration
+and the defaults of state cases that list every value the state register
+can reach.
+
+The runs are:
+
+* every unit test, with ``SEED`` as in ``make test``. The load-store
+  wrappers that only choose ``+TEST`` run on one build of ``tb_lsu`` with
+  that ``+TEST``;
+* every program of ``dv-test`` in both dispatch modes, the matrix programs
+  in the six lower modes, the ``vm_`` programs and ``gen_vm_N`` in
+  ``s_sv39`` and ``s_sv48``, the runs of ``dv-coherent`` and the three
+  mid-traffic reset runs.
+
+The two random-start runs are left out, because the Verilator build needs
+the start state described next. Verilator is a two-state simulator that
+starts from zero, where the simulator starts from X and sees the reset
+fall at time zero. From zero the reset synchronizer already holds the core
+in reset, no edge reaches the flops, and they keep their zero until the
+first clock edge. ``a_quiet_in_reset`` then fails at that edge, because
+outputs such as ``ace_acready_o``, high while ``walk_active_q`` is zero,
+are not quiet. Every Verilator
+run therefore starts with every variable at one
+(``+verilator+rand+reset+1``), so the testbench's falling reset at time
+zero resets the synchronizer and every flop as it does in the simulator.
+``COV_PROGRAMS`` and ``COV_COHERENT`` narrow the top-level set, and
+``COV_JOBS`` sets the builds and runs at a time (by default the number of
+cores).
+
+A test that fails under Verilator is listed in the report, and its data up
+to the failure is still merged. The target
+is 90% of lines and branches in every unit. ``make coverage`` reports a
+shortfall as missed and does not fail on it, as ``dv-measure`` does with
+the performance targets. It fails when a build fails, when a result file
+or the merged data is missing or cannot be read, and on a bad exclusion.
+
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, 33 unit tests and 298 top-level runs)
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+     - Excluded lines
+   * - bpu
+     - 537 of 540 (99.4%)
+     - 177 of 180 (98.3%)
+     - 0
+   * - common
+     - 23 of 23 (100%)
+     - 16 of 16 (100%)
+     - 0
+   * - dcu
+     - 860 of 860 (100%)
+     - 240 of 240 (100%)
+     - 0
+   * - fpu
+     - 756 of 756 (100%)
+     - 234 of 234 (100%)
+     - 14
+   * - fxu
+     - 505 of 512 (98.6%)
+     - 128 of 130 (98.5%)
+     - 1
+   * - gct
+     - 727 of 752 (96.7%)
+     - 169 of 174 (97.1%)
+     - 0
+   * - idu
+     - 998 of 998 (100%)
+     - 132 of 132 (100%)
+     - 0
+   * - ifu
+     - 455 of 459 (99.1%)
+     - 160 of 162 (98.8%)
+     - 4
+   * - isu
+     - 686 of 686 (100%)
+     - 142 of 142 (100%)
+     - 0
+   * - lsu
+     - 1,088 of 1,098 (99.1%)
+     - 271 of 276 (98.2%)
+     - 0
+   * - map
+     - 164 of 167 (98.2%)
+     - 59 of 62 (95.2%)
+     - 0
+   * - mmu
+     - 706 of 715 (98.7%)
+     - 192 of 194 (99.0%)
+     - 2
+   * - total
+     - 7,505 of 7,566 (99.2%)
+     - 1,920 of 1,942 (98.9%)
+     - 21
+
+Every unit meets the 90% target for lines and for branches. The figures
+are high partly because Verilator counts no continuous assignment as a
+line, so the datapath written as ``assign`` statements is measured only
+through its ``?:`` arms. In the other direction, Verilator never counts an
+arm of a function that ends in ``return``. The case arms of ``extend`` and
+``amo_value`` in ``enc_lsu_head.sv`` show no hit, although the functions
+ran 9,402 and 1,500 times and the ``?:`` arms on the same lines were hit,
+and the same holds for the case arms of the page-size compares in the ITLB
+and the PTE cache. These 15 lines are counted as missed and not excluded,
+so that a real miss there is not hidden. Every other miss is listed in
+``build/coverage/uncovered.txt``, and they were not examined one by one.
+
+Every test passed under Verilator but ``tb_isu``. It first stopped in its
+second part (``alu``), because its model expected the target of a branch
+released without an outcome to be a value it had never set. That value is
+X in the simulator, where the comparison of the whole training then
+passes unchecked. The ISU note says such a branch trains with target 0,
+and the model now expects that. The figures above are from the run before
+that change. With it, ``tb_isu`` stops in its fifth part (``flush``) at
+cycle 20,002, where branch op 19,959 issues with a prediction of all zeros
+(taken 0, target 0, metadata 0) against the model's target
+0x3970_a28f_9be4_88a1 and nonzero metadata. Verilator draws other random
+stimulus than the simulator from the same seed, and the simulator passes
+seed 1. Whether the design or the model is wrong there is not settled.
+
+Of the cover points, the commit monitor's cover properties for groups of
+one, two and three instructions and for each flush kind were hit, and so
+were the interrupt and snoop points in the logs (901 interrupts taken, 44
+of them within 16 cycles of a scalar flush, every snoop type answered,
+5,456 answers with data and 3,953 with PassDirty). ``c_group_two_stores``
+was never hit, and cannot be as written. A store takes two of the three
+slots of a group, so a group completes at most one store. Of the
+checkers' 21 cover properties, only ``c_queue_full`` of the SDT queue was
+never hit. The mispredicted branch in the last slot is still not counted.
+
+The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine
+shared with other jobs (load average 40 to 80 on eight cores), and used
+55 minutes 38 seconds of processor time. Of that, the Verilator builds
+took about 33 minutes, the top-level runs 21 minutes and the unit runs
+under 2 minutes. It was not timed with more jobs or on an idle machine.
+
 Running
 -------
 
@@ -871,6 +1042,8 @@ defined in the tool include (see ``tools/``).
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``
      - Builds the testbench in Verilator
+   * - ``coverage`` (project Makefile)
+     - Line and branch coverage in Verilator (see Coverage)
 
 Results
 -------
