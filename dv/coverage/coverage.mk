@@ -1,8 +1,3 @@
-# Line and branch coverage of the RTL. The unit testbenches and the top-level
-# testbench are built by Verilator with coverage counters, the unit tests
-# and a set of top-level programs run on them, and report.py merges the data
-# and writes the figures of rtl/ per unit.
-
 COV_DIR       := $(BUILD)/coverage
 COV_DATA      := $(COV_DIR)/data
 COV_JOBS      ?= $(shell nproc)
@@ -10,9 +5,9 @@ COV_TIMEOUT   ?= 1800
 COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
                  -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY --build-jobs 1
 
-# Every flop and variable starts at one. The testbenches lower the reset at
-# time zero, and a two-state simulator sees that edge only when the reset
-# synchronizer starts released, as the four-state X does in the simulator.
+# Every variable starts at one, so the reset synchronizer starts released
+# and the testbench's reset at time zero is an edge, as it is from X in the
+# simulator. From zero no flop would be reset before the first clock.
 COV_START      = +verilator+seed+$(SEED) +verilator+rand+reset+1
 
 .PHONY: coverage cov-build cov-units cov-top cov-report

@@ -238,7 +238,7 @@ def main():
     report.append("")
     report.append("Exclusions (dv/coverage/exclusions.txt):")
     for entry in entries:
-        report.append(f"  {entry['where']} {','.join(entry['kinds'])}: {entry['used']} points, "
+        report.append(f"  {entry['where']} {','.join(entry['kinds'])}: {entry['used']} excluded, "
                       f"{entry['reason']}")
     report.append("")
     report.append("Cover properties, hits in all runs:")
