@@ -987,8 +987,11 @@ that change. With it, ``tb_isu`` stops in its fifth part (``flush``) at
 cycle 20,002, where branch op 19,959 issues with a prediction of all zeros
 (taken 0, target 0, metadata 0) against the model's target
 0x3970_a28f_9be4_88a1 and nonzero metadata. Verilator draws other random
-stimulus than the simulator from the same seed, and the simulator passes
-seed 1. Whether the design or the model is wrong there is not settled.
+stimulus than the simulator from the same seed. The simulator passes seeds
+1 to 5 and 7 but fails seed 6 the same way, in ``flush`` at cycle 19,285
+with branch op 19,799 and again in a later part, also with the model as it
+was before the change above. So this is no simulator difference, and
+whether the design or the model is wrong is not settled yet.
 
 Of the cover points, the commit monitor's cover properties for groups of
 one, two and three instructions and for each flush kind were hit, and so
