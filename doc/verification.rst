@@ -1114,6 +1114,11 @@ Known issues
 * The timer interrupt is driven only as a disabled line, because Spike's
   timer is due from reset and MTIE would trap there at once. Enabling it
   needs a write of Spike's timer compare register through an I/O store.
+* ``tb_isu`` fails seed 6 in the simulator and seed 1 in Verilator, where
+  a branch issues with a prediction of all zeros in the ``flush`` part (see
+  Coverage). ``make test`` runs seed 1 in the simulator, which passes.
+* The cover point of groups completing two or more stores cannot be hit,
+  because a store takes two of the three slots of a group.
 
 Branch predictor model
 ----------------------
