@@ -866,10 +866,12 @@ We count coverage as Verilator gives it:
   testbench code, monitors and assertions are left out. A unit is a folder
   of ``rtl/``, and ``enc_core.sv`` with ``enc_pkg.sv`` is ``core``.
 
-Every entry of ``dv/coverage/exclusions.txt`` names a file, optionally a
-line range, the kinds it removes and a reason. The report fails on an entry
-without a reason and on one that matches no point, so a stale entry is
-noticed. Today the entries are constant functions that run at elaboration
+Every entry of ``dv/coverage/exclusions.txt`` names a file, a line range,
+the kinds it removes, the text of its first line and a reason. The range
+follows that text to the nearest line holding it, so an entry stays on its
+code when lines above it change. The report fails on an entry without a
+reason, on text it cannot find and on an entry that matches no point, so a
+stale entry is noticed. Today the entries are constant functions that run at elaboration
 and the defaults of state cases that list every value the state register
 can reach.
 

@@ -49,31 +49,46 @@ def unit_of(path):
 
 
 def read_exclusions(path):
-    """Entries 'FILE[:FIRST[-LAST]] KINDS REASON', KINDS being line, branch or both."""
+    """Entries 'FILE:FIRST[-LAST] KINDS "TEXT" REASON'.
+
+    KINDS is line, branch or both. TEXT is on the first line, and the range
+    moves to the line holding TEXT nearest to FIRST, so an entry follows its
+    code when lines above it change.
+    """
     entries = []
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
             if not line or line.startswith("#"):
                 continue
-            words = line.split(None, 2)
-            if len(words) < 3 or not words[2].strip():
+            match = re.match(r'^(\S+):(\d+)(?:-(\d+))?\s+(\S+)\s+"([^"]+)"\s*(.*)$', line)
+            if not match:
+                sys.exit(f"report: unparsed exclusion on line {number} of {path}")
+            name, first, last, kinds, anchor, reason = match.groups()
+            if not reason.strip():
                 sys.exit(f"report: exclusion on line {number} of {path} has no reason")
-            where, kinds, reason = words
             kinds = kinds.split(",")
             if any(kind not in KINDS for kind in kinds):
                 sys.exit(f"report: unknown kind on line {number} of {path}")
-            name, _, lines = where.partition(":")
-            numbers = set(span(lines)) if lines else None
-            entries.append({"file": name, "lines": numbers, "kinds": kinds, "reason": reason,
-                            "where": where, "used": 0})
+            first = int(first)
+            last = int(last or first)
+            try:
+                with open(name) as source:
+                    found = [index for index, text in enumerate(source, 1) if anchor in text]
+            except OSError:
+                sys.exit(f"report: exclusion on line {number} of {path} names a missing file")
+            if not found:
+                sys.exit(f"report: exclusion on line {number} of {path}: '{anchor}' not in {name}")
+            shift = min(found, key=lambda index: abs(index - first)) - first
+            entries.append({"file": name, "lines": set(range(first + shift, last + shift + 1)),
+                            "kinds": kinds, "reason": reason,
+                            "where": f"{name}:{first + shift}-{last + shift}", "used": 0})
     return entries
 
 
 def excluded(entries, kind, path, numbers):
     for entry in entries:
-        if kind in entry["kinds"] and entry["file"] == path and (
-                entry["lines"] is None or entry["lines"] & set(numbers)):
+        if kind in entry["kinds"] and entry["file"] == path and entry["lines"] & set(numbers):
             entry["used"] += 1
             return True
     return False
