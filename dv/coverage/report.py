@@ -184,7 +184,8 @@ def main():
         for line in span(lines_spanned) if lines_spanned else [number]:
             lines[(path, line)] = max(lines.get((path, line), 0), count)
         if kind == "branch":
-            branches[(path, number, column, comment)] = count
+            key = (path, number, column, comment)
+            branches[key] = branches.get(key, 0) + count
 
     totals = collections.defaultdict(lambda: collections.Counter())
     missed = collections.defaultdict(lambda: collections.defaultdict(list))
