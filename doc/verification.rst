@@ -739,8 +739,13 @@ Cover points
 
 The monitor prints at the end of each run the number of groups holding one,
 two and three instructions, groups completing two or more stores, and each
-kind of flush (trap, xRET, refetch, scalar, ordering). A cover point is hit
-when its count is above zero in some run of the suite.
+kind of flush (trap, xRET, refetch, scalar, ordering). The same nine points
+are cover properties of the commit monitor (``c_group_of_1`` to
+``c_group_of_3``, ``c_group_two_stores`` and ``c_flush_*``). The interrupt
+and snoop points are counts that the testbench and the L2 model print, and
+the last one is not counted yet. A cover point is hit when its count is
+above zero in some run of the suite. ``make coverage`` reports both kinds
+(see Coverage).
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -880,6 +885,177 @@ counts only when the same test passes on an unchanged copy. ``make mutants``
 runs the table, and ``MUTANT_UNITS`` limits it to the units whose own tests
 pass.
 
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage``
+measures it in Verilator. Verilator builds every unit testbench and the
+top-level testbench with ``--coverage-line`` and ``--coverage-user``, the
+unit tests and a top-level set run on these builds, and
+``verilator_coverage`` merges the data. ``dv/coverage/report.py`` then
+writes ``build/coverage/report.txt``, with the figures per unit, the
+exclusions used and the cover points, and lists the lines and branches
+never hit in ``build/coverage/uncovered.txt``. The merged data is also
+written as an lcov file, ``build/coverage/coverage.info``.
+
+We count coverage as Verilator gives it:
+
+* A line is a line of procedural code (``always`` blocks, functions and
+  tasks) that Verilator marks. It is hit when one of the points spanning it
+  was hit. A continuous assignment counts only through its ``?:`` arms.
+* A branch is an arm of ``if``, ``else`` or ``?:``. Case items count as
+  lines.
+* A module's figures are summed over all its instances, in every
+  testbench.
+* Only ``rtl/`` counts, without the bound checkers (``*_chk.sv``), so
+  testbench code, monitors and assertions are left out. A unit is a folder
+  of ``rtl/``, and ``enc_core.sv`` with ``enc_pkg.sv`` is ``core``.
+
+Every entry of ``dv/coverage/exclusions.txt`` names a file, a line range,
+the kinds it removes, the text of its first line and a reason. The range
+follows that text to the nearest line holding it, so an entry stays on its
+code when lines above it change. The report fails on an entry without a
+reason, on text it cannot find and on an entry that matches no point, so a
+stale entry is noticed. Today the entries are constant functions that run at elaboration
+and the defaults of state cases that list every value the state register
+can reach.
+
+The runs are:
+
+* every unit test, with ``SEED`` as in ``make test``. The load-store
+  wrappers that only choose ``+TEST`` run on one build of ``tb_lsu`` with
+  that ``+TEST``;
+* every program of ``dv-test`` in both dispatch modes, the matrix programs
+  in the six lower modes, the ``vm_`` programs and ``gen_vm_N`` in
+  ``s_sv39`` and ``s_sv48``, the runs of ``dv-coherent`` and the three
+  mid-traffic reset runs.
+
+The two random-start runs are left out, because the Verilator build needs
+the start state described next. Verilator is a two-state simulator that
+starts from zero, where the simulator starts from X and sees the reset
+fall at time zero. From zero the reset synchronizer already holds the core
+in reset, no edge reaches the flops, and they keep their zero until the
+first clock edge. ``a_quiet_in_reset`` then fails at that edge, because
+outputs such as ``ace_acready_o``, high while ``walk_active_q`` is zero,
+are not quiet. Every Verilator
+run therefore starts with every variable at one
+(``+verilator+rand+reset+1``), so the testbench's falling reset at time
+zero resets the synchronizer and every flop as it does in the simulator.
+``COV_PROGRAMS`` and ``COV_COHERENT`` narrow the top-level set, and
+``COV_JOBS`` sets the builds and runs at a time (by default the number of
+cores).
+
+A test that fails under Verilator is listed in the report, and its data up
+to the failure is still merged. The target
+is 90% of lines and branches in every unit. ``make coverage`` reports a
+shortfall as missed and does not fail on it, as ``dv-measure`` does with
+the performance targets. It fails when a build fails, when a result file
+or the merged data is missing or cannot be read, and on a bad exclusion.
+
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, 33 unit tests and 298 top-level runs)
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+     - Excluded lines
+   * - bpu
+     - 537 of 540 (99.4%)
+     - 177 of 180 (98.3%)
+     - 0
+   * - common
+     - 23 of 23 (100%)
+     - 16 of 16 (100%)
+     - 0
+   * - dcu
+     - 860 of 860 (100%)
+     - 240 of 240 (100%)
+     - 0
+   * - fpu
+     - 756 of 756 (100%)
+     - 234 of 234 (100%)
+     - 14
+   * - fxu
+     - 505 of 512 (98.6%)
+     - 128 of 130 (98.5%)
+     - 1
+   * - gct
+     - 727 of 752 (96.7%)
+     - 169 of 174 (97.1%)
+     - 0
+   * - idu
+     - 998 of 998 (100%)
+     - 132 of 132 (100%)
+     - 0
+   * - ifu
+     - 455 of 459 (99.1%)
+     - 160 of 162 (98.8%)
+     - 4
+   * - isu
+     - 686 of 686 (100%)
+     - 142 of 142 (100%)
+     - 0
+   * - lsu
+     - 1,088 of 1,098 (99.1%)
+     - 271 of 276 (98.2%)
+     - 0
+   * - map
+     - 164 of 167 (98.2%)
+     - 59 of 62 (95.2%)
+     - 0
+   * - mmu
+     - 706 of 715 (98.7%)
+     - 192 of 194 (99.0%)
+     - 2
+   * - total
+     - 7,505 of 7,566 (99.2%)
+     - 1,920 of 1,942 (98.9%)
+     - 21
+
+Every unit meets the 90% target for lines and for branches. The figures
+are high partly because Verilator counts no continuous assignment as a
+line, so the datapath written as ``assign`` statements is measured only
+through its ``?:`` arms. In the other direction, Verilator never counts an
+arm of a function that ends in ``return``. The case arms of ``extend`` and
+``amo_value`` in ``enc_lsu_head.sv`` show no hit, although the functions
+ran 9,402 and 1,500 times and the ``?:`` arms on the same lines were hit,
+and the same holds for the case arms of the page-size compares in the ITLB
+and the PTE cache. These 15 lines are counted as missed and not excluded,
+so that a real miss there is not hidden. Every other miss is listed in
+``build/coverage/uncovered.txt``, and they were not examined one by one.
+
+Every test passed under Verilator but ``tb_isu``. It first stopped in its
+second part (``alu``), because its model expected the target of a branch
+released without an outcome to be a value it had never set. That value is
+X in the simulator, where the comparison of the whole training then
+passes unchecked. The ISU note says such a branch trains with target 0,
+and the model now expects that. The figures above are from the run before
+that change. With it, ``tb_isu`` stops in its fifth part (``flush``) at
+cycle 20,002, where branch op 19,959 issues with a prediction of all zeros
+(taken 0, target 0, metadata 0) against the model's target
+0x3970_a28f_9be4_88a1 and nonzero metadata. Verilator draws other random
+stimulus than the simulator from the same seed. The simulator passes seeds
+1 to 5 and 7 but fails seed 6 the same way, in ``flush`` at cycle 19,285
+with branch op 19,799 and again in a later part, also with the model as it
+was before the change above. So this is no simulator difference, and
+whether the design or the model is wrong is not settled yet.
+
+Of the cover points, the commit monitor's cover properties for groups of
+one, two and three instructions and for each flush kind were hit, and so
+were the interrupt and snoop points in the logs (901 interrupts taken, 44
+of them within 16 cycles of a scalar flush, every snoop type answered,
+5,456 answers with data and 3,953 with PassDirty). ``c_group_two_stores``
+was never hit, and cannot be as written. A store takes two of the three
+slots of a group, so a group completes at most one store. Of the
+checkers' 21 cover properties, only ``c_queue_full`` of the SDT queue was
+never hit. The mispredicted branch in the last slot is still not counted.
+
+The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine
+shared with other jobs (load average 40 to 80 on eight cores), and used
+55 minutes 38 seconds of processor time. Of that, the Verilator builds
+took about 33 minutes, the top-level runs 21 minutes and the unit runs
+under 2 minutes. It was not timed with more jobs or on an idle machine.
+
 Running
 -------
 
@@ -916,6 +1092,8 @@ defined in the tool include (see ``tools/``).
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``
      - Builds the testbench in Verilator
+   * - ``coverage`` (project Makefile)
+     - Line and branch coverage in Verilator (see Coverage)
 
 Results
 -------
@@ -983,6 +1161,11 @@ Known issues
 * The timer interrupt is driven only as a disabled line, because Spike's
   timer is due from reset and MTIE would trap there at once. Enabling it
   needs a write of Spike's timer compare register through an I/O store.
+* ``tb_isu`` fails seed 6 in the simulator and seed 1 in Verilator, where
+  a branch issues with a prediction of all zeros in the ``flush`` part (see
+  Coverage). ``make test`` runs seed 1 in the simulator, which passes.
+* The cover point of groups completing two or more stores cannot be hit,
+  because a store takes two of the three slots of a group.
 
 Branch predictor model
 ----------------------
@@ -1148,3 +1331,146 @@ Results
      - none
 
 Seeds 1 to 16 pass, each in 214,000 to 235,000 cycles.
+
+Issue unit model
+----------------
+
+``tb_isu_rand`` checks ``enc_isu`` against ``enc_isu_ref_pkg``, a
+transaction-level model written from the issue unit note, the unit
+interface notes and the package types alone. The model follows every
+micro-op from its D3 write until it leaves its entry, and keeps the ready
+bit and shadow bits of every physical register, the delayed wakeups, the
+write slots of FX0 and FP and the state of both dividers. From these it
+predicts, for every cycle, the one op each of the five ports selects or that
+the port selects nothing. The issue register in the next cycle must hold
+exactly that op.
+
+Stimulus
+~~~~~~~~
+
+The testbench plays the IDU, the map, the GCT and the execution units:
+
+* It forms groups of one to three micro-ops of every class, store pairs,
+  head-only LR, SC and AMO ops, serializers alone and a few ops that are
+  never entered (``FU_NONE`` or with a carried exception), and dispatches
+  them within the free counts and branch-queue tails the unit reports.
+* It renames with its own mapper and free lists. Sources come mostly from
+  the last six destinations, so dependence chains form within and across
+  groups. A freed register waits eight cycles before it is renamed again.
+  A group dropped in D3 by a flush or redirect keeps its fields on
+  ``map_rename`` with only the valid bit low, as the map does.
+* Loads are rejected in A3 at the rate of the segment and recycled 0 to 40
+  cycles later on either pipe, where they can be rejected again. LS1 also
+  takes walker reads, and the destination of an SC or AMO is woken through
+  the recycle port.
+* Branches resolve in EX with random outcomes. A mispredict becomes a
+  redirect in the next cycle, and the older branch wins.
+* Divides and FP divides announce 6 to 30 cycles after RF, in the first
+  cycle whose write slot two cycles later is free.
+* Groups complete in order at the head. Half of the serializers end with a
+  refetch flush, GCT flushes come at random, and each seed resets the unit
+  once in mid-traffic.
+
+Each seed runs eight segments of 3,000 cycles: integer ops with many
+multiplies and divides, loads with 40% rejects, FP ops, frequent mispredicts
+and flushes, dispatch in every cycle, a slow front end, a mix of all, and a
+storm of loads and ALU consumers with 60% rejects. Then dispatch stops and
+every group in flight must complete. ``make`` runs seeds 1 to 4 in one
+simulation, and ``+seed=N`` runs one seed.
+
+Checks
+~~~~~~
+
+* The selection of every port in every cycle, including flush cycles,
+  recycles, redirects and the reject rule.
+* The payload of every issued op against its renamed op, and the
+  prediction of every branch against its group.
+* Every kill against the model, and no kill without an op in RF.
+* The free count of each side after the releases of every cycle, the
+  branch-queue tails and free counts, and the training data one cycle after
+  each completion.
+* No side ever holds more than 20 entries, a waiting divide finds a free
+  write slot within two cycles, and 500 cycles without a completion while
+  groups are in flight end the run.
+* The bound checker ``tb_isu_rand_chk`` asserts dispatch within the free
+  counts, no dispatch or rename in a flush or redirect cycle, no issue after
+  a flush, the recycle rule, the classes and sides of each port, that a
+  kill names an op in RF and that training follows a completion.
+
+``+rule=replace``, the default, applies the reject rule of the note: a port
+whose first pick carries the rejected shadow issues its oldest ready op that
+carries no id decided in that cycle, and the FP port does so on each side
+before it takes the older pick. ``+rule=drop`` applies the earlier rule, in
+which such a port issues nothing. Each model fails against the unit built
+for the other rule at its first reject that reaches a pick, so the test
+tells the two rules apart.
+
+Readings of the note
+~~~~~~~~~~~~~~~~~~~~
+
+Where the note left a rule open, the model took one reading. The unit
+agrees with each of them on every seed we ran, and the note now states
+them as rules.
+
+* Only an op with a register result claims a write slot. An STD, and an
+  ALU op or branch without a destination, claim none.
+* The shadow of a selected op leaves out the ids decided in its select
+  cycle, so an op whose only ids are decided then leaves its entry at
+  select.
+* A second divide may be selected ``WAKE_AHEAD`` cycles after the first
+  announces, or in the cycle after the first is killed in RF or removed.
+* The rule against claims next to a claimed slot holds from the cycle
+  after the divide is selected to the cycle it announces.
+* A claim stays when its op is later killed, removed or flushed.
+* The ready table is all ready after reset.
+* A group in G2 may or may not reserve entries for the micro-ops that are
+  never entered (``FU_NONE`` and those with a carried exception), so the
+  free count is checked against both. The unit does not reserve them.
+
+Not covered
+~~~~~~~~~~~
+
+* A recycled load removed by a redirect while its wakeup is on the way. Its
+  register waits eight cycles before reuse, so the late wakeup is never
+  seen.
+* A branch that completes without an outcome. Every branch resolves before
+  its group completes.
+* The branch-queue tail after a flush or reset. The testbench takes the
+  tail the unit reports then and checks every later one against its own
+  count.
+
+Results
+~~~~~~~
+
+``make build/results/tb_isu_rand.res`` (seeds 1 to 4, 96,240 cycles, about 9 s) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Value
+   * - Groups dispatched and completed
+     - 33,290 and 25,424
+   * - Port selections compared, issues
+     - 481,200 and 85,720
+   * - Rejects, recycles, kills, ops killed twice
+     - 7,566, 7,605, 4,825 and 830
+   * - Picks replaced for a reject, by an op
+     - 2,339 and 424
+   * - Replacements that passed over an op the reject does not reach
+     - 14
+   * - Divides and FP divides announced, divides killed
+     - 1,154, 1,018 and 60
+   * - Redirects, ops in RF they removed, flushes, resets
+     - 933, 1,167, 282 and 8
+   * - Cycles with a full side, with both FP candidates ready
+     - 5,081 and 2,484
+   * - Head-only issues, trainings
+     - 709 and 5,469
+   * - Errors
+     - none
+
+Seeds 5 to 164, one seed a run with ``+seed=N``, pass as well, each in about
+24,000 cycles. The test draws its stimulus from a generator of its own, so
+a seed gives the same run in any simulator. Built with Verilator
+(``--binary --timing --assert``), seed 1 passes in the same 24,089 cycles.

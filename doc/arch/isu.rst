@@ -87,9 +87,10 @@ Wakeup
 ------
 
 Each source of an entry has a ready bit and four shadow bits. Results are
-broadcast on seven buses: FX0, FX1, LS0, LS1, FP, the divider announcement
-and the FP divide announcement. A match sets the ready bit in the same cycle,
-so the consumer can be selected in the next one.
+broadcast on nine buses: FX0, FX1, LS0, LS1, FP, the divider announcement,
+the FP divide announcement and the second picks of FX0 and FX1 (see "Load
+shadows"). A match sets the ready bit in the same cycle, so the consumer can
+be selected in the next one.
 
 .. list-table::
    :header-rows: 1
@@ -142,16 +143,41 @@ issued in that cycle on that pipe.
   clears every ready bit (in entries and in the ready table) carrying that
   id, drops delayed wakeups carrying it and raises ``isu_*_kill`` for every
   op in RF carrying it. Without a reject the id is cleared everywhere.
-* The reject does not take requests out of select in t+5. A pick whose
-  shadow holds the rejected id is dropped after select, so its port issues
-  nothing in that cycle, even when a younger op of the port was ready, and
-  a dropped ALU pick wakes nothing.
+* The reject does not take requests out of select in t+5. Every port
+  makes two picks from the same age matrix in parallel: the first over all
+  its requests, the second over the requests of entries that carry no id
+  decided in this cycle. When the first pick carries the rejected id, the
+  port issues the second pick instead, and the first wakes nothing.
 
-Dropping the pick keeps ``lsu_isu_reject``, which arrives early in the
-cycle from a register in the LSU, out of the wakeup and select loop. Each
-entry precomputes from flops whether it carries the id decided in this
-cycle, so the reject only meets the pick. The cost is an idle port in a
-cycle in which the oldest op of that port was just rejected.
+Each entry precomputes from flops whether it carries an id decided in this
+cycle, so the second set of requests is ready as early as the first, and
+``lsu_isu_reject``, which arrives early in the cycle from a register in the
+LSU, only chooses between the two picks after select. It stays out of the
+wakeup and select loop.
+
+From the point of select on, the chosen pick is the only one. It claims the
+write slot of its class, enters the delay line, reads the payload, sets the
+divider state and leaves or keeps its entry. Its request already met the
+write-port and divider blocks, so those rules hold for either pick. The
+ALU results of the two FX picks are broadcast on buses of their own, each
+gated by the reject, so the tag compare does not wait for the choice.
+
+The two picks meet in these cases:
+
+* The second pick is never the rejected first pick, because that entry
+  carries the decided id and makes no second request. When the first pick
+  is not rejected, the second is discarded.
+* The second pick is younger than the first. A redirect that removes the
+  first therefore removes the second, and the port issues nothing live.
+* A recycle or a flush removes both picks of the port, as it removes the
+  first.
+* An entry whose decided id belongs to the other load pipe, or is
+  confirmed, is not a second pick even though the reject does not reach
+  it. The port then issues a younger clean op or nothing. Selecting over
+  exactly the unrejected entries would put the reject back into select.
+
+The FP port applies the rule on each side and then takes the older of the
+two sides' picks.
 
 This covers the case of review finding 2: a consumer issued in t+4 is killed
 in RF, and its own consumer, woken in t+4, is dropped if it is picked in t+5
@@ -166,7 +192,8 @@ Write ports and dividers
 
 FX0 and FP each have a reservation shift register of write slots. A fixed
 latency op is selected only if its slot is free and claims it at select,
-whether or not it is later killed. A dropped pick claims nothing. FX1 and
+whether or not it is later killed. A rejected first pick claims nothing,
+and the second pick that replaces it claims its own slot. FX1 and
 the LS ports have one latency each and need none. An announcement claims
 slot a+2. The port blocks are computed from the next cycle's slots and
 divider state, so they can enter the request bits.
@@ -180,6 +207,24 @@ is free on FX0 (it sees the op in FX0's RF stage and its own multiplier). To
 guarantee such a cycle, while a divide is in flight the ISU claims no FX0
 slot next to one already claimed. The FP port follows the same rules with
 the FP divide.
+
+The following hold as well, and the independent model of ``tb_isu_rand``
+checks them:
+
+* Only an op with a register result claims a write slot. An STD, and an ALU
+  op or branch without a destination, claim none.
+* A claim stays when its op is later killed, removed or flushed.
+* A second divide may be selected ``WAKE_AHEAD`` cycles after the first
+  announces, or in the cycle after the first is killed in RF or removed.
+  The rule against claims next to a claimed slot holds from the cycle after
+  the divide is selected to the cycle it announces.
+* The shadow of a selected op leaves out the ids decided in its select
+  cycle, so an op whose only ids are decided then leaves its entry at
+  select.
+* G2 reserves no entries for micro-ops that are never entered (``FU_NONE``
+  and those carrying an exception).
+* After reset and after a flush the ready table is all ready and both
+  branch-queue tails are 0.
 
 Release and flushes
 -------------------
@@ -200,18 +245,28 @@ younger still, so its pick is only dropped and no live op loses the port.
 Branch queues
 -------------
 
-Each entry holds the group tag and slot, the kind, ``meta``, the branch PC
-(``start_pc`` plus the slot's ``pc_offset``), a taken bit and a target, a
-resolved bit and the mispredict bit. The taken bit and target hold the
-prediction until ``fxu_isu_resolve`` writes the outcome over them in EX.
-The prediction is read only in RF, which the branch has left by then, so it
-needs no copy of its own. A branch's issue payload reads ``pred_taken``,
-``pred_target`` and ``meta`` from its entry in RF. A branch released
-without an outcome trains as not taken with target 0. The PC is built in D3
-from a four-bit add and a choice between the upper bits of ``start_pc`` and
-their increment, which uses a prefix AND instead of a 60-bit carry chain. ``gct_complete`` with
+Each entry holds the group tag and slot, the kind, the branch PC
+(``start_pc`` plus the slot's ``pc_offset``), the outcome (a taken bit and
+a target, written by ``fxu_isu_resolve`` in EX), a resolved bit and the
+mispredict bit. A branch released without an outcome trains as not taken
+with target 0. The PC is built in D3 from a four-bit add and a choice
+between the upper bits of ``start_pc`` and their increment, which uses a
+prefix AND instead of a 60-bit carry chain. ``gct_complete`` with
 ``has_branch`` releases entry ``bq_id`` at the head of its queue and drives
 ``isu_bpu_train`` in the next cycle.
+
+The prediction (``pred_taken``, ``pred_target`` and ``meta``) is not kept
+in the queues. It is written in D3 into branch arrays that have one row per
+group, indexed by GCT entry like the payload arrays (see below), since a
+group holds at most one branch. FX0 and FX1 each read their own copy with
+the pick's GCT index at select, so a branch's issue payload gets its
+prediction in RF with the rest of its row. A third copy is read with the
+index of the completing group, and its output gives the ``meta`` of
+``isu_bpu_train`` in the next cycle, next to the registered fields from the
+queue. The 172-bit rows take four ``fakeregfile_32x46`` macros a copy, and
+synthesis removes one from the training copy, whose prediction columns are
+never read. In flops, the meta alone took about 1,250 registers in the two
+queues.
 
 Ports
 -----
@@ -263,7 +318,8 @@ Ports
      - Branch outcome in EX
    * - ``isu_bpu_train_o``
      - out
-     - Registered training of a completed branch
+     - Training of a completed branch, registered but for ``meta``, which
+       comes from a branch array read in the completion cycle
 
 Verification
 ------------
@@ -277,15 +333,17 @@ mid-traffic. A transaction-level model, written from the rules above,
 decides for every cycle which op each port must issue: the oldest op of the
 port whose sources are ready by the stated latencies, taking rejects,
 kills, write-port claims, divider occupancy, head-only ops and recycles
-into account. Its pick is then dropped when a source came from a load
-rejected in that cycle or from an ALU op killed in that cycle. Every issue is compared with it, so the test checks:
+into account. When a source of that op came from a load rejected in that
+cycle or from an ALU op killed in that cycle, the model takes instead the
+oldest such op with no source whose load is decided in that cycle (on each
+side for FP). Every issue is compared with it, so the test checks:
 
 * oldest-ready selection on each port, and that a port issues nothing when
   no op qualifies;
 * that no op reaches EX with a stale operand, including ops in the shadow
   of a rejected load;
 * that every op issues exactly once unless killed, and that each kill is
-  the one the model expects;
+  the one the model expects (each op of a completing group is counted);
 * that no two results claim one write slot of FX0 or FP;
 * the free counts, the branch-queue tails and free counts, the prediction
   carried by each branch, and the training data and order;
@@ -297,11 +355,12 @@ until the load's first pass is decided, rejects that pass, and checks that the f
 issued only after the recycled load can feed it. A run without a ``+test``
 plusarg runs every test in turn, and ``+test=NAME`` runs one. ``+seed=N``
 fixes the stimulus seed, and without it the simulator's seed is used. The bound checker asserts the dispatch bounds, one
-FP winner, the port classes of FX1, head-only issue, the recycle rule and
-that kills name a valid op and that a dropped FX pick issues nothing. A
+FP winner, the port classes of FX1, head-only issue, the recycle rule,
+that kills name a valid op and that a live second FX pick issues. A
 second checker, bound into each side, asserts that a registered request
 belongs to a valid entry that has not issued, has every source ready and
-names one port.
+names one port, that no pick a reject reaches is issued, and that the
+second pick differs from a rejected first one.
 
 .. list-table::
    :header-rows: 1
@@ -312,86 +371,108 @@ names one port.
      - Issues
      - Kills
      - Rejects
-     - Dropped picks
+     - Rejected picks
+     - Replaced (FX, LS, FP)
      - Redirects, flushes, resets
      - Errors
    * - review2
      - directed case, then 400 mixed groups
-     - 609
-     - 757
-     - 12
-     - 26
-     - 5
-     - 4, 0, 0
+     - 628
+     - 739
+     - 9
+     - 22
+     - 8
+     - 1 (0, 1, 0)
+     - 2, 0, 0
      - none
    * - alu
      - ALU, branch, multiply, divide, ``FU_SYS``
-     - 4,682
-     - 5,565
+     - 4,764
+     - 5,550
      - 0
      - 0
      - 0
+     - 0 (0, 0, 0)
      - 0, 0, 0
      - none
    * - load
      - 45% loads, 35% rejected
-     - 7,037
-     - 6,106
-     - 620
-     - 1,424
-     - 236
+     - 7,330
+     - 6,090
+     - 638
+     - 1,438
+     - 177
+     - 32 (13, 19, 0)
      - 0, 0, 0
      - none
    * - fp
      - 55% FP ops with FP divide
-     - 5,799
-     - 5,400
-     - 9
-     - 94
-     - 5
-     - 26, 0, 0
+     - 6,257
+     - 5,517
+     - 16
+     - 88
+     - 6
+     - 1 (0, 0, 1)
+     - 29, 0, 0
      - none
    * - flush
      - 25% mispredicts, GCT flushes
-     - 4,169
-     - 5,177
-     - 83
-     - 164
-     - 35
-     - 96, 9, 0
+     - 4,127
+     - 5,172
+     - 77
+     - 178
+     - 32
+     - 5 (4, 1, 0)
+     - 92, 12, 0
      - none
    * - full
      - dispatch every cycle, many divides and rejects
-     - 6,115
-     - 5,656
-     - 353
-     - 829
-     - 102
-     - 27, 0, 0
+     - 6,107
+     - 5,905
+     - 434
+     - 864
+     - 122
+     - 21 (9, 11, 1)
+     - 20, 0, 0
      - none
    * - reset
      - reset every 700 cycles
-     - 4,435
-     - 5,365
-     - 95
-     - 187
-     - 51
-     - 44, 0, 6
+     - 4,368
+     - 5,438
+     - 69
+     - 198
+     - 40
+     - 5 (5, 0, 0)
+     - 29, 0, 6
+     - none
+   * - replace
+     - dispatch every cycle, 40% loads, 25% FP ops, 50% rejected
+     - 8,487
+     - 6,376
+     - 969
+     - 2,151
+     - 229
+     - 35 (11, 19, 5)
+     - 10, 0, 0
      - none
    * - mix
      - all classes
-     - 4,291
-     - 5,607
-     - 80
-     - 214
+     - 4,170
+     - 5,462
+     - 68
+     - 157
      - 33
-     - 25, 0, 0
+     - 11 (11, 0, 0)
+     - 23, 0, 0
      - none
 
-The whole run passes on seeds 1 to 10 in the team simulator, and on seed 1
-in Verilator (``--binary --timing --assert``). A build that
-still takes rejected requests out of select fails the load test, so the
-model tells the two select rules apart.
+The figures are from ``make build/results/tb_isu.res``, whose seed is the
+simulator's seed 1. The whole run passes on seeds 1 to 40 in the team
+simulator. The run in Verilator was not repeated since the second pick was
+added. A copy of the unit that drops a rejected pick instead of replacing
+it fails the load test with 32 errors, so the model tells the two rules
+apart. The replace test fails unless each of FX, LS and FP replaces at
+least one rejected pick.
 
 Payload arrays
 --------------
@@ -409,7 +490,11 @@ The rows are written for every group renamed in D3, including one that a
 flush or mispredict removes in that cycle. Such a group is younger than
 everything left in flight, so its row is never read, and the write enable
 comes from a flop of its own instead of loading the rename valid with the
-35 macro enables.
+macro enables of the payload and branch arrays. This relies on the map
+keeping ``map_rename.gct`` of the dropped group on the bus while it clears
+``map_rename.valid``, which it does, since the fields are registered
+apart from the valid. A bus that zeroed the tag would write row 0, which
+may belong to a live group.
 
 A port reads its copy with the picked entry's GCT index at the end of IS,
 and the row arrives in RF together with the issue register, which holds
@@ -423,8 +508,9 @@ Timing and area
 ---------------
 
 ``make synth`` synthesizes the whole core at the ASAP7 slow corner with a
-2.5 ns clock and prints the standard-cell area of every unit and the worst
-setup slack of the endpoints inside it.
+2.5 ns clock and a slew limit on the design, and prints the standard-cell
+area of every unit and the worst setup slack of the endpoints inside it.
+Registers are the DFF cells of ``enc_isu`` in ``build/synth/area.rpt``.
 
 .. list-table::
    :header-rows: 1
@@ -432,39 +518,66 @@ setup slack of the endpoints inside it.
    * - Figure (``make synth``)
      - Value
    * - Registers
-     - 7,347
+     - 5,673 (area plan: 7,000)
    * - Standard-cell area (um2)
-     - 8,309
-   * - Payload macros
-     - 35 (2,884 um2)
+     - 8,270
+   * - Register-file macros (payload and branch arrays)
+     - 46 (3,791 um2)
    * - Worst setup slack of an endpoint in the unit
-     - -440 ps
+     - +69 ps, no endpoint failing
+   * - Share of map, ISU and GCT in the core's standard-cell area
+     - 18.5% (limit 20%)
 
-Moving the payload out of the entries took the unit from 12,022 registers
-and 9,833 um2 of standard cells to 6,305 registers and 7,606 um2. The
-registered requests and the branch length in the branch queues, added
-since, brought it to the figures above, 347 registers over the 7,000 of the
-area plan. The macros add more
-area than the cells they replace (about 650 um2 net), which the
-standard-cell budget of the area plan accepts. The worst paths are still
-the wakeup and select loop (a ready bit through request, age select, the
-pick and the source compare into a shadow bit). The payload read starts
-with 910 ps to spare. With the requests registered the loop starts at a
-request flop, and the slack above is from the latest build. Builds of
-nearly the same text have given this unit between -175 and -430 ps, so the
-figure does not rank the two versions of the loop. In the latest build the
-worst path starts at an A3 register of the first load pipe and ends in a
-request bit.
+Before the branch arrays the unit held 7,347 registers, of which the
+prediction meta of the twelve branch-queue entries took about 1,250. The
+arrays add eleven macros (about 900 um2), more than the flops they replace,
+which the standard-cell budget of the area plan accepts. The second picks
+(see "Load shadows") are in these figures, and their select logic and the
+arrays together left the standard-cell area about where it was (8,290 um2
+before).
+
+The worst paths are the wakeup and select loop: a request flop through
+the age select, the pick, the broadcast of the destination tag and the
+source compare into a ready or shadow bit. Most of the delay past the
+select is in the buffer trees that drive the broadcast tags into 120
+source compares and the ready tables. The worst slacks at a request bit
+and at a shadow bit were, in four builds with the same script:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Request bit
+     - Shadow bit
+   * - Before the second picks (seven buses)
+     - -18 ps
+     - +23 ps
+   * - Second picks and branch arrays
+     - +83 ps
+     - +80 ps
+   * - Clean bit registered, ready tables read from their flops
+     - +62 ps (-65 ps at the clean bit)
+     - +77 ps
+   * - Entry bits updated from the one-hot picks (kept)
+     - +105 ps
+     - +69 ps
+
+The third row was taken out again. A clean bit registered per entry ends
+the loop later than the AND at the start of the second select, and
+comparing the table reads with the buses added loads to the broadcast
+nets. Builds of nearly the same text have differed by more than 100 ps
+before, so the rows show that the loop now meets the clock, not which
+variant is faster.
 
 Known limits
 ------------
 
-* The wakeup and select loop misses 2.5 ns in the whole-core synthesis
-  (see above).
-* The unit holds 7,347 registers, 347 over the area plan's budget.
-* A load reject idles the port of a dropped pick for a cycle.
-* The pred fields of a branch's issue payload come from a branch-queue read
-  in RF, after the issue register, not from a flop.
+* The wakeup and select loop meets 2.5 ns by 69 ps in the latest build,
+  less than the spread between builds of nearly the same text.
+* When a reject reaches the first pick of a port, the second pick skips
+  every entry that carries an id decided in that cycle, including one the
+  reject does not reach, so the port can issue a younger op than the
+  oldest ready one, or none.
 * An SC or AMO destination relies on the LSU waking it through the recycle
   port, and the divider must announce into a free FX0 slot as described
   above. Both are contracts with other units.

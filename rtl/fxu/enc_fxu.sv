@@ -47,6 +47,10 @@ module enc_fxu
   logic flush_last_q;
 
   fxu_result_t [NUM_FX_PIPES-1:0] wb_q;
+  // The register file takes its write data from a copy of the WB data,
+  // zeroed without a write so that synthesis keeps it apart. The WB data
+  // itself then drives only the operand bypass.
+  xlen_t       [NUM_FX_PIPES-1:0] wb_write_data_q;
 
   // ==========================================================================
   // REGISTER FILE WRITE PORTS
@@ -65,7 +69,7 @@ module enc_fxu
       // bypass path into EX.
       write_valid[WR_FX0+p] = wb_q[p].valid && wb_q[p].write;
       write_preg[WR_FX0+p] = wb_q[p].pdst;
-      write_data[WR_FX0+p] = wb_q[p].data;
+      write_data[WR_FX0+p] = wb_write_data_q[p];
     end
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       write_valid[WR_LS0+p] = lsu_wb_i[p].valid && !lsu_wb_i[p].is_fp;
@@ -85,15 +89,26 @@ module enc_fxu
   end
 
   // One process per register keeps the file in flops with a write decode
-  // per entry, rather than a memory that synthesis would refuse.
+  // per entry, rather than a memory that synthesis would refuse. At most one
+  // port writes a register in a cycle (the checker asserts it), so the write
+  // data is an AND-OR of the ports rather than a priority chain.
   assign prf_q[0] = '0;
 
   for (genvar i = 1; i < NUM_PREG_INT; i++) begin : g_prf
-    always_ff @(posedge clk_i) begin
+    logic [NUM_INT_WR-1:0] write_hit;
+    xlen_t write_value;
+
+    always_comb begin
+      write_value = '0;
       for (int w = 0; w < NUM_INT_WR; w++) begin
-        if (write_valid[w] && (write_preg[w] == preg_t'(i))) begin
-          prf_q[i] <= write_data[w];
-        end
+        write_hit[w] = write_valid[w] && (write_preg[w] == preg_t'(i));
+        write_value  = write_value | ({XLEN{write_hit[w]}} & write_data[w]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (|write_hit) begin
+        prf_q[i] <= write_value;
       end
     end
   end
@@ -154,17 +169,33 @@ module enc_fxu
     end
   end
 
+  // The write ports bypass the file as an AND-OR for the same reason as the
+  // write data above
   always_comb begin
     for (int r = 0; r < NUM_INT_RD; r++) begin
+      automatic logic  written = 1'b0;
+      automatic xlen_t written_data = '0;
+      for (int w = 0; w < NUM_INT_WR; w++) begin
+        automatic logic hit = write_valid[w] && (write_preg[w] == read_preg[r]);
+        written      = written || hit;
+        written_data = written_data | ({XLEN{hit}} & write_data[w]);
+      end
       // Tags past the last register never occur. Zero there keeps the netlist defined.
       read_data[r] = (32'(read_preg[r]) < NUM_PREG_INT) ? prf_q[read_preg[r]] : '0;
-      for (int w = 0; w < NUM_INT_WR; w++) begin
-        if (write_valid[w] && (write_preg[w] == read_preg[r])) begin
-          read_data[r] = write_data[w];
-        end
+      if (written) begin
+        read_data[r] = written_data;
       end
       if (!read_enable[r] || (read_preg[r] == '0)) begin
         read_data[r] = '0;
+      end
+    end
+
+    // The immediate forms read the immediate as source 2, so the ALU has no
+    // operand mux behind the bypass
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      if (!isu_fx_issue_i[p].rop.uop.src2_valid) begin
+        read_data[RD_FX0_B+2*p] = {{(XLEN - 32) {isu_fx_issue_i[p].rop.uop.imm[31]}},
+                                   isu_fx_issue_i[p].rop.uop.imm};
       end
     end
   end
@@ -177,9 +208,6 @@ module enc_fxu
   vaddr_t [NUM_FX_PIPES-1:0] rf_imm_offset;
   logic [NUM_FX_PIPES-1:0][4:0] rf_link_offset;
   logic [NUM_FX_PIPES-1:0][4:0] rf_fault_offset;
-  vaddr_t [NUM_FX_PIPES-1:0] rf_jump_expect;
-  vaddr_t [NUM_FX_PIPES-1:0] rf_jump_expect_odd;
-  logic [32:0] rf_imm_less_one;
 
   // The PC table is read here, but the group base is added to the op's
   // offsets only in EX, because the issue register arrives late in RF.
@@ -199,20 +227,6 @@ module enc_fxu
       rf_imm_offset[p] = {{(XLEN - 32) {uop.imm[31]}}, uop.imm} + vaddr_t'(uop.pc_offset);
       rf_link_offset[p] = 5'(uop.pc_offset) + (uop.rvc ? 5'd2 : 5'd4);
       rf_fault_offset[p] = 5'(uop.pc_offset) + (uop.exc_tval_hi ? 5'd2 : 5'd0);
-      // The prediction arrives late from the payload read, so both subtracts
-      // are prefix sums of the inverted immediate
-      rf_jump_expect[p] = prefix_sum(
-          isu_fx_issue_i[p].pred_target,
-          ~{{(XLEN - 32) {uop.imm[31]}}, uop.imm},
-          1'b1
-      );
-      // The immediate less one is a short sum, so both values take one wide subtract
-      rf_imm_less_one = {uop.imm[31], uop.imm} - 33'd1;
-      rf_jump_expect_odd[p] = prefix_sum(
-          isu_fx_issue_i[p].pred_target,
-          ~{{(XLEN - 33) {rf_imm_less_one[32]}}, rf_imm_less_one},
-          1'b1
-      );
     end
   end
 
@@ -225,8 +239,6 @@ module enc_fxu
   vaddr_t [NUM_FX_PIPES-1:0] ex_imm_offset_q;
   logic [NUM_FX_PIPES-1:0][4:0] ex_link_offset_q;
   logic [NUM_FX_PIPES-1:0][4:0] ex_fault_offset_q;
-  vaddr_t [NUM_FX_PIPES-1:0] ex_jump_expect_q;
-  vaddr_t [NUM_FX_PIPES-1:0] ex_jump_expect_odd_q;
   xlen_t [NUM_INT_RD-1:0] operand_q;
   logic [NUM_INT_RD-1:0][NUM_FX_PIPES-1:0] bypass_select_q;
 
@@ -246,8 +258,6 @@ module enc_fxu
         ex_imm_offset_q[p]      <= rf_imm_offset[p];
         ex_link_offset_q[p]     <= rf_link_offset[p];
         ex_fault_offset_q[p]    <= rf_fault_offset[p];
-        ex_jump_expect_q[p]     <= rf_jump_expect[p];
-        ex_jump_expect_odd_q[p] <= rf_jump_expect_odd[p];
       end
     end
     operand_q       <= read_data;
@@ -267,6 +277,34 @@ module enc_fxu
       for (int p = 0; p < NUM_FX_PIPES; p++) begin
         if (bypass_select_q[r][p]) begin
           operand[r] = wb_q[p].data;
+        end
+      end
+    end
+  end
+
+  // The multiplier has its own registered select and mux for FX0's two
+  // sources. Its operand bits each drive 64 partial-product gates, and
+  // sharing the ALU's mux left them at the end of a slow select tree.
+  localparam int unsigned MUL_SOURCES = 2;
+
+  logic  [MUL_SOURCES-1:0][NUM_FX_PIPES-1:0] mul_select_q;
+  xlen_t [MUL_SOURCES-1:0]                   mul_operand;
+
+  // The select is cleared unless a multiply enters EX. The multiplier reads
+  // its operands only then, and the copy differs from the ALU's select, so
+  // synthesis does not merge the two.
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < MUL_SOURCES; k++) begin
+      mul_select_q[k] <= (isu_fx_issue_i[0].rop.uop.fu == FU_MUL) ? bypass_select[RD_FX0_A+k] : '0;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < MUL_SOURCES; k++) begin
+      mul_operand[k] = operand_q[RD_FX0_A+k];
+      for (int p = 0; p < NUM_FX_PIPES; p++) begin
+        if (mul_select_q[k][p]) begin
+          mul_operand[k] = wb_q[p].data;
         end
       end
     end
@@ -299,12 +337,38 @@ module enc_fxu
   vaddr_t      [NUM_FX_PIPES-1:0] ex_fault_pc;
 
   // PC SUMS
+  // The op's PC, its link and its fault PC add less than 32 to the group
+  // base. They share one prefix increment of the base above bit 5, and
+  // each only adds its offset to the low five bits.
+  localparam int unsigned PC_LOW_W = 5;
+
+  vaddr_t [NUM_FX_PIPES-1:0] ex_base_stepped;
+  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_pc_low;
+  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_link_low;
+  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_fault_low;
+
   always_comb begin
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      ex_pc[p]       = ex_pc_base_q[p] + vaddr_t'(ex_issue_q[p].rop.uop.pc_offset);
-      ex_pc_imm[p]   = prefix_sum(ex_pc_base_q[p], ex_imm_offset_q[p], 1'b0);
-      ex_link[p]     = ex_pc_base_q[p] + vaddr_t'(ex_link_offset_q[p]);
-      ex_fault_pc[p] = ex_pc_base_q[p] + vaddr_t'(ex_fault_offset_q[p]);
+      ex_base_stepped[p] = prefix_sum(
+          {ex_pc_base_q[p][XLEN-1:PC_LOW_W], PC_LOW_W'(0)},
+          vaddr_t'(1) << PC_LOW_W,
+          1'b0
+      );
+      ex_pc_low[p]    = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]}
+                      + (PC_LOW_W + 1)'(ex_issue_q[p].rop.uop.pc_offset);
+      ex_link_low[p]  = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]} + {1'b0, ex_link_offset_q[p]};
+      ex_fault_low[p] = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]} + {1'b0, ex_fault_offset_q[p]};
+
+      ex_pc[p] = {ex_pc_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
+                                         : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
+                  ex_pc_low[p][PC_LOW_W-1:0]};
+      ex_link[p] = {ex_link_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
+                                             : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
+                    ex_link_low[p][PC_LOW_W-1:0]};
+      ex_fault_pc[p] = {ex_fault_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
+                                                  : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
+                        ex_fault_low[p][PC_LOW_W-1:0]};
+      ex_pc_imm[p] = prefix_sum(ex_pc_base_q[p], ex_imm_offset_q[p], 1'b0);
     end
   end
 
@@ -313,8 +377,6 @@ module enc_fxu
         .uop_i            (ex_issue_q[p].rop.uop),
         .pc_imm_i         (ex_pc_imm[p]),
         .link_i           (ex_link[p]),
-        .jump_expect_i    (ex_jump_expect_q[p]),
-        .jump_expect_odd_i(ex_jump_expect_odd_q[p]),
         .src_a_i          (operand[RD_FX0_A+2*p]),
         .src_b_i          (operand[RD_FX0_B+2*p]),
         .pred_taken_i     (ex_issue_q[p].pred_taken),
@@ -356,7 +418,7 @@ module enc_fxu
 
       fxu_lsu_std_o[p] = '0;
       fxu_lsu_std_o[p].sq_id = ex_issue_q[p].rop.sq_id;
-      fxu_lsu_std_o[p].data = operand[RD_FX0_B+2*p];
+      fxu_lsu_std_o[p].data = ex_issue_q[p].rop.uop.src2_valid ? operand[RD_FX0_B+2*p] : '0;
 
       fxu_isu_resolve_o[p] = '0;
       fxu_isu_resolve_o[p].bq_id = ex_issue_q[p].rop.bq_id;
@@ -444,7 +506,7 @@ module enc_fxu
     fxu_gct_sys_o.csr = ex_issue_q[0].rop.uop.imm[11:0];
     fxu_gct_sys_o.operand  = immediate_csr ? xlen_t'(ex_issue_q[0].rop.uop.imm[16:12])
                                            : operand[RD_FX0_A];
-    fxu_gct_sys_o.operand2 = operand[RD_FX0_B];
+    fxu_gct_sys_o.operand2 = ex_issue_q[0].rop.uop.src2_valid ? operand[RD_FX0_B] : '0;
     fxu_gct_sys_o.rs1_zero = immediate_csr ? (ex_issue_q[0].rop.uop.imm[16:12] == '0)
                                            : (!ex_issue_q[0].rop.uop.src1_valid
                                               || (ex_issue_q[0].rop.uop.src1.idx == '0));
@@ -482,8 +544,8 @@ module enc_fxu
       .rst_ni        (rst_ni),
       .start_i       (mul_start),
       .op_i          (ex_issue_q[0].rop.uop.op),
-      .src_a_i       (operand[RD_FX0_A]),
-      .src_b_i       (operand[RD_FX0_B]),
+      .src_a_i       (mul_operand[0]),
+      .src_b_i       (mul_operand[1]),
       .tag_i         (long_tag),
       .flush_i       (gct_flush_i.valid),
       .redirect_i    (redirect_q),
@@ -559,11 +621,35 @@ module enc_fxu
     end
   end
 
+  // Only the valid bits are reset. The other fields are read only with
+  // their valid bit, and they are written every cycle.
+  logic        [NUM_FX_PIPES-1:0] wb_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The valid bit of the payload copy is not read
+  fxu_result_t [NUM_FX_PIPES-1:0] wb_payload_q;
+  // verilator lint_on UNUSEDSIGNAL
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_q <= '0;
+      wb_valid_q <= '0;
     end else begin
-      wb_q <= wb_d;
+      for (int p = 0; p < NUM_FX_PIPES; p++) begin
+        wb_valid_q[p] <= wb_d[p].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wb_payload_q <= wb_d;
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      wb_write_data_q[p] <= wb_d[p].write ? wb_d[p].data : '0;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_FX_PIPES; p++) begin
+      wb_q[p]       = wb_payload_q[p];
+      wb_q[p].valid = wb_valid_q[p];
     end
   end
 

@@ -8,8 +8,6 @@ module enc_fxu_alu
     // verilator lint_on UNUSEDSIGNAL
     input  vaddr_t   pc_imm_i,           // op PC plus immediate
     input  vaddr_t   link_i,             // op PC plus its length
-    input  vaddr_t   jump_expect_i,      // JALR source 1 that hits the prediction
-    input  vaddr_t   jump_expect_odd_i,
     input  xlen_t    src_a_i,
     input  xlen_t    src_b_i,
     input  logic     pred_taken_i,
@@ -36,15 +34,28 @@ module enc_fxu_alu
   logic  [31:0] word_difference;
 
   assign imm             = {{(XLEN - 32) {uop_i.imm[31]}}, uop_i.imm};
-  assign operand_b       = uop_i.src2_valid ? src_b_i : imm;
+  // The register read puts the immediate on source 2 when source 2 is not valid
+  assign operand_b       = src_b_i;
   assign word_a          = src_a_i[31:0];
   assign shamt           = operand_b[5:0];
   assign word_shamt      = operand_b[4:0];
 
-  assign sum             = src_a_i + operand_b;
-  assign difference      = src_a_i - operand_b;
+  // Both sums are prefix sums, because synthesis builds a plain add as a
+  // carry chain that does not fit behind the bypass mux
+  assign sum             = prefix_sum(src_a_i, operand_b, 1'b0);
+  assign difference      = prefix_sum(src_a_i, ~operand_b, 1'b1);
   assign word_sum        = sum[31:0];
   assign word_difference = difference[31:0];
+
+  // Set-less-than from the difference: with equal signs the difference
+  // cannot overflow and its sign is the answer
+  logic less_signed;
+  logic less_unsigned;
+
+  assign less_signed   = (src_a_i[XLEN-1] != operand_b[XLEN-1]) ? src_a_i[XLEN-1]
+                                                                : difference[XLEN-1];
+  assign less_unsigned = (src_a_i[XLEN-1] != operand_b[XLEN-1]) ? operand_b[XLEN-1]
+                                                                : difference[XLEN-1];
 
   // ==========================================================================
   // ALU
@@ -59,8 +70,8 @@ module enc_fxu_alu
       ALU_ADD:   alu_result = sum;
       ALU_SUB:   alu_result = difference;
       ALU_SLL:   alu_result = src_a_i << shamt;
-      ALU_SLT:   alu_result = {63'b0, $signed(src_a_i) < $signed(operand_b)};
-      ALU_SLTU:  alu_result = {63'b0, src_a_i < operand_b};
+      ALU_SLT:   alu_result = {63'b0, less_signed};
+      ALU_SLTU:  alu_result = {63'b0, less_unsigned};
       ALU_XOR:   alu_result = src_a_i ^ operand_b;
       ALU_SRL:   alu_result = src_a_i >> shamt;
       ALU_SRA:   alu_result = $unsigned($signed(src_a_i) >>> shamt);
@@ -118,14 +129,34 @@ module enc_fxu_alu
   // target does not wait for the operands, so its compare runs beside the
   // direction compare.
   logic relative_match;
-  logic jump_match;
 
   assign relative_match = (pc_imm_i == pred_target_i);
-  // JALR is checked on its source against the predicted target minus the
-  // immediate (or one more, which bit 0 clearing maps to the same target),
-  // so the compare does not wait for the add
-  assign jump_match = !pred_target_i[0]
-                   && ((src_a_i == jump_expect_i) || (src_a_i == jump_expect_odd_i));
+
+  // JALR TARGET CHECK
+  // Source 1 plus the immediate is compared with the predicted target bit
+  // by bit, without the add. Each bit takes the carry it would receive if
+  // every lower bit already matched, which depends only on the next lower
+  // source bit, so the check is a mux and an AND tree behind the bypass.
+  // Bit 0 is cleared in the target and only passes on its true carry.
+  xlen_t jump_half;
+  xlen_t carry_if_one;
+  xlen_t carry_if_zero;
+  logic  [XLEN-1:1] jump_bit_match;
+  logic jump_match;
+
+  always_comb begin
+    jump_half        = imm ^ pred_target_i;
+    carry_if_one     = imm | ~pred_target_i;
+    carry_if_zero    = imm & ~pred_target_i;
+    carry_if_one[0]  = imm[0];
+    carry_if_zero[0] = 1'b0;
+    for (int i = 1; i < XLEN; i++) begin
+      jump_bit_match[i] = (src_a_i[i] ^ jump_half[i])
+                       == (src_a_i[i-1] ? carry_if_one[i-1] : carry_if_zero[i-1]);
+    end
+  end
+
+  assign jump_match = !pred_target_i[0] && (&jump_bit_match);
 
   always_comb begin
     unique case (branch_op)

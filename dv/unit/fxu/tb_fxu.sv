@@ -686,6 +686,9 @@ module tb_fxu;
   endtask
 
   // A branch in the given slot and pipe; younger ops behind it are dropped
+  // JALR with any 12-bit immediate and a wrong target that differs in one bit
+  bit jalr_any_target;
+
   task automatic branch_case(int pipe, int slot, bit mispredict, br_op_e op);
     issue_t branch;
     issue_t younger;
@@ -720,6 +723,9 @@ module tb_fxu;
         1'b1,
         alloc_preg()
     );
+    if (jalr_any_target) begin
+      branch.rop.uop.imm = 32'($urandom_range(0, 4095)) - 32'd2048;
+    end
     a = source_value(branch, 1);
     b = source_value(branch, 2);
     taken = ref_branch_taken(op, a, b);
@@ -728,6 +734,9 @@ module tb_fxu;
     correct = taken ? target : op_pc(branch) + (branch.rop.uop.rvc ? 2 : 4);
     branch.pred_taken = mispredict ? !taken : taken;
     branch.pred_target = (mispredict && taken) ? target + 64'd16 : target;
+    if (jalr_any_target && mispredict) begin
+      branch.pred_target = target ^ (64'd2 << $urandom_range(0, 62));
+    end
     if (mispredict && taken && ($urandom_range(0, 1) == 1)) begin
       // Right direction, wrong target
       branch.pred_taken = 1'b1;
@@ -787,6 +796,12 @@ module tb_fxu;
         end
       end
     end
+    jalr_any_target = 1'b1;
+    for (int n = 0; n < 200; n++) begin
+      branch_case($urandom_range(0, NUM_FX_PIPES - 1), $urandom_range(0, SLOTS - 1),
+                  1'($urandom_range(0, 1)), BR_JALR);
+    end
+    jalr_any_target = 1'b0;
   endtask
 
   // Both pipes mispredict in one cycle: the older branch wins
@@ -830,6 +845,23 @@ module tb_fxu;
       model_reg[a] = lsu_wb[0].data;
       model_reg[b] = lsu_wb[1].data;
       step();
+      if (n % 3 == 2) begin
+        // Sources from ALU ops of the cycle before, through the WB bypass.
+        // The idle cycles keep the ALU op on FX0 out of an earlier
+        // product's write slot, as the ISU does.
+        issue_t producer_a;
+        issue_t producer_b;
+        idle(3);
+        producer_a = make_op(FU_ALU, ALU_XOR, 1'b1, a, 1'b0, '0, 32'h3C3, 1'b1, alloc_preg());
+        producer_b = make_op(FU_ALU, ALU_ADD, 1'b1, b, 1'b0, '0, 32'h1F, 1'b1, alloc_preg());
+        expect_op(producer_a, 1'b1);
+        expect_op(producer_b, 1'b1);
+        isu_fx_issue[n%2]   = producer_a;
+        isu_fx_issue[1-n%2] = producer_b;
+        a = producer_a.rop.pdst;
+        b = producer_b.rop.pdst;
+        step();
+      end
       op    = mul_op_e'($urandom_range(0, 4));
       issue = make_op(FU_MUL, op, 1'b1, a, 1'b1, b, '0, 1'b1, alloc_preg());
       expect_op(issue, 1'b1);
