@@ -290,3 +290,32 @@ $(RESULTS)/top_coherent.res: $(DV_COH_IMAGES) FORCE
 	@$(DV_RUN) --tag .coherent $(DV_COH_ARGS) $(DV_COH_RUNS) > $(DV_LOGS)/top_coherent.txt 2>&1; \
 	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_coherent.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
 	  | tee $@; tail -n 1 $(DV_LOGS)/top_coherent.txt
+
+# Bypass-matrix programs: every producer class against every consumer class
+# at 0 to 6 independent ops apart, consumers of two producers of different
+# latency, and write-port collisions. Each seed takes half of the matrix.
+# They run in M mode only, because their data sits at a fixed physical
+# address.
+DV_PIPE_SEEDS      ?= 1 2 3 4
+DV_PIPE_LONG_SEEDS ?= $(shell seq 5 68)
+DV_PIPE            := $(addprefix gen_pipe_,$(DV_PIPE_SEEDS))
+DV_GEN_LONG        += $(addprefix gen_pipe_,$(DV_PIPE_LONG_SEEDS))
+
+$(patsubst %,$(DV_PROG)/gen_pipe_%.elf,$(sort $(DV_PIPE_SEEDS) $(DV_PIPE_LONG_SEEDS))): \
+    $(DV_PROG)/gen_pipe_%.elf: dv/gen/enc_pipe_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_pipe_gen.py --seed $* --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
+.PHONY: dv-pipe
+dv-pipe: $(call dv_images,$(DV_PIPE))
+	-$(DV_RUN) --tag .pipe $(DV_PIPE)
+
+dv-programs: $(call dv_images,$(DV_PIPE))
+dv-test: dv-pipe
+
+TOP_RESULTS += $(RESULTS)/top_pipe.res
+
+$(RESULTS)/top_pipe.res: $(call dv_images,$(DV_PIPE)) FORCE
+	@mkdir -p $(RESULTS) $(DV_LOGS)
+	@$(DV_RUN) --tag .pipe $(DV_PIPE) > $(DV_LOGS)/top_pipe.txt 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_pipe.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
+	  | tee $@; tail -n 1 $(DV_LOGS)/top_pipe.txt
