@@ -498,6 +498,92 @@ last four streams to the integer one (``gen_atom_N``, seeds 1 to 4).
 ``gen_N`` and ``gen_vm_N`` on seeds 1 to 64 and ``gen_int_N`` on seeds 17
 to 64.
 
+Bypass-matrix programs
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gen/enc_pipe_gen.py`` writes programs aimed at the edges that a change
+of latency breaks: a result forwarded a cycle early or late, two results on
+one write port in one cycle, and a wakeup that no longer matches its
+producer. A case loads the sources of one producer from a constant table,
+issues the producer, then 0 to 6 independent ALU ops or FP moves, then one
+consumer of the result. The core is out of order, so the distance mostly
+decides where the pair falls in its groups. To vary the issue distance as
+well, the consumer's other operand is sometimes held back by a chain of up
+to three ALU ops, so the consumer issues a few cycles after the result and
+reads it from a later bypass stage or the register file.
+
+.. list-table:: Producer classes
+   :header-rows: 1
+
+   * - Class
+     - Ops
+   * - ALU
+     - ``add``, ``sub``, logic ops, their immediate and word forms
+   * - shift
+     - all shifts, with register amounts that carry high bits
+   * - compare
+     - ``slt``, ``sltu``, ``slti``, ``sltiu``, always 1
+   * - upper immediate
+     - ``lui``, and ``auipc`` at a label
+   * - multiply
+     - ``mul``, ``mulh``, ``mulhu``, ``mulhsu``, ``mulw``
+   * - divide
+     - all divide and remainder forms, dividends of 8 to 64 bits for the
+       early out
+   * - load
+     - a hit in the table, and a load that takes a store's data from the
+       SQ, whole or in part
+   * - FP to integer
+     - ``fmv.x``, ``fcvt`` to integer, ``feq``, ``flt``, ``fle``, ``fclass``
+   * - CSR read
+     - ``mscratch`` or ``sscratch`` after a write
+   * - FMA and add
+     - the four fused forms and ``fadd``, ``fsub``, ``fmul``, both precisions
+   * - FP divide and square root
+     - ``fdiv`` and ``fsqrt``, single and double, normal operands
+   * - integer to FP
+     - ``fcvt`` and ``fmv`` from an integer register
+   * - FP load
+     - ``flw`` and ``fld``, from the cache and from the SQ
+
+Integer results are read by an ALU op, a branch, a multiply, a divide,
+store data, a store address, a load address and an integer-to-FP op. FP
+results are read by an FP op in ``rs1``, ``rs2`` or ``rs3`` (FMA, add,
+multiply, divide, sign injection), by FP store data and by a move or
+conversion to integer. The consumer takes the result in ``rs1`` or ``rs2``
+wherever it has both. A compare or a ``lui`` cannot form an address in the
+data, so these two never feed an address. The triples of producer, consumer
+and operand position are listed in a fixed order, 163 in all, and seed N
+takes every second one, starting with the first for odd seeds, each at a
+random distance.
+
+Two more kinds of case fill out the program:
+
+* a consumer whose two operands come from producers of different latency,
+  issued in either order with 0 to 3 ops between them;
+* a collision block, in which a divide, an FP divide or square root, or
+  both with a multiply, are followed back to back by multiplies, ALU ops,
+  FMAs, FP moves and conversions, a load or FP load that misses, and an FP
+  divide with a zero dividend, which takes the divider's short path. The
+  results are then read, two integer results to an op.
+
+Results are compared with Spike at commit like any other, so a stale
+operand shows in the consumer's own result. The generator computes the
+value of each integer producer and steers a producer to a chosen value
+where it must: to an address in the 256-byte store window for the address
+consumers, and to the value of the other producer for a branch with two.
+A branch tests the result against that value (``beq``, ``bne``, ``bge``,
+``bgeu``) and skips one ALU op, so a stale operand changes the committed
+path. Values are nonzero and drawn without repeats, and a compare produces
+1, so a stale zero shows. The data sits at 0x80C0_0000, placed by the
+generator's own link option, which is why these programs run in M mode
+only. Each line of a 16 KiB arena is loaded once, so those loads miss.
+
+``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,117 to 1,175 commits)
+in both dispatch modes as ``top_pipe``, and ``make dv-pipe`` runs the same
+alone. ``make dv-test-long`` runs seeds 5 to 68, which take each triple 32
+times at random distances.
+
 Interrupts
 ~~~~~~~~~~
 

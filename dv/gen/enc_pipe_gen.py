@@ -4,6 +4,7 @@
 import argparse
 import os
 import random
+import re
 import struct
 import subprocess
 import sys
@@ -209,6 +210,12 @@ class Program:
             self.table_offset += 2040
         return address - self.table_offset
 
+    def resolve(self, line):
+        """Offsets of table entries and arena bytes named in an op, against the base
+        registers as they stand where the op is emitted, since setups can move them."""
+        line = re.sub(r"\{table:(\d+)\}", lambda m: str(int(m.group(1)) - self.table_offset), line)
+        return re.sub(r"\{miss:(\d+)\}", lambda m: str(int(m.group(1)) - self.miss_offset), line)
+
     def constant(self, value, register=None):
         register = register or self.int_register()
         text = value if isinstance(value, str) else f"{value & MASK:#x}"
@@ -227,7 +234,7 @@ class Program:
         return Operand(register, bits, precision)
 
     def miss_line(self):
-        """Offset from s9 of a line of the arena that nothing has loaded yet."""
+        """A place in a line of the arena that nothing has loaded yet, for resolve()."""
         if self.miss_next >= MISS_LINES:
             self.miss_next = 0
         address = self.miss_next * LINE_BYTES + 8 * self.rng.randrange(LINE_BYTES // 8)
@@ -237,7 +244,7 @@ class Program:
             step = 2040 if address > self.miss_offset else -2040
             self.emit(f"addi {MISS_REG}, {MISS_REG}, {step}")
             self.miss_offset += step
-        return address - self.miss_offset
+        return f"{{miss:{address}}}"
 
     def store_slot(self, size):
         return self.rng.randrange(0, STORE_BYTES, size)
@@ -288,7 +295,7 @@ class Producer:
             if line.endswith(":"):
                 self.p.label(line[:-1])
             else:
-                self.p.emit(line)
+                self.p.emit(self.p.resolve(line))
 
     # INTEGER RESULTS
     def setup_alu(self):
@@ -483,13 +490,14 @@ class Producer:
         if self.target is None:
             name = rng.choice(["ld", "ld", "lw", "lwu", "lh", "lhu", "lb", "lbu"])
         offset = p.table_entry(f"{value:#x}")
+        entry = len(p.table) * 8 - 8
         size = {"ld": 8, "lw": 4, "lwu": 4, "lh": 2, "lhu": 2, "lb": 1, "lbu": 1}[name]
         # Touch the line first, so the producer hits
         p.emit(f"ld {p.int_register()}, {offset}({TABLE_REG})")
         loaded = value & ((1 << (8 * size)) - 1)
         if not name.endswith("u") and name != "ld":
             loaded = sext(loaded, 8 * size)
-        self.text = [f"{name} {rd}, {offset}({TABLE_REG})"]
+        self.text = [f"{name} {rd}, {{table:{entry}}}({TABLE_REG})"]
         return Operand(rd, loaded)
 
     def setup_load_sq(self):
@@ -640,8 +648,10 @@ class Producer:
         if self.precision == "s":
             bits |= p.rng.getrandbits(32) << 32
         offset = p.table_entry(f"{bits:#x}")
+        entry = len(p.table) * 8 - 8
         p.emit(f"ld {p.int_register()}, {offset}({TABLE_REG})")
-        self.text = [f"{'flw' if self.precision == 's' else 'fld'} {rd}, {offset}({TABLE_REG})"]
+        self.text = [f"{'flw' if self.precision == 's' else 'fld'} {rd}, "
+                     f"{{table:{entry}}}({TABLE_REG})"]
         return Operand(rd, None, self.precision)
 
     def setup_fload_miss(self):
@@ -696,7 +706,12 @@ class Consumer:
                 self.p.emit(line)
 
     def other(self):
-        return self.p.constant(self.p.fresh()).register
+        """The consumer's other operand, at times held back by a short chain, so the
+        consumer issues a few cycles after the result and reads it from a later stage."""
+        register = self.p.constant(self.p.fresh()).register
+        for _ in range(self.rng.choice([0, 0, 1, 2, 3])):
+            self.p.emit(f"addi {register}, {register}, {self.rng.randint(-2048, 2047)}")
+        return register
 
     def place(self, operands, position, count):
         """Source registers with the producers at the position, or both positions for two."""
@@ -792,7 +807,10 @@ class Consumer:
 
     # FP
     def fp_other(self, precision):
-        return self.p.fp_constant(self.p.fp_value(precision)[0], precision).register
+        register = self.p.fp_constant(self.p.fp_value(precision)[0], precision).register
+        for _ in range(self.rng.choice([0, 0, 1, 2])):
+            self.p.emit(f"fsgnjn.{precision} {register}, {register}, {register}")
+        return register
 
     def prepare_fp_op(self, operands, position):
         precision = operands[0].precision
