@@ -549,8 +549,9 @@ reads it from a later bypass stage or the register file.
 Integer results are read by an ALU op, a branch, a multiply, a divide,
 store data, a store address, a load address and an integer-to-FP op. FP
 results are read by an FP op in ``rs1``, ``rs2`` or ``rs3`` (FMA, add,
-multiply, divide, sign injection), by FP store data and by a move or
-conversion to integer. The consumer takes the result in ``rs1`` or ``rs2``
+multiply, divide, and sign injection in ``rs1``), by FP store data and by a
+move to an integer register. A conversion to integer is left out as a
+consumer, because a small value converts to 0 whether it is stale or not. The consumer takes the result in ``rs1`` or ``rs2``
 wherever it has both. A compare or a ``lui`` cannot form an address in the
 data, so these two never feed an address. The triples of producer, consumer
 and operand position are listed in a fixed order, 163 in all, and seed N
@@ -579,7 +580,7 @@ path. Values are nonzero and drawn without repeats, and a compare produces
 generator's own link option, which is why these programs run in M mode
 only. Each line of a 16 KiB arena is loaded once, so those loads miss.
 
-``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,117 to 1,175 commits)
+``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,132 to 1,168 commits)
 in both dispatch modes as ``top_pipe``, and ``make dv-pipe`` runs the same
 alone. ``make dv-test-long`` runs seeds 5 to 68, which take each triple 32
 times at random distances.
@@ -953,6 +954,8 @@ defined in the tool include (see ``tools/``).
        coherent agent
        (``@coherent``), and the coherence programs with their agent
        settings; ``make test`` runs them as ``top_coherent``
+   * - ``dv-pipe``
+     - The bypass-matrix programs of ``make test`` in both dispatch modes
    * - ``dv-selftest``
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``

@@ -779,13 +779,12 @@ class Consumer:
 
     def prepare_store_address(self, operands, position):
         operand = operands[-1]
-        data = self.other()
         offset = self.address_offset(operand)
         if self.rng.random() < 0.3:
             source = self.p.fp_constant(self.p.fp_value("d")[0], "d").register
             self.text = [f"fsd {source}, {offset}({operand.register})"]
         else:
-            self.text = [f"sd {data}, {offset}({operand.register})"]
+            self.text = [f"sd {self.other()}, {offset}({operand.register})"]
 
     def prepare_load_address(self, operands, position):
         operand = operands[0]
@@ -824,7 +823,9 @@ class Consumer:
             self.text = [f"{op}.{precision} {rd}, {first}, {second}, {operands[0].register}"]
             return
         else:
-            op = self.rng.choice(["fadd", "fsub", "fmul", "fmadd", "fsgnjx", "fdiv"])
+            # Sign injection takes only the sign of rs2
+            ops = ["fadd", "fsub", "fmul", "fmadd", "fdiv"]
+            op = self.rng.choice(ops + ["fsgnjx"] if position == "rs1" else ops)
             other = self.fp_other(precision)
             first, second = ((operands[0].register, other) if position == "rs1"
                              else (other, operands[0].register))
@@ -837,14 +838,10 @@ class Consumer:
         self.text = [f"{name} {operand.register}, {self.p.store_slot(8)}({STORE_REG})"]
 
     def prepare_fp_to_int(self, operands, position):
-        """The bits moved whole, or a conversion whose rounding still shows a stale value."""
+        """The bits moved whole, since a conversion of a small value gives 0 either way."""
         operand = operands[0]
         rd = self.p.int_register()
-        precision = operand.precision
-        if self.rng.random() < 0.8:
-            self.text = [f"fmv.x.{'w' if precision == 's' else 'd'} {rd}, {operand.register}"]
-        else:
-            self.text = [f"fcvt.l.{precision} {rd}, {operand.register}, rtz"]
+        self.text = [f"fmv.x.{'w' if operand.precision == 's' else 'd'} {rd}, {operand.register}"]
 
 
 # ============================================================================
