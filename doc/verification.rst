@@ -574,13 +574,15 @@ value of each integer producer and steers a producer to a chosen value
 where it must: to an address in the 256-byte store window for the address
 consumers, and to the value of the other producer for a branch with two.
 A branch tests the result against that value (``beq``, ``bne``, ``bge``,
-``bgeu``) and skips one ALU op, so a stale operand changes the committed
-path. Values are nonzero and drawn without repeats, and a compare produces
+``bgeu``), so a stale operand changes the committed path. The way the
+generator does not expect leads to a jump to a failure exit, so a wrong
+value in the generator fails the program on Spike already, when its trace
+is written. Values are nonzero and drawn without repeats, and a compare produces
 1, so a stale zero shows. The data sits at 0x80C0_0000, placed by the
 generator's own link option, which is why these programs run in M mode
 only. Each line of a 16 KiB arena is loaded once, so those loads miss.
 
-``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,132 to 1,168 commits)
+``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,139 to 1,162 commits)
 in both dispatch modes as ``top_pipe``, and ``make dv-pipe`` runs the same
 alone. ``make dv-test-long`` runs seeds 5 to 68, which take each triple 32
 times at random distances.

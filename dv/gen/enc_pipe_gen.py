@@ -156,6 +156,20 @@ class Program:
         self.labels = 0
         self.store_data = [rng.getrandbits(64) for _ in range(STORE_BYTES // 8)]
         self.values = set()
+        self.stubs = []
+
+    def place_stubs(self):
+        """Jumps to the failure exit for branches that must not be taken, placed
+        within reach of their branches and jumped over."""
+        if not self.stubs:
+            return
+        past = self.new_label("past")
+        self.emit(f"j {past}")
+        for stub in self.stubs:
+            self.label(stub)
+            self.emit("j enc_pipe_fail")
+        self.label(past)
+        self.stubs = []
 
     # LINES AND LABELS
     def emit(self, text):
@@ -745,10 +759,17 @@ class Consumer:
             first, second = operand.register, reference.register
             if position == "rs2":
                 first, second = second, first
+        # The way the generator expects is the one the reference must take, and the
+        # other way ends the program with a failure, so a wrong expectation fails
+        # the trace instead of weakening the test
         branch = self.rng.choice(["beq", "bne", "bge", "bgeu"])
-        self.text = [f"{branch} {first}, {second}, {skip}",
-                     f"addi {marker}, {CONST_REG}, {self.rng.randint(-2048, 2047)}",
-                     f"{skip}:"]
+        if branch == "bne":
+            stub = p.new_label("wrong")
+            p.stubs.append(stub)
+            self.text = [f"bne {first}, {second}, {stub}",
+                         f"addi {marker}, {CONST_REG}, {self.rng.randint(-2048, 2047)}"]
+        else:
+            self.text = [f"{branch} {first}, {second}, {skip}", "j enc_pipe_fail", f"{skip}:"]
 
     def prepare_mul(self, operands, position):
         rd = self.p.int_register()
@@ -1015,11 +1036,15 @@ def generate(seed, parts, length_cases):
             two_producer_case(p, detail)
         else:
             collision_case(p, detail)
+        p.place_stubs()
 
     p.emit("ld ra, 8(sp)")
     p.emit("addi sp, sp, 16")
     p.emit("li a0, 0")
     p.emit("ret")
+    p.label("enc_pipe_fail")
+    p.emit("li a0, 1")
+    p.emit("j enc_exit")
 
     # DATA
     assert len(p.table) * 8 <= STORE_WINDOW - TABLE_BASE, "constant table overflows"
