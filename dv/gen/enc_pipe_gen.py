@@ -86,9 +86,7 @@ def div_ops(op, a, b, word):
 
 def alu_value(op, a, b):
     word = op.endswith("w")
-    base = op[:-1] if word and op not in ("sraw",) else op
-    if op == "sraw":
-        base = "sra"
+    base = op[:-1] if word else op
     if base in ("add", "addi"):
         result = a + b
     elif base == "sub":
@@ -292,13 +290,12 @@ class Producer:
     emits the producer op itself, so a consumer can prepare in between.
     """
 
-    def __init__(self, program, kind, target=None, fp_precision=None, op=None):
+    def __init__(self, program, kind, target=None, fp_precision=None):
         self.p = program
         self.rng = program.rng
         self.kind = kind
         self.target = target
         self.precision = fp_precision or self.rng.choice(["s", "d"])
-        self.op = op
         self.text = []
 
     def setup(self):
@@ -316,7 +313,7 @@ class Producer:
         p, rng, target = self.p, self.rng, self.target
         rd = p.int_register()
         if target is not None:
-            op = self.op or rng.choice(["add", "sub", "xor", "addi", "xori"])
+            op = rng.choice(["add", "sub", "xor", "addi", "xori"])
             if op in ("addi", "xori"):
                 imm = rng.randint(-2048, 2047)
                 source = target - sext(imm, 12) if op == "addi" else target ^ sext(imm, 12)
@@ -330,13 +327,12 @@ class Producer:
             self.text = [f"{op} {rd}, {a.register}, {b.register}"]
             return Operand(rd, target)
         while True:
-            op = self.op or rng.choice(["add", "sub", "xor", "or", "and", "addw", "subw",
-                                        "addi", "xori", "ori", "andi", "addiw"])
+            op = rng.choice(["add", "sub", "xor", "or", "and", "addw", "subw", "addi", "xori",
+                             "ori", "andi", "addiw"])
             first = p.fresh()
             if op.endswith(("i", "iw")):
                 imm = rng.randint(-2048, 2047)
-                value = alu_value(op.replace("iw", "w").rstrip("i") if op != "addiw" else "addw",
-                                  first, sext(imm, 12))
+                value = alu_value(op, first, sext(imm, 12))
                 second_text = str(imm)
                 second = None
             else:
@@ -377,8 +373,7 @@ class Producer:
                              "sraw", "slliw", "srliw", "sraiw"])
             first = p.fresh()
             amount = rng.randint(1, 31 if "w" in op else 63)
-            base = op.replace("iw", "w") if op.endswith("iw") else op.rstrip("i")
-            value = alu_value(base, first, amount)
+            value = alu_value(op, first, amount)
             if value > 0xFFFF:
                 break
         a = p.constant(first)
