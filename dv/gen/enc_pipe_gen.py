@@ -514,11 +514,12 @@ class Producer:
         p, rng = self.p, self.rng
         rd = p.int_register()
         value = self.target if self.target is not None else p.fresh()
-        pairs = [("sd", "ld", 8, 0)]
+        # Store, load and the load's byte offset in the stored dword
+        pairs = [("sd", "ld", 0)]
         if self.target is None:
-            pairs += [("sd", "lw", 8, 4), ("sd", "lwu", 8, 0), ("sw", "lw", 4, 0),
-                      ("sh", "lhu", 2, 0), ("sb", "lb", 1, 0), ("sd", "lh", 8, 6)]
-        store, load, size, shift = rng.choice(pairs)
+            pairs += [("sd", "lw", 4), ("sd", "lwu", 0), ("sw", "lw", 0), ("sh", "lhu", 0),
+                      ("sb", "lb", 0), ("sd", "lh", 6)]
+        store, load, shift = rng.choice(pairs)
         slot = p.store_slot(8)
         source = p.constant(value)
         load_size = {"ld": 8, "lw": 4, "lwu": 4, "lh": 2, "lhu": 2, "lb": 1}[load]
