@@ -558,6 +558,10 @@ and operand position are listed in a fixed order, 163 in all, and seed N
 takes every second one, starting with the first for odd seeds, each at a
 random distance.
 
+The IDU chooses the issue side of an ALU op by the free entries of each
+side, so the programs do not choose which FX port an ALU producer takes.
+Multiplies, divides and CSR reads always issue on FX0.
+
 Two more kinds of case fill out the program:
 
 * a consumer whose two operands come from producers of different latency,
