@@ -562,10 +562,15 @@ The IDU chooses the issue side of an ALU op by the free entries of each
 side, so the programs do not choose which FX port an ALU producer takes.
 Multiplies, divides and CSR reads always issue on FX0.
 
-Two more kinds of case fill out the program:
+Three more kinds of case fill out the program:
 
 * a consumer whose two operands come from producers of different latency,
   issued in either order with 0 to 3 ops between them;
+* a chain of a load, multiply, divide, ALU or FP-to-integer producer and
+  three or four consumers, each reading the result before it back to back
+  and crossing between the register files, ended by a store of the last
+  result, so a value passes several bypass levels and a load's shadow
+  passes down the chain;
 * a collision block, in which a divide, an FP divide or square root, or
   both with a multiply, are followed back to back by multiplies, ALU ops,
   FMAs, FP moves and conversions, a load or FP load that misses, and an FP
@@ -586,7 +591,7 @@ is written. Values are nonzero and drawn without repeats, and a compare produces
 generator's own link option, which is why these programs run in M mode
 only. Each line of a 16 KiB arena is loaded once, so those loads miss.
 
-``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,139 to 1,162 commits)
+``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,192 to 1,242 commits)
 in both dispatch modes as ``top_pipe``, and ``make dv-pipe`` runs the same
 alone. ``make dv-test-long`` runs seeds 5 to 68, which take each triple 32
 times at random distances.

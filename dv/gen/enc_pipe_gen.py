@@ -704,6 +704,7 @@ class Consumer:
         self.rng = program.rng
         self.kind = kind
         self.text = []
+        self.result = None
 
     def prepare(self, operands, position):
         getattr(self, f"prepare_{self.kind}")(operands, position)
@@ -735,6 +736,7 @@ class Consumer:
     # INTEGER
     def prepare_alu(self, operands, position):
         rd = self.p.int_register()
+        self.result = Operand(rd)
         if len(operands) == 1 and position == "rs1" and self.rng.random() < 0.4:
             op = self.rng.choice(["addi", "xori"])
             self.text = [f"{op} {rd}, {operands[0].register}, {self.rng.randint(-2048, 2047)}"]
@@ -769,6 +771,7 @@ class Consumer:
 
     def prepare_mul(self, operands, position):
         rd = self.p.int_register()
+        self.result = Operand(rd)
         first, second = self.place(operands, position, 2)
         self.text = [f"{self.rng.choice(['mul', 'mul', 'mulhu', 'mulh'])} {rd}, {first}, {second}"]
 
@@ -776,6 +779,7 @@ class Consumer:
         """The producer as dividend, or as divisor of a wide dividend through a remainder."""
         p = self.p
         rd = p.int_register()
+        self.result = Operand(rd)
         if len(operands) == 2:
             op = self.rng.choice(["remu", "rem", "divu"])
             self.text = [f"{op} {rd}, {operands[0].register}, {operands[1].register}"]
@@ -816,9 +820,12 @@ class Consumer:
             return f"%pcrel_lo({operand.symbol})"
         return "0"
 
-    def prepare_int_to_fp(self, operands, position):
+    def prepare_int_to_fp(self, operands, position, chain=False):
         rd = self.p.fp_register()
-        op = self.rng.choice(["fmv.d.x", "fmv.d.x", "fcvt.d.l", "fcvt.s.l", "fcvt.d.lu"])
+        # A chain goes on with a number, where raw bits could make a NaN that hides the rest
+        op = self.rng.choice(["fcvt.d.l", "fcvt.s.l"] if chain else
+                             ["fmv.d.x", "fmv.d.x", "fcvt.d.l", "fcvt.s.l", "fcvt.d.lu"])
+        self.result = Operand(rd, precision="s" if ".s." in op else "d")
         self.text = [f"{op} {rd}, {operands[0].register}"]
 
     # FP
@@ -831,6 +838,7 @@ class Consumer:
     def prepare_fp_op(self, operands, position):
         precision = operands[0].precision
         rd = self.p.fp_register()
+        self.result = Operand(rd, precision=precision)
         if len(operands) == 2:
             op = self.rng.choice(["fadd", "fmul", "fmadd", "fdiv"])
             first, second = operands[0].register, operands[1].register
@@ -858,6 +866,7 @@ class Consumer:
         """The bits moved whole, since a conversion of a small value gives 0 either way."""
         operand = operands[0]
         rd = self.p.int_register()
+        self.result = Operand(rd)
         self.text = [f"fmv.x.{'w' if operand.precision == 's' else 'd'} {rd}, {operand.register}"]
 
 
@@ -960,6 +969,36 @@ def two_producer_case(p, fp):
     consumer.issue()
 
 
+def chain_case(p):
+    """A producer and three or four consumers each reading the one before, back to
+    back, so results pass through several bypass levels and load shadows."""
+    rng = p.rng
+    producer = Producer(p, rng.choice(["load_cache", "load_miss", "load_sq", "mul", "div",
+                                       "fp_to_int", "alu"]))
+    operand = producer.setup()
+    steps, consumers = [producer.kind], []
+    for _ in range(rng.randint(3, 4)):
+        if operand.fp:
+            kind = rng.choice(["fp_op", "fp_op", "fp_to_int"])
+        else:
+            kind = rng.choice(["alu", "alu", "mul", "div", "int_to_fp"])
+        consumer = Consumer(p, kind)
+        position = rng.choice(["rs1", "rs2"]) if kind in ("alu", "mul", "fp_op") else "rs1"
+        if kind == "int_to_fp":
+            consumer.prepare_int_to_fp([operand], position, chain=True)
+        else:
+            consumer.prepare([operand], position)
+        consumers.append(consumer)
+        steps.append(kind)
+        operand = consumer.result
+    store = Consumer(p, "fp_store_data" if operand.fp else "store_data")
+    store.prepare([operand], "rs2")
+    p.lines.append(f"  # chain: {' '.join(steps)}")
+    producer.issue()
+    for consumer in consumers + [store]:
+        consumer.issue()
+
+
 def collision_case(p, kind):
     """Long and short results of one write port landing together, then read back."""
     rng = p.rng
@@ -1022,6 +1061,7 @@ def generate(seed, parts, length_cases):
     cases = [("pair", triple) for index, triple in enumerate(matrix()) if index % parts == part]
     cases += [("two", fp) for fp in [False] * length_cases["two_int"]
               + [True] * length_cases["two_fp"]]
+    cases += [("chain", None)] * length_cases["chain"]
     cases += [("collision", kind) for kind in ["fx"] * length_cases["collision_fx"]
               + ["fp"] * length_cases["collision_fp"] + ["mixed"] * length_cases["collision_mixed"]]
     rng.shuffle(cases)
@@ -1030,6 +1070,8 @@ def generate(seed, parts, length_cases):
             pair_case(p, *detail, rng.randint(0, 6))
         elif kind == "two":
             two_producer_case(p, detail)
+        elif kind == "chain":
+            chain_case(p)
         else:
             collision_case(p, detail)
         p.place_stubs()
@@ -1061,6 +1103,7 @@ def main():
                         help="the matrix is split into this many parts, one per seed in turn")
     parser.add_argument("--two-int", type=int, default=16)
     parser.add_argument("--two-fp", type=int, default=8)
+    parser.add_argument("--chain", type=int, default=8)
     parser.add_argument("--collision-fx", type=int, default=4)
     parser.add_argument("--collision-fp", type=int, default=4)
     parser.add_argument("--collision-mixed", type=int, default=3)
@@ -1069,7 +1112,7 @@ def main():
     parser.add_argument("--cc", default="riscv64-unknown-elf-gcc")
     args = parser.parse_args()
 
-    counts = {"two_int": args.two_int, "two_fp": args.two_fp,
+    counts = {"two_int": args.two_int, "two_fp": args.two_fp, "chain": args.chain,
               "collision_fx": args.collision_fx, "collision_fp": args.collision_fp,
               "collision_mixed": args.collision_mixed}
     source = os.path.splitext(args.out)[0] + ".S"
