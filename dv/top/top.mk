@@ -310,6 +310,7 @@ dv-pipe: $(call dv_images,$(DV_PIPE))
 	-$(DV_RUN) --tag .pipe $(DV_PIPE)
 
 dv-programs: $(call dv_images,$(DV_PIPE))
+dv-programs-long: $(call dv_images,$(addprefix gen_pipe_,$(DV_PIPE_LONG_SEEDS)))
 dv-test: dv-pipe
 
 TOP_RESULTS += $(RESULTS)/top_pipe.res
