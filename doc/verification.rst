@@ -546,17 +546,17 @@ reads it from a later bypass stage or the register file.
    * - FP load
      - ``flw`` and ``fld``, from the cache and from the SQ
 
-Integer results are read by an ALU op, a branch, a multiply, a divide,
-store data, a store address, a load address and an integer-to-FP op. FP
-results are read by an FP op in ``rs1``, ``rs2`` or ``rs3`` (FMA, add,
-multiply, divide, and sign injection in ``rs1``), by FP store data and by a
-move to an integer register. A conversion to integer is left out as a
-consumer, because a small value converts to 0 whether it is stale or not. The consumer takes the result in ``rs1`` or ``rs2``
-wherever it has both. A compare or a ``lui`` cannot form an address in the
-data, so these two never feed an address. The triples of producer, consumer
-and operand position are listed in a fixed order, 163 in all, and seed N
-takes every second one, starting with the first for odd seeds, each at a
-random distance.
+Integer results are read by an ALU op, a branch, a multiply, a divide, store
+data, a store address, a load address and an integer-to-FP op. FP results
+are read by an FP op in ``rs1``, ``rs2`` or ``rs3`` (FMA, add, multiply,
+divide, and sign injection in ``rs1``), by FP store data and by a move to an
+integer register. A conversion to integer is left out as a consumer, because
+a small value converts to 0 whether it is stale or not. The consumer takes
+the result in ``rs1`` or ``rs2`` wherever it has both. A compare or a
+``lui`` cannot form an address in the data, so these two never feed an
+address. The triples of producer, consumer and operand position are listed
+in a fixed order, 163 in all, and seed N takes every second one, starting
+with the first for odd seeds, each at a random distance.
 
 The IDU chooses the issue side of an ALU op by the free entries of each
 side, so the programs do not choose which FX port an ALU producer takes.
@@ -577,19 +577,19 @@ Three more kinds of case fill out the program:
   divide with a zero dividend, which takes the divider's short path. The
   results are then read, two integer results to an op.
 
-Results are compared with Spike at commit like any other, so a stale
-operand shows in the consumer's own result. The generator computes the
-value of each integer producer and steers a producer to a chosen value
-where it must: to an address in the 256-byte store window for the address
-consumers, and to the value of the other producer for a branch with two.
-A branch tests the result against that value (``beq``, ``bne``, ``bge``,
-``bgeu``), so a stale operand changes the committed path. The way the
-generator does not expect leads to a jump to a failure exit, so a wrong
-value in the generator fails the program on Spike already, when its trace
-is written. Values are nonzero and drawn without repeats, and a compare produces
-1, so a stale zero shows. The data sits at 0x80C0_0000, placed by the
-generator's own link option, which is why these programs run in M mode
-only. Each line of a 16 KiB arena is loaded once, so those loads miss.
+Results are compared with Spike at commit like any other, so a stale operand
+shows in the consumer's own result. The generator computes the value of each
+integer producer and steers a producer to a chosen value where it must: to
+an address in the 256-byte store window for the address consumers, and to
+the value of the other producer for a branch with two. A branch tests the
+result against that value (``beq``, ``bne``, ``bge``, ``bgeu``), so a stale
+operand changes the committed path. The way the generator does not expect
+leads to a jump to a failure exit, so a wrong value in the generator fails
+the program on Spike already, when its trace is written. Values are nonzero
+and drawn without repeats, and a compare produces 1, so a stale zero shows.
+The data sits at 0x80C0_0000, placed by the generator's own link option,
+which is why these programs run in M mode only. Each line of a 16 KiB arena
+is loaded once, so those loads miss.
 
 ``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,192 to 1,242 commits)
 in both dispatch modes as ``top_pipe``, and ``make dv-pipe`` runs the same
