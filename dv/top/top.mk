@@ -293,9 +293,9 @@ $(RESULTS)/top_coherent.res: $(DV_COH_IMAGES) FORCE
 
 # Bypass-matrix programs: every producer class against every consumer class
 # at 0 to 6 independent ops apart, consumers of two producers of different
-# latency, and write-port collisions. Each seed takes half of the matrix.
-# They run in M mode only, because their data sits at a fixed physical
-# address.
+# latency, dependent chains and write-port collisions. Each seed takes half
+# of the matrix. They run in M mode only, because their data sits at a fixed
+# physical address.
 DV_PIPE_SEEDS      ?= 1 2 3 4
 DV_PIPE_LONG_SEEDS ?= $(shell seq 5 68)
 DV_PIPE            := $(addprefix gen_pipe_,$(DV_PIPE_SEEDS))
