@@ -591,6 +591,16 @@ The data sits at 0x80C0_0000, placed by the generator's own link option,
 which is why these programs run in M mode only. Each line of a 16 KiB arena
 is loaded once, so those loads miss.
 
+The programs are straight-line code, and the IFU fetches the next line only
+on a miss, so dispatch waits for an I-cache fill every 16 or so
+instructions. Cases in different lines therefore seldom overlap, and
+collisions between the results of neighbouring cases are rarer than the
+program order suggests. In the grouped run of seed 1 the dispatch monitor
+counts 2,989 of 3,364 cycles as empty, neither after a mispredict nor with a
+group held. Loading the code into the D-cache first, where an I-cache miss
+looks before it goes to the L2, was tried on seeds 3 and 4 and made both
+runs longer, so it was left out.
+
 ``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,192 to 1,242 commits)
 in both dispatch modes as ``top_pipe``, and ``make dv-pipe`` runs the same
 alone. ``make dv-test-long`` runs seeds 5 to 68, which take each triple 32
