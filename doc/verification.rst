@@ -604,7 +604,8 @@ runs longer, so it was left out.
 ``make test`` runs seeds 1 to 4 (``gen_pipe_N``, 1,192 to 1,242 commits)
 in both dispatch modes as ``top_pipe``, and ``make dv-pipe`` runs the same
 alone. ``make dv-test-long`` runs seeds 5 to 68, which take each triple 32
-times at random distances.
+times at random distances. Seeds 1 to 68 pass in both dispatch modes on the
+current design.
 
 Interrupts
 ~~~~~~~~~~
