@@ -35,6 +35,12 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # or macro data pins are buffered by synthesis. By default both are left to
 # layout, and the netlist's own timing report then shows single gates driving
 # a hundred pins at several times the library's slew limit.
+#
+# Synthesis aims at 90% of the period in its own layout estimate. It stops
+# working on a path once the estimate meets, and the estimate counts sizing
+# and buffering that the netlist report does not see, so at the full period
+# the report of the same netlist missed by up to 200 ps on paths that the
+# estimate met. The clock and the reports stay at the full period.
 proc keep_buffer_trees {} {
-  set_layout_estimate -figures {hand_over 0 pin_trees 4}
+  set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.9}
 }
