@@ -22,3 +22,19 @@ UNIT_SLACK   = python3 tools/slack_per_unit.py
 
 # EQUIVALENCE
 EQ_RUN       = eqcheck --config
+
+# PLACE AND ROUTE
+# The stock OpenROAD flow scripts, with gatesyn for synthesis and laypnr in
+# place of openroad. gatesyn reads the flow's own variables (--orfs) and its
+# netlist goes into the flow as SYNTH_NETLIST_FILES. The virtual clock of the
+# port delays follows the clock tree from the floorplan on, by a hook:
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 on the flow's command line had no effect.
+PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 OPENROAD_EXE=$(shell command -v laypnr) \
+                 POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_clocks.tcl \
+                 PRE_CTS_TCL=$(CURDIR)/tools/pnr/align_clocks.tcl
+PNR_SYNTH      = YOSYS_EXE=$(shell command -v gatesyn) run-yosys
+PNR_SYNTH_ARGS = --orfs -o
+PNR_REF_ARGS   = --orfs -ref
+PNR_EQUIV      = python3 tools/pnr/equiv.py
+PNR_REPORT     = python3 tools/pnr/report.py
