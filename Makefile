@@ -10,7 +10,7 @@ UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth synth-unit model mutants clean test-units test-top summary
+.PHONY: all lint test elab synth synth-unit pnr model mutants clean test-units test-top summary
 
 all: lint test elab
 
@@ -107,6 +107,31 @@ synth-unit:
 	@printf -- '-f rtl/common/enc_common.f\n-f rtl/$(UNIT)/enc_$(UNIT).f\n' > $(BUILD)/synth_$(UNIT)/files.f
 	$(SYNTH_UNIT_RUN) enc_$(UNIT) $(BUILD)/synth_$(UNIT)/files.f syn/unit_constraints.sdc \
 	  $(BUILD)/synth_$(UNIT) 2>&1 | tee $(BUILD)/synth_$(UNIT)/synth.log
+
+# ============================================================================
+# PLACE AND ROUTE
+# ============================================================================
+# One unit from synthesis to a routed layout at the WC and BC corners, with
+# its report and the equivalence of the routed netlist to the RTL, for
+# example make pnr UNIT=map. It is not run in CI.
+PNR_DIR   = $(abspath $(BUILD)/pnr/$(UNIT))
+PNR_STAGE = $(PNR_DIR)/%s/asap7/$(UNIT)/base
+PNR_VARS  = DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(UNIT) REPO_DIR=$(CURDIR) \
+            WORK_HOME=$(PNR_DIR) SYNTH_GATESYN_STAGES=$(PNR_DIR)/synth/stages
+
+pnr:
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)/synth $(foreach d,results reports logs objects,$(subst %s,$(d),$(PNR_STAGE)))
+	@date +%s > $(PNR_DIR)/start
+	$(PNR_FLOW) $(PNR_VARS) $(PNR_SYNTH) \
+	  RUN_YOSYS_ARGS="$(PNR_SYNTH_ARGS) $(PNR_DIR)/synth/enc_$(UNIT).v" > $(PNR_DIR)/synth/synth.log 2>&1
+	$(PNR_FLOW) $(PNR_VARS) $(PNR_SYNTH) \
+	  RUN_YOSYS_ARGS="$(PNR_REF_ARGS) $(PNR_DIR)/synth/reference.v" > $(PNR_DIR)/synth/reference.log 2>&1
+	$(PNR_FLOW) $(PNR_VARS) SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/enc_$(UNIT).v > $(PNR_DIR)/flow.log 2>&1
+	$(PNR_FLOW) $(PNR_VARS) run RUN_SCRIPT=$(CURDIR)/syn/pnr/final_checks.tcl \
+	  RUN_LOG_NAME_STEM=7_checks > $(PNR_DIR)/checks.log 2>&1
+	-$(PNR_EQUIV) $(PNR_DIR) enc_$(UNIT)
+	$(PNR_REPORT) $(PNR_DIR) $(UNIT) > $(PNR_DIR)/summary.txt; status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
 
 -include model/model.mk
 

@@ -1,0 +1,2 @@
+# No macros
+export CORE_UTILIZATION = 40
