@@ -6,7 +6,13 @@ create_clock -name clk -period 2500 [get_ports clk_i]
 # tree. Layout gives it the latency of this unit's own tree, so a minimum
 # delay at a port is counted from the same edge as the registers behind it.
 create_clock -name clk_ports -period 2500
-set_clock_uncertainty 100 [get_clocks {clk clk_ports}]
+
+# Setup keeps the margin of the core constraints. Hold compares one edge with
+# itself, so cycle jitter does not enter, and the tree's skew is timed after
+# clock tree synthesis. Its margin is 20 ps. With 100 ps every register that
+# holds its own value through an enable needs padding on its feedback path.
+set_clock_uncertainty -setup 100 [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold  20  [get_clocks {clk clk_ports}]
 
 # Ports: the other unit takes 20% of the period on each side
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
