@@ -1,0 +1,150 @@
+Layout
+======
+
+We take the core to a routed layout one unit at a time, in ASAP7 at
+400 MHz, with the stock OpenROAD flow scripts. Each unit is synthesized for
+the slow corner, placed, given its clock tree, routed and timed at the slow
+(WC) and fast (BC) corners, and its routed netlist is then proved equal to
+its RTL by the equivalence checker. A unit that reaches the end with every
+check met is a pass. ``tools/README.rst`` names the tool that runs each step.
+
+Running it
+----------
+
+.. code-block:: sh
+
+    make pnr UNIT=map
+
+``UNIT`` is the short name of a unit (``map``, ``gct``, ``isu`` and so on),
+and the top module is ``enc_<UNIT>``. The run takes its sources from
+``rtl/common/enc_common.f`` and the unit's own file list, and it writes
+everything below ``build/pnr/<UNIT>/``, which is never committed. The flow
+runs on two cores (``NUM_CORES``). ``make pnr`` does not run in CI.
+
+The steps are:
+
+#. Synthesis of the unit from the flow's own variables, at the WC corner.
+   The same run writes the stages of synthesis, which guide the
+   equivalence checker.
+#. The reference for equivalence: the RTL as read, in word-level cells.
+#. The stock flow from floorplan to GDS, with the synthesized netlist as
+   its input (``SYNTH_NETLIST_FILES``).
+#. ``syn/pnr/final_checks.tcl`` on the final database: nets without wire,
+   and the worst setup and hold slack at each corner with the extracted
+   parasitics. It also writes the routed netlist without taps, fillers and
+   decaps, which hold no logic.
+#. Equivalence of that netlist to the reference.
+#. The summary in ``build/pnr/<UNIT>/summary.txt``.
+
+The summary reads the flow's own reports. It fails when a report or one of
+its fields is missing, when a net is unrouted, when the router leaves a DRC
+violation, when any slack is negative, when no GDS was written or when the
+equivalence check does not end with a proof, and ``make pnr`` then fails.
+The worst paths of each corner are in ``reports/asap7/<UNIT>/base/7_paths.rpt``.
+
+Settings
+--------
+
+All units share ``syn/pnr/config.mk``, which holds the flow's variables.
+A unit's own file ``syn/pnr/<UNIT>.mk`` holds only what must differ, the
+core utilization for now. Macros are placed by the flow's macro placer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Platform
+     - ``asap7``, RVT cells
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), ``CORNERS = WC BC``
+   * - Macros
+     - the platform's fake RAM and register-file models, one Liberty view
+       each, used at both corners
+   * - Core margin, aspect ratio
+     - 2 um, 1
+   * - Macro halo
+     - 4 um on each side
+   * - Core utilization
+     - 40% (``map`` 35%)
+   * - Placement density
+     - 0.60
+
+Every unit uses ``syn/unit_constraints.sdc``:
+
+* One clock ``clk`` on ``clk_i`` at 2,500 ps.
+* A virtual clock ``clk_ports`` of the same period for the port delays. It
+  stands for the registers of the neighbouring units, which sit on the same
+  tree. From the floorplan on, the router gives it the latency of this
+  unit's tree, so a port is timed from the same edge as the registers
+  behind it.
+* Input and output delays of 500 ps maximum and 50 ps minimum on every port
+  but the clock, ``rst_ni`` included. The reset leaves the core's
+  synchronizer as data does, and its recovery and removal checks stay on.
+* A setup uncertainty of 100 ps, as in the core constraints, and a hold
+  uncertainty of 20 ps. Hold compares one edge with itself, so cycle jitter
+  does not enter, and skew is timed on the real tree. With 100 ps on hold,
+  every register that keeps its value through an enable needed padding on
+  its own feedback path, and the flow ran out of hold buffers on
+  ``enc_map``.
+* A maximum transition of 320 ps on the design.
+
+Both corners use one set of extraction rules, the platform's, and the same
+parasitics.
+
+Results
+-------
+
+Measured with ``make pnr UNIT=<name>``. Slack is the worst over all
+endpoints, in ps, and areas are in um2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Cell area
+     - Macros
+     - Die
+     - Setup WC / BC
+     - Hold WC / BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time
+   * - enc_map
+     - 23,703
+     - 2,722
+     - 7 (1,639)
+     - 12,060
+     - 982.9 / 1,153.9
+     - 24.6 / 8.5
+     - 0
+     - 0
+     - proved
+     - 6.5 min
+   * - enc_gct
+     - 23,340
+     - 3,100
+     - none
+     - 7,485
+     - 604.1 / 1,116.7
+     - 21.4 / 10.6
+     - 0
+     - 0
+     - proved
+     - 5.0 min
+
+Cell counts and areas are standard cells after layout, without fill and
+decap cells.
+
+Known limits
+------------
+
+* The macros are the platform's models, with one timing view each, so the
+  BC corner times them at their typical figures.
+* The equivalence job lets an x of the RTL take any value, because the
+  reference reads x where an index can run past an array. It compares the
+  macros at their pins alone.
+* Units are laid out alone. Paths between units are covered only by the
+  port budgets, and the whole core is not laid out.
