@@ -33,7 +33,8 @@ PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  OPENROAD_EXE=$(shell command -v laypnr) \
                  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_clocks.tcl \
                  PRE_CTS_TCL=$(CURDIR)/tools/pnr/align_clocks.tcl
-PNR_SYNTH      = YOSYS_EXE=$(shell command -v gatesyn) run-yosys
+PNR_SYNTH      = YOSYS_EXE=$(shell command -v gatesyn) \
+                 SYNTH_GATESYN_STAGES=$(PNR_DIR)/synth/stages run-yosys
 PNR_SYNTH_ARGS = --orfs -o
 PNR_REF_ARGS   = --orfs -ref
 PNR_EQUIV      = python3 tools/pnr/equiv.py
