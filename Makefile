@@ -117,7 +117,7 @@ synth-unit:
 PNR_DIR   = $(abspath $(BUILD)/pnr/$(UNIT))
 PNR_STAGE = $(PNR_DIR)/%s/asap7/$(UNIT)/base
 PNR_VARS  = DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(UNIT) REPO_DIR=$(CURDIR) \
-            WORK_HOME=$(PNR_DIR) SYNTH_GATESYN_STAGES=$(PNR_DIR)/synth/stages
+            WORK_HOME=$(PNR_DIR)
 
 pnr:
 	@rm -rf $(PNR_DIR)
