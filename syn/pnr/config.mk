@@ -31,6 +31,11 @@ export MACRO_PLACE_HALO   = 4 4
 export CORE_UTILIZATION  ?= 40
 export PLACE_DENSITY     ?= 0.60
 
+# TIMING REPAIR
+# Hold is repaired to 20 ps over the constraint, because the parasitics of
+# the detailed route move hold paths by up to 10 ps after the last repair.
+export HOLD_SLACK_MARGIN = 20
+
 # RUN
 export NUM_CORES ?= 2
 export OR_SEED   ?= 1
