@@ -89,6 +89,16 @@ Every unit uses ``syn/unit_constraints.sdc``:
   ``enc_map``.
 * A maximum transition of 320 ps on the design.
 
+The router gives the virtual clock one early and one late latency, which
+both corners share. We saw the soonest arrival at the fast corner used as
+the early one and the latest arrival at the slow corner as the late one, so
+hold at the ports is checked with more skew than either corner has.
+
+Hold is repaired to 20 ps above the constraint (``HOLD_SLACK_MARGIN``).
+Without that margin ``enc_isu`` ended with 31 outputs short of hold by up
+to 9 ps at BC, because the parasitics of the detailed route differ from the
+estimate of the last repair.
+
 Both corners use one set of extraction rules, the platform's, and the same
 parasitics.
 
@@ -113,30 +123,45 @@ endpoints, in ps, and areas are in um2.
      - Equivalence
      - Time
    * - enc_map
-     - 23,703
-     - 2,722
+     - 25,074
+     - 2,816
      - 7 (1,639)
      - 12,060
-     - 982.9 / 1,153.9
-     - 24.6 / 8.5
+     - 947.9 / 1,130.0
+     - 28.1 / 21.7
      - 0
      - 0
      - proved
-     - 6.5 min
+     - 6.3 min
    * - enc_gct
-     - 23,340
-     - 3,100
+     - 24,066
+     - 3,160
      - none
      - 7,485
-     - 604.1 / 1,116.7
-     - 21.4 / 10.6
+     - 575.2 / 1,113.2
+     - 21.3 / 20.0
      - 0
      - 0
      - proved
-     - 5.0 min
+     - 5.4 min
+   * - enc_isu
+     - 86,417
+     - 10,038
+     - 35 (3,575)
+     - 31,996
+     - 396.1 / 949.9
+     - 23.9 / 19.9
+     - 0
+     - 0
+     - proved
+     - 15.8 min
 
-Cell counts and areas are standard cells after layout, without fill and
-decap cells.
+Cell counts and areas are standard cells after layout, buffers of the
+clock tree and of timing repair included, without fill and decap cells.
+Each unit is laid out whole. ``enc_isu`` is past 40,000 cells (64,751 after
+synthesis) and still routes whole, so no unit is reduced in size. The time
+is the wall time of ``make pnr`` on a shared eight-core machine, with the
+flow on two cores.
 
 Known limits
 ------------
