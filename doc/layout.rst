@@ -40,14 +40,16 @@ The summary reads the flow's own reports. It fails when a report or one of
 its fields is missing, when a net is unrouted, when the router leaves a DRC
 violation, when any slack is negative, when no GDS was written or when the
 equivalence check does not end with a proof, and ``make pnr`` then fails.
-The worst paths of each corner are in ``reports/asap7/<UNIT>/base/7_paths.rpt``.
+The worst paths of each corner are in
+``build/pnr/<UNIT>/reports/asap7/<UNIT>/base/7_paths.rpt``.
 
 Settings
 --------
 
 All units share ``syn/pnr/config.mk``, which holds the flow's variables.
-A unit's own file ``syn/pnr/<UNIT>.mk`` holds only what must differ, the
-core utilization for now. Macros are placed by the flow's macro placer.
+A unit's own file ``syn/pnr/<UNIT>.mk`` holds only what must differ. So far
+only ``map.mk`` exists, with a lower core utilization for its seven
+register-file macros. Macros are placed by the flow's macro placer.
 
 .. list-table::
    :header-rows: 1

@@ -1,2 +1,0 @@
-# No macros
-export CORE_UTILIZATION = 40
