@@ -157,6 +157,28 @@ endpoints, in ps, and areas are in um2.
      - 0
      - proved
      - 15.8 min
+   * - enc_ifu
+     - 44,433
+     - 5,052
+     - 12 (12,680)
+     - 43,638
+     - 285.6 / 845.0
+     - 27.4 / 19.5
+     - 0
+     - 0
+     - proved
+     - 4.5 min
+   * - enc_idu
+     - 40,203
+     - 5,189
+     - none
+     - 12,254
+     - 234.9 / 998.1
+     - 21.6 / 20.1
+     - 0
+     - 0
+     - proved
+     - 5.1 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
