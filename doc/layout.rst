@@ -48,8 +48,11 @@ Settings
 
 All units share ``syn/pnr/config.mk``, which holds the flow's variables.
 A unit's own file ``syn/pnr/<UNIT>.mk`` holds only what must differ. So far
-only ``map.mk`` exists, with a lower core utilization for its seven
-register-file macros. Macros are placed by the flow's macro placer.
+``map.mk`` lowers the core utilization for the seven register-file macros
+of the map, and ``bpu.mk`` widens the macro halo to 6 um. With the shared
+halo of 4 um the router left six spacing violations on M4 at the pins of
+one pattern-table macro of the BPU, where its supply pins hem them in, and a
+second route seed left the same six. Macros are placed by the flow's macro placer.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +69,7 @@ register-file macros. Macros are placed by the flow's macro placer.
    * - Core margin, aspect ratio
      - 2 um, 1
    * - Macro halo
-     - 4 um on each side
+     - 4 um on each side (``bpu`` 6 um)
    * - Core utilization
      - 40% (``map`` 35%)
    * - Placement density
@@ -179,11 +182,22 @@ endpoints, in ps, and areas are in um2.
      - 0
      - proved
      - 5.1 min
+   * - enc_bpu
+     - 46,484
+     - 5,095
+     - 30 (15,168)
+     - 50,093
+     - 555.3 / 1,092.5
+     - 31.1 / 18.6
+     - 0
+     - 0
+     - proved
+     - 4.3 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
-Each unit is laid out whole. ``enc_isu`` is past 40,000 cells (64,751 after
-synthesis) and still routes whole, so no unit is reduced in size. The time
+Each unit is laid out whole and at full size, also those past 40,000 cells
+(``enc_isu`` has 64,751 after synthesis). The time
 is the wall time of ``make pnr`` on a shared eight-core machine, with the
 flow on two cores.
 
