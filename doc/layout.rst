@@ -47,12 +47,13 @@ Settings
 --------
 
 All units share ``syn/pnr/config.mk``, which holds the flow's variables.
-A unit's own file ``syn/pnr/<UNIT>.mk`` holds only what must differ. So far
-``map.mk`` lowers the core utilization for the seven register-file macros
-of the map, and ``bpu.mk`` widens the macro halo to 6 um. With the shared
-halo of 4 um the router left six spacing violations on M4 at the pins of
-one pattern-table macro of the BPU, where its supply pins hem them in, and a
-second route seed left the same six. Macros are placed by the flow's macro placer.
+Macros are placed by the flow's macro placer. A unit's own file
+``syn/pnr/<UNIT>.mk`` holds only what must differ. So far ``map.mk`` lowers
+the core utilization for the seven register-file macros of the map, and
+``bpu.mk`` widens the macro halo to 6 um. With the shared halo of 4 um the
+router left six spacing violations on M4 at the pins of one pattern-table
+macro of the BPU, where its supply pins hem them in, and a second route
+seed left the same six.
 
 .. list-table::
    :header-rows: 1
@@ -95,9 +96,10 @@ Every unit uses ``syn/unit_constraints.sdc``:
 * A maximum transition of 320 ps on the design.
 
 The router gives the virtual clock one early and one late latency, which
-both corners share. We saw the soonest arrival at the fast corner used as
-the early one and the latest arrival at the slow corner as the late one, so
-hold at the ports is checked with more skew than either corner has.
+both corners share. In the reports the early one matches the soonest
+arrival at the fast corner and the late one the latest arrival at the slow
+corner, so hold at the ports is checked with more skew than either corner
+has.
 
 Hold is repaired to 20 ps above the constraint (``HOLD_SLACK_MARGIN``).
 Without that margin ``enc_isu`` ended with 31 outputs short of hold by up
@@ -209,5 +211,8 @@ Known limits
 * The equivalence job lets an x of the RTL take any value, because the
   reference reads x where an index can run past an array. It compares the
   macros at their pins alone.
+* The check for unrouted nets looks for signal nets of two or more pins
+  without wire in the final database. Opens inside a net's wire are left to
+  the router's own DRC count.
 * Units are laid out alone. Paths between units are covered only by the
   port budgets, and the whole core is not laid out.
