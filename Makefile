@@ -10,7 +10,7 @@ UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth synth-unit pnr model mutants clean test-units test-top summary
+.PHONY: all lint test elab synth synth-unit model mutants clean test-units test-top summary
 
 all: lint test elab
 
@@ -108,6 +108,13 @@ synth-unit:
 	$(SYNTH_UNIT_RUN) enc_$(UNIT) $(BUILD)/synth_$(UNIT)/files.f syn/unit_constraints.sdc \
 	  $(BUILD)/synth_$(UNIT) 2>&1 | tee $(BUILD)/synth_$(UNIT)/synth.log
 
+-include model/model.mk
+
+# ============================================================================
+# MUTANTS
+# ============================================================================
+-include dv/mutants/mutants.mk
+
 # ============================================================================
 # PLACE AND ROUTE
 # ============================================================================
@@ -119,6 +126,7 @@ PNR_STAGE = $(PNR_DIR)/%s/asap7/$(UNIT)/base
 PNR_VARS  = DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(UNIT) REPO_DIR=$(CURDIR) \
             WORK_HOME=$(PNR_DIR)
 
+.PHONY: pnr
 pnr:
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth $(foreach d,results reports logs objects,$(subst %s,$(d),$(PNR_STAGE)))
@@ -132,13 +140,6 @@ pnr:
 	  RUN_LOG_NAME_STEM=7_checks > $(PNR_DIR)/checks.log 2>&1
 	-$(PNR_EQUIV) $(PNR_DIR) enc_$(UNIT)
 	$(PNR_REPORT) $(PNR_DIR) $(UNIT) > $(PNR_DIR)/summary.txt; status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
-
--include model/model.mk
-
-# ============================================================================
-# MUTANTS
-# ============================================================================
--include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)
