@@ -195,6 +195,17 @@ endpoints, in ps, and areas are in um2.
      - 0
      - proved
      - 4.3 min
+   * - enc_lsu
+     - 65,345
+     - 8,204
+     - none
+     - 19,552
+     - 244.0 / 784.8
+     - 35.8 / 19.4
+     - 0
+     - 0
+     - proved
+     - 5.7 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
