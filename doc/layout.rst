@@ -214,6 +214,23 @@ Each unit is laid out whole and at full size, also those past 40,000 cells
 is the wall time of ``make pnr`` on a shared eight-core machine, with the
 flow on two cores.
 
+Units that do not pass
+----------------------
+
+``enc_mmu`` does not route clean. Its synthesized netlist has 48,305 cells
+and 16 macros, eight of them the 128x64 register files of the L2 TLB. With
+the shared settings the router ended with 1,308 violations, 1,223 of them
+on M4, and stopped on unrouted nets. With the platform's macro halo of
+10 um it ended with 1,204 violations and the extraction of the final
+report refused the layout for 206 shorts. In both runs the violations lie
+at the pin edges of the L2 TLB macros, where the router reports pins
+hemmed in by obstructions or supply wires. The BPU's six violations sat at
+a macro of the same kind. The next step is the placement of these macros
+(orientation, spacing of the columns, pins on the track grid), not the RTL.
+No timing or equivalence figure exists for the MMU.
+
+``enc_fpu``, ``enc_dcu`` and ``enc_fxu`` have not been run yet.
+
 Known limits
 ------------
 
