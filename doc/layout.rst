@@ -206,6 +206,17 @@ endpoints, in ps, and areas are in um2.
      - 0
      - proved
      - 5.7 min
+   * - enc_fpu
+     - 57,589
+     - 7,195
+     - none
+     - 17,872
+     - 397.4 / 1,035.2
+     - 37.5 / 20.5
+     - 0
+     - 0
+     - proved
+     - 5.1 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
@@ -229,7 +240,7 @@ a macro of the same kind. The next step is the placement of these macros
 (orientation, spacing of the columns, pins on the track grid), not the RTL.
 No timing or equivalence figure exists for the MMU.
 
-``enc_fpu``, ``enc_dcu`` and ``enc_fxu`` have not been run yet.
+``enc_dcu`` and ``enc_fxu`` have not been run yet.
 
 Known limits
 ------------
