@@ -217,6 +217,17 @@ endpoints, in ps, and areas are in um2.
      - 0
      - proved
      - 5.1 min
+   * - enc_dcu
+     - 118,198
+     - 12,654
+     - 68 (17,460)
+     - 70,733
+     - 81.7 / 659.6
+     - 23.6 / 13.4
+     - 0
+     - 0
+     - proved
+     - 5.8 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
@@ -240,7 +251,7 @@ a macro of the same kind. The next step is the placement of these macros
 (orientation, spacing of the columns, pins on the track grid), not the RTL.
 No timing or equivalence figure exists for the MMU.
 
-``enc_dcu`` and ``enc_fxu`` have not been run yet.
+``enc_fxu`` has not been run yet.
 
 Known limits
 ------------
