@@ -115,6 +115,11 @@ synth-unit:
 # ============================================================================
 -include dv/mutants/mutants.mk
 
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
 # ============================================================================
 # PLACE AND ROUTE
 # ============================================================================
@@ -140,8 +145,3 @@ pnr:
 	  RUN_LOG_NAME_STEM=7_checks > $(PNR_DIR)/checks.log 2>&1
 	-$(PNR_EQUIV) $(PNR_DIR) enc_$(UNIT)
 	$(PNR_REPORT) $(PNR_DIR) $(UNIT) > $(PNR_DIR)/summary.txt; status=$$?; cat $(PNR_DIR)/summary.txt; exit $$status
-
-clean:
-	rm -rf $(BUILD)
-
-FORCE:
