@@ -1,0 +1,268 @@
+Layout
+======
+
+We take the core to a routed layout one unit at a time, in ASAP7 at
+400 MHz, with the stock OpenROAD flow scripts. Each unit is synthesized for
+the slow corner, placed, given its clock tree, routed and timed at the slow
+(WC) and fast (BC) corners, and its routed netlist is then proved equal to
+its RTL by the equivalence checker. A unit that reaches the end with every
+check met is a pass. ``tools/README.rst`` names the tool that runs each step.
+
+Running it
+----------
+
+.. code-block:: sh
+
+    make pnr UNIT=map
+
+``UNIT`` is the short name of a unit (``map``, ``gct``, ``isu`` and so on),
+and the top module is ``enc_<UNIT>``. The run takes its sources from
+``rtl/common/enc_common.f`` and the unit's own file list, and it writes
+everything below ``build/pnr/<UNIT>/``, which is never committed. The flow
+runs on two cores (``NUM_CORES``). ``make pnr`` does not run in CI.
+
+The steps are:
+
+#. Synthesis of the unit from the flow's own variables, at the WC corner.
+   The same run writes the stages of synthesis, which guide the
+   equivalence checker.
+#. The reference for equivalence: the RTL as read, in word-level cells.
+#. The stock flow from floorplan to GDS, with the synthesized netlist as
+   its input (``SYNTH_NETLIST_FILES``).
+#. ``syn/pnr/final_checks.tcl`` on the final database: nets without wire,
+   and the worst setup and hold slack at each corner with the extracted
+   parasitics. It also writes the routed netlist without taps, fillers and
+   decaps, which hold no logic.
+#. Equivalence of that netlist to the reference.
+#. The summary in ``build/pnr/<UNIT>/summary.txt``.
+
+The summary reads the flow's own reports. It fails when a report or one of
+its fields is missing, when a net is unrouted, when the router leaves a DRC
+violation, when any slack is negative, when no GDS was written or when the
+equivalence check does not end with a proof, and ``make pnr`` then fails.
+The worst paths of each corner are in
+``build/pnr/<UNIT>/reports/asap7/<UNIT>/base/7_paths.rpt``.
+
+Settings
+--------
+
+All units share ``syn/pnr/config.mk``, which holds the flow's variables.
+Macros are placed by the flow's macro placer. A unit's own file
+``syn/pnr/<UNIT>.mk`` holds only what must differ. So far ``map.mk`` lowers
+the core utilization for the seven register-file macros of the map, and
+``bpu.mk`` widens the macro halo to 6 um. With the shared halo of 4 um the
+router left six spacing violations on M4 at the pins of one pattern-table
+macro of the BPU, where its supply pins hem them in, and a second route
+seed left the same six.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Platform
+     - ``asap7``, RVT cells
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), ``CORNERS = WC BC``
+   * - Macros
+     - the platform's fake RAM and register-file models, one Liberty view
+       each, used at both corners
+   * - Core margin, aspect ratio
+     - 2 um, 1
+   * - Macro halo
+     - 4 um on each side (``bpu`` 6 um)
+   * - Core utilization
+     - 40% (``map`` 35%)
+   * - Placement density
+     - 0.60
+
+Every unit uses ``syn/unit_constraints.sdc``:
+
+* One clock ``clk`` on ``clk_i`` at 2,500 ps.
+* A virtual clock ``clk_ports`` of the same period for the port delays. It
+  stands for the registers of the neighbouring units, which sit on the same
+  tree. From the floorplan on, the router gives it the latency of this
+  unit's tree, so a port is timed from the same edge as the registers
+  behind it.
+* Input and output delays of 500 ps maximum and 50 ps minimum on every port
+  but the clock, ``rst_ni`` included. The reset leaves the core's
+  synchronizer as data does, and its recovery and removal checks stay on.
+* A setup uncertainty of 100 ps, as in the core constraints, and a hold
+  uncertainty of 20 ps. Hold compares one edge with itself, so cycle jitter
+  does not enter, and skew is timed on the real tree. With 100 ps on hold,
+  every register that keeps its value through an enable needed padding on
+  its own feedback path, and the flow ran out of hold buffers on
+  ``enc_map``.
+* A maximum transition of 320 ps on the design.
+
+The router gives the virtual clock one early and one late latency, which
+both corners share. In the reports the early one matches the soonest
+arrival at the fast corner and the late one the latest arrival at the slow
+corner, so hold at the ports is checked with more skew than either corner
+has.
+
+Hold is repaired to 20 ps above the constraint (``HOLD_SLACK_MARGIN``).
+Without that margin ``enc_isu`` ended with 31 outputs short of hold by up
+to 9 ps at BC, because the parasitics of the detailed route differ from the
+estimate of the last repair.
+
+Both corners use one set of extraction rules, the platform's, and the same
+parasitics.
+
+Results
+-------
+
+Measured with ``make pnr UNIT=<name>``. Slack is the worst over all
+endpoints, in ps, and areas are in um2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Cell area
+     - Macros
+     - Die
+     - Setup WC / BC
+     - Hold WC / BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time
+   * - enc_map
+     - 25,074
+     - 2,816
+     - 7 (1,639)
+     - 12,060
+     - 947.9 / 1,130.0
+     - 28.1 / 21.7
+     - 0
+     - 0
+     - proved
+     - 6.3 min
+   * - enc_gct
+     - 24,066
+     - 3,160
+     - none
+     - 7,485
+     - 575.2 / 1,113.2
+     - 21.3 / 20.0
+     - 0
+     - 0
+     - proved
+     - 5.4 min
+   * - enc_isu
+     - 86,417
+     - 10,038
+     - 35 (3,575)
+     - 31,996
+     - 396.1 / 949.9
+     - 23.9 / 19.9
+     - 0
+     - 0
+     - proved
+     - 15.8 min
+   * - enc_ifu
+     - 44,433
+     - 5,052
+     - 12 (12,680)
+     - 43,638
+     - 285.6 / 845.0
+     - 27.4 / 19.5
+     - 0
+     - 0
+     - proved
+     - 4.5 min
+   * - enc_idu
+     - 40,203
+     - 5,189
+     - none
+     - 12,254
+     - 234.9 / 998.1
+     - 21.6 / 20.1
+     - 0
+     - 0
+     - proved
+     - 5.1 min
+   * - enc_bpu
+     - 46,484
+     - 5,095
+     - 30 (15,168)
+     - 50,093
+     - 555.3 / 1,092.5
+     - 31.1 / 18.6
+     - 0
+     - 0
+     - proved
+     - 4.3 min
+   * - enc_lsu
+     - 65,345
+     - 8,204
+     - none
+     - 19,552
+     - 244.0 / 784.8
+     - 35.8 / 19.4
+     - 0
+     - 0
+     - proved
+     - 5.7 min
+   * - enc_fpu
+     - 57,589
+     - 7,195
+     - none
+     - 17,872
+     - 397.4 / 1,035.2
+     - 37.5 / 20.5
+     - 0
+     - 0
+     - proved
+     - 5.1 min
+   * - enc_dcu
+     - 118,198
+     - 12,654
+     - 68 (17,460)
+     - 70,733
+     - 81.7 / 659.6
+     - 23.6 / 13.4
+     - 0
+     - 0
+     - proved
+     - 5.8 min
+
+Cell counts and areas are standard cells after layout, buffers of the
+clock tree and of timing repair included, without fill and decap cells.
+Each unit is laid out whole and at full size, also those past 40,000 cells
+(``enc_isu`` has 64,751 after synthesis). The time
+is the wall time of ``make pnr`` on a shared eight-core machine, with the
+flow on two cores.
+
+Units that do not pass
+----------------------
+
+``enc_mmu`` does not route clean. Its synthesized netlist has 48,305 cells
+and 16 macros, eight of them the 128x64 register files of the L2 TLB. With
+the shared settings the router ended with 1,308 violations, 1,223 of them
+on M4, and stopped on unrouted nets. With the platform's macro halo of
+10 um it ended with 1,204 violations and the extraction of the final
+report refused the layout for 206 shorts. In both runs the violations lie
+at the pin edges of the L2 TLB macros, where the router reports pins
+hemmed in by obstructions or supply wires. The BPU's six violations sat at
+a macro of the same kind. The next step is the placement of these macros
+(orientation, spacing of the columns, pins on the track grid), not the RTL.
+No timing or equivalence figure exists for the MMU.
+
+``enc_fxu`` has not been run yet.
+
+Known limits
+------------
+
+* The macros are the platform's models, with one timing view each, so the
+  BC corner times them at their typical figures.
+* The equivalence job lets an x of the RTL take any value, because the
+  reference reads x where an index can run past an array. It compares the
+  macros at their pins alone.
+* The check for unrouted nets looks for signal nets of two or more pins
+  without wire in the final database. Opens inside a net's wire are left to
+  the router's own DRC count.
+* Units are laid out alone. Paths between units are covered only by the
+  port budgets, and the whole core is not laid out.
