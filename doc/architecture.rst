@@ -422,6 +422,75 @@ RAM contents are not, so the units walk the I-cache and D-cache tags and
 the BTB and predictor tables clear. Fetch starts when every walk
 is done, and no AXI request leaves before the D-cache tags are clear.
 
+Clock and area
+--------------
+
+``make synth`` synthesizes the whole core at the slow corner against the
+2.5 ns clock with 100 ps of uncertainty, and reports the worst setup slack
+of the endpoints inside each unit from a timing report of its netlist.
+Synthesis keeps its buffer trees in the netlist under the library's
+320 ps slew limit, and aims at 90% of the period in its own layout
+estimate, because at the full period it stopped on paths that its estimate
+met while the netlist report missed them by up to 200 ps. The figures of
+the current RTL are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Standard cells (um2)
+     - Registers
+   * - enc_bpu
+     - 339
+     - 4,157
+     -
+   * - enc_ifu
+     - 200
+     - 4,139
+     -
+   * - enc_idu
+     - 289
+     - 5,145
+     -
+   * - enc_map
+     - 445
+     - 2,254
+     - 2,126
+   * - enc_isu
+     - 144
+     - 8,227
+     - 5,673
+   * - enc_gct
+     - 261
+     - 2,492
+     - 3,759
+   * - enc_fxu
+     - 257
+     - 14,144
+     -
+   * - enc_fpu
+     - 167
+     - 7,129
+     -
+   * - enc_lsu
+     - 147
+     - 7,442
+     -
+   * - enc_dcu
+     - 155
+     - 9,893
+     -
+   * - enc_mmu
+     - 301
+     - 6,586
+     -
+
+No endpoint fails, and map, isu and gct take 18.1% of the 71,648 um2 of
+standard cells. The unit notes keep the figures of the builds in which
+each unit's paths were worked on, most of them taken at the full period
+before the 90% aim. Layout is run unit by unit (``doc/layout.rst``).
+
 Unit notes
 ----------
 
