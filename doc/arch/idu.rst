@@ -354,7 +354,9 @@ with 64 ps or more to spare, and the next build, with no change to this
 unit, missed it there by up to 105 ps. The latest build puts the unit at
 -126 ps, from the D2 register through decode into the G2 register. The
 figures of ``make synth`` move by up to 300 ps between builds of nearly the
-same text, so a single build does not rank two versions of a path.
+same text, so a single build does not rank two versions of a path. Since
+synthesis aims at 90% of the period in its layout estimate, no endpoint of
+the unit fails, and the latest build gives it +289 ps.
 
 Verification
 ------------
