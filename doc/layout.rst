@@ -55,6 +55,17 @@ router left six spacing violations on M4 at the pins of one pattern-table
 macro of the BPU, where its supply pins hem them in, and a second route
 seed left the same six.
 
+``mmu.mk`` widens the halo to 6 um as well, and after the placer it moves
+each macro by less than half a track so that its pins lie midway between
+two M5 tracks (``syn/pnr/macro_tracks.tcl`` as ``POST_MACRO_PLACE_TCL``).
+The register-file macros carry their signal pins on M4 at one edge, 24 nm
+wide, and their own M4 supply straps begin 24 nm further in. Without the
+move the MMU did not route clean. In a run with a 10 um halo, about 1,150
+of the router's 1,204 violations lay at the pin edges of the four macro
+columns whose pins an M5 track crossed. With the move and the shared 4 um
+halo, three violations stayed at one pin of an L2 TLB macro, and with the
+6 um halo none did. The other units still use the placer's positions.
+
 .. list-table::
    :header-rows: 1
 
@@ -70,7 +81,7 @@ seed left the same six.
    * - Core margin, aspect ratio
      - 2 um, 1
    * - Macro halo
-     - 4 um on each side (``bpu`` 6 um)
+     - 4 um on each side (``bpu`` and ``mmu`` 6 um)
    * - Core utilization
      - 40% (``map`` 35%)
    * - Placement density
@@ -113,12 +124,16 @@ Results
 -------
 
 Measured with ``make pnr UNIT=<name>``. Slack is the worst over all
-endpoints, in ps, and areas are in um2.
+endpoints, in ps, and areas are in um2. The RTL column gives the commit
+whose RTL was laid out. The RTL of ``enc_map``, ``enc_ifu``, ``enc_idu``
+and ``enc_dcu`` is the same at 307fce2, and that of ``enc_bpu`` differs
+only in its checkers, which are not synthesized.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cells
      - Cell area
      - Macros
@@ -130,6 +145,7 @@ endpoints, in ps, and areas are in um2.
      - Equivalence
      - Time
    * - enc_map
+     - 498d665
      - 25,074
      - 2,816
      - 7 (1,639)
@@ -141,28 +157,31 @@ endpoints, in ps, and areas are in um2.
      - proved
      - 6.3 min
    * - enc_gct
-     - 24,066
-     - 3,160
+     - 307fce2
+     - 23,856
+     - 3,157
      - none
-     - 7,485
-     - 575.2 / 1,113.2
-     - 21.3 / 20.0
+     - 7,498
+     - 660.6 / 1,122.6
+     - 18.8 / 20.6
      - 0
      - 0
      - proved
-     - 5.4 min
+     - 2.6 min
    * - enc_isu
-     - 86,417
-     - 10,038
-     - 35 (3,575)
-     - 31,996
-     - 396.1 / 949.9
-     - 23.9 / 19.9
+     - 307fce2
+     - 92,817
+     - 10,337
+     - 46 (4,699)
+     - 35,050
+     - 351.8 / 880.6
+     - 34.2 / 19.9
      - 0
      - 0
      - proved
-     - 15.8 min
+     - 7.2 min
    * - enc_ifu
+     - 498d665
      - 44,433
      - 5,052
      - 12 (12,680)
@@ -174,6 +193,7 @@ endpoints, in ps, and areas are in um2.
      - proved
      - 4.5 min
    * - enc_idu
+     - 498d665
      - 40,203
      - 5,189
      - none
@@ -185,6 +205,7 @@ endpoints, in ps, and areas are in um2.
      - proved
      - 5.1 min
    * - enc_bpu
+     - 498d665
      - 46,484
      - 5,095
      - 30 (15,168)
@@ -196,28 +217,31 @@ endpoints, in ps, and areas are in um2.
      - proved
      - 4.3 min
    * - enc_lsu
-     - 65,345
-     - 8,204
+     - 307fce2
+     - 64,767
+     - 8,158
      - none
-     - 19,552
-     - 244.0 / 784.8
-     - 35.8 / 19.4
+     - 19,332
+     - 278.2 / 795.0
+     - 30.9 / 19.7
      - 0
      - 0
      - proved
-     - 5.7 min
+     - 5.0 min
    * - enc_fpu
-     - 57,589
-     - 7,195
+     - 307fce2
+     - 58,177
+     - 7,226
      - none
-     - 17,872
-     - 397.4 / 1,035.2
-     - 37.5 / 20.5
+     - 18,049
+     - 520.5 / 1,040.8
+     - 29.3 / 19.7
      - 0
      - 0
      - proved
-     - 5.1 min
+     - 4.6 min
    * - enc_dcu
+     - 498d665
      - 118,198
      - 12,654
      - 68 (17,460)
@@ -228,30 +252,38 @@ endpoints, in ps, and areas are in um2.
      - 0
      - proved
      - 5.8 min
+   * - enc_mmu
+     - 307fce2
+     - 60,926
+     - 7,469
+     - 16 (4,120)
+     - 28,290
+     - 82.4 / 720.9
+     - 33.3 / 15.6
+     - 0
+     - 0
+     - proved
+     - 6.9 min
+   * - enc_fxu
+     - 307fce2
+     - 117,935
+     - 15,428
+     - none
+     - 36,184
+     - 494.8 / 891.2
+     - 34.3 / 19.7
+     - 0
+     - 0
+     - proved
+     - 9.3 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
 Each unit is laid out whole and at full size, also those past 40,000 cells
-(``enc_isu`` has 64,751 after synthesis). The time
-is the wall time of ``make pnr`` on a shared eight-core machine, with the
-flow on two cores.
-
-Units that do not pass
-----------------------
-
-``enc_mmu`` does not route clean. Its synthesized netlist has 48,305 cells
-and 16 macros, eight of them the 128x64 register files of the L2 TLB. With
-the shared settings the router ended with 1,308 violations, 1,223 of them
-on M4, and stopped on unrouted nets. With the platform's macro halo of
-10 um it ended with 1,204 violations and the extraction of the final
-report refused the layout for 206 shorts. In both runs the violations lie
-at the pin edges of the L2 TLB macros, where the router reports pins
-hemmed in by obstructions or supply wires. The BPU's six violations sat at
-a macro of the same kind. The next step is the placement of these macros
-(orientation, spacing of the columns, pins on the track grid), not the RTL.
-No timing or equivalence figure exists for the MMU.
-
-``enc_fxu`` has not been run yet.
+(``enc_fxu`` has 94,589 after synthesis). The time is the wall time of
+``make pnr`` on a shared eight-core machine, with the flow on two cores.
+Every unit in the table passes. A hold slack under the repair margin of
+20 ps, as on the BC corner of ``enc_mmu``, is still met.
 
 Known limits
 ------------
