@@ -2,10 +2,10 @@
 #
 # The register-file macros have their signal pins on M4 at one edge, 24 nm
 # wide, with the macro's own M4 supply straps 24 nm further in. The router
-# left its spacing faults at the macros whose pins an M5 track crossed, and
-# hardly any where the pins lay between two tracks. Each macro is therefore
-# moved by less than half a track so that its pins sit midway between two
-# M5 tracks. The pins also stay centred on the M4 tracks.
+# left most of its spacing faults at the macros whose pins an M5 track
+# crossed, and few where the pins lay between two tracks. Each macro is
+# therefore moved by less than half a track so that its pins sit midway
+# between two M5 tracks. The pins also stay centred on the M4 tracks.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 
