@@ -125,9 +125,10 @@ Results
 
 Measured with ``make pnr UNIT=<name>``. Slack is the worst over all
 endpoints, in ps, and areas are in um2. The RTL column gives the commit
-whose RTL was laid out. The RTL of ``enc_map``, ``enc_ifu``, ``enc_idu``
-and ``enc_dcu`` is the same at 307fce2, and that of ``enc_bpu`` differs
-only in its checkers, which are not synthesized.
+whose RTL was laid out. The units whose RTL had not changed since the
+earlier runs on 498d665 (``enc_map``, ``enc_ifu``, ``enc_idu``,
+``enc_bpu`` and ``enc_dcu``) gave the same figures again, apart from the
+run time.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +146,7 @@ only in its checkers, which are not synthesized.
      - Equivalence
      - Time
    * - enc_map
-     - 498d665
+     - 307fce2
      - 25,074
      - 2,816
      - 7 (1,639)
@@ -155,7 +156,7 @@ only in its checkers, which are not synthesized.
      - 0
      - 0
      - proved
-     - 6.3 min
+     - 2.5 min
    * - enc_gct
      - 307fce2
      - 23,856
@@ -181,7 +182,7 @@ only in its checkers, which are not synthesized.
      - proved
      - 7.2 min
    * - enc_ifu
-     - 498d665
+     - 307fce2
      - 44,433
      - 5,052
      - 12 (12,680)
@@ -191,9 +192,9 @@ only in its checkers, which are not synthesized.
      - 0
      - 0
      - proved
-     - 4.5 min
+     - 2.9 min
    * - enc_idu
-     - 498d665
+     - 307fce2
      - 40,203
      - 5,189
      - none
@@ -203,9 +204,9 @@ only in its checkers, which are not synthesized.
      - 0
      - 0
      - proved
-     - 5.1 min
+     - 3.6 min
    * - enc_bpu
-     - 498d665
+     - 307fce2
      - 46,484
      - 5,095
      - 30 (15,168)
@@ -215,7 +216,7 @@ only in its checkers, which are not synthesized.
      - 0
      - 0
      - proved
-     - 4.3 min
+     - 3.4 min
    * - enc_lsu
      - 307fce2
      - 64,767
@@ -241,7 +242,7 @@ only in its checkers, which are not synthesized.
      - proved
      - 4.6 min
    * - enc_dcu
-     - 498d665
+     - 307fce2
      - 118,198
      - 12,654
      - 68 (17,460)
@@ -251,7 +252,7 @@ only in its checkers, which are not synthesized.
      - 0
      - 0
      - proved
-     - 5.8 min
+     - 5.6 min
    * - enc_mmu
      - 307fce2
      - 60,926
@@ -283,7 +284,7 @@ Each unit is laid out whole and at full size, also those past 40,000 cells
 (``enc_fxu`` has 94,589 after synthesis). The time is the wall time of
 ``make pnr`` on a shared eight-core machine, with the flow on two cores.
 Every unit in the table passes. A hold slack under the repair margin of
-20 ps, as on the BC corner of ``enc_mmu``, is still met.
+20 ps, as at BC on ``enc_dcu`` and ``enc_mmu``, is still met.
 
 Known limits
 ------------
