@@ -1143,11 +1143,13 @@ that change. With it, ``tb_isu`` stops in its fifth part (``flush``) at
 cycle 20,002, where branch op 19,959 issues with a prediction of all zeros
 (taken 0, target 0, metadata 0) against the model's target
 0x3970_a28f_9be4_88a1 and nonzero metadata. Verilator draws other random
-stimulus than the simulator from the same seed. The simulator passes seeds
-1 to 5 and 7 but fails seed 6 the same way, in ``flush`` at cycle 19,285
-with branch op 19,799 and again in a later part, also with the model as it
-was before the change above. So this is no simulator difference, and
-whether the design or the model is wrong is not settled yet.
+stimulus than the simulator from the same seed, and the simulator failed
+seed 6 the same way. The cause was the testbench: when a group in D3 was
+dropped it cleared ``map_rename.gct``, so the ISU wrote that group's
+payload row over row 0, which can belong to a live group. The map keeps
+the tag on the bus, and so does the testbench now. With that fix
+``tb_isu`` passes seeds 1 to 8 in the simulator, and every unit test
+passes under Verilator in the latest coverage run.
 
 Of the cover points, the commit monitor's cover properties for groups of
 one, two and three instructions and for each flush kind were hit, and so
@@ -1272,9 +1274,6 @@ Known issues
 * The timer interrupt is driven only as a disabled line, because Spike's
   timer is due from reset and MTIE would trap there at once. Enabling it
   needs a write of Spike's timer compare register through an I/O store.
-* ``tb_isu`` fails seed 6 in the simulator and seed 1 in Verilator, where
-  a branch issues with a prediction of all zeros in the ``flush`` part (see
-  Coverage). ``make test`` runs seed 1 in the simulator, which passes.
 * The cover point of groups completing two or more stores cannot be hit,
   because a store takes two of the three slots of a group.
 
