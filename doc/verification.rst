@@ -1061,7 +1061,7 @@ shortfall as missed and does not fail on it, as ``dv-measure`` does with
 the performance targets. It fails when a build fails, when a result file
 or the merged data is missing or cannot be read, and on a bad exclusion.
 
-.. list-table:: Coverage of ``rtl/`` (``make coverage``, 33 unit tests and 298 top-level runs)
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, 34 unit tests and 298 top-level runs)
    :header-rows: 1
 
    * - Unit
@@ -1081,16 +1081,16 @@ or the merged data is missing or cannot be read, and on a bad exclusion.
      - 240 of 240 (100%)
      - 0
    * - fpu
-     - 756 of 756 (100%)
-     - 234 of 234 (100%)
+     - 893 of 904 (98.8%)
+     - 283 of 286 (99.0%)
      - 14
    * - fxu
-     - 505 of 512 (98.6%)
-     - 128 of 130 (98.5%)
+     - 587 of 594 (98.8%)
+     - 148 of 150 (98.7%)
      - 1
    * - gct
-     - 727 of 752 (96.7%)
-     - 169 of 174 (97.1%)
+     - 726 of 751 (96.7%)
+     - 167 of 172 (97.1%)
      - 0
    * - idu
      - 998 of 998 (100%)
@@ -1101,24 +1101,24 @@ or the merged data is missing or cannot be read, and on a bad exclusion.
      - 160 of 162 (98.8%)
      - 4
    * - isu
-     - 686 of 686 (100%)
-     - 142 of 142 (100%)
+     - 723 of 723 (100%)
+     - 148 of 148 (100%)
      - 0
    * - lsu
-     - 1,088 of 1,098 (99.1%)
-     - 271 of 276 (98.2%)
+     - 1,145 of 1,160 (98.7%)
+     - 268 of 274 (97.8%)
      - 0
    * - map
      - 164 of 167 (98.2%)
      - 59 of 62 (95.2%)
      - 0
    * - mmu
-     - 706 of 715 (98.7%)
+     - 747 of 756 (98.8%)
      - 192 of 194 (99.0%)
      - 2
    * - total
-     - 7,505 of 7,566 (99.2%)
-     - 1,920 of 1,942 (98.9%)
+     - 7,858 of 7,935 (99.0%)
+     - 1,990 of 2,016 (98.7%)
      - 21
 
 Every unit meets the 90% target for lines and for branches. The figures
@@ -1138,8 +1138,7 @@ second part (``alu``), because its model expected the target of a branch
 released without an outcome to be a value it had never set. That value is
 X in the simulator, where the comparison of the whole training then
 passes unchecked. The ISU note says such a branch trains with target 0,
-and the model now expects that. The figures above are from the run before
-that change. With it, ``tb_isu`` stops in its fifth part (``flush``) at
+and the model now expects that. With that change ``tb_isu`` then stopped in its fifth part (``flush``) at
 cycle 20,002, where branch op 19,959 issues with a prediction of all zeros
 (taken 0, target 0, metadata 0) against the model's target
 0x3970_a28f_9be4_88a1 and nonzero metadata. Verilator draws other random
