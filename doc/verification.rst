@@ -1139,7 +1139,7 @@ released without an outcome to be a value it had never set. That value is
 X in the simulator, where the comparison of the whole training then
 passes unchecked. The ISU note says such a branch trains with target 0,
 and the model now expects that. With that change ``tb_isu`` then stopped in its fifth part (``flush``) at
-cycle 20,002, where branch op 19,959 issues with a prediction of all zeros
+cycle 20,002, where branch op 19,959 issued with a prediction of all zeros
 (taken 0, target 0, metadata 0) against the model's target
 0x3970_a28f_9be4_88a1 and nonzero metadata. Verilator draws other random
 stimulus than the simulator from the same seed, and the simulator failed
