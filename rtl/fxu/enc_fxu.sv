@@ -531,6 +531,7 @@ module enc_fxu
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only
   logic        div_busy;
+  logic        div_ready;
   // verilator lint_on UNUSEDSIGNAL
   logic        div_slot_free;
 
@@ -576,6 +577,7 @@ module enc_fxu
       .redirect_i (redirect_q),
       .slot_free_i(div_slot_free),
       .busy_o     (div_busy),
+      .ready_o    (div_ready),
       .writing_o  (div_writing),
       .tag_o      (div_tag),
       .wakeup_o   (fxu_isu_wakeup_o),

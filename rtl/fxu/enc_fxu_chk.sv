@@ -14,6 +14,9 @@ module enc_fxu_chk
     input logic        [  NUM_INT_WR-1:0] write_valid,
     input preg_t       [  NUM_INT_WR-1:0] write_preg,
     input logic                           div_busy,
+    input logic                           div_ready,
+    input logic                           div_slot_free,
+    input fxu_tag_t                       div_tag,
     input logic                           finish_queue_full,
     input fxu_result_t                    late_finish,
     input logic                           div_start,
@@ -48,6 +51,51 @@ module enc_fxu_chk
 
   a_div_one_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_start |-> !div_busy);
+
+  // ==========================================================================
+  // DIVIDE LATENCY
+  // ==========================================================================
+  // The age counts the cycles since the start in EX, leaving out those in
+  // which the result waits for a taken write slot. A divide of 32 digits
+  // writes at age 36 (39 cycles from issue to WB).
+  localparam int unsigned DIV_AGE_W = 7;
+  localparam int unsigned DIV_AGE_MAX = XLEN / 2 + 4;
+
+  logic [DIV_AGE_W-1:0] div_age_q;
+  logic                 div_written_q;
+  logic                 div_abort;
+
+  assign div_abort = div_busy && (gct_flush_i.valid || uop_younger(
+      div_tag.gct, div_tag.slot, redirect_q
+  ));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_age_q     <= '0;
+      div_written_q <= 1'b0;
+    end else if (div_start) begin
+      div_age_q     <= DIV_AGE_W'(1);
+      div_written_q <= 1'b0;
+    end else begin
+      if (div_busy && !(div_ready && !div_slot_free) && (div_age_q != '1)) begin
+        div_age_q <= div_age_q + 1'b1;
+      end
+      if (div_result.valid) begin
+        div_written_q <= 1'b1;
+      end
+    end
+  end
+
+  a_div_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    div_busy |-> (div_age_q <= DIV_AGE_W'(DIV_AGE_MAX)));
+
+  a_div_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_result.valid |-> !div_written_q);
+
+  a_div_result_or_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(div_busy) |-> div_written_q || $past(div_abort));
 
   // ==========================================================================
   // REGISTER FILE

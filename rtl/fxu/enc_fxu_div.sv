@@ -1,4 +1,4 @@
-// Radix-4 divider of FX0 with early out, one division at a time.
+// Radix-4 divider of FX0 that starts at the dividend's highest significant digit.
 module enc_fxu_div
   import enc_pkg::*;
   import enc_fxu_pkg::*;
@@ -14,6 +14,7 @@ module enc_fxu_div
     input  redirect_t   redirect_i,
     input  logic        slot_free_i,  // FX0 write port free two cycles from now
     output logic        busy_o,
+    output logic        ready_o,      // may claim the write slot
     output logic        writing_o,    // result enters WB at the next edge
     output fxu_tag_t    tag_o,
     output wakeup_t     wakeup_o,
@@ -22,15 +23,17 @@ module enc_fxu_div
 
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned PARTIAL_W = XLEN + 3;
+  localparam int unsigned DIGITS = XLEN / 2;
+  localparam int unsigned DIGIT_LEVELS = $clog2(DIGITS);
 
   typedef logic [PARTIAL_W-1:0] partial_t;
+  typedef logic [COUNT_W-1:0] count_t;
 
   typedef enum logic [2:0] {
     DIV_IDLE,
     DIV_ABS,
     DIV_NORM,
     DIV_ITER,
-    DIV_FIX,
     DIV_SIGN,
     DIV_WAIT,
     DIV_WRITE
@@ -39,12 +42,13 @@ module enc_fxu_div
   // ==========================================================================
   // CONTROL
   // ==========================================================================
-  div_state_e               state_q;
-  div_state_e               state_d;
-  fxu_tag_t                 tag_q;
-  div_op_e                  op_q;
-  logic       [COUNT_W-1:0] count_q;
-  logic                     abort;
+  div_state_e state_q;
+  div_state_e state_d;
+  fxu_tag_t   tag_q;
+  div_op_e    op_q;
+  count_t     count_q;
+  logic       skip_iterations;
+  logic       abort;
 
   assign abort = (state_q != DIV_IDLE) && (flush_i || uop_younger(
       tag_q.gct, tag_q.slot, redirect_i
@@ -66,15 +70,15 @@ module enc_fxu_div
     return (op == DIV_DIV) || (op == DIV_REM) || (op == DIV_DIVW) || (op == DIV_REMW);
   endfunction
 
+  // SIGN claims the write slot itself, so a free slot costs no WAIT cycle
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       DIV_IDLE:  if (start_i) state_d = DIV_ABS;
       DIV_ABS:   state_d = DIV_NORM;
-      DIV_NORM:  state_d = DIV_ITER;
-      DIV_ITER:  if (count_q <= COUNT_W'(1)) state_d = DIV_FIX;
-      DIV_FIX:   state_d = DIV_SIGN;
-      DIV_SIGN:  state_d = DIV_WAIT;
+      DIV_NORM:  state_d = skip_iterations ? DIV_SIGN : DIV_ITER;
+      DIV_ITER:  if (count_q <= count_t'(1)) state_d = DIV_SIGN;
+      DIV_SIGN:  state_d = slot_free_i ? DIV_WRITE : DIV_WAIT;
       DIV_WAIT:  if (slot_free_i) state_d = DIV_WRITE;
       DIV_WRITE: state_d = DIV_IDLE;
       default:   state_d = DIV_IDLE;
@@ -100,6 +104,7 @@ module enc_fxu_div
   end
 
   assign busy_o    = (state_q != DIV_IDLE);
+  assign ready_o   = (state_q == DIV_SIGN) || (state_q == DIV_WAIT);
   assign writing_o = (state_q == DIV_WRITE);
   assign tag_o     = tag_q;
 
@@ -128,25 +133,45 @@ module enc_fxu_div
     end
   end
 
-  // ==========================================================================
-  // NORMALIZATION
-  // ==========================================================================
-  // Leading zeros are skipped two at a time, which is the early out
-  // verilator lint_off UNUSEDSIGNAL
-  // Bit 0 of the count is dropped to keep the shift even
-  logic [COUNT_W:0] leading_zeros;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [COUNT_W:0] leading_even;
+  // The negations and the divisor times three are prefix sums, to keep
+  // their carry chains short
+  xlen_t dividend_negated;
+  xlen_t divisor_negated;
+  xlen_t dividend_magnitude;
 
-  always_comb begin
-    leading_zeros = 7'(XLEN);
-    for (int i = 0; i < XLEN; i++) begin
-      if (dividend_q[i]) begin
-        leading_zeros = 7'(XLEN - 1 - i);
+  assign dividend_negated   = prefix_sum(~dividend_q, '0, 1'b1);
+  assign divisor_negated    = prefix_sum(~divisor_q, '0, 1'b1);
+  assign dividend_magnitude = (signed_op && dividend_q[XLEN-1]) ? dividend_negated : dividend_q;
+
+  // ==========================================================================
+  // LEADING ZERO DIGITS
+  // ==========================================================================
+  // The count is a tree over the 32 radix-4 digits of the magnitude, one
+  // level per halving. It follows the negation in ABS, because the cycle
+  // that captures the operands already ends in the bypass mux.
+  count_t zero_digits_q;  // 0 to 32
+
+  function automatic count_t leading_zero_digits(xlen_t value);
+    logic [DIGIT_LEVELS:0][DIGITS-1:0]                   node_zero;
+    logic [DIGIT_LEVELS:0][DIGITS-1:0][DIGIT_LEVELS-1:0] node_count;
+    node_zero  = '0;
+    node_count = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      node_zero[0][digit] = (value[2*digit+:2] == 2'b00);
+    end
+    for (int level = 1; level <= DIGIT_LEVELS; level++) begin
+      for (int node = 0; node < (DIGITS >> level); node++) begin
+        node_zero[level][node] = node_zero[level-1][2*node+1] && node_zero[level-1][2*node];
+        if (node_zero[level-1][2*node+1]) begin
+          node_count[level][node] = node_count[level-1][2*node]
+                                  | DIGIT_LEVELS'(1 << (level - 1));
+        end else begin
+          node_count[level][node] = node_count[level-1][2*node+1];
+        end
       end
     end
-    leading_even = {leading_zeros[COUNT_W:1], 1'b0};
-  end
+    return node_zero[DIGIT_LEVELS][0] ? count_t'(DIGITS) : count_t'(node_count[DIGIT_LEVELS][0]);
+  endfunction
 
   // ==========================================================================
   // ITERATION
@@ -160,6 +185,7 @@ module enc_fxu_div
   partial_t       minus_1;
   partial_t       minus_2;
   partial_t       minus_3;
+  partial_t       dividend_minus_divisor;
   logic     [1:0] digit;
   logic     [3:0] pick;
 
@@ -222,25 +248,24 @@ module enc_fxu_div
     digit   = {pick[3] || pick[2], pick[3] || pick[1]};
   end
 
+  // A divisor above the dividend gives quotient 0 and the dividend as the
+  // remainder, and a divide by zero takes its result from SIGN alone, so
+  // both leave out ITER
+  assign dividend_minus_divisor = subtract({3'b0, dividend_q}, divisor_1_q);
+  assign skip_iterations = divide_by_zero_q || dividend_minus_divisor[PARTIAL_W-1];
+
   // ==========================================================================
   // RESULT
   // ==========================================================================
-  xlen_t        magnitude;
-  logic         negate;
-  logic  [32:0] low_sum;
-  logic  [31:0] fix_low_q;
-  logic  [31:0] fix_high_q;
-  logic         fix_carry_q;
-  xlen_t        corrected;
-  xlen_t        selected;
-  xlen_t        result_q;
+  xlen_t magnitude;
+  logic  negate;
+  xlen_t corrected;
+  xlen_t selected;
+  xlen_t result_q;
 
-  // The sign correction is split at bit 32 over FIX and SIGN, so each cycle
-  // holds a 32-bit carry chain
   assign magnitude = rem_op ? remainder : quotient_q;
   assign negate    = rem_op ? negative_remainder_q : negative_quotient_q;
-  assign low_sum   = negate ? ({1'b0, ~magnitude[31:0]} + 33'd1) : {1'b0, magnitude[31:0]};
-  assign corrected = {fix_high_q + 32'(fix_carry_q), fix_low_q};
+  assign corrected = negate ? prefix_sum(~magnitude, '0, 1'b1) : magnitude;
 
   always_comb begin
     if (divide_by_zero_q) begin
@@ -252,15 +277,6 @@ module enc_fxu_div
       selected = {{32{selected[31]}}, selected[31:0]};
     end
   end
-
-  // MAGNITUDES
-  // The negations and the divisor times three are prefix sums as well, to
-  // keep their carry chains short.
-  xlen_t dividend_negated;
-  xlen_t divisor_negated;
-
-  assign dividend_negated = prefix_sum(~dividend_q, '0, 1'b1);
-  assign divisor_negated  = prefix_sum(~divisor_q, '0, 1'b1);
 
   // ==========================================================================
   // DATAPATH REGISTERS
@@ -279,31 +295,30 @@ module enc_fxu_div
         negative_quotient_q <= signed_op && (dividend_q[XLEN-1] ^ divisor_q[XLEN-1]);
         negative_remainder_q <= signed_op && dividend_q[XLEN-1];
         divide_by_zero_q <= (divisor_q == '0);
-        dividend_q <= (signed_op && dividend_q[XLEN-1]) ? dividend_negated : dividend_q;
+        dividend_q <= dividend_magnitude;
         divisor_1_q <= {3'b0, (signed_op && divisor_q[XLEN-1]) ? divisor_negated : divisor_q};
         divisor_q <= dividend_q;
+        zero_digits_q <= leading_zero_digits(dividend_magnitude);
       end
       DIV_NORM: begin
         divisor_2_q <= {divisor_1_q[PARTIAL_W-2:0], 1'b0};
         divisor_3_q <= add(divisor_1_q, {divisor_1_q[PARTIAL_W-2:0], 1'b0}, 1'b0);
-        candidate_q <= '0;
         pick_q      <= 4'b0001;
-        quotient_q  <= dividend_q << leading_even;
-        count_q     <= COUNT_W'((7'(XLEN) - leading_even) >> 1);
-      end
-      DIV_ITER: begin
-        if (count_q != '0) begin
-          candidate_q <= {minus_3[XLEN-1:0], minus_2[XLEN-1:0], minus_1[XLEN-1:0],
-                          shifted[XLEN-1:0]};
-          pick_q      <= pick;
-          quotient_q  <= {quotient_q[XLEN-3:0], digit};
-          count_q     <= count_q - 1'b1;
+        count_q     <= count_t'(DIGITS) - zero_digits_q;
+        if (skip_iterations) begin
+          candidate_q <= {{(3 * XLEN) {1'b0}}, dividend_q};
+          quotient_q  <= '0;
+        end else begin
+          candidate_q <= '0;
+          quotient_q  <= dividend_q << {zero_digits_q[COUNT_W-2:0], 1'b0};
         end
       end
-      DIV_FIX: begin
-        fix_low_q   <= low_sum[31:0];
-        fix_carry_q <= low_sum[32];
-        fix_high_q  <= negate ? ~magnitude[63:32] : magnitude[63:32];
+      DIV_ITER: begin
+        candidate_q <= {minus_3[XLEN-1:0], minus_2[XLEN-1:0], minus_1[XLEN-1:0],
+                        shifted[XLEN-1:0]};
+        pick_q      <= pick;
+        quotient_q  <= {quotient_q[XLEN-3:0], digit};
+        count_q     <= count_q - 1'b1;
       end
       DIV_SIGN: begin
         result_q <= selected;
@@ -320,7 +335,7 @@ module enc_fxu_div
   // WAKE_AHEAD cycles before the WB register holds the result.
   always_comb begin
     wakeup_o       = '0;
-    wakeup_o.valid = (state_q == DIV_WAIT) && slot_free_i && !abort;
+    wakeup_o.valid = ready_o && slot_free_i && !abort;
     wakeup_o.preg  = tag_q.dst_valid ? tag_q.pdst : '0;
   end
 

@@ -69,6 +69,7 @@ module tb_fxu;
     bit     expect_finish;
     bit     seen;
     bit     is_divide;
+    int     finish_cycle;  // checked when not zero
     bit     write;
     preg_t  pdst;
     xlen_t  data;
@@ -95,6 +96,7 @@ module tb_fxu;
   preg_t                   wakeup_preg;
   int                      errors;
   int                      finishes;
+  int                      latencies_checked;
 
   gct_tag_t                next_gct;
   logic       [SLOT_W-1:0] next_slot;
@@ -201,6 +203,34 @@ module tb_fxu;
     endcase
   endfunction
 
+  // Cycles from issue to WB when the write slot is free: 7 plus the
+  // radix-4 digits of the dividend's magnitude, or 7 alone for a zero
+  // divisor or a divisor of larger magnitude. Word forms count their
+  // extended 32-bit operands.
+  localparam int DIV_BASE_LATENCY = 7;
+
+  function automatic int ref_div_latency(div_op_e op, xlen_t a, xlen_t b);
+    bit    word;
+    bit    signed_op;
+    xlen_t magnitude_a;
+    xlen_t magnitude_b;
+    int    bits;
+    word      = op inside {DIV_DIVW, DIV_DIVUW, DIV_REMW, DIV_REMUW};
+    signed_op = op inside {DIV_DIV, DIV_REM, DIV_DIVW, DIV_REMW};
+    if (word) begin
+      a = signed_op ? sext32(a[31:0]) : xlen_t'(a[31:0]);
+      b = signed_op ? sext32(b[31:0]) : xlen_t'(b[31:0]);
+    end
+    magnitude_a = (signed_op && $signed(a) < 0) ? -a : a;
+    magnitude_b = (signed_op && $signed(b) < 0) ? -b : b;
+    if (b == 0 || magnitude_b > magnitude_a) return DIV_BASE_LATENCY;
+    bits = 0;
+    for (int i = 0; i < 64; i++) begin
+      if (magnitude_a[i]) bits = i + 1;
+    end
+    return DIV_BASE_LATENCY + (bits + 1) / 2;
+  endfunction
+
   // ==========================================================================
   // GCT RESPONDER FOR SYSTEM OPS
   // ==========================================================================
@@ -273,6 +303,13 @@ module tb_fxu;
             if (scoreboard[i].is_divide
                 && (cycle - wakeup_cycle != WAKE_AHEAD || wakeup_preg !== scoreboard[i].pdst)) begin
               fail($sformatf("divide finished %0d cycles after its wakeup", cycle - wakeup_cycle));
+            end
+            if (scoreboard[i].finish_cycle != 0) begin
+              latencies_checked++;
+              if (cycle != scoreboard[i].finish_cycle) begin
+                fail($sformatf("divide finished in cycle %0d, expected %0d", cycle,
+                               scoreboard[i].finish_cycle));
+              end
             end
             if (fxu_gct_finish[p].exc !== scoreboard[i].exc) begin
               fail($sformatf(
@@ -982,6 +1019,75 @@ module tb_fxu;
     drain("divide");
   endtask
 
+  // A value with a random number of significant bits (0 to 64) and
+  // either sign. Word values may get random upper halves.
+  function automatic xlen_t random_width_value(bit word);
+    int    width;
+    xlen_t value;
+    width = $urandom_range(0, (word && $urandom_range(0, 1) == 1) ? 32 : 64);
+    value = {$urandom, $urandom};
+    if (width < 64) value = value & ((xlen_t'(1) << width) - 1);
+    if (width > 0) value[width-1] = 1'b1;
+    if ($urandom_range(0, 1) == 1) value = -value;
+    if (word && $urandom_range(0, 1) == 1) value[63:32] = $urandom;
+    return value;
+  endfunction
+
+  // One divide alone on FX0, so its write slot is free, with the finish
+  // checked against the latency of the FXU note
+  task automatic divide_alone(div_op_e op, xlen_t value_a, xlen_t value_b);
+    issue_t issue;
+    preg_t  a;
+    preg_t  b;
+    int     waited;
+    int     i;
+    a = alloc_preg();
+    b = alloc_preg();
+    lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b0, preg: a, data: value_a};
+    lsu_wb[1] = '{valid: 1'b1, is_fp: 1'b0, preg: b, data: value_b};
+    model_reg[a] = value_a;
+    model_reg[b] = value_b;
+    step();
+    issue = make_op(FU_DIV, op, 1'b1, a, 1'b1, b, '0, 1'b1, alloc_preg());
+    expect_op(issue, 1'b1);
+    i = tag_index(issue.rop.gct, issue.rop.slot);
+    // The issue cycle is the one before RF, whose negedge is still to come
+    scoreboard[i].finish_cycle = cycle + ref_div_latency(op, value_a, value_b);
+    isu_fx_issue[0] = issue;
+    step();
+    waited = 0;
+    while (!scoreboard[i].seen && waited < 60) begin
+      step();
+      waited++;
+    end
+  endtask
+
+  // Divides of random widths and the corner operands, one at a time
+  task automatic test_divide_latency(int count);
+    xlen_t corner_a[$];
+    xlen_t corner_b[$];
+    xlen_t x;
+    x = random_width_value(1'b0);
+    corner_a = '{x, '0, {1'b1, 63'b0}, sext32(32'h8000_0000), {1'b1, 63'b0}, {1'b1, 63'b0}, '0,
+                 x, x, x + 1, '1, 64'd1, '1, {1'b0, {63{1'b1}}}, {$urandom, 32'h8000_0000},
+                 {$urandom, 32'h0000_0007}, 64'd5, 64'd9};
+    corner_b = '{'0, '0, '1, '1, 64'd1, {1'b1, 63'b0}, x, x, x + 1, x, 64'd3, '1, 64'd1, 64'd1,
+                 {$urandom, 32'hFFFF_FFFF}, {32'b0, 32'h0000_0000}, 64'd9, 64'd9};
+    for (int c = 0; c < corner_a.size(); c++) begin
+      for (int op = 0; op < 8; op++) begin
+        divide_alone(div_op_e'(op), corner_a[c], corner_b[c]);
+      end
+    end
+    for (int n = 0; n < count; n++) begin
+      div_op_e op;
+      bit      word;
+      op   = div_op_e'($urandom_range(0, 7));
+      word = op inside {DIV_DIVW, DIV_DIVUW, DIV_REMW, DIV_REMUW};
+      divide_alone(op, random_width_value(word), random_width_value(word));
+    end
+    drain("divide latency");
+  endtask
+
   // CSR accesses on FX0 against the small GCT responder
   task automatic test_system(int count);
     for (int n = 0; n < count; n++) begin
@@ -1126,6 +1232,7 @@ module tb_fxu;
     cycle         = 0;
     wakeup_cycle  = -100;
     sys_requests  = 0;
+    latencies_checked = 0;
     for (int i = 0; i < TAGS; i++) scoreboard[i] = '{default: '0};
     for (int i = 0; i < CSR_ENTRIES; i++) begin
       model_csr[i]     = {$urandom, $urandom};
@@ -1157,14 +1264,17 @@ module tb_fxu;
     test_double_mispredict(10);
     test_multiply(400);
     test_divide(300);
+    test_divide_latency(1500);
     test_system(60);
     test_carried_faults(20);
     test_flush_and_kill();
     test_reset_in_traffic();
 
     if (sys_requests == 0) fail("no system request reached the responder");
-    $display("finishes checked: %0d, resolves: %0d, redirects: %0d", finishes, resolves_seen,
-             redirects_seen.size());
+    if (latencies_checked == 0) fail("no divide latency was checked");
+    $display("finishes checked: %0d, resolves: %0d, redirects: %0d, divide latencies: %0d",
+             finishes, resolves_seen, redirects_seen.size(), latencies_checked);
+    $display("cycles: %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
