@@ -191,7 +191,8 @@ Divider
 
 The divider is radix 4 and takes one division at a time. The ISU holds the
 next DIV until the divider's wakeup. It works on magnitudes, with the word
-forms sign- or zero-extended to 64 bits first:
+forms sign- or zero-extended to 64 bits first, and it iterates only over
+the significant digits of the dividend's magnitude:
 
 .. list-table::
    :header-rows: 1
@@ -201,48 +202,157 @@ forms sign- or zero-extended to 64 bits first:
      - Work
    * - ABS
      - 1
-     - magnitudes, result signs, divide by zero
+     - magnitudes, result signs, divide by zero, leading zero digits of the
+       dividend's magnitude
    * - NORM
      - 1
-     - skip the dividend's leading zeros in pairs, divisor times 2 and 3
+     - dividend shifted up by its leading zero digits, divisor times 2 and
+       3, compare of the two magnitudes
    * - ITER
-     - 0 to 32, at least 1
+     - n (0 to 32)
      - two quotient bits a cycle from three parallel subtracts
-   * - FIX
-     - 1
-     - select quotient or remainder, lower half of the sign correction
    * - SIGN
      - 1
-     - upper half of the sign correction, divide by zero, word result
+     - quotient or remainder, sign correction, divide by zero, word result,
+       claim of FX0's write slot two cycles ahead
    * - WAIT
-     - 1 or more
-     - claim FX0's write slot two cycles ahead
+     - 0 or more
+     - claim of the write slot when SIGN could not take it
    * - WRITE
      - 1
      - result into FX0's WB register
 
-The number of iterations is half the dividend's significant bits, which is
-the early out. When the write slot is free at once, a full 64-bit division
-takes 39 cycles from EX to WB and a word division at most 23. Each subtract
-of an iteration is a Sklansky prefix sum, because the signs of the three
-subtracts pick the digit and a carry-select split still left a 34-bit ripple
-in the loop. The remainder is not muxed at the end of ITER. The four
-candidates (the shifted remainder and the three differences) are registered
-with a one-hot pick and merged at the start of the next cycle, so the late
-digit decision drives six flops rather than a 64-bit mux. The negations of
-ABS and the divisor times three of NORM are prefix sums as well. The sign
-correction is split in the middle over FIX and SIGN, so no cycle holds a
-full 67-bit carry chain. Divide by zero returns all ones or the dividend,
-and the signed overflow case falls out of the magnitude arithmetic, as the
-ISA defines.
+A digit is two bits, and the digits of a magnitude are its significant bits
+divided by two and rounded up. NORM shifts the dividend up by its leading
+zero digits, so ITER starts at its highest significant digit and takes one
+cycle for each of its digits. A zero divisor and a divisor whose magnitude
+is above the dividend's skip ITER. The first takes its result from SIGN
+alone, and the second leaves quotient 0 and the dividend as the remainder.
+The signed overflow case (the most negative value divided by -1) needs no
+special path, because its magnitudes give quotient 2^63 and remainder 0,
+which are the ISA's results once signed.
 
-In WAIT the divider claims the write slot two cycles ahead only when the op
-now in RF on FX0 is not a one-cycle op with a destination and no product is
-in its second stage, because only those can land in that slot. An op without
-a destination that lands there finishes through the finish queue. It then raises
-``fxu_isu_wakeup`` (``WAKE_AHEAD`` = 2 cycles before the write) with the
-destination. The ISU keeps neighbouring write slots apart while a divide is
-in flight, so a free slot comes within two cycles.
+Latency
+~~~~~~~
+
+A divide issued in cycle t is in WB, where it writes its destination and
+finishes, in cycle t + 7 + n when FX0's write slot is free in its SIGN
+cycle. Every cycle in which the slot is taken adds one WAIT cycle. The
+number of iterations n is:
+
+* 0 when the divisor is zero,
+* 0 when the divisor's magnitude is larger than the dividend's,
+* otherwise the number of digits of the dividend's magnitude.
+
+The operands are those that the op divides. The word forms take bits 31:0
+of each source, sign-extended for DIVW and REMW and zero-extended for DIVUW
+and REMUW, so their n is at most 16. The unsigned forms take the sources as
+they are. The signed forms take the magnitude of the two's complement
+value, so the most negative value has 32 digits. A divide therefore takes 7
+to 39 cycles from issue to WB, or 7 to 23 for the word forms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - rs1
+     - rs2
+     - n
+     - Cycles
+   * - DIVU
+     - 100
+     - 7
+     - 4
+     - 11
+   * - DIV
+     - -100
+     - 7
+     - 4
+     - 11
+   * - REM
+     - 7
+     - -100
+     - 0 (divisor larger)
+     - 7
+   * - DIVU
+     - 0
+     - 5
+     - 0 (divisor larger)
+     - 7
+   * - DIV
+     - 5
+     - 0
+     - 0 (divide by zero)
+     - 7
+   * - DIVU
+     - 1
+     - 1
+     - 1
+     - 8
+   * - REMU
+     - 9
+     - 9
+     - 2
+     - 9
+   * - DIVU
+     - 2^64 - 1
+     - 3
+     - 32
+     - 39
+   * - DIV
+     - -2^63
+     - -1
+     - 32 (overflow)
+     - 39
+   * - DIVW
+     - 0xFFFF_FFFF_8000_0000
+     - -1
+     - 16 (overflow)
+     - 23
+   * - DIVUW
+     - 0x1234_5678_0000_0010
+     - 3
+     - 3
+     - 10
+   * - REMW
+     - 0x0000_0000_FFFF_FFFB
+     - 2
+     - 2
+     - 9
+   * - REMUW
+     - 0x55
+     - 0x1_0000_0000
+     - 0 (divide by zero)
+     - 7
+
+Implementation
+~~~~~~~~~~~~~~
+
+The count of leading zero digits is a tree over the 32 digits of the
+magnitude. Each of its five levels merges pairs of halves into a zero flag
+and a count, so its depth does not grow with the position of the first
+digit. It follows the negation in ABS rather than sitting in EX, because
+the operands reach the divider at the end of EX's bypass mux. The compare
+of the magnitudes in NORM is a prefix subtract, like the subtracts of ITER.
+
+Each subtract of an iteration is a Sklansky prefix sum, because the signs of
+the three subtracts pick the digit and a carry-select split still left a
+34-bit ripple in the loop. The remainder is not muxed at the end of ITER.
+The four candidates (the shifted remainder and the three differences) are
+registered with a one-hot pick and merged at the start of the next cycle,
+so the late digit decision drives six flops rather than a 64-bit mux. The
+negations of ABS, the divisor times three of NORM and the sign correction
+of SIGN are prefix sums as well. Divide by zero returns all ones or the
+dividend, as the ISA defines.
+
+In SIGN and WAIT the divider claims the write slot two cycles ahead only
+when the op now in RF on FX0 is not a one-cycle op with a destination and
+no product is in its second stage, because only those can land in that
+slot. An op without a destination that lands there finishes through the
+finish queue. With the claim it raises ``fxu_isu_wakeup`` (``WAKE_AHEAD`` =
+2 cycles before the write) with the destination. The ISU keeps neighbouring
+write slots apart while a divide is in flight, so a free slot comes within
+two cycles.
 
 Finish queue
 ------------
@@ -387,7 +497,10 @@ Assertions
 The bound checker ``enc_fxu_chk`` asserts that a product and a quotient
 never meet in WB, that only ops without a destination are queued and the
 finish queue never overflows, that the divider never starts while busy and
-writes right after its wakeup, that no two write ports write one register
+writes right after its wakeup, that a divide writes exactly once unless it
+is flushed, and that it writes within 36 cycles of its start in EX, not
+counting the cycles in which its result waits for the write slot (39
+cycles from issue to WB, the largest latency above), that no two write ports write one register
 and register 0 is never written, that FX1 never gets a multiply, divide or
 system op, and that redirect targets are even.
 
@@ -438,6 +551,14 @@ compared with the model in the cycle after.
        FX0 keeps issuing ALU and store-data ops. The wakeup must come
        exactly two cycles before the finish, and consumers issued at the
        wakeup and one cycle later read the quotient
+   * - divide latency
+     - the examples of the latency table, 18 corner pairs with every divide
+       op (zero divisor, overflow, zero dividend, equal and neighbouring
+       magnitudes, word operands with upper halves set), and 1,500 divisions
+       of random ops and operand widths (0 to 64 significant bits, either
+       sign, word operands with random upper halves). FX0 is otherwise
+       idle, and every finish must come in the cycle that the latency
+       formula gives
    * - system
      - 60 CSR accesses of every form against the responder
    * - carried faults

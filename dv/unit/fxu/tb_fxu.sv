@@ -1062,11 +1062,43 @@ module tb_fxu;
     end
   endtask
 
+  typedef struct {
+    div_op_e op;
+    xlen_t   a;
+    xlen_t   b;
+    int      cycles;
+  } latency_example_t;
+
   // Divides of random widths and the corner operands, one at a time
   task automatic test_divide_latency(int count);
-    xlen_t corner_a[$];
-    xlen_t corner_b[$];
-    xlen_t x;
+    latency_example_t examples[$];
+    xlen_t            corner_a  [$];
+    xlen_t            corner_b  [$];
+    xlen_t            x;
+    // Latency table of the FXU note
+    examples = '{
+        '{DIV_DIVU, 64'd100, 64'd7, 11},
+        '{DIV_DIV, -64'd100, 64'd7, 11},
+        '{DIV_REM, 64'd7, -64'd100, 7},
+        '{DIV_DIVU, 64'd0, 64'd5, 7},
+        '{DIV_DIV, 64'd5, 64'd0, 7},
+        '{DIV_DIVU, 64'd1, 64'd1, 8},
+        '{DIV_REMU, 64'd9, 64'd9, 9},
+        '{DIV_DIVU, '1, 64'd3, 39},
+        '{DIV_DIV, {1'b1, 63'b0}, '1, 39},
+        '{DIV_DIVW, 64'hFFFF_FFFF_8000_0000, '1, 23},
+        '{DIV_DIVUW, 64'h1234_5678_0000_0010, 64'd3, 10},
+        '{DIV_REMW, 64'h0000_0000_FFFF_FFFB, 64'd2, 9},
+        '{DIV_REMUW, 64'h55, 64'h1_0000_0000, 7}
+    };
+    foreach (examples[e]) begin
+      if (ref_div_latency(examples[e].op, examples[e].a, examples[e].b) != examples[e].cycles) begin
+        fail($sformatf("latency example %0d: formula gives %0d, table %0d", e,
+                       ref_div_latency(examples[e].op, examples[e].a, examples[e].b),
+                       examples[e].cycles));
+      end
+      divide_alone(examples[e].op, examples[e].a, examples[e].b);
+    end
     x = random_width_value(1'b0);
     corner_a = '{x, '0, {1'b1, 63'b0}, sext32(32'h8000_0000), {1'b1, 63'b0}, {1'b1, 63'b0}, '0,
                  x, x, x + 1, '1, 64'd1, '1, {1'b0, {63{1'b1}}}, {$urandom, 32'h8000_0000},
