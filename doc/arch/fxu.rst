@@ -472,6 +472,16 @@ are not read. With them, ``make synth-unit UNIT=fxu`` gives the unit's
 worst internal path (into the partial products) 62 ps to spare and an area
 of 13,753 um2. The whole core has not been synthesized with them.
 
+With the divider that starts at the dividend's highest digit, ``make
+synth-unit UNIT=fxu`` gives the unit's worst internal path 63.5 ps to spare,
+still from the multiplier's select into a partial product, and an area of
+13,839 um2. The timing report without the layout estimate puts the
+divider's sign correction in SIGN first, with 209.6 ps to spare. Synthesis
+built its 64-bit negation as a chain of OR gates, which fits because only
+the merge of the remainder candidates comes ahead of it. No path of the
+leading-zero count in ABS or of the compare in NORM is among the reported
+paths. The whole core has not been synthesized with this divider.
+
 Synthesis rebuilds some of the written prefix sums as carry chains, and
 which ones changes from build to build. The figures of ``make synth`` move
 by 100 to 300 ps between builds of nearly the same text, so a path with
@@ -572,8 +582,9 @@ compared with the model in the cycle after.
 
 The test ends with ``TEST PASSED`` or ``TEST FAILED`` and has a watchdog.
 ``make test`` runs it with the project's simulator, and it also builds in
-Verilator with ``--binary --timing --assert`` for coverage. It passed on
-seeds 1 to 4 in both. Faults planted by hand in a copy of the RTL were all
+Verilator with ``--binary --timing --assert`` for coverage. With the
+current divider it passed on seeds 1 to 4 in the simulator and on seed 1
+in Verilator. Faults planted by hand in a copy of the RTL were all
 caught: no EX bypass, no RF bypass, the younger of two mispredicts chosen,
 a wrong quotient sign, a missing signed correction in the multiplier, an
 unsigned BGE, a WB op not dropped by a redirect, a kill ignored, the
@@ -593,3 +604,13 @@ taken without the base increment, and the multiplier's bypass select
 cleared or taken from the wrong source. Without the JALR targets test the
 dropped bit 0 carry survived, and without the multiplies fed through the
 WB bypass the cleared select did.
+
+After the divider was changed to start at the dividend's highest digit,
+these faults were planted in a copy and caught on seed 1 of the simulator,
+by the latency check, the result check or the checker's bounds: one
+iteration too many, no skip for a larger divisor, no skip for a zero
+divisor, the leading-zero tree taking the wrong half, the dividend left out
+of the remainder when ITER is skipped, a second write of one divide and a
+divide that never writes. A bound one cycle tighter in the checker and a
+formula one cycle longer in the testbench both failed the unchanged
+divider.
