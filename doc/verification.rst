@@ -1235,10 +1235,10 @@ interrupt programs pass in both dispatch modes with all six inputs driven.
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.112 / 0.913 / 0.753 / 1.533
+     - 1.112 / 0.913 / 0.780 / 1.536
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.078
+     - 1.085
      - missed
    * - Load-to-use from the cache (4 cycles)
      - 4.00 over the 64 loads of the chase, worst 4
