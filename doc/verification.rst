@@ -40,6 +40,8 @@ handshakes. It runs on the team's simulator and also builds in Verilator
    * - ``dv/top/enc_tb_pipe_mon.sv``
      - Pipe monitor of load-to-use and branch restart, bound into
        ``enc_core``
+   * - ``dv/top/enc_tb_cpi_mon.sv``
+     - CPI monitor, bound into ``enc_core``
    * - ``rtl/enc_core_chk.sv``
      - Handshake checker, bound into ``enc_core``
    * - ``dv/top/spike_trace.py``
@@ -800,8 +802,8 @@ prints one line per figure.
    * - Load-to-use of 4 cycles from the SQ
      - ``ltu_sq``
      - Eight blocks that each store an eight-entry pointer chain and chase
-       it at once. The pipe monitor's mean over every load of the program
-       that took its data from the SQ
+       it at once. The pipe monitor's mean over the loads from ``main`` to
+       ``enc_mark_ltu_sq_end`` that took their data from the SQ
    * - First correct-path dispatch at most 10 cycles after a branch resolves
      - ``branch_restart``
      - A loop over 256 random branch directions. The pipe monitor's worst
@@ -810,7 +812,12 @@ prints one line per figure.
 The marks are labels named ``enc_mark_NAME_begin`` and ``enc_mark_NAME_end``.
 The scoreboard takes the IPC from the first completion at each mark, and
 the pipe monitor counts an op in window ``NAME`` when its PC lies between
-the two labels.
+the two labels. A window can also be given by two symbols of the ELF file
+with ``+PIPE_WINDOW=NAME:BEGIN:END``. ``dv-measure`` sets window
+``ltu_sq_chase`` from ``main`` to ``enc_mark_ltu_sq_end``, which holds every
+chase of ``ltu_sq`` and no load of the start code, so the page-table setup
+of the S-mode start code stays out of the SQ figure. Load-to-use is
+measured in M mode and again in S mode with Sv39 and Sv48.
 
 Pipe monitor
 ~~~~~~~~~~~~
@@ -818,7 +825,7 @@ Pipe monitor
 ``enc_tb_pipe_mon`` is bound into ``enc_core`` and reads only top-level
 nets: ``map_rename`` for the start PC of each group, the issue registers
 and kills of every port, ``fxu_lsu_base``, ``dcu_lsu_resp``,
-``lsu_isu_reject``, the store drain, ``fxu_redirect``, ``idu_dispatch`` and
+``mmu_lsu_resp``, ``lsu_isu_reject``, the store drain, ``fxu_redirect``, ``idu_dispatch`` and
 ``gct_flush``. It prints one ``PIPE`` line per figure and window at the end
 of every run, and ``+PIPE_LOG`` prints each load and drain.
 
@@ -826,6 +833,10 @@ of every run, and ``+PIPE_LOG`` prints each load and drain.
   cycle of the first op that reads its destination and is not killed. A
   load that is rejected keeps the cycle of its first issue, so a reject
   shows in the figure and is counted beside it.
+* A load whose A2 saw a DTLB miss (``mmu_lsu_resp.miss``) in this or an
+  earlier issue of the same op is counted in its own tally (kind
+  ``sq_dtlb_miss`` or ``cache_dtlb_miss``) and not in the figure.
+  ``dv-measure`` prints the count and mean of those loads beside the figure.
 * A load takes its data from the SQ when an STA to its doubleword issued
   before the load's A0 and the drain of that store was accepted fewer than
   three cycles before the load's A1 (the drain visibility rule of the unit
@@ -842,6 +853,60 @@ every mispredict of a run, and prints the mispredicts, decode redirects
 run, the six branches with the most mispredicts and the prefetch hints,
 probes and fills. ``dv-measure`` lists them for the four kernels. The
 target is judged on the pipe monitor's figure for the marked loop.
+``dv-measure`` also lists, for each kernel in M mode and in S mode with
+Sv39, the counts of the IFU's ``PREFETCH hint=...`` line, and says
+``no PREFETCH line`` for a run that has none.
+
+CPI monitor
+~~~~~~~~~~~
+
+``enc_tb_cpi_mon`` is bound into ``enc_core`` and gives every cycle between
+the scoreboard's sync and the ``tohost`` store one cause, so that the causes
+add up to the cycles of the IPC figure. It reads the GCT's head view
+(``head_valid``, ``head_live``, ``head_done``, ``do_complete``), the G2
+register and resource inputs of ``enc_idu_group``, the IFU's demand-miss
+wait and the three redirects, and keeps the unit of every dispatched slot
+by GCT entry. It prints ``CPI cycles N`` and one ``CPI CAUSE N`` line per
+cause at the end of every run, and ``dv-measure`` prints them as a table of
+cycles per committed instruction for the kernels in M mode and in S mode
+with Sv39. The first rule that applies names the cause.
+
+.. list-table:: CPI causes, in the order they are tried
+   :header-rows: 1
+
+   * - Cause
+     - Rule
+   * - ``complete``
+     - The head group completes
+   * - ``head_load``, ``head_divider``, ``head_fpu``
+     - The GCT holds a group, and the oldest live slot of the head that has
+       not finished is a load, a divide, or an FP op (FMA, FMISC or FDIV)
+   * - ``held_*``
+     - G2 holds a group that does not dispatch and no flush or mispredict
+       is seen. The first short resource names it: GCT full, integer free
+       list, FP free list, issue side full, branch queue full, LQ full, SQ
+       full, then a serializer in flight
+   * - ``head_store``, ``head_multiply``, ``head_integer``
+     - The GCT holds a group, and the oldest live slot of the head that has
+       not finished is an STA or STD, a multiply, or an ALU, branch or
+       system op
+   * - ``empty_icache``
+     - The GCT is empty and the IFU waits for a demand I-cache miss
+   * - ``empty_mispredict``
+     - The GCT is empty and no group dispatched since a mispredict
+   * - ``empty_flush``
+     - The GCT is empty and no group dispatched since a GCT flush
+   * - ``empty_decode_redirect``
+     - The GCT is empty and no group dispatched since a decode redirect
+   * - ``empty_other``
+     - The GCT is empty for any other reason
+   * - ``other``
+     - Every live slot of the head has finished, and the head waits for its
+       rename, a flush, a serializer or the trim of its own mispredict
+
+The cycles spent refilling the pipeline after a mispredict, from the first
+correct-path dispatch to its completion, count against the op at the head,
+mostly ``head_integer``.
 
 Cover points
 ------------
@@ -1235,20 +1300,90 @@ interrupt programs pass in both dispatch modes with all six inputs driven.
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.112 / 0.913 / 0.753 / 1.533
+     - 1.112 / 0.913 / 0.759 / 1.536
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.078
+     - 1.080
      - missed
    * - Load-to-use from the cache (4 cycles)
      - 4.00 over the 64 loads of the chase, worst 4
      - met
    * - Load-to-use from the SQ (4 cycles)
-     - 4.00 over the 10 loads that read the SQ, worst 4
+     - 4.00 over the 10 chase loads that read the SQ, worst 4
      - met
    * - First correct-path dispatch after a branch resolves (10 cycles)
      - worst 6, mean 6.00 over 142 mispredicts in ``branch_restart``
      - met
+
+With translation in S mode the same runs give 4.11 cycles from the cache
+(Sv39 and Sv48, worst 11, one load rejected), 4.00 from the SQ with Sv39
+over 16 loads and 5.67 with Sv48 over 24 loads (worst 36), so the cache
+figure is missed in both and the SQ figure with Sv48. No load of either
+window missed the DTLB. All SQ loads of ``ltu_sq`` lie in its chases, so
+the window gives the same counts as the whole program did.
+
+The CPI stack of the kernels in M mode, in cycles per committed
+instruction, is below. The S-mode stacks with Sv39 differ by at most 0.024
+in any cause.
+
+.. list-table:: CPI stack (grouped dispatch, ``make dv-measure``)
+   :header-rows: 1
+
+   * - Cause
+     - sort
+     - hash
+     - list
+     - memcpy
+   * - a group completes
+     - 0.426
+     - 0.414
+     - 0.476
+     - 0.502
+   * - GCT empty after a mispredict
+     - 0.120
+     - 0.092
+     - 0.002
+     - 0.001
+   * - load at the head
+     - 0.057
+     - 0.192
+     - 0.147
+     - 0.079
+   * - store at the head
+     - 0.151
+     - 0.011
+     - 0.026
+     - 0.030
+   * - divide at the head
+     - 0.000
+     - 0.000
+     - 0.349
+     - 0.000
+   * - multiply at the head
+     - 0.001
+     - 0.050
+     - 0.001
+     - 0.005
+   * - ALU, branch or system op at the head
+     - 0.137
+     - 0.302
+     - 0.280
+     - 0.015
+   * - dispatch held, every resource
+     - 0.004
+     - 0.033
+     - 0.033
+     - 0.014
+   * - every other cause
+     - 0.002
+     - 0.003
+     - 0.003
+     - 0.006
+   * - total
+     - 0.899
+     - 1.095
+     - 1.318
+     - 0.651
 
 In the kernels the restart monitor measures a mean of 6.06 to 9.09 cycles
 and a worst case of 42, where the target's line misses in the I-cache. An

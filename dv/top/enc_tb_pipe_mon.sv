@@ -15,6 +15,7 @@ module enc_tb_pipe_mon
   input logic [NUM_LS_PIPES-1:0]       lsu_isu_reject,
   input xlen_t [NUM_LS_PIPES-1:0]      fxu_lsu_base,
   input dc_resp_a2_t [NUM_LS_PIPES-1:0] dcu_lsu_resp,
+  input tlb_resp_t [NUM_LS_PIPES-1:0]  mmu_lsu_resp,
   input drain_t                        lsu_dcu_drain,
   input logic                          dcu_lsu_drain_ready,
   input redirect_t                     fxu_redirect,
@@ -30,9 +31,10 @@ module enc_tb_pipe_mon
   // ==========================================================================
   // WINDOWS
   // ==========================================================================
-  // A window is the code between the marks NAME_begin and NAME_end. Its
-  // loads and mispredicted branches are counted by PC, so a figure holds
-  // whatever completion does.
+  // A window is the code between the marks NAME_begin and NAME_end, or
+  // between two symbols named by +PIPE_WINDOW=NAME:BEGIN:END. Its loads and
+  // mispredicted branches are counted by PC, so a figure holds whatever
+  // completion does.
   typedef struct {
     longint unsigned low;
     longint unsigned high;
@@ -55,8 +57,31 @@ module enc_tb_pipe_mon
     log_loads = $test$plusargs("PIPE_LOG");
   end
 
+  function automatic void read_window_plusarg(string spec);
+    string           fields [$];
+    int              start = 0;
+    longint unsigned low;
+    longint unsigned high;
+    for (int i = 0; i <= spec.len(); i++) begin
+      if (i == spec.len() || spec.getc(i) == ":") begin
+        fields.push_back(spec.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    if (fields.size() != 3) begin
+      $fatal(1, "PIPE_WINDOW=%s is not NAME:BEGIN:END", spec);
+    end
+    low  = enc_tb_pkg::symbol(fields[1]);
+    high = enc_tb_pkg::symbol(fields[2]);
+    if (low == '1 || high == '1 || high <= low) begin
+      $fatal(1, "PIPE_WINDOW=%s names no range of the program", spec);
+    end
+    windows[fields[0]] = '{low, high};
+  endfunction
+
   function automatic void read_windows();
     longint unsigned high;
+    string           spec;
     foreach (enc_tb_pkg::symbols[name]) begin
       if (name.len() > 15 && name.substr(0, 8) == "enc_mark_"
           && name.substr(name.len() - 6, name.len() - 1) == "_begin") begin
@@ -66,6 +91,9 @@ module enc_tb_pipe_mon
           windows[stem] = '{enc_tb_pkg::symbols[name], high};
         end
       end
+    end
+    if ($value$plusargs("PIPE_WINDOW=%s", spec)) begin
+      read_window_plusarg(spec);
     end
     windows_read = 1'b1;
   endfunction
@@ -120,6 +148,7 @@ module enc_tb_pipe_mon
     bit              addressed;
     bit              from_queue;
     bit              rejected;
+    bit              tlb_missed;   // in this issue or an earlier one of the same op
     int unsigned     port;
     dc_resp_a2_t     response;
   } load_t;
@@ -211,7 +240,8 @@ module enc_tb_pipe_mon
       for (int p = 0; p < NUM_LS_PIPES; p++) begin
         foreach (loads[i]) begin
           if (loads[i].port == p && loads[i].issued + 3 == cycle) begin
-            loads[i].response = dcu_lsu_resp[p];
+            loads[i].response   = dcu_lsu_resp[p];
+            loads[i].tlb_missed |= mmu_lsu_resp[p].miss;
           end
         end
       end
@@ -239,7 +269,8 @@ module enc_tb_pipe_mon
                          loads[i].response.set_mispredict, loads[i].response.bank_conflict,
                          cycle - loads[i].issued);
               end
-              add_scoped(load_tally, loads[i].from_queue ? "sq" : "cache", loads[i].pc,
+              add_scoped(load_tally, {loads[i].from_queue ? "sq" : "cache",
+                                      loads[i].tlb_missed ? "_dtlb_miss" : ""}, loads[i].pc,
                          cycle - loads[i].issued, loads[i].rejected);
               loads.delete(i);
             end
@@ -253,13 +284,18 @@ module enc_tb_pipe_mon
         ls_rf_q[p]      = issue;
         ls_rf_live_q[p] = issue.valid && !isu_ls_kill[p];
         if (ls_rf_live_q[p] && issue.rop.uop.fu == FU_LD && issue.rop.uop.dst_valid) begin
+          automatic bit missed_before = 1'b0;
           for (int i = loads.size() - 1; i >= 0; i--) begin
             if (loads[i].rop.pdst == issue.rop.pdst
                 && loads[i].rop.uop.dst.is_fp == issue.rop.uop.dst.is_fp) begin
+              if (loads[i].rop.gct == issue.rop.gct && loads[i].rop.slot == issue.rop.slot) begin
+                missed_before |= loads[i].tlb_missed;
+              end
               loads.delete(i);
             end
           end
-          loads.push_back('{issue.rop, cycle, op_pc(issue.rop), 0, 1'b0, 1'b0, 1'b0, p, '0});
+          loads.push_back('{issue.rop, cycle, op_pc(issue.rop), 0, 1'b0, 1'b0, 1'b0,
+                            missed_before, p, '0});
         end
       end
 

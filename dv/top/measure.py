@@ -11,6 +11,34 @@ IPC_TARGET = 1.1
 LOAD_TO_USE_TARGET = 4
 RESTART_TARGET = 10
 
+# Causes of the CPI monitor, in the order of its report
+CPI_CAUSES = [
+    ("complete", "a group completes"),
+    ("empty_mispredict", "GCT empty after a mispredict"),
+    ("empty_icache", "GCT empty, I-cache miss"),
+    ("empty_flush", "GCT empty after a flush"),
+    ("empty_decode_redirect", "GCT empty after a decode redirect"),
+    ("empty_other", "GCT empty, other"),
+    ("head_load", "load at the head"),
+    ("head_store", "store at the head"),
+    ("head_divider", "divide at the head"),
+    ("head_fpu", "FP op at the head"),
+    ("head_multiply", "multiply at the head"),
+    ("head_integer", "ALU, branch or system op at the head"),
+    ("held_gct_full", "dispatch held: GCT full"),
+    ("held_int_free_list", "dispatch held: integer free list"),
+    ("held_fp_free_list", "dispatch held: FP free list"),
+    ("held_issue_side", "dispatch held: issue side full"),
+    ("held_branch_queue", "dispatch held: branch queue full"),
+    ("held_lq_full", "dispatch held: LQ full"),
+    ("held_sq_full", "dispatch held: SQ full"),
+    ("held_serializer", "dispatch held behind a serializer"),
+    ("other", "other"),
+]
+
+PREFETCH_FIELDS = ["hint", "next_line", "demand_hits", "dropped_itlb_miss", "dropped_no_exec",
+                   "dropped_pmp", "dropped_other"]
+
 
 def read(logs, name, mode):
     path = os.path.join(logs, f"{name}.{mode}.log")
@@ -38,6 +66,75 @@ def pipe(text, figure, scope):
     return count, total / count, worst, rejected
 
 
+def cpi_stack(text):
+    """Cycles of each cause and the instruction count, or None."""
+    result = re.search(r"^RESULT cycles (\d+) instructions (\d+)", text or "", re.M)
+    total = re.search(r"^CPI cycles (\d+)$", text or "", re.M)
+    if not result or not total:
+        return None
+    counts = {}
+    for cause, _ in CPI_CAUSES:
+        match = re.search(rf"^CPI {cause} (\d+)$", text, re.M)
+        if not match:
+            return None
+        counts[cause] = int(match.group(1))
+    if sum(counts.values()) != int(total.group(1)):
+        return None
+    return counts, int(total.group(1)), int(result.group(1)), int(result.group(2))
+
+
+def print_stack(logs, run_mode, where):
+    """Table of cycles per committed instruction by cause, one column a kernel."""
+    stacks = {kernel: cpi_stack(read(logs, kernel, run_mode)) for kernel in KERNELS}
+    print(f"CPI stack{where} (cycles per committed instruction):")
+    width = max(len(label) for _, label in CPI_CAUSES) + 2
+    print("  " + "cause".ljust(width) + "".join(kernel.rjust(9) for kernel in KERNELS))
+    for cause, label in CPI_CAUSES:
+        cells = []
+        for kernel in KERNELS:
+            stack = stacks[kernel]
+            cells.append("-" if stack is None
+                         else f"{stack[0][cause] / max(stack[3], 1):.3f}")
+        print("  " + label.ljust(width) + "".join(cell.rjust(9) for cell in cells))
+    cells = ["-" if stacks[kernel] is None else f"{stacks[kernel][1] / max(stacks[kernel][3], 1):.3f}"
+             for kernel in KERNELS]
+    print("  " + "total".ljust(width) + "".join(cell.rjust(9) for cell in cells))
+    missing = []
+    for kernel in KERNELS:
+        stack = stacks[kernel]
+        if stack is None:
+            print(f"  {kernel}{where}: no CPI stack (run missing or failed, or CPI lines "
+                  f"missing or not adding up)")
+            missing.append(f"stack {kernel}{where}")
+        elif stack[1] != stack[2]:
+            print(f"  {kernel}{where}: the stack counts {stack[1]} cycles, RESULT {stack[2]}")
+    return missing
+
+
+def prefetch(logs, run_mode, where):
+    """Prefetch counts of each kernel, from the IFU's PREFETCH line."""
+    missing = []
+    for kernel in KERNELS:
+        text = read(logs, kernel, run_mode)
+        if text is None:
+            print(f"Prefetch in {kernel}{where}: not measured (run missing or failed)")
+            missing.append(f"prefetch {kernel}{where}")
+            continue
+        lines = re.findall(r"^PREFETCH hint=.*$", text, re.M)
+        if not lines:
+            print(f"Prefetch in {kernel}{where}: no PREFETCH line")
+            continue
+        pattern = "^PREFETCH " + " ".join(rf"{field}=(\d+)" for field in PREFETCH_FIELDS) + "$"
+        match = re.match(pattern, lines[-1])
+        if not match:
+            print(f"Prefetch in {kernel}{where}: PREFETCH line not parsed: {lines[-1]}")
+            missing.append(f"prefetch {kernel}{where}")
+            continue
+        print(f"Prefetch in {kernel}{where}: " + ", ".join(
+            f"{field} {value}" for field, value in zip(PREFETCH_FIELDS, match.groups())))
+    return missing
+
+
 def verdict(met):
     return "met" if met else "MISSED"
 
@@ -48,6 +145,8 @@ def main():
     parser.add_argument("--mode", default="grouped")
     parser.add_argument("--load-to-use-in", action="append", default=[],
                         help="privilege and translation mode of extra load-to-use runs")
+    parser.add_argument("--stack-in", action="append", default=[],
+                        help="privilege and translation mode of extra kernel runs")
     args = parser.parse_args()
     missing = []
 
@@ -69,14 +168,16 @@ def main():
               f"{verdict(average >= IPC_TARGET)}")
 
     # Load-to-use, from the issue of a load to the first issue of an op that reads it.
-    # Cache loads are those of the marked chase; every load of ltu_sq that took its
-    # data from the SQ counts, because the last stores of that program drain
-    # during the marked chase.
+    # Cache loads are those of the marked chase of ltu_cache. SQ loads are the loads
+    # of ltu_sq's chases, from main to the end mark, that took their data from the
+    # SQ (the window ltu_sq_chase, set by a plusarg). Loads that missed the DTLB in
+    # any of their issues are counted apart.
     for run_mode, where in [(args.mode, "")] + [(f"{args.mode}.{privilege}", f" in {privilege}")
                                                for privilege in args.load_to_use_in]:
-        for program, label, scope in (("ltu_cache", "cache", "ltu_cache cache"),
-                                      ("ltu_sq", "SQ", "all sq")):
-            figure = pipe(read(args.logs, program, run_mode), "load_to_use", scope)
+        for program, label, window, kind in (("ltu_cache", "cache", "ltu_cache", "cache"),
+                                             ("ltu_sq", "SQ", "ltu_sq_chase", "sq")):
+            text = read(args.logs, program, run_mode)
+            figure = pipe(text, "load_to_use", f"{window} {kind}")
             if figure is None:
                 print(f"Load-to-use from the {label}{where}: not measured (run missing, failed "
                       f"or no such load)")
@@ -86,6 +187,16 @@ def main():
             print(f"Load-to-use from the {label}{where}: {mean:.2f} cycles mean over {count} "
                   f"loads (worst {worst}, {rejected} rejected) against {LOAD_TO_USE_TARGET}, "
                   f"{verdict(mean <= LOAD_TO_USE_TARGET)}")
+            for other, what in ((f"{kind}_dtlb_miss", "missed the DTLB"),
+                                ("cache" if kind == "sq" else None, "read the cache")):
+                if other is None:
+                    continue
+                apart = pipe(text, "load_to_use", f"{window} {other}")
+                if apart is None:
+                    print(f"  {window}{where}: no load {what}")
+                else:
+                    print(f"  {window}{where}: {apart[0]} loads {what}, mean {apart[1]:.2f}, "
+                          f"worst {apart[2]} cycles")
 
     # First correct-path dispatch, from the EX cycle of a mispredicted branch of
     # the random-direction loop to the dispatch of the group at its target
@@ -116,6 +227,14 @@ def main():
             print(f"Dispatch in {kernel}: {stalls.group(1)} cycles with a group, {stalls.group(2)} "
                   f"held by the back end, {stalls.group(3)} empty after a mispredict, "
                   f"{stalls.group(4)} empty otherwise")
+
+    # CPI stacks and prefetch counts of the kernels
+    for run_mode, where in [(args.mode, "")] + [(f"{args.mode}.{privilege}", f" in {privilege}")
+                                               for privilege in args.stack_in]:
+        missing += print_stack(args.logs, run_mode, where)
+    for run_mode, where in [(args.mode, "")] + [(f"{args.mode}.{privilege}", f" in {privilege}")
+                                               for privilege in args.stack_in]:
+        missing += prefetch(args.logs, run_mode, where)
 
     sys.exit(1 if missing else 0)
 

@@ -266,6 +266,7 @@ module tb_enc_core;
     .lsu_isu_reject      (lsu_isu_reject),
     .fxu_lsu_base        (fxu_lsu_base),
     .dcu_lsu_resp        (dcu_lsu_resp),
+    .mmu_lsu_resp        (mmu_lsu_resp),
     .lsu_dcu_drain       (lsu_dcu_drain),
     .dcu_lsu_drain_ready (dcu_lsu_drain_ready),
     .fxu_redirect        (fxu_redirect),
@@ -283,6 +284,35 @@ module tb_enc_core;
     .prefetch_probe   (u_ifu.prefetch_probe),
     .prefetch_alloc   (u_ifu.prefetch_alloc),
     .group_held       (u_idu.u_group.g2_valid_q)
+  );
+
+  bind enc_core enc_tb_cpi_mon u_cpi_mon (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .gct_dispatch     (u_gct.dispatch),
+    .gct_tail         (u_gct.tail_q),
+    .gct_head_valid   (u_gct.head_valid),
+    .gct_head         (u_gct.head_q),
+    .gct_head_live    (u_gct.head_live),
+    .gct_head_done    (u_gct.head_done),
+    .gct_complete     (u_gct.do_complete),
+    .idu_dispatch     (idu_dispatch),
+    .fxu_redirect     (fxu_redirect),
+    .gct_flush        (gct_flush),
+    .idu_redirect     (idu_redirect),
+    .icache_miss_wait (u_ifu.miss_wait_q),
+    .group_valid      (u_idu.u_group.g2_valid_q),
+    .group_fire       (u_idu.u_group.fire),
+    .group_flushed    (u_idu.u_group.flush_any),
+    .serial_block     (u_idu.u_group.serial_block),
+    .group_need       (u_idu.u_group.g2_need_q),
+    .gct_free         (u_idu.u_group.gct_free_i),
+    .free_int         (u_idu.u_group.free_int_i),
+    .free_fp          (u_idu.u_group.free_fp_i),
+    .isu_free         (u_idu.u_group.isu_free_i),
+    .bq_free          (u_idu.u_group.bq_free_i),
+    .lq_free          (u_idu.u_group.lq_free_i),
+    .sq_free          (u_idu.u_group.sq_free_i)
   );
 
   enc_tb_l2 u_l2 (
