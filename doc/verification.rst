@@ -1316,7 +1316,7 @@ interrupt programs pass in both dispatch modes with all six inputs driven.
      - met
 
 With translation in S mode the same runs give 4.11 cycles from the cache
-(Sv39 and Sv48, worst 11, one load rejected), 4.00 from the SQ with Sv39
+(Sv39 and Sv48, worst 11, one load rejected on a bank conflict in A2), 4.00 from the SQ with Sv39
 over 16 loads and 5.67 with Sv48 over 24 loads (worst 36), so the cache
 figure is missed in both and the SQ figure with Sv48. No load of either
 window missed the DTLB. All SQ loads of ``ltu_sq`` lie in its chases, so

@@ -37,23 +37,30 @@ packet that arrives while the buffer holds fewer than two packets, and G1
 groups D2's instructions in D2's cycle while the overflow queue is empty. A
 packet accepted in cycle 3 into an empty unit is then extracted in cycle 3,
 decoded and grouped in 4 and dispatched in 5; with neither bypass it would be
-extracted in 4, decoded in 5, grouped in 6 and dispatched in 7. After a flush
-or mispredict seen in cycle 1 the IFU delivers the first packet in cycle 3,
-so the first correct-path group leaves in cycle 5 when resources allow. The
-testbench measures exactly this.
+extracted in 4, decoded in 5, grouped in 6 and dispatched in 7. A branch
+that resolves in EX in cycle 0 is seen as a mispredict in cycle 1, when the
+IFU reads its arrays in F0. F2 loads the packet register in cycle 3, so the
+packet arrives in cycle 4 and the first correct-path group leaves in cycle
+6 when resources allow. ``branch_restart`` measures exactly this
+(``make dv-measure``). Every stage from cycle 1 to cycle 6 does work, so
+a shorter restart needs a stage fewer in fetch or decode.
 
-.. list-table:: Redirect to first dispatch
+.. list-table:: Branch resolve to first dispatch
    :header-rows: 1
 
    * - Cycle
+     - 0
      - 1
      - 2
      - 3
      - 4
      - 5
+     - 6
    * - Work
-     - flush or mispredict seen, IFU F0
+     - branch in EX
+     - mispredict seen, IFU F0
      - IFU F1
+     - IFU F2
      - packet arrives, D1
      - D2 and G1
      - G2, dispatch
