@@ -6,3 +6,8 @@ MUTANT_UNITS ?= bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 mutants: dv-programs
 	$(DV_PYTHON) dv/mutants/run.py --sim "$(SIM_RUN)" --units "$(MUTANT_UNITS)" \
 	  --programs $(DV_PROG) --work $(DV_BUILD)/mutants --jobs $(DV_JOBS)
+
+# M03 changes one expression of the load queue, proved equal to the original
+.PHONY: mutants-equiv
+mutants-equiv:
+	yosys -q dv/mutants/equiv/M03_cast.ys
