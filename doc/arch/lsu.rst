@@ -398,7 +398,10 @@ bits. A second build (``tb_lsu_dcu``) puts
 the real ``enc_dcu`` and ``enc_mmu`` with a small AXI memory in its
 place. That memory lets each write-back land and answer on B up to 40
 cycles after its last beat, and fails the test on a read of a line whose
-write-back is still unanswered (review finding 5). Assertions of
+write-back is still unanswered (review finding 5). With the behavioural
+D-cache the testbench also fails when an atomic request other than
+``ATOM_CLEAR`` is the first after a trap or return flush, or when the last
+such flush is never followed by ``ATOM_CLEAR``. Assertions of
 ``enc_lsu_chk`` run in every test, and those of ``enc_dcu_chk`` and
 ``enc_mmu_chk`` in ``tb_lsu_dcu``.
 
@@ -408,8 +411,9 @@ write-back is still unanswered (review finding 5). Assertions of
    * - Test
      - Covers
    * - ``tb_lsu``
-     - the six pairs of ``tb_lsu_disjoint``, then 3,000 random loads,
-       stores and branches in a 256-byte window
+     - the six pairs of ``tb_lsu_disjoint``, an LR, a trap and an AMO to
+       the LR's line, then 3,000 random loads, stores and branches in a
+       256-byte window
    * - ``tb_lsu_alias``
      - the window on 12 pages of the same sets: evictions, snoops
    * - ``tb_lsu_reset``

@@ -230,6 +230,34 @@ module tb_lsu #(
     end
   end
 
+`ifndef LSU_REAL_DCU
+  // Reservation clear after a trap or return: the D-cache must see
+  // ATOM_CLEAR before any other atomic request, or its reservation outlives
+  // the trap. A request taken in the flush cycle is older than the flush.
+  bit          clear_owed;
+  int unsigned clears_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_owed = 1'b0;
+    end else begin
+      if (atomic_ready) begin
+        if (atomic_req.op == ATOM_CLEAR) begin
+          clear_owed = 1'b0;
+          clears_seen++;
+        end else if (clear_owed) begin
+          fail($sformatf("atomic request %s after a trap or return flush without ATOM_CLEAR",
+                         atomic_req.op.name()));
+          clear_owed = 1'b0;
+        end
+      end
+      if (gct_flush.valid && (gct_flush.kind inside {FLUSH_TRAP, FLUSH_XRET})) begin
+        clear_owed = 1'b1;
+      end
+    end
+  end
+`endif
+
   // The real D-cache build is chosen by a define in its file list
 `ifdef LSU_REAL_DCU
   lsu_dcu_system dcache (
@@ -1239,6 +1267,22 @@ module tb_lsu #(
     disjoint_end = prog.size();
   endtask
 
+  // LR, a trap, then an AMO and an SC to the LR's line. The AMO is the
+  // first atomic request after the trap, so the reservation clear must come
+  // before its lock. An SC would not show a missing clear, because the head
+  // unit fails it from its own LR record.
+  task automatic build_trap_clear();
+    instr_t in;
+    longint unsigned a;
+    a = WINDOW + 64'h700;
+    prog.push_back(atomic_instr(MEM_LR, a, 3, 0));
+    in = mem_instr(KIND_LOAD, a + 2, 2);
+    in.expect_exc = 1'b1; in.expect_cause = EXC_LOAD_MISALIGNED; prog.push_back(in);
+    prog.push_back(atomic_instr(MEM_AMOADD, a, 3, 64'h3));
+    prog.push_back(atomic_instr(MEM_SC, a, 3, 64'h5555));
+    prog.push_back(barrier_branch());
+  endtask
+
   task automatic build_directed(string name);
     instr_t in;
     case (name)
@@ -1551,6 +1595,7 @@ module tb_lsu #(
     case (test_name)
       "random": begin
         build_disjoint();
+        build_trap_clear();
         build_random(count, 1);
         random_stream = 1'b1;
       end
@@ -1689,6 +1734,12 @@ module tb_lsu #(
   task automatic finish_test();
     bit ok;
     ok = (errors == 0) && (model.errors == 0) && (dcache.errors == 0);
+`ifndef LSU_REAL_DCU
+    if (clear_owed) begin
+      $display("tb: ERROR no ATOM_CLEAR after the last trap or return flush");
+      ok = 1'b0;
+    end
+`endif
     case (test_name)
       "fwd3":         ok &= (reject_count[4] > 0);
       "setpred_miss": ok &= (reject_count[1] > 0) && (reject_count[2] > 0);
@@ -1732,6 +1783,9 @@ module tb_lsu #(
     $display("tb: dcache fills %0d snoops %0d", dcache.fills, dcache.snoops);
     $display("tb: SC and AMOs checked %0d, I/O accesses checked %0d, interrupts %0d",
              model.atomics_checked, io_checked, interrupts);
+`ifndef LSU_REAL_DCU
+    $display("tb: reservation clears %0d", clears_seen);
+`endif
     if (ok) begin
       $display("TEST PASSED");
     end else begin
