@@ -449,6 +449,16 @@ jump and holds at most three micro-ops, a store taking two.
        Sv48 invalidated and fenced by an address in piece 0 after a load
        through piece 2, global and with an ASID. Sv39 runs do the 1 GiB
        part only
+   * - ``vm_io_fault``
+     - I/O loads and stores of every size through a 4 KiB page mapped on
+       the decode-error range, four rounds, each access fault's ``stval``
+       read and compared. Runs with ``+L2_ERRORS``
+   * - ``vm_atomic_fault``
+     - AMOs and SCs to an invalid page (store page faults, one SC behind an
+       LR of a good page), an AMO and an SC to a page in the I/O region
+       (access faults), and an AMO to a page on the slave-error range of
+       memory (an access fault from its ownership fill), four rounds, each
+       ``stval`` read and compared. Runs with ``+L2_ERRORS``
 
 Random programs
 ~~~~~~~~~~~~~~~

@@ -118,6 +118,7 @@ DV_FILELISTS  := --filelist rtl/enc_core.f --filelist rtl/enc_core_chk_all.f \
 DV_RUN         = $(DV_PYTHON) dv/top/run_suite.py --sim "$(SIM_RUN)" $(DV_FILELISTS) \
                  --programs $(DV_PROG) --logs $(DV_LOGS) --jobs $(DV_JOBS) --seed $(DV_SIM_SEED)
 DV_PLUSARGS   := --plusargs "bus_error=+L2_ERRORS"
+DV_PLUSARGS   += --plusargs "vm_io_fault=+L2_ERRORS" --plusargs "vm_atomic_fault=+L2_ERRORS"
 
 # Reset runs: in mid-traffic (twice), with a snoop in the first cycle after
 # reset, and from a random start state
@@ -176,7 +177,7 @@ dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
 # Runs in the lower modes
 DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
                  $(DV_MATRIX) \
-               $(if $(DV_VM),; $(DV_RUN) --tag .vm --privileges $(call dv_list,$(DV_TRANSLATED)) \
+               $(if $(DV_VM),; $(DV_RUN) --tag .vm $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_TRANSLATED)) \
                  $(DV_VM)) \
                $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN))
 
@@ -189,7 +190,7 @@ dv-test-long: dv-programs-long
 	-$(DV_RUN) --tag .long $(DV_GEN_LONG)
 	-$(DV_RUN) --tag .long_modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
 	  $(DV_ANY_MODE)
-	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
+	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
 	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN_LONG))
 
 # Target figures from grouped-dispatch runs of the kernels and measurement programs
