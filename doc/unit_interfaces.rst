@@ -277,6 +277,8 @@ these points, so they keep their names:
   PC offset, the first-micro-op flag, the destination and its physical
   register;
 * ``gct_flush``: traps, returns and refetches;
+* ``fxu_redirect``: the group and slot of each mispredicted branch, for a
+  cover point;
 * ``u_fxu.prf_q`` and ``u_fpu.prf_q``: the register file arrays, unpacked
   and indexed by physical register. A destination holds its value by the
   cycle its group completes;

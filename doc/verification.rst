@@ -857,14 +857,28 @@ Cover points
 ------------
 
 The monitor prints at the end of each run the number of groups holding one,
-two and three instructions, groups completing two or more stores, and each
-kind of flush (trap, xRET, refetch, scalar, ordering). The same nine points
-are cover properties of the commit monitor (``c_group_of_1`` to
-``c_group_of_3``, ``c_group_two_stores`` and ``c_flush_*``). The interrupt
-and snoop points are counts that the testbench and the L2 model print, and
-the last one is not counted yet. A cover point is hit when its count is
-above zero in some run of the suite. ``make coverage`` reports both kinds
-(see Coverage).
+two and three instructions, groups completing a store and a load, each kind
+of flush (trap, xRET, refetch, scalar, ordering) and the mispredicted
+branches in the last slot of a group. The same points are cover properties
+of the commit monitor (``c_group_of_1`` to ``c_group_of_3``,
+``c_group_store_load``, ``c_flush_*``, ``c_mispredict_last_slot`` and
+``c_mispredict_last_slot_trap``). The interrupt and snoop points are counts
+that the testbench and the L2 model print. A cover point is hit when its
+count is above zero in some run of the suite. ``make coverage`` reports
+both kinds (see Coverage).
+
+The plan first asked for a group completing two stores. A store cracks into
+an STA and an STD, so it takes two of a group's three slots and a group
+completes at most one store. That point could never be hit, and a group
+completing a store and a load, which fills all three slots with memory
+micro-ops, takes its place.
+
+A mispredicted branch is counted from ``fxu_redirect`` when it sits in slot
+2 of its group, and is then followed to its group's completion. When a trap
+flush comes first, an older op of the window trapped while the redirect was
+on its way or done (a load with a page fault in slot 0, for example), and
+the branch counts as behind an older trap. A later redirect of an older
+branch removes it from both counts.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -889,9 +903,13 @@ above zero in some run of the suite. ``make coverage`` reports both kinds
      - ``gen_irq_N`` in grouped dispatch (the testbench prints both counts)
    * - Every snoop type answered, with data and with PassDirty
      - ``@coherent`` runs (the L2 model prints the counts)
+   * - Group completing a store and a load
+     - ``loadstore``, ``memcpy``, random programs (alias window)
    * - Mispredicted branch in the last slot
-     - ``mispredict_slots``, ``BranchStream`` in random programs, not yet
-       counted by the monitor
+     - ``mispredict_slots``, ``vm_mispredict_fault``, ``BranchStream`` in
+       random programs
+   * - The same behind an older trap
+     - ``vm_mispredict_fault`` (a page fault of the load in slot 0)
 
 MMU unit test
 -------------
@@ -1165,10 +1183,10 @@ one, two and three instructions and for each flush kind were hit, and so
 were the interrupt and snoop points in the logs (901 interrupts taken, 44
 of them within 16 cycles of a scalar flush, every snoop type answered,
 5,456 answers with data and 3,953 with PassDirty). ``c_group_two_stores``
-was never hit, and cannot be as written. A store takes two of the three
-slots of a group, so a group completes at most one store. Of the
-checkers' 21 cover properties, only ``c_queue_full`` of the SDT queue was
-never hit. The mispredicted branch in the last slot is still not counted.
+was never hit, and cannot be, so it has since been replaced (see Cover
+points). Of the checkers' 21 cover properties, only ``c_queue_full`` of the
+SDT queue was never hit. That run predates the count of mispredicted
+branches in the last slot.
 
 The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine
 shared with other jobs (load average 40 to 80 on eight cores), and used
@@ -1278,13 +1296,9 @@ Known issues
 * The IFU fetches a sequential line only on a miss, so a consumer or a
   branch target at the start of a line that was not fetched yet waits for
   an I-cache fill (see Results).
-* The monitor does not count mispredicted branches in the last slot of a
-  group.
 * The timer interrupt is driven only as a disabled line, because Spike's
   timer is due from reset and MTIE would trap there at once. Enabling it
   needs a write of Spike's timer compare register through an I/O store.
-* The cover point of groups completing two or more stores cannot be hit,
-  because a store takes two of the three slots of a group.
 
 Branch predictor model
 ----------------------

@@ -132,6 +132,10 @@ LOG_COVERS = (
     ("snoop MakeInvalid answered", r"^L2 snoops .* MakeInvalid (\d+)", 1),
     ("snoop answered with data", r"^L2 snoop answers with data (\d+)", 1),
     ("snoop answered with PassDirty", r"^L2 snoop answers with data \d+, PassDirty (\d+)", 1),
+    ("mispredicted branch in the last slot",
+     r"^MONITOR mispredicts in the last slot (\d+)", 1),
+    ("mispredicted branch in the last slot behind an older trap",
+     r"^MONITOR mispredicts in the last slot \d+, completed \d+, behind an older trap (\d+)", 1),
 )
 
 
@@ -266,7 +270,6 @@ def main():
     log_counts = read_log_covers(args.logs)
     for name, _, _ in LOG_COVERS:
         report.append(f"  {name} {log_counts[name]}" + ("" if log_counts[name] else "  NOT HIT"))
-    report.append("  mispredicted branch in the last slot: not counted by the monitor")
     report.append("")
 
     with open(args.out, "w") as handle:

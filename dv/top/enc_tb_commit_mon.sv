@@ -6,6 +6,7 @@ module enc_tb_commit_mon
   input logic      rst_ni,
   input complete_t gct_complete,
   input flush_t    gct_flush,
+  input redirect_t fxu_redirect,
   input drain_t    lsu_dcu_drain,
   input logic      dcu_lsu_drain_ready,
   input io_req_t   lsu_dcu_io,
@@ -16,7 +17,7 @@ module enc_tb_commit_mon
   longint unsigned cycle;
   int unsigned     groups;
   int unsigned     group_sizes [SLOTS+1];
-  int unsigned     stores_in_group [SLOTS+1];
+  int unsigned     store_and_load;
   int unsigned     flushes [8];
   logic            io_valid_q;
   int unsigned     scalar_mode;
@@ -64,7 +65,7 @@ module enc_tb_commit_mon
           instructions += int'(gct_complete.slot[s].live && gct_complete.slot[s].first);
         end
         group_sizes[instructions]++;
-        stores_in_group[gct_complete.n_stores]++;
+        store_and_load += int'(gct_complete.n_stores != 0 && gct_complete.n_loads != 0);
 
         // mdispctl.SCALAR allows one instruction a group
         if (scalar_mode != 0 && instructions > 1 && enc_tb_pkg::scoreboard.synced) begin
@@ -158,6 +159,59 @@ module enc_tb_commit_mon
   endfunction
 
   // ==========================================================================
+  // MISPREDICTS IN THE LAST SLOT
+  // ==========================================================================
+  // A branch in the last slot that mispredicts is followed to its group's
+  // completion. A trap flush that comes first was taken by an older op of
+  // the window, such as a load with a page fault in slot 0.
+  gct_tag_t        last_slot_pending [$];
+  int unsigned     last_slot_mispredicts;
+  int unsigned     last_slot_completed;
+  int unsigned     last_slot_trapped;
+  logic            last_slot_trap;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_slot_pending.delete();
+      last_slot_trap <= 1'b0;
+    end else begin
+      last_slot_trap <= 1'b0;
+      if (gct_flush.valid) begin
+        if (gct_flush.kind == FLUSH_TRAP && last_slot_pending.size() != 0) begin
+          last_slot_trapped += last_slot_pending.size();
+          last_slot_trap    <= 1'b1;
+        end
+        last_slot_pending.delete();
+      end else begin
+        if (gct_complete.valid) begin
+          foreach (last_slot_pending[i]) begin
+            if (last_slot_pending[i] == gct_complete.gct) begin
+              last_slot_completed++;
+              last_slot_pending.delete(i);
+              break;
+            end
+          end
+        end
+
+        // A redirect kills the mispredicts of younger groups and of the
+        // later slots of its own
+        if (fxu_redirect.valid) begin
+          for (int i = last_slot_pending.size() - 1; i >= 0; i--) begin
+            if (gct_older(fxu_redirect.gct, last_slot_pending[i])
+                || fxu_redirect.gct == last_slot_pending[i]) begin
+              last_slot_pending.delete(i);
+            end
+          end
+          if (fxu_redirect.slot == SLOT_W'(SLOTS - 1)) begin
+            last_slot_mispredicts++;
+            last_slot_pending.push_back(fxu_redirect.gct);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // COVER POINTS
   // ==========================================================================
   function automatic int unsigned group_instructions(complete_t complete);
@@ -177,8 +231,12 @@ module enc_tb_commit_mon
     gct_complete.valid && group_size == 2);
   c_group_of_3: cover property (@(posedge clk_i) disable iff (!rst_ni)
     gct_complete.valid && group_size == 3);
-  c_group_two_stores: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    gct_complete.valid && gct_complete.n_stores >= 2);
+  c_group_store_load: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    gct_complete.valid && gct_complete.n_stores != 0 && gct_complete.n_loads != 0);
+  c_mispredict_last_slot: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    fxu_redirect.valid && !gct_flush.valid && fxu_redirect.slot == SLOT_W'(SLOTS - 1));
+  c_mispredict_last_slot_trap: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    last_slot_trap);
   c_flush_trap: cover property (@(posedge clk_i) disable iff (!rst_ni)
     gct_flush.valid && gct_flush.kind == FLUSH_TRAP);
   c_flush_xret: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -195,9 +253,10 @@ module enc_tb_commit_mon
     $display("MONITOR groups %0d, flushes trap %0d xret %0d refetch %0d scalar %0d order %0d",
              groups, flushes[FLUSH_TRAP], flushes[FLUSH_XRET], flushes[FLUSH_REFETCH],
              flushes[FLUSH_SCALAR], flushes[FLUSH_ORDER]);
-    $display("MONITOR groups of 1 %0d, of 2 %0d, of 3 %0d, with 2 or more stores %0d",
-             group_sizes[1], group_sizes[2], group_sizes[3],
-             stores_in_group[2] + stores_in_group[3]);
+    $display("MONITOR groups of 1 %0d, of 2 %0d, of 3 %0d, with a store and a load %0d",
+             group_sizes[1], group_sizes[2], group_sizes[3], store_and_load);
+    $display("MONITOR mispredicts in the last slot %0d, completed %0d, behind an older trap %0d",
+             last_slot_mispredicts, last_slot_completed, last_slot_trapped);
     $display("MONITOR store drain within %0d cycles of completion, bound %0d", drain_worst,
              drain_bound);
   end

@@ -245,6 +245,7 @@ module tb_enc_core;
     .rst_ni              (rst_ni),
     .gct_complete        (gct_complete),
     .gct_flush           (gct_flush),
+    .fxu_redirect        (fxu_redirect),
     .lsu_dcu_drain       (lsu_dcu_drain),
     .dcu_lsu_drain_ready (dcu_lsu_drain_ready),
     .lsu_dcu_io          (lsu_dcu_io),
