@@ -283,4 +283,5 @@ these points, so they keep their names:
   and indexed by physical register. A destination holds its value by the
   cycle its group completes;
 * ``lsu_dcu_drain`` accepted with ``dcu_lsu_drain_ready``, and
-  ``lsu_dcu_io``: stores leave in commit order, one doubleword each.
+  ``lsu_dcu_io``: stores leave in commit order, one doubleword each;
+* ``dcu_lsu_io_resp``: the error of an I/O write, whose store then traps.

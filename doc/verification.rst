@@ -215,7 +215,7 @@ store to ``tohost`` and checks:
 * at the end, that every trace entry was matched, that ``tohost`` holds 1
   (exit code 0) and that no committed store is left undrained.
 
-Three rules keep the comparison exact where the two sides legitimately
+Four rules keep the comparison exact where the two sides legitimately
 differ:
 
 * a read of ``cycle``, ``time``, ``instret``, the hardware performance
@@ -224,7 +224,11 @@ differ:
 * an ECALL or EBREAK that the core reports as completing before its trap is
   counted and skipped;
 * AMO and SC writes are checked through the value of later loads, because
-  they do not leave through the store drain.
+  they do not leave through the store drain;
+* an I/O write that the bus answers with an error is dropped, because its
+  store takes an access fault and never commits. I/O accesses go out one
+  at a time, so the monitor pairs the error on ``dcu_lsu_io_resp`` with
+  the last I/O write.
 
 The monitor also bounds the store drain. Every store that Spike commits as a
 cacheable or I/O write must leave the store queue (the ``lsu_dcu_drain``

@@ -10,6 +10,7 @@ module enc_tb_commit_mon
   input drain_t    lsu_dcu_drain,
   input logic      dcu_lsu_drain_ready,
   input io_req_t   lsu_dcu_io,
+  input io_resp_t  dcu_lsu_io_resp,
   input xlen_t     int_prf [NUM_PREG_INT],
   input xlen_t     fp_prf [NUM_PREG_FP]
 );
@@ -20,6 +21,7 @@ module enc_tb_commit_mon
   int unsigned     store_and_load;
   int unsigned     flushes [8];
   logic            io_valid_q;
+  bit              io_write_open;
   int unsigned     scalar_mode;
 
   // Drain bound: cycles from the completion of a store's group to its drain.
@@ -124,6 +126,16 @@ module enc_tb_commit_mon
                                      io_mask(lsu_dcu_io.paddr, lsu_dcu_io.size),
                                      io_lanes(lsu_dcu_io.paddr, lsu_dcu_io.size,
                                               lsu_dcu_io.data));
+        io_write_open = 1'b1;
+      end
+
+      // An I/O write answered with an error takes its access fault and never
+      // commits, so the scoreboard drops it. I/O accesses go one at a time.
+      if (dcu_lsu_io_resp.valid) begin
+        if (dcu_lsu_io_resp.err && io_write_open) begin
+          enc_tb_pkg::scoreboard.io_write_error(cycle);
+        end
+        io_write_open = 1'b0;
       end
       if (enc_tb_pkg::scoreboard.stores.size() < queued && drain_due.size() != 0) begin
         if (drain_log) begin

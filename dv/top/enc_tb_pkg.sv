@@ -209,6 +209,7 @@ package enc_tb_pkg;
     int unsigned     rtl_commits;
     int unsigned     trap_commits;
     int unsigned     stores_checked;
+    int unsigned     io_write_errors;
     longint unsigned sync_cycle;
     longint unsigned end_cycle;
     longint unsigned mark_pc [string];
@@ -418,6 +419,21 @@ package enc_tb_pkg;
       fail(cycle, $sformatf("store to %h with no committed store left", paddr));
     endfunction
 
+    // An I/O write that the bus refused belongs to a store that traps. It
+    // went out before its group completed, so it waits among the early
+    // writes, as the last of them.
+    function void io_write_error(longint unsigned cycle);
+      if (!synced) begin
+        return;
+      end
+      if (early_io.size() == 0) begin
+        fail(cycle, "I/O write error with no I/O write waiting for its commit");
+        return;
+      end
+      void'(early_io.pop_back());
+      io_write_errors++;
+    endfunction
+
     function void check_store(longint unsigned cycle, expect_t e, bit io,
                               longint unsigned paddr, logic [7:0] mask, logic [63:0] data);
       int          offset;
@@ -490,6 +506,9 @@ package enc_tb_pkg;
       if (early_io.size() != 0) begin
         $display("RESULT %0d I/O writes never committed, first to %h", early_io.size(),
                  early_io[0].paddr);
+      end
+      if (io_write_errors != 0) begin
+        $display("RESULT %0d I/O writes refused by the bus, dropped", io_write_errors);
       end
     endfunction
   endclass
