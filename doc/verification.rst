@@ -309,7 +309,10 @@ The default trap handler resumes after the faulting instruction and leaves
 ``mcause`` in ``t6``. Programs keep ``t5`` and ``t6`` free for it. A
 program may define ``enc_machine_init``, which the start-up code calls in M
 mode before ``enc_sync`` in every run mode, to set up what only M mode can
-write (``pmp_granule`` sets its PMP entries there).
+write (``pmp_granule`` sets its PMP entries there), and may define
+``enc_machine_vector`` and ``enc_supervisor_vector``, which return in
+``t0`` the values the start-up code writes to ``mtvec`` and, in the lower
+modes, ``stvec``.
 
 The programs in ``dv/tests/cases/directed/`` are assembled without RVC, so
 their group boundaries follow from the code: a group ends after a taken
@@ -627,55 +630,77 @@ Interrupts
 Spike cannot see the interrupt inputs, so the core takes interrupts that the
 reference never takes, and the scoreboard keeps the handler's commits apart
 from the program's. The programs ``gen_irq_N`` are integer random programs
-built with ``enc_gen.py --irq``. Their ``main`` points
-``mtvec`` at a vector in vectored mode, sets MEIE, SEIE, MSIE, STIE and
-SSIE in ``mie`` and sets ``mstatus.MIE`` and ``MPIE``, on both sides. Spike
-has no pending source for these causes, so its trace is that of the
-program alone. MTIE
-stays clear because Spike's timer compare register is zero out of reset, so
-its timer interrupt would be due at once.
+built with ``enc_gen.py --irq``. In M mode before ``enc_sync``, in every run
+mode, their ``enc_machine_init`` sets all six enables in ``mie`` (MEIE,
+SEIE, MSIE, MTIE, STIE and SSIE) and MIE, MPIE and SIE in ``mstatus``, and
+their vector hooks have the start-up code point ``mtvec`` at a machine
+vector and ``stvec`` at a supervisor vector, both in vectored mode. The same
+image therefore runs in M mode and in every lower mode. Spike has no pending
+source for these causes, so its trace is that of the program alone.
 
-Slot 0 of the vector jumps to the default exception handler and is part of
-the trace. Every other slot enters a short handler that saves ``t6`` in
-``sscratch``, reads ``mepc`` and ``mcause`` into ``t6``, restores ``t6`` and
-returns. It touches no other register or memory. The scoreboard treats every
-commit from slot 1 to the label ``enc_irq_end`` as a handler commit and
-checks:
+Spike's timer compare register is zero out of reset, so its timer interrupt
+would be due at once. The start-up code of every program therefore writes
+all ones to it (``mtimecmp`` of hart 0 at 0x0200_4000 in Spike's CLINT)
+with an I/O store before ``enc_sync``. The core has no timer of its own,
+and the L2 model takes the store like any I/O write outside its error
+ranges, into its sparse memory, where nothing reads it.
 
-* that the ``mepc`` read returns the PC of the next trace entry, unless that
-  entry is the exception slot (an interrupt taken ahead of a faulting
-  instruction);
-* that the ``mcause`` read names an interrupt whose line is high and whose
-  bit the program set in ``mie``.
+Slot 0 of each vector jumps to the default exception handler of its mode
+and is part of the trace. Every other slot enters a short handler that
+saves ``t6`` in ``mscratch`` (``sscratch`` in the supervisor handler),
+reads ``mepc`` and ``mcause`` (``sepc`` and ``scause``) into ``t6``,
+restores ``t6`` and returns. It touches no other register or memory. The
+supervisor vector is placed among the start-up code's supervisor pages,
+because user runs give the image's own pages the U bit. The scoreboard
+treats every commit from slot 1 to the labels ``enc_irq_end`` and
+``enc_irq_send`` as a handler commit and checks:
 
-After the ``mret`` the next commit is compared with the trace as usual, so a
-register or store that the interrupt disturbed shows as a mismatch.
+* that the ``mepc`` or ``sepc`` read returns the PC of the next trace
+  entry, unless that entry is an exception slot (an interrupt taken ahead
+  of a faulting instruction) or the interrupt stopped the other handler (a
+  machine interrupt in the supervisor handler);
+* that the ``mcause`` or ``scause`` read names an interrupt whose line is
+  high and that can be taken (see below), and that the supervisor handler
+  reads exactly the delegated ones.
+
+After the ``mret`` or ``sret`` the next commit is compared with the trace
+as usual, so a register or store that the interrupt disturbed shows as a
+mismatch.
 
 The testbench drives all six interrupt inputs (``irq_m_ext_i``,
 ``irq_s_ext_i``, ``irq_m_timer_i``, ``irq_m_soft_i``, ``irq_s_timer_i`` and
 ``irq_s_soft_i``) once the program passes the label ``enc_irq_on``. Each
 cycle one line is raised with a chance of one in ``+IRQ_PERIOD`` (150 in
-the suite). An enabled line stays high until the handler's ``mcause`` read
-commits, which stands for the claim read of an interrupt controller. The
-timer line is disabled, drops after 1 to 300 cycles and must never be
-taken. With ``+IRQ_ON_SCALAR`` the testbench also raises the machine
-external line in the cycle after a ``gct_flush`` with ``scalar`` set, at
-most once in 200 cycles, so the interrupt meets the scalar window. It fails
-the run when:
+the suite). A line can be taken when its bit is set in ``+IRQ_ENABLED``
+(the ``mie`` bits of the program, 0xAAA by default) and it is not set in
+``+IRQ_DELEGATED`` (the ``mideleg`` bits, 0 by default) while the program
+runs in M mode. The testbench reads ``enc_run_mode`` from the image to know
+the mode. A line that can be taken stays high until the handler's
+``mcause`` or ``scause`` read commits, which stands for the claim read of an
+interrupt controller. Any other line drops after 1 to 300 cycles and must
+never be taken. With ``+IRQ_ON_SCALAR`` the testbench also raises the
+machine external line in the cycle after a ``gct_flush`` with ``scalar``
+set, at most once in 200 cycles, so the interrupt meets the scalar window.
+It fails the run when:
 
-* a trap to an interrupt slot is taken while a line of higher priority has
-  been high for more than 8 cycles;
-* an enabled line has been high for ``+IRQ_TAKE_BOUND`` cycles (1,000)
-  without being taken.
+* a trap to an interrupt slot of either vector is taken while a line of
+  higher priority that can be taken has been high for more than 8 cycles;
+* a line that can be taken has been high for ``+IRQ_TAKE_BOUND`` cycles
+  (1,000) without being taken.
 
 The programs ``gen_irqd_5`` and ``gen_irqd_6`` are built with
 ``--delegate`` as well, which sets SSI, STI and SEI in ``mideleg``. They run
-with ``+IRQ_ENABLED=808``, so the testbench fails a run in which a
-delegated interrupt is taken while the program runs in M mode.
+with ``+IRQ_DELEGATED=222``. In M mode the testbench then fails a run in
+which a supervisor interrupt is taken at all. ``gen_irqd_5`` is also a
+matrix program, so it runs in the six lower modes, among them ``s_sv39``
+and ``u_sv39``: there the delegated interrupts must reach the supervisor
+handler through ``stvec``, and the machine ones must take S and U mode to
+the machine handler.
 
 At the end of the run the testbench prints the number of lines raised,
 raised on a scalar flush, and taken within 16 cycles of a scalar flush,
-and the mean and worst number of cycles from a line rising to its trap.
+the interrupts taken by cause, and the mean and worst number of cycles
+from a line rising to its trap.
 A line that rises while a handler runs waits for its ``mret``, so the
 worst case is well above the mean (about 25 and 160 cycles in the suite).
 
@@ -757,8 +782,8 @@ left for programs that edit tables in S mode.
 
 Run names add the mode between program and dispatch mode
 (``top.sort.u_sv39.grouped``); M-mode runs keep their names. CI runs
-``sort``, ``trap``, ``exception_slots``, ``bus_error``, ``pmp_granule``
-and ``gen_int_1`` in all seven modes, the ``vm_`` directed programs and
+``sort``, ``trap``, ``exception_slots``, ``bus_error``, ``pmp_granule``,
+``gen_int_1`` and ``gen_irqd_5`` in all seven modes, the ``vm_`` directed programs and
 ``gen_vm_1`` and ``gen_vm_2`` in ``s_sv39`` and ``s_sv48``,
 and every other program in M mode. ``make dv-test-long`` runs every
 program but the ``m_`` ones in every mode. A program that reads M-mode CSRs (``csr``,
@@ -1300,9 +1325,6 @@ Known issues
 * The IFU fetches a sequential line only on a miss, so a consumer or a
   branch target at the start of a line that was not fetched yet waits for
   an I-cache fill (see Results).
-* The timer interrupt is driven only as a disabled line, because Spike's
-  timer is due from reset and MTIE would trap there at once. Enabling it
-  needs a write of Spike's timer compare register through an I/O store.
 
 Branch predictor model
 ----------------------

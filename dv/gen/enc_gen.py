@@ -714,17 +714,43 @@ PROFILES = {
 }
 
 
-# Interrupt vector, used with --irq. Slot 0 takes exceptions to the default
-# handler; every interrupt slot enters a handler that restores the one register
-# it writes, so the program sees nothing of it. The testbench checks the
-# handler's reads of mepc and mcause and lowers the line on the mcause read.
-# MEIE, SEIE, MSIE, STIE and SSIE. MTIE stays off, as the reference's timer is due
-# from reset.
-IRQ_ENABLES = 0xA2A
+# Interrupt vectors, used with --irq. Slot 0 takes exceptions to the default
+# handler of its mode; every interrupt slot enters a handler that restores the
+# one register it writes, so the program sees nothing of it. The testbench
+# checks the handler's reads of xepc and xcause and lowers the line on the
+# xcause read. The start-up code moves the reference's timer compare register
+# out of reach, so all six enables are set. The enables, the delegation and
+# both vectors are written in M mode before enc_sync, so that the program runs
+# unchanged in every privilege mode. The supervisor vector lies among the
+# start-up code's supervisor pages, which user runs leave without U.
+IRQ_ENABLES = 0xAAA
 IRQ_DELEGATED = 0x222   # SSI, STI and SEI to S mode, never taken while the program runs in M
+IRQ_STATUS = 0x8A       # MIE, MPIE and SIE
 IRQ_VECTOR = """  .text
   .option push
   .option norvc
+  .globl enc_machine_init
+enc_machine_init:
+  li t0, {enables:#x}
+  csrs mie, t0
+  li t0, {delegated:#x}
+  csrs mideleg, t0
+  li t0, {status:#x}
+  csrs mstatus, t0
+  ret
+
+  .globl enc_machine_vector
+enc_machine_vector:
+  la t0, enc_irq_vector
+  ori t0, t0, 1
+  ret
+
+  .globl enc_supervisor_vector
+enc_supervisor_vector:
+  la t0, enc_irq_svector
+  ori t0, t0, 1
+  ret
+
   .align 8
   .globl enc_irq_vector
 enc_irq_vector:
@@ -733,18 +759,40 @@ enc_irq_vector:
   j enc_irq_entry
   .endr
 enc_irq_entry:
-  csrw sscratch, t6
+  csrw mscratch, t6
   .globl enc_irq_epc
 enc_irq_epc:
   csrr t6, mepc
   .globl enc_irq_cause
 enc_irq_cause:
   csrr t6, mcause
-  csrr t6, sscratch
+  csrr t6, mscratch
   mret
   .globl enc_irq_end
 enc_irq_end:
+
+  .section .enc_boot, "ax", @progbits
+  .align 8
+  .globl enc_irq_svector
+enc_irq_svector:
+  j enc_supervisor_trap
+  .rept 16
+  j enc_irq_sentry
+  .endr
+enc_irq_sentry:
+  csrw sscratch, t6
+  .globl enc_irq_sepc
+enc_irq_sepc:
+  csrr t6, sepc
+  .globl enc_irq_scause
+enc_irq_scause:
+  csrr t6, scause
+  csrr t6, sscratch
+  sret
+  .globl enc_irq_send
+enc_irq_send:
   .option pop
+  .text
 """
 
 
@@ -762,16 +810,6 @@ def generate(seed, length, profile="full", irq=False, delegate=False):
     p.emit("sd ra, 8(sp)")
     p.emit("la s0, alias_window")
     if irq:
-        p.emit("la t0, enc_irq_vector")
-        p.emit("ori t0, t0, 1")
-        p.emit("csrw mtvec, t0")
-        p.emit(f"li t0, {IRQ_ENABLES:#x}")
-        p.emit("csrs mie, t0")
-        if delegate:
-            p.emit(f"li t0, {IRQ_DELEGATED:#x}")
-            p.emit("csrs mideleg, t0")
-        p.emit("li t0, 0x88")
-        p.emit("csrs mstatus, t0")
         p.lines.append("  .globl enc_irq_on")
         p.label("enc_irq_on")
     for stream in streams:
@@ -787,7 +825,9 @@ def generate(seed, length, profile="full", irq=False, delegate=False):
     p.emit("li a0, 0")
     p.emit("ret")
     if irq:
-        p.lines.append(IRQ_VECTOR)
+        p.lines.append(IRQ_VECTOR.format(enables=IRQ_ENABLES,
+                                         delegated=IRQ_DELEGATED if delegate else 0,
+                                         status=IRQ_STATUS))
     if profile == "vm":
         for line in PageTableStream.handler():
             p.lines.append(line if line.endswith(":") else f"  {line}")

@@ -216,16 +216,23 @@ package enc_tb_pkg;
     longint unsigned mark_cycle [string];
     int unsigned     mark_commits [string];
 
-    // Interrupt handler of the program, outside the reference trace
+    // Interrupt handlers of the program, machine and supervisor, outside the
+    // reference trace
     longint unsigned irq_vector;
     longint unsigned irq_end;
     longint unsigned irq_epc_pc;
     longint unsigned irq_cause_pc;
+    longint unsigned irq_svector;
+    longint unsigned irq_send;
+    longint unsigned irq_sepc_pc;
+    longint unsigned irq_scause_pc;
     longint unsigned irq_on_pc;
     bit              irq_armed;
     int unsigned     irq_taken;
+    int unsigned     irq_taken_super;
     int unsigned     irq_commits;
-    longint unsigned irq_acks [$];   // mcause read by each handler
+    longint unsigned irq_acks [$];       // mcause or scause read by each handler
+    bit              irq_ack_super [$];  // the read was of scause
 
     // Free regions: code whose path depends on another agent, compared only
     // where it ends
@@ -271,6 +278,10 @@ package enc_tb_pkg;
       irq_epc_pc   = symbol("enc_irq_epc");
       irq_cause_pc = symbol("enc_irq_cause");
       irq_on_pc    = symbol("enc_irq_on");
+      irq_svector   = symbol("enc_irq_svector");
+      irq_send      = symbol("enc_irq_send");
+      irq_sepc_pc   = symbol("enc_irq_sepc");
+      irq_scause_pc = symbol("enc_irq_scause");
       foreach (symbols[name]) begin
         if (name.len() > 9 && name.substr(0, 8) == "enc_mark_") begin
           mark_pc[name.substr(9, name.len()-1)] = symbols[name];
@@ -295,6 +306,7 @@ package enc_tb_pkg;
       mark_commits.delete();
       irq_armed = 0;
       irq_acks.delete();
+      irq_ack_super.delete();
     endfunction
 
     function void fail(longint unsigned cycle, string text);
@@ -327,16 +339,24 @@ package enc_tb_pkg;
       if (pc == irq_on_pc) begin
         irq_armed = 1;
       end
-      if (irq_vector != '1 && pc > irq_vector && pc < irq_end) begin
+      if (in_irq_handler(pc)) begin
         irq_commits++;
-        if (pc == irq_epc_pc && position < trace.size() && trace[position].pc != irq_vector
-            && value != trace[position].pc) begin
-          fail(cycle, $sformatf("interrupt taken with mepc %h, expected the next instruction %h",
-                                value, trace[position].pc));
+
+        // The return address is the next instruction of the trace, unless
+        // that is an exception slot (an interrupt ahead of a faulting
+        // instruction) or the interrupt stopped the other handler
+        if ((pc == irq_epc_pc || pc == irq_sepc_pc) && position < trace.size()
+            && trace[position].pc != irq_vector && trace[position].pc != irq_svector
+            && !in_irq_handler(value) && value != trace[position].pc) begin
+          fail(cycle, $sformatf("interrupt taken with %s %h, expected the next instruction %h",
+                                (pc == irq_sepc_pc) ? "sepc" : "mepc", value,
+                                trace[position].pc));
         end
-        if (pc == irq_cause_pc) begin
+        if (pc == irq_cause_pc || pc == irq_scause_pc) begin
           irq_taken++;
+          irq_taken_super += int'(pc == irq_scause_pc);
           irq_acks.push_back(value);
+          irq_ack_super.push_back(pc == irq_scause_pc);
         end
         return;
       end
@@ -393,6 +413,11 @@ package enc_tb_pkg;
       end else if (e.store_kind == STORE_DRAIN || e.store_kind == STORE_IO) begin
         stores.push_back(e);
       end
+    endfunction
+
+    function bit in_irq_handler(longint unsigned pc);
+      return (irq_vector != '1 && pc > irq_vector && pc < irq_end)
+          || (irq_svector != '1 && pc > irq_svector && pc < irq_send);
     endfunction
 
     // One doubleword leaving the store queue for the cache or the I/O port.
@@ -478,6 +503,7 @@ package enc_tb_pkg;
                position, trace.size(), stores_checked, trap_commits, errors);
       if (irq_vector != '1) begin
         $display("RESULT interrupts taken %0d, handler commits %0d", irq_taken, irq_commits);
+        $display("RESULT interrupts taken by the supervisor handler %0d", irq_taken_super);
       end
       if (done) begin
         $display("RESULT cycles %0d instructions %0d ipc %0d.%03d", cycles, commits,

@@ -90,6 +90,8 @@ module tb_enc_core;
   logic [IRQ_CAUSES-1:0] irq_line;
   logic [IRQ_CAUSES-1:0] irq_next;
   logic [IRQ_CAUSES-1:0] irq_enabled;     // mie bits the program sets
+  logic [IRQ_CAUSES-1:0] irq_delegated;   // mideleg bits the program sets
+  bit                    irq_lower;       // the program runs in S or U mode
   int unsigned           irq_period;      // mean cycles between raises, 0 keeps the lines low
   int unsigned           irq_take_bound;
   bit                    irq_on_scalar;
@@ -99,7 +101,10 @@ module tb_enc_core;
       irq_period = 0;
     end
     if (!$value$plusargs("IRQ_ENABLED=%h", irq_enabled)) begin
-      irq_enabled = 12'ha2a;
+      irq_enabled = 12'haaa;
+    end
+    if (!$value$plusargs("IRQ_DELEGATED=%h", irq_delegated)) begin
+      irq_delegated = '0;
     end
     if (!$value$plusargs("IRQ_TAKE_BOUND=%d", irq_take_bound)) begin
       irq_take_bound = 1000;
@@ -356,6 +361,8 @@ module tb_enc_core;
     end
     enc_tb_pkg::mem_write_dword(enc_tb_pkg::symbol("enc_dispatch_mode"),
                                 64'(dispatch_scalar) << MDISPCTL_SCALAR_BIT);
+    irq_lower = enc_tb_pkg::symbol("enc_run_mode") != '1
+             && enc_tb_pkg::mem_read_dword(enc_tb_pkg::symbol("enc_run_mode")) != 0;
     return 1;
   endfunction
 
@@ -410,9 +417,12 @@ module tb_enc_core;
   // INTERRUPTS
   // ==========================================================================
   // A line rises at a random moment once the program has turned interrupts
-  // on. An enabled line stays high until the handler reads mcause, which
-  // stands for the claim read of an interrupt controller. A disabled line
-  // drops after a random time and must never be taken.
+  // on. A line that can be taken stays high until the handler reads mcause
+  // or scause, which stands for the claim read of an interrupt controller.
+  // Other lines, disabled in mie or delegated while the program runs in M
+  // mode, drop after a random time and must never be taken. A delegated
+  // interrupt goes to the supervisor handler and any other to the machine
+  // handler.
   longint unsigned irq_rise [IRQ_CAUSES];
   longint unsigned irq_drop [IRQ_CAUSES];
   longint unsigned scalar_flush_cycle;
@@ -422,6 +432,7 @@ module tb_enc_core;
   int unsigned     irq_scalar_raised;
   int unsigned     irq_scalar_taken;
   int unsigned     irq_traps;
+  int unsigned     irq_taken_cause [IRQ_CAUSES];
   longint unsigned irq_latency_sum;
   longint unsigned irq_latency_worst;
 
@@ -434,11 +445,23 @@ module tb_enc_core;
     return $size(IRQ_PRIORITY);
   endfunction
 
+  function automatic bit takeable(int unsigned cause);
+    return irq_enabled[cause] && (!irq_delegated[cause] || irq_lower);
+  endfunction
+
+  // Cause of a trap to an interrupt slot of a vector, else zero
+  function automatic int unsigned slot_cause(longint unsigned pc, longint unsigned vector);
+    if (vector == '1 || pc <= vector || pc >= vector + 4 * IRQ_CAUSES) begin
+      return 0;
+    end
+    return int'((pc - vector) >> 2);
+  endfunction
+
   function automatic void raise(int unsigned cause);
     if (!irq_next[cause]) begin
       irq_next[cause] = 1'b1;
       irq_rise[cause] = cycle;
-      irq_drop[cause] = irq_enabled[cause] ? '1 : cycle + $urandom_range(1, 300);
+      irq_drop[cause] = takeable(cause) ? '1 : cycle + $urandom_range(1, 300);
       irq_raised++;
     end
   endfunction
@@ -450,32 +473,39 @@ module tb_enc_core;
     end else if (enc_tb_pkg::scoreboard != null) begin
       automatic bit armed = enc_tb_pkg::scoreboard.irq_armed && !enc_tb_pkg::scoreboard.done;
 
-      // Acknowledge by the handler's mcause read
+      // Acknowledge by the handler's mcause or scause read
       while (enc_tb_pkg::scoreboard.irq_acks.size() != 0) begin
         automatic logic [63:0] mcause = enc_tb_pkg::scoreboard.irq_acks.pop_front();
+        automatic bit          supervisor = enc_tb_pkg::scoreboard.irq_ack_super.pop_front();
         automatic int unsigned cause = int'(mcause[62:0]);
         if (!mcause[63] || cause >= IRQ_CAUSES) begin
-          enc_tb_pkg::scoreboard.fail(cycle, $sformatf("interrupt handler read mcause %h",
-                                                       mcause));
-        end else if (!irq_enabled[cause]) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf("interrupt handler read %s %h",
+                                                       supervisor ? "scause" : "mcause", mcause));
+        end else if (!takeable(cause)) begin
           enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
-              "interrupt %0d taken while disabled in mie", cause));
+              "interrupt %0d taken while disabled in mie, or delegated in M mode", cause));
+        end else if (supervisor != irq_delegated[cause]) begin
+          enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
+              "interrupt %0d taken by the %s handler while %sdelegated", cause,
+              supervisor ? "supervisor" : "machine", irq_delegated[cause] ? "" : "not "));
         end else if (!irq_next[cause]) begin
           enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
               "interrupt %0d taken while its line is low", cause));
         end else begin
           irq_next[cause] = 1'b0;
+          irq_taken_cause[cause]++;
         end
       end
 
-      // Trap to an interrupt slot of the vector: the highest settled line wins
+      // Trap to an interrupt slot of a vector: the highest settled line wins
       if (u_core.gct_flush.valid && u_core.gct_flush.kind == FLUSH_TRAP
-          && enc_tb_pkg::scoreboard.irq_vector != '1
-          && longint'(u_core.gct_flush.pc) > enc_tb_pkg::scoreboard.irq_vector
-          && longint'(u_core.gct_flush.pc)
-             < enc_tb_pkg::scoreboard.irq_vector + 4 * IRQ_CAUSES) begin
-        automatic int unsigned cause = int'((longint'(u_core.gct_flush.pc)
-                                             - enc_tb_pkg::scoreboard.irq_vector) >> 2);
+          && (slot_cause(longint'(u_core.gct_flush.pc), enc_tb_pkg::scoreboard.irq_vector) != 0
+              || slot_cause(longint'(u_core.gct_flush.pc),
+                            enc_tb_pkg::scoreboard.irq_svector) != 0)) begin
+        automatic int unsigned cause = slot_cause(longint'(u_core.gct_flush.pc),
+                                                  enc_tb_pkg::scoreboard.irq_vector)
+                                     + slot_cause(longint'(u_core.gct_flush.pc),
+                                                  enc_tb_pkg::scoreboard.irq_svector);
         if (scalar_flush_seen && cycle < scalar_flush_cycle + 16) begin
           irq_scalar_taken++;
         end
@@ -488,7 +518,7 @@ module tb_enc_core;
         end
         foreach (IRQ_DRIVEN[i]) begin
           automatic int unsigned other = IRQ_DRIVEN[i];
-          if (irq_next[other] && irq_enabled[other] && cycle > irq_rise[other] + 8
+          if (irq_next[other] && takeable(other) && cycle > irq_rise[other] + 8
               && priority_rank(other) < priority_rank(cause)) begin
             enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
                 "interrupt %0d taken while %0d, of higher priority, has been high since cycle %0d",
@@ -503,7 +533,7 @@ module tb_enc_core;
         if (irq_next[cause] && cycle >= irq_drop[cause]) begin
           irq_next[cause] = 1'b0;
         end
-        if (irq_next[cause] && irq_enabled[cause] && armed
+        if (irq_next[cause] && takeable(cause) && armed
             && cycle == irq_rise[cause] + irq_take_bound) begin
           enc_tb_pkg::scoreboard.fail(cycle, $sformatf(
               "interrupt %0d enabled and pending since cycle %0d, not taken", cause,
@@ -537,6 +567,10 @@ module tb_enc_core;
                irq_raised, irq_scalar_raised, irq_scalar_taken);
       $display("MONITOR cycles from a line rising to its trap: mean %0d, worst %0d",
                (irq_traps == 0) ? 0 : irq_latency_sum / irq_traps, irq_latency_worst);
+      $display("MONITOR interrupts taken by cause: MEI %0d MSI %0d MTI %0d SEI %0d SSI %0d STI %0d",
+               irq_taken_cause[CAUSE_MEI], irq_taken_cause[CAUSE_MSI],
+               irq_taken_cause[CAUSE_MTI], irq_taken_cause[CAUSE_SEI],
+               irq_taken_cause[CAUSE_SSI], irq_taken_cause[CAUSE_STI]);
     end
   end
 

@@ -38,7 +38,7 @@ DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(filter-out vm_%,$(DV_DIR
 # dv-test-long runs every other program in every mode.
 DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
 DV_TRANSLATED := s_sv39 s_sv48
-DV_MATRIX     ?= sort trap exception_slots bus_error pmp_granule gen_int_1
+DV_MATRIX     ?= sort trap exception_slots bus_error pmp_granule gen_int_1 gen_irqd_5
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
 DV_ANY_MODE    = $(filter-out m_% gen_irq_% gen_irqd_%,$(DV_PROGRAMS))
 DV_VM_SEEDS   ?= 1 2
@@ -139,11 +139,12 @@ DV_PROGRAMS   += $(DV_IRQ)
 DV_PLUSARGS   += $(foreach name,$(DV_IRQ),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ON_SCALAR")
 
 # The same with the supervisor interrupts delegated, so that only the machine
-# ones may be taken while the program runs in M mode
+# ones may be taken while the program runs in M mode. Seed 5 is also in the
+# matrix, where the delegated ones go to the supervisor handler.
 DV_IRQD_SEEDS ?= 5 6
 DV_IRQD       := $(addprefix gen_irqd_,$(DV_IRQD_SEEDS))
 DV_PROGRAMS   += $(DV_IRQD)
-DV_PLUSARGS   += $(foreach name,$(DV_IRQD),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ENABLED=808")
+DV_PLUSARGS   += $(foreach name,$(DV_IRQD),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_DELEGATED=222")
 
 $(patsubst %,$(DV_PROG)/gen_irqd_%.elf,$(DV_IRQD_SEEDS)): $(DV_PROG)/gen_irqd_%.elf: \
     dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)

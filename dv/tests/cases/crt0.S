@@ -177,6 +177,16 @@ enc_run_mode:
   .globl enc_mode_setup
 enc_mode_setup:
   mv s11, ra
+
+  # Reference timer
+  # The reference's timer compare register starts at zero, so its timer
+  # interrupt would be due at once. It is moved out of reach here. The core
+  # has no timer of its own, and the L2 model takes the write as it takes
+  # any I/O store.
+  li t0, ENC_CLINT_MTIMECMP
+  li t1, -1
+  sd t1, 0(t0)
+
   la t0, enc_run_mode
   ld s10, 0(t0)
   beqz s10, 1f
@@ -189,8 +199,8 @@ enc_mode_setup:
   csrw pmpcfg2, t0
 1:
   call enc_machine_init
+  call enc_machine_vector
   mv ra, s11
-  la t0, enc_trap_entry
   bnez s10, enc_drop
   ret
 
@@ -219,7 +229,7 @@ enc_drop:
   # Delegation
   # Traps go to the supervisor handler unless the program brings its own
   # machine handler.
-  la t0, enc_supervisor_trap
+  call enc_supervisor_vector
   csrw stvec, t0
   la t0, enc_trap_entry
   la t1, enc_default_trap_entry
@@ -385,6 +395,17 @@ enc_supervisor_trap:
   # Machine set-up hook of a program, run in M mode before the drop
   .weak enc_machine_init
 enc_machine_init:
+  ret
+
+  # Trap vectors, in t0, for programs that bring their own
+  .weak enc_machine_vector
+enc_machine_vector:
+  la t0, enc_trap_entry
+  ret
+
+  .weak enc_supervisor_vector
+enc_supervisor_vector:
+  la t0, enc_supervisor_trap
   ret
 
   .option pop

@@ -34,6 +34,9 @@
 // Exceptions the supervisor handler takes in S and U runs
 #define ENC_MEDELEG        0xb3fe
 
+// Timer compare register of hart 0 in the reference's CLINT
+#define ENC_CLINT_MTIMECMP 0x2004000
+
 // Supervisor 4 KiB pages mapped from enc_boot_base, and spare table pages
 #define ENC_SUPER_PAGES    16
 #define ENC_SPARE_PAGES    8
