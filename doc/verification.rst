@@ -1214,7 +1214,26 @@ of them within 16 cycles of a scalar flush, every snoop type answered,
 5,456 answers with data and 3,953 with PassDirty). ``c_group_two_stores``
 was never hit, and cannot be, so it has since been replaced (see Cover
 points). Of the checkers' 21 cover properties, only ``c_queue_full`` of the
-SDT queue was never hit. That run predates the count of mispredicted
+SDT queue was never hit.
+
+We tried three directed layouts to fill that queue at the top level, each
+run once in M mode and grouped dispatch, with the count of full cycles that
+the SDT checker prints at the end of every run:
+
+* a chain of 24 taken branches, one a block, run where the surprise table
+  guesses them taken but the BTB does not hold them, so that each completes
+  with an install;
+* eight pairs of such branches, each pair followed by 48 straight
+  instructions whose lines were already in the I-cache;
+* eight branches in a row that alternate between taken and not taken, so
+  that their BTB counters move between 1 and 2 at every pass, followed by
+  straight code.
+
+The count stayed at zero in all three. A redirect, a B2 restart and a BTB
+update each leave a cycle without a B1 search, in which the queue drains,
+and we found no code that brings two SDT updates between two such cycles.
+None of the three programs was added to the suite, and the point stays
+open. That run predates the count of mispredicted
 branches in the last slot.
 
 The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine

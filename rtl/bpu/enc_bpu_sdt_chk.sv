@@ -56,6 +56,19 @@ module enc_bpu_sdt_chk
   c_update_waits :
   cover property ((queue_count_q != '0) && search_read_i);
 
+  // The simulator reports no cover hits, so the full queue is also counted
+  int unsigned queue_full_cycles;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (queue_count_q == 2'(SDT_QUEUE_DEPTH))) begin
+      queue_full_cycles++;
+    end
+  end
+
+  final begin
+    $display("SDT update queue full in %0d cycles", queue_full_cycles);
+  end
+
 endmodule
 
 bind enc_bpu_sdt enc_bpu_sdt_chk u_chk (.*);
