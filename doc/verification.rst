@@ -1232,8 +1232,10 @@ the SDT checker prints at the end of every run:
 The count stayed at zero in all three. A redirect, a B2 restart and a BTB
 update each leave a cycle without a B1 search, in which the queue drains,
 and we found no code that brings two SDT updates between two such cycles.
-None of the three programs was added to the suite, and the point stays
-open. That run predates the count of mispredicted
+Every SDT update comes with a BTB update of the same train, whose set read
+takes the BTB from a search, so the point may not be reachable at all. This
+is reasoned from the BPU note and not proved. None of the three programs
+was added to the suite, and the point stays open. That run predates the count of mispredicted
 branches in the last slot.
 
 The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine
