@@ -38,7 +38,7 @@ DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(filter-out vm_%,$(DV_DIR
 # dv-test-long runs every other program in every mode.
 DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
 DV_TRANSLATED := s_sv39 s_sv48
-DV_MATRIX     ?= sort trap exception_slots bus_error pmp_granule gen_int_1
+DV_MATRIX     ?= sort trap exception_slots bus_error pmp_granule gen_int_1 gen_irqd_5
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
 DV_ANY_MODE    = $(filter-out m_% gen_irq_% gen_irqd_%,$(DV_PROGRAMS))
 DV_VM_SEEDS   ?= 1 2
@@ -118,6 +118,7 @@ DV_FILELISTS  := --filelist rtl/enc_core.f --filelist rtl/enc_core_chk_all.f \
 DV_RUN         = $(DV_PYTHON) dv/top/run_suite.py --sim "$(SIM_RUN)" $(DV_FILELISTS) \
                  --programs $(DV_PROG) --logs $(DV_LOGS) --jobs $(DV_JOBS) --seed $(DV_SIM_SEED)
 DV_PLUSARGS   := --plusargs "bus_error=+L2_ERRORS"
+DV_PLUSARGS   += --plusargs "vm_io_fault=+L2_ERRORS" --plusargs "vm_atomic_fault=+L2_ERRORS"
 
 # Reset runs: in mid-traffic (twice), with a snoop in the first cycle after
 # reset, and from a random start state
@@ -138,11 +139,12 @@ DV_PROGRAMS   += $(DV_IRQ)
 DV_PLUSARGS   += $(foreach name,$(DV_IRQ),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ON_SCALAR")
 
 # The same with the supervisor interrupts delegated, so that only the machine
-# ones may be taken while the program runs in M mode
+# ones may be taken while the program runs in M mode. Seed 5 is also in the
+# matrix, where the delegated ones go to the supervisor handler.
 DV_IRQD_SEEDS ?= 5 6
 DV_IRQD       := $(addprefix gen_irqd_,$(DV_IRQD_SEEDS))
 DV_PROGRAMS   += $(DV_IRQD)
-DV_PLUSARGS   += $(foreach name,$(DV_IRQD),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_ENABLED=808")
+DV_PLUSARGS   += $(foreach name,$(DV_IRQD),--plusargs "$(name)=+IRQ_PERIOD=150 +IRQ_DELEGATED=222")
 
 $(patsubst %,$(DV_PROG)/gen_irqd_%.elf,$(DV_IRQD_SEEDS)): $(DV_PROG)/gen_irqd_%.elf: \
     dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
@@ -176,7 +178,7 @@ dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
 # Runs in the lower modes
 DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
                  $(DV_MATRIX) \
-               $(if $(DV_VM),; $(DV_RUN) --tag .vm --privileges $(call dv_list,$(DV_TRANSLATED)) \
+               $(if $(DV_VM),; $(DV_RUN) --tag .vm $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_TRANSLATED)) \
                  $(DV_VM)) \
                $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN))
 
@@ -189,7 +191,7 @@ dv-test-long: dv-programs-long
 	-$(DV_RUN) --tag .long $(DV_GEN_LONG)
 	-$(DV_RUN) --tag .long_modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
 	  $(DV_ANY_MODE)
-	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
+	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
 	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN_LONG))
 
 # Target figures from grouped-dispatch runs of the kernels and measurement programs
