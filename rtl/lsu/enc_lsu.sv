@@ -177,6 +177,7 @@ module enc_lsu
   lsq_id_t                                       lq_head;
   lsq_id_t                                       sq_head;
   sq_vec_t                                       sq_data_valid;
+  logic       [NUM_LS_PIPES-1:0]                 sq_head_lost;
   lq_search_t [NUM_LS_PIPES-1:0]                 sta_search;
   lq_hit_t    [NUM_LS_PIPES-1:0]                 sta_hit;
   lq_search_t [NUM_LS_PIPES-1:0]                 load_search;
@@ -234,6 +235,7 @@ module enc_lsu
       .load_hit_i       (load_hit[p]),
       .head_result_i    (head_result),
       .head_exc_i       (head_exc),
+      .head_lost_i      (sq_head_lost[p]),
       .wb_o             (lsu_wb_o[p]),
       .finish_o         (lsu_gct_finish_o[p]),
       .reject_o         (lsu_isu_reject_o[p]),
@@ -399,6 +401,7 @@ module enc_lsu
     .sq_head_o        (sq_head),
     .alone_o          (sq_alone),
     .head_entry_o     (sq_head_entry),
+    .head_lost_o      (sq_head_lost),
     .drained_o        (sq_drained),
     .drain_o          (lsu_dcu_drain_o),
     .drain_ready_i    (dcu_lsu_drain_ready_i),

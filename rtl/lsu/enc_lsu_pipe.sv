@@ -79,6 +79,7 @@ module enc_lsu_pipe
   // HEAD OP RESULT
   input  xlen_t                   head_result_i,
   input  exc_t                    head_exc_i,
+  input  logic                    head_lost_i,    // the SQ refused this op's head-op record
 
   // RESULTS
   output wb_t                     wb_o,
@@ -458,6 +459,7 @@ module enc_lsu_pipe
                           && ((dcu_resp_i.state == MESI_M) || (dcu_resp_i.state == MESI_E));
     sq_page_o.fault     = !a2_sta_ok;
     sq_page_o.head_op   = a2_head_op;
+    sq_page_o.vpn       = a2_vaddr_q[VADDR_W-1:OFFSET_W];
   end
 
   // Younger loads that read the bytes this store writes
@@ -641,11 +643,17 @@ module enc_lsu_pipe
     wb_o.preg  = a3_op_q.pdst;
     wb_o.data  = a3_op_q.result ? head_result_i : a3_result;
 
+    // A head op whose virtual page found the SQ's one page register taken
+    // is refetched at the head, when every older head op has left
     finish_o       = '0;
-    finish_o.valid = a3_live && a3_done_q && !a3_op_q.walk && !a3_own_group_flush;
+    finish_o.valid = a3_live && (a3_done_q || head_lost_i) && !a3_op_q.walk
+                     && !a3_own_group_flush;
     finish_o.gct   = a3_op_q.gct;
     finish_o.slot  = a3_op_q.slot;
     finish_o.exc   = a3_op_q.result ? head_exc_i : a3_exc_q;
+    if (head_lost_i) begin
+      finish_o.exc = '{valid: 1'b1, cause: EXC_FLUSH_ORDER};
+    end
     finish_o.tval  = finish_o.exc.valid ? a3_vaddr_q : '0;
   end
 

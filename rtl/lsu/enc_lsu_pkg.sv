@@ -111,6 +111,7 @@ package enc_lsu_pkg;
     logic                  owned;       // line held in M or E
     logic                  fault;       // access faulted, forwards nothing
     logic                  head_op;     // SC, AMO or I/O store, performed at the GCT head
+    logic [VADDR_W-1:OFFSET_W] vpn;     // virtual page, kept for a head op's fault
   } page_rec_t;
 
   // Load outcome at the end of A3

@@ -55,6 +55,7 @@ module enc_lsu_sq
 
   // HEAD OP
   output head_entry_t                           head_entry_o,
+  output logic      [NUM_LS_PIPES-1:0]          head_lost_o,
   output logic                                  drained_o,
 
   // DRAIN
@@ -92,6 +93,10 @@ module enc_lsu_sq
   logic                               own_pending_q;
   logic                               own_hold_q;     // request shown, not yet taken
   logic [URGENT_CNT_W-1:0]            refused_q;
+  logic                               head_vpn_valid_q;
+  logic [LSQ_IDX_W-1:0]               head_vpn_idx_q;
+  logic [VADDR_W-1:OFFSET_W]          head_vpn_q;     // virtual page of the one head op
+  logic [NUM_LS_PIPES-1:0]            head_lost_q;
 
   // ==========================================================================
   // OCCUPANCY
@@ -227,6 +232,77 @@ module enc_lsu_sq
     return (state == MESI_M) || (state == MESI_E);
   endfunction
 
+  // Oldest store without its page
+  sq_vec_t              noaddr_vec;
+  logic [LSQ_IDX_W-1:0] noaddr_idx;
+
+  assign noaddr_vec = live & ~ppn_valid_q;
+  assign noaddr_idx = first_from(noaddr_vec, head_q.idx);
+
+  // Head-op page
+  // Only the fault of a head op needs its virtual address, so one register
+  // holds the page for the single head op allowed in the queue. An STA that
+  // finds it held by another live entry, or that has an older store without
+  // its page, is not recorded as a head op and is refetched at the head
+  // instead. The second rule keeps a younger head op from taking the
+  // register ahead of an older one on every refetch.
+  logic                    head_vpn_held;
+  logic [LSQ_IDX_W-1:0]    pageless_pos;
+  logic [NUM_LS_PIPES-1:0] head_claim;
+  logic [NUM_LS_PIPES-1:0] head_grant;
+  logic [LSQ_IDX_W-1:0]    head_grant_idx;
+  logic [VADDR_W-1:OFFSET_W] head_grant_vpn;
+
+  assign head_vpn_held = head_vpn_valid_q && live[head_vpn_idx_q];
+  assign pageless_pos  = queue_pos(noaddr_idx, head_q.idx);
+
+  always_comb begin
+    head_grant_idx = head_vpn_idx_q;
+    head_grant_vpn = head_vpn_q;
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      logic older_pageless;
+      older_pageless = (|noaddr_vec) && (pageless_pos < queue_pos(page_i[p].idx, head_q.idx));
+      head_claim[p]  = page_i[p].valid && page_i[p].head_op;
+      head_grant[p]  = head_claim[p] && !older_pageless
+                       && (!head_vpn_held || (head_vpn_idx_q == page_i[p].idx));
+      for (int q = 0; q < p; q++) begin
+        if (head_grant[q] && (page_i[q].idx != page_i[p].idx)) begin
+          head_grant[p] = 1'b0;
+        end
+      end
+    end
+    for (int p = NUM_LS_PIPES - 1; p >= 0; p--) begin
+      if (head_grant[p]) begin
+        head_grant_idx = page_i[p].idx;
+        head_grant_vpn = page_i[p].vpn;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_vpn_valid_q <= 1'b0;
+      head_vpn_idx_q   <= '0;
+      head_lost_q      <= '0;
+    end else begin
+      head_lost_q <= head_claim & ~head_grant;
+      if (|head_grant) begin
+        head_vpn_valid_q <= 1'b1;
+        head_vpn_idx_q   <= head_grant_idx;
+      end else if (!head_vpn_held) begin
+        head_vpn_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|head_grant) begin
+      head_vpn_q <= head_grant_vpn;
+    end
+  end
+
+  assign head_lost_o = head_lost_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_valid_q <= '0;
@@ -277,7 +353,7 @@ module enc_lsu_sq
             way_valid_q[i] <= page_i[p].way_valid;
             way_q[i]       <= page_i[p].way;
             owned_q[i]     <= page_i[p].owned;
-            head_op_q[i]   <= page_i[p].head_op;
+            head_op_q[i]   <= head_grant[p];
             if (page_i[p].fault) begin
               mask_q[i] <= '0;
             end
@@ -316,12 +392,6 @@ module enc_lsu_sq
   assign alone_o      = alone_q;
 
   // Oldest store without its address, or the tail
-  sq_vec_t              noaddr_vec;
-  logic [LSQ_IDX_W-1:0] noaddr_idx;
-
-  assign noaddr_vec = live & ~ppn_valid_q;
-  assign noaddr_idx = first_from(noaddr_vec, head_q.idx);
-
   always_comb begin
     if (|noaddr_vec) begin
       noaddr_id_o.idx  = noaddr_idx;
@@ -487,7 +557,7 @@ module enc_lsu_sq
     head_entry_o.pdst      = info_q[head_idx].pdst;
     head_entry_o.lq_id     = info_q[head_idx].lq_id;
     head_entry_o.sq_id     = head_q;
-    head_entry_o.vaddr     = VADDR_W'({ppn_q[head_idx], offset_q[head_idx]});
+    head_entry_o.vaddr     = {head_vpn_q, offset_q[head_idx]};
     head_entry_o.paddr     = {ppn_q[head_idx], offset_q[head_idx]};
     head_entry_o.data      = data_q[head_idx];
   end

@@ -415,6 +415,7 @@ module tb_lsu #(
   int unsigned io_checked;
   int unsigned order_flushes;
   int unsigned scalar_flushes;
+  int unsigned head_refetches;
   int unsigned redirects;
   int unsigned own_early;
   int unsigned load_hits_fast;
@@ -683,6 +684,13 @@ module tb_lsu #(
             if ((prog[u.instr].addr >= IO_LIMIT) || (group_size(u.gct) < 2)) begin
               fail($sformatf("scalar replay asked by instruction %0d", u.instr));
             end
+          end else if (finish[p].exc.valid && (finish[p].exc.cause == EXC_FLUSH_ORDER)) begin
+            // A head op whose page record the SQ refused asks for a refetch
+            if ((u.fu != FU_STA)
+                || ((prog[u.instr].addr >= IO_LIMIT) && !is_atomic(u.instr))) begin
+              fail($sformatf("refetch asked by instruction %0d", u.instr));
+            end
+            head_refetches++;
           end else if (finish[p].exc.valid) begin
             exc_seen++;
             if (prog[u.instr].expect_exc) begin
@@ -804,13 +812,22 @@ module tb_lsu #(
     end else if ((groups.size() > 0) && groups[0].renamed) begin
       bit all_done;
       bit any_exc;
+      bit refetch;
       all_done = 1'b1;
       any_exc  = 1'b0;
+      refetch  = 1'b0;
       foreach (groups[0].uops[u]) begin
         all_done &= groups[0].uops[u].finished;
         any_exc  |= groups[0].uops[u].finished && groups[0].uops[u].exc.valid;
+        refetch  |= groups[0].uops[u].finished && groups[0].uops[u].exc.valid
+                    && (groups[0].uops[u].exc.cause == EXC_FLUSH_ORDER);
       end
-      if (any_exc) begin
+      if (refetch) begin
+        flush_now = 1'b1;
+        gct_flush <= '{valid: 1'b1, kind: FLUSH_ORDER, pc: '0, scalar: 1'b0};
+        next_instr = groups[0].first_instr;
+        clear_inflight();
+      end else if (any_exc) begin
         // A trap when the instruction is alone, else a scalar replay
         flush_now = 1'b1;
         foreach (groups[0].uops[u]) begin
@@ -1730,8 +1747,8 @@ module tb_lsu #(
     $display("tb: load-to-use 4 cycles: %0d from the cache, %0d from the SQ; %0d after rejects",
              load_hits_fast, load_fwd_fast, load_slow);
     $display("tb: dcache fills %0d snoops %0d", dcache.fills, dcache.snoops);
-    $display("tb: SC and AMOs checked %0d, I/O accesses checked %0d, interrupts %0d",
-             model.atomics_checked, io_checked, interrupts);
+    $display("tb: SC and AMOs checked %0d, I/O accesses checked %0d, interrupts %0d, head refetches %0d",
+             model.atomics_checked, io_checked, interrupts, head_refetches);
     if (ok) begin
       $display("TEST PASSED");
     end else begin
