@@ -365,6 +365,9 @@ a line and never completes a store.
      - Precise store access fault (I/O stores wait for their response at
        the head of the completion table).
 
+Every precise access fault, I/O accesses, LR, SC and AMOs included, writes
+the faulting virtual address to ``mtval`` or ``stval``.
+
 The D-cache reports the two imprecise cases to the completion table on
 ``dcu_gct_bus_err`` (``bus_err_t``), valid for one cycle per error. A
 completed store is known to be one when the SQ head's ownership request

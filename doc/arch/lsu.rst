@@ -279,6 +279,20 @@ flush is seen in that cycle. An entry marked as a head op has its byte
 mask cleared, so it never forwards, and it takes part in no ordering
 search. A ``REJ_HEAD`` load is never recycled by the LQ.
 
+A head op's fault needs its virtual address, and an SQ entry keeps only the
+page offset and the physical page. The SQ therefore has one page register,
+which holds the virtual page of the one head op it allows and that entry's
+index. At the end of A2 a head-op STA takes the register when no other live
+entry holds it and every older SQ entry has its physical page. Otherwise the
+entry is not marked as a head op, and the STA finishes in A3 with
+``EXC_FLUSH_ORDER``, so its group is refetched once it reaches the head.
+The register is free again when its entry drains or is flushed. The second
+condition keeps a younger head op from taking the register before an older
+one, so a refetched head op, whose older stores have all completed, takes
+it. An STA that misses the DTLB also records a page, so a younger head op
+may pass it, which costs the older one a refetch. LR and I/O loads take
+their virtual address from the LQ entry.
+
 The steps on the D-cache channels are these.
 
 .. list-table::
@@ -310,7 +324,7 @@ The new value of an AMO is computed in the cycle after the lock's answer,
 from the old value and the STD's data. A request stays up, unchanged, until
 its ready, unless a flush withdraws it. An ``err`` answer ends the op with a load access fault (LR, I/O
 load) or a store access fault (SC, AMO, I/O store), with ``tval`` the
-address. Since the head op is alone in its group, the fault is precise.
+virtual address. Since the head op is alone in its group, the fault is precise.
 
 To return the result, the unit first holds the LQ from picking for one
 cycle, since the LQ announces a pick in the cycle after it makes it. In
@@ -359,7 +373,9 @@ Exceptions
    * - SC or AMO to the I/O region
      - store access fault
    * - error answer of a head op
-     - load or store access fault, as above
+     - load or store access fault, as above, ``tval`` = virtual address
+   * - head-op STA that finds the SQ's page register taken
+     - ``EXC_FLUSH_ORDER``, so the group is refetched at the head
    * - TLB miss on an STA whose pipe's retry entry is taken
      - internal ordering-flush cause, so the group is refetched at the head
        after the walk
@@ -394,7 +410,11 @@ and with an error above. Its atomic channel takes a step every other cycle
 and works on the behavioural memory with one reservation, and the model
 checks rd of every SC and AMO in program order. Like the GCT, the testbench takes an
 ordering flush into its record one cycle later than a finish into its done
-bits. A second build (``tb_lsu_dcu``) puts
+bits, and refetches a group whose STA finishes with ``EXC_FLUSH_ORDER``;
+it fails the test if that STA is not an I/O store, SC or AMO, and
+``tb_lsu_io`` reports the count of such refetches. The checker
+``enc_lsu_sq_chk`` asserts that every live head op holds the SQ's page
+register and that the head op offered to the head unit is its holder. A second build (``tb_lsu_dcu``) puts
 the real ``enc_dcu`` and ``enc_mmu`` with a small AXI memory in its
 place. That memory lets each write-back land and answer on B up to 40
 cycles after its last beat, and fails the test on a read of a line whose
@@ -532,8 +552,13 @@ Known weaknesses:
 * LR, SC and AMOs are serializers, so younger work waits for each of them
   even without aq or rl, and every FENCE drains the SQ, also one whose
   predecessor set has no W.
-* The fault ``tval`` of an I/O store is its physical address, which equals
-  the virtual one only in Bare mode.
+* The SQ holds the virtual page of one head op at a time, so of two
+  head ops in flight the younger one is refetched when its STA passes A2
+  before the older one has left the SQ. Back-to-back I/O stores, and an
+  SC or AMO right behind an I/O store, pay one refetch each. The top-level
+  ``io`` program (``make test``, seed 1) takes 499 cycles grouped and 489
+  scalar, against 476 and 442 in the build before the register, which
+  reported the physical address.
 * An SC or AMO is checked by PMP for write permission only.
 * LR, SC and AMOs run in ``tb_lsu_atomics`` only, not in the random
   streams, and the D-cache's side of them only in the top-level ``amo``
