@@ -108,7 +108,10 @@ module enc_fpu
   logic        [NUM_FP_RD-1:0][NUM_FP_WR-1:0] read_hit;
   xlen_t       [NUM_FP_RD-1:0]                read_operand;
   logic                                       rf_live;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the bound checker only
   logic                                       rf_uses_rm;
+  // verilator lint_on UNUSEDSIGNAL
   round_mode_e                                rf_rm;
 
   assign rf_rop = isu_fp_issue_i.rop;
@@ -148,7 +151,8 @@ module enc_fpu
       rf_rop.gct, rf_rop.slot, redirect_last_q
   );
 
-  // Dynamic rounding reads frm here, and a reserved frm makes the op illegal
+  // Dynamic rounding reads frm here. The IDU traps a reserved frm at decode,
+  // so no op that rounds arrives with one.
   always_comb begin
     rf_uses_rm = (rf_rop.uop.fu == FU_FMA) || (rf_rop.uop.fu == FU_FDIV)
               || ((rf_rop.uop.fu == FU_FMISC) && (fp_op_e'(rf_rop.uop.op) inside {
@@ -170,7 +174,6 @@ module enc_fpu
   (* keep *) logic [NUM_DOUBLE-1:0] ex_double_q;  // copies of the format bit
   fma_op_t ex_fma_op_q;
   (* keep *) logic [4:0] ex_sig_add_only_q;  // copies of add_only for the FMA significands
-  logic ex_rm_illegal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,7 +191,6 @@ module enc_fpu
       ex_double_q       <= {NUM_DOUBLE{rf_rop.uop.size == SIZE_D}};
       ex_fma_op_q       <= fma_op_of(fp_op_e'(rf_rop.uop.op));
       ex_sig_add_only_q <= {5{fma_op_of(fp_op_e'(rf_rop.uop.op)).add_only}};
-      ex_rm_illegal_q   <= rf_uses_rm && (rf_rm > RM_RMM);
     end
   end
 
@@ -255,8 +257,7 @@ module enc_fpu
       ex_result.tval = xlen_t'(ex_rop_q.uop.imm);
     end else if (ex_rop_q.uop.fu == FU_STD) begin
       fpu_lsu_std_o.valid = ex_live;
-    end else if ((ex_rop_q.uop.fu == FU_FMISC) && (misc_supported || cvt_supported)
-                 && !ex_rm_illegal_q) begin
+    end else if ((ex_rop_q.uop.fu == FU_FMISC) && (misc_supported || cvt_supported)) begin
       ex_result.write_fp  = ex_rop_q.uop.dst_valid && ex_rop_q.uop.dst.is_fp;
       ex_result.write_int = ex_rop_q.uop.dst_valid && !ex_rop_q.uop.dst.is_fp;
       ex_result.data      = cvt_supported ? cvt_result : misc_result;
@@ -274,7 +275,6 @@ module enc_fpu
   // ==========================================================================
   typedef struct packed {
     logic     valid;
-    logic     illegal;
     fpu_tag_t tag;
   } fma_slot_t;
 
@@ -298,12 +298,10 @@ module enc_fpu
           fma_e2_q.tag.gct, fma_e2_q.tag.slot, fxu_redirect_i
       ));
       if (fma_start) begin
-        fma_e2_q.illegal <= ex_rm_illegal_q;
-        fma_e2_q.tag     <= '{gct: ex_rop_q.gct, slot: ex_rop_q.slot, pdst: ex_rop_q.pdst};
+        fma_e2_q.tag <= '{gct: ex_rop_q.gct, slot: ex_rop_q.slot, pdst: ex_rop_q.pdst};
       end
       if (fma_e2_q.valid) begin
-        fma_e3_q.illegal <= fma_e2_q.illegal;
-        fma_e3_q.tag     <= fma_e2_q.tag;
+        fma_e3_q.tag <= fma_e2_q.tag;
       end
     end
   end
@@ -329,16 +327,13 @@ module enc_fpu
     fma_done = '0;
     fma_done.valid = fma_e3_q.valid &&
         !(gct_flush_i.valid || op_younger(fma_e3_q.tag.gct, fma_e3_q.tag.slot, fxu_redirect_i));
-    fma_done.write_fp = !fma_e3_q.illegal;
+    fma_done.write_fp = 1'b1;
     fma_done.pdst = fma_e3_q.tag.pdst;
     fma_done.gct = fma_e3_q.tag.gct;
     fma_done.slot = fma_e3_q.tag.slot;
-    fma_done.exc.valid = fma_e3_q.illegal;
-    fma_done.exc.cause = EXC_ILLEGAL;
     fma_done.data = fma_result;
-    fma_done.fflags = fma_e3_q.illegal ? 5'd0 : fma_fflags;
+    fma_done.fflags = fma_fflags;
     fma_done.fp_round = fma_round;
-    fma_done.fp_round.valid = fma_round.valid && !fma_e3_q.illegal;
   end
 
   // ==========================================================================
@@ -352,7 +347,6 @@ module enc_fpu
   xlen_t             div_result;
   logic        [4:0] div_fflags;
   fp_round_t         div_round;
-  logic              div_illegal;
   fpu_tag_t          div_start_tag;
   fpu_result_t       div_finish;
   // verilator lint_off UNUSEDSIGNAL
@@ -373,7 +367,6 @@ module enc_fpu
       .op_i       (ex_op),
       .double_i   (ex_double_q[DOUBLE_DIV]),
       .rm_i       (ex_rm_q),
-      .illegal_i  (ex_rm_illegal_q),
       .src_a_i    (ex_operand_q[RD_A]),
       .src_b_i    (ex_operand_q[RD_B]),
       .tag_i      (div_start_tag),
@@ -386,22 +379,19 @@ module enc_fpu
       .tag_o      (div_tag),
       .result_o   (div_result),
       .fflags_o   (div_fflags),
-      .round_o    (div_round),
-      .illegal_o  (div_illegal)
+      .round_o    (div_round)
   );
 
   always_comb begin
     div_finish           = '0;
     div_finish.valid     = div_done;
-    div_finish.write_fp  = !div_illegal;
+    div_finish.write_fp  = 1'b1;
     div_finish.pdst      = div_tag.pdst;
     div_finish.gct       = div_tag.gct;
     div_finish.slot      = div_tag.slot;
     div_finish.data      = div_result;
     div_finish.fflags    = div_fflags;
     div_finish.fp_round  = div_round;
-    div_finish.exc.valid = div_illegal;
-    div_finish.exc.cause = EXC_ILLEGAL;
   end
 
   // ==========================================================================

@@ -1,6 +1,7 @@
 // Assertions of the floating-point unit, bound into enc_fpu.
 module enc_fpu_chk
   import enc_pkg::*;
+  import enc_fpu_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
     // Each property reads a few fields of these structs
@@ -20,7 +21,10 @@ module enc_fpu_chk
     input logic                       late_push,
     input logic                       late_full,
     input logic                       div_busy,
-    input wakeup_t                    fpu_isu_wakeup_o
+    input wakeup_t                    fpu_isu_wakeup_o,
+    input logic                       rf_live,
+    input logic                       rf_uses_rm,
+    input round_mode_e                rf_rm
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -67,6 +71,14 @@ module enc_fpu_chk
 
   a_div_wakeup_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fpu_isu_wakeup_o.valid |-> div_busy);
+
+  // ==========================================================================
+  // ROUNDING MODE
+  // ==========================================================================
+  // The IDU traps a reserved frm at decode, so the unit has no check of its own
+  a_rm_defined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rf_live && rf_uses_rm |-> (rf_rm <= RM_RMM));
 
   // ==========================================================================
   // REGISTER FILE

@@ -9,7 +9,6 @@ module enc_fpu_divsqrt
     input  fp_op_e            op_i,
     input  logic              double_i,
     input  round_mode_e       rm_i,
-    input  logic              illegal_i,    // finishes as an illegal instruction
     input  xlen_t             src_a_i,
     input  xlen_t             src_b_i,
     input  fpu_tag_t          tag_i,
@@ -22,8 +21,7 @@ module enc_fpu_divsqrt
     output fpu_tag_t          tag_o,
     output xlen_t             result_o,     // special value, or the significand to round
     output logic        [4:0] fflags_o,
-    output fp_round_t         round_o,      // rounding in WB
-    output logic              illegal_o
+    output fp_round_t         round_o       // rounding in WB
 );
 
   localparam int unsigned REM_W = SIG_W + 5;
@@ -53,7 +51,6 @@ module enc_fpu_divsqrt
   logic                      sqrt_q;
   logic                      double_q;
   round_mode_e               rm_q;
-  logic                      illegal_q;
   logic                      abort;
   logic                      start;
   logic                      start_special;
@@ -91,7 +88,6 @@ module enc_fpu_divsqrt
       sqrt_q    <= (op_i == FP_FSQRT);
       double_q  <= double_i;
       rm_q      <= rm_i;
-      illegal_q <= illegal_i;
     end
   end
 
@@ -158,11 +154,6 @@ module enc_fpu_divsqrt
       end else begin
         start_special = 1'b0;
       end
-    end
-
-    if (illegal_i) begin
-      start_special  = 1'b1;
-      special_fflags = '0;
     end
   end
 
@@ -405,6 +396,5 @@ module enc_fpu_divsqrt
   assign tag_o     = tag_q;
   assign result_o  = result_q;
   assign fflags_o  = fflags_q;
-  assign illegal_o = illegal_q;
 
 endmodule

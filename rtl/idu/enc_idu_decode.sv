@@ -4,7 +4,7 @@ module enc_idu_decode
   import enc_idu_pkg::*;
 (
   // The prediction kind and the refetch fields are handled at D2, and only
-  // the privilege, FS and trap-control fields of the CSR state matter here.
+  // the privilege, FS, frm and trap-control CSR fields matter here.
   /* verilator lint_off UNUSEDSIGNAL */
   input  fetch_inst_t   inst_i,
   input  csr_state_t    csr_i,
@@ -493,8 +493,11 @@ module enc_idu_decode
       default: illegal = 1'b1;
     endcase
 
-    // Reserved rounding modes; dynamic rm with a bad frm is the FPU's to trap
-    if (uses_rm && (funct3 == 3'b101 || funct3 == 3'b110)) begin
+    // Reserved rounding modes, static or taken from frm. Every write of frm
+    // refetches the younger instructions, so the frm seen here is the one
+    // the op will round with.
+    if (uses_rm && ((funct3 == 3'b101) || (funct3 == 3'b110)
+                    || ((funct3 == 3'b111) && (csr_i.frm > 3'b100)))) begin
       illegal = 1'b1;
     end
     if (fp_inst && csr_i.fs == 2'b00) begin

@@ -74,7 +74,6 @@ module tb_fpu;
     preg_t             pdst;
     xlen_t             result;
     logic [4:0]        fflags;
-    bit                illegal;
     bit                divider;
     int                vector;
   } expect_t;
@@ -208,37 +207,30 @@ module tb_fpu;
                  wakeup_preg
                  ));
           end
-          if (e.illegal) begin
-            if (!fpu_gct_finish.exc.valid || fpu_gct_finish.exc.cause !== EXC_ILLEGAL
-                || fpu_fxu_wb.valid) begin
-              fail($sformatf("vector %0d: expected an illegal-instruction finish", e.vector));
-            end
-          end else begin
-            if (fpu_gct_finish.exc.valid) begin
-              fail($sformatf("vector %0d: unexpected exception", e.vector));
-            end
-            if (fpu_gct_finish.fflags !== e.fflags) begin
-              fail($sformatf(
-                   "vector %0d: fflags %b, expected %b", e.vector, fpu_gct_finish.fflags, e.fflags
-                   ));
-            end
-            if (e.int_dst && (!fpu_fxu_wb.valid || fpu_fxu_wb.preg !== e.pdst
-                              || fpu_fxu_wb.data !== e.result)) begin
-              fail($sformatf(
-                   "vector %0d: integer result %h to p%0d, expected %h to p%0d",
-                   e.vector,
-                   fpu_fxu_wb.data,
-                   fpu_fxu_wb.preg,
-                   e.result,
-                   e.pdst
-                   ));
-            end
-            if (!e.int_dst && fpu_fxu_wb.valid) begin
-              fail($sformatf("vector %0d: unexpected integer write", e.vector));
-            end
-            if (e.fp_dst) begin
-              fp_checks.push_back('{preg: e.pdst, data: e.result, vector: e.vector});
-            end
+          if (fpu_gct_finish.exc.valid) begin
+            fail($sformatf("vector %0d: unexpected exception", e.vector));
+          end
+          if (fpu_gct_finish.fflags !== e.fflags) begin
+            fail($sformatf(
+                 "vector %0d: fflags %b, expected %b", e.vector, fpu_gct_finish.fflags, e.fflags
+                 ));
+          end
+          if (e.int_dst && (!fpu_fxu_wb.valid || fpu_fxu_wb.preg !== e.pdst
+                            || fpu_fxu_wb.data !== e.result)) begin
+            fail($sformatf(
+                 "vector %0d: integer result %h to p%0d, expected %h to p%0d",
+                 e.vector,
+                 fpu_fxu_wb.data,
+                 fpu_fxu_wb.preg,
+                 e.result,
+                 e.pdst
+                 ));
+          end
+          if (!e.int_dst && fpu_fxu_wb.valid) begin
+            fail($sformatf("vector %0d: unexpected integer write", e.vector));
+          end
+          if (e.fp_dst) begin
+            fp_checks.push_back('{preg: e.pdst, data: e.result, vector: e.vector});
           end
         end
       end
@@ -370,7 +362,6 @@ module tb_fpu;
     e.pdst       = issue.rop.pdst;
     e.result     = v.result;
     e.fflags     = v.fflags[4:0];
-    e.illegal    = v.illegal[0];
     e.vector     = index;
     expected.push_back(e);
     step();
@@ -382,6 +373,7 @@ module tb_fpu;
   task automatic run_file(string path);
     vector_t vectors[MAX_VECTORS];
     int      count;
+    int      skipped;
     for (int i = 0; i < MAX_VECTORS; i++) vectors[i] = '0;
     $readmemh(path, vectors);
     count = 0;
@@ -389,15 +381,21 @@ module tb_fpu;
     if (count == 0) begin
       fail($sformatf("no vectors read from %s", path));
     end
+    // A reserved frm is trapped at decode, so those vectors never reach the unit
+    skipped = 0;
     for (int i = 0; i < count; i++) begin
-      run_vector(vectors[i], i, 1'($urandom_range(0, 1)));
+      if (vectors[i].illegal[0]) begin
+        skipped++;
+      end else begin
+        run_vector(vectors[i], i, 1'($urandom_range(0, 1)));
+      end
     end
     repeat (6) step();
     if (expected.size() != 0) begin
       fail($sformatf("%s: %0d ops never finished", path, expected.size()));
       expected.delete();
     end
-    $display("%s: %0d vectors", path, count);
+    $display("%s: %0d vectors, %0d with a reserved frm not issued", path, count, skipped);
   endtask
 
   // FP store data leaves in the STD's execute cycle, as stored
