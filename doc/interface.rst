@@ -580,7 +580,8 @@ sees the following.
 
 * Every rounding mode works, and the dynamic mode takes frm. An instruction
   with a dynamic rounding mode while frm holds 5, 6 or 7 raises an illegal
-  instruction exception with an mtval of zero.
+  instruction exception with its instruction bits in mtval or stval, as
+  every other illegal instruction does.
 * Tininess is detected after rounding. Subnormal inputs and results are
   handled in hardware at full speed.
 * Every NaN result is the canonical NaN. A single-precision operand whose

@@ -417,6 +417,14 @@ jump and holds at most three micro-ops, a store taking two.
        as the privileged architecture requires, although both words may be
        read), and a 4-byte instruction whose upper half lies in a granule
        without X. Runs in every mode
+   * - ``frm_reserved``
+     - frm set to 5, 6 and 7 through frm, fcsr and FSRMI, then a
+       dynamic-rounding op on each FP pipe (add, FMA, divide, square root,
+       conversions), in M mode, in S mode trapping to M and in S mode with
+       the trap delegated to S. Each op must trap as illegal; the handler
+       copies mtval or stval to a register, which is compared with Spike,
+       and the program checks it against the instruction word. Legal
+       frm and a static mode under a reserved frm must not trap
    * - ``m_mprv``
      - M mode with MPRV and MPP = S over Sv39 tables it builds itself:
        loads and stores through supervisor pages, a load and a store page

@@ -245,8 +245,9 @@ Rounding, flags and NaNs
 ------------------------
 
 * The rounding mode is the instruction's, or frm when it is dynamic. frm is
-  read in RF. A dynamic mode with frm of 5, 6 or 7 finishes the op with an
-  illegal-instruction exception, no write and a tval of zero.
+  read in RF. The IDU traps a dynamic mode with frm of 5, 6 or 7 at decode,
+  with the instruction bits as tval, so the unit has no such case, and its
+  checker asserts that every op that rounds reads a defined mode.
 * ``enc_fpu_round`` rounds at the precision of the format, denormalizes
   results below the normal range and detects tininess after rounding. UF is
   raised only with NX. An overflow gives infinity or the largest finite value
@@ -445,7 +446,8 @@ below 64, that finishes and store data carry known tags, that no two write
 ports write one register in a cycle, that at most one of the FMA, the
 divider and a reserved short op finishes in a cycle, that the late-finish
 buffer never overflows, and that an announcement is followed by the divider's
-write unless a flush or a mispredict intervenes.
+write unless a flush or a mispredict intervenes, and that no op that rounds
+reads a reserved mode in RF.
 
 Tests
 -----
@@ -457,7 +459,8 @@ Each rounding op is covered in both precisions for the five static modes and
 the dynamic mode, with every pair of 18 special values first and then
 operands aimed at cancellation, the overflow and underflow boundaries, ties
 in products and sums, subnormals, integer range limits and values near one.
-One vector in 97 uses a reserved frm and must finish as illegal. About one
+One vector in 97 uses a reserved frm and is flagged illegal; ``tb_fpu``
+does not issue those, because the IDU traps them at decode. About one
 single-precision operand in twelve is left unboxed.
 
 .. list-table::
@@ -497,8 +500,7 @@ single-precision operand in twelve is left unboxed.
 A vector line holds, most significant first: the marker A5, the
 ``fp_op_e`` code, the size (2 for S, 3 for D), the instruction's rounding
 mode, frm, the register values of sources 1, 2 and 3, the integer operand,
-the expected result, the expected fflags and 01 when the op must finish as
-illegal.
+the expected result, the expected fflags and 01 for a reserved frm.
 
 ``tb_fpu`` loads the operands through the LS write ports, in the op's RF
 cycle (bypass) or before, issues the vectors of a file one a cycle (one at a
@@ -518,7 +520,7 @@ nearest ignoring the tie rule, tininess before rounding, no borrow for lost
 addend bits, a wrong 3d term in the divide loop, no late-finish buffer, no
 correction of the integer leading-zero count, a divider that ignores its
 write slot (caught by an assertion), no RF bypass, DZ on infinity over zero,
-and no check of a reserved frm.
+and no check of a reserved frm (a check now made at decode).
 
 The top-level FP program and the random programs gen_1 to gen_64 pass
 against Spike in grouped and scalar dispatch. The random generator's FP

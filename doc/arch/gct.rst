@@ -310,7 +310,9 @@ CSR file
      - As built
    * - fflags, frm, fcsr
      - 0x001 to 0x003
-     - illegal while mstatus.FS is off; a write makes FS dirty
+     - illegal while mstatus.FS is off; a write makes FS dirty and ends
+       with a refetch, on which the IDU's decode check of a reserved frm
+       relies
    * - cycle, time, instret
      - 0xC00 to 0xC02
      - read mcycle, ``time_i`` and minstret; below M gated by mcounteren,

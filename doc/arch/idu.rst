@@ -197,10 +197,16 @@ These conditions make an instruction illegal beside reserved encodings:
 
 * any F or D instruction, FP load or store, or access to fflags, frm or
   fcsr while ``fs`` is 0
-* rounding mode 5 or 6 in an instruction that rounds (mode 7 with a bad frm
-  is left to the FPU)
+* rounding mode 5 or 6 in an instruction that rounds, and mode 7 (dynamic)
+  while frm holds 5, 6 or 7
 * MRET below M, SRET in U or in S with TSR, SFENCE.VMA in U or in S with TVM,
   WFI in U, or in S with TW
+
+The frm compared here is ``gct_csr.frm`` at decode. Every write of frm or
+fcsr is a serializer that ends with a refetch, so each instruction younger
+than the write is decoded again with the new value, and an op that rounds
+never reaches the FPU with a reserved mode. The exception carrier takes the
+instruction bits as for any illegal instruction.
 
 Other CSR permission checks are answered by the GCT at execution.
 
