@@ -166,7 +166,7 @@ module enc_dcu
   logic                                     wb_error;
   line_addr_t                               wb_error_line;
 
-  logic                                     iline_send;
+  logic                                     r_open;
 
   // Load pipes
   logic [PIPES-1:0]                         a2_hit;
@@ -319,7 +319,7 @@ module enc_dcu
     .lp1_upgrade_o      (lp1_upgrade),
     .iline_busy_i       (iline_busy),
     .iline_miss_o       (iline_miss),
-    .iline_send_o       (iline_send),
+    .r_open_o           (r_open),
     .iline_bus_resp_i   (iline_bus_resp),
     .evb_free_i         (evb_free),
     .evb_push_o         (evb_push),
@@ -488,7 +488,7 @@ module enc_dcu
     .iline_miss_buf_i  (lp1_q.buf_id),
     .iline_miss_line_i (lp1_q.line),
     .iline_busy_o      (iline_busy),
-    .iline_hold_i      (iline_send),
+    .r_open_i          (r_open),
     .iline_resp_o      (iline_bus_resp),
     .io_read_i         (io_read),
     .io_addr_i         (io_addr),

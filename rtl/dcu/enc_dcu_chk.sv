@@ -45,6 +45,7 @@ module enc_dcu_chk
   input  logic [3:0]                         axi_rresp_i,
   input  logic                               axi_rlast_i,
   input  logic                               axi_rack_o,
+  input  iline_resp_t                        dcu_ifu_iline_o,
   input  logic                               ace_acvalid_i,
   input  logic                               ace_acready_o,
   input  logic [3:0]                         ace_acsnoop_i,
@@ -89,6 +90,14 @@ module enc_dcu_chk
 
   rack_only_after_last: assert property (
     axi_rack_o |-> $past(axi_rvalid_i && axi_rready_o && axi_rlast_i));
+
+  // RREADY is low exactly while the line pipe sends an I-cache hit, whatever
+  // the beat on R. While it is high the IFU port carries R beats only.
+  r_held_for_sender: assert property (!axi_rready_o |-> dcu_ifu_iline_o.valid);
+
+  r_open_without_sender: assert property (
+    axi_rready_o && dcu_ifu_iline_o.valid |->
+      axi_rvalid_i && ((axi_rid_i == AXI_ID_ICACHE0) || (axi_rid_i == AXI_ID_ICACHE1)));
 
   wack_after_b: assert property (
     axi_bvalid_i && axi_bready_o |=> axi_wack_o);

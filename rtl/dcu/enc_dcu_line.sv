@@ -78,7 +78,7 @@ module enc_dcu_line
   output logic                                    lp1_upgrade_o,
   input  logic [1:0]                              iline_busy_i,
   output logic                                    iline_miss_o,
-  output logic                                    iline_send_o,
+  output logic                                    r_open_o,
   input  iline_resp_t                             iline_bus_resp_i,
   input  logic                                    evb_free_i,
   output logic                                    evb_push_o,
@@ -128,6 +128,7 @@ module enc_dcu_line
   // I-cache hit sender
   logic                                     iline_capture_q;
   logic                                     iline_send_q;
+  logic                                     r_open_q;       // RREADY, low while sending
   logic [BEAT_W-1:0]                        iline_beat_q;
   logic                                     iline_buf_q;
   logic [LINE_BITS-1:0]                     iline_data_q;
@@ -149,7 +150,7 @@ module enc_dcu_line
   assign fill_done_o      = fill_done;
   assign fill_reissue_o   = fill_reissue;
   assign iline_miss_o     = iline_miss;
-  assign iline_send_o     = iline_send_q;
+  assign r_open_o         = r_open_q;
   assign evb_push_o       = evb_push;
   assign victim_line_o    = victim_line;
   assign victim_data_o    = victim_data;
@@ -437,6 +438,7 @@ module enc_dcu_line
     if (!rst_ni) begin
       iline_capture_q <= 1'b0;
       iline_send_q    <= 1'b0;
+      r_open_q        <= 1'b1;
       iline_beat_q    <= '0;
       iline_buf_q     <= 1'b0;
     end else begin
@@ -446,11 +448,13 @@ module enc_dcu_line
       end
       if (iline_capture_q) begin
         iline_send_q <= 1'b1;
+        r_open_q     <= 1'b0;
         iline_beat_q <= '0;
       end else if (iline_send_q) begin
         iline_beat_q <= iline_beat_q + 1'b1;
         if (iline_beat_q == BEAT_W'(LINE_BEATS - 1)) begin
           iline_send_q <= 1'b0;
+          r_open_q     <= 1'b1;
         end
       end
     end

@@ -43,7 +43,6 @@ module enc_dcu_mshr
   input  logic                                iline_miss_buf_i,
   input  line_addr_t                          iline_miss_line_i,
   output logic [1:0]                          iline_busy_o,
-  input  logic                                iline_hold_i,
   output iline_resp_t                         iline_resp_o,
 
   // I/O reads, one at a time
@@ -63,6 +62,7 @@ module enc_dcu_mshr
   output logic [2:0]                          axi_arsize_o,
   output logic [3:0]                          axi_arcache_o,
   output logic [1:0]                          axi_ardomain_o,
+  input  logic                                r_open_i,      // low while the line pipe sends an I-cache hit
   input  logic                                axi_rvalid_i,
   output logic                                axi_rready_o,
   input  logic [AXI_ID_W-1:0]                 axi_rid_i,
@@ -232,9 +232,10 @@ module enc_dcu_mshr
   assign r_is_mshr  = axi_rid_i < AXI_ID_W'(NUM_MSHR);
   assign r_is_iline = (axi_rid_i == AXI_ID_ICACHE0) || (axi_rid_i == AXI_ID_ICACHE1);
 
-  // I-cache beats pass straight through, so they wait while the line pipe
-  // is sending a hit to the same port.
-  assign axi_rready_o = !(r_is_iline && iline_hold_i);
+  // I-cache beats pass straight through, so R waits while the line pipe is
+  // sending a hit to the same port. Every ID waits, which keeps RREADY a
+  // flop and independent of the beat on R.
+  assign axi_rready_o = r_open_i;
   assign r_fire       = axi_rvalid_i && axi_rready_o;
   assign r_error      = axi_rresp_i[RESP_ERROR];
 
