@@ -129,9 +129,10 @@ AxLOCK (0), AxQOS, AxREGION or AxUSER, and always drives AxBURST = INCR.
      - in
      - 128
      - Read data. ``rresp[1:0]`` is the AXI response, ``rresp[2]``
-       PassDirty, ``rresp[3]`` IsShared. ``rready_o`` is high once reset is
-       done, except for up to four cycles while an I-cache line found in
-       the D-cache is being returned and a beat for IDs 6 or 7 arrives.
+       PassDirty, ``rresp[3]`` IsShared. ``rready_o`` comes from a flop and
+       never depends on the R inputs. It is high once reset is done, except
+       in the four cycles in which the core returns an I-cache line that it
+       found in the D-cache, when it is low whatever the ID of the beat.
    * - ``axi_rack_o``
      - out
      - 1

@@ -263,13 +263,19 @@ Misses and write-backs
 
 Each MSHR collects the four R beats of its fill (one beat for CleanUnique)
 and then asks the line pipe. R beats of IDs 6 and 7 go straight to
-``dcu_ifu_iline``, and RREADY for them is held low while the line pipe is
-sending a hit to the IFU. RACK follows each last R beat by one cycle. An
-MSHR or ReadOnce whose line is in the eviction buffer holds its AR until
-that entry's B arrives. The eviction buffer sends one WriteBack at a time
-on W, with AW ahead of or beside its data, keeps any number waiting for B,
-frees the entry on B and raises WACK one cycle later. A BRESP error is
-reported on ``dcu_gct_bus_err_o`` with the entry's line.
+``dcu_ifu_iline``. While the line pipe sends an I-cache hit to the IFU
+(four cycles), RREADY is held low for every ID. RREADY is a flop of the
+line pipe's sender and never depends on the beat on R, so no input reaches
+it through logic. Fills wait only in those four cycles, which come only
+when an I-cache line request hits in the D-cache. The checker asserts that
+RREADY is low only while the sender drives ``dcu_ifu_iline`` and that every
+I-cache beat seen while RREADY is high comes from R. RACK follows each last
+R beat by one cycle. An MSHR or ReadOnce whose line is in the eviction
+buffer holds its AR until that entry's B arrives. The eviction buffer sends
+one WriteBack at a time on W, with AW ahead of or beside its data, keeps
+any number waiting for B, frees the entry on B and raises WACK one cycle
+later. A BRESP error is reported on ``dcu_gct_bus_err_o`` with the entry's
+line.
 
 LR, SC and AMOs
 ---------------
