@@ -129,9 +129,10 @@ AxLOCK (0), AxQOS, AxREGION or AxUSER, and always drives AxBURST = INCR.
      - in
      - 128
      - Read data. ``rresp[1:0]`` is the AXI response, ``rresp[2]``
-       PassDirty, ``rresp[3]`` IsShared. ``rready_o`` is high once reset is
-       done, except for up to four cycles while an I-cache line found in
-       the D-cache is being returned and a beat for IDs 6 or 7 arrives.
+       PassDirty, ``rresp[3]`` IsShared. ``rready_o`` comes from a flop and
+       never depends on the R inputs. It is high once reset is done, except
+       in the four cycles in which the core returns an I-cache line that it
+       found in the D-cache, when it is low whatever the ID of the beat.
    * - ``axi_rack_o``
      - out
      - 1
@@ -365,6 +366,9 @@ a line and never completes a store.
      - Precise store access fault (I/O stores wait for their response at
        the head of the completion table).
 
+Every precise access fault, I/O accesses, LR, SC and AMOs included, writes
+the faulting virtual address to ``mtval`` or ``stval``.
+
 The D-cache reports the two imprecise cases to the completion table on
 ``dcu_gct_bus_err`` (``bus_err_t``), valid for one cycle per error. A
 completed store is known to be one when the SQ head's ownership request
@@ -577,7 +581,8 @@ sees the following.
 
 * Every rounding mode works, and the dynamic mode takes frm. An instruction
   with a dynamic rounding mode while frm holds 5, 6 or 7 raises an illegal
-  instruction exception with an mtval of zero.
+  instruction exception with its instruction bits in mtval or stval, as
+  every other illegal instruction does.
 * Tininess is detected after rounding. Subnormal inputs and results are
   handled in hardware at full speed.
 * Every NaN result is the canonical NaN. A single-precision operand whose
