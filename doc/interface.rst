@@ -208,6 +208,15 @@ Requests the core makes
      - 0000
      - I/O store (WSTRB = access bytes)
 
+ReadOnce is also made for instruction prefetch, of the line after an
+I-cache miss and of predicted-taken branch targets. A prefetch reads a line
+only when fetch at the current privilege could execute from its first
+16 bytes: the line lies in the memory region, PMP allows execute of all four
+granules, and with translation on an ITLB entry present at that moment maps
+the page with X set and U matching the privilege. A prefetch never starts a
+page walk and never raises an exception. A prefetch in flight at a FENCE.I
+or SFENCE.VMA is completed on the bus but not installed.
+
 Line requests are aligned to 64 bytes, ARSIZE/AWSIZE = 16 bytes, beats in
 address order. AxPROT and AxBAR are always 000 and 00. A given ID has at most one request
 outstanding, so responses never need reordering inside an ID.
@@ -689,7 +698,7 @@ where the order is free, the testbench must accept either.
        is empty, and nothing younger is dispatched before it completes.
    * - Fetch against the core's own stores
      - Not coherent: stores reach fetch only through FENCE.I, which drains
-       the SQ, waits for both I-cache miss buffers and invalidates the
-       I-cache.
+       the SQ, waits for the demand fills in the I-cache miss buffers,
+       discards any prefetch fill in flight and invalidates the I-cache.
    * - Dispatch resources (GCT, registers, queues)
      - Dispatch stalls whole; a group never dispatches in part.

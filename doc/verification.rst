@@ -843,6 +843,19 @@ run, the six branches with the most mispredicts and the prefetch hints,
 probes and fills. ``dv-measure`` lists them for the four kernels. The
 target is judged on the pipe monitor's figure for the marked loop.
 
+The prefetch monitor ``enc_tb_prefetch_mon`` counts instruction prefetches
+and prints one line at the end of each run::
+
+  PREFETCH hint=<n> next_line=<n> demand_hits=<n> dropped_itlb_miss=<n> dropped_no_exec=<n> dropped_pmp=<n> dropped_other=<n>
+
+``hint`` and ``next_line`` count line requests started from BPU hints and
+from demand misses. ``demand_hits`` counts prefetched lines that a demand
+fetch later hit, each line once. The four dropped counts take hint and
+next-line candidates together, by the reasons of the IFU specification
+(Prefetch), where "other" also takes candidates replaced by a newer one or
+cleared by a redirect or a fence. Candidates found already cached are not
+counted.
+
 Cover points
 ------------
 

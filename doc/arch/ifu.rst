@@ -115,31 +115,145 @@ has not ended.
 Prefetch
 --------
 
-The BPU sends the target of each taken entry that leaves its branch's line
-on ``bpu_ifu_prefetch_i``. The IFU keeps the newest hint in one register and
-ignores hints for I/O space or above the physical range. A hint is a
-predicted virtual address, so hints are also ignored while fetch is
-translated, and no line is ever read through a mapping that the ITLB has
-not checked. The hint probes the
-tag arrays in a cycle without an F0 read, once F1 has passed its chunk on,
-because F1 reads the array output until then, and never while a fill writes
-the arrays. In the next cycle the probe compares the tags. A miss starts a
-fill only while both miss buffers are idle and F2 allocates no demand miss
-in that cycle, so a prefetch always leaves one buffer to demand fetch and
-never delays a demand miss. The fill takes an invalid way or the
-prefetcher's own round-robin way. A redirect drops the hint, and no prefetch
-starts while a FENCE.I is in progress. A demand miss to a line being
-prefetched waits for that fill like any other miss to a busy line.
+Two sources feed the prefetcher. The BPU sends the target of each taken
+entry that leaves its branch's line on ``bpu_ifu_prefetch_i`` (a hint), and
+every demand miss that allocates a miss buffer in F2 also names the next
+sequential virtual line (a next-line candidate). Both are virtual line
+addresses and go through the same steps, so a prefetch is checked exactly
+as demand fetch would be, in translated and untranslated fetch alike.
+
+We keep one candidate in a pending register. A newer candidate replaces a
+waiting one, and in a cycle with both a hint and a next-line candidate the
+next-line candidate is kept. A candidate then passes three stages, one
+candidate at a time, and a new probe starts only when P1 and P2 are empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - ITLB lookup of the candidate and, if fetch may use the page, tag
+       read of the physical set. The candidate leaves the pending register.
+   * - P1
+     - Tag compare, check of the line against the miss buffers, PMP check
+       of the line's first 16 bytes and I/O check.
+   * - P2
+     - Allocation of a miss buffer, or the candidate is dropped.
+
+P0 needs a cycle in which demand fetch uses neither the ITLB nor the
+arrays. We take it while F0 waits for a fill or is stopped (``miss_wait_q``
+or ``stop_q`` set, both registers), with F1 empty, no fill writing the
+arrays, no tag walk, no redirect, no SFENCE.VMA and no FENCE.I request or
+fence in progress. The ITLB's single lookup port is shared in that cycle. A
+register selects its address, so the demand path gains one 2:1 mux level on
+the fetch address ahead of the ITLB and no extra compare. Because F0 does
+not issue in P0, F1 is still empty in P1 and the PMP port to the MMU is free
+for the prefetch. The MMU judges the line with the current privilege, as it
+does a chunk in F1.
+
+The lookup in P0 uses the current privilege, ``satp`` and ASID. Without
+translation the candidate is its own physical address. A candidate is
+dropped, and counted under one reason, when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Condition
+     - Reason
+   * - P0
+     - translated, no ITLB entry matches
+     - ITLB miss
+   * - P0
+     - translated, the matching leaf has X clear, or U set in S mode, or
+       U clear in U mode
+     - no execute
+   * - P0
+     - translated and not canonical, or the ITLB holds a walk fault for
+       the page, or untranslated with any of bits 63:48 set
+     - other
+   * - P1
+     - physical line below 0x8000_0000 (I/O region)
+     - other
+   * - P1
+     - PMP refuses execute of any of the line's first four granules
+     - PMP
+   * - P2
+     - no miss buffer may be taken (below), or a fill ended in P1
+     - other
+   * - any
+     - replaced by a newer candidate, or cleared by a redirect,
+       SFENCE.VMA or FENCE.I
+     - other
+
+A candidate whose line is valid in the tags, or held by a miss buffer that
+is requesting, filling or holding an error, is not requested and not
+dropped. It is counted as already cached. So every candidate ends in
+exactly one of three ways: a line request, already cached, or dropped with
+a reason. A dropped candidate never asks the MMU for a walk (the ITLB
+request is raised only by F0), never raises an exception and never puts an
+address on ``ifu_dcu_iline_o``.
+
+P2 allocates a miss buffer for the line when all of these hold:
+
+* one buffer is idle and no other prefetch is requesting or filling;
+* F2 holds no chunk, so no demand miss can allocate in that cycle;
+* no demand miss is waiting for a buffer (a miss that found both buffers
+  busy, until it allocates or a redirect comes);
+* no fill ended in P1, since the tags read in P0 may then be stale.
+
+At most one prefetch is in flight, so a demand miss finds a buffer whenever
+no other demand fill is outstanding. The fill takes the first invalid way of
+the set, else the prefetcher's own round-robin way, and never the way of an
+active fill in the same set. A demand miss to a line being prefetched waits
+for that fill like any other miss to a busy line.
+
+Race with a redirect
+~~~~~~~~~~~~~~~~~~~~
+
+A redirect in cycle N clears the pending candidate, P1 and P2 at the end of
+cycle N, and a hint arriving in cycle N is dropped. No probe and no
+allocation happen in cycle N. A prefetch fill already allocated continues
+and is installed, because its line was checked under the translation and
+privilege in force when it was requested and demand fetch checks again when
+it reads the line.
+
+Race with FENCE.I
+~~~~~~~~~~~~~~~~~
+
+In every cycle in which ``gct_ifu_fence_i_i`` is high, the pending
+candidate, P1 and P2 are cleared and no probe or allocation happens. A
+prefetch buffer that is requesting or filling in such a cycle is killed in
+that same cycle. A killed buffer still sends its request and takes its four
+beats, but writes neither tags nor data, so a fill requested before the
+invalidation is never installed after it. If its first beat had already
+arrived, that beat cleared the way's tag and the way stays invalid. The
+fence's drain waits only for fills that will install a line, so a killed
+prefetch does not delay the fence. A prefetch fill whose last beat arrived
+before the request was installed and is cleared by the walk.
+
+Race with SFENCE.VMA
+~~~~~~~~~~~~~~~~~~~~
+
+In the cycle ``mmu_ifu_sfence_i.valid`` is high (cycle N), the ITLB entries
+the fence names are removed at the end of the cycle. Whatever the fence's
+address and ASID, the pending candidate, P1 and P2 are cleared, no probe or
+allocation happens in cycle N, and every prefetch buffer that is requesting
+or filling is killed as for FENCE.I, from cycle N on. A last beat arriving
+in cycle N is therefore not installed. A prefetch can thus never be
+installed from a translation that a fence removed.
 
 FENCE.I
 -------
 
-While ``gct_ifu_fence_i`` is high the IFU stops allocating miss buffers and
-stops F0. Once ``lsu_gct_sq_empty`` is high and both buffers are idle, it
-clears the tags of all 128 sets, one set a cycle, pulses
-``ifu_gct_fence_i_done`` for one cycle and waits for the request to drop.
-A fill that started before the fence therefore lands before the
-invalidation (design review finding 8).
+While ``gct_ifu_fence_i_i`` is high the IFU stops allocating miss buffers
+and stops F0. Once ``lsu_gct_sq_empty_i`` is high and no buffer holds a
+fill that will install a line, it clears the tags of all 128 sets, one set a
+cycle, pulses ``ifu_gct_fence_i_done_o`` for one cycle and waits for the
+request to drop. A demand fill that started before the fence therefore
+lands before the invalidation (design review finding 8), and a prefetch fill
+in flight is killed as described under Prefetch.
 
 Reset
 -----
@@ -169,7 +283,8 @@ Ports
      - fetch packets, valid/ready. Valid is low in a redirect cycle.
    * - ``ifu_mmu_pmp_o``, ``mmu_ifu_pmp_fault_i``
      - out, in
-     - physical address of the chunk in F1, fault in the same cycle
+     - physical address of the chunk in F1, or of a prefetch line in P1
+       while F1 is empty, fault in the same cycle
    * - ``ifu_dcu_iline_o``, ``dcu_ifu_iline_ready_i``, ``dcu_ifu_iline_i``
      - out, in, in
      - line requests and their four beats
@@ -181,7 +296,7 @@ Ports
      - ITLB (``enc_ifu_itlb``) in F0, as the MMU specification describes
    * - ``bpu_ifu_prefetch_i``
      - in
-     - prefetch hint
+     - prefetch hint, a virtual address valid for one cycle
 
 
 Known limits
@@ -190,8 +305,12 @@ Known limits
 * After a redirect, a taken branch in the first block whose entry comes
   after F0 has passed it also costs a restart.
 * Replacement is round-robin, not LRU.
-* A prefetch is not checked by PMP. It only fills the I-cache, and fetch
-  checks PMP when it reads the line.
+* PMP checks only the first 16 bytes of a prefetched line, the address put
+  on the bus. A line whose later granules are refused can be prefetched,
+  as a demand miss on an allowed chunk can fetch them, and fetch checks
+  PMP again when it reads the line.
+* Prefetch probes only while F0 waits for a fill or is stopped. While fetch
+  streams from hits, hints are replaced by newer ones and dropped.
 * The 512-deep data arrays are mapped to macros by the RAM wrapper's tiling.
 
 Verification
