@@ -162,6 +162,8 @@ module enc_ifu
   logic          miss_wait_q;
   logic          f1_valid_q;
   logic          f1_move;
+  logic          f2_valid_q;
+  chunk_t        f2_chunk_q;
   logic          resteer;
   vaddr_t        expect_pc_q;
   logic          fill_busy;
@@ -213,17 +215,28 @@ module enc_ifu
   logic             f0_translate;
   logic [PPN_W-1:0] f0_ppn;
   logic             f0_page_fault;
+  logic             f0_no_exec;
   exc_cause_e       f0_cause;
+  logic             prefetch_turn;
+  vaddr_t           prefetch_lookup;
+  vaddr_t           lookup_pc;
+
+  // F0 never issues while it waits for a fill or is stopped, so the
+  // prefetcher takes the lookup port then. The select is a register to keep
+  // it off the path into the compare.
+  assign prefetch_turn = miss_wait_q || stop_q;
+  assign lookup_pc     = restart ? restart_pc : (prefetch_turn ? prefetch_lookup : fetch_pc_q);
 
   enc_ifu_itlb u_itlb (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .gct_csr_i           (gct_csr_i),
-      .pc_i                (f0_pc),
+      .pc_i                (lookup_pc),
       .translate_o         (f0_translate),
       .known_o             (f0_known),
       .ppn_o               (f0_ppn),
       .fault_o             (f0_page_fault),
+      .no_exec_o           (f0_no_exec),
       .cause_o             (f0_cause),
       .want_i              (f0_want),
       .clear_i             (restart),
@@ -285,11 +298,16 @@ module enc_ifu
   logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way;
   logic                                        miss_free;
   logic                                        miss_done;
+  logic           [NUM_MISS-1:0]               miss_prefetch;
   logic                                        prefetch_probe;
-  ic_row_t                                     prefetch_row;
   logic                                        prefetch_alloc;
   line_t                                       prefetch_line;
   logic           [IC_WAY_W-1:0]               prefetch_way;
+  pmp_req_t                                    prefetch_pmp;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker and the testbench
+  logic                                        prefetch_alloc_next;
+  prefetch_drop_t                              prefetch_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     tag_write      = tag_fill || walk_active_q;
@@ -304,7 +322,7 @@ module enc_ifu
   enc_ifu_array u_array (
       .clk_i            (clk_i),
       .read_i           (f0_issue || prefetch_probe),
-      .read_row_i       (f0_issue ? {f0_ppn[0], f0_pc[11:CHUNK_OFF_W]} : prefetch_row),
+      .read_row_i       ({f0_ppn[0], lookup_pc[11:CHUNK_OFF_W]}),
       .tag_write_i      (tag_write),
       .tag_write_data_i (tag_write_data),
       .data_write_i     (data_fill),
@@ -319,11 +337,14 @@ module enc_ifu
       .alloc_i          (miss_alloc || prefetch_alloc),
       .alloc_line_i     (miss_alloc ? miss_alloc_line : prefetch_line),
       .alloc_way_i      (miss_alloc ? miss_alloc_way : prefetch_way),
+      .alloc_prefetch_i (!miss_alloc),
+      .kill_prefetch_i  (mmu_ifu_sfence_i.valid || gct_ifu_fence_i_i),
       .clear_errors_i   (restart),
       .consume_i        (miss_consume),
       .state_o          (miss_state),
       .line_o           (miss_line),
       .way_o            (miss_way),
+      .prefetch_o       (miss_prefetch),
       .free_o           (miss_free),
       .idle_o           (miss_idle),
       .done_o           (miss_done),
@@ -339,33 +360,46 @@ module enc_ifu
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  // The probe takes the arrays only in a cycle that F0 leaves idle and once
-  // F1 has passed its chunk on, because F1 reads the array output until then
-  // Hints are predicted virtual addresses, so they are only taken while
-  // fetch runs untranslated. A prefetch never reads a line through a
-  // mapping that has not been checked.
-  prefetch_t prefetch_hint;
+  // Hints and the line after each demand miss are translated and checked
+  // like fetch. P0 needs F1 empty, so F1 is still empty in P1 and the PMP
+  // port is free for the prefetch line.
+  logic   demand_wait_q;
+  vline_t next_line;
 
-  always_comb begin
-    prefetch_hint       = bpu_ifu_prefetch_i;
-    prefetch_hint.valid = bpu_ifu_prefetch_i.valid && !f0_translate;
-  end
+  assign next_line = f2_chunk_q[CHUNK_W-1:LINE_CHUNK_W] + 1'b1;
 
   enc_ifu_prefetch u_prefetch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .hint_i        (prefetch_hint),
-      .restart_i     (restart),
-      .slot_free_i   (!f0_issue && (!f1_valid_q || f1_move) && !fill_busy),
-      .fence_idle_i  (fence_state_q == FENCE_IDLE),
-      .tag_i         (array_tag),
-      .miss_state_i  (miss_state),
-      .demand_alloc_i(miss_alloc),
-      .probe_o       (prefetch_probe),
-      .probe_row_o   (prefetch_row),
-      .alloc_o       (prefetch_alloc),
-      .alloc_line_o  (prefetch_line),
-      .alloc_way_o   (prefetch_way)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hint_i         (bpu_ifu_prefetch_i),
+      .next_valid_i   (miss_alloc),
+      .next_line_i    (next_line),
+      .restart_i      (restart),
+      .sfence_i       (mmu_ifu_sfence_i.valid),
+      .fence_i        (gct_ifu_fence_i_i || (fence_state_q != FENCE_IDLE)),
+      .slot_i         (prefetch_turn && !f1_valid_q && !fill_busy),
+      .lookup_addr_o  (prefetch_lookup),
+      .translate_i    (f0_translate),
+      .known_i        (f0_known),
+      .fault_i        (f0_page_fault),
+      .no_exec_i      (f0_no_exec),
+      .ppn_i          (f0_ppn),
+      .probe_o        (prefetch_probe),
+      .tag_i          (array_tag),
+      .pmp_o          (prefetch_pmp),
+      .pmp_fault_i    (mmu_ifu_pmp_fault_i),
+      .miss_state_i   (miss_state),
+      .miss_line_i    (miss_line),
+      .miss_way_i     (miss_way),
+      .miss_prefetch_i(miss_prefetch),
+      .miss_done_i    (miss_done),
+      .f2_busy_i      (f2_valid_q),
+      .demand_wait_i  (demand_wait_q),
+      .alloc_o        (prefetch_alloc),
+      .alloc_next_o   (prefetch_alloc_next),
+      .alloc_line_o   (prefetch_line),
+      .alloc_way_o    (prefetch_way),
+      .drop_o         (prefetch_drop)
   );
 
   // ==========================================================================
@@ -373,7 +407,6 @@ module enc_ifu
   // ==========================================================================
   chunk_t                    f1_chunk_q;
   logic                      f1_filled_q;
-  logic                      f2_valid_q;
   logic                      f2_consume;
   paddr_t                    f1_paddr;
   logic        [IC_WAYS-1:0] f1_way_hit;
@@ -390,8 +423,8 @@ module enc_ifu
   assign f1_move = f1_valid_q && (!f2_valid_q || f2_consume);
   assign f1_paddr = {f1_ppn_q, f1_chunk_q[11-CHUNK_OFF_W:0], CHUNK_OFF_W'(0)};
 
-  assign ifu_mmu_pmp_o.valid = f1_valid_q;
-  assign ifu_mmu_pmp_o.paddr = f1_paddr;
+  assign ifu_mmu_pmp_o.valid = f1_valid_q || prefetch_pmp.valid;
+  assign ifu_mmu_pmp_o.paddr = f1_valid_q ? f1_paddr : prefetch_pmp.paddr;
 
   always_comb begin
     f1_data = '0;
@@ -447,7 +480,6 @@ module enc_ifu
   // ==========================================================================
   // F2: CHECK AGAINST THE FTQ
   // ==========================================================================
-  chunk_t                    f2_chunk_q;
   chunk_t                    f2_next_q;
   logic                      f2_hit_q;
   logic                      f2_fault_q;
@@ -581,6 +613,18 @@ module enc_ifu
                            && miss_free && (fence_state_q == FENCE_IDLE);
   assign miss_alloc_line = f2_line;
   assign miss_alloc_way = victim;
+
+  // A demand miss that found both buffers busy keeps prefetches off the
+  // buffers until it allocates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demand_wait_q <= 1'b0;
+    end else if (restart || miss_alloc || deliver) begin
+      demand_wait_q <= 1'b0;
+    end else if (miss_drop && !f2_filled_q && !miss_done && (miss_busy_hit == '0) && !miss_free) begin
+      demand_wait_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -37,7 +37,28 @@ module enc_ifu_chk
     input logic                           prefetch_alloc,
     input miss_state_e   [  NUM_MISS-1:0] miss_state,
     input logic                           f1_valid_q,
-    input logic                           f1_move
+    input logic                           f1_move,
+    input logic                           f2_valid_q,
+    input logic                           f2_filled_q,
+    input logic                           miss_drop,
+    input logic                           miss_done,
+    input logic          [  NUM_MISS-1:0] miss_busy_hit,
+    input logic          [  NUM_MISS-1:0] miss_prefetch,
+    input line_t         [  NUM_MISS-1:0] miss_line,
+    input line_t                          prefetch_line,
+    input prefetch_drop_t                 prefetch_drop,
+    input vaddr_t                         f0_pc,
+    input vaddr_t                         lookup_pc,
+    input logic                           f0_translate,
+    input logic                           f0_known,
+    input logic                           f0_page_fault,
+    input logic          [     PPN_W-1:0] f0_ppn,
+    input pmp_req_t                       ifu_mmu_pmp_o,
+    input pmp_req_t                       prefetch_pmp,
+    input logic    [FETCH_GRANULES-1:0]   mmu_ifu_pmp_fault_i,
+    input sfence_t                        mmu_ifu_sfence_i,
+    input iline_resp_t                    dcu_ifu_iline_i,
+    input ic_tag_write_t                  fill_tag_write
 );
 
   default clocking cb @(posedge clk_i);
@@ -145,22 +166,109 @@ module enc_ifu_chk
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  a_prefetch_leaves_buffer :
-  assert property (prefetch_alloc |-> (miss_state[0] == MISS_IDLE) && (miss_state[1] == MISS_IDLE)
-                                      && !miss_alloc);
-
   a_prefetch_probe_idle :
-  assert property (prefetch_probe |-> !f0_issue && (!f1_valid_q || f1_move)
+  assert property (prefetch_probe |-> !f0_issue && !f1_valid_q
                                       && !tag_fill && !data_fill && !walk_active_q);
 
+  // Only F0 starts walks, and only for its own address
+  a_prefetch_no_walk :
+  assert property (ifu_mmu_itlb_req_o.valid |-> ifu_mmu_itlb_req_o.vaddr == f0_pc);
+
+  a_prefetch_probe_allowed :
+  assert property (prefetch_probe |-> !f0_translate || (f0_known && !f0_page_fault));
+
+  a_prefetch_pmp_port :
+  assert property (prefetch_pmp.valid |-> !f1_valid_q);
+
+  // A prefetch line was translated two cycles and checked by PMP one cycle
+  // before it is requested, and neither check refused it
+  a_prefetch_refused :
+  assert property (prefetch_alloc |-> $past(prefetch_probe, 2)
+      && (prefetch_line == $past({f0_ppn, lookup_pc[11:LINE_OFF_W]}, 2))
+      && $past(ifu_mmu_pmp_o.valid && !f1_valid_q)
+      && ($past(ifu_mmu_pmp_o.paddr[PADDR_W-1:LINE_OFF_W]) == prefetch_line)
+      && ($past(mmu_ifu_pmp_fault_i) == '0)
+      && ({prefetch_line, LINE_OFF_W'(0)} >= IO_LIMIT));
+
+  // A demand miss that found no buffer waits until it allocates
+  logic demand_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      demand_wait <= 1'b0;
+    end else if (restart || miss_alloc || deliver) begin
+      demand_wait <= 1'b0;
+    end else if (miss_drop && !f2_filled_q && !miss_done && (miss_busy_hit == '0) && !miss_free) begin
+      demand_wait <= 1'b1;
+    end
+  end
+
+  a_prefetch_leaves_buffer :
+  assert property (prefetch_alloc |-> miss_free && !miss_alloc && !demand_wait && !f2_valid_q
+      && !(miss_prefetch[0] && (miss_state[0] inside {MISS_REQUEST, MISS_FILL}))
+      && !(miss_prefetch[1] && (miss_state[1] inside {MISS_REQUEST, MISS_FILL})));
+
   a_prefetch_not_fencing :
-  assert property (prefetch_alloc |-> fence_state_q == FENCE_IDLE);
+  assert property (prefetch_alloc |-> (fence_state_q == FENCE_IDLE) && !gct_ifu_fence_i_i
+                                      && !mmu_ifu_sfence_i.valid && !restart);
+
+  a_prefetch_one_line :
+  assert property (prefetch_alloc |-> !((miss_state[0] != MISS_IDLE) && (miss_line[0] == prefetch_line))
+                                      && !((miss_state[1] != MISS_IDLE) && (miss_line[1] == prefetch_line)));
+
+  // A prefetch fill in flight at a fence writes nothing from then on. The
+  // shadow follows allocation itself, since the buffer takes the first idle one.
+  logic [NUM_MISS-1:0] shadow_prefetch;
+  logic [NUM_MISS-1:0] shadow_kill;
+  logic [NUM_MISS-1:0] kill_now;
+  logic                fence_event;
+  logic                alloc_index;
+
+  assign fence_event = mmu_ifu_sfence_i.valid || gct_ifu_fence_i_i;
+  assign alloc_index = (miss_state[0] != MISS_IDLE);
+
+  always_comb begin
+    for (int index = 0; index < NUM_MISS; index++) begin
+      kill_now[index] = shadow_kill[index] || (shadow_prefetch[index] && fence_event
+                        && (miss_state[index] inside {MISS_REQUEST, MISS_FILL}));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_prefetch <= '0;
+      shadow_kill     <= '0;
+    end else begin
+      shadow_kill <= kill_now;
+      if (miss_alloc || prefetch_alloc) begin
+        shadow_prefetch[alloc_index] <= prefetch_alloc;
+        shadow_kill[alloc_index]     <= 1'b0;
+      end
+    end
+  end
+
+  a_prefetch_killed_quiet :
+  assert property (dcu_ifu_iline_i.valid && kill_now[dcu_ifu_iline_i.buf_id]
+                   |-> !data_fill && !tag_fill);
+
+  a_prefetch_killed_no_install :
+  assert property (tag_fill && fill_tag_write.value.valid |-> !kill_now[dcu_ifu_iline_i.buf_id]);
 
   // ==========================================================================
   // COVERAGE
   // ==========================================================================
   c_prefetch_fill :
   cover property (prefetch_alloc);
+  c_prefetch_beside_demand :
+  cover property (prefetch_alloc && !miss_idle);
+  c_prefetch_itlb_miss :
+  cover property (prefetch_drop.itlb_miss);
+  c_prefetch_no_exec :
+  cover property (prefetch_drop.no_exec);
+  c_prefetch_pmp :
+  cover property (prefetch_drop.pmp);
+  c_prefetch_killed :
+  cover property (dcu_ifu_iline_i.valid && kill_now[dcu_ifu_iline_i.buf_id]);
   c_fault :
   cover property (fault_deliver);
   c_pmp_cut :

@@ -16,6 +16,7 @@ module enc_ifu_itlb
     output logic                   known_o,      // hit, recorded fault or no translation
     output logic       [PPN_W-1:0] ppn_o,
     output logic                   fault_o,
+    output logic                   no_exec_o,    // the fault is X or U of a hit leaf
     output exc_cause_e             cause_o,
 
     // MISS AND FILL
@@ -107,8 +108,9 @@ module enc_ifu_itlb
                       && (record_asid_q == gct_csr_i.satp_asid);
 
   always_comb begin
-    known_o = 1'b1;
-    fault_o = 1'b0;
+    known_o   = 1'b1;
+    fault_o   = 1'b0;
+    no_exec_o = 1'b0;
     cause_o = EXC_INSTR_PAGE;
     ppn_o   = vpn;
     if (translate_o) begin
@@ -119,7 +121,8 @@ module enc_ifu_itlb
         cause_o = record_cause_q;
       end else if (hit) begin
         // S mode never runs code from a user page
-        fault_o = !hit_entry.x || ((gct_csr_i.priv == PRIV_U) ? !hit_entry.u : hit_entry.u);
+        no_exec_o = !hit_entry.x || ((gct_csr_i.priv == PRIV_U) ? !hit_entry.u : hit_entry.u);
+        fault_o   = no_exec_o;
         case (hit_entry.size)
           PAGE_4K: ppn_o = hit_entry.ppn;
           PAGE_2M: ppn_o = {hit_entry.ppn[PPN_W-1:PART_W], vpn[PART_W-1:0]};

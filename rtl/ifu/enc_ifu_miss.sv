@@ -8,11 +8,14 @@ module enc_ifu_miss
     input  logic                                        alloc_i,
     input  line_t                                       alloc_line_i,
     input  logic           [IC_WAY_W-1:0]               alloc_way_i,
+    input  logic                                        alloc_prefetch_i,
+    input  logic                                        kill_prefetch_i,
     input  logic                                        clear_errors_i,
     input  logic           [NUM_MISS-1:0]               consume_i,
     output miss_state_e    [NUM_MISS-1:0]               state_o,
     output line_t          [NUM_MISS-1:0]               line_o,
     output logic           [NUM_MISS-1:0][IC_WAY_W-1:0] way_o,
+    output logic           [NUM_MISS-1:0]               prefetch_o,
     output logic                                        free_o,
     output logic                                        idle_o,
     output logic                                        done_o,
@@ -37,10 +40,23 @@ module enc_ifu_miss
   logic                                     shown_valid_q;
   logic                                     shown_q;
   logic        [NUM_MISS-1:0]               error_q;
+  logic        [NUM_MISS-1:0]               prefetch_q;
+  logic        [NUM_MISS-1:0]               kill_q;
+  logic        [NUM_MISS-1:0]               killed;
 
   assign state_o = state_q;
   assign line_o  = line_q;
   assign way_o   = way_q;
+
+  // A prefetch is killed from the cycle of the fence on, that cycle's beat included
+  always_comb begin
+    for (int index = 0; index < NUM_MISS; index++) begin
+      killed[index] = prefetch_q[index] && (kill_q[index] || kill_prefetch_i)
+                      && (state_q[index] inside {MISS_REQUEST, MISS_FILL});
+    end
+  end
+
+  assign prefetch_o = prefetch_q;
 
   // ==========================================================================
   // ALLOCATION
@@ -57,8 +73,9 @@ module enc_ifu_miss
   end
 
   assign free_o = (state_q[0] == MISS_IDLE) || (state_q[1] == MISS_IDLE);
-  assign idle_o = !(state_q[0] inside {MISS_REQUEST, MISS_FILL})
-                  && !(state_q[1] inside {MISS_REQUEST, MISS_FILL});
+  // A killed prefetch writes nothing, so it does not hold up the FENCE.I walk
+  assign idle_o = (!(state_q[0] inside {MISS_REQUEST, MISS_FILL}) || killed[0])
+                  && (!(state_q[1] inside {MISS_REQUEST, MISS_FILL}) || killed[1]);
 
   // ==========================================================================
   // LINE REQUEST
@@ -96,12 +113,13 @@ module enc_ifu_miss
 
     // The way is invalidated on the first beat, before its data is
     // overwritten, and set valid again only by a clean last beat
-    data_write_o                 = beat != '0;
+    data_write_o                 = (beat & ~killed) != '0;
     data_write_data_o.way        = IC_WAYS'(1) << way_q[resp_buf];
     data_write_data_o.row        = {ic_set_of(line_q[resp_buf]), iline_resp_i.beat};
     data_write_data_o.value      = iline_resp_i.data;
 
-    tag_write_o                  = (beat != '0) && ((iline_resp_i.beat == '0) || iline_resp_i.last);
+    tag_write_o                  = ((beat & ~killed) != '0)
+                                   && ((iline_resp_i.beat == '0) || iline_resp_i.last);
     tag_write_data_o.way         = IC_WAYS'(1) << way_q[resp_buf];
     tag_write_data_o.set         = ic_set_of(line_q[resp_buf]);
     tag_write_data_o.value.valid = iline_resp_i.last && !iline_resp_i.err && !error_q[resp_buf];
@@ -116,27 +134,35 @@ module enc_ifu_miss
       for (int index = 0; index < NUM_MISS; index++) begin
         state_q[index] <= MISS_IDLE;
       end
-      error_q <= '0;
+      error_q    <= '0;
+      prefetch_q <= '0;
+      kill_q     <= '0;
     end else begin
       for (int index = 0; index < NUM_MISS; index++) begin
         unique case (state_q[index])
           MISS_IDLE: begin
             if (alloc[index]) begin
-              state_q[index] <= MISS_REQUEST;
-              error_q[index] <= 1'b0;
+              state_q[index]    <= MISS_REQUEST;
+              error_q[index]    <= 1'b0;
+              prefetch_q[index] <= alloc_prefetch_i;
+              kill_q[index]     <= 1'b0;
             end
           end
           MISS_REQUEST: begin
+            kill_q[index] <= killed[index];
             if (sent[index]) begin
               state_q[index] <= MISS_FILL;
             end
           end
           MISS_FILL: begin
+            kill_q[index] <= killed[index];
             if (beat[index] && iline_resp_i.err) begin
               error_q[index] <= 1'b1;
             end
+            // A killed line leaves no error behind, because no fetch asked for it
             if (finish[index]) begin
-              state_q[index] <= (iline_resp_i.err || error_q[index]) ? MISS_ERROR : MISS_IDLE;
+              state_q[index] <= ((iline_resp_i.err || error_q[index]) && !killed[index]) ? MISS_ERROR
+                                                                                       : MISS_IDLE;
             end
           end
           MISS_ERROR: begin

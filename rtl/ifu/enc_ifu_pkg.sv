@@ -24,6 +24,7 @@ package enc_ifu_pkg;
   typedef logic [CHUNK_W-1:0] chunk_t;
   typedef logic [FETCH_BYTES*8-1:0] chunk_data_t;
   typedef logic [PADDR_W-1:LINE_OFF_W] line_t;
+  typedef logic [VADDR_W-1:LINE_OFF_W] vline_t;
 
   typedef struct packed {
     logic                valid;
@@ -61,6 +62,16 @@ package enc_ifu_pkg;
     MISS_FILL,
     MISS_ERROR
   } miss_state_e;
+
+  // Outcome of prefetch candidates in one cycle. Each bit of other is a
+  // separate candidate, so several can be dropped in one cycle.
+  typedef struct packed {
+    logic       itlb_miss;
+    logic       no_exec;
+    logic       pmp;
+    logic       cached;
+    logic [4:0] other;
+  } prefetch_drop_t;
 
   typedef enum logic [1:0] {
     FENCE_IDLE,

@@ -1,88 +1,134 @@
-// Instruction prefetch: probe the I-cache tags for a hinted line and fill a miss ahead of fetch.
+// Instruction prefetch: translate and check a hinted or next line, probe the tags, fill a miss ahead of fetch.
 module enc_ifu_prefetch
   import enc_pkg::*;
   import enc_ifu_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  prefetch_t                  hint_i,
-    input  logic                       restart_i,
-    input  logic                       slot_free_i,
-    input  logic                       fence_idle_i,
-    input  ic_tag_t     [ IC_WAYS-1:0] tag_i,
-    input  miss_state_e [NUM_MISS-1:0] miss_state_i,
-    input  logic                       demand_alloc_i,
-    output logic                       probe_o,
-    output ic_row_t                    probe_row_o,
-    output logic                       alloc_o,
-    output line_t                      alloc_line_o,
-    output logic        [IC_WAY_W-1:0] alloc_way_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  prefetch_t                                   hint_i,
+    input  logic                                        next_valid_i,
+    input  vline_t                                      next_line_i,
+    input  logic                                        restart_i,
+    input  logic                                        sfence_i,
+    input  logic                                        fence_i,
+    input  logic                                        slot_i,
+    output vaddr_t                                      lookup_addr_o,
+    input  logic                                        translate_i,
+    input  logic                                        known_i,
+    input  logic                                        fault_i,
+    input  logic                                        no_exec_i,
+    input  logic           [PPN_W-1:0]                  ppn_i,
+    output logic                                        probe_o,
+    input  ic_tag_t        [ IC_WAYS-1:0]               tag_i,
+    output pmp_req_t                                    pmp_o,
+    input  logic           [FETCH_GRANULES-1:0]         pmp_fault_i,
+    input  miss_state_e    [NUM_MISS-1:0]               miss_state_i,
+    input  line_t          [NUM_MISS-1:0]               miss_line_i,
+    input  logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way_i,
+    input  logic           [NUM_MISS-1:0]               miss_prefetch_i,
+    input  logic                                        miss_done_i,
+    input  logic                                        f2_busy_i,
+    input  logic                                        demand_wait_i,
+    output logic                                        alloc_o,
+    output logic                                        alloc_next_o,
+    output line_t                                       alloc_line_o,
+    output logic           [IC_WAY_W-1:0]               alloc_way_o,
+    output prefetch_drop_t                              drop_o
 );
 
+  logic clear;
+
+  // Redirects and both fences throw away every candidate not yet allocated
+  assign clear = restart_i || sfence_i || fence_i;
+
   // ==========================================================================
-  // HINT
+  // PENDING CANDIDATE
   // ==========================================================================
-  // The newest hint replaces an older one that has not been probed. I/O space
-  // and addresses above the physical range are never prefetched.
-  logic   hint_take;
+  // A next line wins over a hint of the same cycle, and the newest
+  // candidate replaces a waiting one
   logic   pending_q;
-  line_t  pending_line_q;
-  vaddr_t hint_addr;
+  logic   pending_next_q;
+  vline_t pending_line_q;
+  logic   load;
+  logic   p1_q;
+  logic   p2_q;
+  logic   p0;
 
-  assign hint_addr = hint_i.addr;
-  assign hint_take = hint_i.valid && (hint_addr[VADDR_W-1:PADDR_W] == '0)
-                     && (hint_addr[PADDR_W-1:0] >= IO_LIMIT);
-
-  assign probe_o = pending_q && slot_free_i && fence_idle_i && !restart_i;
-  assign probe_row_o = {ic_set_of(pending_line_q), LINE_CHUNK_W'(0)};
+  assign load = (next_valid_i || hint_i.valid) && !clear;
+  assign p0 = pending_q && slot_i && !clear && !p1_q && !p2_q;
+  assign lookup_addr_o = {pending_line_q, LINE_OFF_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
-    end else if (restart_i) begin
+    end else if (clear) begin
       pending_q <= 1'b0;
-    end else if (hint_take) begin
+    end else if (load) begin
       pending_q <= 1'b1;
-    end else if (probe_o) begin
+    end else if (p0) begin
       pending_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hint_take) begin
-      pending_line_q <= hint_addr[PADDR_W-1:LINE_OFF_W];
+    if (load) begin
+      pending_next_q <= next_valid_i;
+      pending_line_q <= next_valid_i ? next_line_i : hint_i.addr[VADDR_W-1:LINE_OFF_W];
     end
   end
 
   // ==========================================================================
-  // TAG COMPARE AND ALLOCATION
+  // P0: ITLB LOOKUP AND TAG READ
   // ==========================================================================
-  logic                 check_q;
-  line_t                check_line_q;
-  logic                 hit;
-  logic                 both_idle;
-  logic  [IC_WAY_W-1:0] victim_q;
-  logic  [IC_WAY_W-1:0] victim;
+  // The lookup never raises the ITLB's miss request, which only F0 drives
+  logic above_range;
+  logic p0_itlb_miss;
+  logic p0_no_exec;
+  logic p0_other;
+
+  assign above_range  = pending_line_q[VADDR_W-1:PADDR_W] != '0;
+  assign p0_itlb_miss = translate_i && !known_i;
+  assign p0_no_exec   = translate_i && known_i && no_exec_i;
+  assign p0_other     = translate_i ? (known_i && fault_i && !no_exec_i) : above_range;
+  assign probe_o      = p0 && !p0_itlb_miss && !p0_no_exec && !p0_other;
+
+  // ==========================================================================
+  // P1: TAG COMPARE, PMP AND I/O
+  // ==========================================================================
+  logic                next_q;
+  line_t               line_q;
+  logic                hit;
+  logic                io;
+  logic                refused;
+  logic                pass;
+  logic                filled_q;
+  logic [IC_WAY_W-1:0] victim_q;
+  logic [IC_WAY_W-1:0] victim;
+  logic [IC_WAY_W-1:0] way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_q <= 1'b0;
+      p1_q <= 1'b0;
     end else begin
-      check_q <= probe_o;
+      p1_q <= probe_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (probe_o) begin
-      check_line_q <= pending_line_q;
+      next_q <= pending_next_q;
+      line_q <= {ppn_i, pending_line_q[11:LINE_OFF_W]};
     end
   end
+
+  assign pmp_o.valid = p1_q;
+  assign pmp_o.paddr = {line_q, LINE_OFF_W'(0)};
 
   always_comb begin
     hit    = 1'b0;
     victim = victim_q;
     for (int way = IC_WAYS - 1; way >= 0; way--) begin
-      if (tag_i[way].valid && (tag_i[way].tag == ic_tag_of(check_line_q))) begin
+      if (tag_i[way].valid && (tag_i[way].tag == ic_tag_of(line_q))) begin
         hit = 1'b1;
       end
       if (!tag_i[way].valid) begin
@@ -91,13 +137,68 @@ module enc_ifu_prefetch
     end
   end
 
-  // A prefetch only starts while both miss buffers are idle, so the other
-  // one is always left for a demand miss, and it yields to a demand miss
-  // allocated in the same cycle
-  assign both_idle = (miss_state_i[0] == MISS_IDLE) && (miss_state_i[1] == MISS_IDLE);
-  assign alloc_o = check_q && !hit && both_idle && !demand_alloc_i && fence_idle_i && !restart_i;
-  assign alloc_line_o = check_line_q;
-  assign alloc_way_o = victim;
+  // The MMU's answer also refuses I/O space, which is told apart here
+  assign io      = {line_q, LINE_OFF_W'(0)} < IO_LIMIT;
+  assign refused = !io && (pmp_fault_i != '0);
+  assign pass    = p1_q && !clear && !io && !refused && !hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_q     <= 1'b0;
+      filled_q <= 1'b0;
+    end else begin
+      p2_q     <= pass;
+      filled_q <= miss_done_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pass) begin
+      way_q <= victim;
+    end
+  end
+
+  // ==========================================================================
+  // P2: ALLOCATION
+  // ==========================================================================
+  // A prefetch leaves the buffers to demand misses first: it needs an idle
+  // buffer, no other prefetch in flight, F2 empty and no demand miss waiting
+  logic                busy_line;
+  logic                any_idle;
+  logic                prefetch_busy;
+  logic                allowed;
+  logic [IC_WAY_W-1:0] way;
+
+  always_comb begin
+    busy_line     = 1'b0;
+    any_idle      = 1'b0;
+    prefetch_busy = 1'b0;
+    way           = way_q;
+    for (int index = 0; index < NUM_MISS; index++) begin
+      if ((miss_state_i[index] != MISS_IDLE) && (miss_line_i[index] == line_q)) begin
+        busy_line = 1'b1;
+      end
+      if (miss_state_i[index] == MISS_IDLE) begin
+        any_idle = 1'b1;
+      end
+      if (miss_prefetch_i[index] && (miss_state_i[index] inside {MISS_REQUEST, MISS_FILL})) begin
+        prefetch_busy = 1'b1;
+      end
+    end
+    // Two fills in one set must not share a way
+    for (int index = 0; index < NUM_MISS; index++) begin
+      if ((miss_state_i[index] inside {MISS_REQUEST, MISS_FILL})
+          && (ic_set_of(miss_line_i[index]) == ic_set_of(line_q)) && (miss_way_i[index] == way)) begin
+        way = way + 1'b1;
+      end
+    end
+  end
+
+  assign allowed = any_idle && !prefetch_busy && !f2_busy_i && !demand_wait_i && !filled_q;
+  assign alloc_o = p2_q && !clear && !busy_line && allowed;
+  assign alloc_next_o = next_q;
+  assign alloc_line_o = line_q;
+  assign alloc_way_o = way;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,6 +206,23 @@ module enc_ifu_prefetch
     end else if (alloc_o) begin
       victim_q <= victim_q + 1'b1;
     end
+  end
+
+  // ==========================================================================
+  // OUTCOMES
+  // ==========================================================================
+  always_comb begin
+    drop_o           = '0;
+    drop_o.itlb_miss = p0 && p0_itlb_miss;
+    drop_o.no_exec   = p0 && p0_no_exec;
+    drop_o.pmp       = p1_q && !clear && refused;
+    drop_o.cached    = (p1_q && !clear && !io && !refused && hit)
+                       || (p2_q && !clear && busy_line);
+    drop_o.other[0]  = p0 && p0_other;
+    drop_o.other[1]  = (p1_q && (clear || io)) || (p2_q && (clear || (!busy_line && !allowed)));
+    drop_o.other[2]  = pending_q && !p0 && (clear || load);
+    drop_o.other[3]  = hint_i.valid && (clear || next_valid_i);
+    drop_o.other[4]  = next_valid_i && clear;
   end
 
 endmodule

@@ -38,6 +38,7 @@ module tb_ifu_itlb;
     .known_o             (known),
     .ppn_o               (ppn),
     .fault_o             (fault),
+    .no_exec_o           (),
     .cause_o             (cause),
     .want_i              (want),
     .clear_i             (clear),
