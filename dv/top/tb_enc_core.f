@@ -3,4 +3,5 @@ dv/top/enc_tb_l2.sv
 dv/top/enc_tb_commit_mon.sv
 dv/top/enc_tb_pipe_mon.sv
 dv/top/enc_tb_restart_mon.sv
+dv/top/enc_tb_prefetch_mon.sv
 dv/top/tb_enc_core.sv

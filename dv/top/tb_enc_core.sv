@@ -285,6 +285,24 @@ module tb_enc_core;
     .group_held       (u_idu.u_group.g2_valid_q)
   );
 
+  bind enc_core enc_tb_prefetch_mon u_prefetch_mon (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .prefetch_alloc      (u_ifu.prefetch_alloc),
+    .prefetch_alloc_next (u_ifu.prefetch_alloc_next),
+    .prefetch_drop       (u_ifu.prefetch_drop),
+    .tag_fill            (u_ifu.tag_fill),
+    .fill_tag_write      (u_ifu.fill_tag_write),
+    .dcu_ifu_iline       (dcu_ifu_iline),
+    .miss_prefetch       (u_ifu.miss_prefetch),
+    .miss_line           (u_ifu.miss_line),
+    .walk_active         (u_ifu.walk_active_q),
+    .deliver             (u_ifu.deliver),
+    .fault               (u_ifu.fault),
+    .f2_hit              (u_ifu.f2_hit_q),
+    .f2_line             (u_ifu.f2_line_q)
+  );
+
   enc_tb_l2 u_l2 (
     .clk_i          (clk),
     .rst_ni         (rst_n),
