@@ -340,8 +340,9 @@ responses and error outcomes are in the interface specification, and the
 line states and races in the coherence notes.
 
 An I-cache miss looks in the D-cache first; a miss there goes out as
-ReadOnce and is not allocated. FENCE.I stops prefetch, drains the SQ, waits
-for both I-cache miss buffers and then invalidates the I-cache (finding 8).
+ReadOnce and is not allocated. FENCE.I stops prefetch, kills a prefetch
+fill in flight, drains the SQ, waits for the demand fills and then
+invalidates the I-cache (finding 8).
 
 MMU
 ---
@@ -384,8 +385,9 @@ prediction, the branch length, global history and the return-stack
 checkpoint, and this metadata travels with the branch into its branch-queue
 entry. Tables train at completion, and every redirect restores the history
 and the return stack from the redirecting branch's metadata. A taken target in another line is
-sent to the IFU, which prefetches it into the I-cache when both miss buffers
-are idle.
+sent to the IFU, which prefetches it into the I-cache, as it does the line
+after each demand miss, once the ITLB and PMP allow fetch from it and a miss
+buffer is free that no demand miss waits for.
 
 The IDU checks each branch against its prediction in D2. A JAL the BTB
 missed redirects at once, a conditional branch it missed follows the

@@ -290,17 +290,9 @@ Prefetch
 
 When B2 writes a taken entry whose target lies in another 64-byte line than
 its branch, the BPU sends the target on ``bpu_ifu_prefetch_o`` one cycle
-later, registered. The IFU keeps the newest hint and drops a hint for I/O
-space or above the physical range. It probes the I-cache tags for the hinted
-line in a cycle that F0 leaves idle, once F1 has passed its chunk on and no
-fill is writing the arrays. A miss found by the probe starts a line fill in
-a miss buffer only while both miss buffers are idle and no demand miss is
-allocated in the same cycle, so one buffer is always free for a demand miss
-and a prefetch never delays one. A prefetch fill picks its way like a demand
-miss (an invalid way, else round robin). A redirect drops a pending hint,
-and no prefetch starts while a FENCE.I is in progress. PMP is not checked
-for a prefetch: the line only enters the I-cache, and fetch checks PMP when
-it reads the line.
+later, registered. The target is a virtual address. The IFU translates and
+checks it as fetch would and drops it when fetch could not use it, as the
+IFU specification describes under Prefetch.
 
 FTQ entries
 -----------

@@ -163,6 +163,8 @@ module enc_ifu
   logic          f1_valid_q;
   logic          f1_move;
   logic          f2_valid_q;
+  chunk_t        f1_chunk_q;
+  logic [PPN_W-1:0] f1_ppn_q;
   chunk_t        f2_chunk_q;
   logic          resteer;
   vaddr_t        expect_pc_q;
@@ -304,6 +306,7 @@ module enc_ifu
   line_t                                       prefetch_line;
   logic           [IC_WAY_W-1:0]               prefetch_way;
   pmp_req_t                                    prefetch_pmp;
+  ic_row_t                                     prefetch_row;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the checker and the testbench
   logic                                        prefetch_alloc_next;
   prefetch_drop_t                              prefetch_drop;
@@ -322,7 +325,7 @@ module enc_ifu
   enc_ifu_array u_array (
       .clk_i            (clk_i),
       .read_i           (f0_issue || prefetch_probe),
-      .read_row_i       ({f0_ppn[0], lookup_pc[11:CHUNK_OFF_W]}),
+      .read_row_i       (f0_issue ? {f0_ppn[0], f0_pc[11:CHUNK_OFF_W]} : prefetch_row),
       .tag_write_i      (tag_write),
       .tag_write_data_i (tag_write_data),
       .data_write_i     (data_fill),
@@ -361,10 +364,26 @@ module enc_ifu
   // PREFETCH
   // ==========================================================================
   // Hints and the line after each demand miss are translated and checked
-  // like fetch. P0 needs F1 empty, so F1 is still empty in P1 and the PMP
+  // like fetch. F0 does not issue in P0, so F1 is empty in P1 and the PMP
   // port is free for the prefetch line.
   logic   demand_wait_q;
   vline_t next_line;
+  logic   page_valid_q;
+
+  // The translation of the last chunk F0 issued, kept in F1's registers,
+  // serves candidates in the same page. A fence or a redirect that issues
+  // nothing makes it stale.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_valid_q <= 1'b0;
+    end else if (mmu_ifu_sfence_i.valid) begin
+      page_valid_q <= 1'b0;
+    end else if (f0_issue) begin
+      page_valid_q <= f0_translate && !f0_page_fault;
+    end else if (restart) begin
+      page_valid_q <= 1'b0;
+    end
+  end
 
   assign next_line = f2_chunk_q[CHUNK_W-1:LINE_CHUNK_W] + 1'b1;
 
@@ -377,7 +396,11 @@ module enc_ifu
       .restart_i      (restart),
       .sfence_i       (mmu_ifu_sfence_i.valid),
       .fence_i        (gct_ifu_fence_i_i || (fence_state_q != FENCE_IDLE)),
-      .slot_i         (prefetch_turn && !f1_valid_q && !fill_busy),
+      .slot_i         (!f0_issue && (!f1_valid_q || f1_move) && !fill_busy),
+      .turn_i         (prefetch_turn),
+      .page_valid_i   (page_valid_q),
+      .page_vpn_i     (f1_chunk_q[CHUNK_W-1:12-CHUNK_OFF_W]),
+      .page_ppn_i     (f1_ppn_q),
       .lookup_addr_o  (prefetch_lookup),
       .translate_i    (f0_translate),
       .known_i        (f0_known),
@@ -385,6 +408,7 @@ module enc_ifu
       .no_exec_i      (f0_no_exec),
       .ppn_i          (f0_ppn),
       .probe_o        (prefetch_probe),
+      .probe_row_o    (prefetch_row),
       .tag_i          (array_tag),
       .pmp_o          (prefetch_pmp),
       .pmp_fault_i    (mmu_ifu_pmp_fault_i),
@@ -405,7 +429,6 @@ module enc_ifu
   // ==========================================================================
   // F1: TAG COMPARE AND WAY SELECT
   // ==========================================================================
-  chunk_t                    f1_chunk_q;
   logic                      f1_filled_q;
   logic                      f2_consume;
   paddr_t                    f1_paddr;
@@ -415,7 +438,6 @@ module enc_ifu
   logic                      f1_fault;
 
   logic             f1_translate_q;
-  logic [PPN_W-1:0] f1_ppn_q;
   logic             f1_page_fault_q;
   exc_cause_e       f1_page_cause_q;
   exc_cause_e       f1_cause;

@@ -49,6 +49,11 @@ module enc_ifu_chk
     input prefetch_drop_t                 prefetch_drop,
     input vaddr_t                         f0_pc,
     input vaddr_t                         lookup_pc,
+    input vaddr_t                         prefetch_lookup,
+    input logic                           prefetch_turn,
+    input logic                           page_valid_q,
+    input chunk_t                         f1_chunk_q,
+    input logic          [     PPN_W-1:0] f1_ppn_q,
     input logic                           f0_translate,
     input logic                           f0_known,
     input logic                           f0_page_fault,
@@ -167,15 +172,27 @@ module enc_ifu_chk
   // PREFETCH
   // ==========================================================================
   a_prefetch_probe_idle :
-  assert property (prefetch_probe |-> !f0_issue && !f1_valid_q
+  assert property (prefetch_probe |-> !f0_issue && (!f1_valid_q || f1_move)
                                       && !tag_fill && !data_fill && !walk_active_q);
 
   // Only F0 starts walks, and only for its own address
   a_prefetch_no_walk :
   assert property (ifu_mmu_itlb_req_o.valid |-> ifu_mmu_itlb_req_o.vaddr == f0_pc);
 
+  // A translated probe takes the ITLB's answer for its own address in its
+  // turn, else the translation of the last issued chunk in the same page
   a_prefetch_probe_allowed :
-  assert property (prefetch_probe |-> !f0_translate || (f0_known && !f0_page_fault));
+  assert property (prefetch_probe && prefetch_turn |-> (lookup_pc == prefetch_lookup)
+                   && (!f0_translate || (f0_known && !f0_page_fault)));
+
+  a_prefetch_probe_page :
+  assert property (prefetch_probe && !prefetch_turn && f0_translate |-> page_valid_q
+      && (prefetch_lookup[VADDR_W-1:12] == f1_chunk_q[CHUNK_W-1:12-CHUNK_OFF_W]));
+
+  logic [PPN_W-1:0] probe_ppn;
+
+  assign probe_ppn = !f0_translate ? prefetch_lookup[PADDR_W-1:12]
+                                   : (prefetch_turn ? f0_ppn : f1_ppn_q);
 
   a_prefetch_pmp_port :
   assert property (prefetch_pmp.valid |-> !f1_valid_q);
@@ -184,7 +201,7 @@ module enc_ifu_chk
   // before it is requested, and neither check refused it
   a_prefetch_refused :
   assert property (prefetch_alloc |-> $past(prefetch_probe, 2)
-      && (prefetch_line == $past({f0_ppn, lookup_pc[11:LINE_OFF_W]}, 2))
+      && (prefetch_line == $past({probe_ppn, prefetch_lookup[11:LINE_OFF_W]}, 2))
       && $past(ifu_mmu_pmp_o.valid && !f1_valid_q)
       && ($past(ifu_mmu_pmp_o.paddr[PADDR_W-1:LINE_OFF_W]) == prefetch_line)
       && ($past(mmu_ifu_pmp_fault_i) == '0)

@@ -12,6 +12,10 @@ module enc_ifu_prefetch
     input  logic                                        sfence_i,
     input  logic                                        fence_i,
     input  logic                                        slot_i,
+    input  logic                                        turn_i,
+    input  logic                                        page_valid_i,
+    input  logic           [VADDR_W-1:12]               page_vpn_i,
+    input  logic           [PPN_W-1:0]                  page_ppn_i,
     output vaddr_t                                      lookup_addr_o,
     input  logic                                        translate_i,
     input  logic                                        known_i,
@@ -19,6 +23,7 @@ module enc_ifu_prefetch
     input  logic                                        no_exec_i,
     input  logic           [PPN_W-1:0]                  ppn_i,
     output logic                                        probe_o,
+    output ic_row_t                                     probe_row_o,
     input  ic_tag_t        [ IC_WAYS-1:0]               tag_i,
     output pmp_req_t                                    pmp_o,
     input  logic           [FETCH_GRANULES-1:0]         pmp_fault_i,
@@ -55,7 +60,13 @@ module enc_ifu_prefetch
   logic   p0;
 
   assign load = (next_valid_i || hint_i.valid) && !clear;
-  assign p0 = pending_q && slot_i && !clear && !p1_q && !p2_q;
+  logic same_page;
+
+  // Outside its turn at the ITLB a candidate may only use the page of the
+  // last chunk F0 issued, held in F1's registers
+  assign same_page = page_valid_i && (pending_line_q[VADDR_W-1:12] == page_vpn_i);
+  assign p0 = pending_q && slot_i && (turn_i || !translate_i || same_page) && !clear
+              && !p1_q && !p2_q;
   assign lookup_addr_o = {pending_line_q, LINE_OFF_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,16 +92,19 @@ module enc_ifu_prefetch
   // P0: ITLB LOOKUP AND TAG READ
   // ==========================================================================
   // The lookup never raises the ITLB's miss request, which only F0 drives
-  logic above_range;
-  logic p0_itlb_miss;
-  logic p0_no_exec;
-  logic p0_other;
+  logic             above_range;
+  logic             p0_itlb_miss;
+  logic             p0_no_exec;
+  logic             p0_other;
+  logic [PPN_W-1:0] ppn;
 
   assign above_range  = pending_line_q[VADDR_W-1:PADDR_W] != '0;
-  assign p0_itlb_miss = translate_i && !known_i;
-  assign p0_no_exec   = translate_i && known_i && no_exec_i;
-  assign p0_other     = translate_i ? (known_i && fault_i && !no_exec_i) : above_range;
+  assign p0_itlb_miss = turn_i && translate_i && !known_i;
+  assign p0_no_exec   = turn_i && translate_i && known_i && no_exec_i;
+  assign p0_other     = translate_i ? (turn_i && known_i && fault_i && !no_exec_i) : above_range;
   assign probe_o      = p0 && !p0_itlb_miss && !p0_no_exec && !p0_other;
+  assign ppn          = !translate_i ? pending_line_q[PADDR_W-1:12] : (turn_i ? ppn_i : page_ppn_i);
+  assign probe_row_o  = {ppn[0], pending_line_q[11:LINE_OFF_W], LINE_CHUNK_W'(0)};
 
   // ==========================================================================
   // P1: TAG COMPARE, PMP AND I/O
@@ -117,7 +131,7 @@ module enc_ifu_prefetch
   always_ff @(posedge clk_i) begin
     if (probe_o) begin
       next_q <= pending_next_q;
-      line_q <= {ppn_i, pending_line_q[11:LINE_OFF_W]};
+      line_q <= {ppn, pending_line_q[11:LINE_OFF_W]};
     end
   end
 
