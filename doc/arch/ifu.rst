@@ -124,7 +124,9 @@ as demand fetch would be, in translated and untranslated fetch alike.
 
 We keep one candidate in a pending register. A newer candidate replaces a
 waiting one, and in a cycle with both a hint and a next-line candidate the
-next-line candidate is kept. A candidate then passes three stages, one
+next-line candidate is kept. A hint for the line already pending is merged
+with it and is not a candidate of its own, because the BPU sends the same
+target on every turn of a loop. A candidate then passes three stages, one
 candidate at a time, and a new probe starts only when P1 and P2 are empty.
 
 .. list-table::
@@ -133,7 +135,7 @@ candidate at a time, and a new probe starts only when P1 and P2 are empty.
    * - Stage
      - Work
    * - P0
-     - ITLB lookup of the candidate and, if fetch may use the page, tag
+     - Translation of the candidate and, if fetch may use the page, tag
        read of the physical set. The candidate leaves the pending register.
    * - P1
      - Tag compare, check of the line against the miss buffers, PMP check
@@ -141,20 +143,28 @@ candidate at a time, and a new probe starts only when P1 and P2 are empty.
    * - P2
      - Allocation of a miss buffer, or the candidate is dropped.
 
-P0 needs a cycle in which demand fetch uses neither the ITLB nor the
-arrays. We take it while F0 waits for a fill or is stopped (``miss_wait_q``
-or ``stop_q`` set, both registers), with F1 empty, no fill writing the
-arrays, no tag walk, no redirect, no SFENCE.VMA and no FENCE.I request or
-fence in progress. The ITLB's single lookup port is shared in that cycle. A
-register selects its address, so the demand path gains one 2:1 mux level on
-the fetch address ahead of the ITLB and no extra compare. Because F0 does
-not issue in P0, F1 is still empty in P1 and the PMP port to the MMU is free
-for the prefetch. The MMU judges the line with the current privilege, as it
-does a chunk in F1.
+P0 takes a cycle in which F0 does not issue, F1 is empty or passes its
+chunk on, no fill writes the arrays, no tag walk runs, and there is no
+redirect, no SFENCE.VMA and no FENCE.I request or fence in progress. It
+translates the candidate in one of three ways:
 
-The lookup in P0 uses the current privilege, ``satp`` and ASID. Without
-translation the candidate is its own physical address. A candidate is
-dropped, and counted under one reason, when:
+* Without translation the candidate is its own physical address.
+* While F0 waits for a fill or is stopped (``miss_wait_q`` or ``stop_q``
+  set, both registers), F0 does not use the ITLB, and the candidate is
+  looked up on the ITLB's single port. The same registers select the port's
+  address, so the demand path gains one 2:1 mux level on the fetch address
+  ahead of the ITLB and no second compare.
+* In any other idle cycle, a candidate in the same 4 KiB page as the last
+  chunk F0 issued takes that chunk's translation from F1's registers, if
+  that chunk was translated without a fault and no SFENCE.VMA, and no
+  redirect that issued nothing, came since. A candidate in another page
+  waits in the pending register for a cycle of the second kind.
+
+Because F0 does not issue in P0, F1 is empty in P1 and the PMP port to the
+MMU is free for the prefetch. The MMU judges the line with the current
+privilege, as it does a chunk in F1. The ITLB lookup uses the current
+privilege, ``satp`` and ASID. A candidate is dropped, and counted under one
+reason, when:
 
 .. list-table::
    :header-rows: 1
@@ -163,15 +173,15 @@ dropped, and counted under one reason, when:
      - Condition
      - Reason
    * - P0
-     - translated, no ITLB entry matches
+     - looked up in the ITLB, no entry matches
      - ITLB miss
    * - P0
-     - translated, the matching leaf has X clear, or U set in S mode, or
-       U clear in U mode
+     - looked up in the ITLB, the matching leaf has X clear, or U set in
+       S mode, or U clear in U mode
      - no execute
    * - P0
-     - translated and not canonical, or the ITLB holds a walk fault for
-       the page, or untranslated with any of bits 63:48 set
+     - looked up in the ITLB and not canonical, or the ITLB holds a walk
+       fault for the page, or untranslated with any of bits 63:48 set
      - other
    * - P1
      - physical line below 0x8000_0000 (I/O region)
@@ -187,11 +197,11 @@ dropped, and counted under one reason, when:
        SFENCE.VMA or FENCE.I
      - other
 
-A candidate whose line is valid in the tags, or held by a miss buffer that
-is requesting, filling or holding an error, is not requested and not
-dropped. It is counted as already cached. So every candidate ends in
-exactly one of three ways: a line request, already cached, or dropped with
-a reason. A dropped candidate never asks the MMU for a walk (the ITLB
+The I/O and PMP checks come before the cache check. A candidate whose line
+is valid in the tags in P1, or held by a busy miss buffer in P2, is not
+requested and not dropped, but counted as already cached. Every candidate
+thus ends in exactly one of three ways: a line request, already cached, or
+dropped with a reason. A dropped candidate never asks the MMU for a walk (the ITLB
 request is raised only by F0), never raises an exception and never puts an
 address on ``ifu_dcu_iline_o``.
 
@@ -207,7 +217,9 @@ At most one prefetch is in flight, so a demand miss finds a buffer whenever
 no other demand fill is outstanding. The fill takes the first invalid way of
 the set, else the prefetcher's own round-robin way, and never the way of an
 active fill in the same set. A demand miss to a line being prefetched waits
-for that fill like any other miss to a busy line.
+for that fill like any other miss to a busy line. If that fill is killed by
+a fence (below), the chunk is fetched again when the fill ends, misses and
+allocates its own buffer.
 
 Race with a redirect
 ~~~~~~~~~~~~~~~~~~~~
@@ -226,8 +238,8 @@ In every cycle in which ``gct_ifu_fence_i_i`` is high, the pending
 candidate, P1 and P2 are cleared and no probe or allocation happens. A
 prefetch buffer that is requesting or filling in such a cycle is killed in
 that same cycle. A killed buffer still sends its request and takes its four
-beats, but writes neither tags nor data, so a fill requested before the
-invalidation is never installed after it. If its first beat had already
+beats, but writes neither tags nor data and keeps no error, so a fill
+requested before the invalidation is never installed after it. If its first beat had already
 arrived, that beat cleared the way's tag and the way stays invalid. The
 fence's drain waits only for fills that will install a line, so a killed
 prefetch does not delay the fence. A prefetch fill whose last beat arrived
@@ -309,8 +321,11 @@ Known limits
   on the bus. A line whose later granules are refused can be prefetched,
   as a demand miss on an allowed chunk can fetch them, and fetch checks
   PMP again when it reads the line.
-* Prefetch probes only while F0 waits for a fill or is stopped. While fetch
-  streams from hits, hints are replaced by newer ones and dropped.
+* With translation on, a candidate outside the page of the last fetched
+  chunk waits until F0 waits for a fill or is stopped. While fetch streams
+  from hits, such candidates are replaced by newer ones and dropped.
+* One candidate is pending at a time, so a hint is often replaced by the
+  next before it is probed.
 * The 512-deep data arrays are mapped to macros by the RAM wrapper's tiling.
 
 Verification

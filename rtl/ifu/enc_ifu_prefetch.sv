@@ -50,16 +50,19 @@ module enc_ifu_prefetch
   // PENDING CANDIDATE
   // ==========================================================================
   // A next line wins over a hint of the same cycle, and the newest
-  // candidate replaces a waiting one
+  // candidate replaces a waiting one. The BPU repeats a target around a
+  // loop, so a hint for the pending line is merged with it.
   logic   pending_q;
   logic   pending_next_q;
   vline_t pending_line_q;
+  logic   merge;
   logic   load;
   logic   p1_q;
   logic   p2_q;
   logic   p0;
 
-  assign load = (next_valid_i || hint_i.valid) && !clear;
+  assign merge = pending_q && (hint_i.addr[VADDR_W-1:LINE_OFF_W] == pending_line_q);
+  assign load = (next_valid_i || (hint_i.valid && !merge)) && !clear;
   logic same_page;
 
   // Outside its turn at the ITLB a candidate may only use the page of the
@@ -235,7 +238,7 @@ module enc_ifu_prefetch
     drop_o.other[0]  = p0 && p0_other;
     drop_o.other[1]  = (p1_q && (clear || io)) || (p2_q && (clear || (!busy_line && !allowed)));
     drop_o.other[2]  = pending_q && !p0 && (clear || load);
-    drop_o.other[3]  = hint_i.valid && (clear || next_valid_i);
+    drop_o.other[3]  = hint_i.valid && (clear || (next_valid_i && !merge));
     drop_o.other[4]  = next_valid_i && clear;
   end
 
