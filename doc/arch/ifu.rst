@@ -207,7 +207,8 @@ address on ``ifu_dcu_iline_o``.
 
 P2 allocates a miss buffer for the line when all of these hold:
 
-* one buffer is idle and no other prefetch is requesting or filling;
+* one buffer is idle and the other holds no prefetch (requesting, filling
+  or holding an error);
 * F2 holds no chunk, so no demand miss can allocate in that cycle;
 * no demand miss is waiting for a buffer (a miss that found both buffers
   busy, until it allocates or a redirect comes);
@@ -351,8 +352,16 @@ lines of the memory come every 16 cycles on average, and the run must start
 at least 20 prefetch fills. The bound checker asserts both handshakes, the
 line request hold, packet shape, that a packet cut before a refused granule
 is followed by that granule's fault, FENCE.I order, that reads never meet
-fills, and that a prefetch probes only an idle array and starts a fill only
-with both miss buffers idle. ``make test-units`` runs the test with the unit's RTL and checker.
+fills. For prefetch it asserts that a probe takes only an idle array and,
+in its turn at the ITLB, an allowed translation of its own address, or
+else the page of the last issued chunk, that only F0's address asks for a
+walk, that every prefetch line was translated and found clean by PMP and
+outside I/O space exactly two and one cycles before its request, that a
+prefetch takes a buffer only with one idle, no other prefetch buffer in use, F2
+empty, no demand miss waiting or allocating and no fence or redirect, that
+it never requests a line a buffer holds, and that a prefetch buffer in
+flight at a FENCE.I or SFENCE.VMA writes neither data nor tags from that
+cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
 
 .. list-table::
    :header-rows: 1

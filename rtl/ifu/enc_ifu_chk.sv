@@ -222,8 +222,8 @@ module enc_ifu_chk
 
   a_prefetch_leaves_buffer :
   assert property (prefetch_alloc |-> miss_free && !miss_alloc && !demand_wait && !f2_valid_q
-      && !(miss_prefetch[0] && (miss_state[0] inside {MISS_REQUEST, MISS_FILL}))
-      && !(miss_prefetch[1] && (miss_state[1] inside {MISS_REQUEST, MISS_FILL})));
+      && !(miss_prefetch[0] && (miss_state[0] != MISS_IDLE))
+      && !(miss_prefetch[1] && (miss_state[1] != MISS_IDLE)));
 
   a_prefetch_not_fencing :
   assert property (prefetch_alloc |-> (fence_state_q == FENCE_IDLE) && !gct_ifu_fence_i_i

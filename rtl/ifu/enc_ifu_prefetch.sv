@@ -179,7 +179,8 @@ module enc_ifu_prefetch
   // P2: ALLOCATION
   // ==========================================================================
   // A prefetch leaves the buffers to demand misses first: it needs an idle
-  // buffer, no other prefetch in flight, F2 empty and no demand miss waiting
+  // buffer, no other prefetch buffer in use (an error one included), F2
+  // empty and no demand miss waiting
   logic                busy_line;
   logic                any_idle;
   logic                prefetch_busy;
@@ -198,7 +199,7 @@ module enc_ifu_prefetch
       if (miss_state_i[index] == MISS_IDLE) begin
         any_idle = 1'b1;
       end
-      if (miss_prefetch_i[index] && (miss_state_i[index] inside {MISS_REQUEST, MISS_FILL})) begin
+      if (miss_prefetch_i[index] && (miss_state_i[index] != MISS_IDLE)) begin
         prefetch_busy = 1'b1;
       end
     end
