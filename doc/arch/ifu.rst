@@ -222,6 +222,15 @@ for that fill like any other miss to a busy line. If that fill is killed by
 a fence (below), the chunk is fetched again when the fill ends, misses and
 allocates its own buffer.
 
+The prefetcher adds no compare port. The ITLB and the PMP port are shared,
+and the page of the last issued chunk is read from F1's registers. Its own
+state is the pending line (58 bits), the P1 physical line (42 bits), the
+stage valid bits, the chosen way, a round-robin way, the page-valid and
+demand-waiting bits and a prefetch and a kill bit per miss buffer. In
+``make synth-unit UNIT=ifu`` the IFU has 5,792 flops and 16,653 um2 against
+5,766 flops and 16,502 um2 for the prefetcher it replaces, with 331 ps of
+slack at 2.5 ns.
+
 Race with a redirect
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -366,14 +375,14 @@ cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
 .. list-table::
    :header-rows: 1
 
-   * - Run (seed 1, 40,000 cycles)
+   * - Run (seed 1, 40,000 cycles, ``make test-units``)
      - Result
    * - Packets checked
-     - 6,617, of them 811 with a prediction and 115 faults
+     - 7,409, of them 870 with a prediction and 137 faults
    * - Line requests
-     - 1,437, of them 26 with an error
-   * - Prefetch fills
-     - 114
+     - 1,972, of them 50 with an error
+   * - Prefetch fills (hints and next lines)
+     - 826
    * - FENCE.I
      - 10 requested, 10 done
    * - Packets with the IDU always ready
