@@ -31,17 +31,7 @@ module enc_tb_prefetch_mon
   // Lines installed by a prefetch and not yet hit by demand fetch
   bit prefetched [line_t];
 
-  initial begin
-    hint_requests     = 0;
-    next_requests     = 0;
-    demand_hits       = 0;
-    dropped_itlb_miss = 0;
-    dropped_no_exec   = 0;
-    dropped_pmp       = 0;
-    dropped_other     = 0;
-  end
-
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     if (rst_ni) begin
       // REQUESTS AND DROPS
       if (prefetch_alloc) begin
