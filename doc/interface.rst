@@ -212,8 +212,9 @@ ReadOnce is also made for instruction prefetch, of the line after an
 I-cache miss and of predicted-taken branch targets. A prefetch reads a line
 only when fetch at the current privilege could execute from its first
 16 bytes: the line lies in the memory region, PMP allows execute of all four
-granules, and with translation on an ITLB entry present at that moment maps
-the page with X set and U matching the privilege. A prefetch never starts a
+granules, and with translation on the page is mapped with X set and U
+matching the privilege by a translation that the ITLB holds, or held when
+fetch last used it, with no SFENCE.VMA or redirect since. A prefetch never starts a
 page walk and never raises an exception. A prefetch in flight at a FENCE.I
 or SFENCE.VMA is completed on the bus but not installed.
 
