@@ -138,10 +138,10 @@ candidate at a time, and a new probe starts only when P1 and P2 are empty.
      - Translation of the candidate and, if fetch may use the page, tag
        read of the physical set. The candidate leaves the pending register.
    * - P1
-     - Tag compare, check of the line against the miss buffers, PMP check
-       of the line's first 16 bytes and I/O check.
+     - Tag compare, PMP check of the line's first 16 bytes and I/O check.
    * - P2
-     - Allocation of a miss buffer, or the candidate is dropped.
+     - Check of the line against the miss buffers, then allocation of a
+       buffer, or the candidate is dropped.
 
 P0 takes a cycle in which F0 does not issue, F1 is empty or passes its
 chunk on, no fill writes the arrays, no tag walk runs, and there is no
@@ -193,17 +193,17 @@ reason, when:
      - no miss buffer may be taken (below), or a fill ended in P1
      - other
    * - any
-     - replaced by a newer candidate, or cleared by a redirect,
-       SFENCE.VMA or FENCE.I
+     - replaced by a newer candidate, a hint arriving with a next-line
+       candidate, or cleared by a redirect, SFENCE.VMA or FENCE.I
      - other
 
 The I/O and PMP checks come before the cache check. A candidate whose line
 is valid in the tags in P1, or held by a busy miss buffer in P2, is not
 requested and not dropped, but counted as already cached. Every candidate
 thus ends in exactly one of three ways: a line request, already cached, or
-dropped with a reason. A dropped candidate never asks the MMU for a walk (the ITLB
-request is raised only by F0), never raises an exception and never puts an
-address on ``ifu_dcu_iline_o``.
+dropped with a reason. A dropped candidate never asks the MMU for a walk
+(the ITLB request is raised only by F0), never raises an exception and
+never puts an address on ``ifu_dcu_iline_o``.
 
 P2 allocates a miss buffer for the line when all of these hold:
 
@@ -249,8 +249,9 @@ candidate, P1 and P2 are cleared and no probe or allocation happens. A
 prefetch buffer that is requesting or filling in such a cycle is killed in
 that same cycle. A killed buffer still sends its request and takes its four
 beats, but writes neither tags nor data and keeps no error, so a fill
-requested before the invalidation is never installed after it. If its first beat had already
-arrived, that beat cleared the way's tag and the way stays invalid. The
+requested before the invalidation is never installed after it. If its first
+beat had already arrived, that beat cleared the way's tag and the way stays
+invalid. The
 fence's drain waits only for fills that will install a line, so a killed
 prefetch does not delay the fence. A prefetch fill whose last beat arrived
 before the request was installed and is cleared by the walk.
