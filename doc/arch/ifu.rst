@@ -373,16 +373,6 @@ it never requests a line a buffer holds, and that a prefetch buffer in
 flight at a FENCE.I or SFENCE.VMA writes neither data nor tags from that
 cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
 
-``tb_ifu`` runs untranslated. ``tb_ifu_prefetch`` checks translated
-prefetch in S mode with Sv39, with F0 stopped so that every hint takes the
-ITLB. It expects exactly these line requests: the boot miss and its next
-line, and a hint to an executable page. Hints to a cached line, a page
-missing from the ITLB, a page without X, a user page, a page PMP refuses,
-the I/O region and a non-canonical address must put nothing on the bus and
-must each be counted under their reason. A prefetch fill that an SFENCE.VMA
-or a FENCE.I overtakes must not be installed, so the same hint must request
-the line again, and the FENCE.I must end before the killed fill's beats
-arrive, which the test delays past the tag walk.
 
 .. list-table::
    :header-rows: 1
@@ -405,3 +395,14 @@ arrive, which the test delays past the tag walk.
      - 199
    * - Errors
      - none
+
+``tb_ifu`` runs untranslated. ``tb_ifu_prefetch`` checks translated
+prefetch in S mode with Sv39, with F0 stopped so that every hint takes the
+ITLB. It expects exactly these line requests: the boot miss and its next
+line, and a hint to an executable page. Hints to a cached line, a page
+missing from the ITLB, a page without X, a user page, a page PMP refuses,
+the I/O region and a non-canonical address must put nothing on the bus and
+must each be counted under their reason. A prefetch fill that an SFENCE.VMA
+or a FENCE.I overtakes must not be installed, so the same hint must request
+the line again, and the FENCE.I must end before the killed fill's beats
+arrive, which the test delays past the tag walk.
