@@ -227,9 +227,9 @@ and the page of the last issued chunk is read from F1's registers. Its own
 state is the pending line (58 bits), the P1 physical line (42 bits), the
 stage valid bits, the chosen way, a round-robin way, the page-valid and
 demand-waiting bits and a prefetch and a kill bit per miss buffer. In
-``make synth-unit UNIT=ifu`` the IFU has 5,792 flops and 16,653 um2 against
-5,766 flops and 16,502 um2 for the prefetcher it replaces, with 331 ps of
-slack at 2.5 ns.
+``make synth-unit UNIT=ifu`` the IFU has 5,792 flops and 16,670 um2 against
+5,766 flops and 16,502 um2 with the prefetcher it replaces. The worst path,
+309 ps inside 2.5 ns, ends at the pending line.
 
 Race with a redirect
 ~~~~~~~~~~~~~~~~~~~~
