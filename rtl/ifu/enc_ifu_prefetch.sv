@@ -57,13 +57,13 @@ module enc_ifu_prefetch
   vline_t pending_line_q;
   logic   merge;
   logic   load;
+  logic   same_page;
   logic   p1_q;
   logic   p2_q;
   logic   p0;
 
   assign merge = pending_q && (hint_i.addr[VADDR_W-1:LINE_OFF_W] == pending_line_q);
   assign load = (next_valid_i || (hint_i.valid && !merge)) && !clear;
-  logic same_page;
 
   // Outside its turn at the ITLB a candidate may only use the page of the
   // last chunk F0 issued, held in F1's registers
