@@ -115,31 +115,168 @@ has not ended.
 Prefetch
 --------
 
-The BPU sends the target of each taken entry that leaves its branch's line
-on ``bpu_ifu_prefetch_i``. The IFU keeps the newest hint in one register and
-ignores hints for I/O space or above the physical range. A hint is a
-predicted virtual address, so hints are also ignored while fetch is
-translated, and no line is ever read through a mapping that the ITLB has
-not checked. The hint probes the
-tag arrays in a cycle without an F0 read, once F1 has passed its chunk on,
-because F1 reads the array output until then, and never while a fill writes
-the arrays. In the next cycle the probe compares the tags. A miss starts a
-fill only while both miss buffers are idle and F2 allocates no demand miss
-in that cycle, so a prefetch always leaves one buffer to demand fetch and
-never delays a demand miss. The fill takes an invalid way or the
-prefetcher's own round-robin way. A redirect drops the hint, and no prefetch
-starts while a FENCE.I is in progress. A demand miss to a line being
-prefetched waits for that fill like any other miss to a busy line.
+Two sources feed the prefetcher. The BPU sends the target of each taken
+entry that leaves its branch's line on ``bpu_ifu_prefetch_i`` (a hint), and
+every demand miss that allocates a miss buffer in F2 also names the next
+sequential virtual line (a next-line candidate). Both are virtual line
+addresses and go through the same steps, so a prefetch is checked exactly
+as demand fetch would be, in translated and untranslated fetch alike.
+
+We keep one candidate in a pending register. A newer candidate replaces a
+waiting one, and in a cycle with both a hint and a next-line candidate the
+next-line candidate is kept. A hint for the line already pending is merged
+with it and is not a candidate of its own, because the BPU sends the same
+target on every turn of a loop. A candidate then passes three stages, one
+candidate at a time, and a new probe starts only when P1 and P2 are empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - Translation of the candidate and, if fetch may use the page, tag
+       read of the physical set. The candidate leaves the pending register.
+   * - P1
+     - Tag compare, PMP check of the line's first 16 bytes and I/O check.
+   * - P2
+     - Check of the line against the miss buffers, then allocation of a
+       buffer, or the candidate is dropped.
+
+P0 takes a cycle in which F0 does not issue, F1 is empty or passes its
+chunk on, no fill writes the arrays, no tag walk runs, and there is no
+redirect, no SFENCE.VMA and no FENCE.I request or fence in progress. It
+translates the candidate in one of three ways:
+
+* Without translation the candidate is its own physical address.
+* While F0 waits for a fill or is stopped (``miss_wait_q`` or ``stop_q``
+  set, both registers), F0 does not use the ITLB, and the candidate is
+  looked up on the ITLB's single port. The same registers select the port's
+  address, so the demand path gains one 2:1 mux level on the fetch address
+  ahead of the ITLB and no second compare.
+* In any other idle cycle, a candidate in the same 4 KiB page as the last
+  chunk F0 issued takes that chunk's translation from F1's registers, if
+  that chunk was translated without a fault and no SFENCE.VMA, and no
+  redirect that issued nothing, came since. A candidate in another page
+  waits in the pending register for a cycle of the second kind.
+
+Because F0 does not issue in P0, F1 is empty in P1 and the PMP port to the
+MMU is free for the prefetch. The MMU judges the line with the current
+privilege, as it does a chunk in F1. The ITLB lookup uses the current
+privilege, ``satp`` and ASID. A candidate is dropped, and counted under one
+reason, when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Condition
+     - Reason
+   * - P0
+     - looked up in the ITLB, no entry matches
+     - ITLB miss
+   * - P0
+     - looked up in the ITLB, the matching leaf has X clear, or U set in
+       S mode, or U clear in U mode
+     - no execute
+   * - P0
+     - looked up in the ITLB and not canonical, or the ITLB holds a walk
+       fault for the page, or untranslated with any of bits 63:48 set
+     - other
+   * - P1
+     - physical line below 0x8000_0000 (I/O region)
+     - other
+   * - P1
+     - PMP refuses execute of any of the line's first four granules
+     - PMP
+   * - P2
+     - no miss buffer may be taken (below), or a fill ended in P1
+     - other
+   * - any
+     - replaced by a newer candidate, a hint arriving with a next-line
+       candidate, or cleared by a redirect, SFENCE.VMA or FENCE.I
+     - other
+
+The I/O and PMP checks come before the cache check. A candidate whose line
+is valid in the tags in P1, or held by a busy miss buffer in P2, is not
+requested and not dropped, but counted as already cached. Every candidate
+thus ends in exactly one of three ways: a line request, already cached, or
+dropped with a reason. A dropped candidate never asks the MMU for a walk
+(the ITLB request is raised only by F0), never raises an exception and
+never puts an address on ``ifu_dcu_iline_o``.
+
+P2 allocates a miss buffer for the line when all of these hold:
+
+* one buffer is idle and the other holds no prefetch (requesting, filling
+  or holding an error);
+* F2 holds no chunk, so no demand miss can allocate in that cycle;
+* no demand miss is waiting for a buffer (a miss that found both buffers
+  busy, until it allocates or a redirect comes);
+* no fill ended in P1, since the tags read in P0 may then be stale.
+
+At most one prefetch is in flight, so a demand miss finds a buffer whenever
+no other demand fill is outstanding. The fill takes the first invalid way of
+the set, else the prefetcher's own round-robin way, and never the way of an
+active fill in the same set. A demand miss to a line being prefetched waits
+for that fill like any other miss to a busy line. If that fill is killed by
+a fence (below), the chunk is fetched again when the fill ends, misses and
+allocates its own buffer.
+
+The prefetcher adds no compare port. The ITLB and the PMP port are shared,
+and the page of the last issued chunk is read from F1's registers. Its own
+state is the pending line (58 bits), the P1 physical line (42 bits), the
+stage valid bits, the chosen way, a round-robin way, the page-valid and
+demand-waiting bits and a prefetch and a kill bit per miss buffer. In
+``make synth-unit UNIT=ifu`` the IFU has 5,792 flops and 16,670 um2 against
+5,766 flops and 16,502 um2 with the prefetcher it replaces. The worst path,
+309 ps inside 2.5 ns, ends at the pending line.
+
+Race with a redirect
+~~~~~~~~~~~~~~~~~~~~
+
+A redirect in cycle N clears the pending candidate, P1 and P2 at the end of
+cycle N, and a hint arriving in cycle N is dropped. No probe and no
+allocation happen in cycle N. A prefetch fill already allocated continues
+and is installed, because its line was checked under the translation and
+privilege in force when it was requested and demand fetch checks again when
+it reads the line.
+
+Race with FENCE.I
+~~~~~~~~~~~~~~~~~
+
+In every cycle in which ``gct_ifu_fence_i_i`` is high, the pending
+candidate, P1 and P2 are cleared and no probe or allocation happens. A
+prefetch buffer that is requesting or filling in such a cycle is killed in
+that same cycle. A killed buffer still sends its request and takes its four
+beats, but writes neither tags nor data and keeps no error, so a fill
+requested before the invalidation is never installed after it. If its first
+beat had already arrived, that beat cleared the way's tag and the way stays
+invalid. The
+fence's drain waits only for fills that will install a line, so a killed
+prefetch does not delay the fence. A prefetch fill whose last beat arrived
+before the request was installed and is cleared by the walk.
+
+Race with SFENCE.VMA
+~~~~~~~~~~~~~~~~~~~~
+
+In the cycle ``mmu_ifu_sfence_i.valid`` is high (cycle N), the ITLB entries
+the fence names are removed at the end of the cycle. Whatever the fence's
+address and ASID, the pending candidate, P1 and P2 are cleared, no probe or
+allocation happens in cycle N, and every prefetch buffer that is requesting
+or filling is killed as for FENCE.I, from cycle N on. A last beat arriving
+in cycle N is therefore not installed. A prefetch can thus never be
+installed from a translation that a fence removed.
 
 FENCE.I
 -------
 
-While ``gct_ifu_fence_i`` is high the IFU stops allocating miss buffers and
-stops F0. Once ``lsu_gct_sq_empty`` is high and both buffers are idle, it
-clears the tags of all 128 sets, one set a cycle, pulses
-``ifu_gct_fence_i_done`` for one cycle and waits for the request to drop.
-A fill that started before the fence therefore lands before the
-invalidation (design review finding 8).
+While ``gct_ifu_fence_i_i`` is high the IFU stops allocating miss buffers
+and stops F0. Once ``lsu_gct_sq_empty_i`` is high and no buffer holds a
+fill that will install a line, it clears the tags of all 128 sets, one set a
+cycle, pulses ``ifu_gct_fence_i_done_o`` for one cycle and waits for the
+request to drop. A demand fill that started before the fence therefore
+lands before the invalidation (design review finding 8), and a prefetch fill
+in flight is killed as described under Prefetch.
 
 Reset
 -----
@@ -169,7 +306,8 @@ Ports
      - fetch packets, valid/ready. Valid is low in a redirect cycle.
    * - ``ifu_mmu_pmp_o``, ``mmu_ifu_pmp_fault_i``
      - out, in
-     - physical address of the chunk in F1, fault in the same cycle
+     - physical address of the chunk in F1, or of a prefetch line in P1
+       while F1 is empty, fault in the same cycle
    * - ``ifu_dcu_iline_o``, ``dcu_ifu_iline_ready_i``, ``dcu_ifu_iline_i``
      - out, in, in
      - line requests and their four beats
@@ -181,7 +319,7 @@ Ports
      - ITLB (``enc_ifu_itlb``) in F0, as the MMU specification describes
    * - ``bpu_ifu_prefetch_i``
      - in
-     - prefetch hint
+     - prefetch hint, a virtual address valid for one cycle
 
 
 Known limits
@@ -190,8 +328,15 @@ Known limits
 * After a redirect, a taken branch in the first block whose entry comes
   after F0 has passed it also costs a restart.
 * Replacement is round-robin, not LRU.
-* A prefetch is not checked by PMP. It only fills the I-cache, and fetch
-  checks PMP when it reads the line.
+* PMP checks only the first 16 bytes of a prefetched line, the address put
+  on the bus. A line whose later granules are refused can be prefetched,
+  as a demand miss on an allowed chunk can fetch them, and fetch checks
+  PMP again when it reads the line.
+* With translation on, a candidate outside the page of the last fetched
+  chunk waits until F0 waits for a fill or is stopped. While fetch streams
+  from hits, such candidates are replaced by newer ones and dropped.
+* One candidate is pending at a time, so a hint is often replaced by the
+  next before it is probed.
 * The 512-deep data arrays are mapped to macros by the RAM wrapper's tiling.
 
 Verification
@@ -217,20 +362,29 @@ lines of the memory come every 16 cycles on average, and the run must start
 at least 20 prefetch fills. The bound checker asserts both handshakes, the
 line request hold, packet shape, that a packet cut before a refused granule
 is followed by that granule's fault, FENCE.I order, that reads never meet
-fills, and that a prefetch probes only an idle array and starts a fill only
-with both miss buffers idle. ``make test-units`` runs the test with the unit's RTL and checker.
+fills. For prefetch it asserts that a probe takes only an idle array and,
+in its turn at the ITLB, an allowed translation of its own address, or
+else the page of the last issued chunk, that only F0's address asks for a
+walk, that every prefetch line was translated and found clean by PMP and
+outside I/O space exactly two and one cycles before its request, that a
+prefetch takes a buffer only with one idle, no other prefetch buffer in use, F2
+empty, no demand miss waiting or allocating and no fence or redirect, that
+it never requests a line a buffer holds, and that a prefetch buffer in
+flight at a FENCE.I or SFENCE.VMA writes neither data nor tags from that
+cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
+
 
 .. list-table::
    :header-rows: 1
 
-   * - Run (seed 1, 40,000 cycles)
+   * - Run (seed 1, 40,000 cycles, ``make test-units``)
      - Result
    * - Packets checked
-     - 6,617, of them 811 with a prediction and 115 faults
+     - 7,409, of them 870 with a prediction and 137 faults
    * - Line requests
-     - 1,437, of them 26 with an error
-   * - Prefetch fills
-     - 114
+     - 1,972, of them 50 with an error
+   * - Prefetch fills (hints and next lines)
+     - 826
    * - FENCE.I
      - 10 requested, 10 done
    * - Packets with the IDU always ready
@@ -241,3 +395,14 @@ with both miss buffers idle. ``make test-units`` runs the test with the unit's R
      - 199
    * - Errors
      - none
+
+``tb_ifu`` runs untranslated. ``tb_ifu_prefetch`` checks translated
+prefetch in S mode with Sv39, with F0 stopped so that every hint takes the
+ITLB. It expects exactly these line requests: the boot miss and its next
+line, and a hint to an executable page. Hints to a cached line, a page
+missing from the ITLB, a page without X, a user page, a page PMP refuses,
+the I/O region and a non-canonical address must put nothing on the bus and
+must each be counted under their reason. A prefetch fill that an SFENCE.VMA
+or a FENCE.I overtakes must not be installed, so the same hint must request
+the line again, and the FENCE.I must end before the killed fill's beats
+arrive, which the test delays past the tag walk.
