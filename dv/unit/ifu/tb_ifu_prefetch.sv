@@ -1,0 +1,995 @@
+// Prefetch hints and next-line prefetch in translated fetch, with redirects, FENCE.I and SFENCE.VMA.
+module tb_ifu_prefetch;
+
+  import enc_pkg::*;
+
+  // ==========================================================================
+  // SETTINGS
+  // ==========================================================================
+  // Not canonical in Sv39 and Sv48 and above the physical range in M mode, so
+  // fetch faults there without a walk or a line request
+  localparam logic [63:0] STOP_VA = 64'h0001_0000_0000_0000;
+  localparam logic [63:0] VA_BASE = 64'h0000_0000_1000_0000;
+  localparam logic [15:0] ASID = 16'd5;
+  localparam int unsigned WALK_LATENCY = 6;
+  localparam int unsigned PATH_LIMIT = 3000;
+  localparam int unsigned QUIET_CYCLES = 40;
+  localparam int unsigned QUIET_LIMIT = 3000;
+  localparam int unsigned WATCHDOG = 400000;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic          clk;
+  logic          rst_n;
+  csr_state_t    gct_csr;
+  flush_t        gct_flush;
+  redirect_t     fxu_redirect;
+  idu_redirect_t idu_redirect;
+  ftq_entry_t    ftq;
+  logic          ftq_valid;
+  logic          ftq_ready;
+  prefetch_t     prefetch;
+  fetch_packet_t fetch;
+  logic          fetch_valid;
+  logic          fetch_ready;
+  itlb_req_t     itlb_req;
+  itlb_fill_t    itlb_fill;
+  sfence_t       sfence;
+  pmp_req_t      pmp;
+  logic [FETCH_GRANULES-1:0] pmp_fault;
+  iline_req_t    iline;
+  logic          iline_ready;
+  iline_resp_t   iline_resp;
+  logic          fence_i;
+  logic          fence_i_done;
+  logic          sq_empty;
+
+  enc_ifu u_dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .boot_addr_i           (STOP_VA),
+      .gct_csr_i             (gct_csr),
+      .gct_flush_i           (gct_flush),
+      .fxu_redirect_i        (fxu_redirect),
+      .idu_redirect_i        (idu_redirect),
+      .bpu_ifu_ftq_i         (ftq),
+      .bpu_ifu_ftq_valid_i   (ftq_valid),
+      .ifu_bpu_ftq_ready_o   (ftq_ready),
+      .bpu_ifu_prefetch_i    (prefetch),
+      .ifu_idu_fetch_o       (fetch),
+      .ifu_idu_fetch_valid_o (fetch_valid),
+      .idu_ifu_fetch_ready_i (fetch_ready),
+      .ifu_mmu_itlb_req_o    (itlb_req),
+      .mmu_ifu_itlb_fill_i   (itlb_fill),
+      .mmu_ifu_sfence_i      (sfence),
+      .ifu_mmu_pmp_o         (pmp),
+      .mmu_ifu_pmp_fault_i   (pmp_fault),
+      .ifu_dcu_iline_o       (iline),
+      .dcu_ifu_iline_ready_i (iline_ready),
+      .dcu_ifu_iline_i       (iline_resp),
+      .gct_ifu_fence_i_i     (fence_i),
+      .ifu_gct_fence_i_done_o(fence_i_done),
+      .lsu_gct_sq_empty_i    (sq_empty)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int cycle;
+  int errors;
+
+  // ==========================================================================
+  // MEMORY
+  // ==========================================================================
+  typedef logic [PADDR_W-1:LINE_OFF_W] line_t;
+  typedef logic [VADDR_W-1:12] vpn_t;
+  typedef logic [PADDR_W-1:12] frame_t;
+
+  int line_version[line_t];  // bumped when a line is rewritten
+
+  function automatic logic [7:0] mem_byte(logic [PADDR_W-1:0] pa);
+    logic [63:0] mix;
+    int          version;
+
+    version = line_version.exists(pa[PADDR_W-1:LINE_OFF_W]) ? line_version[pa[PADDR_W-1:LINE_OFF_W]] : 0;
+    mix = ({16'b0, pa} + 64'(version) * 64'h0000_0100_0000_0001) * 64'h9E37_79B9_7F4A_7C15;
+    return mix[47:40];
+  endfunction
+
+  function automatic logic [LINE_BYTES*8-1:0] line_data(line_t line);
+    logic [LINE_BYTES*8-1:0] data;
+
+    for (int index = 0; index < LINE_BYTES; index++) begin
+      data[index*8+:8] = mem_byte({line, 6'b0} + PADDR_W'(index));
+    end
+    return data;
+  endfunction
+
+  // ==========================================================================
+  // PAGE TABLE, ITLB CONTENTS AND PMP
+  // ==========================================================================
+  typedef struct packed {
+    frame_t frame;
+    logic   x;
+    logic   u;
+  } page_t;
+
+  page_t page_table[vpn_t];
+  page_t itlb_model[vpn_t];  // what the ITLB holds, from fills and fences seen
+  bit    no_walk[vpn_t];     // pages that only hints and next-line prefetch reach
+  bit    no_read[frame_t];   // frames that no line request may touch
+  bit    walk_reported[vpn_t];
+
+  // PMP refuses execution in these halves of two frames
+  function automatic logic pmp_refused(logic [PADDR_W-1:0] pa);
+    return (pa < IO_LIMIT)
+           || ((pa >= 48'h8040_1000) && (pa < 48'h8040_1800))
+           || ((pa >= 48'h8040_5800) && (pa < 48'h8040_6000));
+  endfunction
+
+  always_comb begin
+    for (int g = 0; g < FETCH_GRANULES; g++) begin
+      pmp_fault[g] = pmp.valid && pmp_refused(pmp.paddr + PADDR_W'(4 * g));
+    end
+  end
+
+  function automatic logic translated();
+    return (gct_csr.priv != PRIV_M)
+           && ((gct_csr.satp_mode == SATP_MODE_SV39) || (gct_csr.satp_mode == SATP_MODE_SV48));
+  endfunction
+
+  function automatic logic canonical(logic [63:0] va);
+    if (gct_csr.satp_mode == SATP_MODE_SV48) begin
+      return (va[63:47] == '0) || (va[63:47] == '1);
+    end
+    return (va[63:38] == '0) || (va[63:38] == '1);
+  endfunction
+
+  function automatic logic page_allows(page_t page);
+    return page.x && (page.u == (gct_csr.priv == PRIV_U));
+  endfunction
+
+  function automatic logic line_refused(line_t line);
+    return no_read.exists(line[PADDR_W-1:12]) || pmp_refused({line, 6'b0})
+           || pmp_refused({line, 6'b0} + 48'd63);
+  endfunction
+
+  task automatic map_page(int index, logic [PADDR_W-1:0] pa, logic x, logic u);
+    page_table[vpn_t'((VA_BASE >> 12) + 64'(index))] = '{frame: pa[PADDR_W-1:12], x: x, u: u};
+  endtask
+
+  function automatic logic [63:0] page_va(int index);
+    return VA_BASE + 64'(index) * 64'd4096;
+  endfunction
+
+  // ==========================================================================
+  // REFERENCE MODEL
+  // ==========================================================================
+  // Outcome of a prefetch of the line holding va, under the ITLB as the
+  // model sees it. Only a hit that allows fetch, in a region that PMP allows,
+  // reads a line, and only when the line is not cached.
+  typedef enum int {
+    FATE_FETCH,
+    FATE_CACHED,
+    FATE_RANGE,
+    FATE_ITLB_MISS,
+    FATE_PAGE,
+    FATE_PMP
+  } fate_e;
+
+  bit cached[line_t];
+
+  function automatic fate_e prefetch_fate(logic [63:0] va, output line_t line);
+    logic [PADDR_W-1:0] pa;
+    page_t              page;
+
+    line = '0;
+    if (translated()) begin
+      if (!canonical(va)) begin
+        return FATE_RANGE;
+      end
+      if (!itlb_model.exists(va[63:12])) begin
+        return FATE_ITLB_MISS;
+      end
+      page = itlb_model[va[63:12]];
+      if (!page_allows(page)) begin
+        return FATE_PAGE;
+      end
+      pa = {page.frame, va[11:0]};
+    end else begin
+      if (va[63:PADDR_W] != '0) begin
+        return FATE_RANGE;
+      end
+      pa = va[PADDR_W-1:0];
+    end
+    if (pa < IO_LIMIT) begin
+      return FATE_RANGE;
+    end
+    line = pa[PADDR_W-1:LINE_OFF_W];
+    if (pmp_refused({line, 6'b0}) || pmp_refused({line, 6'b0} + 48'd63)) begin
+      return FATE_PMP;
+    end
+    if (cached.exists(line)) begin
+      return FATE_CACHED;
+    end
+    return FATE_FETCH;
+  endfunction
+
+  // Translation that demand fetch will see: the ITLB entry, else the walk
+  function automatic logic demand_translate(logic [63:0] va, output logic [PADDR_W-1:0] pa,
+                                            output exc_cause_e cause);
+    page_t page;
+
+    pa    = '0;
+    cause = EXC_INSTR_ACCESS;
+    if (translated()) begin
+      cause = EXC_INSTR_PAGE;
+      if (!canonical(va)) begin
+        return 1'b0;
+      end
+      if (itlb_model.exists(va[63:12])) begin
+        page = itlb_model[va[63:12]];
+      end else if (page_table.exists(va[63:12])) begin
+        page = page_table[va[63:12]];
+      end else begin
+        return 1'b0;
+      end
+      if (!page_allows(page)) begin
+        return 1'b0;
+      end
+      pa = {page.frame, va[11:0]};
+    end else begin
+      if (va[63:PADDR_W] != '0) begin
+        return 1'b0;
+      end
+      pa = va[PADDR_W-1:0];
+    end
+    cause = EXC_INSTR_ACCESS;
+    return !pmp_refused(pa);
+  endfunction
+
+  // Lines each phase must request, and lines it may request
+  int    phase_expect[line_t];
+  int    phase_seen[line_t];
+  string phase_name;
+  int    phase_start;
+  int    hints_sent;
+  int    hints_dropped;
+  int    hints_fetched;
+  int    next_lines_fetched;
+  int    next_lines_dropped;
+  int    phases;
+
+  task automatic begin_phase(string name);
+    phase_name  = name;
+    phase_start = cycle;
+    phase_expect.delete();
+    phase_seen.delete();
+    phases++;
+  endtask
+
+  // The cases never put more than four lines into one set, so that the
+  // model needs no replacement order
+  task automatic expect_line(line_t line);
+    int in_set;
+
+    phase_expect[line] = 1;
+    cached[line]       = 1'b1;
+    in_set             = 0;
+    foreach (cached[other]) begin
+      if (other[12:6] == line[12:6]) begin
+        in_set++;
+      end
+    end
+    if (in_set > 4) begin
+      $error("%s: the cases put %0d lines into set %0d", phase_name, in_set, line[12:6]);
+      errors++;
+    end
+  endtask
+
+  // Demand fetch of one line: a miss reads it and offers the next line to
+  // the prefetcher under the same rule as a hint
+  task automatic model_demand_line(logic [63:0] va);
+    logic       [PADDR_W-1:0] pa;
+    exc_cause_e               cause;
+    line_t                    next;
+    fate_e                    fate;
+
+    if (translated() && canonical(va) && !itlb_model.exists(va[63:12])
+        && page_table.exists(va[63:12])) begin
+      itlb_model[va[63:12]] = page_table[va[63:12]];
+    end
+    if (!demand_translate(va, pa, cause)) begin
+      return;
+    end
+    if (cached.exists(pa[PADDR_W-1:LINE_OFF_W])) begin
+      return;
+    end
+    expect_line(pa[PADDR_W-1:LINE_OFF_W]);
+    fate = prefetch_fate({va[63:6], 6'b0} + 64'd64, next);
+    if (fate == FATE_FETCH) begin
+      expect_line(next);
+      next_lines_fetched++;
+    end else if (fate != FATE_CACHED) begin
+      next_lines_dropped++;
+    end
+  endtask
+
+  task automatic end_phase();
+    foreach (phase_expect[line]) begin
+      if (!phase_seen.exists(line)) begin
+        $error("%s (cycles %0d-%0d): line %h was not requested", phase_name, phase_start, cycle,
+               {line, 6'b0});
+        errors++;
+      end
+    end
+    foreach (phase_seen[line]) begin
+      if (!phase_expect.exists(line)) begin
+        $error("%s (cycles %0d-%0d): line %h requested, the model expects no request", phase_name,
+               phase_start, cycle, {line, 6'b0});
+        errors++;
+      end else if (phase_seen[line] > 1) begin
+        $error("%s: line %h requested %0d times", phase_name, {line, 6'b0}, phase_seen[line]);
+        errors++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // EXPECTED PACKETS
+  // ==========================================================================
+  typedef struct {
+    logic [63:0]        pc;
+    logic [PADDR_W-1:0] pa;
+    int                 first;
+    int                 last;
+    logic               pred;
+    int                 pred_offset;
+    logic               exc;
+    exc_cause_e         cause;
+    logic [15:0]        serial;
+  } expect_t;
+
+  expect_t expected[$];
+  logic    expect_stopped;
+  logic    stop_seen;
+  int      packets;
+  int      fault_packets;
+
+  function automatic logic [7:0] va_byte(logic [63:0] va);
+    logic       [PADDR_W-1:0] pa;
+    exc_cause_e               cause;
+
+    void'(demand_translate(va, pa, cause));
+    return mem_byte(pa);
+  endfunction
+
+  task automatic expect_entry(ftq_entry_t entry);
+    logic       [63:0]        stop;
+    logic       [63:0]        position;
+    logic       [63:0]        chunk;
+    logic       [PADDR_W-1:0] pa;
+    exc_cause_e               cause;
+    expect_t                  item;
+
+    if (entry.taken) begin
+      stop = entry.br_pc + (((va_byte(entry.br_pc) & 8'h03) == 8'h03) ? 64'd4 : 64'd2);
+    end else begin
+      stop = entry.end_pc;
+    end
+    position = entry.start_pc;
+    while (position < stop && !expect_stopped) begin
+      chunk            = {position[63:4], 4'h0};
+      item.pc          = chunk;
+      item.first       = int'(position - chunk);
+      item.last        = ((stop - chunk) > 64'd16) ? 16 : int'(stop - chunk);
+      item.pred        = entry.taken && (entry.br_pc[63:4] == chunk[63:4]);
+      item.pred_offset = int'(entry.br_pc[3:0]);
+      item.exc         = !demand_translate(chunk, pa, cause);
+      item.cause       = cause;
+      item.pa          = pa;
+      item.serial      = entry.meta.ghist;
+      expected.push_back(item);
+      if (item.exc) begin
+        expect_stopped = 1'b1;
+      end
+      position = chunk + 64'd16;
+    end
+  endtask
+
+  task automatic check_packet(fetch_packet_t packet);
+    expect_t item;
+
+    if (expected.size() == 0) begin
+      $error("cycle %0d: unexpected packet at %h (exc %0b)", cycle, packet.pc, packet.exc.valid);
+      errors++;
+      return;
+    end
+    item = expected.pop_front();
+    packets++;
+    if (packet.pc != item.pc || int'(packet.first) != item.first || packet.exc.valid != item.exc) begin
+      $error("cycle %0d: packet %h first %0d exc %0b, expected %h first %0d exc %0b", cycle,
+             packet.pc, packet.first, packet.exc.valid, item.pc, item.first, item.exc);
+      errors++;
+      return;
+    end
+    if (item.exc) begin
+      fault_packets++;
+      if (item.pc == STOP_VA) begin
+        stop_seen = 1'b1;
+      end
+      if (packet.exc.cause != item.cause) begin
+        $error("cycle %0d: packet %h fault cause %0d, expected %0d", cycle, packet.pc,
+               packet.exc.cause, item.cause);
+        errors++;
+      end
+      return;
+    end
+    if (int'(packet.last) != item.last || packet.pred_taken != item.pred
+        || (item.pred && int'(packet.pred_offset) != item.pred_offset)
+        || packet.meta.ghist != item.serial) begin
+      $error("cycle %0d: packet %h last %0d pred %0b/%0d entry %0d, expected last %0d pred %0b/%0d entry %0d",
+             cycle, packet.pc, packet.last, packet.pred_taken, packet.pred_offset,
+             packet.meta.ghist, item.last, item.pred, item.pred_offset, item.serial);
+      errors++;
+    end
+    for (int index = item.first; index < item.last; index++) begin
+      if (packet.data[index*8+:8] != mem_byte(item.pa + PADDR_W'(index))) begin
+        $error("cycle %0d: byte at %h (pa %h) is %h, memory %h", cycle, item.pc + 64'(index),
+               item.pa + PADDR_W'(index), packet.data[index*8+:8],
+               mem_byte(item.pa + PADDR_W'(index)));
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // FTQ MODEL
+  // ==========================================================================
+  ftq_entry_t  ftq_plan[$];
+  logic [15:0] serial;
+
+  function automatic ftq_entry_t block_entry(logic [63:0] start, logic [63:0] block_end);
+    ftq_entry_t entry;
+
+    serial++;
+    entry            = '0;
+    entry.start_pc   = start;
+    entry.end_pc     = block_end;
+    entry.target     = block_end;
+    entry.meta.ghist = serial;
+    return entry;
+  endfunction
+
+  // Sequential blocks from start, a taken jump ending at stop_at to STOP_VA,
+  // and the block at STOP_VA, whose fault stops fetch
+  task automatic plan_path(logic [63:0] start, logic [63:0] stop_at);
+    logic       [63:0] position;
+    logic       [63:0] block_end;
+    ftq_entry_t        entry;
+
+    ftq_plan.delete();
+    position = start;
+    while (position < stop_at) begin
+      block_end = {position[63:5], 5'b0} + 64'd32;
+      if (block_end >= stop_at) begin
+        entry         = block_entry(position, stop_at);
+        entry.taken   = 1'b1;
+        entry.br_kind = BRK_JAL;
+        entry.br_pc   = stop_at - 64'd4;
+        entry.target  = STOP_VA;
+      end else begin
+        entry = block_entry(position, block_end);
+      end
+      ftq_plan.push_back(entry);
+      position = block_end;
+    end
+    ftq_plan.push_back(block_entry(STOP_VA, STOP_VA + 64'd32));
+  endtask
+
+  // ==========================================================================
+  // MMU MODEL
+  // ==========================================================================
+  logic        walk_busy;
+  logic [63:0] walk_va;
+  int          walk_due;
+  int          walks;
+  int          walks_refused;
+
+  function automatic itlb_fill_t walk_result(logic [63:0] va);
+    itlb_fill_t fill;
+    page_t      page;
+
+    fill       = '0;
+    fill.valid = 1'b1;
+    fill.vaddr = va;
+    fill.size  = PAGE_4K;
+    fill.asid  = gct_csr.satp_asid;
+    if (!translated()) begin
+      fill.ppn = va[PADDR_W-1:12];
+      fill.r   = 1'b1;
+      fill.w   = 1'b1;
+      fill.x   = 1'b1;
+      fill.g   = 1'b1;
+      fill.u   = (gct_csr.priv == PRIV_U);
+    end else if (!canonical(va) || !page_table.exists(va[63:12])) begin
+      fill.exc.valid = 1'b1;
+      fill.exc.cause = EXC_INSTR_PAGE;
+    end else begin
+      page     = page_table[va[63:12]];
+      fill.ppn = page.frame;
+      fill.r   = 1'b1;
+      fill.x   = page.x;
+      fill.u   = page.u;
+    end
+    return fill;
+  endfunction
+
+  // ==========================================================================
+  // DCU MODEL
+  // ==========================================================================
+  typedef struct {
+    logic                    buf_id;
+    line_t                   line;
+    int                      ready_at;
+    logic [LINE_BYTES*8-1:0] data;
+    int                      requested_at;
+  } line_job_t;
+
+  line_job_t jobs[$];
+  int        job_active;  // index of the job whose beats are being sent, -1 when none
+  int        beat;
+  logic      hold_enable;
+  line_t     hold_line;
+  logic [1:0] outstanding;
+  int        line_requests;
+  int        fence_started_at;
+  logic      fence_seen_done;
+
+  // ==========================================================================
+  // DRIVERS
+  // ==========================================================================
+  // Every input is driven at the falling edge. The sequence calls step()
+  // once a cycle and then may set one-cycle inputs of its own.
+  task automatic step();
+    @(negedge clk);
+    prefetch     = '0;
+    gct_flush    = '0;
+    fxu_redirect = '0;
+    idu_redirect = '0;
+    sfence       = '0;
+    itlb_fill    = '0;
+    iline_resp   = '0;
+
+    // FTQ offer
+    ftq_valid = (ftq_plan.size() != 0);
+    ftq       = (ftq_plan.size() != 0) ? ftq_plan[0] : '0;
+
+    // Walk answer
+    if (walk_busy && cycle >= walk_due) begin
+      itlb_fill = walk_result(walk_va);
+      walk_busy = 1'b0;
+      if (!itlb_fill.exc.valid && translated()) begin
+        itlb_model[walk_va[63:12]] = page_table[walk_va[63:12]];
+      end
+    end
+
+    // Line beats, one job at a time
+    if (job_active < 0) begin
+      for (int index = 0; index < jobs.size(); index++) begin
+        if (cycle >= jobs[index].ready_at && !(hold_enable && jobs[index].line == hold_line)) begin
+          job_active = index;
+          beat       = 0;
+          break;
+        end
+      end
+    end
+    if (job_active >= 0) begin
+      iline_resp.valid  = 1'b1;
+      iline_resp.buf_id = jobs[job_active].buf_id;
+      iline_resp.beat   = 2'(beat);
+      iline_resp.last   = (beat == 3);
+      iline_resp.data   = jobs[job_active].data[beat*AXI_DATA_W+:AXI_DATA_W];
+      if (beat == 3) begin
+        outstanding[jobs[job_active].buf_id] = 1'b0;
+        jobs.delete(job_active);
+        job_active = -1;
+      end else begin
+        beat++;
+      end
+    end
+
+    fetch_ready = ($urandom_range(0, 9) != 0);
+    iline_ready = ($urandom_range(0, 3) != 0);
+  endtask
+
+  task automatic fire_redirect(logic [63:0] target, int kind);
+    unique case (kind)
+      0: begin
+        gct_flush.valid = 1'b1;
+        gct_flush.kind  = FLUSH_REFETCH;
+        gct_flush.pc    = target;
+      end
+      1: begin
+        fxu_redirect.valid  = 1'b1;
+        fxu_redirect.target = target;
+      end
+      default: begin
+        idu_redirect.valid = 1'b1;
+        idu_redirect.pc    = target;
+      end
+    endcase
+    expected.delete();
+    expect_stopped = 1'b0;
+    stop_seen      = 1'b0;
+    ftq_plan.delete();
+    ftq_valid = 1'b0;
+  endtask
+
+  task automatic send_hint(logic [63:0] va);
+    prefetch.valid = 1'b1;
+    prefetch.addr  = va;
+    hints_sent++;
+  endtask
+
+  task automatic send_sfence(logic has_addr, logic [63:0] va);
+    vpn_t removed[$];
+
+    sfence.valid    = 1'b1;
+    sfence.has_addr = has_addr;
+    sfence.vaddr    = va;
+    foreach (itlb_model[vpn]) begin
+      if (!has_addr || vpn == va[63:12]) begin
+        removed.push_back(vpn);
+      end
+    end
+    foreach (removed[index]) begin
+      itlb_model.delete(removed[index]);
+    end
+    // A walk in flight is discarded with its fill
+    walk_busy = 1'b0;
+  endtask
+
+  // Wait until the line channel, the walker and the DCU have been idle for
+  // QUIET_CYCLES cycles
+  task automatic settle();
+    int quiet;
+    int waited;
+
+    quiet  = 0;
+    waited = 0;
+    while (quiet < int'(QUIET_CYCLES)) begin
+      step();
+      waited++;
+      if (iline.valid || itlb_req.valid || walk_busy || jobs.size() != 0 || fetch_valid) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+      if (waited > int'(QUIET_LIMIT)) begin
+        $error("cycle %0d: %s does not settle (line %0b walk %0b jobs %0d packet %0b)", cycle,
+               phase_name, iline.valid, itlb_req.valid, jobs.size(), fetch_valid);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // Demand fetch of [start, stop_at), ending in the fault at STOP_VA
+  task automatic run_path(logic [63:0] start, logic [63:0] stop_at);
+    int waited;
+
+    fire_redirect(start, int'($urandom_range(0, 2)));
+    plan_path(start, stop_at);
+    for (logic [63:0] line = {start[63:6], 6'b0}; line < stop_at; line += 64'd64) begin
+      model_demand_line(line);
+    end
+    waited = 0;
+    while (!stop_seen && waited < int'(PATH_LIMIT)) begin
+      step();
+      waited++;
+    end
+    if (!stop_seen) begin
+      $error("cycle %0d: %s: fetch of %h to %h did not reach its end (%0d packets left)", cycle,
+             phase_name, start, stop_at, expected.size());
+      errors++;
+    end
+  endtask
+
+  // Demand fetch of a page that refuses fetch: the first packet faults
+  task automatic run_fault(logic [63:0] start);
+    int waited;
+
+    fire_redirect(start, 0);
+    plan_path(start, start + 64'd16);
+    model_demand_line(start);
+    waited = 0;
+    while (!(expected.size() == 0 && expect_stopped) && waited < int'(PATH_LIMIT)) begin
+      step();
+      waited++;
+    end
+    if (expected.size() != 0) begin
+      $error("cycle %0d: %s: fault at %h not delivered", cycle, phase_name, start);
+      errors++;
+    end
+  endtask
+
+  // A hint sent to a quiet IFU, checked against the model
+  task automatic hint_case(string name, logic [63:0] va, fate_e want);
+    line_t line;
+    fate_e fate;
+
+    begin_phase(name);
+    fate = prefetch_fate(va, line);
+    if (fate != want) begin
+      $error("%s: plan error, the model gives fate %s for %h", name, fate.name(), va);
+      errors++;
+    end
+    step();
+    send_hint(va);
+    if (fate == FATE_FETCH) begin
+      expect_line(line);
+      hints_fetched++;
+    end else if (fate != FATE_CACHED) begin
+      hints_dropped++;
+    end
+    settle();
+    end_phase();
+  endtask
+
+  // Demand fetch of the last line of a page, whose next line is in the next page
+  task automatic next_line_case(string name, int page, fate_e want);
+    logic  [63:0] va;
+    line_t        line;
+    fate_e        fate;
+
+    begin_phase(name);
+    va = page_va(page) + 64'hfc0;
+    if (!itlb_model.exists(va[63:12]) && page_table.exists(va[63:12])) begin
+      itlb_model[va[63:12]] = page_table[va[63:12]];
+      fate = prefetch_fate(va + 64'd64, line);
+      itlb_model.delete(va[63:12]);
+    end else begin
+      fate = prefetch_fate(va + 64'd64, line);
+    end
+    if (fate != want) begin
+      $error("%s: plan error, the model gives fate %s for the next line", name, fate.name());
+      errors++;
+    end
+    run_path(va, va + 64'd64);
+    settle();
+    end_phase();
+  endtask
+
+  // ==========================================================================
+  // MONITORS
+  // ==========================================================================
+  logic fence_i_q;
+  int   fence_i_cycles;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      // FTQ
+      if (ftq_valid && ftq_ready && ftq_plan.size() != 0) begin
+        expect_entry(ftq_plan[0]);
+        void'(ftq_plan.pop_front());
+      end
+
+      // Packets
+      if (fetch_valid && fetch_ready) begin
+        check_packet(fetch);
+      end
+
+      // Walker port: a hint or a next line never starts a walk
+      if (itlb_req.valid) begin
+        if (no_walk.exists(itlb_req.vaddr[63:12]) && !walk_reported.exists(itlb_req.vaddr[63:12])) begin
+          walk_reported[itlb_req.vaddr[63:12]] = 1'b1;
+          $error("cycle %0d: %s: walk requested for %h, a page that only prefetch reaches", cycle,
+                 phase_name, itlb_req.vaddr);
+          errors++;
+          walks_refused++;
+        end
+        if (!walk_busy && !itlb_fill.valid) begin
+          walk_busy = 1'b1;
+          walk_va   = itlb_req.vaddr;
+          walk_due  = cycle + int'(WALK_LATENCY);
+          walks++;
+        end
+      end
+
+      // Line channel: no request may name a refused line
+      if (iline.valid && line_refused(iline.line)) begin
+        $error("cycle %0d: %s: line request %h, a line that fetch may not read", cycle, phase_name,
+               {iline.line, 6'b0});
+        errors++;
+      end
+      if (iline.valid && iline_ready) begin
+        if (outstanding[iline.buf_id]) begin
+          $error("cycle %0d: second request on miss buffer %0d", cycle, iline.buf_id);
+          errors++;
+        end
+        if (fence_i && fence_i_cycles >= 2) begin
+          $error("cycle %0d: line request %h taken while FENCE.I is in progress", cycle,
+                 {iline.line, 6'b0});
+          errors++;
+        end
+        outstanding[iline.buf_id] = 1'b1;
+        line_requests++;
+        phase_seen[iline.line] = phase_seen.exists(iline.line) ? phase_seen[iline.line] + 1 : 1;
+        jobs.push_back('{buf_id: iline.buf_id, line: iline.line,
+                         ready_at: cycle + int'($urandom_range(4, 12)), data: line_data(iline.line),
+                         requested_at: cycle});
+      end
+
+      fence_i_cycles <= fence_i ? fence_i_cycles + 1 : 0;
+      if (fence_i_done) begin
+        fence_seen_done = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  task automatic reset_bench();
+    errors          = 0;
+    cycle           = 0;
+    packets         = 0;
+    fault_packets   = 0;
+    line_requests   = 0;
+    hints_sent      = 0;
+    hints_dropped   = 0;
+    hints_fetched   = 0;
+    next_lines_fetched = 0;
+    next_lines_dropped = 0;
+    phases          = 0;
+    walks           = 0;
+    walks_refused   = 0;
+    serial          = '0;
+    walk_busy       = 1'b0;
+    job_active      = -1;
+    beat            = 0;
+    hold_enable     = 1'b0;
+    hold_line       = '0;
+    outstanding     = '0;
+    expect_stopped  = 1'b0;
+    stop_seen       = 1'b0;
+    fence_i_cycles  = 0;
+    fence_seen_done = 1'b0;
+    phase_name      = "reset";
+
+    gct_csr           = '0;
+    gct_csr.priv      = PRIV_S;
+    gct_csr.satp_mode = SATP_MODE_SV39;
+    gct_csr.satp_asid = ASID;
+    gct_flush         = '0;
+    fxu_redirect      = '0;
+    idu_redirect      = '0;
+    ftq               = '0;
+    ftq_valid         = 1'b0;
+    prefetch          = '0;
+    fetch_ready       = 1'b1;
+    itlb_fill         = '0;
+    sfence            = '0;
+    iline_ready       = 1'b1;
+    iline_resp        = '0;
+    fence_i           = 1'b0;
+    sq_empty          = 1'b1;
+  endtask
+
+  task automatic build_pages();
+    // Home and hint pages
+    map_page(0, 48'h8010_0000, 1'b1, 1'b0);
+    map_page(1, 48'h8030_1000, 1'b1, 1'b0);
+    map_page(2, 48'h8030_2000, 1'b1, 1'b0);  // never fetched, so never in the ITLB
+    map_page(3, 48'h8030_3000, 1'b0, 1'b0);  // no execute
+    map_page(4, 48'h8030_4000, 1'b1, 1'b1);  // user page
+    map_page(5, 48'h8040_5000, 1'b1, 1'b0);  // upper half refused by PMP
+    no_walk[vpn_t'(page_va(2) >> 12)] = 1'b1;
+    no_read[frame_t'(48'h8030_2000 >> 12)] = 1'b1;
+    no_read[frame_t'(48'h8030_3000 >> 12)] = 1'b1;
+    no_read[frame_t'(48'h8030_4000 >> 12)] = 1'b1;
+
+    // Pairs of pages for the next line across a page boundary. The frame
+    // after each first page is never mapped, so that a next line taken from
+    // the physical address instead of the next page shows on the bus.
+    map_page(6, 48'h8031_0000, 1'b1, 1'b0);
+    map_page(7, 48'h8035_7000, 1'b1, 1'b0);  // executable, in the ITLB
+    map_page(8, 48'h8031_3000, 1'b1, 1'b0);  // page 9 not mapped
+    map_page(10, 48'h8031_6000, 1'b1, 1'b0);
+    map_page(11, 48'h8035_b000, 1'b0, 1'b0);  // no execute, in the ITLB
+    map_page(12, 48'h8031_9000, 1'b1, 1'b0);
+    map_page(13, 48'h8035_d000, 1'b1, 1'b0);  // executable, never in the ITLB
+    map_page(14, 48'h8031_c000, 1'b1, 1'b0);
+    map_page(15, 48'h8035_f000, 1'b1, 1'b1);  // user page, in the ITLB
+    map_page(16, 48'h8031_f000, 1'b1, 1'b0);
+    map_page(17, 48'h8040_1000, 1'b1, 1'b0);  // lower half refused by PMP
+    no_walk[vpn_t'(page_va(9) >> 12)]  = 1'b1;
+    no_walk[vpn_t'(page_va(13) >> 12)] = 1'b1;
+    foreach (page_table[vpn]) begin
+      no_read[page_table[vpn].frame + frame_t'(1)] = 1'b1;
+    end
+    no_read[frame_t'(48'h8035_b000 >> 12)] = 1'b1;
+    no_read[frame_t'(48'h8035_d000 >> 12)] = 1'b1;
+    no_read[frame_t'(48'h8035_f000 >> 12)] = 1'b1;
+  endtask
+
+  initial begin
+    line_t line;
+
+    reset_bench();
+    build_pages();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Tag walk after reset
+    repeat (200) step();
+
+    // WARM-UP
+    // Lines that put the pages of the later cases into the ITLB
+    begin_phase("warm-up");
+    run_path(page_va(0) + 64'h100, page_va(0) + 64'h140);
+    run_path(page_va(1) + 64'h000, page_va(1) + 64'h040);
+    run_path(page_va(5) + 64'h000, page_va(5) + 64'h040);
+    run_path(page_va(7) + 64'h800, page_va(7) + 64'h840);
+    run_path(page_va(17) + 64'h800, page_va(17) + 64'h840);
+    settle();
+    end_phase();
+    begin_phase("faulting pages into the ITLB");
+    run_fault(page_va(3) + 64'h100);
+    run_fault(page_va(4) + 64'h100);
+    run_fault(page_va(11) + 64'h100);
+    run_fault(page_va(15) + 64'h100);
+    settle();
+    end_phase();
+
+    // HINTS
+    hint_case("hint, ITLB hit", page_va(1) + 64'h404, FATE_FETCH);
+    hint_case("hint, ITLB hit, cached line", page_va(1) + 64'h010, FATE_CACHED);
+    hint_case("hint, ITLB miss", page_va(2) + 64'h100, FATE_ITLB_MISS);
+    hint_case("hint, page without execute", page_va(3) + 64'h200, FATE_PAGE);
+    hint_case("hint, user page from S mode", page_va(4) + 64'h200, FATE_PAGE);
+    hint_case("hint, refused by PMP", page_va(5) + 64'h900, FATE_PMP);
+    hint_case("hint, not canonical", 64'h0000_0080_0000_1000, FATE_RANGE);
+    hint_case("hint, unmapped page", page_va(9) + 64'h040, FATE_ITLB_MISS);
+    hint_case("hint, second line of the hit page", page_va(1) + 64'h7c0, FATE_FETCH);
+
+    // NEXT LINE
+    begin_phase("next line in the same page");
+    run_path(page_va(0) + 64'h400, page_va(0) + 64'h440);
+    settle();
+    end_phase();
+    next_line_case("next line, next page executable", 6, FATE_FETCH);
+    next_line_case("next line, next page not mapped", 8, FATE_ITLB_MISS);
+    next_line_case("next line, next page without execute", 10, FATE_PAGE);
+    next_line_case("next line, next page not in the ITLB", 12, FATE_ITLB_MISS);
+    next_line_case("next line, next page a user page", 14, FATE_PAGE);
+    next_line_case("next line, next page refused by PMP", 16, FATE_PMP);
+
+    // SUMMARY
+    $display("phases %0d, packets %0d (faults %0d), line requests %0d, walks %0d", phases, packets,
+             fault_packets, line_requests, walks);
+    $display("hints %0d: %0d fetched, %0d dropped; next lines %0d fetched, %0d dropped",
+             hints_sent, hints_fetched, hints_dropped, next_lines_fetched, next_lines_dropped);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  // ==========================================================================
+  // WATCHDOG
+  // ==========================================================================
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
+endmodule
