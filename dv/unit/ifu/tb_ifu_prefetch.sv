@@ -120,6 +120,9 @@ module tb_ifu_prefetch;
   bit    no_walk[vpn_t];     // pages that only hints and next-line prefetch reach
   bit    no_read[frame_t];   // frames that no line request may touch
   bit    walk_reported[vpn_t];
+  bit    read_reported[line_t];
+  logic  walk_forbidden;      // fetch is stopped, so no walk may start
+  logic  walk_forbidden_seen;
 
   // PMP refuses execution in these halves of two frames
   function automatic logic pmp_refused(logic [PADDR_W-1:0] pa);
@@ -150,9 +153,18 @@ module tb_ifu_prefetch;
     return page.x && (page.u == (gct_csr.priv == PRIV_U));
   endfunction
 
+  // A prefetch is judged on the first 16 bytes of its line
+  function automatic logic line_pmp_refused(line_t line);
+    for (int g = 0; g < FETCH_GRANULES; g++) begin
+      if (pmp_refused({line, 6'b0} + PADDR_W'(4 * g))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic line_refused(line_t line);
-    return no_read.exists(line[PADDR_W-1:12]) || pmp_refused({line, 6'b0})
-           || pmp_refused({line, 6'b0} + 48'd63);
+    return no_read.exists(line[PADDR_W-1:12]) || line_pmp_refused(line);
   endfunction
 
   task automatic map_page(int index, logic [PADDR_W-1:0] pa, logic x, logic u);
@@ -178,7 +190,8 @@ module tb_ifu_prefetch;
     FATE_PMP
   } fate_e;
 
-  bit cached[line_t];
+  bit   cached[line_t];
+  logic prefetch_busy;  // a prefetch fill is outstanding, so no candidate may allocate
 
   function automatic fate_e prefetch_fate(logic [63:0] va, output line_t line);
     logic [PADDR_W-1:0] pa;
@@ -207,7 +220,7 @@ module tb_ifu_prefetch;
       return FATE_RANGE;
     end
     line = pa[PADDR_W-1:LINE_OFF_W];
-    if (pmp_refused({line, 6'b0}) || pmp_refused({line, 6'b0} + 48'd63)) begin
+    if (line_pmp_refused(line)) begin
       return FATE_PMP;
     end
     if (cached.exists(line)) begin
@@ -262,6 +275,8 @@ module tb_ifu_prefetch;
   int    phases;
 
   task automatic begin_phase(string name);
+    walk_forbidden      = 1'b0;
+    walk_forbidden_seen = 1'b0;
     phase_name  = name;
     phase_start = cycle;
     phase_expect.delete();
@@ -308,7 +323,9 @@ module tb_ifu_prefetch;
     end
     expect_line(pa[PADDR_W-1:LINE_OFF_W]);
     fate = prefetch_fate({va[63:6], 6'b0} + 64'd64, next);
-    if (fate == FATE_FETCH) begin
+    if (fate == FATE_FETCH && prefetch_busy) begin
+      next_lines_dropped++;
+    end else if (fate == FATE_FETCH) begin
       expect_line(next);
       next_lines_fetched++;
     end else if (fate != FATE_CACHED) begin
@@ -543,6 +560,7 @@ module tb_ifu_prefetch;
   int        beat;
   logic      hold_enable;
   line_t     hold_line;
+  int        hold_until;  // release cycle, 0 to hold until cleared
   logic [1:0] outstanding;
   int        line_requests;
   int        fence_started_at;
@@ -577,6 +595,9 @@ module tb_ifu_prefetch;
     end
 
     // Line beats, one job at a time
+    if (hold_enable && hold_until != 0 && cycle >= hold_until) begin
+      hold_enable = 1'b0;
+    end
     if (job_active < 0) begin
       for (int index = 0; index < jobs.size(); index++) begin
         if (cycle >= jobs[index].ready_at && !(hold_enable && jobs[index].line == hold_line)) begin
@@ -727,6 +748,7 @@ module tb_ifu_prefetch;
       $error("%s: plan error, the model gives fate %s for %h", name, fate.name(), va);
       errors++;
     end
+    walk_forbidden = 1'b1;
     step();
     send_hint(va);
     if (fate == FATE_FETCH) begin
@@ -740,13 +762,11 @@ module tb_ifu_prefetch;
   endtask
 
   // Demand fetch of the last line of a page, whose next line is in the next page
-  task automatic next_line_case(string name, int page, fate_e want);
-    logic  [63:0] va;
+  task automatic next_line_case(string name, logic [63:0] va, fate_e want);
     line_t        line;
     fate_e        fate;
 
     begin_phase(name);
-    va = page_va(page) + 64'hfc0;
     if (!itlb_model.exists(va[63:12]) && page_table.exists(va[63:12])) begin
       itlb_model[va[63:12]] = page_table[va[63:12]];
       fate = prefetch_fate(va + 64'd64, line);
@@ -759,6 +779,313 @@ module tb_ifu_prefetch;
       errors++;
     end
     run_path(va, va + 64'd64);
+    settle();
+    end_phase();
+  endtask
+
+
+  // Redirect straight to STOP_VA, which faults without a line request
+  task automatic run_stop(int kind);
+    int waited;
+
+    fire_redirect(STOP_VA, kind);
+    ftq_plan.push_back(block_entry(STOP_VA, STOP_VA + 64'd32));
+    waited = 0;
+    while (!stop_seen && waited < int'(PATH_LIMIT)) begin
+      step();
+      waited++;
+    end
+    if (!stop_seen) begin
+      $error("cycle %0d: %s: no fault at the stop address", cycle, phase_name);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_request(line_t line, int limit);
+    int waited;
+
+    waited = 0;
+    while (!phase_seen.exists(line) && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (!phase_seen.exists(line)) begin
+      $error("cycle %0d: %s: line %h not requested within %0d cycles", cycle, phase_name,
+             {line, 6'b0}, limit);
+      errors++;
+    end
+  endtask
+
+  function automatic line_t plan_fetch(string name, logic [63:0] va);
+    line_t line;
+    fate_e fate;
+
+    fate = prefetch_fate(va, line);
+    if (fate != FATE_FETCH) begin
+      $error("%s: plan error, the model gives fate %s for %h", name, fate.name(), va);
+      errors++;
+    end
+    return line;
+  endfunction
+
+  // A hint some cycles before a redirect. The redirect clears the pending
+  // candidate, P1 and P2, and a hint in its own cycle, so a hint three or
+  // fewer cycles ahead is dropped. One four or more cycles ahead has been
+  // allocated and is installed.
+  task automatic redirect_race_case(int distance, logic [63:0] va);
+    line_t line;
+
+    begin_phase($sformatf("redirect %0d cycles after a hint", distance));
+    line           = plan_fetch(phase_name, va);
+    walk_forbidden = 1'b1;
+    step();
+    send_hint(va);
+    for (int index = 0; index < distance; index++) begin
+      step();
+    end
+    if (distance <= 3) begin
+      hints_dropped++;
+    end else begin
+      expect_line(line);
+      hints_fetched++;
+    end
+    run_stop(distance % 3);
+    settle();
+    end_phase();
+  endtask
+
+  // A redirect to a line whose prefetch fill is outstanding: the demand
+  // miss waits for the fill and asks for no line of its own
+  task automatic redirect_in_fill_case(logic [63:0] va);
+    line_t line;
+
+    begin_phase("redirect to a line being prefetched");
+    line        = plan_fetch(phase_name, va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    step();
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    hold_until = cycle + 30;
+    run_path(va, {va[63:6], 6'b0} + 64'd64);
+    settle();
+    end_phase();
+  endtask
+
+  // A demand miss while a prefetch fill is held still gets the other buffer
+  // at once, and its next-line candidate finds no buffer
+  task automatic demand_beside_prefetch_case(logic [63:0] hint_va, logic [63:0] demand_va);
+    line_t line;
+
+    begin_phase("demand miss beside a held prefetch fill");
+    line        = plan_fetch(phase_name, hint_va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    step();
+    send_hint(hint_va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    prefetch_busy = 1'b1;
+    run_path(demand_va, {demand_va[63:6], 6'b0} + 64'd64);
+    prefetch_busy = 1'b0;
+    if (!hold_enable) begin
+      $error("cycle %0d: %s: the prefetch fill was released early", cycle, phase_name);
+      errors++;
+    end
+    hold_enable = 1'b0;
+    settle();
+    end_phase();
+  endtask
+
+  // A second hint while a prefetch fill is outstanding finds no buffer
+  task automatic busy_case(logic [63:0] first_va, logic [63:0] second_va);
+    line_t line;
+    line_t second;
+
+    begin_phase("hint while a prefetch is in flight");
+    line           = plan_fetch(phase_name, first_va);
+    second         = plan_fetch(phase_name, second_va);
+    walk_forbidden = 1'b1;
+    hold_enable    = 1'b1;
+    hold_line      = line;
+    hold_until     = 0;
+    step();
+    send_hint(first_va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    repeat (5) step();
+    send_hint(second_va);
+    hints_dropped++;
+    repeat (20) step();
+    hold_enable = 1'b0;
+    settle();
+    end_phase();
+  endtask
+
+  // Hints after a decode redirect with stop, the other way fetch stops
+  task automatic stop_redirect_case(logic [63:0] target, logic [63:0] va);
+    line_t line;
+
+    begin_phase("hint while stopped by a decode redirect");
+    line = plan_fetch(phase_name, va);
+    step();
+    fire_redirect(target, 2);
+    idu_redirect.stop = 1'b1;
+    repeat (10) step();
+    walk_forbidden = 1'b1;
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    settle();
+    end_phase();
+    run_stop(0);
+  endtask
+
+  // A hint some cycles before an SFENCE.VMA that names an unmapped page: the
+  // fence clears the candidate whatever it names. A candidate that reached P2
+  // before the fence still sends its request but is not installed.
+  task automatic sfence_pending_case(int distance, logic [63:0] va);
+    line_t line;
+
+    begin_phase($sformatf("SFENCE.VMA %0d cycles after a hint", distance));
+    line           = plan_fetch(phase_name, va);
+    walk_forbidden = 1'b1;
+    step();
+    send_hint(va);
+    for (int index = 0; index < distance; index++) begin
+      step();
+    end
+    send_sfence(1'b1, page_va(31));
+    if (distance >= 4) begin
+      expect_line(line);
+      cached.delete(line);
+      hints_fetched++;
+    end else begin
+      hints_dropped++;
+    end
+    settle();
+    end_phase();
+  endtask
+
+  // SFENCE.VMA with a prefetch fill outstanding. The fill is killed whatever
+  // the fence names, also when its last beat comes in the fence's cycle.
+  typedef enum int {
+    FENCE_OWN_PAGE,
+    FENCE_OTHER_PAGE,
+    FENCE_LAST_BEAT
+  } sfence_form_e;
+
+  task automatic sfence_fill_case(sfence_form_e form, logic [63:0] va);
+    line_t line;
+    int    waited;
+
+    begin_phase($sformatf("SFENCE.VMA over a prefetch fill, %s", form.name()));
+    line        = plan_fetch(phase_name, va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    step();
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    repeat (3) step();
+    if (form == FENCE_LAST_BEAT) begin
+      hold_enable = 1'b0;
+      waited      = 0;
+      step();
+      while (!(iline_resp.valid && iline_resp.last) && waited < 100) begin
+        step();
+        waited++;
+      end
+      if (!iline_resp.last) begin
+        $error("cycle %0d: %s: the last beat never came", cycle, phase_name);
+        errors++;
+      end
+      send_sfence(1'b1, va);
+    end else begin
+      send_sfence(1'b1, (form == FENCE_OWN_PAGE) ? va : page_va(0));
+      hold_until = cycle + 10;
+    end
+    cached.delete(line);
+    settle();
+    end_phase();
+
+    // Page removed: a hint to it misses the ITLB and starts no walk
+    if (form != FENCE_OTHER_PAGE && translated()) begin
+      hint_case("hint to the page the fence removed", va + 64'd64, FATE_ITLB_MISS);
+    end
+
+    // The killed fill left no line: demand fetch misses and gets memory's bytes
+    begin_phase($sformatf("demand after the SFENCE.VMA, %s", form.name()));
+    run_path(va, {va[63:6], 6'b0} + 64'd64);
+    settle();
+    end_phase();
+  endtask
+
+  // FENCE.I with a prefetch fill outstanding. The line is rewritten while
+  // the SQ drains, so a fill installed from the old read shows as stale
+  // bytes and a missing request on the demand fetch after the fence.
+  task automatic fence_i_case(string name, logic [63:0] va, int release_after,
+                              logic [63:0] late_va);
+    line_t line;
+    int    waited;
+
+    begin_phase(name);
+    line        = plan_fetch(phase_name, va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    step();
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+
+    step();
+    fence_i          = 1'b1;
+    sq_empty         = 1'b0;
+    fence_started_at = cycle;
+    fence_seen_done  = 1'b0;
+    if (release_after >= 0) begin
+      hold_until = cycle + release_after;
+    end
+    repeat (2) step();
+    send_hint(late_va);
+    hints_dropped++;
+    repeat (4) step();
+    line_version[line] = line_version.exists(line) ? line_version[line] + 1 : 1;
+    sq_empty = 1'b1;
+
+    // A killed prefetch does not hold the fence back
+    waited = 0;
+    while (!fence_seen_done && waited < 400) begin
+      step();
+      waited++;
+    end
+    if (!fence_seen_done) begin
+      $error("cycle %0d: %s: FENCE.I not done %0d cycles after the SQ drained (prefetch fill %s)",
+             cycle, phase_name, waited, hold_enable ? "held" : "released");
+      errors++;
+    end
+    step();
+    fence_i = 1'b0;
+    cached.delete();
+    if (hold_enable) begin
+      hold_until = cycle + 5;
+    end
+    run_stop(0);
+    settle();
+    end_phase();
+
+    begin_phase({name, ", demand after"});
+    run_path(va, {va[63:6], 6'b0} + 64'd64);
     settle();
     end_phase();
   endtask
@@ -785,6 +1112,12 @@ module tb_ifu_prefetch;
 
       // Walker port: a hint or a next line never starts a walk
       if (itlb_req.valid) begin
+        if (walk_forbidden && !walk_forbidden_seen) begin
+          walk_forbidden_seen = 1'b1;
+          $error("cycle %0d: %s: walk requested for %h while fetch is stopped", cycle, phase_name,
+                 itlb_req.vaddr);
+          errors++;
+        end
         if (no_walk.exists(itlb_req.vaddr[63:12]) && !walk_reported.exists(itlb_req.vaddr[63:12])) begin
           walk_reported[itlb_req.vaddr[63:12]] = 1'b1;
           $error("cycle %0d: %s: walk requested for %h, a page that only prefetch reaches", cycle,
@@ -801,7 +1134,8 @@ module tb_ifu_prefetch;
       end
 
       // Line channel: no request may name a refused line
-      if (iline.valid && line_refused(iline.line)) begin
+      if (iline.valid && line_refused(iline.line) && !read_reported.exists(iline.line)) begin
+        read_reported[iline.line] = 1'b1;
         $error("cycle %0d: %s: line request %h, a line that fetch may not read", cycle, phase_name,
                {iline.line, 6'b0});
         errors++;
@@ -820,7 +1154,7 @@ module tb_ifu_prefetch;
         line_requests++;
         phase_seen[iline.line] = phase_seen.exists(iline.line) ? phase_seen[iline.line] + 1 : 1;
         jobs.push_back('{buf_id: iline.buf_id, line: iline.line,
-                         ready_at: cycle + int'($urandom_range(4, 12)), data: line_data(iline.line),
+                         ready_at: cycle + int'($urandom_range(12, 20)), data: line_data(iline.line),
                          requested_at: cycle});
       end
 
@@ -854,6 +1188,9 @@ module tb_ifu_prefetch;
     beat            = 0;
     hold_enable     = 1'b0;
     hold_line       = '0;
+    hold_until      = 0;
+    walk_forbidden  = 1'b0;
+    prefetch_busy   = 1'b0;
     outstanding     = '0;
     expect_stopped  = 1'b0;
     stop_seen       = 1'b0;
@@ -963,12 +1300,82 @@ module tb_ifu_prefetch;
     run_path(page_va(0) + 64'h400, page_va(0) + 64'h440);
     settle();
     end_phase();
-    next_line_case("next line, next page executable", 6, FATE_FETCH);
-    next_line_case("next line, next page not mapped", 8, FATE_ITLB_MISS);
-    next_line_case("next line, next page without execute", 10, FATE_PAGE);
-    next_line_case("next line, next page not in the ITLB", 12, FATE_ITLB_MISS);
-    next_line_case("next line, next page a user page", 14, FATE_PAGE);
-    next_line_case("next line, next page refused by PMP", 16, FATE_PMP);
+    next_line_case("next line, next page executable", page_va(6) + 64'hfc0, FATE_FETCH);
+    next_line_case("next line, next page not mapped", page_va(8) + 64'hfc0, FATE_ITLB_MISS);
+    next_line_case("next line, next page without execute", page_va(10) + 64'hfc0, FATE_PAGE);
+    next_line_case("next line, next page not in the ITLB", page_va(12) + 64'hfc0, FATE_ITLB_MISS);
+    next_line_case("next line, next page a user page", page_va(14) + 64'hfc0, FATE_PAGE);
+    next_line_case("next line, next page refused by PMP", page_va(16) + 64'hfc0, FATE_PMP);
+
+    // The walk of an unmapped page leaves a fault in the ITLB
+    begin_phase("unmapped page into the ITLB fault record");
+    run_fault(page_va(18) + 64'h100);
+    settle();
+    end_phase();
+    hint_case("hint, page with a walk fault", page_va(18) + 64'h200, FATE_ITLB_MISS);
+
+    // RACE WITH A REDIRECT
+    redirect_race_case(0, page_va(1) + 64'h100);
+    redirect_race_case(1, page_va(1) + 64'h200);
+    redirect_race_case(2, page_va(1) + 64'h300);
+    redirect_race_case(3, page_va(1) + 64'h500);
+    redirect_race_case(4, page_va(1) + 64'h600);
+    redirect_race_case(6, page_va(1) + 64'h900);
+    begin_phase("demand after the redirect races");
+    for (int offset = 'h100; offset <= 'h900; offset += 'h100) begin
+      if (offset != 'h400 && offset != 'h700 && offset != 'h800) begin
+        run_path(page_va(1) + 64'(offset), page_va(1) + 64'(offset) + 64'd64);
+      end
+    end
+    settle();
+    end_phase();
+    redirect_in_fill_case(page_va(1) + 64'ha00);
+    busy_case(page_va(0) + 64'h800, page_va(0) + 64'h900);
+    demand_beside_prefetch_case(page_va(0) + 64'hc00, page_va(0) + 64'hd00);
+    stop_redirect_case(page_va(0) + 64'h100, page_va(0) + 64'ha00);
+
+    // RACE WITH SFENCE.VMA
+    sfence_pending_case(1, page_va(0) + 64'hb00);
+    sfence_pending_case(2, page_va(0) + 64'hb00);
+    sfence_pending_case(3, page_va(0) + 64'hb00);
+    sfence_pending_case(4, page_va(0) + 64'hb00);
+    sfence_fill_case(FENCE_OWN_PAGE, page_va(1) + 64'hc00);
+    sfence_fill_case(FENCE_OTHER_PAGE, page_va(1) + 64'hd00);
+    sfence_fill_case(FENCE_LAST_BEAT, page_va(1) + 64'he00);
+
+    // RACE WITH FENCE.I
+    fence_i_case("FENCE.I over a prefetch fill held past the fence", page_va(1) + 64'hb00, -1,
+                 page_va(1) + 64'hf00);
+    fence_i_case("FENCE.I over a prefetch fill that ends during the fence", page_va(1) + 64'hf00,
+                 12, page_va(1) + 64'hb00);
+
+    // USER MODE
+    gct_csr.priv = PRIV_U;
+    no_read.delete(frame_t'(48'h8035_f000 >> 12));
+    begin_phase("switch to U mode");
+    run_stop(0);
+    settle();
+    end_phase();
+    hint_case("hint in U mode, user page", page_va(15) + 64'h300, FATE_FETCH);
+    hint_case("hint in U mode, supervisor page", page_va(1) + 64'h880, FATE_PAGE);
+
+    // WITHOUT TRANSLATION
+    gct_csr.priv = PRIV_M;
+    begin_phase("switch to M mode");
+    run_stop(0);
+    settle();
+    end_phase();
+    hint_case("hint without translation", 64'h8050_0400, FATE_FETCH);
+    hint_case("hint without translation, I/O region", 64'h4000_0100, FATE_RANGE);
+    hint_case("hint without translation, above the physical range", 64'h0001_0000_8050_0800,
+              FATE_RANGE);
+    hint_case("hint without translation, refused by PMP", 64'h8040_1200, FATE_PMP);
+    next_line_case("next line without translation, across 4 KiB", 64'h8050_0fc0, FATE_FETCH);
+    next_line_case("next line without translation, into a PMP region", 64'h8040_0fc0, FATE_PMP);
+    sfence_fill_case(FENCE_OTHER_PAGE, 64'h8050_0c00);
+    sfence_fill_case(FENCE_LAST_BEAT, 64'h8050_0d00);
+    fence_i_case("FENCE.I over a prefetch fill without translation", 64'h8050_0e00, -1,
+                 64'h8050_0f00);
 
     // SUMMARY
     $display("phases %0d, packets %0d (faults %0d), line requests %0d, walks %0d", phases, packets,
