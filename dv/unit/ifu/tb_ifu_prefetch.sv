@@ -15,6 +15,7 @@ module tb_ifu_prefetch;
   localparam int unsigned PATH_LIMIT = 3000;
   localparam int unsigned QUIET_CYCLES = 40;
   localparam int unsigned QUIET_LIMIT = 3000;
+  localparam int unsigned RANDOM_ITERATIONS = 400;
   localparam int unsigned WATCHDOG = 400000;
 
   // ==========================================================================
@@ -561,10 +562,23 @@ module tb_ifu_prefetch;
   logic      hold_enable;
   line_t     hold_line;
   int        hold_until;  // release cycle, 0 to hold until cleared
+  logic      dcu_block;   // keep line requests waiting on the channel
   logic [1:0] outstanding;
   int        line_requests;
   int        fence_started_at;
   logic      fence_seen_done;
+
+  // ==========================================================================
+  // RANDOM TRAFFIC STATE
+  // ==========================================================================
+  logic random_hints;
+  int   random_paths;
+  int   random_fences;
+  int   random_sfences;
+  int   random_remaps;
+  int   spare_frame;
+  line_t refetch_lines[$];  // lines rewritten under a FENCE.I while their fill was out
+  int    refetches;
 
   // ==========================================================================
   // DRIVERS
@@ -623,7 +637,11 @@ module tb_ifu_prefetch;
     end
 
     fetch_ready = ($urandom_range(0, 9) != 0);
-    iline_ready = ($urandom_range(0, 3) != 0);
+    iline_ready = !dcu_block && ($urandom_range(0, 3) != 0);
+
+    if (random_hints && $urandom_range(0, 5) == 0) begin
+      send_hint(random_hint_va());
+    end
   endtask
 
   task automatic fire_redirect(logic [63:0] target, int kind);
@@ -978,7 +996,8 @@ module tb_ifu_prefetch;
   typedef enum int {
     FENCE_OWN_PAGE,
     FENCE_OTHER_PAGE,
-    FENCE_LAST_BEAT
+    FENCE_LAST_BEAT,
+    FENCE_ON_REQUEST
   } sfence_form_e;
 
   task automatic sfence_fill_case(sfence_form_e form, logic [63:0] va);
@@ -994,9 +1013,26 @@ module tb_ifu_prefetch;
     send_hint(va);
     expect_line(line);
     hints_fetched++;
-    wait_request(line, 50);
-    repeat (3) step();
-    if (form == FENCE_LAST_BEAT) begin
+    if (form == FENCE_ON_REQUEST) begin
+      // The request waits on the channel when the fence comes, and must
+      // still be sent
+      dcu_block = 1'b1;
+      repeat (8) step();
+      if (!(iline.valid && iline.line == line)) begin
+        $error("cycle %0d: %s: no request for %h on the channel", cycle, phase_name, {line, 6'b0});
+        errors++;
+      end
+      send_sfence(1'b1, va);
+      hold_until = cycle + 10;
+      step();
+      dcu_block = 1'b0;
+      wait_request(line, 50);
+    end else begin
+      wait_request(line, 50);
+      repeat (3) step();
+    end
+    if (form == FENCE_ON_REQUEST) begin
+    end else if (form == FENCE_LAST_BEAT) begin
       hold_enable = 1'b0;
       waited      = 0;
       step();
@@ -1088,6 +1124,168 @@ module tb_ifu_prefetch;
     run_path(va, {va[63:6], 6'b0} + 64'd64);
     settle();
     end_phase();
+  endtask
+
+  // ==========================================================================
+  // RANDOM TRAFFIC
+  // ==========================================================================
+  // Demand fetch, hints to every kind of page, redirects, FENCE.I with
+  // rewritten lines and SFENCE.VMA with remapped pages, all mixed. The
+  // monitors and the packet check stay on. The exact set of lines is not
+  // predicted here, because a hint's fate depends on the cycle it arrives.
+
+  function automatic logic [63:0] random_hint_va();
+    int choice;
+
+    choice = int'($urandom_range(0, 19));
+    if (choice == 0) begin
+      return 64'h0000_0080_0000_0000 + 64'($urandom_range(0, 4095));
+    end else if (choice == 1) begin
+      return 64'h4000_0000 + 64'($urandom_range(0, 4095));
+    end
+    return page_va(int'($urandom_range(0, 23))) + 64'($urandom_range(0, 4095));
+  endfunction
+
+  // Virtual page that maps a frame with execute, for a refetch
+  function automatic logic find_frame_va(frame_t frame, output logic [63:0] va);
+    va = '0;
+    foreach (page_table[vpn]) begin
+      if (page_table[vpn].frame == frame && page_allows(page_table[vpn])
+          && (!itlb_model.exists(vpn) || itlb_model[vpn] == page_table[vpn])) begin
+        va = {vpn, 12'h000};
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int random_exec_page();
+    int pages[6] = '{0, 1, 20, 21, 22, 23};
+
+    return pages[$urandom_range(0, 5)];
+  endfunction
+
+  task automatic random_phase(int iterations);
+    int          choice;
+    int          page;
+    logic [63:0] start;
+    logic [63:0] stop_at;
+    int          waited;
+    int          cut_at;
+    line_t       line;
+    logic [PADDR_W-1:0] pa;
+    exc_cause_e  cause;
+
+    begin_phase("random traffic");
+    for (int iteration = 0; iteration < iterations; iteration++) begin
+      choice = int'($urandom_range(0, 99));
+      if (choice < 60) begin
+        // Demand fetch of one or two lines, now and then cut short
+        page    = random_exec_page();
+        start   = page_va(page) + 64'($urandom_range(0, 62) * 64) + 64'($urandom_range(0, 15) * 4);
+        stop_at = {start[63:6], 6'b0} + 64'(64 * $urandom_range(1, 2));
+        random_hints = 1'b1;
+        fire_redirect(start, int'($urandom_range(0, 2)));
+        plan_path(start, stop_at);
+        random_paths++;
+        cut_at = ($urandom_range(0, 9) == 0) ? int'($urandom_range(1, 30)) : -1;
+        waited = 0;
+        while (!stop_seen && waited < int'(PATH_LIMIT)) begin
+          step();
+          waited++;
+          if (waited == cut_at) begin
+            break;
+          end
+        end
+        if (waited != cut_at && !stop_seen) begin
+          $error("cycle %0d: random fetch of %h to %h did not reach its end", cycle, start, stop_at);
+          errors++;
+        end
+        random_hints = 1'b0;
+        run_stop(int'($urandom_range(0, 2)));
+      end else if (choice < 75) begin
+        // Hints to a stopped IFU
+        for (int index = 0; index < 10; index++) begin
+          step();
+          send_hint(random_hint_va());
+          repeat ($urandom_range(0, 8)) step();
+        end
+      end else if (choice < 87) begin
+        // FENCE.I: lines of the executable pages are rewritten while the SQ drains
+        step();
+        send_hint(random_hint_va());
+        repeat ($urandom_range(0, 6)) step();
+        fence_i          = 1'b1;
+        sq_empty         = 1'b0;
+        fence_seen_done  = 1'b0;
+        random_fences++;
+        repeat ($urandom_range(1, 10)) begin
+          step();
+          if ($urandom_range(0, 1) == 0) begin
+            send_hint(random_hint_va());
+          end
+        end
+        // Every line with a fill out is rewritten too, and fetched again below
+        refetch_lines.delete();
+        foreach (jobs[index]) begin
+          refetch_lines.push_back(jobs[index].line);
+          line_version[jobs[index].line] = line_version.exists(jobs[index].line)
+                                           ? line_version[jobs[index].line] + 1 : 1;
+        end
+        for (int index = 0; index < 8; index++) begin
+          void'(demand_translate(page_va(random_exec_page()) + 64'($urandom_range(0, 63) * 64), pa,
+                                 cause));
+          line = pa[PADDR_W-1:LINE_OFF_W];
+          line_version[line] = line_version.exists(line) ? line_version[line] + 1 : 1;
+        end
+        sq_empty = 1'b1;
+        waited   = 0;
+        while (!fence_seen_done && waited < 600) begin
+          step();
+          waited++;
+        end
+        if (!fence_seen_done) begin
+          $error("cycle %0d: random FENCE.I not done", cycle);
+          errors++;
+        end
+        step();
+        fence_i = 1'b0;
+        run_stop(0);
+        foreach (refetch_lines[index]) begin
+          if (find_frame_va(refetch_lines[index][PADDR_W-1:12], start)) begin
+            start = start + 64'({refetch_lines[index][11:6], 6'b0});
+            fire_redirect(start, 0);
+            plan_path(start, start + 64'd64);
+            waited = 0;
+            while (!stop_seen && waited < int'(PATH_LIMIT)) begin
+              step();
+              waited++;
+            end
+            refetches++;
+            run_stop(0);
+          end
+        end
+      end else begin
+        // SFENCE.VMA, sometimes after moving a page to a spare frame
+        step();
+        send_hint(random_hint_va());
+        repeat ($urandom_range(0, 6)) step();
+        page = 20 + int'($urandom_range(0, 3));
+        if ($urandom_range(0, 1) == 0) begin
+          spare_frame = (spare_frame + 2) % 16;
+          map_page(page, 48'h8070_0000 + 48'(spare_frame) * 48'h1000, 1'b1, 1'b0);
+          random_remaps++;
+        end
+        if ($urandom_range(0, 3) == 0) begin
+          send_sfence(1'b0, '0);
+        end else begin
+          send_sfence(1'b1, page_va(page) + 64'($urandom_range(0, 4095)));
+        end
+        random_sfences++;
+        repeat ($urandom_range(0, 20)) step();
+      end
+    end
+    settle();
   endtask
 
   // ==========================================================================
@@ -1191,6 +1389,14 @@ module tb_ifu_prefetch;
     hold_until      = 0;
     walk_forbidden  = 1'b0;
     prefetch_busy   = 1'b0;
+    dcu_block       = 1'b0;
+    random_hints    = 1'b0;
+    random_paths    = 0;
+    random_fences   = 0;
+    random_sfences  = 0;
+    random_remaps   = 0;
+    spare_frame     = 0;
+    refetches       = 0;
     outstanding     = '0;
     expect_stopped  = 1'b0;
     stop_seen       = 1'b0;
@@ -1342,6 +1548,7 @@ module tb_ifu_prefetch;
     sfence_fill_case(FENCE_OWN_PAGE, page_va(1) + 64'hc00);
     sfence_fill_case(FENCE_OTHER_PAGE, page_va(1) + 64'hd00);
     sfence_fill_case(FENCE_LAST_BEAT, page_va(1) + 64'he00);
+    sfence_fill_case(FENCE_ON_REQUEST, page_va(1) + 64'h880);
 
     // RACE WITH FENCE.I
     fence_i_case("FENCE.I over a prefetch fill held past the fence", page_va(1) + 64'hb00, -1,
@@ -1376,6 +1583,21 @@ module tb_ifu_prefetch;
     sfence_fill_case(FENCE_LAST_BEAT, 64'h8050_0d00);
     fence_i_case("FENCE.I over a prefetch fill without translation", 64'h8050_0e00, -1,
                  64'h8050_0f00);
+
+    // RANDOM TRAFFIC
+    gct_csr.priv = PRIV_S;
+    no_read[frame_t'(48'h8035_f000 >> 12)] = 1'b1;
+    begin_phase("switch to S mode");
+    run_stop(0);
+    settle();
+    end_phase();
+    map_page(20, 48'h8060_4000, 1'b1, 1'b0);
+    map_page(21, 48'h8060_1000, 1'b1, 1'b0);
+    map_page(22, 48'h8060_7000, 1'b1, 1'b0);
+    map_page(23, 48'h8060_2000, 1'b1, 1'b0);
+    random_phase(RANDOM_ITERATIONS);
+    $display("random traffic: %0d fetches, %0d FENCE.I (%0d lines with a fill out fetched again), %0d SFENCE.VMA (%0d remaps)",
+             random_paths, random_fences, refetches, random_sfences, random_remaps);
 
     // SUMMARY
     $display("phases %0d, packets %0d (faults %0d), line requests %0d, walks %0d", phases, packets,
