@@ -118,6 +118,7 @@ module tb_ifu_prefetch;
 
   page_t page_table[vpn_t];
   page_t itlb_model[vpn_t];  // what the ITLB holds, from fills and fences seen
+  logic [ASID_W-1:0] itlb_asid[vpn_t];
   bit    no_walk[vpn_t];     // pages that only hints and next-line prefetch reach
   bit    no_read[frame_t];   // frames that no line request may touch
   bit    walk_reported[vpn_t];
@@ -203,7 +204,7 @@ module tb_ifu_prefetch;
       if (!canonical(va)) begin
         return FATE_RANGE;
       end
-      if (!itlb_model.exists(va[63:12])) begin
+      if (!itlb_model.exists(va[63:12]) || itlb_asid[va[63:12]] != gct_csr.satp_asid) begin
         return FATE_ITLB_MISS;
       end
       page = itlb_model[va[63:12]];
@@ -315,6 +316,7 @@ module tb_ifu_prefetch;
     if (translated() && canonical(va) && !itlb_model.exists(va[63:12])
         && page_table.exists(va[63:12])) begin
       itlb_model[va[63:12]] = page_table[va[63:12]];
+      itlb_asid[va[63:12]]  = gct_csr.satp_asid;
     end
     if (!demand_translate(va, pa, cause)) begin
       return;
@@ -605,6 +607,7 @@ module tb_ifu_prefetch;
       walk_busy = 1'b0;
       if (!itlb_fill.exc.valid && translated()) begin
         itlb_model[walk_va[63:12]] = page_table[walk_va[63:12]];
+        itlb_asid[walk_va[63:12]]  = gct_csr.satp_asid;
       end
     end
 
@@ -785,8 +788,9 @@ module tb_ifu_prefetch;
     fate_e        fate;
 
     begin_phase(name);
-    if (!itlb_model.exists(va[63:12]) && page_table.exists(va[63:12])) begin
+    if (translated() && !itlb_model.exists(va[63:12]) && page_table.exists(va[63:12])) begin
       itlb_model[va[63:12]] = page_table[va[63:12]];
+      itlb_asid[va[63:12]]  = gct_csr.satp_asid;
       fate = prefetch_fate(va + 64'd64, line);
       itlb_model.delete(va[63:12]);
     end else begin
@@ -1291,7 +1295,7 @@ module tb_ifu_prefetch;
   // ==========================================================================
   // MONITORS
   // ==========================================================================
-  logic fence_i_q;
+  logic iline_waiting;
   int   fence_i_cycles;
 
   always @(posedge clk) begin
@@ -1338,14 +1342,17 @@ module tb_ifu_prefetch;
                {iline.line, 6'b0});
         errors++;
       end
+      // A request allocated before the fence may still wait on the channel
+      if (iline.valid && !iline_waiting && fence_i && fence_i_cycles >= 1) begin
+        $error("cycle %0d: line request %h raised while FENCE.I is in progress", cycle,
+               {iline.line, 6'b0});
+        errors++;
+      end
+      iline_waiting = iline.valid && !iline_ready;
+
       if (iline.valid && iline_ready) begin
         if (outstanding[iline.buf_id]) begin
           $error("cycle %0d: second request on miss buffer %0d", cycle, iline.buf_id);
-          errors++;
-        end
-        if (fence_i && fence_i_cycles >= 2) begin
-          $error("cycle %0d: line request %h taken while FENCE.I is in progress", cycle,
-                 {iline.line, 6'b0});
           errors++;
         end
         outstanding[iline.buf_id] = 1'b1;
@@ -1401,6 +1408,7 @@ module tb_ifu_prefetch;
     expect_stopped  = 1'b0;
     stop_seen       = 1'b0;
     fence_i_cycles  = 0;
+    iline_waiting   = 1'b0;
     fence_seen_done = 1'b0;
     phase_name      = "reset";
 
@@ -1519,6 +1527,20 @@ module tb_ifu_prefetch;
     settle();
     end_phase();
     hint_case("hint, page with a walk fault", page_va(18) + 64'h200, FATE_ITLB_MISS);
+
+    // Entries of ASID 5 do not serve ASID 6
+    gct_csr.satp_asid = ASID + 16'd1;
+    begin_phase("switch to another ASID");
+    run_stop(0);
+    settle();
+    end_phase();
+    hint_case("hint, entry of another ASID", page_va(1) + 64'h480, FATE_ITLB_MISS);
+    gct_csr.satp_asid = ASID;
+    begin_phase("switch back to the first ASID");
+    run_stop(0);
+    settle();
+    end_phase();
+    hint_case("hint, entry of the same ASID", page_va(1) + 64'h4c0, FATE_FETCH);
 
     // RACE WITH A REDIRECT
     redirect_race_case(0, page_va(1) + 64'h100);
