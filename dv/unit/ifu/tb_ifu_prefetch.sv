@@ -1069,6 +1069,58 @@ module tb_ifu_prefetch;
     end_phase();
   endtask
 
+  // A demand miss to the line of a killed prefetch fill while its beats are
+  // still out. The miss waits for that fill, which installs nothing, and
+  // then has to request the line itself. With FENCE.I the line is also
+  // rewritten, so bytes from the killed fill show as stale.
+  task automatic demand_over_killed_fill_case(logic use_fence_i, logic [63:0] va);
+    line_t line;
+    int    waited;
+
+    begin_phase(use_fence_i ? "FENCE.I kills a prefetch, then demand fetch of its line"
+                            : "SFENCE.VMA kills a prefetch, then demand fetch of its line");
+    line        = plan_fetch(phase_name, va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    step();
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    step();
+    if (use_fence_i) begin
+      fence_i         = 1'b1;
+      sq_empty        = 1'b0;
+      fence_seen_done = 1'b0;
+      repeat (4) step();
+      line_version[line] = line_version.exists(line) ? line_version[line] + 1 : 1;
+      sq_empty = 1'b1;
+      waited   = 0;
+      while (!fence_seen_done && waited < 400) begin
+        step();
+        waited++;
+      end
+      if (!fence_seen_done) begin
+        $error("cycle %0d: %s: FENCE.I not done with a killed prefetch held", cycle, phase_name);
+        errors++;
+      end
+      step();
+      fence_i = 1'b0;
+      cached.delete();
+    end else begin
+      send_sfence(1'b1, va);
+      cached.delete(line);
+    end
+    end_phase();
+
+    begin_phase({phase_name, ", demand"});
+    hold_until = cycle + 40;
+    run_path(va, {va[63:6], 6'b0} + 64'd64);
+    settle();
+    end_phase();
+  endtask
+
   // FENCE.I with a prefetch fill outstanding. The line is rewritten while
   // the SQ drains, so a fill installed from the old read shows as stale
   // bytes and a missing request on the demand fetch after the fence.
@@ -1571,12 +1623,14 @@ module tb_ifu_prefetch;
     sfence_fill_case(FENCE_OTHER_PAGE, page_va(1) + 64'hd00);
     sfence_fill_case(FENCE_LAST_BEAT, page_va(1) + 64'he00);
     sfence_fill_case(FENCE_ON_REQUEST, page_va(1) + 64'h880);
+    demand_over_killed_fill_case(1'b0, page_va(1) + 64'h700);
 
     // RACE WITH FENCE.I
     fence_i_case("FENCE.I over a prefetch fill held past the fence", page_va(1) + 64'hb00, -1,
                  page_va(1) + 64'hf00);
     fence_i_case("FENCE.I over a prefetch fill that ends during the fence", page_va(1) + 64'hf00,
                  12, page_va(1) + 64'hb00);
+    demand_over_killed_fill_case(1'b1, page_va(1) + 64'hb00);
 
     // USER MODE
     gct_csr.priv = PRIV_U;
