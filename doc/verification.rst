@@ -1441,6 +1441,150 @@ Results
 
 Seeds 1 to 16 pass, each in 214,000 to 235,000 cycles.
 
+Instruction prefetch test
+-------------------------
+
+``tb_ifu_prefetch`` checks the prefetch rules of the IFU note (Prefetch,
+with its races against a redirect, FENCE.I and SFENCE.VMA) on ``enc_ifu``
+alone. It runs in Sv39 in S mode, then in U mode and without translation
+in M mode. The testbench plays the MMU with a page table of 4 KiB pages,
+answering ITLB requests six cycles later, and PMP with two refused
+half-pages. It plays the DCU with fills that return 12 to 20 cycles after
+the request, with the bytes read when the request was taken, and the IDU
+with random backpressure. The BPU side gives the FTQ entries of
+straight-line paths that end in a jump to a non-canonical address. That
+address faults without a walk or a line request, so fetch stops there and
+every case starts from a stopped IFU.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is written from the IFU and MMU notes alone. It keeps the page
+table, the ITLB entries it has filled and not fenced, with their ASID, and
+the lines it expects in the I-cache. A hint or a demand miss's next line
+gets one fate from it: a line request, already cached, or dropped for an
+ITLB miss, a page without execute, PMP, or an address outside memory. A
+demand miss also expects its own line. Each directed case is a phase, and
+at the end of the phase the lines requested must be exactly the lines the
+model expects, each requested once. The cases never put more than four
+lines into one set, so the model needs no replacement order.
+
+Cases
+~~~~~
+
+* Hints to a stopped IFU: an ITLB hit (requested), a cached line, an ITLB
+  miss, a page without execute, a user page from S mode, a PMP-refused
+  line, a non-canonical address, an unmapped page, a page with a walk
+  fault in the ITLB, and an entry of another ASID (all not requested). In
+  U mode, a user page is requested and a supervisor page is not. Without
+  translation, a memory line is requested and an I/O line, a line above
+  the physical range and a PMP-refused line are not. One case stops fetch
+  by a decode redirect with ``stop`` instead of a fault.
+* Next line after a demand miss, in the same page and across a page
+  boundary. The next page is requested when it is executable and in the
+  ITLB, and dropped when it is not mapped, has no execute, is a user page,
+  is refused by PMP, or is executable but not in the ITLB. Without
+  translation the next line is requested across 4 KiB and dropped at a PMP
+  region.
+* A redirect 0, 1, 2, 3, 4 and 6 cycles after a hint. The first four
+  hints are dropped, the last two are requested, and a later demand fetch
+  hits their lines. A redirect to a line being prefetched asks for no
+  second line.
+* A demand miss while a prefetch fill is held gets a buffer at once, and
+  its next line is dropped. A second hint while a prefetch fill is held is
+  dropped.
+* SFENCE.VMA of an unmapped page 1 to 4 cycles after a hint. The first
+  three hints are dropped, and the fourth is requested and not installed.
+* SFENCE.VMA over a held prefetch fill: naming the fill's page, naming
+  another page, in the cycle of the last beat, and while the request still
+  waits on the channel, where the request must still be sent. A later
+  demand fetch of the line must request it, and a hint to the removed page
+  must start no walk.
+* FENCE.I over a held prefetch fill, with the line rewritten while the SQ
+  drains. The fill is held past the fence or ends during it. The fence
+  must be done while the fill is still held, a hint during the fence is
+  dropped, and the demand fetch after it must request the line and get the
+  new bytes.
+* A demand fetch of a killed fill's line while that fill's beats are still
+  out, after SFENCE.VMA and after FENCE.I. The fetch must request the line
+  again.
+
+After the directed cases, 400 rounds of random traffic mix demand fetch of
+one or two lines (a tenth of them cut short by a redirect), hints to every
+kind of page in one cycle of six, FENCE.I and SFENCE.VMA. Each FENCE.I
+rewrites eight random lines and every line with a fill out, and those
+lines are fetched again afterwards. Half of the SFENCE.VMA rounds first
+move a page to another frame. The fate of a hint here depends on the cycle
+it arrives in, so the lines are not predicted and only the monitors and
+the packet check judge the run.
+
+Monitors
+~~~~~~~~
+
+These run in every cycle of every case:
+
+* The line channel fails on a request for a line whose first 16 bytes PMP
+  refuses, or in a frame that only a page without execute, a user page or a
+  page never walked maps. In the directed cases the frame after each
+  mapped frame is never mapped, so a next line taken from the physical
+  address instead of the next page is caught too.
+* The walker port fails on a request for a page that only prefetch
+  reaches, and on any request while a hint case runs with fetch stopped.
+* A line request first raised after FENCE.I has been high for a cycle
+  fails.
+* Every packet is checked for address, bytes, first and last byte,
+  prediction and fault cause, and a packet that the model does not expect
+  fails, so a dropped prefetch that raised a fault is caught.
+
+Readings of the note
+~~~~~~~~~~~~~~~~~~~~
+
+* A hint reaches P0 in the cycle after it arrives at a stopped IFU, so one
+  that arrives four cycles before a redirect or a fence has been
+  allocated. The test checks this boundary.
+* Fetch stopped by a fault counts as stopped for P0, as fetch stopped by a
+  decode redirect does.
+
+Not covered
+~~~~~~~~~~~
+
+* A hint and a next-line candidate in the same cycle.
+* The P2 drop after a fill that ended in P1, because the fills take at
+  least 12 cycles.
+* Prefetch fills with an error beat, superpages and Sv48.
+* A killed fill whose first beat invalidated a valid line, because no set
+  is full.
+* A line whose later granules PMP refuses, which the note allows to be
+  prefetched.
+
+Results
+~~~~~~~
+
+``make build/results/tb_ifu_prefetch.res`` (seed 1) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Value
+   * - Cycles, directed phases
+     - 27,122 and 76
+   * - Packets checked
+     - 1,736, of them 572 faults
+   * - Line requests, walks
+     - 623 and 100
+   * - Hints
+     - 2,348, of them 23 requested and 26 dropped in the directed cases
+   * - Next lines in the directed cases
+     - 23 requested, 7 dropped
+   * - Random rounds
+     - 234 fetches, 51 FENCE.I with 10 lines fetched again, 49 SFENCE.VMA
+       with 18 page moves
+   * - Errors
+     - none
+
+Seeds 1 to 16 pass.
+
 Issue unit model
 ----------------
 

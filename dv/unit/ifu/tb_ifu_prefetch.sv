@@ -93,7 +93,10 @@ module tb_ifu_prefetch;
     logic [63:0] mix;
     int          version;
 
-    version = line_version.exists(pa[PADDR_W-1:LINE_OFF_W]) ? line_version[pa[PADDR_W-1:LINE_OFF_W]] : 0;
+    version = 0;
+    if (line_version.exists(pa[PADDR_W-1:LINE_OFF_W])) begin
+      version = line_version[pa[PADDR_W-1:LINE_OFF_W]];
+    end
     mix = ({16'b0, pa} + 64'(version) * 64'h0000_0100_0000_0001) * 64'h9E37_79B9_7F4A_7C15;
     return mix[47:40];
   endfunction
@@ -1676,10 +1679,12 @@ module tb_ifu_prefetch;
              random_paths, random_fences, refetches, random_sfences, random_remaps);
 
     // SUMMARY
-    $display("phases %0d, packets %0d (faults %0d), line requests %0d, walks %0d", phases, packets,
-             fault_packets, line_requests, walks);
-    $display("hints %0d: %0d fetched, %0d dropped; next lines %0d fetched, %0d dropped",
-             hints_sent, hints_fetched, hints_dropped, next_lines_fetched, next_lines_dropped);
+    $display("cycles %0d, phases %0d, packets %0d (faults %0d), line requests %0d, walks %0d", cycle,
+             phases, packets, fault_packets, line_requests, walks);
+    $display("hints %0d, in the directed cases %0d requested and %0d dropped", hints_sent,
+             hints_fetched, hints_dropped);
+    $display("next lines in the directed cases: %0d requested, %0d dropped", next_lines_fetched,
+             next_lines_dropped);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
