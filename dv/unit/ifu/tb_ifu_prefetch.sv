@@ -10,6 +10,8 @@ module tb_ifu_prefetch;
   // fetch faults there without a walk or a line request
   localparam logic [63:0] STOP_VA = 64'h0001_0000_0000_0000;
   localparam logic [63:0] VA_BASE = 64'h0000_0000_1000_0000;
+  localparam logic [63:0] SUPER_VA = 64'h0000_0000_4000_0000;
+  localparam logic [47:0] SUPER_PA = 48'h0000_8080_0000;
   localparam logic [15:0] ASID = 16'd5;
   localparam int unsigned WALK_LATENCY = 6;
   localparam int unsigned PATH_LIMIT = 3000;
@@ -122,6 +124,7 @@ module tb_ifu_prefetch;
   page_t page_table[vpn_t];
   page_t itlb_model[vpn_t];  // what the ITLB holds, from fills and fences seen
   logic [ASID_W-1:0] itlb_asid[vpn_t];
+  bit    super_vpn[vpn_t];   // 4 KiB pieces of the one 2 MiB page
   bit    no_walk[vpn_t];     // pages that only hints and next-line prefetch reach
   bit    no_read[frame_t];   // frames that no line request may touch
   bit    walk_reported[vpn_t];
@@ -320,6 +323,12 @@ module tb_ifu_prefetch;
         && page_table.exists(va[63:12])) begin
       itlb_model[va[63:12]] = page_table[va[63:12]];
       itlb_asid[va[63:12]]  = gct_csr.satp_asid;
+      if (super_vpn.exists(va[63:12])) begin
+        foreach (super_vpn[vpn]) begin
+          itlb_model[vpn] = page_table[vpn];
+          itlb_asid[vpn]  = gct_csr.satp_asid;
+        end
+      end
     end
     if (!demand_translate(va, pa, cause)) begin
       return;
@@ -546,6 +555,10 @@ module tb_ifu_prefetch;
       fill.r   = 1'b1;
       fill.x   = page.x;
       fill.u   = page.u;
+      if (super_vpn.exists(va[63:12])) begin
+        fill.size = PAGE_2M;
+        fill.ppn  = {page.frame[PADDR_W-1:21], 9'b0};
+      end
     end
     return fill;
   endfunction
@@ -568,6 +581,8 @@ module tb_ifu_prefetch;
   line_t     hold_line;
   int        hold_until;  // release cycle, 0 to hold until cleared
   logic      dcu_block;   // keep line requests waiting on the channel
+  logic      error_enable;  // the next fill of error_line has an error beat
+  line_t     error_line;
   logic [1:0] outstanding;
   int        line_requests;
   int        fence_started_at;
@@ -611,6 +626,12 @@ module tb_ifu_prefetch;
       if (!itlb_fill.exc.valid && translated()) begin
         itlb_model[walk_va[63:12]] = page_table[walk_va[63:12]];
         itlb_asid[walk_va[63:12]]  = gct_csr.satp_asid;
+        if (super_vpn.exists(walk_va[63:12])) begin
+          foreach (super_vpn[vpn]) begin
+            itlb_model[vpn] = page_table[vpn];
+            itlb_asid[vpn]  = gct_csr.satp_asid;
+          end
+        end
       end
     end
 
@@ -633,6 +654,10 @@ module tb_ifu_prefetch;
       iline_resp.beat   = 2'(beat);
       iline_resp.last   = (beat == 3);
       iline_resp.data   = jobs[job_active].data[beat*AXI_DATA_W+:AXI_DATA_W];
+      if (error_enable && jobs[job_active].line == error_line && beat == 2) begin
+        iline_resp.err = 1'b1;
+        error_enable   = 1'b0;
+      end
       if (beat == 3) begin
         outstanding[jobs[job_active].buf_id] = 1'b0;
         jobs.delete(job_active);
@@ -686,7 +711,8 @@ module tb_ifu_prefetch;
     sfence.has_addr = has_addr;
     sfence.vaddr    = va;
     foreach (itlb_model[vpn]) begin
-      if (!has_addr || vpn == va[63:12]) begin
+      if (!has_addr || vpn == va[63:12]
+          || (super_vpn.exists(vpn) && super_vpn.exists(va[63:12]))) begin
         removed.push_back(vpn);
       end
     end
@@ -923,6 +949,64 @@ module tb_ifu_prefetch;
       errors++;
     end
     hold_enable = 1'b0;
+    settle();
+    end_phase();
+  endtask
+
+  // A hint one or two cycles after the redirect of a demand path. F2 sees
+  // the chunk no earlier than two cycles after the redirect, so the hint still
+  // waits when the demand miss names its next line, which replaces it or is
+  // kept over it in the same cycle.
+  task automatic hint_under_miss_case(int distance, logic [63:0] demand_va, logic [63:0] hint_va);
+    line_t line;
+
+    begin_phase($sformatf("hint %0d cycles after the redirect of a demand miss", distance));
+    line = plan_fetch(phase_name, hint_va);
+    if (!itlb_model.exists(demand_va[63:12])) begin
+      $error("%s: plan error, the demand page is not in the ITLB", phase_name);
+      errors++;
+    end
+    fire_redirect(demand_va, 0);
+    plan_path(demand_va, {demand_va[63:6], 6'b0} + 64'd64);
+    model_demand_line(demand_va);
+    for (int index = 0; index < distance; index++) begin
+      step();
+    end
+    send_hint(hint_va);
+    hints_dropped++;
+    while (!stop_seen && cycle < phase_start + int'(PATH_LIMIT)) begin
+      step();
+    end
+    settle();
+    end_phase();
+  endtask
+
+  // A prefetch fill with an error beat installs nothing, and the redirect
+  // of the next demand fetch clears the error, so that fetch requests the
+  // line again and takes no fault
+  task automatic prefetch_error_case(logic [63:0] va);
+    line_t line;
+
+    begin_phase("prefetch fill with an error beat");
+    line           = plan_fetch(phase_name, va);
+    walk_forbidden = 1'b1;
+    error_enable   = 1'b1;
+    error_line     = line;
+    step();
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    settle();
+    if (error_enable) begin
+      $error("cycle %0d: %s: no fill to put the error on", cycle, phase_name);
+      errors++;
+      error_enable = 1'b0;
+    end
+    cached.delete(line);
+    end_phase();
+
+    begin_phase("demand fetch after a prefetch fill with an error");
+    run_path(va, {va[63:6], 6'b0} + 64'd64);
     settle();
     end_phase();
   endtask
@@ -1452,6 +1536,8 @@ module tb_ifu_prefetch;
     walk_forbidden  = 1'b0;
     prefetch_busy   = 1'b0;
     dcu_block       = 1'b0;
+    error_enable    = 1'b0;
+    error_line      = '0;
     random_hints    = 1'b0;
     random_paths    = 0;
     random_fences   = 0;
@@ -1521,6 +1607,13 @@ module tb_ifu_prefetch;
     no_read[frame_t'(48'h8035_b000 >> 12)] = 1'b1;
     no_read[frame_t'(48'h8035_d000 >> 12)] = 1'b1;
     no_read[frame_t'(48'h8035_f000 >> 12)] = 1'b1;
+
+    // One 2 MiB page
+    for (int index = 0; index < 512; index++) begin
+      page_table[vpn_t'(SUPER_VA >> 12) + vpn_t'(index)] =
+          '{frame: frame_t'(SUPER_PA >> 12) + frame_t'(index), x: 1'b1, u: 1'b0};
+      super_vpn[vpn_t'(SUPER_VA >> 12) + vpn_t'(index)] = 1'b1;
+    end
   endtask
 
   initial begin
@@ -1597,6 +1690,21 @@ module tb_ifu_prefetch;
     end_phase();
     hint_case("hint, entry of the same ASID", page_va(1) + 64'h4c0, FATE_FETCH);
 
+    // 2 MIB PAGE
+    begin_phase("2 MiB page into the ITLB");
+    run_path(SUPER_VA + 64'h800, SUPER_VA + 64'h840);
+    settle();
+    end_phase();
+    hint_case("hint, another 4 KiB of the 2 MiB page", SUPER_VA + 64'h3_4400, FATE_FETCH);
+    next_line_case("next line, across 4 KiB inside the 2 MiB page", SUPER_VA + 64'h1_0fc0,
+                   FATE_FETCH);
+    begin_phase("SFENCE.VMA of one address of the 2 MiB page");
+    step();
+    send_sfence(1'b1, SUPER_VA + 64'h5_0000);
+    settle();
+    end_phase();
+    hint_case("hint, 2 MiB page after its fence", SUPER_VA + 64'h2000, FATE_ITLB_MISS);
+
     // RACE WITH A REDIRECT
     redirect_race_case(0, page_va(1) + 64'h100);
     redirect_race_case(1, page_va(1) + 64'h200);
@@ -1614,6 +1722,9 @@ module tb_ifu_prefetch;
     end_phase();
     redirect_in_fill_case(page_va(1) + 64'ha00);
     busy_case(page_va(0) + 64'h800, page_va(0) + 64'h900);
+    hint_under_miss_case(1, page_va(0) + 64'h200, page_va(0) + 64'h600);
+    hint_under_miss_case(2, page_va(0) + 64'h300, page_va(0) + 64'h600);
+    prefetch_error_case(page_va(0) + 64'h680);
     demand_beside_prefetch_case(page_va(0) + 64'hc00, page_va(0) + 64'hd00);
     stop_redirect_case(page_va(0) + 64'h100, page_va(0) + 64'ha00);
 
