@@ -297,7 +297,7 @@ module tb_ifu_prefetch;
   task automatic expect_line(line_t line);
     int in_set;
 
-    phase_expect[line] = 1;
+    phase_expect[line] = phase_expect.exists(line) ? phase_expect[line] + 1 : 1;
     cached[line]       = 1'b1;
     in_set             = 0;
     foreach (cached[other]) begin
@@ -361,8 +361,9 @@ module tb_ifu_prefetch;
         $error("%s (cycles %0d-%0d): line %h requested, the model expects no request", phase_name,
                phase_start, cycle, {line, 6'b0});
         errors++;
-      end else if (phase_seen[line] > 1) begin
-        $error("%s: line %h requested %0d times", phase_name, {line, 6'b0}, phase_seen[line]);
+      end else if (phase_seen[line] != phase_expect[line]) begin
+        $error("%s: line %h requested %0d times, the model expects %0d", phase_name, {line, 6'b0},
+               phase_seen[line], phase_expect[line]);
         errors++;
       end
     end
@@ -580,6 +581,7 @@ module tb_ifu_prefetch;
   logic      hold_enable;
   line_t     hold_line;
   int        hold_until;  // release cycle, 0 to hold until cleared
+  line_t     hold_second;
   logic      dcu_block;   // keep line requests waiting on the channel
   logic      error_enable;  // the next fill of error_line has an error beat
   line_t     error_line;
@@ -641,7 +643,8 @@ module tb_ifu_prefetch;
     end
     if (job_active < 0) begin
       for (int index = 0; index < jobs.size(); index++) begin
-        if (cycle >= jobs[index].ready_at && !(hold_enable && jobs[index].line == hold_line)) begin
+        if (cycle >= jobs[index].ready_at
+            && !(hold_enable && (jobs[index].line == hold_line || jobs[index].line == hold_second))) begin
           job_active = index;
           beat       = 0;
           break;
@@ -1208,6 +1211,105 @@ module tb_ifu_prefetch;
     end_phase();
   endtask
 
+  // A demand fill and its next line's prefetch fill both held when a fence
+  // comes. SFENCE.VMA kills only the prefetch, so the demand line is
+  // installed and the next line is not. FENCE.I must wait for the demand
+  // fill, which installs, and not for the prefetch.
+  task automatic fence_beside_demand_case(logic use_fence_i, logic [63:0] va);
+    line_t line;
+    line_t next;
+    int    waited;
+
+    begin_phase(use_fence_i ? "FENCE.I with a demand fill and a prefetch fill out"
+                            : "SFENCE.VMA with a demand fill and a prefetch fill out");
+    line        = plan_fetch(phase_name, va);
+    next        = plan_fetch(phase_name, va + 64'd64);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    hold_second = next;
+    fire_redirect(va, 1);
+    plan_path(va, {va[63:6], 6'b0} + 64'd64);
+    model_demand_line(va);
+    wait_request(line, 50);
+    wait_request(next, 50);
+    run_stop(0);
+    if (use_fence_i) begin
+      step();
+      fence_i         = 1'b1;
+      sq_empty        = 1'b1;
+      fence_seen_done = 1'b0;
+      repeat (60) begin
+        step();
+        if (fence_seen_done) begin
+          $error("cycle %0d: %s: FENCE.I done while a demand fill is out", cycle, phase_name);
+          errors++;
+          break;
+        end
+      end
+      hold_enable = 1'b0;
+      waited      = 0;
+      while (!fence_seen_done && waited < 400) begin
+        step();
+        waited++;
+      end
+      if (!fence_seen_done) begin
+        $error("cycle %0d: %s: FENCE.I not done", cycle, phase_name);
+        errors++;
+      end
+      step();
+      fence_i = 1'b0;
+      cached.delete();
+      run_stop(0);
+    end else begin
+      step();
+      send_sfence(1'b1, page_va(31));
+      cached.delete(next);
+      hold_until = cycle + 10;
+    end
+    settle();
+    end_phase();
+    hold_second = '0;
+
+    begin_phase({phase_name, ", demand after"});
+    run_path(va, {va[63:6], 6'b0} + 64'd128);
+    settle();
+    end_phase();
+  endtask
+
+  // SFENCE.VMA while a demand miss waits for the prefetch fill of its line:
+  // the fill is killed and the demand miss requests the line itself
+  task automatic sfence_under_waiting_demand_case(logic [63:0] va);
+    line_t line;
+
+    begin_phase("SFENCE.VMA while a demand miss waits for a prefetch fill");
+    line        = plan_fetch(phase_name, va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    step();
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    fire_redirect(va, 0);
+    plan_path(va, {va[63:6], 6'b0} + 64'd64);
+    repeat (10) step();
+    send_sfence(1'b1, page_va(31));
+    cached.delete(line);
+    model_demand_line(va);
+    hold_until = cycle + 10;
+    while (!stop_seen && cycle < phase_start + int'(PATH_LIMIT)) begin
+      step();
+    end
+    if (!stop_seen) begin
+      $error("cycle %0d: %s: the demand fetch did not end", cycle, phase_name);
+      errors++;
+    end
+    settle();
+    end_phase();
+  endtask
+
   // FENCE.I with a prefetch fill outstanding. The line is rewritten while
   // the SQ drains, so a fill installed from the old read shows as stale
   // bytes and a missing request on the demand fetch after the fence.
@@ -1533,6 +1635,7 @@ module tb_ifu_prefetch;
     hold_enable     = 1'b0;
     hold_line       = '0;
     hold_until      = 0;
+    hold_second     = '0;
     walk_forbidden  = 1'b0;
     prefetch_busy   = 1'b0;
     dcu_block       = 1'b0;
@@ -1738,6 +1841,12 @@ module tb_ifu_prefetch;
     sfence_fill_case(FENCE_LAST_BEAT, page_va(1) + 64'he00);
     sfence_fill_case(FENCE_ON_REQUEST, page_va(1) + 64'h880);
     demand_over_killed_fill_case(1'b0, page_va(1) + 64'h700);
+    begin_phase("home page back into the ITLB");
+    run_path(page_va(0) + 64'h100, page_va(0) + 64'h140);
+    settle();
+    end_phase();
+    fence_beside_demand_case(1'b0, page_va(0) + 64'he00);
+    sfence_under_waiting_demand_case(page_va(0) + 64'hf00);
 
     // RACE WITH FENCE.I
     fence_i_case("FENCE.I over a prefetch fill held past the fence", page_va(1) + 64'hb00, -1,
@@ -1745,6 +1854,7 @@ module tb_ifu_prefetch;
     fence_i_case("FENCE.I over a prefetch fill that ends during the fence", page_va(1) + 64'hf00,
                  12, page_va(1) + 64'hb00);
     demand_over_killed_fill_case(1'b1, page_va(1) + 64'hb00);
+    fence_beside_demand_case(1'b1, page_va(0) + 64'h500);
 
     // USER MODE
     gct_csr.priv = PRIV_U;
