@@ -1480,6 +1480,9 @@ Cases
   translation, a memory line is requested and an I/O line, a line above
   the physical range and a PMP-refused line are not. One case stops fetch
   by a decode redirect with ``stop`` instead of a fault.
+* A 2 MiB page: a hint to another 4 KiB of it and a next line across 4 KiB
+  inside it are requested, and after SFENCE.VMA of one address in it a
+  hint to another part is dropped.
 * Next line after a demand miss, in the same page and across a page
   boundary. The next page is requested when it is executable and in the
   ITLB, and dropped when it is not mapped, has no execute, is a user page,
@@ -1493,6 +1496,11 @@ Cases
 * A demand miss while a prefetch fill is held gets a buffer at once, and
   its next line is dropped. A second hint while a prefetch fill is held is
   dropped.
+* A hint one or two cycles after the redirect of a demand miss is dropped,
+  because the miss's next line replaces it or is kept over it in the same
+  cycle. F2 sees the chunk two cycles after the redirect at the earliest.
+* A prefetch fill with an error beat installs nothing, and the next demand
+  fetch of the line requests it and takes no fault.
 * SFENCE.VMA of an unmapped page 1 to 4 cycles after a hint. The first
   three hints are dropped, and the fourth is requested and not installed.
 * SFENCE.VMA over a held prefetch fill: naming the fill's page, naming
@@ -1506,8 +1514,13 @@ Cases
   dropped, and the demand fetch after it must request the line and get the
   new bytes.
 * A demand fetch of a killed fill's line while that fill's beats are still
-  out, after SFENCE.VMA and after FENCE.I. The fetch must request the line
-  again.
+  out, after SFENCE.VMA and after FENCE.I, and SFENCE.VMA while a demand
+  miss already waits for the prefetch fill of its line. The fetch must
+  request the line again.
+* A demand fill and its next line's prefetch fill both held when a fence
+  comes. After SFENCE.VMA the demand line hits and the next line is
+  requested again. FENCE.I must not be done while the demand fill is
+  held.
 
 After the directed cases, 400 rounds of random traffic mix demand fetch of
 one or two lines (a tenth of them cut short by a redirect), hints to every
@@ -1548,10 +1561,13 @@ Readings of the note
 Not covered
 ~~~~~~~~~~~
 
-* A hint and a next-line candidate in the same cycle.
 * The P2 drop after a fill that ended in P1, because the fills take at
   least 12 cycles.
-* Prefetch fills with an error beat, superpages and Sv48.
+* Sv48, 1 GiB pages and pieces of 512 GiB pages.
+* A hint arriving later than two cycles after a demand miss's redirect,
+  whose fate depends on when P0 takes the next line. The allocation cycle
+  is not visible at the ports, so whether a hint ever met a next line in
+  the same cycle is not known.
 * A killed fill whose first beat invalidated a valid line, because no set
   is full.
 * A line whose later granules PMP refuses, which the note allows to be

@@ -583,6 +583,7 @@ module tb_ifu_prefetch;
   int        hold_until;  // release cycle, 0 to hold until cleared
   line_t     hold_second;
   logic      dcu_block;   // keep line requests waiting on the channel
+  logic      dcu_ready;   // take every line request at once
   logic      error_enable;  // the next fill of error_line has an error beat
   line_t     error_line;
   logic [1:0] outstanding;
@@ -600,6 +601,9 @@ module tb_ifu_prefetch;
   int   random_remaps;
   int   spare_frame;
   line_t refetch_lines[$];  // lines rewritten under a FENCE.I while their fill was out
+  int    retired_at[frame_t]; // frames a fence has unmapped, from this cycle
+  int    hint_page;
+  int    random_fault_paths;
   int    refetches;
 
   // ==========================================================================
@@ -671,7 +675,7 @@ module tb_ifu_prefetch;
     end
 
     fetch_ready = ($urandom_range(0, 9) != 0);
-    iline_ready = !dcu_block && ($urandom_range(0, 3) != 0);
+    iline_ready = !dcu_block && (dcu_ready || $urandom_range(0, 3) != 0);
 
     if (random_hints && $urandom_range(0, 5) == 0) begin
       send_hint(random_hint_va());
@@ -956,10 +960,12 @@ module tb_ifu_prefetch;
     end_phase();
   endtask
 
-  // A hint one or two cycles after the redirect of a demand path. F2 sees
-  // the chunk no earlier than two cycles after the redirect, so the hint still
-  // waits when the demand miss names its next line, which replaces it or is
-  // kept over it in the same cycle.
+  // A hint one or two cycles after the redirect of a demand path, to another
+  // page. F2 sees the chunk no earlier than two cycles after the redirect,
+  // and a hint outside the page of the last fetched chunk is translated only
+  // once F0 waits for the fill, so the hint still waits when the demand miss
+  // names its next line, which replaces it or is kept over it in the same
+  // cycle.
   task automatic hint_under_miss_case(int distance, logic [63:0] demand_va, logic [63:0] hint_va);
     line_t line;
 
@@ -1010,6 +1016,60 @@ module tb_ifu_prefetch;
 
     begin_phase("demand fetch after a prefetch fill with an error");
     run_path(va, {va[63:6], 6'b0} + 64'd64);
+    settle();
+    end_phase();
+  endtask
+
+  // Cycles from the redirect of a one-line path to its line request
+  task automatic demand_latency(logic [63:0] va, output int latency);
+    line_t line;
+    int    start;
+
+    line = plan_fetch(phase_name, va);
+    fire_redirect(va, 0);
+    plan_path(va, {va[63:6], 6'b0} + 64'd64);
+    model_demand_line(va);
+    start = cycle;
+    wait_request(line, 100);
+    latency = cycle - start;
+    while (!stop_seen && cycle < start + int'(PATH_LIMIT)) begin
+      step();
+    end
+  endtask
+
+  // A prefetch never delays a demand miss: the request of a demand miss
+  // comes as soon with a prefetch fill out as without one
+  task automatic demand_latency_case(logic [63:0] free_va, logic [63:0] busy_va,
+                                     logic [63:0] hint_va);
+    line_t line;
+    int    free_latency;
+    int    busy_latency;
+
+    begin_phase("demand miss latency beside a prefetch fill");
+    dcu_ready = 1'b1;
+    demand_latency(free_va, free_latency);
+    settle();
+    line        = plan_fetch(phase_name, hint_va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    step();
+    send_hint(hint_va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    prefetch_busy = 1'b1;
+    demand_latency(busy_va, busy_latency);
+    prefetch_busy = 1'b0;
+    hold_enable   = 1'b0;
+    dcu_ready     = 1'b0;
+    if (busy_latency != free_latency) begin
+      $error("cycle %0d: %s: demand request %0d cycles after the redirect with a prefetch fill out, %0d without",
+             cycle, phase_name, busy_latency, free_latency);
+      errors++;
+    end
+    $display("demand miss to request: %0d cycles, %0d with a prefetch fill out", free_latency,
+             busy_latency);
     settle();
     end_phase();
   endtask
@@ -1379,9 +1439,37 @@ module tb_ifu_prefetch;
   // monitors and the packet check stay on. The exact set of lines is not
   // predicted here, because a hint's fate depends on the cycle it arrives.
 
+  // Move a page to the next spare frame. The SFENCE.VMA that follows in the
+  // same cycle removes the old translation, so from three cycles later no
+  // new line request may name the old frame unless another page maps it.
+  task automatic move_page(int page);
+    frame_t old;
+    frame_t frame;
+    logic   shared;
+
+    old         = page_table[vpn_t'(page_va(page) >> 12)].frame;
+    spare_frame = (spare_frame + 2) % 16;
+    frame       = frame_t'((48'h8070_0000 >> 12) + spare_frame);
+    map_page(page, {frame, 12'h000}, 1'b1, 1'b0);
+    retired_at.delete(frame);
+    shared = 1'b0;
+    foreach (page_table[vpn]) begin
+      if (page_table[vpn].frame == old) begin
+        shared = 1'b1;
+      end
+    end
+    if (!shared) begin
+      retired_at[old] = cycle + 3;
+    end
+    random_remaps++;
+  endtask
+
   function automatic logic [63:0] random_hint_va();
     int choice;
 
+    if (hint_page >= 0 && $urandom_range(0, 1) == 0) begin
+      return page_va(hint_page) + 64'($urandom_range(0, 4095));
+    end
     choice = int'($urandom_range(0, 19));
     if (choice == 0) begin
       return 64'h0000_0080_0000_0000 + 64'($urandom_range(0, 4095));
@@ -1425,28 +1513,49 @@ module tb_ifu_prefetch;
     for (int iteration = 0; iteration < iterations; iteration++) begin
       choice = int'($urandom_range(0, 99));
       if (choice < 60) begin
-        // Demand fetch of one or two lines, now and then cut short
-        page    = random_exec_page();
-        start   = page_va(page) + 64'($urandom_range(0, 62) * 64) + 64'($urandom_range(0, 15) * 4);
-        stop_at = {start[63:6], 6'b0} + 64'(64 * $urandom_range(1, 2));
+        // Demand fetch of one or two lines, now and then cut short, with
+        // half of the hints in the same page. One fetch in eight goes to a
+        // page or line that refuses fetch and faults at once.
+        page  = random_exec_page();
+        start = page_va(page) + 64'($urandom_range(0, 62) * 64);
+        if ($urandom_range(0, 7) == 0) begin
+          page  = (int'($urandom_range(0, 2)) == 0) ? 3 : ((int'($urandom_range(0, 1)) == 0) ? 4 : 5);
+          start = page_va(page) + 64'($urandom_range(32, 62) * 64);
+          random_fault_paths++;
+        end
+        start        = start + 64'($urandom_range(0, 15) * 4);
+        stop_at      = {start[63:6], 6'b0} + 64'(64 * $urandom_range(1, 2));
+        hint_page    = page;
         random_hints = 1'b1;
         fire_redirect(start, int'($urandom_range(0, 2)));
         plan_path(start, stop_at);
         random_paths++;
         cut_at = ($urandom_range(0, 9) == 0) ? int'($urandom_range(1, 30)) : -1;
         waited = 0;
-        while (!stop_seen && waited < int'(PATH_LIMIT)) begin
+        while (!(stop_seen || (expect_stopped && expected.size() == 0)) && waited < int'(PATH_LIMIT)) begin
           step();
           waited++;
           if (waited == cut_at) begin
             break;
           end
         end
-        if (waited != cut_at && !stop_seen) begin
+        if (waited != cut_at && !(stop_seen || (expect_stopped && expected.size() == 0))) begin
           $error("cycle %0d: random fetch of %h to %h did not reach its end", cycle, start, stop_at);
           errors++;
         end
         random_hints = 1'b0;
+        hint_page    = -1;
+
+        // A cut fetch sometimes ends with SFENCE.VMA and the refetch after
+        // it in one cycle, as after the instruction
+        if (waited == cut_at && $urandom_range(0, 1) == 0) begin
+          page = 20 + int'($urandom_range(0, 3));
+          if ($urandom_range(0, 1) == 0) begin
+            move_page(page);
+          end
+          send_sfence(1'b1, page_va(page) + 64'($urandom_range(0, 4095)));
+          random_sfences++;
+        end
         run_stop(int'($urandom_range(0, 2)));
       end else if (choice < 75) begin
         // Hints to a stopped IFU
@@ -1517,9 +1626,7 @@ module tb_ifu_prefetch;
         repeat ($urandom_range(0, 6)) step();
         page = 20 + int'($urandom_range(0, 3));
         if ($urandom_range(0, 1) == 0) begin
-          spare_frame = (spare_frame + 2) % 16;
-          map_page(page, 48'h8070_0000 + 48'(spare_frame) * 48'h1000, 1'b1, 1'b0);
-          random_remaps++;
+          move_page(page);
         end
         if ($urandom_range(0, 3) == 0) begin
           send_sfence(1'b0, '0);
@@ -1589,6 +1696,12 @@ module tb_ifu_prefetch;
                {iline.line, 6'b0});
         errors++;
       end
+      if (iline.valid && !iline_waiting && retired_at.exists(iline.line[PADDR_W-1:12])
+          && cycle >= retired_at[iline.line[PADDR_W-1:12]]) begin
+        $error("cycle %0d: line request %h names a frame that a fence unmapped at cycle %0d", cycle,
+               {iline.line, 6'b0}, retired_at[iline.line[PADDR_W-1:12]] - 3);
+        errors++;
+      end
       iline_waiting = iline.valid && !iline_ready;
 
       if (iline.valid && iline_ready) begin
@@ -1639,6 +1752,7 @@ module tb_ifu_prefetch;
     walk_forbidden  = 1'b0;
     prefetch_busy   = 1'b0;
     dcu_block       = 1'b0;
+    dcu_ready       = 1'b0;
     error_enable    = 1'b0;
     error_line      = '0;
     random_hints    = 1'b0;
@@ -1647,6 +1761,8 @@ module tb_ifu_prefetch;
     random_sfences  = 0;
     random_remaps   = 0;
     spare_frame     = 0;
+    hint_page       = -1;
+    random_fault_paths = 0;
     refetches       = 0;
     outstanding     = '0;
     expect_stopped  = 1'b0;
@@ -1749,6 +1865,12 @@ module tb_ifu_prefetch;
     settle();
     end_phase();
 
+    // PMP applies to every physical access, so demand fetch reads no refused line
+    begin_phase("demand fetch of a PMP-refused line");
+    run_fault(page_va(5) + 64'h900);
+    settle();
+    end_phase();
+
     // HINTS
     hint_case("hint, ITLB hit", page_va(1) + 64'h404, FATE_FETCH);
     hint_case("hint, ITLB hit, cached line", page_va(1) + 64'h010, FATE_CACHED);
@@ -1825,10 +1947,11 @@ module tb_ifu_prefetch;
     end_phase();
     redirect_in_fill_case(page_va(1) + 64'ha00);
     busy_case(page_va(0) + 64'h800, page_va(0) + 64'h900);
-    hint_under_miss_case(1, page_va(0) + 64'h200, page_va(0) + 64'h600);
-    hint_under_miss_case(2, page_va(0) + 64'h300, page_va(0) + 64'h600);
+    hint_under_miss_case(1, page_va(0) + 64'h200, page_va(1) + 64'h780);
+    hint_under_miss_case(2, page_va(0) + 64'h300, page_va(1) + 64'h780);
     prefetch_error_case(page_va(0) + 64'h680);
     demand_beside_prefetch_case(page_va(0) + 64'hc00, page_va(0) + 64'hd00);
+    demand_latency_case(page_va(1) + 64'h740, page_va(1) + 64'h800, page_va(0) + 64'h700);
     stop_redirect_case(page_va(0) + 64'h100, page_va(0) + 64'ha00);
 
     // RACE WITH SFENCE.VMA
@@ -1877,6 +2000,10 @@ module tb_ifu_prefetch;
     hint_case("hint without translation, above the physical range", 64'h0001_0000_8050_0800,
               FATE_RANGE);
     hint_case("hint without translation, refused by PMP", 64'h8040_1200, FATE_PMP);
+    begin_phase("demand fetch of a PMP-refused line without translation");
+    run_fault(64'h8040_1300);
+    settle();
+    end_phase();
     next_line_case("next line without translation, across 4 KiB", 64'h8050_0fc0, FATE_FETCH);
     next_line_case("next line without translation, into a PMP region", 64'h8040_0fc0, FATE_PMP);
     sfence_fill_case(FENCE_OTHER_PAGE, 64'h8050_0c00);
@@ -1896,8 +2023,9 @@ module tb_ifu_prefetch;
     map_page(22, 48'h8060_7000, 1'b1, 1'b0);
     map_page(23, 48'h8060_2000, 1'b1, 1'b0);
     random_phase(RANDOM_ITERATIONS);
-    $display("random traffic: %0d fetches, %0d FENCE.I (%0d lines with a fill out fetched again), %0d SFENCE.VMA (%0d remaps)",
-             random_paths, random_fences, refetches, random_sfences, random_remaps);
+    $display("random traffic: %0d fetches (%0d to refused pages), %0d FENCE.I (%0d lines with a fill out fetched again), %0d SFENCE.VMA (%0d page moves)",
+             random_paths, random_fault_paths, random_fences, refetches, random_sfences,
+             random_remaps);
 
     // SUMMARY
     $display("cycles %0d, phases %0d, packets %0d (faults %0d), line requests %0d, walks %0d", cycle,
