@@ -1494,7 +1494,9 @@ Cases
   hits their lines. A redirect to a line being prefetched asks for no
   second line.
 * A demand miss while a prefetch fill is held gets a buffer at once, and
-  its next line is dropped. A second hint while a prefetch fill is held is
+  its next line is dropped. With every line request taken at once, the
+  demand request comes as many cycles after the redirect as it does with
+  no prefetch fill out. A second hint while a prefetch fill is held is
   dropped.
 * A hint one or two cycles after the redirect of a demand miss is dropped,
   because the miss's next line replaces it or is kept over it in the same
@@ -1517,19 +1519,24 @@ Cases
   out, after SFENCE.VMA and after FENCE.I, and SFENCE.VMA while a demand
   miss already waits for the prefetch fill of its line. The fetch must
   request the line again.
+* Demand fetch of a line that PMP refuses, with and without translation,
+  faults and requests no line, as PMP applies to every physical access.
 * A demand fill and its next line's prefetch fill both held when a fence
   comes. After SFENCE.VMA the demand line hits and the next line is
   requested again. FENCE.I must not be done while the demand fill is
   held.
 
 After the directed cases, 400 rounds of random traffic mix demand fetch of
-one or two lines (a tenth of them cut short by a redirect), hints to every
-kind of page in one cycle of six, FENCE.I and SFENCE.VMA. Each FENCE.I
-rewrites eight random lines and every line with a fill out, and those
-lines are fetched again afterwards. Half of the SFENCE.VMA rounds first
-move a page to another frame. The fate of a hint here depends on the cycle
-it arrives in, so the lines are not predicted and only the monitors and
-the packet check judge the run.
+one or two lines, FENCE.I and SFENCE.VMA. One fetch in eight goes to a
+page without execute, a user page or a PMP-refused line, and a tenth of
+the fetches are cut short by a redirect, half of those with an SFENCE.VMA
+in the same cycle. During a fetch a hint comes in one cycle of six, half of
+them to the page being fetched and the rest to every kind of page. Each
+FENCE.I rewrites eight random lines and every line with a fill out, and
+those lines are fetched again afterwards. Half of the SFENCE.VMA rounds
+first move a page to another frame. The fate of a hint here depends on the
+cycle it arrives in, so the lines are not predicted and only the monitors
+and the packet check judge the run.
 
 Monitors
 ~~~~~~~~
@@ -1544,7 +1551,8 @@ These run in every cycle of every case:
 * The walker port fails on a request for a page that only prefetch
   reaches, and on any request while a hint case runs with fetch stopped.
 * A line request first raised after FENCE.I has been high for a cycle
-  fails.
+  fails, and so does one first raised three or more cycles after an
+  SFENCE.VMA that unmapped its frame, when no other page maps that frame.
 * Every packet is checked for address, bytes, first and last byte,
   prediction and fault cause, and a packet that the model does not expect
   fails, so a dropped prefetch that raised a fault is caught.
