@@ -385,6 +385,8 @@ module tb_ifu_prefetch;
   } expect_t;
 
   expect_t expected[$];
+  logic    error_chunk_armed;  // the next chunk of error_chunk_line takes a fill error
+  line_t   error_chunk_line;
   logic    expect_stopped;
   logic    stop_seen;
   int      packets;
@@ -421,6 +423,11 @@ module tb_ifu_prefetch;
       item.pred_offset = int'(entry.br_pc[3:0]);
       item.exc         = !demand_translate(chunk, pa, cause);
       item.cause       = cause;
+      if (!item.exc && error_chunk_armed && pa[PADDR_W-1:LINE_OFF_W] == error_chunk_line) begin
+        item.exc          = 1'b1;
+        item.cause        = EXC_INSTR_ACCESS;
+        error_chunk_armed = 1'b0;
+      end
       item.pa          = pa;
       item.serial      = entry.meta.ghist;
       expected.push_back(item);
@@ -1338,13 +1345,18 @@ module tb_ifu_prefetch;
   endtask
 
   // SFENCE.VMA while a demand miss waits for the prefetch fill of its line:
-  // the fill is killed and the demand miss requests the line itself
-  task automatic sfence_under_waiting_demand_case(logic [63:0] va);
+  // the fill is killed and the demand miss requests the line itself. A
+  // killed fill keeps no error, so an error beat on it must not fault the
+  // waiting chunk.
+  task automatic sfence_under_waiting_demand_case(logic [63:0] va, logic with_error);
     line_t line;
 
-    begin_phase("SFENCE.VMA while a demand miss waits for a prefetch fill");
-    line        = plan_fetch(phase_name, va);
-    hold_enable = 1'b1;
+    begin_phase(with_error ? "SFENCE.VMA while a demand miss waits for a prefetch fill with an error"
+                           : "SFENCE.VMA while a demand miss waits for a prefetch fill");
+    line         = plan_fetch(phase_name, va);
+    error_enable = with_error;
+    error_line   = line;
+    hold_enable  = 1'b1;
     hold_line   = line;
     hold_until  = 0;
     step();
@@ -1366,6 +1378,47 @@ module tb_ifu_prefetch;
       $error("cycle %0d: %s: the demand fetch did not end", cycle, phase_name);
       errors++;
     end
+    settle();
+    end_phase();
+  endtask
+
+  // A demand miss waiting for a prefetch fill that ends with an error beat
+  // takes the error as the faulting chunk, and the line is not installed
+  task automatic error_under_waiting_demand_case(logic [63:0] va);
+    line_t line;
+
+    begin_phase("demand miss waits for a prefetch fill with an error");
+    line         = plan_fetch(phase_name, va);
+    error_enable = 1'b1;
+    error_line   = line;
+    hold_enable  = 1'b1;
+    hold_line    = line;
+    hold_until   = 0;
+    step();
+    send_hint(va);
+    expect_line(line);
+    hints_fetched++;
+    wait_request(line, 50);
+    error_chunk_line  = line;
+    error_chunk_armed = 1'b1;
+    fire_redirect(va, 0);
+    plan_path(va, {va[63:6], 6'b0} + 64'd64);
+    repeat (10) step();
+    hold_until = cycle + 2;
+    while (!(expect_stopped && expected.size() == 0) && cycle < phase_start + int'(PATH_LIMIT)) begin
+      step();
+    end
+    if (expected.size() != 0 || error_chunk_armed) begin
+      $error("cycle %0d: %s: the fault of the error line was not delivered", cycle, phase_name);
+      errors++;
+    end
+    error_chunk_armed = 1'b0;
+    cached.delete(line);
+    settle();
+    end_phase();
+
+    begin_phase("demand fetch after the fill error");
+    run_path(va, {va[63:6], 6'b0} + 64'd64);
     settle();
     end_phase();
   endtask
@@ -1755,6 +1808,8 @@ module tb_ifu_prefetch;
     dcu_ready       = 1'b0;
     error_enable    = 1'b0;
     error_line      = '0;
+    error_chunk_armed = 1'b0;
+    error_chunk_line  = '0;
     random_hints    = 1'b0;
     random_paths    = 0;
     random_fences   = 0;
@@ -1969,7 +2024,9 @@ module tb_ifu_prefetch;
     settle();
     end_phase();
     fence_beside_demand_case(1'b0, page_va(0) + 64'he00);
-    sfence_under_waiting_demand_case(page_va(0) + 64'hf00);
+    sfence_under_waiting_demand_case(page_va(0) + 64'hf00, 1'b0);
+    sfence_under_waiting_demand_case(page_va(0) + 64'h980, 1'b1);
+    error_under_waiting_demand_case(page_va(0) + 64'hc80);
 
     // RACE WITH FENCE.I
     fence_i_case("FENCE.I over a prefetch fill held past the fence", page_va(1) + 64'hb00, -1,
