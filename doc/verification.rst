@@ -1502,7 +1502,10 @@ Cases
   because the miss's next line replaces it or is kept over it in the same
   cycle. F2 sees the chunk two cycles after the redirect at the earliest.
 * A prefetch fill with an error beat installs nothing, and the next demand
-  fetch of the line requests it and takes no fault.
+  fetch of the line requests it and takes no fault. A demand miss that
+  waits for such a fill takes the error as an access fault. When an
+  SFENCE.VMA kills the fill first, the error is not kept and the waiting
+  miss requests the line itself.
 * SFENCE.VMA of an unmapped page 1 to 4 cycles after a hint. The first
   three hints are dropped, and the fourth is requested and not installed.
 * SFENCE.VMA over a held prefetch fill: naming the fill's page, naming
