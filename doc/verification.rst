@@ -1506,8 +1506,10 @@ Cases
   waits for such a fill takes the error as an access fault. When an
   SFENCE.VMA kills the fill first, the error is not kept and the waiting
   miss requests the line itself.
-* SFENCE.VMA of an unmapped page 1 to 4 cycles after a hint. The first
-  three hints are dropped, and the fourth is requested and not installed.
+* SFENCE.VMA of an unmapped page 1 to 4 cycles after a hint, and of an
+  ASID that no entry has 2 cycles after one. The hints up to 3 cycles
+  ahead are dropped, and the one 4 cycles ahead is requested and not
+  installed.
 * SFENCE.VMA over a held prefetch fill: naming the fill's page, naming
   another page, in the cycle of the last beat, and while the request still
   waits on the channel, where the request must still be sent. A later

@@ -737,6 +737,24 @@ module tb_ifu_prefetch;
     walk_busy = 1'b0;
   endtask
 
+  // SFENCE.VMA of every non-global entry of one ASID
+  task automatic send_sfence_asid(logic [ASID_W-1:0] asid);
+    vpn_t removed[$];
+
+    sfence.valid    = 1'b1;
+    sfence.has_asid = 1'b1;
+    sfence.asid     = asid;
+    foreach (itlb_model[vpn]) begin
+      if (itlb_asid[vpn] == asid) begin
+        removed.push_back(vpn);
+      end
+    end
+    foreach (removed[index]) begin
+      itlb_model.delete(removed[index]);
+    end
+    walk_busy = 1'b0;
+  endtask
+
   // Wait until the line channel, the walker and the DCU have been idle for
   // QUIET_CYCLES cycles
   task automatic settle();
@@ -1129,10 +1147,11 @@ module tb_ifu_prefetch;
   // A hint some cycles before an SFENCE.VMA that names an unmapped page: the
   // fence clears the candidate whatever it names. A candidate that reached P2
   // before the fence still sends its request but is not installed.
-  task automatic sfence_pending_case(int distance, logic [63:0] va);
+  task automatic sfence_pending_case(int distance, logic [63:0] va, logic by_asid);
     line_t line;
 
-    begin_phase($sformatf("SFENCE.VMA %0d cycles after a hint", distance));
+    begin_phase($sformatf("SFENCE.VMA %0s%0d cycles after a hint", by_asid ? "of another ASID " : "",
+                          distance));
     line           = plan_fetch(phase_name, va);
     walk_forbidden = 1'b1;
     step();
@@ -1140,7 +1159,11 @@ module tb_ifu_prefetch;
     for (int index = 0; index < distance; index++) begin
       step();
     end
-    send_sfence(1'b1, page_va(31));
+    if (by_asid) begin
+      send_sfence_asid(ASID + 16'd4);
+    end else begin
+      send_sfence(1'b1, page_va(31));
+    end
     if (distance >= 4) begin
       expect_line(line);
       cached.delete(line);
@@ -2010,10 +2033,11 @@ module tb_ifu_prefetch;
     stop_redirect_case(page_va(0) + 64'h100, page_va(0) + 64'ha00);
 
     // RACE WITH SFENCE.VMA
-    sfence_pending_case(1, page_va(0) + 64'hb00);
-    sfence_pending_case(2, page_va(0) + 64'hb00);
-    sfence_pending_case(3, page_va(0) + 64'hb00);
-    sfence_pending_case(4, page_va(0) + 64'hb00);
+    sfence_pending_case(1, page_va(0) + 64'hb00, 1'b0);
+    sfence_pending_case(2, page_va(0) + 64'hb00, 1'b0);
+    sfence_pending_case(3, page_va(0) + 64'hb00, 1'b0);
+    sfence_pending_case(2, page_va(0) + 64'hb00, 1'b1);
+    sfence_pending_case(4, page_va(0) + 64'hb00, 1'b0);
     sfence_fill_case(FENCE_OWN_PAGE, page_va(1) + 64'hc00);
     sfence_fill_case(FENCE_OTHER_PAGE, page_va(1) + 64'hd00);
     sfence_fill_case(FENCE_LAST_BEAT, page_va(1) + 64'he00);
