@@ -1914,8 +1914,6 @@ module tb_ifu_prefetch;
   endtask
 
   initial begin
-    line_t line;
-
     reset_bench();
     build_pages();
     rst_n = 1'b0;
