@@ -1015,11 +1015,13 @@ module tb_ifu_prefetch;
     end_phase();
   endtask
 
-  // A prefetch fill with an error beat installs nothing, and the redirect
-  // of the next demand fetch clears the error, so that fetch requests the
-  // line again and takes no fault
-  task automatic prefetch_error_case(logic [63:0] va);
+  // A prefetch fill with an error beat installs nothing. Its buffer keeps
+  // the error until a redirect, and no other prefetch takes a buffer
+  // meanwhile. The redirect of the next demand fetch clears the error, so
+  // that fetch requests the line again and takes no fault.
+  task automatic prefetch_error_case(logic [63:0] va, logic [63:0] second_va);
     line_t line;
+    line_t second;
 
     begin_phase("prefetch fill with an error beat");
     line           = plan_fetch(phase_name, va);
@@ -1037,6 +1039,15 @@ module tb_ifu_prefetch;
       error_enable = 1'b0;
     end
     cached.delete(line);
+    end_phase();
+
+    begin_phase("hint while a prefetch buffer holds an error");
+    second         = plan_fetch(phase_name, second_va);
+    walk_forbidden = 1'b1;
+    step();
+    send_hint(second_va);
+    hints_dropped++;
+    settle();
     end_phase();
 
     begin_phase("demand fetch after a prefetch fill with an error");
@@ -1710,7 +1721,11 @@ module tb_ifu_prefetch;
           send_sfence(1'b1, page_va(page) + 64'($urandom_range(0, 4095)));
         end
         random_sfences++;
-        repeat ($urandom_range(0, 20)) step();
+
+        // The refetch after SFENCE.VMA comes two or more cycles later, as
+        // in the core. A redirect in the fence's own cycle would still be
+        // translated by the entry the fence removes.
+        repeat ($urandom_range(2, 20)) step();
       end
     end
     settle();
@@ -2025,7 +2040,7 @@ module tb_ifu_prefetch;
     busy_case(page_va(0) + 64'h800, page_va(0) + 64'h900);
     hint_under_miss_case(1, page_va(0) + 64'h200, page_va(1) + 64'h780);
     hint_under_miss_case(2, page_va(0) + 64'h300, page_va(1) + 64'h780);
-    prefetch_error_case(page_va(0) + 64'h680);
+    prefetch_error_case(page_va(0) + 64'h680, page_va(0) + 64'h740);
     demand_beside_prefetch_case(page_va(0) + 64'hc00, page_va(0) + 64'hd00);
     demand_latency_case(page_va(1) + 64'h740, page_va(1) + 64'h800, page_va(0) + 64'h700);
     stop_redirect_case(page_va(0) + 64'h100, page_va(0) + 64'ha00);
