@@ -1570,6 +1570,12 @@ Readings of the note
   allocated. The test checks this boundary.
 * Fetch stopped by a fault counts as stopped for P0, as fetch stopped by a
   decode redirect does.
+* SFENCE.VMA removes ITLB entries at the end of its cycle, so a redirect in
+  the same cycle is still translated by a removed entry and its demand miss
+  may read the old frame. The core sends the refetch two or more cycles
+  after the fence, and the random traffic does the same.
+* A demand miss that waits for a prefetch fill with an error takes the
+  error, as it would from its own fill.
 
 Not covered
 ~~~~~~~~~~~
@@ -1596,23 +1602,25 @@ Results
 
    * - Count
      - Value
-   * - Cycles, directed phases
-     - 27,122 and 76
+   * - Cycles, phases
+     - 29,002 and 99
    * - Packets checked
-     - 1,736, of them 572 faults
+     - 1,679, of them 596 faults
    * - Line requests, walks
-     - 623 and 100
+     - 608 and 117
    * - Hints
-     - 2,348, of them 23 requested and 26 dropped in the directed cases
+     - 2,184, of them 29 requested and 31 dropped in the directed cases
    * - Next lines in the directed cases
-     - 23 requested, 7 dropped
+     - 35 requested, 8 dropped
+   * - Demand miss to line request, without and with a prefetch fill out
+     - 4 and 4 cycles
    * - Random rounds
-     - 234 fetches, 51 FENCE.I with 10 lines fetched again, 49 SFENCE.VMA
-       with 18 page moves
+     - 240 fetches (33 to refused pages), 61 FENCE.I with 3 lines fetched
+       again, 63 SFENCE.VMA with 33 page moves
    * - Errors
      - none
 
-Seeds 1 to 16 pass.
+Seeds 1 to 64 pass.
 
 Issue unit model
 ----------------
