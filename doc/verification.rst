@@ -1466,7 +1466,9 @@ gets one fate from it: a line request, already cached, or dropped for an
 ITLB miss, a page without execute, PMP, or an address outside memory. A
 demand miss also expects its own line. Each directed case is a phase, and
 at the end of the phase the lines requested must be exactly the lines the
-model expects, each requested once. The cases never put more than four
+model expects, each as often as expected. That is once, except where a
+fence kills a fill and a waiting demand miss then requests the line
+itself. The cases never put more than four
 lines into one set, so the model needs no replacement order.
 
 Cases
@@ -1550,9 +1552,9 @@ These run in every cycle of every case:
 
 * The line channel fails on a request for a line whose first 16 bytes PMP
   refuses, or in a frame that only a page without execute, a user page or a
-  page never walked maps. In the directed cases the frame after each
-  mapped frame is never mapped, so a next line taken from the physical
-  address instead of the next page is caught too.
+  page never walked maps. The frame after the frame of each 4 KiB page of
+  the directed cases is never mapped, so a next line taken from the
+  physical address instead of the next page is caught too.
 * The walker port fails on a request for a page that only prefetch
   reaches, and on any request while a hint case runs with fetch stopped.
 * A line request first raised after FENCE.I has been high for a cycle
