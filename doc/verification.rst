@@ -1593,6 +1593,12 @@ Not covered
   is full.
 * A line whose later granules PMP refuses, which the note allows to be
   prefetched.
+* A prefetch allocated before a redirect that lowers the privilege (MRET,
+  SRET) is kept, and its request can wait on the channel until after the
+  change. The IFU note checks the line when the buffer is allocated, while
+  the interface note asks for a read only when fetch at the current
+  privilege could execute the line. The PMP model of the test does not
+  depend on the privilege, so this case is neither probed nor judged.
 
 Results
 ~~~~~~~
