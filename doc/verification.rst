@@ -1628,7 +1628,8 @@ Results
    * - Errors
      - none
 
-Seeds 1 to 64 pass.
+Seeds 1 to 64 pass. Built by Verilator as ``make coverage`` builds it,
+``make build/coverage/unit/tb_ifu_prefetch.res`` passes too.
 
 Issue unit model
 ----------------
