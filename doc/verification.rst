@@ -1668,6 +1668,196 @@ Results
 
 Seeds 1 to 16 pass, each in 214,000 to 235,000 cycles.
 
+Instruction prefetch test
+-------------------------
+
+``tb_ifu_prefetch`` checks the prefetch rules of the IFU note (Prefetch,
+with its races against a redirect, FENCE.I and SFENCE.VMA) on ``enc_ifu``
+alone. It runs in Sv39 in S mode, then in U mode and without translation
+in M mode. The testbench plays the MMU with a page table of 4 KiB pages,
+answering ITLB requests six cycles later, and PMP with two refused
+half-pages. It plays the DCU with fills that return 12 to 20 cycles after
+the request, with the bytes read when the request was taken, and the IDU
+with random backpressure. The BPU side gives the FTQ entries of
+straight-line paths that end in a jump to a non-canonical address. That
+address faults without a walk or a line request, so fetch stops there and
+every case starts from a stopped IFU.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is written from the IFU and MMU notes alone. It keeps the page
+table, the ITLB entries it has filled and not fenced, with their ASID, and
+the lines it expects in the I-cache. A hint or a demand miss's next line
+gets one fate from it: a line request, already cached, or dropped for an
+ITLB miss, a page without execute, PMP, or an address outside memory. A
+demand miss also expects its own line. Each directed case is a phase, and
+at the end of the phase the lines requested must be exactly the lines the
+model expects, each as often as expected. That is once, except where a
+fence kills a fill and a waiting demand miss then requests the line
+itself. The cases never put more than four
+lines into one set, so the model needs no replacement order.
+
+Cases
+~~~~~
+
+* Hints to a stopped IFU: an ITLB hit (requested), a cached line, an ITLB
+  miss, a page without execute, a user page from S mode, a PMP-refused
+  line, a non-canonical address, an unmapped page, a page with a walk
+  fault in the ITLB, and an entry of another ASID (all not requested). In
+  U mode, a user page is requested and a supervisor page is not. Without
+  translation, a memory line is requested and an I/O line, a line above
+  the physical range and a PMP-refused line are not. One case stops fetch
+  by a decode redirect with ``stop`` instead of a fault.
+* A 2 MiB page: a hint to another 4 KiB of it and a next line across 4 KiB
+  inside it are requested, and after SFENCE.VMA of one address in it a
+  hint to another part is dropped.
+* Next line after a demand miss, in the same page and across a page
+  boundary. The next page is requested when it is executable and in the
+  ITLB, and dropped when it is not mapped, has no execute, is a user page,
+  is refused by PMP, or is executable but not in the ITLB. Without
+  translation the next line is requested across 4 KiB and dropped at a PMP
+  region.
+* A redirect 0, 1, 2, 3, 4 and 6 cycles after a hint. The first four
+  hints are dropped, the last two are requested, and a later demand fetch
+  hits their lines. A redirect to a line being prefetched asks for no
+  second line.
+* A demand miss while a prefetch fill is held gets a buffer at once, and
+  its next line is dropped. With every line request taken at once, the
+  demand request comes as many cycles after the redirect as it does with
+  no prefetch fill out. A second hint while a prefetch fill is held is
+  dropped.
+* A hint one or two cycles after the redirect of a demand miss is dropped,
+  because the miss's next line replaces it or is kept over it in the same
+  cycle. F2 sees the chunk two cycles after the redirect at the earliest.
+* A prefetch fill with an error beat installs nothing, and the next demand
+  fetch of the line requests it and takes no fault. A demand miss that
+  waits for such a fill takes the error as an access fault. When an
+  SFENCE.VMA kills the fill first, the error is not kept and the waiting
+  miss requests the line itself.
+* SFENCE.VMA of an unmapped page 1 to 4 cycles after a hint, and of an
+  ASID that no entry has 2 cycles after one. The hints up to 3 cycles
+  ahead are dropped, and the one 4 cycles ahead is requested and not
+  installed.
+* SFENCE.VMA over a held prefetch fill: naming the fill's page, naming
+  another page, in the cycle of the last beat, and while the request still
+  waits on the channel, where the request must still be sent. A later
+  demand fetch of the line must request it, and a hint to the removed page
+  must start no walk.
+* FENCE.I over a held prefetch fill, with the line rewritten while the SQ
+  drains. The fill is held past the fence or ends during it. The fence
+  must be done while the fill is still held, a hint during the fence is
+  dropped, and the demand fetch after it must request the line and get the
+  new bytes.
+* A demand fetch of a killed fill's line while that fill's beats are still
+  out, after SFENCE.VMA and after FENCE.I, and SFENCE.VMA while a demand
+  miss already waits for the prefetch fill of its line. The fetch must
+  request the line again.
+* Demand fetch of a line that PMP refuses, with and without translation,
+  faults and requests no line, as PMP applies to every physical access.
+* A demand fill and its next line's prefetch fill both held when a fence
+  comes. After SFENCE.VMA the demand line hits and the next line is
+  requested again. FENCE.I must not be done while the demand fill is
+  held.
+
+After the directed cases, 400 rounds of random traffic mix demand fetch of
+one or two lines, FENCE.I and SFENCE.VMA. One fetch in eight goes to a
+page without execute, a user page or a PMP-refused line, and a tenth of
+the fetches are cut short by a redirect, half of those with an SFENCE.VMA
+in the same cycle. During a fetch a hint comes in one cycle of six, half of
+them to the page being fetched and the rest to every kind of page. Each
+FENCE.I rewrites eight random lines and every line with a fill out, and
+those lines are fetched again afterwards. Half of the SFENCE.VMA rounds
+first move a page to another frame. The fate of a hint here depends on the
+cycle it arrives in, so the lines are not predicted and only the monitors
+and the packet check judge the run.
+
+Monitors
+~~~~~~~~
+
+These run in every cycle of every case:
+
+* The line channel fails on a request for a line whose first 16 bytes PMP
+  refuses, or in a frame that only a page without execute, a user page or a
+  page never walked maps. The frame after the frame of each 4 KiB page of
+  the directed cases is never mapped, so a next line taken from the
+  physical address instead of the next page is caught too.
+* The walker port fails on a request for a page that only prefetch
+  reaches, and on any request while a hint case runs with fetch stopped.
+* A line request first raised after FENCE.I has been high for a cycle
+  fails, and so does one first raised three or more cycles after an
+  SFENCE.VMA that unmapped its frame, when no other page maps that frame.
+* Every packet is checked for address, bytes, first and last byte,
+  prediction and fault cause, and a packet that the model does not expect
+  fails, so a dropped prefetch that raised a fault is caught.
+
+Readings of the note
+~~~~~~~~~~~~~~~~~~~~
+
+* A hint reaches P0 in the cycle after it arrives at a stopped IFU, so one
+  that arrives four cycles before a redirect or a fence has been
+  allocated. The test checks this boundary.
+* Fetch stopped by a fault counts as stopped for P0, as fetch stopped by a
+  decode redirect does.
+* SFENCE.VMA removes ITLB entries at the end of its cycle, so a redirect in
+  the same cycle is still translated by a removed entry and its demand miss
+  may read the old frame. The core sends the refetch two or more cycles
+  after the fence, and the random traffic does the same.
+* A demand miss that waits for a prefetch fill with an error takes the
+  error, as it would from its own fill.
+
+Not covered
+~~~~~~~~~~~
+
+* The P2 drop after a fill that ended in P1, because the fills take at
+  least 12 cycles.
+* Sv48, 1 GiB pages and pieces of 512 GiB pages.
+* A hint arriving later than two cycles after a demand miss's redirect,
+  whose fate depends on when P0 takes the next line. The allocation cycle
+  is not visible at the ports, so whether a hint ever met a next line in
+  the same cycle is not known.
+* A killed fill whose first beat invalidated a valid line, because no set
+  is full.
+* A line whose later granules PMP refuses, which the note allows to be
+  prefetched.
+* A prefetch allocated before a redirect that lowers the privilege (MRET,
+  SRET) is kept, and its request can wait on the channel until after the
+  change. The IFU note checks the line when the buffer is allocated, while
+  the interface note asks for a read only when fetch at the current
+  privilege could execute the line. The PMP model of the test does not
+  depend on the privilege, so this case is neither probed nor judged.
+
+Results
+~~~~~~~
+
+``make build/results/tb_ifu_prefetch.res`` (seed 1) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Value
+   * - Cycles, phases
+     - 29,002 and 99
+   * - Packets checked
+     - 1,679, of them 596 faults
+   * - Line requests, walks
+     - 608 and 117
+   * - Hints
+     - 2,184, of them 29 requested and 31 dropped in the directed cases
+   * - Next lines in the directed cases
+     - 35 requested, 8 dropped
+   * - Demand miss to line request, without and with a prefetch fill out
+     - 4 and 4 cycles
+   * - Random rounds
+     - 240 fetches (33 to refused pages), 61 FENCE.I with 3 lines fetched
+       again, 63 SFENCE.VMA with 33 page moves
+   * - Errors
+     - none
+
+Seeds 1 to 64 pass. Built by Verilator as ``make coverage`` builds it,
+``make build/coverage/unit/tb_ifu_prefetch.res`` passes too.
+
 Issue unit model
 ----------------
 

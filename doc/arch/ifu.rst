@@ -396,7 +396,7 @@ cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
    * - Errors
      - none
 
-``tb_ifu`` runs untranslated. ``tb_ifu_prefetch`` checks translated
+``tb_ifu`` runs untranslated. ``tb_ifu_prefetch_fence`` checks translated
 prefetch in S mode with Sv39, with F0 stopped so that every hint takes the
 ITLB. It expects exactly these line requests: the boot miss and its next
 line, and a hint to an executable page. Hints to a cached line, a page
