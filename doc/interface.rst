@@ -211,13 +211,17 @@ Requests the core makes
 
 ReadOnce is also made for instruction prefetch, of the line after an
 I-cache miss and of predicted-taken branch targets. A prefetch reads a line
-only when fetch at the current privilege could execute from its first
-16 bytes: the line lies in the memory region, PMP allows execute of all four
-granules, and with translation on the page is mapped with X set and U
-matching the privilege by a translation that the ITLB holds, or held when
-fetch last used it, with no SFENCE.VMA or redirect since. A prefetch never starts a
-page walk and never raises an exception. A prefetch in flight at a FENCE.I
-or SFENCE.VMA is completed on the bus but not installed.
+only when fetch, at the privilege in force when the prefetch takes its miss
+buffer, could execute from the line's first 16 bytes: the line lies in the
+memory region, PMP allows execute of all four granules, and with
+translation on the page is mapped with X set and U matching the privilege
+by a translation that the ITLB holds, or held when fetch last used it, with
+no SFENCE.VMA or redirect since. A prefetch that has taken its buffer is
+kept across a later redirect, also one that lowers the privilege (MRET,
+SRET), so its read can still be waiting on AR after the change. A prefetch
+never starts a page walk and never raises an exception. A prefetch in
+flight at a FENCE.I or SFENCE.VMA is completed on the bus but not
+installed.
 
 Line requests are aligned to 64 bytes, ARSIZE/AWSIZE = 16 bytes, beats in
 address order. AxPROT and AxBAR are always 000 and 00. A given ID has at most one request
