@@ -9,6 +9,13 @@ SIM_SEED_OPT = --seed
 SIM_TOP_OPT  = --top
 SIM_RANDINIT = -initreg random:$(SEED)
 
+# GATE-LEVEL SIMULATION
+# The netlist runs in four states from X, with the kit's cell models read as
+# a library and their specify blocks off. Files without a time unit take
+# the cell models' nanosecond.
+GATE_SIM_RUN = poppy sim --threads 1 --error-exit 1 -nospecify --timescale 1ns/1ps
+GATE_LIB_OPT = -v
+
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets.
 ELAB_RUN     = gatesyn lint --rules chip --no-latches -D SYNTHESIS \
