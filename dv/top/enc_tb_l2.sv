@@ -753,6 +753,33 @@ module enc_tb_l2
     race_result   = 1;
   endfunction
 
+  // Snoops asked for by a testbench that sees the core only at its ports:
+  // CleanShared of one line while the program runs, and CleanInvalid of
+  // every line granted unique at the end, so that memory holds the core's
+  // last stores
+  typedef struct {
+    longint unsigned line;
+    logic [3:0]      kind;
+  } asked_t;
+
+  asked_t asked [$];
+
+  function automatic void ask_clean(longint unsigned address);
+    asked.push_back('{line_of(address), AC_CLEAN_SHARED});
+  endfunction
+
+  function automatic void ask_flush();
+    foreach (held[line]) begin
+      if (held[line] == HELD_UNIQUE) begin
+        asked.push_back('{line, AC_CLEAN_INVALID});
+      end
+    end
+  endfunction
+
+  function automatic bit asked_done();
+    return asked.size() == 0 && !snoop_open;
+  endfunction
+
   task automatic send(longint unsigned line, logic [3:0] kind);
     snoop_line     = line;
     snoop_open     = 1'b1;
@@ -779,6 +806,7 @@ module enc_tb_l2
       writeback_hold = 1'b0;
       writeback_snooped = 1'b0;
       writeback_kinds.delete();
+      asked.delete();
       race_armed     = 1'b0;
       race_in_snoop  = 1'b0;
       race_done      = 0;
@@ -822,6 +850,9 @@ module enc_tb_l2
           end else if (writeback_hold) begin
             writeback_hold = 1'b0;
             writeback_kinds.delete();
+          end else if (asked.size() != 0 && snoopable(asked[0].line)) begin
+            automatic asked_t next = asked.pop_front();
+            send(next.line, next.kind);
           end else if (race_result == 1 && race_final_i && snoopable(race_line)) begin
             race_in_snoop = 1'b1;
             send(race_line, AC_CLEAN_INVALID);
