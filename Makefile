@@ -111,6 +111,11 @@ synth-unit:
 -include model/model.mk
 include dv/formal/formal.mk
 
+# Gate-level runs of the synthesized netlist: a program checked against the
+# reference, and the control outputs known from reset (make gate, gate-sim,
+# gate-reset). They are not run in CI.
+include dv/gate/gate.mk
+
 # ============================================================================
 # MUTANTS
 # ============================================================================

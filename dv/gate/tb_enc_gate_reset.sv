@@ -1,0 +1,316 @@
+// Reset testbench: the netlist from unknown state, every control output known once reset ends.
+module tb_enc_gate_reset;
+  import enc_pkg::*;
+
+  localparam longint unsigned BOOT_ADDR    = 64'h8000_0000;
+  localparam int unsigned     RESET_CYCLES = 8;
+
+  logic clk;
+  logic rst_n;
+
+  // ==========================================================================
+  // SETTINGS
+  // ==========================================================================
+  string           elf_path;
+  longint unsigned check_cycles;
+  int unsigned     seed;
+
+  initial begin
+    if (!$value$plusargs("ELF=%s", elf_path)) begin
+      elf_path = "";
+    end
+    if (!$value$plusargs("CHECK_CYCLES=%d", check_cycles)) begin
+      check_cycles = 3000;
+    end
+    if ($value$plusargs("SEED=%d", seed)) begin
+      void'($urandom(seed));
+    end
+  end
+
+  // ==========================================================================
+  // CLOCK AND TIME
+  // ==========================================================================
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #5 clk = ~clk;
+    end
+  end
+
+  logic [63:0] time_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_count <= '0;
+    end else begin
+      time_count <= time_count + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // CORE AND L2
+  // ==========================================================================
+  logic                  axi_awvalid;
+  logic                  axi_awready;
+  logic [AXI_ID_W-1:0]   axi_awid;
+  logic [AXI_ADDR_W-1:0] axi_awaddr;
+  logic [7:0]            axi_awlen;
+  logic [2:0]            axi_awsize;
+  logic [1:0]            axi_awburst;
+  logic                  axi_awlock;
+  logic [3:0]            axi_awcache;
+  logic [2:0]            axi_awprot;
+  logic [2:0]            axi_awsnoop;
+  logic [1:0]            axi_awdomain;
+  logic [1:0]            axi_awbar;
+  logic                  axi_wvalid;
+  logic                  axi_wready;
+  logic [AXI_DATA_W-1:0] axi_wdata;
+  logic [AXI_STRB_W-1:0] axi_wstrb;
+  logic                  axi_wlast;
+  logic                  axi_bvalid;
+  logic                  axi_bready;
+  logic [AXI_ID_W-1:0]   axi_bid;
+  logic [1:0]            axi_bresp;
+  logic                  axi_wack;
+  logic                  axi_arvalid;
+  logic                  axi_arready;
+  logic [AXI_ID_W-1:0]   axi_arid;
+  logic [AXI_ADDR_W-1:0] axi_araddr;
+  logic [7:0]            axi_arlen;
+  logic [2:0]            axi_arsize;
+  logic [1:0]            axi_arburst;
+  logic                  axi_arlock;
+  logic [3:0]            axi_arcache;
+  logic [2:0]            axi_arprot;
+  logic [3:0]            axi_arsnoop;
+  logic [1:0]            axi_ardomain;
+  logic [1:0]            axi_arbar;
+  logic                  axi_rvalid;
+  logic                  axi_rready;
+  logic [AXI_ID_W-1:0]   axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [3:0]            axi_rresp;
+  logic                  axi_rlast;
+  logic                  axi_rack;
+  logic                  ace_acvalid;
+  logic                  ace_acready;
+  logic [AXI_ADDR_W-1:0] ace_acaddr;
+  logic [3:0]            ace_acsnoop;
+  logic [2:0]            ace_acprot;
+  logic                  ace_crvalid;
+  logic                  ace_crready;
+  logic [4:0]            ace_crresp;
+  logic                  ace_cdvalid;
+  logic                  ace_cdready;
+  logic [AXI_DATA_W-1:0] ace_cddata;
+  logic                  ace_cdlast;
+  int unsigned           l2_outstanding;
+  int unsigned           l2_errors;
+  int unsigned           race_result;
+  int unsigned           x_errors;
+  longint unsigned       x_samples;
+
+  enc_core u_core (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .boot_addr_i    (BOOT_ADDR),
+    .hart_id_i      ('0),
+    .irq_m_ext_i    (1'b0),
+    .irq_s_ext_i    (1'b0),
+    .irq_m_timer_i  (1'b0),
+    .irq_m_soft_i   (1'b0),
+    .irq_s_timer_i  (1'b0),
+    .irq_s_soft_i   (1'b0),
+    .time_i         (time_count),
+    .axi_awvalid_o  (axi_awvalid),
+    .axi_awready_i  (axi_awready),
+    .axi_awid_o     (axi_awid),
+    .axi_awaddr_o   (axi_awaddr),
+    .axi_awlen_o    (axi_awlen),
+    .axi_awsize_o   (axi_awsize),
+    .axi_awburst_o  (axi_awburst),
+    .axi_awlock_o   (axi_awlock),
+    .axi_awcache_o  (axi_awcache),
+    .axi_awprot_o   (axi_awprot),
+    .axi_awsnoop_o  (axi_awsnoop),
+    .axi_awdomain_o (axi_awdomain),
+    .axi_awbar_o    (axi_awbar),
+    .axi_wvalid_o   (axi_wvalid),
+    .axi_wready_i   (axi_wready),
+    .axi_wdata_o    (axi_wdata),
+    .axi_wstrb_o    (axi_wstrb),
+    .axi_wlast_o    (axi_wlast),
+    .axi_bvalid_i   (axi_bvalid),
+    .axi_bready_o   (axi_bready),
+    .axi_bid_i      (axi_bid),
+    .axi_bresp_i    (axi_bresp),
+    .axi_wack_o     (axi_wack),
+    .axi_arvalid_o  (axi_arvalid),
+    .axi_arready_i  (axi_arready),
+    .axi_arid_o     (axi_arid),
+    .axi_araddr_o   (axi_araddr),
+    .axi_arlen_o    (axi_arlen),
+    .axi_arsize_o   (axi_arsize),
+    .axi_arburst_o  (axi_arburst),
+    .axi_arlock_o   (axi_arlock),
+    .axi_arcache_o  (axi_arcache),
+    .axi_arprot_o   (axi_arprot),
+    .axi_arsnoop_o  (axi_arsnoop),
+    .axi_ardomain_o (axi_ardomain),
+    .axi_arbar_o    (axi_arbar),
+    .axi_rvalid_i   (axi_rvalid),
+    .axi_rready_o   (axi_rready),
+    .axi_rid_i      (axi_rid),
+    .axi_rdata_i    (axi_rdata),
+    .axi_rresp_i    (axi_rresp),
+    .axi_rlast_i    (axi_rlast),
+    .axi_rack_o     (axi_rack),
+    .ace_acvalid_i  (ace_acvalid),
+    .ace_acready_o  (ace_acready),
+    .ace_acaddr_i   (ace_acaddr),
+    .ace_acsnoop_i  (ace_acsnoop),
+    .ace_acprot_i   (ace_acprot),
+    .ace_crvalid_o  (ace_crvalid),
+    .ace_crready_i  (ace_crready),
+    .ace_crresp_o   (ace_crresp),
+    .ace_cdvalid_o  (ace_cdvalid),
+    .ace_cdready_i  (ace_cdready),
+    .ace_cddata_o   (ace_cddata),
+    .ace_cdlast_o   (ace_cdlast)
+  );
+
+  enc_tb_l2 u_l2 (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .axi_awvalid_i  (axi_awvalid),
+    .axi_awready_o  (axi_awready),
+    .axi_awid_i     (axi_awid),
+    .axi_awaddr_i   (axi_awaddr),
+    .axi_awlen_i    (axi_awlen),
+    .axi_awsize_i   (axi_awsize),
+    .axi_awburst_i  (axi_awburst),
+    .axi_awsnoop_i  (axi_awsnoop),
+    .axi_wvalid_i   (axi_wvalid),
+    .axi_wready_o   (axi_wready),
+    .axi_wdata_i    (axi_wdata),
+    .axi_wstrb_i    (axi_wstrb),
+    .axi_wlast_i    (axi_wlast),
+    .axi_bvalid_o   (axi_bvalid),
+    .axi_bready_i   (axi_bready),
+    .axi_bid_o      (axi_bid),
+    .axi_bresp_o    (axi_bresp),
+    .axi_wack_i     (axi_wack),
+    .axi_arvalid_i  (axi_arvalid),
+    .axi_arready_o  (axi_arready),
+    .axi_arid_i     (axi_arid),
+    .axi_araddr_i   (axi_araddr),
+    .axi_arlen_i    (axi_arlen),
+    .axi_arsize_i   (axi_arsize),
+    .axi_arburst_i  (axi_arburst),
+    .axi_arsnoop_i  (axi_arsnoop),
+    .axi_rvalid_o   (axi_rvalid),
+    .axi_rready_i   (axi_rready),
+    .axi_rid_o      (axi_rid),
+    .axi_rdata_o    (axi_rdata),
+    .axi_rresp_o    (axi_rresp),
+    .axi_rlast_o    (axi_rlast),
+    .axi_rack_i     (axi_rack),
+    .ace_acvalid_o  (ace_acvalid),
+    .ace_acready_i  (ace_acready),
+    .ace_acaddr_o   (ace_acaddr),
+    .ace_acsnoop_o  (ace_acsnoop),
+    .ace_acprot_o   (ace_acprot),
+    .ace_crvalid_i  (ace_crvalid),
+    .ace_crready_o  (ace_crready),
+    .ace_crresp_i   (ace_crresp),
+    .ace_cdvalid_i  (ace_cdvalid),
+    .ace_cdready_o  (ace_cdready),
+    .ace_cddata_i   (ace_cddata),
+    .ace_cdlast_i   (ace_cdlast),
+    .race_kick_i    (1'b0),
+    .race_final_i   (1'b0),
+    .race_result_o  (race_result),
+    .outstanding_o  (l2_outstanding),
+    .errors_o       (l2_errors)
+  );
+
+  enc_gate_known u_known (
+    .clk_i          (clk),
+    .check_i        (rst_n),
+    .axi_awvalid_i  (axi_awvalid),
+    .axi_awid_i     (axi_awid),
+    .axi_awaddr_i   (axi_awaddr),
+    .axi_awlen_i    (axi_awlen),
+    .axi_awsize_i   (axi_awsize),
+    .axi_awburst_i  (axi_awburst),
+    .axi_awlock_i   (axi_awlock),
+    .axi_awcache_i  (axi_awcache),
+    .axi_awprot_i   (axi_awprot),
+    .axi_awsnoop_i  (axi_awsnoop),
+    .axi_awdomain_i (axi_awdomain),
+    .axi_awbar_i    (axi_awbar),
+    .axi_wvalid_i   (axi_wvalid),
+    .axi_wstrb_i    (axi_wstrb),
+    .axi_wlast_i    (axi_wlast),
+    .axi_bready_i   (axi_bready),
+    .axi_wack_i     (axi_wack),
+    .axi_arvalid_i  (axi_arvalid),
+    .axi_arid_i     (axi_arid),
+    .axi_araddr_i   (axi_araddr),
+    .axi_arlen_i    (axi_arlen),
+    .axi_arsize_i   (axi_arsize),
+    .axi_arburst_i  (axi_arburst),
+    .axi_arlock_i   (axi_arlock),
+    .axi_arcache_i  (axi_arcache),
+    .axi_arprot_i   (axi_arprot),
+    .axi_arsnoop_i  (axi_arsnoop),
+    .axi_ardomain_i (axi_ardomain),
+    .axi_arbar_i    (axi_arbar),
+    .axi_rready_i   (axi_rready),
+    .axi_rack_i     (axi_rack),
+    .ace_acready_i  (ace_acready),
+    .ace_crvalid_i  (ace_crvalid),
+    .ace_crresp_i   (ace_crresp),
+    .ace_cdvalid_i  (ace_cdvalid),
+    .ace_cdlast_i   (ace_cdlast),
+    .axi_wdata_i    (axi_wdata),
+    .ace_cddata_i   (ace_cddata),
+    .errors_o       (x_errors),
+    .samples_o      (x_samples)
+  );
+
+  // ==========================================================================
+  // RUN
+  // ==========================================================================
+  // Every flop and RAM starts unknown. Reset is held for RESET_CYCLES rising
+  // edges and ends 2 time units after one, so the checker's first sample
+  // shows what the L2 model takes at the first edge out of reset. The program
+  // is loaded so that fetch and the D-cache see real traffic in the window.
+  initial begin
+    rst_n = 1'b0;
+    #1;
+    if (!enc_tb_pkg::load_elf(elf_path)) begin
+      $display("TB: cannot load %s", elf_path);
+      $display("TEST FAILED");
+      $error("cannot load the program");
+      $finish;
+    end
+    repeat (RESET_CYCLES) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    wait (x_samples == check_cycles);
+    @(posedge clk);
+    $display("RESULT control outputs sampled in %0d cycles after reset, unknown %0d times",
+             x_samples, x_errors);
+    $display("RESULT L2 errors %0d", l2_errors);
+    if (x_errors == 0 && l2_errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("%0d unknown control outputs, %0d L2 errors", x_errors, l2_errors);
+    end
+    $finish;
+  end
+
+endmodule
