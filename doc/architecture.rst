@@ -442,51 +442,51 @@ the current RTL are:
      - Standard cells (um2)
      - Registers
    * - enc_bpu
-     - 339
-     - 4,157
+     - 295
+     - 4,162
      -
    * - enc_ifu
-     - 200
-     - 4,139
+     - 244
+     - 4,153
      -
    * - enc_idu
-     - 289
-     - 5,145
+     - 207
+     - 5,120
      -
    * - enc_map
-     - 445
-     - 2,254
+     - 397
+     - 2,257
      - 2,126
    * - enc_isu
-     - 144
-     - 8,227
+     - 131
+     - 8,178
      - 5,673
    * - enc_gct
-     - 261
-     - 2,492
+     - 336
+     - 2,491
      - 3,759
    * - enc_fxu
-     - 257
-     - 14,144
+     - 160
+     - 14,291
      -
    * - enc_fpu
-     - 167
-     - 7,129
+     - 186
+     - 7,136
      -
    * - enc_lsu
-     - 147
-     - 7,442
+     - 220
+     - 7,460
      -
    * - enc_dcu
-     - 155
-     - 9,893
+     - 71
+     - 9,897
      -
    * - enc_mmu
-     - 301
-     - 6,586
+     - 209
+     - 6,631
      -
 
-No endpoint fails, and map, isu and gct take 18.1% of the 71,648 um2 of
+No endpoint fails, and map, isu and gct take 18.0% of the 71,817 um2 of
 standard cells. The unit notes keep the figures of the builds in which
 each unit's paths were worked on, most of them taken at the full period
 before the 90% aim. Layout is run unit by unit (``doc/layout.rst``).
