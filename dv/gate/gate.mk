@@ -12,10 +12,10 @@ GATE_DESIGN     = rtl/enc_pkg.sv $(GATE_NETLIST) $(MACRO_MODELS) \
                   $(addprefix $(GATE_LIB_OPT) ,$(GATE_CELLS))
 GATE_TB         = dv/top/enc_tb_pkg.sv dv/top/enc_tb_l2.sv dv/gate/enc_gate_known.sv
 
-# The reset run snoops from the first cycle after reset, within the
-# program's first 4 KiB
+# The reset run has the L2 model's coherent agent snoop from the first
+# cycle after reset on
 GATE_RESET_ARGS = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +CHECK_CYCLES=$(GATE_CHECK) \
-                  +L2_SNOOP_AFTER_RESET +L2_SNOOP=40 +L2_SNOOP_SPAN=1000
+                  +L2_COHERENT +L2_SNOOP_AFTER_RESET
 GATE_SIM_ARGS   = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +STORES=$(GATE_DIR)/$(GATE_PROGRAM).stores
 
 # A netlist older than the RTL or the synthesis scripts is made again
