@@ -1166,11 +1166,169 @@ shared with other jobs (load average 40 to 80 on eight cores), and used
 took about 33 minutes, the top-level runs 21 minutes and the unit runs
 under 2 minutes. It was not timed with more jobs or on an idle machine.
 
+Gate-level simulation
+---------------------
+
+The netlist of ``make synth`` runs in the simulator in four states, with
+the RAM models of ``syn/models`` and the ASAP7 standard-cell models of the
+OpenROAD flow scripts' platform (the RVT files and ``empty.v`` of
+``$(FLOW_HOME)/platforms/asap7/verilog/stdcell``), which the make target
+names at run time and never copies into the repository. The cells' specify
+blocks are off. Every flop and every RAM word starts at X: neither run sets
+a random start, and the RAM models have no initial block. A netlist older
+than the RTL or the synthesis scripts is made again by ``make synth``
+before a run.
+
+Checks at the ports
+~~~~~~~~~~~~~~~~~~~
+
+The commit monitor of ``tb_enc_core`` reads nets between the units and the
+register file arrays (see the unit interface notes, commit observation).
+Synthesis keeps the units as modules, but it splits the packed structs on
+their ports into single bits and removes the bits that no unit reads. Of
+``gct_complete``, for example, 60 bits are left on the GCT's ports, and the
+fields that only the monitor reads, such as the PC, are gone. The monitor
+cannot be bound to the netlist, and keeping those nets would change the
+netlist that is signed off, so we check the netlist at its ports instead and
+leave the synthesis script unchanged.
+
+``tb_enc_gate`` holds the netlist and the L2 model with its default
+settings (20-cycle latency, random ready and valid on every channel), loads
+the program as ``tb_enc_core`` does and runs it in grouped dispatch with
+the interrupt inputs low. ``dv/gate/spike_stores.py`` runs Spike on the
+same image from its first instruction to the ``tohost`` store and writes
+the last value of every byte it stored. The expected memory is the image
+with those bytes. The run goes as follows:
+
+* The core keeps ``tohost`` in its D-cache, so every 256 cycles the
+  testbench asks the L2 model for a CleanShared snoop of that line.
+* Once the ``tohost`` doubleword in memory is not zero, the L2 model sends
+  CleanInvalid to every line it has granted the core unique, and dirty data
+  is written to memory.
+* When every snoop is answered and no transaction has been open for 64
+  cycles, every byte of the image, of Spike's stores and of the core's
+  writes is compared.
+
+The run passes when no byte differs (``tohost`` holds 1, which the
+comparison includes), no control output was unknown in any cycle after
+reset and the L2 model saw no protocol error. It fails after 50,000 cycles
+(``+MAX_CYCLES``). The run does not compare commits, their order or
+timing, CSR state, or register values that never reach memory. The
+programs check their own results and store a failure code in ``tohost``
+(``memcpy`` compares the copy with its source), so a wrong value that a
+check reads shows as a value other than 1.
+
+We checked the testbench on the RTL, with the design files of
+``rtl/enc_core.f`` in place of the netlist. ``loadstore`` passes there.
+With the flush left out 40 bytes of its memory differ, and with one byte of
+Spike's stores changed the run fails on that byte. With the reset of the CR
+response register taken out of a copy of the RTL, the reset check fails on
+``ace_crresp_o`` from the first cycle after reset.
+
+Reset check
+~~~~~~~~~~~
+
+``tb_enc_gate_reset`` holds ``rst_ni`` low for 8 rising edges from time 0
+and releases it 2 ns after a rising edge. The program is loaded, so fetch
+and the D-cache see real traffic, and the L2 model acts as the coherent
+agent (``+L2_COHERENT``): it snoops in the first cycle after reset and then
+every 40 cycles with every snoop type, checks each answer and grants some
+fills shared or dirty.
+
+The checker ``enc_gate_known`` samples the outputs at every falling edge,
+from the cycle in which reset ends, for ``GATE_CHECK`` cycles (3,000). It
+fails on any X or Z on a control output, which is every output of
+``enc_core`` except the two data buses:
+
+.. list-table:: Outputs checked in every cycle after reset
+   :header-rows: 1
+
+   * - Channel
+     - Outputs
+   * - AW
+     - ``axi_awvalid_o`` and every AW field (id, addr, len, size, burst,
+       lock, cache, prot, snoop, domain, bar)
+   * - W
+     - ``axi_wvalid_o``, ``axi_wstrb_o``, ``axi_wlast_o``
+   * - B
+     - ``axi_bready_o``, ``axi_wack_o``
+   * - AR
+     - ``axi_arvalid_o`` and every AR field (id, addr, len, size, burst,
+       lock, cache, prot, snoop, domain, bar)
+   * - R
+     - ``axi_rready_o``, ``axi_rack_o``
+   * - AC, CR, CD
+     - ``ace_acready_o``, ``ace_crvalid_o``, ``ace_crresp_o``,
+       ``ace_cdvalid_o``, ``ace_cdlast_o``
+
+``axi_wdata_o`` is checked only in the bytes that ``axi_wstrb_o`` enables
+while ``axi_wvalid_o`` is high, and ``ace_cddata_o`` only while
+``ace_cdvalid_o`` is high. The program run uses the same checker from the
+end of reset to the end of the run.
+
+.. list-table:: Gate-level files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/gate/tb_enc_gate.sv``
+     - The program run, checked at the ports
+   * - ``dv/gate/tb_enc_gate_reset.sv``
+     - The reset check
+   * - ``dv/gate/enc_gate_known.sv``
+     - Checker of unknown values on the core's outputs
+   * - ``dv/gate/spike_stores.py``
+     - Runs Spike and writes the bytes its stores leave in memory
+   * - ``dv/gate/gate.mk``
+     - The make targets
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+The netlist of the last ``make synth`` has 528,997 standard cells and 179
+RAM macros. ``make gate`` ran both checks one after the other in 1 minute
+48 seconds, each time below including the simulator's compile of the
+netlist. The machine was shared with other jobs, and earlier runs of the
+same checks under a load average of about 100 on eight cores took up to
+151 s each.
+
+.. list-table:: Gate-level runs (``make gate``)
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - ``gate-reset``
+     - passed: no control output unknown in the 3,000 cycles after reset;
+       62 snoops of all eight types answered, 24 with data and 19 with
+       PassDirty, no L2 error
+     - 28 s
+   * - ``gate-sim``, ``memcpy``
+     - passed: ``tohost`` read back as 1 at cycle 12,806 after reset
+       (17,543 commits on Spike), the 62,992 bytes of memory equal to
+       Spike's, of which Spike stored 8,200, and no control output unknown
+       in 14,307 cycles
+     - 79 s
+
+The same testbench with ``GATE_PROGRAM`` set also passed on the netlist with
+the ISA programs ``loadstore``, ``branch``, ``muldiv``, ``fp``, ``amo``,
+``compressed``, ``trap`` and ``csr``, in 47 to 147 s each. Each of these
+runs and ``memcpy`` ended at the same cycle as on the RTL with the same
+seed. The end is found by the poll every 256 cycles, so this is not a
+comparison cycle by cycle.
+
+The only outputs seen unknown were the two data buses, which stay X from
+reset until the first write beat or snoop data leaves, as the checker
+allows. Inside the netlist the register files and RAM words hold X until
+they are written, and the D-cache tag RAMs are cleared by the reset walk,
+as a probe of one tag word and two register-file flops showed.
+
 Running
 -------
 
 The simulator is reached only through ``SIM_RUN`` and ``SIM_RANDINIT``,
-defined in the tool include (see ``tools/``).
+and for the netlist through ``GATE_SIM_RUN`` and ``GATE_LIB_OPT``, defined
+in the tool include (see ``tools/``).
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -1206,6 +1364,13 @@ defined in the tool include (see ``tools/``).
      - Builds the testbench in Verilator
    * - ``coverage`` (project Makefile)
      - Line and branch coverage in Verilator (see Coverage)
+   * - ``gate-sim`` (project Makefile)
+     - ``GATE_PROGRAM`` (``memcpy``) on the netlist of ``make synth``,
+       checked at the ports (see Gate-level simulation)
+   * - ``gate-reset`` (project Makefile)
+     - The reset check of the netlist from X
+   * - ``gate`` (project Makefile)
+     - Both gate-level runs, the second also when the first fails
 
 Results
 -------

@@ -3,7 +3,7 @@
 
 GATE_DIR       := $(BUILD)/gate
 GATE_NETLIST   ?= $(BUILD)/synth/enc_core.v
-GATE_PROGRAM   ?= loadstore
+GATE_PROGRAM   ?= memcpy
 GATE_SEED      ?= 1
 GATE_CHECK     ?= 3000
 GATE_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
