@@ -75,6 +75,12 @@ acknowledgement that has nothing to acknowledge.
 When ``rst_ni`` is low the model drops every transaction in flight and
 drives every valid and ready low. The memory contents stay.
 
+A testbench that sees the core only at its ports can ask the model for a
+CleanShared snoop of one line and for CleanInvalid of every line it has
+granted the core unique. The model sends them through its own snoop
+channel, with the same ordering against reads and WriteBacks as its other
+snoops (see Gate-level simulation).
+
 .. list-table:: L2 model settings (plusargs)
    :header-rows: 1
 
@@ -1212,7 +1218,7 @@ with those bytes. The run goes as follows:
 The run passes when no byte differs (``tohost`` holds 1, which the
 comparison includes), no control output was unknown in any cycle after
 reset and the L2 model saw no protocol error. It fails after 50,000 cycles
-(``+MAX_CYCLES``). The run does not compare commits, their order or
+(``GATE_MAX_CYCLES``). The run does not compare commits, their order or
 timing, CSR state, or register values that never reach memory. The
 programs check their own results and store a failure code in ``tohost``
 (``memcpy`` compares the copy with its source), so a wrong value that a
@@ -1286,11 +1292,11 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The netlist of the last ``make synth`` has 528,997 standard cells and 179
-RAM macros. ``make gate`` ran both checks one after the other in 1 minute
-48 seconds, each time below including the simulator's compile of the
-netlist. The machine was shared with other jobs, and earlier runs of the
-same checks under a load average of about 100 on eight cores took up to
-151 s each.
+RAM macros. ``make gate`` ran both checks one after the other in 2 minutes
+15 seconds, each time below including the simulator's compile of the
+netlist, on a machine shared with other jobs (load average about 50 on
+eight cores). Earlier runs of the same checks took from 28 s to 151 s
+each, with the load.
 
 .. list-table:: Gate-level runs (``make gate``)
    :header-rows: 1
@@ -1302,13 +1308,13 @@ same checks under a load average of about 100 on eight cores took up to
      - passed: no control output unknown in the 3,000 cycles after reset;
        62 snoops of all eight types answered, 24 with data and 19 with
        PassDirty, no L2 error
-     - 28 s
+     - 41 s
    * - ``gate-sim``, ``memcpy``
      - passed: ``tohost`` read back as 1 at cycle 12,806 after reset
        (17,543 commits on Spike), the 62,992 bytes of memory equal to
        Spike's, of which Spike stored 8,200, and no control output unknown
        in 14,307 cycles
-     - 79 s
+     - 93 s
 
 The same testbench with ``GATE_PROGRAM`` set also passed on the netlist with
 the ISA programs ``loadstore``, ``branch``, ``muldiv``, ``fp``, ``amo``,

@@ -1,11 +1,12 @@
 # Gate-level runs of the netlist of make synth, outside CI.
 # GATE_SIM_RUN and GATE_LIB_OPT come from the tool include.
 
-GATE_DIR       := $(BUILD)/gate
-GATE_NETLIST   ?= $(BUILD)/synth/enc_core.v
-GATE_PROGRAM   ?= memcpy
-GATE_SEED      ?= 1
-GATE_CHECK     ?= 3000
+GATE_DIR        := $(BUILD)/gate
+GATE_NETLIST    ?= $(BUILD)/synth/enc_core.v
+GATE_PROGRAM    ?= memcpy
+GATE_SEED       ?= 1
+GATE_CHECK      ?= 3000
+GATE_MAX_CYCLES ?= 50000
 GATE_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS      = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_DESIGN     = rtl/enc_pkg.sv $(GATE_NETLIST) $(MACRO_MODELS) \
@@ -16,11 +17,12 @@ GATE_TB         = dv/top/enc_tb_pkg.sv dv/top/enc_tb_l2.sv dv/gate/enc_gate_know
 # cycle after reset on
 GATE_RESET_ARGS = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +CHECK_CYCLES=$(GATE_CHECK) \
                   +L2_COHERENT +L2_SNOOP_AFTER_RESET
-GATE_SIM_ARGS   = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +STORES=$(GATE_DIR)/$(GATE_PROGRAM).stores
+GATE_SIM_ARGS   = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +STORES=$(GATE_DIR)/$(GATE_PROGRAM).stores \
+                  +MAX_CYCLES=$(GATE_MAX_CYCLES)
 
 # A netlist older than the RTL or the synthesis scripts is made again
-GATE_SOURCES   := $(shell find rtl -name '*.sv') $(wildcard rtl/*.f rtl/*/*.f) \
-                  tools/synth.tcl tools/synth_common.tcl syn/constraints.sdc
+GATE_SOURCES    := $(shell find rtl -name '*.sv') $(wildcard rtl/*.f rtl/*/*.f) \
+                   tools/synth.tcl tools/synth_common.tcl syn/constraints.sdc
 
 .PHONY: gate gate-sim gate-reset gate-inputs
 

@@ -54,8 +54,6 @@ def main():
             continue
         address = spike_trace.physical(address, windows)
         size = spike_trace.store_size(insn) or count
-        if spike_trace.is_atomic(insn):
-            size = count
         for offset in range(size):
             memory[address + offset] = (data >> (8 * offset)) & 0xFF
         if address & ~7 == tohost & ~7:

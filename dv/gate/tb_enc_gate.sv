@@ -418,7 +418,6 @@ module tb_enc_gate;
 
   end_state_e      end_state;
   longint unsigned run_cycles;
-  longint unsigned tohost_cycle;
   int unsigned     quiet;
 
   always @(posedge clk) begin
@@ -431,7 +430,6 @@ module tb_enc_gate;
       unique case (end_state)
         END_RUNNING: begin
           if (enc_tb_pkg::mem_read_dword(tohost) != 0) begin
-            tohost_cycle = run_cycles;
             $display("TB: tohost %h read back at cycle %0d after reset",
                      enc_tb_pkg::mem_read_dword(tohost), run_cycles);
             u_l2.ask_flush();
