@@ -1,0 +1,2 @@
+dv/unit/bpu/tb_bpu_sdt_probe.sv
+dv/unit/bpu/tb_bpu_sdt.sv
