@@ -967,6 +967,23 @@ completes at most one store. That point could never be hit, and a group
 completing a store and a load, which fills all three slots with memory
 micro-ops, takes its place.
 
+The SDT checker had a cover point for a full update queue
+(``c_queue_full``), which no run hit, and which cannot be hit through the
+BPU's ports. Every SDT update brings two cycles without a B1 search: the
+cycle in which it arrives, because its BTB set read took the slot from a
+search in the cycle before, and the cycle after its BTB row write. An SDT
+update always changes its counter or installs a branch, so its row is
+written, and a buffered write takes the slot ahead of the next set read.
+The queue reads one update in a free cycle and writes it in the next, so
+two free cycles drain one update, and the queue never falls two behind.
+The proof ``bpu_sdt`` (see Formal proofs) holds the queue below its depth
+under the slot order of the BPU note, and ``tb_bpu_sdt`` drives it from the
+BPU's ports (see SDT update queue test). The cover point is replaced by the
+assertion ``a_queue_never_full`` and by ``c_update_behind_waiting``, an
+update that arrives while another waits, which is the fullest state the
+queue reaches. A full queue would still drop its update, as the BPU note
+says, but that path never runs.
+
 A mispredicted branch is counted from ``fxu_redirect`` when it sits in slot
 2 of its group, and is then followed to its group's completion. When a trap
 flush comes first, an older op of the window trapped while the redirect was
@@ -1093,6 +1110,17 @@ in every unit and top-level simulation that includes the block.
      - unbounded (``abc pdr``), about 3 to 5 minutes
      - ``enc_bpu_ftq_chk``, with a reference queue of whole start and
        target addresses
+   * - SDT update queue (``enc_bpu_sdt``): the queue never holds two
+       updates
+     - Full size, with the RAM wrapper's read data free. The harness gives
+       the BTB slot of each cycle to the reset walk, a search at a
+       redirect, a buffered write, an update read and the running search,
+       in the order of the BPU note. An update read may bring an SDT update
+       in the next cycle, and one that does writes its BTB row or merges it
+       into a row still in the write buffer. Redirects, waiting updates,
+       FTQ room and the kill of the search in B1 are free
+     - unbounded (``abc pdr``), about 1 s
+     - ``enc_bpu_sdt_chk`` (``a_queue_never_full``)
 
 The free list of the mapper was tried as a second harness, with a
 reference that tracks whether each register is free, in flight or mapped,
@@ -1100,6 +1128,11 @@ through renames, snapshot restores, completions and flushes. At 4 and 8
 entries neither the unbounded engine nor a bounded one reached 6 cycles in
 several minutes, so it is not part of ``make formal``; the invariant is
 checked in simulation by ``enc_map_chk``.
+
+The SDT proof covers the slot order as the BPU note gives it, not the BPU's
+own arbitration, which ``tb_bpu_sdt`` and the assertion in every run check.
+With the row write of an SDT update taken out of the harness, the proof
+fails in five cycles, with three updates back to back.
 
 Mutants
 -------
@@ -1283,7 +1316,7 @@ SDT queue was never hit.
 
 We tried three directed layouts to fill that queue at the top level, each
 run once in M mode and grouped dispatch, with the count of full cycles that
-the SDT checker prints at the end of every run:
+the SDT checker then printed at the end of every run:
 
 * a chain of 24 taken branches, one a block, run where the surprise table
   guesses them taken but the BTB does not hold them, so that each completes
@@ -1298,10 +1331,11 @@ The count stayed at zero in all three. A redirect, a B2 restart and a BTB
 update each leave a cycle without a B1 search, in which the queue drains,
 and we found no code that brings two SDT updates between two such cycles.
 Every SDT update comes with a BTB update of the same train, whose set read
-takes the BTB from a search, so the point may not be reachable at all. This
-is reasoned from the BPU note and not proved. None of the three programs
-was added to the suite, and the point stays open. That run predates the count of mispredicted
-branches in the last slot.
+takes the BTB from a search, so the point may not be reachable at all. None
+of the three programs was added to the suite. The point has since been
+proved unreachable under the BTB slot order and replaced (see Cover
+points). That run predates the count of mispredicted branches in the last
+slot.
 
 The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine
 shared with other jobs (load average 40 to 80 on eight cores), and used
@@ -1608,8 +1642,8 @@ Not covered
   but only the region below is trained.
 * A decode install that loses its cycle to a GCT flush or a mispredict. The
   note does not say whether it still installs.
-* SDT updates while searches run, the SDT queue overflow and the BTB update
-  queue overflow.
+* SDT updates while searches run, which ``tb_bpu_sdt`` checks, and the BTB
+  update queue overflow.
 * The round-robin order of victims. Any way is accepted.
 
 Results
@@ -1646,6 +1680,52 @@ Results
      - none
 
 Seeds 1 to 16 pass, each in 214,000 to 235,000 cycles.
+
+SDT update queue test
+---------------------
+
+``tb_bpu_sdt`` drives ``enc_bpu`` with the IFU side always ready, so B1
+searches in every cycle that the BTB does not give to an update. Trains come
+in bursts of four, one a cycle, each with its own SDT update:
+
+* 64 taken conditional branches that the BTB missed, whose installs set
+  their bits;
+* 16 branches whose counters move between 1 and 2 at every mispredicted
+  train, in six rounds, so that their bits flip each time;
+* then 20,000 cycles of random trains with stale metadata, redirects of
+  every kind and the IFU side 90 % ready.
+
+Each branch has a block of its own SDT row and BTB set. After the installs
+and after each round of flips, the test redirects to the block 16 KiB above
+every branch, which reads the same SDT row in another BTB set, so no bit is
+cleared by a BTB hit. The entry's ``sdt_taken`` must equal the test's copy
+of the row. A probe bound into the SDT counts the updates, those that arrive
+while another waits, and the cycles in which an update waits under a search.
+The test fails on a wrong row, a full queue or a dropped update, and when no
+update arrives behind a waiting one. The random part checks only the queue.
+
+.. list-table:: ``make build/results/tb_bpu_sdt.res`` (seed 1)
+   :header-rows: 1
+
+   * - Count
+     - Value
+   * - SDT updates
+     - 2,134
+   * - Updates arriving while another waits
+     - 276
+   * - Cycles with an update waiting under a search
+     - 545
+   * - Cycles with the queue full, updates dropped
+     - 0 and 0
+   * - SDT rows read back and equal to the test's copy
+     - 160 of 160
+   * - FTQ entries during the 16 install bursts
+     - 192 in 320 cycles
+
+The install bursts show the two slots of each update: four updates take
+eight cycles from the searches. Under Verilator (``--binary --timing
+--assert``, as in the coverage build) the test also passes, with 2,157
+updates, 300 of them behind a waiting one, and no full cycle.
 
 Issue unit model
 ----------------

@@ -487,7 +487,9 @@ B1 steer never meet, the length of a taken entry, that a second branch
 follows a conditional one, one return-stack operation a cycle and none on
 a GCT flush, and that a prefetch hint follows a taken entry. A second
 checker holds the SDT update queue to its bound and each update's read to
-a free cycle followed by its write. A failed assertion
+a free cycle followed by its write, and asserts that the queue never
+fills. ``tb_bpu_sdt`` sends SDT updates back to back while the BPU searches
+and reads the rows back through aliasing blocks. A failed assertion
 fails the run through the simulator's exit status. ``make test-units``
 runs the test with the unit's RTL and checker.
 

@@ -30,6 +30,11 @@ module enc_bpu_sdt_chk
   a_queue_bound :
   assert property (queue_count_q <= 2'(SDT_QUEUE_DEPTH));
 
+  // Every SDT update comes with a BTB row write, which leaves B1 a free
+  // cycle before the next update read, so the queue never fills
+  a_queue_never_full :
+  assert property (queue_count_q != 2'(SDT_QUEUE_DEPTH));
+
   a_queue_no_overflow :
   assert property (queue_push |-> (queue_count_q != 2'(SDT_QUEUE_DEPTH)) || queue_pop);
 
@@ -51,22 +56,22 @@ module enc_bpu_sdt_chk
   // ==========================================================================
   // COVERAGE
   // ==========================================================================
-  c_queue_full :
-  cover property (queue_count_q == 2'(SDT_QUEUE_DEPTH));
   c_update_waits :
   cover property ((queue_count_q != '0) && search_read_i);
+  c_update_behind_waiting :
+  cover property (queue_push && (queue_count_q != '0));
 
-  // The simulator reports no cover hits, so the full queue is also counted
-  int unsigned queue_full_cycles;
+  // The simulator reports no cover hits, so the update behind a waiting one is also counted
+  int unsigned behind_waiting_count;
 
   always @(posedge clk_i) begin
-    if (rst_ni && (queue_count_q == 2'(SDT_QUEUE_DEPTH))) begin
-      queue_full_cycles++;
+    if (rst_ni && queue_push && (queue_count_q != '0)) begin
+      behind_waiting_count++;
     end
   end
 
   final begin
-    $display("SDT update queue full in %0d cycles", queue_full_cycles);
+    $display("SDT updates behind a waiting one: %0d", behind_waiting_count);
   end
 
 endmodule
