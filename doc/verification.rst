@@ -1725,7 +1725,8 @@ update arrives behind a waiting one. The random part checks only the queue.
 The install bursts show the two slots of each update: four updates take
 eight cycles from the searches. Under Verilator (``--binary --timing
 --assert``, as in the coverage build) the test also passes, with 2,157
-updates, 300 of them behind a waiting one, and no full cycle.
+updates, 300 of them behind a waiting one, and no full cycle. Seeds 2 to 5
+pass in the simulator with no full cycle either.
 
 Issue unit model
 ----------------
