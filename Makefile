@@ -10,16 +10,38 @@ UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth synth-unit model formal mutants coverage clean test-units test-top summary
+.PHONY: all lint format-check format test elab synth synth-unit model formal mutants coverage clean test-units test-top summary
 
 all: lint test elab
 
 # ============================================================================
 # LINT
 # ============================================================================
-lint:
+lint: format-check
 	verilator --lint-only -Wall lint/verilator.vlt -f $(CORE_F) --top-module enc_core
 	slang -q -f $(CORE_F) --top enc_core
+
+# Every RTL and checker file must be as Verible lays it out with the flags
+# in lint/verible_format.flags. make format rewrites them in place.
+FORMAT_FLAGS := lint/verible_format.flags
+FORMAT_FILES := $(sort $(shell find rtl -name '*.sv'))
+
+format-check:
+	@mkdir -p $(BUILD)/format
+	@test -n "$(FORMAT_FILES)" || { echo "format check: no RTL file found"; exit 1; }
+	@bad=0; \
+	 for f in $(FORMAT_FILES); do \
+	   if ! verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false $$f \
+	        > $(BUILD)/format/out.sv 2> $(BUILD)/format/err.txt; then \
+	     echo "  $$f (not formatted: $$(head -1 $(BUILD)/format/err.txt))"; bad=$$((bad+1)); \
+	   elif ! cmp -s $(BUILD)/format/out.sv $$f; then \
+	     echo "  $$f"; bad=$$((bad+1)); \
+	   fi; \
+	 done; \
+	 if [ $$bad -ne 0 ]; then echo "$$bad files fail the layout check (make format lays them out)"; exit 1; fi
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false --inplace $(FORMAT_FILES)
 
 # ============================================================================
 # UNIT TESTS
