@@ -1044,6 +1044,33 @@ entries neither the unbounded engine nor a bounded one reached 6 cycles in
 several minutes, so it is not part of ``make formal``; the invariant is
 checked in simulation by ``enc_map_chk``.
 
+RTL layout
+----------
+
+Every file under ``rtl/``, bound checkers included, is laid out by Verible
+with the flags in ``lint/verible_format.flags``, and ``make lint`` fails
+with the list of files the formatter would change. ``make format`` applies
+the layout in place.
+
+The flags keep the team's layout where Verible allows it:
+
+* Two spaces per level, and port lists, port connections and parameter
+  lists indented one level instead of the formatter's wrap of four.
+* A 100-column limit. Longer lines are left as written, because the
+  formatter is not asked to rewrap them.
+* Alignment preserved, not redone, for port declarations, declarations,
+  assignments, case items, struct members and named connections. Verible
+  aligns packed dimensions in a column of their own and puts no space after
+  the longest port name, so its own alignment would move most declarations
+  and instances away from the hand layout.
+
+Some of Verible's layout is worse than the hand layout, and no flag changes
+it. It puts an assertion's label on a line of its own, it can break the
+arguments of a call in a multi-line expression (``$stable``, ``$past`` or a
+package function) onto lines of their own, it spreads a concatenated case
+select over three lines, and it does not align localparam groups. We accept
+this rather than turn the formatter off in many regions.
+
 Mutants
 -------
 
