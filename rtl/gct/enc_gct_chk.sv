@@ -23,7 +23,15 @@ module enc_gct_chk
   input  logic                       last_flush,
   input  logic                       wfi_complete,
   input  logic                       irq_wake,
-  input  logic                       head_serial
+  input  logic                       head_serial,
+  input  logic [SLOTS-1:0]           head_live,
+  input  logic [SLOTS-1:0]           head_done,
+  // Only the live bits of the completion are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  complete_t                  complete,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                       redirect,
+  input  gct_tag_t                   redirect_gct
 );
 
   // Assertions read rst_ni only to disable themselves
@@ -75,6 +83,74 @@ module enc_gct_chk
   a_complete_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     complete_valid && last_valid_q |-> complete_gct == gct_next(last_gct_q))
     else $error("gct: completions out of order");
+
+  a_complete_whole : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_complete |-> (head_live & ~head_done) == '0)
+    else $error("gct: group completed with a live slot not done");
+
+  // ==========================================================================
+  // POINTER STEPS
+  // ==========================================================================
+  // The registered outputs of a cycle against the pointers and events of
+  // the cycle before
+  logic             past_valid_q;
+  gct_tag_t         past_head_q;
+  gct_tag_t         past_tail_q;
+  logic             past_dispatch_q;
+  logic             past_redirect_q;
+  gct_tag_t         past_redirect_gct_q;
+  logic [SLOTS-1:0] past_head_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q        <= 1'b0;
+      past_head_q         <= '0;
+      past_tail_q         <= '0;
+      past_dispatch_q     <= 1'b0;
+      past_redirect_q     <= 1'b0;
+      past_redirect_gct_q <= '0;
+      past_head_live_q    <= '0;
+    end else begin
+      past_valid_q        <= 1'b1;
+      past_head_q         <= head_q;
+      past_tail_q         <= tail_q;
+      past_dispatch_q     <= dispatch;
+      past_redirect_q     <= redirect;
+      past_redirect_gct_q <= redirect_gct;
+      past_head_live_q    <= head_live;
+    end
+  end
+
+  logic [SLOTS-1:0] complete_live;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      complete_live[k] = complete.slot[k].live;
+    end
+  end
+
+  a_complete_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && complete_valid |->
+      complete_gct == past_head_q && past_head_q != past_tail_q
+      && head_q == gct_next(past_head_q) && complete_live == past_head_live_q)
+    else $error("gct: completion is not the head group, whole");
+
+  a_head_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !complete_valid |-> head_q == past_head_q)
+    else $error("gct: head moved without a completion");
+
+  a_flush_empties : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_valid |-> tail_q == head_q && !complete_valid)
+    else $error("gct: flush left a group in flight");
+
+  a_redirect_tail : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !flush_valid && past_redirect_q |-> tail_q == gct_next(past_redirect_gct_q))
+    else $error("gct: mispredict did not keep exactly the groups up to its own");
+
+  a_dispatch_tail : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !flush_valid && !past_redirect_q |->
+      tail_q == (past_dispatch_q ? gct_next(past_tail_q) : past_tail_q))
+    else $error("gct: tail moved other than by one dispatch");
 
   a_one_flush_source : assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_valid |-> !dispatch || !redirect_valid)
@@ -136,5 +212,10 @@ bind enc_gct enc_gct_chk u_chk (
   .last_flush     (flush_q.valid),
   .wfi_complete   (do_complete && head_sys && sys_op_q == SYS_WFI),
   .irq_wake       (irq_wake),
-  .head_serial    (head_entry.serial)
+  .head_serial    (head_entry.serial),
+  .head_live      (head_live),
+  .head_done      (head_done),
+  .complete       (gct_complete_o),
+  .redirect       (redirect),
+  .redirect_gct   (fxu_redirect_i.gct)
 );
