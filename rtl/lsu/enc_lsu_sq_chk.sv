@@ -1,0 +1,100 @@
+// Assertions of the store queue's drain order and flush extent, bound into enc_lsu_sq.
+// verilator lint_off SYNCASYNCNET
+// Assertions sample the reset to disable themselves, which is not a flop
+module enc_lsu_sq_chk
+  import enc_pkg::*;
+  import enc_lsu_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    // The checker reads only the fields its properties name
+    input logic         clk_i,
+    input logic         rst_ni,
+    input flush_t       gct_flush_i,
+    input redirect_t    fxu_redirect_i,
+    input logic         alloc_i,
+    input logic [1:0]   alloc_count_i,
+    input lsq_id_t      head_q,
+    input lsq_id_t      tail_q,
+    input lsq_id_t      commit_q,
+    input lsq_id_t      commit_next,
+    input logic         head_committed,
+    input drain_t       drain_o,
+    input logic         drain_ready_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  // PREVIOUS CYCLE
+  logic       past_valid_q;
+  lsq_id_t    past_head_q;
+  lsq_id_t    past_tail_q;
+  lsq_id_t    past_commit_q;
+  lsq_id_t    past_commit_next_q;
+  logic       past_flush_q;
+  logic       past_redirect_q;
+  lsq_id_t    past_redirect_id_q;
+  logic       past_alloc_q;
+  logic [1:0] past_count_q;
+  logic       past_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q       <= 1'b0;
+      past_head_q        <= '0;
+      past_tail_q        <= '0;
+      past_commit_q      <= '0;
+      past_commit_next_q <= '0;
+      past_flush_q       <= 1'b0;
+      past_redirect_q    <= 1'b0;
+      past_redirect_id_q <= '0;
+      past_alloc_q       <= 1'b0;
+      past_count_q       <= '0;
+      past_drain_q       <= 1'b0;
+    end else begin
+      past_valid_q       <= 1'b1;
+      past_head_q        <= head_q;
+      past_tail_q        <= tail_q;
+      past_commit_q      <= commit_q;
+      past_commit_next_q <= commit_next;
+      past_flush_q       <= gct_flush_i.valid;
+      past_redirect_q    <= fxu_redirect_i.valid;
+      past_redirect_id_q <= fxu_redirect_i.sq_id;
+      past_alloc_q       <= alloc_i;
+      past_count_q       <= alloc_count_i;
+      past_drain_q       <= drain_o.valid && drain_ready_i;
+    end
+  end
+
+  // DRAIN ORDER
+  a_committed_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsq_dist(commit_q, head_q) <= lsq_dist(tail_q, head_q));
+
+  a_drain_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_o.valid |-> head_committed);
+
+  a_head_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && head_q != past_head_q |->
+      head_q == lsq_add(past_head_q, (LSQ_IDX_W + 1)'(1)) && past_commit_q != past_head_q);
+
+  a_drain_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && past_drain_q |-> head_q == lsq_add(past_head_q, (LSQ_IDX_W + 1)'(1)));
+
+  // FLUSH EXTENT
+  a_flush_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && past_flush_q |-> tail_q == past_commit_next_q);
+
+  a_redirect_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !past_flush_q && past_redirect_q |-> tail_q == past_redirect_id_q);
+
+  a_alloc_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !past_flush_q && !past_redirect_q |->
+      tail_q == (past_alloc_q ? lsq_add(past_tail_q, (LSQ_IDX_W + 1)'(past_count_q)) : past_tail_q));
+
+endmodule
+
+bind enc_lsu_sq enc_lsu_sq_chk u_chk (.*);
