@@ -58,6 +58,15 @@ module enc_dcu_chk
   input  logic                               lock_valid,
   input  logic                               atomic_bank_write,
   input  logic                               snoop_state_we,
+  input  logic                               alloc_valid,
+  input  logic                               alloc_free,
+  input  logic [MSHR_ID_W-1:0]               alloc_id,
+  input  logic                               fill_req,
+  input  logic [MSHR_ID_W-1:0]               fill_id,
+  input  logic                               lp0_take_fill,
+  input  logic                               fill_done,
+  input  logic                               fill_reissue,
+  input  line_stage_t                        lp1_q,
   input  logic                               drain_fire,
   input  logic                               lp1_fill,
   input  logic                               lp1_hit,
@@ -175,6 +184,49 @@ module enc_dcu_chk
       mshr_lines_differ: assert property (
         mshr_valid[i] && mshr_valid[j] |-> mshr_line[i] != mshr_line[j]);
     end
+  end
+
+  // Each miss sends one read and offers one fill, after its last beat. A
+  // reissued CleanUnique starts a new miss in the same MSHR.
+  logic [NUM_MSHR-1:0] miss_sent_q;
+  logic [NUM_MSHR-1:0] miss_arrived_q;
+  logic [NUM_MSHR-1:0] miss_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_sent_q    <= '0;
+      miss_arrived_q <= '0;
+      miss_taken_q   <= '0;
+    end else begin
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (axi_arvalid_o && axi_arready_i && axi_arid_o == AXI_ID_W'(i)) begin
+          miss_sent_q[i] <= 1'b1;
+        end
+        if (axi_rvalid_i && axi_rready_o && axi_rlast_i && axi_rid_i == AXI_ID_W'(i)) begin
+          miss_arrived_q[i] <= 1'b1;
+        end
+        if (lp0_take_fill && fill_id == MSHR_ID_W'(i)) begin
+          miss_taken_q[i] <= 1'b1;
+        end
+        if ((fill_done || fill_reissue) && lp1_q.mshr == MSHR_ID_W'(i)) begin
+          miss_sent_q[i]    <= 1'b0;
+          miss_arrived_q[i] <= 1'b0;
+          miss_taken_q[i]   <= 1'b0;
+        end
+        if (alloc_valid && alloc_free && alloc_id == MSHR_ID_W'(i)) begin
+          miss_sent_q[i]    <= 1'b0;
+          miss_arrived_q[i] <= 1'b0;
+          miss_taken_q[i]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_miss
+    mshr_one_read: assert property (
+      axi_arvalid_o && axi_arready_i && axi_arid_o == AXI_ID_W'(i) |-> !miss_sent_q[i]);
+    mshr_one_fill: assert property (
+      fill_req && fill_id == MSHR_ID_W'(i) |-> miss_arrived_q[i] && !miss_taken_q[i]);
   end
 
   for (genvar i = 0; i < NUM_EVB; i++) begin : g_evb
