@@ -1,1 +1,2 @@
 rtl/mmu/enc_mmu_chk.sv
+rtl/mmu/enc_mmu_walker_chk.sv

@@ -1,0 +1,112 @@
+// Formal harness of the page table walker: one read in flight, and the walk ends soon after its last answer.
+module enc_mmu_walker_formal
+  import enc_pkg::*;
+  import enc_mmu_pkg::*;
+(
+  input logic        clk_i,
+  input walk_start_t start_i,
+  input logic        kill_i,
+  input logic        read_ready_i,
+  input logic        resp_valid_i,
+  input xlen_t       resp_data_i,
+  input logic        resp_err_i,
+  input logic        take_i,
+  input logic [1:0]  pmp_allow_i,   // verdict of the cut-free PMP check
+  input logic        pmp_split_i
+);
+
+  localparam int unsigned END_BOUND = 3;   // cycles from the last answer to the end
+
+  logic        rst_n;
+  logic        started_q = 1'b0;
+  logic        idle;
+  logic        read_valid;
+  logic        done;
+
+  // RESET
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+  assign rst_n = started_q;
+
+  enc_mmu_walker u_dut (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .start_i      (start_i),
+    .kill_i       (kill_i),
+    .idle_o       (idle),
+    .joinable_o   (),
+    .vpn_o        (),
+    .asid_o       (),
+    .pmp_cfg_i    ('0),
+    .pmp_addr_i   ('0),
+    .pmp_ignore_i ('0),
+    .read_valid_o (read_valid),
+    .read_paddr_o (),
+    .read_ready_i (read_ready_i),
+    .resp_valid_i (resp_valid_i),
+    .resp_data_i  (resp_data_i),
+    .resp_err_i   (resp_err_i),
+    .ptec_write_o (),
+    .done_o       (done),
+    .result_o     (),
+    .leaf_o       (),
+    .take_i       (take_i)
+  );
+
+  // READ IN FLIGHT
+  logic in_flight_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      if (resp_valid_i) begin
+        in_flight_q <= 1'b0;
+      end else if (read_valid && read_ready_i) begin
+        in_flight_q <= 1'b1;
+      end
+    end
+  end
+
+  // INPUTS
+  // Every granted read, including one granted in the cycle of a kill, is
+  // answered once, after the cycle of its grant. Starts, kills, grants,
+  // takes, answers and the PMP verdict are otherwise free.
+  always_comb begin
+    if (!rst_n || !in_flight_q) begin
+      assume (!resp_valid_i);
+    end
+  end
+
+  // CYCLES SINCE THE LAST ANSWER
+  // Counted until the walk is done, killed back to idle, or asks for its
+  // next read
+  logic       waiting_q = 1'b0;
+  logic [1:0] since_q;
+  logic       ended;
+
+  assign ended = done || idle || read_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      if (resp_valid_i) begin
+        waiting_q <= 1'b1;
+        since_q   <= 2'd1;
+      end else if (waiting_q && ended) begin
+        waiting_q <= 1'b0;
+      end else if (waiting_q && since_q != 2'd3) begin
+        since_q <= since_q + 2'd1;
+      end
+    end
+  end
+
+  // CHECKS
+  always_comb begin
+    if (rst_n) begin
+      assert (!(read_valid && in_flight_q));
+      if (waiting_q && !ended) begin
+        assert (since_q < 2'(END_BOUND));
+      end
+    end
+  end
+
+endmodule
