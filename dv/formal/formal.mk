@@ -1,6 +1,6 @@
 # Formal proofs with SymbiYosys at reduced sizes. Each harness under
 # dv/formal states its size and whether its proof is bounded.
-FORMAL_JOBS := isu_age bpu_ftq gct lsu_sq dcu_mshr mmu_walker
+FORMAL_JOBS := gct lsu_sq bpu_ftq isu_age dcu_mshr mmu_walker lsu_sq_drain
 FORMAL_DIR  := $(BUILD)/formal
 
 .PHONY: formal

@@ -19,7 +19,16 @@ module enc_lsu_sq_chk
     input lsq_id_t      commit_next,
     input logic         head_committed,
     input drain_t       drain_o,
-    input logic         drain_ready_i
+    input logic         drain_ready_i,
+    input logic         drain_fire,
+    input logic         own_hold_q,
+    input logic         own_ready_i,
+    input logic         head_line_event,
+    input sq_vec_t      head_op_q,
+    input sq_vec_t      data_valid_q,
+    input sq_vec_t      ppn_valid_q,
+    input sq_vec_t      way_valid_q,
+    input sq_vec_t      owned_q
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -80,6 +89,23 @@ module enc_lsu_sq_chk
   a_drain_leaves :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q && past_drain_q |-> head_q == lsq_add(past_head_q, (LSQ_IDX_W + 1)'(1)));
+
+  // DRAIN BOUND
+  // A committed store whose data, page and owned way are in drains in any
+  // cycle the D-cache takes it, unless a line event or an ownership request
+  // not yet taken holds it, and such a request is dropped once taken
+  logic head_ready_store;
+
+  assign head_ready_store = head_committed && !head_op_q[head_q.idx] && data_valid_q[head_q.idx]
+                            && ppn_valid_q[head_q.idx] && way_valid_q[head_q.idx]
+                            && owned_q[head_q.idx];
+
+  a_ready_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_ready_store && drain_ready_i && !head_line_event && !own_hold_q |-> drain_fire);
+
+  a_own_hold_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_ready_i |=> !own_hold_q);
 
   // FLUSH EXTENT
   a_flush_tail :
