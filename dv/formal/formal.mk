@@ -1,5 +1,6 @@
-# Formal proofs with SymbiYosys at reduced sizes. Each harness under
-# dv/formal states its size and whether its proof is bounded.
+# Formal proofs with SymbiYosys. Each harness under dv/formal states its
+# size and whether its proof is bounded. The longest proofs come first, so
+# that two jobs share the rest between them.
 FORMAL_JOBS := gct lsu_sq bpu_ftq isu_age dcu_mshr mmu_walker lsu_sq_drain
 FORMAL_DIR  := $(BUILD)/formal
 
