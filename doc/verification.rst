@@ -938,10 +938,20 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on harnesses in ``dv/formal``. Each harness
-holds the block at a reduced size, drives its inputs freely within the
-stated assumptions and keeps a reference of its own. The same properties
-are written as concurrent assertions in a bound checker, so they also run
-in every unit and top-level simulation that includes the block.
+holds the block at a reduced size or at its full size, drives its inputs
+freely within the stated assumptions and keeps a reference of its own. The
+same properties are written as concurrent assertions in a bound checker, so
+they also run in every unit and top-level simulation that includes the
+block. Every proof below is unbounded and uses ``abc pdr``. The run times
+were measured on the shared eight-core build machine with one proof at a
+time.
+
+Where a proof cuts a submodule free, a stand-in module of the same name in
+``dv/formal`` replaces it and drives every output from a free input of the
+harness, so the proof holds whatever the submodule does. The stand-ins read
+those inputs by hierarchical name, because the formal front end drops the
+``anyseq`` attribute on a declaration and leaves the net undriven, which
+the tools may then give different values at different readers.
 
 .. list-table::
    :header-rows: 1
@@ -958,7 +968,7 @@ in every unit and top-level simulation that includes the block.
        slots write different entries, and only entries written in an
        earlier cycle request. Writing stops after 31 groups, so the
        reference's group number never wraps
-     - unbounded (``abc pdr``), about 30 s
+     - unbounded, about 30 s
      - ``enc_isu_age_chk``
    * - Fetch target queue (``enc_bpu_ftq``): the count equals the entries
        pushed and not taken, the head is valid exactly when an entry is
@@ -968,16 +978,89 @@ in every unit and top-level simulation that includes the block.
        entries ahead of it
      - Full size (16 entries). The predictor pushes only while the queue
        has room
-     - unbounded (``abc pdr``), about 3 to 5 minutes
+     - unbounded, about 3 to 5 minutes
      - ``enc_bpu_ftq_chk``, with a reference queue of whole start and
        target addresses
+   * - Completion table (``enc_gct``): a completion names the head group of
+       the cycle before, from a non-empty table, and moves the head by one;
+       the head moves only so. A flush empties the table and never comes
+       with a completion, a mispredict leaves the tail right after its own
+       group, and otherwise the tail moves by the one group dispatched.
+       One group, chosen freely at dispatch, is followed with its live
+       slots, less those its own mispredict trimmed, and the slots that
+       finished on a finish bus, by a system op or at dispatch. It stays in
+       flight until it completes, and completes only with every live slot
+       done and with exactly those slots live
+     - Full size (24 groups, 3 slots, 5 finish buses). The CSR file and the
+       oldest-exception record are cut free. The IDU dispatches only into a
+       free entry and never with a flush or a mispredict. A mispredict
+       names a group in flight whose index lies inside the table. Finishes,
+       renames, system ops and interrupts are free
+     - unbounded, about 6 minutes
+     - ``enc_gct_chk`` (``a_complete_whole``, ``a_complete_head``,
+       ``a_head_held``, ``a_flush_empties``, ``a_redirect_tail``,
+       ``a_dispatch_tail``)
+   * - Store queue order (``enc_lsu_sq``): only committed stores drain or
+       leave the head, the head moves by one at most and always after a
+       drain was taken, a flush leaves the tail at the commit point, a
+       mispredict at its restored tail and an allocation adds its stores.
+       One allocated store is followed with two bits of its page and its
+       doubleword as the last records wrote them, and it drains with them
+     - Full size (16 entries). The IDU allocates only into free entries
+       and never with a flush or a mispredict. A completion commits only
+       allocated stores. A mispredict restores a tail between the commit
+       point and the tail. Address, page and data records name an allocated
+       store that is not committed. Line events and the D-cache's ready
+       signals are free, and forwarding is idle
+     - unbounded, about 5 minutes
+     - ``enc_lsu_sq_chk``
+   * - Store queue drain bound (``enc_lsu_sq``): a committed store at the
+       head whose entry flags show its data, its page and its way held in M
+       or E leaves the head by its second cycle there. Two is the exact
+       bound: the same proof with one fails on a refused drain
+     - Full size, with the assumptions of the order proof. The D-cache is
+       not held by snoops: it sends no line event, takes every ownership
+       request and refuses a drain in cycles chosen freely, never twice in
+       a row. The bound starts from the entry's flags, so it does not cover
+       the time the page record or the ownership request takes
+     - unbounded, about 6 s
+     - ``enc_lsu_sq_chk`` (``a_ready_drains``, ``a_own_hold_ends``)
+   * - MSHRs (``enc_dcu_mshr``): no two MSHRs hold one line. One miss,
+       chosen freely at allocation, keeps its MSHR, sends its read on AR
+       once, and offers its fill once, after its last R beat and with its
+       line. A reissued CleanUnique starts a new miss in the same MSHR
+     - Full size (6 MSHRs). Lines differ only in their three low bits,
+       which stands for any set of lines because the MSHRs only store and
+       compare them; eviction buffer entry e holds line e and its valid
+       bits are free. A new MSHR is allocated only while one is free and
+       only for a line no MSHR holds. R beats of an MSHR come only after
+       its read was accepted and until its last beat. The line pipe takes
+       only the offered fill and ends or reissues only an MSHR whose fill
+       it took
+     - unbounded, about 35 s
+     - ``enc_dcu_chk`` (``mshr_lines_differ``, ``mshr_one_read``,
+       ``mshr_one_fill``)
+   * - Page table walker (``enc_mmu_walker``): no read is asked for while
+       one is in flight, and within three cycles of an answer the walk is
+       done, killed back to idle or asks for its next read. Three is the
+       exact bound: the same proof with two fails on a next-level PTE that
+       PMP refuses
+     - Full size. The PMP check is cut free. Every granted read, including
+       one granted in the cycle of a kill, is answered once, after the
+       cycle of its grant. Starts, kills, grants and takes are free
+     - unbounded, about 2 s
+     - ``enc_mmu_walker_chk``
 
-The free list of the mapper was tried as a second harness, with a
-reference that tracks whether each register is free, in flight or mapped,
-through renames, snapshot restores, completions and flushes. At 4 and 8
-entries neither the unbounded engine nor a bounded one reached 6 cycles in
-several minutes, so it is not part of ``make formal``; the invariant is
-checked in simulation by ``enc_map_chk``.
+The mapper's ownership invariant (every physical register free, mapped or
+held by exactly one group, through dispatch, completion, snapshot restores
+and full flushes) has no proof. The free list was tried as a harness, with
+a reference that tracks whether each register is free, in flight or
+mapped. At 4 and 8 entries neither the unbounded engine nor a bounded one
+reached 6 cycles in several minutes. A smaller mapper needs the
+architectural register count, the physical register counts and the
+snapshot format, which come from the packages, to become parameters of
+``enc_map``, and that has not been done. The invariant is checked in
+simulation by ``enc_map_chk``.
 
 Mutants
 -------
