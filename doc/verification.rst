@@ -943,15 +943,15 @@ freely within the stated assumptions and keeps a reference of its own. The
 same properties are written as concurrent assertions in a bound checker, so
 they also run in every unit and top-level simulation that includes the
 block. Every proof below is unbounded and uses ``abc pdr``. The run times
-were measured on the shared eight-core build machine with one proof at a
-time.
+are from single runs on the shared eight-core build machine, which other
+jobs were using at the same time.
 
 Where a proof cuts a submodule free, a stand-in module of the same name in
 ``dv/formal`` replaces it and drives every output from a free input of the
 harness, so the proof holds whatever the submodule does. The stand-ins read
 those inputs by hierarchical name, because the formal front end drops the
-``anyseq`` attribute on a declaration and leaves the net undriven, which
-the tools may then give different values at different readers.
+``anyseq`` attribute on a declaration and leaves the net undriven. We saw
+such a net take different values at two of its readers in one trace.
 
 .. list-table::
    :header-rows: 1
@@ -978,7 +978,7 @@ the tools may then give different values at different readers.
        entries ahead of it
      - Full size (16 entries). The predictor pushes only while the queue
        has room
-     - unbounded, about 3 to 5 minutes
+     - unbounded, 3 to 10 minutes
      - ``enc_bpu_ftq_chk``, with a reference queue of whole start and
        target addresses
    * - Completion table (``enc_gct``): a completion names the head group of
@@ -996,7 +996,7 @@ the tools may then give different values at different readers.
        free entry and never with a flush or a mispredict. A mispredict
        names a group in flight whose index lies inside the table. Finishes,
        renames, system ops and interrupts are free
-     - unbounded, about 6 minutes
+     - unbounded, 5 to 6 minutes
      - ``enc_gct_chk`` (``a_complete_whole``, ``a_complete_head``,
        ``a_head_held``, ``a_flush_empties``, ``a_redirect_tail``,
        ``a_dispatch_tail``)
@@ -1037,7 +1037,7 @@ the tools may then give different values at different readers.
        its read was accepted and until its last beat. The line pipe takes
        only the offered fill and ends or reissues only an MSHR whose fill
        it took
-     - unbounded, about 35 s
+     - unbounded, 35 to 46 s
      - ``enc_dcu_chk`` (``mshr_lines_differ``, ``mshr_one_read``,
        ``mshr_one_fill``)
    * - Page table walker (``enc_mmu_walker``): no read is asked for while
@@ -1050,6 +1050,13 @@ the tools may then give different values at different readers.
        cycle of its grant. Starts, kills, grants and takes are free
      - unbounded, about 2 s
      - ``enc_mmu_walker_chk``
+
+``make formal`` with two jobs passed all seven proofs in 15 min 24 s on
+the shared machine, using 19 min of processor time, while other jobs ran.
+The fetch target queue's proof took 10 min 21 s of that run, the
+completion table's 5 min 25 s and the store queue order's 5 min 1 s. That
+is above the 10 minutes the suite is allowed, and the two new proofs of 5
+minutes are above the 3 minutes allowed for one proof.
 
 The mapper's ownership invariant (every physical register free, mapped or
 held by exactly one group, through dispatch, completion, snapshot restores
