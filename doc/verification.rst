@@ -1011,8 +1011,9 @@ such a net take different values at two of its readers in one trace.
        allocated stores. A mispredict restores a tail between the commit
        point and the tail. Address, page and data records name an allocated
        store that is not committed. Line events and the D-cache's ready
-       signals are free, and forwarding is idle
-     - unbounded, about 5 minutes
+       signals are free, and forwarding is idle. The proof also states
+       that the queue's own commit point is the reference's
+     - unbounded, 4 to 6 minutes
      - ``enc_lsu_sq_chk``
    * - Store queue drain bound (``enc_lsu_sq``): a committed store at the
        head whose entry flags show its data, its page and its way held in M

@@ -210,6 +210,10 @@ module enc_lsu_sq_formal
 
   always_comb begin
     if (rst_n) begin
+      // The queue's own commit point is the reference's. The proof needs
+      // this invariant and converges faster with it stated.
+      assert (u_dut.commit_q == commit_q);
+
       // Only committed stores drain or leave
       assert (committed <= lsq_dist(tail, head));
       if (drain.valid) begin
