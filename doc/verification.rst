@@ -1550,7 +1550,8 @@ response register taken out of a copy of the RTL, the reset check fails on
 Reset check
 ~~~~~~~~~~~
 
-``tb_enc_gate_reset`` holds ``rst_ni`` low for 8 rising edges from time 0
+With ``+RESET_CHECK=N``, ``tb_enc_gate`` checks reset alone for N cycles
+and runs no comparison. It holds ``rst_ni`` low for 8 rising edges from time 0
 and releases it 2 ns after a rising edge. The program is loaded, so fetch
 and the D-cache see real traffic, and the L2 model acts as the coherent
 agent (``+L2_COHERENT``): it snoops in the first cycle after reset and then
@@ -1594,9 +1595,7 @@ end of reset to the end of the run.
    * - File
      - Contents
    * - ``dv/gate/tb_enc_gate.sv``
-     - The program run, checked at the ports
-   * - ``dv/gate/tb_enc_gate_reset.sv``
-     - The reset check
+     - The program run, checked at the ports, and the reset check
    * - ``dv/gate/enc_gate_known.sv``
      - Checker of unknown values on the core's outputs
    * - ``dv/gate/spike_stores.py``

@@ -15,7 +15,7 @@ GATE_TB         = dv/top/enc_tb_pkg.sv dv/top/enc_tb_l2.sv dv/gate/enc_gate_know
 
 # The reset run has the L2 model's coherent agent snoop from the first
 # cycle after reset on
-GATE_RESET_ARGS = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +CHECK_CYCLES=$(GATE_CHECK) \
+GATE_RESET_ARGS = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +RESET_CHECK=$(GATE_CHECK) \
                   +L2_COHERENT +L2_SNOOP_AFTER_RESET
 GATE_SIM_ARGS   = +ELF=$(DV_PROG)/$(GATE_PROGRAM).elf +STORES=$(GATE_DIR)/$(GATE_PROGRAM).stores \
                   +MAX_CYCLES=$(GATE_MAX_CYCLES)
@@ -50,12 +50,13 @@ gate-inputs: $(GATE_NETLIST)
 	@test -f $(GATE_CELL_DIR)/empty.v || { echo "gate: no $(GATE_CELL_DIR)/empty.v"; exit 1; }
 
 # Each run prints PASS or FAIL with its time and leaves its log and a result
-# file in GATE_DIR
+# file in GATE_DIR. Both runs use one testbench, the reset check with
+# +RESET_CHECK.
 define GATE_RUN
 	@mkdir -p $(GATE_DIR)
 	@start=$$(date +%s); \
-	 $(GATE_SIM_RUN) $(GATE_DESIGN) $(GATE_TB) dv/gate/$(1).sv --top $(1) --seed $(GATE_SEED) \
-	   $(2) > $(GATE_DIR)/$(1).log 2>&1; status=$$?; \
+	 $(GATE_SIM_RUN) $(GATE_DESIGN) $(GATE_TB) dv/gate/tb_enc_gate.sv --top tb_enc_gate \
+	   --seed $(GATE_SEED) $(2) > $(GATE_DIR)/$(1).log 2>&1; status=$$?; \
 	 seconds=$$(( $$(date +%s) - start )); \
 	 if [ $$status -eq 0 ] && grep -q "^TEST PASSED" $(GATE_DIR)/$(1).log; then \
 	   echo "PASS $(1) $(GATE_PROGRAM) in $$seconds s" | tee $(GATE_DIR)/$(1).res; \
@@ -68,7 +69,7 @@ define GATE_RUN
 endef
 
 gate-reset: gate-inputs $(DV_PROG)/$(GATE_PROGRAM).elf
-	$(call GATE_RUN,tb_enc_gate_reset,$(GATE_RESET_ARGS))
+	$(call GATE_RUN,gate_reset,$(GATE_RESET_ARGS))
 
 gate-sim: gate-inputs $(DV_PROG)/$(GATE_PROGRAM).elf $(GATE_DIR)/$(GATE_PROGRAM).stores
-	$(call GATE_RUN,tb_enc_gate,$(GATE_SIM_ARGS))
+	$(call GATE_RUN,gate_sim,$(GATE_SIM_ARGS))

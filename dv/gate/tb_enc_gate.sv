@@ -1,4 +1,4 @@
-// Gate-level testbench: one program on the netlist, checked at the ports against Spike's stores.
+// Gate-level testbench: the netlist out of reset from unknown state, or one program checked against Spike's stores.
 module tb_enc_gate;
   import enc_pkg::*;
 
@@ -16,6 +16,7 @@ module tb_enc_gate;
   string           elf_path;
   string           stores_path;
   longint unsigned max_cycles;
+  longint unsigned check_cycles;    // reset check only, when nonzero
   int unsigned     seed;
 
   initial begin
@@ -27,6 +28,9 @@ module tb_enc_gate;
     end
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) begin
       max_cycles = 50_000;
+    end
+    if (!$value$plusargs("RESET_CHECK=%d", check_cycles)) begin
+      check_cycles = 0;
     end
     if ($value$plusargs("SEED=%d", seed)) begin
       void'($urandom(seed));
@@ -394,13 +398,28 @@ module tb_enc_gate;
     rst_n = 1'b0;
     cycle = 0;
     #1;
-    if (!load_image() || !load_expected()) begin
+    if (!load_image() || (check_cycles == 0 && !load_expected())) begin
       finish(1'b0, "cannot load the program or the reference's stores");
     end
     $display("TB: %s, tohost at %h", elf_path, tohost);
     repeat (RESET_CYCLES) @(posedge clk);
     #2;
     rst_n = 1'b1;
+  end
+
+  // ==========================================================================
+  // END OF THE RESET CHECK
+  // ==========================================================================
+  // The program is loaded so that fetch and the D-cache see real traffic in
+  // the window after reset.
+  initial begin
+    wait (check_cycles != 0 && x_samples == check_cycles);
+    @(posedge clk);
+    $display("RESULT L2 errors %0d", l2_errors);
+    finish(x_errors == 0 && l2_errors == 0,
+           (x_errors != 0) ? "unknown value on a control output after reset"
+           : (l2_errors != 0) ? "L2 protocol error"
+           : "every control output known after reset");
   end
 
   // ==========================================================================
@@ -429,7 +448,8 @@ module tb_enc_gate;
       run_cycles <= run_cycles + 1;
       unique case (end_state)
         END_RUNNING: begin
-          if (enc_tb_pkg::mem_read_dword(tohost) != 0) begin
+          if (check_cycles != 0) begin
+          end else if (enc_tb_pkg::mem_read_dword(tohost) != 0) begin
             $display("TB: tohost %h read back at cycle %0d after reset",
                      enc_tb_pkg::mem_read_dword(tohost), run_cycles);
             u_l2.ask_flush();
