@@ -5,12 +5,17 @@ BUILD        := build
 RESULTS      := $(BUILD)/results
 SEED         ?= 1
 PYTHON       ?= python3
+JOBS         ?= $(shell nproc)
+DV_JOBS      ?= $(JOBS)
+COV_JOBS     ?= $(JOBS)
+UNIT_TIMEOUT ?= 1800
 MACRO_MODELS := $(sort $(wildcard syn/models/*.v))
 UNITS        := bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 CORE_F       := rtl/enc_core.f
 CHK_F        := rtl/enc_core_chk_all.f
 
-.PHONY: all lint test elab synth synth-unit model formal mutants coverage clean test-units test-top summary
+.PHONY: all lint test elab synth synth-unit model formal mutants coverage clean test-units test-top \
+        test-build summary
 
 all: lint test elab
 
@@ -42,10 +47,11 @@ unit_rtl  = -f rtl/common/enc_common.f \
 define UNIT_RULE
 $(RESULTS)/$(1).res: FORCE
 	@mkdir -p $(BUILD)/unit $(RESULTS)
-	@if $(SIM_RUN) $(call unit_rtl,$(1)) -f $(filter %/$(1).f,$(UNIT_TB_F)) \
-	     $(SIM_TOP_OPT) $(1) $(SIM_SEED_OPT) $(SEED) > $(BUILD)/unit/$(1).log 2>&1 \
-	   && grep -q "TEST PASSED" $(BUILD)/unit/$(1).log; \
+	@timeout $(UNIT_TIMEOUT) $(SIM_RUN) $(call unit_rtl,$(1)) -f $(filter %/$(1).f,$(UNIT_TB_F)) \
+	   $(SIM_TOP_OPT) $(1) $(SIM_SEED_OPT) $(SEED) > $(BUILD)/unit/$(1).log 2>&1; status=$$$$?; \
+	 if [ $$$$status -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/unit/$(1).log; \
 	 then echo "PASS $(1)" | tee $$@; \
+	 elif [ $$$$status -eq 124 ]; then echo "FAIL $(1) time-out (log $(BUILD)/unit/$(1).log)" | tee $$@; \
 	 else echo "FAIL $(1) (log $(BUILD)/unit/$(1).log)" | tee $$@; fi
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call UNIT_RULE,$(t))))
@@ -56,20 +62,32 @@ test-units: $(addprefix $(RESULTS)/,$(addsuffix .res,$(UNIT_TESTS)))
 # TOP-LEVEL TESTS
 # ============================================================================
 # dv/top/top.mk adds its result files to TOP_RESULTS, in the same
-# PASS/FAIL form as the unit tests.
+# PASS/FAIL form as the unit tests. Each file is one group of runs on the
+# Verilator build, and the groups run one after another with DV_JOBS runs
+# at a time. The stamp tells make coverage that the data of these runs
+# comes from the current build.
 TOP_RESULTS :=
 -include dv/top/top.mk
+TOP_DONE    := $(DV_LOGS)/runs.done
+
+$(TOP_RESULTS): $(DV_TOP_BIN)
 
 test-top: $(TOP_RESULTS)
+	@touch $(TOP_DONE)
+
+test-build: dv-programs $(DV_TOP_BIN)
 
 # ============================================================================
 # TEST SUMMARY
 # ============================================================================
-# Known failures are run and counted; only failures not listed there fail
-# the target.
+# The unit tests run beside the programs and the Verilator build, under
+# one pool of DV_JOBS slots, and the top-level groups follow. Known
+# failures are run and counted; only failures not listed there fail the
+# target.
 test:
-	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory test-units test-top
+	@rm -rf $(RESULTS) $(DV_LOGS)
+	@$(MAKE) --no-print-directory -j$(DV_JOBS) test-units test-build
+	@$(MAKE) --no-print-directory test-top
 	@$(MAKE) --no-print-directory summary
 
 summary:

@@ -94,12 +94,12 @@ def excluded(entries, kind, path, numbers):
     return False
 
 
-def read_results(folder):
+def read_results(unit_folder, top_files):
     """PASS and FAIL lines of the unit and top-level result files."""
     results = {"unit": [0, 0, []], "top": [0, 0, []]}
-    for path in sorted(glob.glob(os.path.join(folder, "unit", "*.res"))) + [
-            os.path.join(folder, "top.res")]:
-        scope = "top" if path.endswith("top.res") else "unit"
+    scoped = [("unit", path) for path in sorted(glob.glob(os.path.join(unit_folder, "*.res")))]
+    scoped += [("top", path) for path in top_files]
+    for scope, path in scoped:
         if not os.path.exists(path):
             sys.exit(f"report: missing result file {path}")
         with open(path) as handle:
@@ -153,14 +153,15 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="merged coverage data")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--results", required=True, help="folder of the result files")
+    parser.add_argument("--units", required=True, help="folder of the unit result files")
+    parser.add_argument("--top", action="append", default=[], help="a top-level result file")
     parser.add_argument("--logs", required=True, help="folder of the top-level logs")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     points = read_points(args.data)
     entries = read_exclusions(args.exclusions)
-    results = read_results(args.results)
+    results = read_results(args.units, args.top)
 
     # Sum every instance of a point: a line counts once, whatever the hierarchy
     merged = collections.Counter()
@@ -218,7 +219,7 @@ def main():
     report = []
     unit_runs, top_runs = results["unit"], results["top"]
     report.append(f"Unit tests under Verilator: {unit_runs[0]} passed, {unit_runs[1]} failed")
-    report.append(f"Top-level runs under Verilator: {top_runs[0]} passed, {top_runs[1]} failed")
+    report.append(f"Top-level runs of make test: {top_runs[0]} passed, {top_runs[1]} failed")
     for scope in ("unit", "top"):
         for name in results[scope][2]:
             report.append(f"  failed: {name}")

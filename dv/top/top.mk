@@ -1,6 +1,4 @@
 # Top-level programs, Spike traces and simulation runs.
-# SIM_RUN (compile and run) and SIM_RANDINIT (random start state of the
-# core's flops) come from the tool include.
 
 DV_BUILD      ?= build/dv
 DV_PROG       := $(DV_BUILD)/prog
@@ -111,12 +109,21 @@ DV_MODE_IMAGES = $(call dv_mode_images,$(DV_MATRIX),$(DV_PRIVILEGES)) \
                  $(call dv_mode_images,$(DV_VM_GEN),$(DV_TRANSLATED))
 
 # RUNS
+# Every run goes to the one Verilator build of the testbench, which checks
+# the assertions and writes the coverage data of each run beside its log.
+# DV_RUN_SIM compiles and runs each program in the simulator instead.
 DV_SIM_SEED   ?= 1
 DV_JOBS       ?= $(shell nproc)
+DV_TIMEOUT    ?= 1800
 DV_FILELISTS  := --filelist rtl/enc_core.f --filelist rtl/enc_core_chk_all.f \
                  --filelist dv/top/tb_enc_core.f
-DV_RUN         = $(DV_PYTHON) dv/top/run_suite.py --sim "$(SIM_RUN)" $(DV_FILELISTS) \
-                 --programs $(DV_PROG) --logs $(DV_LOGS) --jobs $(DV_JOBS) --seed $(DV_SIM_SEED)
+DV_RUN         = $(DV_PYTHON) dv/top/run_suite.py --prebuilt \
+                 --sim "$(DV_TOP_BIN) $(DV_START) +verilator+coverage+file+{stem}.dat" \
+                 --programs $(DV_PROG) --logs $(DV_LOGS) --jobs $(DV_JOBS) --seed $(DV_SIM_SEED) \
+                 --timeout $(DV_TIMEOUT)
+DV_RUN_SIM     = $(DV_PYTHON) dv/top/run_suite.py --sim "$(SIM_RUN)" $(DV_FILELISTS) \
+                 --programs $(DV_PROG) --logs $(DV_LOGS) --jobs $(DV_JOBS) --seed $(DV_SIM_SEED) \
+                 --timeout $(DV_TIMEOUT)
 DV_PLUSARGS   := --plusargs "bus_error=+L2_ERRORS"
 
 # Reset runs: in mid-traffic (twice), with a snoop in the first cycle after
@@ -227,11 +234,16 @@ $(RESULTS)/top_modes.res: $(DV_MODE_IMAGES) FORCE
 	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_modes.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
 	  | tee $@; grep -E '^[0-9]+ passed' $(DV_LOGS)/top_modes.txt
 
+# The random-start runs run in the simulator. Verilator's random start would
+# also draw the testbench's reset, which then starts low and has no edge at
+# time zero, so the flops would keep their values up to the first clock.
 $(RESULTS)/top_reset.res: $(call dv_images,sort memcpy gen_int_1) FORCE
-	@mkdir -p $(RESULTS) $(DV_LOGS)
-	@$(DV_RUN) --tag .reset $(DV_RESET_ARGS) $(DV_RESET_RUNS) > $(DV_LOGS)/top_reset.txt 2>&1; \
+	@mkdir -p $(RESULTS) $(DV_LOGS)/sim
+	@{ $(DV_RUN) --tag .reset $(DV_RESET_PLUSARGS) $(filter-out %@random_init,$(DV_RESET_RUNS)); \
+	   $(DV_RUN_SIM) --logs $(DV_LOGS)/sim --tag .reset $(DV_RESET_ARGS) \
+	     $(filter %@random_init,$(DV_RESET_RUNS)); } > $(DV_LOGS)/top_reset.txt 2>&1; \
 	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_reset.txt | sed 's/^\(PASS\|FAIL\) /\1 top./' \
-	  | tee $@; tail -n 1 $(DV_LOGS)/top_reset.txt
+	  | tee $@; grep -E '^[0-9]+ passed' $(DV_LOGS)/top_reset.txt
 
 FORCE:
 
@@ -246,15 +258,51 @@ dv-selftest:
 	  status=$$?; grep -q '^TEST PASSED$$' $(DV_LOGS)/selftest.log && [ $$status -eq 0 ] \
 	  && echo "PASS l2_selftest" || { echo "FAIL l2_selftest"; exit 1; }
 
-# The same testbench built by Verilator, for line and branch coverage
-DV_VERILATOR_DIR := $(DV_BUILD)/verilator
-dv-verilate:
-	mkdir -p $(DV_VERILATOR_DIR)
-	$(DV_PYTHON) -c "import sys; sys.path.insert(0, 'dv/top'); import run_suite; \
+# The testbench built by Verilator with assertions and line and branch
+# coverage. Verilator writes the C++ in one file for each job slot, and a
+# sub-make compiles it in this make's slots.
+DV_TOP_DIR    := $(DV_BUILD)/verilator
+DV_TOP_BIN    := $(DV_TOP_DIR)/Vtb_enc_core
+DV_VERILATOR  := verilator --main --exe --timing --assert --coverage-line --coverage-user \
+                 -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY
+
+# Every variable starts at one, so the reset synchronizer starts released
+# and the testbench's reset at time zero is an edge, as it is from X in the
+# simulator. From zero no flop would be reset before the first clock.
+DV_START       = +verilator+seed+$(DV_SIM_SEED) +verilator+rand+reset+1
+
+$(DV_TOP_BIN): $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f dv/top/*.sv dv/top/*.f)
+	@rm -rf $(DV_TOP_DIR)
+	@mkdir -p $(DV_TOP_DIR)
+	@$(DV_PYTHON) -c "import sys; sys.path.insert(0, 'dv/top'); import run_suite; \
 	  run_suite.flatten(['rtl/enc_core.f', 'rtl/enc_core_chk_all.f', 'dv/top/tb_enc_core.f'], \
-	  '$(DV_VERILATOR_DIR)/files.f')"
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module tb_enc_core -Mdir $(DV_VERILATOR_DIR) -f $(DV_VERILATOR_DIR)/files.f
+	  '$(DV_TOP_DIR)/files.f')"
+	@echo "Verilator build of tb_enc_core (log $(DV_TOP_DIR)/build.log)"
+	@{ $(DV_VERILATOR) --output-groups $(DV_JOBS) --top-module tb_enc_core -Mdir $(DV_TOP_DIR) \
+	     -f $(DV_TOP_DIR)/files.f \
+	   && $(MAKE) --no-print-directory -C $(DV_TOP_DIR) -f Vtb_enc_core.mk; \
+	 } > $(DV_TOP_DIR)/build.log 2>&1 \
+	  || { echo "FAIL tb_enc_core: Verilator build (log $(DV_TOP_DIR)/build.log)"; exit 1; }
+
+dv-verilate: $(DV_TOP_BIN)
+dv-test dv-test-long dv-coherent dv-pipe: $(DV_TOP_BIN)
+
+# The target figures stay measured in the simulator, and the reset runs of
+# dv-reset run there too, because of the random-start runs below
+dv-measure dv-reset: DV_RUN = $(DV_RUN_SIM)
+
+# A few programs also run in the simulator, whose four states let the
+# checkers' X checks (a_known and the other $isunknown assertions) act.
+# Verilator has two states, where these checks always hold.
+DV_SIM_PROGRAMS ?= sort fp gen_int_1 gen_atom_1
+TOP_RESULTS     += $(RESULTS)/top_sim.res
+
+$(RESULTS)/top_sim.res: $(call dv_images,$(DV_SIM_PROGRAMS)) FORCE
+	@mkdir -p $(RESULTS) $(DV_LOGS)/sim
+	@$(DV_RUN_SIM) --logs $(DV_LOGS)/sim --tag .sim --modes grouped $(DV_PLUSARGS) $(DV_SIM_PROGRAMS) \
+	  > $(DV_LOGS)/top_sim.txt 2>&1; \
+	  grep -E '^(PASS|FAIL) ' $(DV_LOGS)/top_sim.txt | sed 's/^\(PASS\|FAIL\) /\1 top.sim./' \
+	  | tee $@; tail -n 1 $(DV_LOGS)/top_sim.txt
 
 # Runs with the L2 model as a second coherent agent. The shared variant
 # only grants fills shared or dirty. The coherent variant also snoops at
