@@ -21,8 +21,9 @@ Environment
 
 The testbench ``tb_enc_core`` holds the core, an L2 and memory model, a
 commit monitor bound into the core and a bound checker of the AXI and ACE
-handshakes. It runs on the team's simulator and also builds in Verilator
-(``--binary --timing --assert``) for coverage.
+handshakes. The top-level runs of ``make test`` use one Verilator build of
+it, with assertions and line and branch coverage, and a few runs also use
+the team's simulator (see Running).
 
 .. list-table:: Testbench files
    :header-rows: 1
@@ -775,7 +776,8 @@ for 1 to 12 cycles. The testbench then reloads the image, because the
 program runs again from the start, and the scoreboard restarts at
 ``enc_sync``. Commits and stores before the reset have already been
 compared. A random-start run fails when the simulator option for it is not
-set.
+set. The random-start runs run in the simulator, not in Verilator (see
+Running).
 
 Targets
 -------
@@ -998,10 +1000,12 @@ Coverage
 --------
 
 The simulator counts no line or branch coverage, so ``make coverage``
-measures it in Verilator. Verilator builds every unit testbench and the
-top-level testbench with ``--coverage-line`` and ``--coverage-user``, the
-unit tests and a top-level set run on these builds, and
-``verilator_coverage`` merges the data. ``dv/coverage/report.py`` then
+measures it in Verilator. The top-level runs of ``make test`` already run
+on a Verilator build with ``--coverage-line`` and ``--coverage-user``, and
+each writes its data beside its log in ``build/dv/logs``. ``make
+coverage`` builds every unit testbench the same way and runs the unit
+tests on these builds, and ``verilator_coverage`` merges the unit data
+with the top-level data. ``dv/coverage/report.py`` then
 writes ``build/coverage/report.txt``, with the figures per unit, the
 exclusions used and the cover points, and lists the lines and branches
 never hit in ``build/coverage/uncovered.txt``. The merged data is also
@@ -1034,25 +1038,36 @@ The runs are:
 * every unit test, with ``SEED`` as in ``make test``. The load-store
   wrappers that only choose ``+TEST`` run on one build of ``tb_lsu`` with
   that ``+TEST``;
-* every program of ``dv-test`` in both dispatch modes, the matrix programs
-  in the six lower modes, the ``vm_`` programs and ``gen_vm_N`` in
-  ``s_sv39`` and ``s_sv48``, the runs of ``dv-coherent`` and the three
-  mid-traffic reset runs.
+* every top-level run of ``make test`` that runs in Verilator, which is
+  all of them but the four-state set and the two random-start runs (see
+  Running).
 
-The two random-start runs are left out, because the Verilator build needs
-the start state described next. Verilator is a two-state simulator that
-starts from zero, where the simulator starts from X and sees the reset
-fall at time zero. From zero the reset synchronizer already holds the core
-in reset, no edge reaches the flops, and they keep their zero until the
-first clock edge. ``a_quiet_in_reset`` then fails at that edge, because
-outputs such as ``ace_acready_o``, high while ``walk_active_q`` is zero,
-are not quiet. Every Verilator
-run therefore starts with every variable at one
+The top-level data is that of the last ``make test``. ``make coverage``
+runs the top-level groups again only when the Verilator build, a program,
+a generator or ``dv/top/top.mk`` is newer than the stamp
+``build/dv/logs/runs.done``, which ``make test`` writes once every group
+has run, or when there is no stamp.
+
+Verilator is a two-state simulator that starts from zero, where the
+simulator starts from X and sees the reset fall at time zero. From zero
+the reset synchronizer already holds the core in reset, no edge reaches
+the flops, and they keep their zero until the first clock edge.
+``a_quiet_in_reset`` then fails at that edge, because outputs such as
+``ace_acready_o``, high while ``walk_active_q`` is zero, are not quiet.
+Every Verilator run therefore starts with every variable at one
 (``+verilator+rand+reset+1``), so the testbench's falling reset at time
 zero resets the synchronizer and every flop as it does in the simulator.
-``COV_PROGRAMS`` and ``COV_COHERENT`` narrow the top-level set, and
-``COV_JOBS`` sets the builds and runs at a time (by default the number of
-cores).
+A random start in Verilator (``+verilator+rand+reset+2``) draws the
+testbench's reset too, and where it draws it low the same happens. With
+seeds 2, 3 and 4 ``sort@random_init`` failed ``a_quiet_in_reset`` at the
+first clock edge, and with seeds 1 and 5 it passed. The random-start runs
+therefore stay in the simulator.
+
+The unit testbenches are compiled without optimisation (``COV_UNIT_OPT``,
+``-O0``), because their runs take seconds. For ``tb_fxu`` this halved the
+processor time of the build (67 s against 139 s) and raised that of the
+run from 0.8 s to 4.3 s. ``COV_JOBS`` sets the builds and runs at a time
+(by default ``JOBS``).
 
 A test that fails under Verilator is listed in the report, and its data up
 to the failure is still merged. The target
@@ -1169,8 +1184,109 @@ under 2 minutes. It was not timed with more jobs or on an idle machine.
 Running
 -------
 
+The test command is ``make lint test elab formal coverage mutants``. Its
+targets run one after another, and each runs its own work in parallel.
+``JOBS`` sets how many builds, simulations and proofs run at a time. It
+defaults to the number of cores that ``nproc`` reports, and ``DV_JOBS``
+(``make test`` and the top-level runs) and ``COV_JOBS`` (``make
+coverage``) default to it.
+
+.. list-table:: The test command
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Simulator
+   * - ``lint``
+     - Lint of the core
+     - Verilator (``--lint-only -Wall``) and slang
+   * - ``test``
+     - The unit tests, the programs and their traces, and the Verilator
+       build of ``tb_enc_core``, side by side; then the top-level groups
+       below, one after another, each with ``DV_JOBS`` runs at a time; then
+       the summary
+     - The simulator for the unit tests, ``top_sim`` and the random-start
+       runs, Verilator for the other top-level runs
+   * - ``elab``
+     - The elaboration check
+     - Synthesis (see ``tools/``)
+   * - ``formal``
+     - The proofs of ``dv/formal``, ``JOBS`` at a time
+     - SymbiYosys
+   * - ``coverage``
+     - Verilator builds and runs of the unit tests, the merge with the
+       top-level data of ``make test``, and the report (see Coverage)
+     - Verilator
+   * - ``mutants``
+     - Each mutant on a copy of the tree, with its test
+     - The simulator
+
+.. list-table:: Top-level groups of ``make test`` (``build/results``)
+   :header-rows: 1
+
+   * - Group
+     - Runs
+     - Simulator
+   * - ``top``
+     - Every program of ``DV_PROGRAMS`` in M mode in both dispatch modes,
+       the interrupt programs with their inputs driven
+     - Verilator
+   * - ``top_modes``
+     - The matrix programs in the six lower modes, the ``vm_`` programs and
+       ``gen_vm_N`` in ``s_sv39`` and ``s_sv48``
+     - Verilator
+   * - ``top_reset``
+     - The three mid-traffic reset runs; the two random-start runs
+     - Verilator; the simulator
+   * - ``top_coherent``
+     - The runs of ``dv-coherent``
+     - Verilator
+   * - ``top_pipe``
+     - The bypass-matrix programs
+     - Verilator
+   * - ``top_sim``
+     - ``sort``, ``fp``, ``gen_int_1`` and ``gen_atom_1`` in grouped
+       dispatch (``DV_SIM_PROGRAMS``)
+     - The simulator
+
+The top-level suite runs once. Before, ``make test`` ran it in the
+simulator, which compiles the testbench for every run, and ``make
+coverage`` ran it again in Verilator. Now every run goes to one Verilator
+build with ``--assert`` and line and branch coverage. ``make test`` reads
+its ``PASS`` and ``FAIL`` lines, and ``make coverage`` merges the data the
+same runs wrote. A run takes about the same processor time in both: with
+``sort`` run side by side on two cores, the simulator took 29.5 s with its
+compile and Verilator 31.7 s. The saving is therefore the second run of
+every program, less the one Verilator build.
+
+Verilator checks the concurrent assertions of the bound checkers and the
+monitors with ``--assert``. It does not check the sequence operators
+``or``, ``within`` and ``[->N]``, which the checkers do not use. A failing
+assertion or ``$error`` stops the run with ``%Error`` and exit status 1
+before ``TEST PASSED``, so the runner prints ``FAIL`` with the message.
+This was seen at the top level with ``a_quiet_in_reset`` (the random-start
+runs under Coverage) and with faults planted in copies of
+``enc_fxu_chk.sv`` in a unit build.
+
+Verilator has two states, so the checks of X and Z (``a_known`` of the
+boundary checker and the ``$isunknown`` assertions of the unit checkers)
+always hold there. The unit tests therefore stay in the simulator in ``make
+test``, where every unit checker sees four states, and ``top_sim`` runs four
+programs on the whole core in the simulator. The random-start runs stay
+in the simulator for the reason given under Coverage. ``dv-measure`` and
+``dv-reset`` run in the simulator too, so the target figures are measured
+as before. Every other top-level run is in Verilator only.
+
+Each top-level run is cut after ``DV_TIMEOUT`` seconds, each unit test
+after ``UNIT_TIMEOUT`` and each unit run under Verilator after
+``COV_TIMEOUT`` (1,800 s each). A run cut by its time-out is a ``FAIL``
+line that says so.
+
 The simulator is reached only through ``SIM_RUN`` and ``SIM_RANDINIT``,
-defined in the tool include (see ``tools/``).
+defined in the tool include (see ``tools/``). ``DV_RUN`` runs programs on
+the Verilator build and ``DV_RUN_SIM`` the same programs in the simulator,
+so any group can be run there, for example ``make dv-test
+DV_RUN='$(DV_RUN_SIM)'``.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -1183,13 +1299,12 @@ defined in the tool include (see ``tools/``).
      - Every program in both dispatch modes, and the mode matrix above;
        ends with ``N passed, M failed`` for each group of runs
    * - ``test-top`` (project Makefile)
-     - The same runs and the reset runs, as result files for the test
-       summary
+     - The groups above, as result files for the test summary
    * - ``dv-test-long``
      - Random programs on seeds 1 to 64, and every program in every
        privilege and translation mode
    * - ``dv-reset``
-     - The reset runs above
+     - The reset runs above, in the simulator
    * - ``dv-measure``
      - The target measurements
    * - ``dv-coherent``
@@ -1203,7 +1318,7 @@ defined in the tool include (see ``tools/``).
    * - ``dv-selftest``
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``
-     - Builds the testbench in Verilator
+     - Builds the testbench in Verilator (``build/dv/verilator``)
    * - ``coverage`` (project Makefile)
      - Line and branch coverage in Verilator (see Coverage)
 
