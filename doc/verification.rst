@@ -1275,7 +1275,10 @@ test``, where every unit checker sees four states, and ``top_sim`` runs four
 programs on the whole core in the simulator. The random-start runs stay
 in the simulator for the reason given under Coverage. ``dv-measure`` and
 ``dv-reset`` run in the simulator too, so the target figures are measured
-as before. Every other top-level run is in Verilator only.
+as before. Every other top-level run is in Verilator only. The mutants
+also run in the simulator, because every mutant needs a build of its own,
+which the simulator compiles in seconds (2.5 s of processor time for
+``tb_enc_core``) and Verilator in minutes.
 
 Each top-level run is cut after ``DV_TIMEOUT`` seconds, each unit test
 after ``UNIT_TIMEOUT`` and each unit run under Verilator after
