@@ -2,6 +2,11 @@ COV_DIR       := $(BUILD)/coverage
 COV_DATA      := $(COV_DIR)/data
 COV_TIMEOUT   ?= 1800
 
+# The figures come from the top-level runs of make test. COV_UNITS=1 adds
+# the unit tests, built and run again under Verilator, for a few more points
+# in some units at the cost of 18 more builds.
+COV_UNITS     ?=
+
 # The unit testbenches run for seconds, so their C++ is compiled without
 # optimisation, which builds them several times faster.
 COV_VERILATOR := verilator --main --exe --timing --assert --coverage-line --coverage-user \
@@ -80,17 +85,17 @@ cov-top: $(TOP_DONE)
 # MERGE AND REPORT
 # ============================================================================
 cov-report:
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat $(DV_LOGS)/*.dat
+	verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_DATA)/*.dat) $(DV_LOGS)/*.dat
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat \
-	  --exclusions dv/coverage/exclusions.txt --units $(COV_DIR)/unit \
+	  --exclusions dv/coverage/exclusions.txt $(if $(COV_UNITS),--units $(COV_DIR)/unit) \
 	  $(addprefix --top ,$(COV_TOP_RESULTS)) --logs $(DV_LOGS) --out $(COV_DIR)/report.txt
 
 # Builds first, in parallel, then the top-level runs if make test has not
 # left them, then the unit runs
 coverage:
 	@rm -rf $(COV_DATA) $(COV_DIR)/unit/*.res
-	@$(MAKE) --no-print-directory -j$(COV_JOBS) cov-build test-build
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) test-build $(if $(COV_UNITS),cov-build)
 	@$(MAKE) --no-print-directory cov-top
-	@$(MAKE) --no-print-directory -j$(COV_JOBS) cov-units
+	$(if $(COV_UNITS),@$(MAKE) --no-print-directory -j$(COV_JOBS) cov-units)
 	@$(MAKE) --no-print-directory cov-report

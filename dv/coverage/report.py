@@ -97,7 +97,9 @@ def excluded(entries, kind, path, numbers):
 def read_results(unit_folder, top_files):
     """PASS and FAIL lines of the unit and top-level result files."""
     results = {"unit": [0, 0, []], "top": [0, 0, []]}
-    scoped = [("unit", path) for path in sorted(glob.glob(os.path.join(unit_folder, "*.res")))]
+    scoped = []
+    if unit_folder:
+        scoped += [("unit", path) for path in sorted(glob.glob(os.path.join(unit_folder, "*.res")))]
     scoped += [("top", path) for path in top_files]
     for scope, path in scoped:
         if not os.path.exists(path):
@@ -111,8 +113,10 @@ def read_results(unit_folder, top_files):
                     results[scope][2].append(raw.strip()[5:])
                 elif raw.strip():
                     sys.exit(f"report: unparsed line in {path}: {raw.strip()}")
-    if results["unit"][0] + results["unit"][1] == 0 or results["top"][0] + results["top"][1] == 0:
-        sys.exit("report: no unit or no top-level run recorded")
+    if unit_folder and results["unit"][0] + results["unit"][1] == 0:
+        sys.exit("report: no unit run recorded")
+    if results["top"][0] + results["top"][1] == 0:
+        sys.exit("report: no top-level run recorded")
     return results
 
 
@@ -153,7 +157,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="merged coverage data")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--units", required=True, help="folder of the unit result files")
+    parser.add_argument("--units", help="folder of the unit result files, if the units ran")
     parser.add_argument("--top", action="append", default=[], help="a top-level result file")
     parser.add_argument("--logs", required=True, help="folder of the top-level logs")
     parser.add_argument("--out", required=True)
@@ -218,7 +222,10 @@ def main():
 
     report = []
     unit_runs, top_runs = results["unit"], results["top"]
-    report.append(f"Unit tests under Verilator: {unit_runs[0]} passed, {unit_runs[1]} failed")
+    if args.units:
+        report.append(f"Unit tests under Verilator: {unit_runs[0]} passed, {unit_runs[1]} failed")
+    else:
+        report.append("Unit tests under Verilator: not run (COV_UNITS=1 adds them)")
     report.append(f"Top-level runs of make test: {top_runs[0]} passed, {top_runs[1]} failed")
     for scope in ("unit", "top"):
         for name in results[scope][2]:
