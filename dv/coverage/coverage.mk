@@ -13,6 +13,9 @@ COV_VERILATOR := verilator --main --exe --timing --assert --coverage-line --cove
                  -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY
 COV_UNIT_OPT  ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
+# The unit runs start as the top-level runs do (see dv/top/top.mk)
+COV_START     := +verilator+seed+$(SEED) +verilator+rand+reset+1
+
 .PHONY: coverage cov-build cov-units cov-top cov-report
 
 # ============================================================================
@@ -57,9 +60,6 @@ $(COV_DIR)/unit/$(1).res: $(COV_DIR)/unit/$(call cov_build_of,$(1))/V$(call cov_
 	 else echo "FAIL $(1) (log $(COV_DIR)/unit/$(1).log)" | tee $$@; fi
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call COV_UNIT_RULE,$(t))))
-
-# The unit runs start as the top-level runs do (see dv/top/top.mk)
-COV_START      = +verilator+seed+$(SEED) +verilator+rand+reset+1
 
 cov-build: $(foreach t,$(COV_BUILDS),$(COV_DIR)/unit/$(t)/V$(t))
 
