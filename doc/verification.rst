@@ -1003,9 +1003,10 @@ The simulator counts no line or branch coverage, so ``make coverage``
 measures it in Verilator. The top-level runs of ``make test`` already run
 on a Verilator build with ``--coverage-line`` and ``--coverage-user``, and
 each writes its data beside its log in ``build/dv/logs``. ``make
-coverage`` builds every unit testbench the same way and runs the unit
-tests on these builds, and ``verilator_coverage`` merges the unit data
-with the top-level data. ``dv/coverage/report.py`` then
+coverage`` merges this data with ``verilator_coverage``, and with
+``COV_UNITS=1`` it also builds every unit testbench the same way, runs the
+unit tests on these builds and merges their data too.
+``dv/coverage/report.py`` then
 writes ``build/coverage/report.txt``, with the figures per unit, the
 exclusions used and the cover points, and lists the lines and branches
 never hit in ``build/coverage/uncovered.txt``. The merged data is also
@@ -1035,12 +1036,20 @@ can reach.
 
 The runs are:
 
-* every unit test, with ``SEED`` as in ``make test``. The load-store
-  wrappers that only choose ``+TEST`` run on one build of ``tb_lsu`` with
-  that ``+TEST``;
 * every top-level run of ``make test`` that runs in Verilator, which is
   all of them but the four-state set and the two random-start runs (see
-  Running).
+  Running);
+* with ``COV_UNITS=1``, every unit test, with ``SEED`` as in ``make
+  test``. The load-store wrappers that only choose ``+TEST`` run on one
+  build of ``tb_lsu`` with that ``+TEST``.
+
+The unit tests are left out of the test command. The top-level runs alone
+meet the target in every unit, by 4.8 points or more (table below), and
+the 18 unit builds cost more than the rest of ``make coverage``: built in
+parallel two at a time next to a ``make test``, they took 17 minutes 31
+seconds and 28 minutes of processor time, against 18 seconds for the merge
+and report alone. The unit tests still run in ``make test``, in the
+simulator.
 
 The top-level data is that of the last ``make test``. ``make coverage``
 runs the top-level groups again only when the Verilator build, a program,
@@ -1063,11 +1072,11 @@ seeds 2, 3 and 4 ``sort@random_init`` failed ``a_quiet_in_reset`` at the
 first clock edge, and with seeds 1 and 5 it passed. The random-start runs
 therefore stay in the simulator.
 
-The unit testbenches are compiled without optimisation (``COV_UNIT_OPT``,
-``-O0``), because their runs take seconds. For ``tb_fxu`` this halved the
-processor time of the build (67 s against 139 s) and raised that of the
-run from 0.8 s to 4.3 s. ``COV_JOBS`` sets the builds and runs at a time
-(by default ``JOBS``).
+With ``COV_UNITS=1`` the unit testbenches are compiled without
+optimisation (``COV_UNIT_OPT``, ``-O0``), because most of their runs take
+seconds. For ``tb_fxu`` this halved the processor time of the build (67 s
+against 139 s) and raised that of the run from 0.8 s to 4.3 s. ``COV_JOBS``
+sets the builds and runs at a time (by default ``JOBS``).
 
 A test that fails under Verilator is listed in the report, and its data up
 to the failure is still merged. The target
@@ -1076,7 +1085,7 @@ shortfall as missed and does not fail on it, as ``dv-measure`` does with
 the performance targets. It fails when a build fails, when a result file
 or the merged data is missing or cannot be read, and on a bad exclusion.
 
-.. list-table:: Coverage of ``rtl/`` (``make coverage``, 34 unit tests and 298 top-level runs)
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, 310 top-level runs)
    :header-rows: 1
 
    * - Unit
@@ -1092,48 +1101,48 @@ or the merged data is missing or cannot be read, and on a bad exclusion.
      - 16 of 16 (100%)
      - 0
    * - dcu
-     - 860 of 860 (100%)
-     - 240 of 240 (100%)
+     - 851 of 860 (99.0%)
+     - 233 of 240 (97.1%)
      - 0
    * - fpu
-     - 893 of 904 (98.8%)
-     - 283 of 286 (99.0%)
+     - 880 of 904 (97.3%)
+     - 274 of 286 (95.8%)
      - 14
    * - fxu
      - 587 of 594 (98.8%)
-     - 148 of 150 (98.7%)
+     - 147 of 150 (98.0%)
      - 1
    * - gct
-     - 726 of 751 (96.7%)
-     - 167 of 172 (97.1%)
+     - 713 of 751 (94.9%)
+     - 163 of 172 (94.8%)
      - 0
    * - idu
-     - 998 of 998 (100%)
-     - 132 of 132 (100%)
+     - 981 of 998 (98.3%)
+     - 129 of 132 (97.7%)
      - 0
    * - ifu
-     - 455 of 459 (99.1%)
-     - 160 of 162 (98.8%)
+     - 452 of 459 (98.5%)
+     - 159 of 162 (98.1%)
      - 4
    * - isu
      - 723 of 723 (100%)
      - 148 of 148 (100%)
      - 0
    * - lsu
-     - 1,145 of 1,160 (98.7%)
-     - 268 of 274 (97.8%)
+     - 1,131 of 1,160 (97.5%)
+     - 262 of 274 (95.6%)
      - 0
    * - map
      - 164 of 167 (98.2%)
      - 59 of 62 (95.2%)
      - 0
    * - mmu
-     - 747 of 756 (98.8%)
-     - 192 of 194 (99.0%)
+     - 726 of 756 (96.0%)
+     - 184 of 194 (94.8%)
      - 2
    * - total
-     - 7,858 of 7,935 (99.0%)
-     - 1,990 of 2,016 (98.7%)
+     - 7,768 of 7,935 (97.9%)
+     - 1,951 of 2,016 (96.8%)
      - 21
 
 Every unit meets the 90% target for lines and for branches. The figures
@@ -1144,11 +1153,12 @@ arm of a function that ends in ``return``. The case arms of ``extend`` and
 ``amo_value`` in ``enc_lsu_head.sv`` show no hit, although the functions
 ran 9,402 and 1,500 times and the ``?:`` arms on the same lines were hit,
 and the same holds for the case arms of the page-size compares in the ITLB
-and the PTE cache. These 15 lines are counted as missed and not excluded,
+and the PTE cache (seen in a run with the unit tests). These 15 lines are counted as missed and not excluded,
 so that a real miss there is not hidden. Every other miss is listed in
 ``build/coverage/uncovered.txt``, and they were not examined one by one.
 
-Every test passed under Verilator but ``tb_isu``. It first stopped in its
+When the unit tests first ran under Verilator, every test passed but
+``tb_isu``. It first stopped in its
 second part (``alu``), because its model expected the target of a branch
 released without an outcome to be a value it had never set. That value is
 X in the simulator, where the comparison of the whole training then
@@ -1162,24 +1172,21 @@ seed 6 the same way. The cause was the testbench: when a group in D3 was
 dropped it cleared ``map_rename.gct``, so the ISU wrote that group's
 payload row over row 0, which can belong to a live group. The map keeps
 the tag on the bus, and so does the testbench now. With that fix
-``tb_isu`` passes seeds 1 to 8 in the simulator, and every unit test
-passes under Verilator in the latest coverage run.
+``tb_isu`` passes seeds 1 to 8 in the simulator.
 
 Of the cover points, the commit monitor's cover properties for groups of
 one, two and three instructions and for each flush kind were hit, and so
 were the interrupt and snoop points in the logs (901 interrupts taken, 44
 of them within 16 cycles of a scalar flush, every snoop type answered,
-5,456 answers with data and 3,953 with PassDirty). ``c_group_two_stores``
+5,584 answers with data and 4,035 with PassDirty). ``c_group_two_stores``
 was never hit, and cannot be as written. A store takes two of the three
 slots of a group, so a group completes at most one store. Of the
 checkers' 21 cover properties, only ``c_queue_full`` of the SDT queue was
 never hit. The mispredicted branch in the last slot is still not counted.
 
-The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine
-shared with other jobs (load average 40 to 80 on eight cores), and used
-55 minutes 38 seconds of processor time. Of that, the Verilator builds
-took about 33 minutes, the top-level runs 21 minutes and the unit runs
-under 2 minutes. It was not timed with more jobs or on an idle machine.
+After ``make test``, ``make coverage`` took 18 seconds (15 s of
+processor time) with ``JOBS=2``, for the merge and the report. The
+top-level runs it merges are timed with ``make test``.
 
 Running
 -------
