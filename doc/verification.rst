@@ -1085,7 +1085,7 @@ shortfall as missed and does not fail on it, as ``dv-measure`` does with
 the performance targets. It fails when a build fails, when a result file
 or the merged data is missing or cannot be read, and on a bad exclusion.
 
-.. list-table:: Coverage of ``rtl/`` (``make coverage``, 310 top-level runs)
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, the 306 top-level runs in Verilator)
    :header-rows: 1
 
    * - Unit

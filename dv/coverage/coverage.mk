@@ -8,7 +8,7 @@ COV_TIMEOUT   ?= 1800
 COV_UNITS     ?=
 
 # The unit testbenches run for seconds, so their C++ is compiled without
-# optimisation, which builds them several times faster.
+# optimisation, which halves the build time.
 COV_VERILATOR := verilator --main --exe --timing --assert --coverage-line --coverage-user \
                  -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY
 COV_UNIT_OPT  ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
