@@ -81,12 +81,12 @@ test-build: dv-programs $(DV_TOP_BIN)
 # TEST SUMMARY
 # ============================================================================
 # The unit tests run beside the programs and the Verilator build, under
-# one pool of DV_JOBS slots, and the top-level groups follow. Known
-# failures are run and counted; only failures not listed there fail the
-# target.
+# one pool of DV_JOBS slots, and the top-level groups follow. A failed
+# build stops the target after the unit tests have run. Known failures are
+# run and counted; only failures not listed there fail the target.
 test:
 	@rm -rf $(RESULTS) $(DV_LOGS)
-	@$(MAKE) --no-print-directory -j$(DV_JOBS) test-units test-build
+	@$(MAKE) --no-print-directory -k -j$(DV_JOBS) test-units test-build
 	@$(MAKE) --no-print-directory test-top
 	@$(MAKE) --no-print-directory summary
 
