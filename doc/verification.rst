@@ -1045,11 +1045,14 @@ The runs are:
 
 The unit tests are left out of the test command. The top-level runs alone
 meet the target in every unit, by 4.8 points or more (table below), and
-the 18 unit builds cost more than the rest of ``make coverage``: built in
-parallel two at a time next to a ``make test``, they took 17 minutes 31
-seconds and 28 minutes of processor time, against 18 seconds for the merge
-and report alone. The unit tests still run in ``make test``, in the
-simulator.
+the unit tests cost far more than the rest of ``make coverage``. With
+``JOBS=2`` the 18 unit builds took 17 minutes 31 seconds (28 minutes of
+processor time) and the 34 runs 7 minutes 34 seconds (14 minutes, of which
+``tb_fpu``, ``tb_isu_rand`` and ``tb_isu`` took 328, 278 and 152 s),
+against 18 seconds for the merge and report alone. With them, all 34
+passed and the total rose to 7,858 of 7,935 lines (99.0%) and 1,990 of
+2,016 branches (98.7%), with ``gct`` lowest at 96.7% and 97.1%. The unit
+tests still run in ``make test``, in the simulator.
 
 The top-level data is that of the last ``make test``. ``make coverage``
 runs the top-level groups again only when the Verilator build, a program,
