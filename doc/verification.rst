@@ -21,8 +21,9 @@ Environment
 
 The testbench ``tb_enc_core`` holds the core, an L2 and memory model, a
 commit monitor bound into the core and a bound checker of the AXI and ACE
-handshakes. It runs on the team's simulator and also builds in Verilator
-(``--binary --timing --assert``) for coverage.
+handshakes. The top-level runs of ``make test`` use one Verilator build of
+it, with assertions and line and branch coverage, and a few runs also use
+the team's simulator (see Running).
 
 .. list-table:: Testbench files
    :header-rows: 1
@@ -830,7 +831,8 @@ for 1 to 12 cycles. The testbench then reloads the image, because the
 program runs again from the start, and the scoreboard restarts at
 ``enc_sync``. Commits and stores before the reset have already been
 compared. A random-start run fails when the simulator option for it is not
-set.
+set. The random-start runs run in the simulator, not in Verilator (see
+Running).
 
 Targets
 -------
@@ -1298,10 +1300,13 @@ Coverage
 --------
 
 The simulator counts no line or branch coverage, so ``make coverage``
-measures it in Verilator. Verilator builds every unit testbench and the
-top-level testbench with ``--coverage-line`` and ``--coverage-user``, the
-unit tests and a top-level set run on these builds, and
-``verilator_coverage`` merges the data. ``dv/coverage/report.py`` then
+measures it in Verilator. The top-level runs of ``make test`` already run
+on a Verilator build with ``--coverage-line`` and ``--coverage-user``, and
+each writes its data beside its log in ``build/dv/logs``. ``make
+coverage`` merges this data with ``verilator_coverage``, and with
+``COV_UNITS=1`` it also builds every unit testbench the same way, runs the
+unit tests on these builds and merges their data too.
+``dv/coverage/report.py`` then
 writes ``build/coverage/report.txt``, with the figures per unit, the
 exclusions used and the cover points, and lists the lines and branches
 never hit in ``build/coverage/uncovered.txt``. The merged data is also
@@ -1331,28 +1336,50 @@ can reach.
 
 The runs are:
 
-* every unit test, with ``SEED`` as in ``make test``. The load-store
-  wrappers that only choose ``+TEST`` run on one build of ``tb_lsu`` with
-  that ``+TEST``;
-* every program of ``dv-test`` in both dispatch modes, the matrix programs
-  in the six lower modes, the ``vm_`` programs and ``gen_vm_N`` in
-  ``s_sv39`` and ``s_sv48``, the runs of ``dv-coherent`` and the three
-  mid-traffic reset runs.
+* every top-level run of ``make test`` that runs in Verilator, which is
+  all of them but the four-state set and the two random-start runs (see
+  Running);
+* with ``COV_UNITS=1``, every unit test, with ``SEED`` as in ``make
+  test``. The load-store wrappers that only choose ``+TEST`` run on one
+  build of ``tb_lsu`` with that ``+TEST``.
 
-The two random-start runs are left out, because the Verilator build needs
-the start state described next. Verilator is a two-state simulator that
-starts from zero, where the simulator starts from X and sees the reset
-fall at time zero. From zero the reset synchronizer already holds the core
-in reset, no edge reaches the flops, and they keep their zero until the
-first clock edge. ``a_quiet_in_reset`` then fails at that edge, because
-outputs such as ``ace_acready_o``, high while ``walk_active_q`` is zero,
-are not quiet. Every Verilator
-run therefore starts with every variable at one
+The unit tests are left out of the test command. The top-level runs alone
+meet the target in every unit, by 4.8 points or more (table below), and
+the unit tests cost far more than the rest of ``make coverage``. With
+``JOBS=2`` the 18 unit builds took 17 minutes 31 seconds (28 minutes of
+processor time) and the 34 runs 7 minutes 34 seconds (14 minutes, of which
+``tb_fpu``, ``tb_isu_rand`` and ``tb_isu`` took 328, 278 and 152 s),
+against 18 seconds for the merge and report alone. With them, all 34
+passed and the total rose to 7,858 of 7,935 lines (99.0%) and 1,990 of
+2,016 branches (98.7%), with ``gct`` lowest at 96.7% and 97.1%. The unit
+tests still run in ``make test``, in the simulator.
+
+The top-level data is that of the last ``make test``. ``make coverage``
+runs the top-level groups again only when the Verilator build, a program,
+a generator or ``dv/top/top.mk`` is newer than the stamp
+``build/dv/logs/runs.done``, which ``make test`` writes once every group
+has run, or when there is no stamp.
+
+Verilator is a two-state simulator that starts from zero, where the
+simulator starts from X and sees the reset fall at time zero. From zero
+the reset synchronizer already holds the core in reset, no edge reaches
+the flops, and they keep their zero until the first clock edge.
+``a_quiet_in_reset`` then fails at that edge, because outputs such as
+``ace_acready_o``, high while ``walk_active_q`` is zero, are not quiet.
+Every Verilator run therefore starts with every variable at one
 (``+verilator+rand+reset+1``), so the testbench's falling reset at time
 zero resets the synchronizer and every flop as it does in the simulator.
-``COV_PROGRAMS`` and ``COV_COHERENT`` narrow the top-level set, and
-``COV_JOBS`` sets the builds and runs at a time (by default the number of
-cores).
+A random start in Verilator (``+verilator+rand+reset+2``) draws the
+testbench's reset too, and where it draws it low the same happens. With
+seeds 2, 3 and 4 ``sort@random_init`` failed ``a_quiet_in_reset`` at the
+first clock edge, and with seeds 1 and 5 it passed. The random-start runs
+therefore stay in the simulator.
+
+With ``COV_UNITS=1`` the unit testbenches are compiled without
+optimisation (``COV_UNIT_OPT``, ``-O0``), because most of their runs take
+seconds. For ``tb_fxu`` this halved the processor time of the build (67 s
+against 139 s) and raised that of the run from 0.8 s to 4.3 s. ``COV_JOBS``
+sets the builds and runs at a time (by default ``JOBS``).
 
 A test that fails under Verilator is listed in the report, and its data up
 to the failure is still merged. The target
@@ -1361,7 +1388,7 @@ shortfall as missed and does not fail on it, as ``dv-measure`` does with
 the performance targets. It fails when a build fails, when a result file
 or the merged data is missing or cannot be read, and on a bad exclusion.
 
-.. list-table:: Coverage of ``rtl/`` (``make coverage``, 34 unit tests and 298 top-level runs)
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, the 306 top-level runs in Verilator)
    :header-rows: 1
 
    * - Unit
@@ -1377,48 +1404,48 @@ or the merged data is missing or cannot be read, and on a bad exclusion.
      - 16 of 16 (100%)
      - 0
    * - dcu
-     - 860 of 860 (100%)
-     - 240 of 240 (100%)
+     - 851 of 860 (99.0%)
+     - 233 of 240 (97.1%)
      - 0
    * - fpu
-     - 893 of 904 (98.8%)
-     - 283 of 286 (99.0%)
+     - 880 of 904 (97.3%)
+     - 274 of 286 (95.8%)
      - 14
    * - fxu
      - 587 of 594 (98.8%)
-     - 148 of 150 (98.7%)
+     - 147 of 150 (98.0%)
      - 1
    * - gct
-     - 726 of 751 (96.7%)
-     - 167 of 172 (97.1%)
+     - 713 of 751 (94.9%)
+     - 163 of 172 (94.8%)
      - 0
    * - idu
-     - 998 of 998 (100%)
-     - 132 of 132 (100%)
+     - 981 of 998 (98.3%)
+     - 129 of 132 (97.7%)
      - 0
    * - ifu
-     - 455 of 459 (99.1%)
-     - 160 of 162 (98.8%)
+     - 452 of 459 (98.5%)
+     - 159 of 162 (98.1%)
      - 4
    * - isu
      - 723 of 723 (100%)
      - 148 of 148 (100%)
      - 0
    * - lsu
-     - 1,145 of 1,160 (98.7%)
-     - 268 of 274 (97.8%)
+     - 1,131 of 1,160 (97.5%)
+     - 262 of 274 (95.6%)
      - 0
    * - map
      - 164 of 167 (98.2%)
      - 59 of 62 (95.2%)
      - 0
    * - mmu
-     - 747 of 756 (98.8%)
-     - 192 of 194 (99.0%)
+     - 726 of 756 (96.0%)
+     - 184 of 194 (94.8%)
      - 2
    * - total
-     - 7,858 of 7,935 (99.0%)
-     - 1,990 of 2,016 (98.7%)
+     - 7,768 of 7,935 (97.9%)
+     - 1,951 of 2,016 (96.8%)
      - 21
 
 Every unit meets the 90% target for lines and for branches. The figures
@@ -1429,11 +1456,12 @@ arm of a function that ends in ``return``. The case arms of ``extend`` and
 ``amo_value`` in ``enc_lsu_head.sv`` show no hit, although the functions
 ran 9,402 and 1,500 times and the ``?:`` arms on the same lines were hit,
 and the same holds for the case arms of the page-size compares in the ITLB
-and the PTE cache. These 15 lines are counted as missed and not excluded,
+and the PTE cache (seen in a run with the unit tests). These 15 lines are counted as missed and not excluded,
 so that a real miss there is not hidden. Every other miss is listed in
 ``build/coverage/uncovered.txt``, and they were not examined one by one.
 
-Every test passed under Verilator but ``tb_isu``. It first stopped in its
+When the unit tests first ran under Verilator, every test passed but
+``tb_isu``. It first stopped in its
 second part (``alu``), because its model expected the target of a branch
 released without an outcome to be a value it had never set. That value is
 X in the simulator, where the comparison of the whole training then
@@ -1447,8 +1475,7 @@ seed 6 the same way. The cause was the testbench: when a group in D3 was
 dropped it cleared ``map_rename.gct``, so the ISU wrote that group's
 payload row over row 0, which can belong to a live group. The map keeps
 the tag on the bus, and so does the testbench now. With that fix
-``tb_isu`` passes seeds 1 to 8 in the simulator, and every unit test
-passes under Verilator in the latest coverage run.
+``tb_isu`` passes seeds 1 to 8 in the simulator.
 
 Of the cover points, the commit monitor's cover properties for groups of
 one, two and three instructions and for each flush kind were hit, and so
@@ -1482,11 +1509,9 @@ proved unreachable under the BTB slot order and replaced (see Cover
 points). That run predates the count of mispredicted branches in the last
 slot.
 
-The run above took 62 minutes 43 seconds with ``COV_JOBS=2`` on a machine
-shared with other jobs (load average 40 to 80 on eight cores), and used
-55 minutes 38 seconds of processor time. Of that, the Verilator builds
-took about 33 minutes, the top-level runs 21 minutes and the unit runs
-under 2 minutes. It was not timed with more jobs or on an idle machine.
+After ``make test``, ``make coverage`` took 18 seconds (15 s of
+processor time) with ``JOBS=2``, for the merge and the report. The
+top-level runs it merges are timed with ``make test``.
 
 Gate-level simulation
 ---------------------
@@ -1647,9 +1672,113 @@ as a probe of one tag word and two register-file flops showed.
 Running
 -------
 
+The test command is ``make lint test elab formal coverage mutants``. Its
+targets run one after another, and each runs its own work in parallel.
+``JOBS`` sets how many builds, simulations and proofs run at a time. It
+defaults to the number of cores that ``nproc`` reports, and ``DV_JOBS``
+(``make test`` and the top-level runs) and ``COV_JOBS`` (``make
+coverage``) default to it.
+
+.. list-table:: The test command
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Simulator
+   * - ``lint``
+     - Lint of the core
+     - Verilator (``--lint-only -Wall``) and slang
+   * - ``test``
+     - The unit tests, the programs and their traces, and the Verilator
+       build of ``tb_enc_core``, side by side; then the top-level groups
+       below, one after another, each with ``DV_JOBS`` runs at a time; then
+       the summary
+     - The simulator for the unit tests, ``top_sim`` and the random-start
+       runs, Verilator for the other top-level runs
+   * - ``elab``
+     - The elaboration check
+     - Synthesis (see ``tools/``)
+   * - ``formal``
+     - The proofs of ``dv/formal``, ``JOBS`` at a time
+     - SymbiYosys
+   * - ``coverage``
+     - Verilator builds and runs of the unit tests, the merge with the
+       top-level data of ``make test``, and the report (see Coverage)
+     - Verilator
+   * - ``mutants``
+     - Each mutant on a copy of the tree, with its test
+     - The simulator
+
+.. list-table:: Top-level groups of ``make test`` (``build/results``)
+   :header-rows: 1
+
+   * - Group
+     - Runs
+     - Simulator
+   * - ``top``
+     - Every program of ``DV_PROGRAMS`` in M mode in both dispatch modes,
+       the interrupt programs with their inputs driven
+     - Verilator
+   * - ``top_modes``
+     - The matrix programs in the six lower modes, the ``vm_`` programs and
+       ``gen_vm_N`` in ``s_sv39`` and ``s_sv48``
+     - Verilator
+   * - ``top_reset``
+     - The three mid-traffic reset runs; the two random-start runs
+     - Verilator; the simulator
+   * - ``top_coherent``
+     - The runs of ``dv-coherent``
+     - Verilator
+   * - ``top_pipe``
+     - The bypass-matrix programs
+     - Verilator
+   * - ``top_sim``
+     - ``sort``, ``fp``, ``gen_int_1`` and ``gen_atom_1`` in grouped
+       dispatch (``DV_SIM_PROGRAMS``)
+     - The simulator
+
+The top-level suite runs once. Before, ``make test`` ran it in the
+simulator, which compiles the testbench for every run, and ``make
+coverage`` ran it again in Verilator. Now every run goes to one Verilator
+build with ``--assert`` and line and branch coverage. ``make test`` reads
+its ``PASS`` and ``FAIL`` lines, and ``make coverage`` merges the data the
+same runs wrote. A run takes about the same processor time in both: with
+``sort`` run side by side on two cores, the simulator took 29.5 s with its
+compile and Verilator 31.7 s. The saving is therefore the second run of
+every program, less the one Verilator build.
+
+Verilator checks the concurrent assertions of the bound checkers and the
+monitors with ``--assert``. It does not check the sequence operators
+``or``, ``within`` and ``[->N]``, which the checkers do not use. A failing
+assertion or ``$error`` stops the run with ``%Error`` and exit status 1
+before ``TEST PASSED``, so the runner prints ``FAIL`` with the message.
+This was seen at the top level with ``a_quiet_in_reset`` (the random-start
+runs under Coverage) and with faults planted in copies of
+``enc_fxu_chk.sv`` in a unit build.
+
+Verilator has two states, so the checks of X and Z (``a_known`` of the
+boundary checker and the ``$isunknown`` assertions of the unit checkers)
+always hold there. The unit tests therefore stay in the simulator in ``make
+test``, where every unit checker sees four states, and ``top_sim`` runs four
+programs on the whole core in the simulator. The random-start runs stay
+in the simulator for the reason given under Coverage. ``dv-measure`` and
+``dv-reset`` run in the simulator too, so the target figures are measured
+as before. Every other top-level run is in Verilator only. The mutants
+also run in the simulator, because every mutant needs a build of its own,
+which the simulator compiles in seconds (2.5 s of processor time for
+``tb_enc_core``) and Verilator in minutes.
+
+Each top-level run is cut after ``DV_TIMEOUT`` seconds, each unit test
+after ``UNIT_TIMEOUT`` and each unit run under Verilator after
+``COV_TIMEOUT`` (1,800 s each). A run cut by its time-out is a ``FAIL``
+line that says so.
+
 The simulator is reached only through ``SIM_RUN`` and ``SIM_RANDINIT``,
 and for the netlist through ``GATE_SIM_RUN`` and ``GATE_LIB_OPT``, defined
-in the tool include (see ``tools/``).
+in the tool include (see ``tools/``). ``DV_RUN`` runs programs on the
+Verilator build and ``DV_RUN_SIM`` the same programs in the simulator, so
+any group can be run there, for example ``make dv-test
+DV_RUN='$(DV_RUN_SIM)'``.
 
 .. list-table:: Make targets
    :header-rows: 1
@@ -1662,13 +1791,12 @@ in the tool include (see ``tools/``).
      - Every program in both dispatch modes, and the mode matrix above;
        ends with ``N passed, M failed`` for each group of runs
    * - ``test-top`` (project Makefile)
-     - The same runs and the reset runs, as result files for the test
-       summary
+     - The groups above, as result files for the test summary
    * - ``dv-test-long``
      - Random programs on seeds 1 to 64, and every program in every
        privilege and translation mode
    * - ``dv-reset``
-     - The reset runs above
+     - The reset runs above, in the simulator
    * - ``dv-measure``
      - The target measurements
    * - ``dv-coherent``
@@ -1682,7 +1810,7 @@ in the tool include (see ``tools/``).
    * - ``dv-selftest``
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``
-     - Builds the testbench in Verilator
+     - Builds the testbench in Verilator (``build/dv/verilator``)
    * - ``coverage`` (project Makefile)
      - Line and branch coverage in Verilator (see Coverage)
    * - ``gate-sim`` (project Makefile)
