@@ -72,13 +72,13 @@ module enc_core_chk
   input logic                  ace_cdlast_o
 );
 
-  localparam int unsigned NUM_IDS     = 1 << AXI_ID_W;
-  localparam int unsigned LAST_ID     = 8;
-  localparam int unsigned LEN_FIFO    = 16;
-  localparam int unsigned LEN_FIFO_W  = 4;
-  localparam logic [7:0]  LINE_LEN    = 8'(LINE_BEATS - 1);
-  localparam logic [2:0]  BEAT_SIZE   = 3'd4;
-  localparam logic [1:0]  BURST_INCR  = 2'b01;
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+  localparam int unsigned LAST_ID = 8;
+  localparam int unsigned LEN_FIFO = 16;
+  localparam int unsigned LEN_FIFO_W = 4;
+  localparam logic [7:0] LINE_LEN = 8'(LINE_BEATS - 1);
+  localparam logic [2:0] BEAT_SIZE = 3'd4;
+  localparam logic [1:0] BURST_INCR = 2'b01;
 
   // ==========================================================================
   // HANDSHAKES
@@ -218,69 +218,112 @@ module enc_core_chk
   // ASSERTIONS
   // ==========================================================================
   // Valid held until ready, payload stable
-  a_aw_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_awvalid_o && !axi_awready_i |=> axi_awvalid_o && $stable(aw_payload));
-  a_w_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_wvalid_o && !axi_wready_i |=> axi_wvalid_o && $stable(w_payload));
-  a_b_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_bvalid_i && !axi_bready_o |=> axi_bvalid_i && $stable(b_payload));
-  a_ar_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o && $stable(ar_payload));
-  a_r_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_rvalid_i && !axi_rready_o |=> axi_rvalid_i && $stable(r_payload));
-  a_ac_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ace_acvalid_i && !ace_acready_o |=> ace_acvalid_i && $stable(ac_payload));
-  a_cr_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ace_crvalid_o && !ace_crready_i |=> ace_crvalid_o && $stable(ace_crresp_o));
-  a_cd_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ace_cdvalid_o && !ace_cdready_i |=> ace_cdvalid_o && $stable(cd_payload));
+  a_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_awvalid_o && !axi_awready_i |=> axi_awvalid_o && $stable(
+      aw_payload
+  ));
+  a_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_wvalid_o && !axi_wready_i |=> axi_wvalid_o && $stable(
+      w_payload
+  ));
+  a_b_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_bvalid_i && !axi_bready_o |=> axi_bvalid_i && $stable(
+      b_payload
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o && $stable(
+      ar_payload
+  ));
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_rvalid_i && !axi_rready_o |=> axi_rvalid_i && $stable(
+      r_payload
+  ));
+  a_ac_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ace_acvalid_i && !ace_acready_o |=> ace_acvalid_i && $stable(
+      ac_payload
+  ));
+  a_cr_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ace_crvalid_o && !ace_crready_i |=> ace_crvalid_o && $stable(
+      ace_crresp_o
+  ));
+  a_cd_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ace_cdvalid_o && !ace_cdready_i |=> ace_cdvalid_o && $stable(
+      cd_payload
+  ));
 
   // Known handshake signals out of reset
-  a_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({axi_awvalid_o, axi_wvalid_o, axi_bready_o, axi_arvalid_o, axi_rready_o,
-                 axi_rack_o, axi_wack_o, ace_acready_o, ace_crvalid_o, ace_cdvalid_o}));
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        axi_awvalid_o,
+        axi_wvalid_o,
+        axi_bready_o,
+        axi_arvalid_o,
+        axi_rready_o,
+        axi_rack_o,
+        axi_wack_o,
+        ace_acready_o,
+        ace_crvalid_o,
+        ace_cdvalid_o
+      }
+  ));
 
   // Nothing offered or accepted by the core while it is in reset
   // The reset is sampled on the clock here on purpose, to see the port during reset.
-  a_quiet_in_reset: assert property (@(posedge clk_i)
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i)
     !rst_ni |-> !(axi_awvalid_o || axi_wvalid_o || axi_arvalid_o || ace_crvalid_o
                   || ace_cdvalid_o || ace_acready_o || axi_rack_o || axi_wack_o));
 
   // IDs and burst shapes
-  a_ar_id: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ar_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_arvalid_o |-> axi_arid_o <= AXI_ID_W'(LAST_ID));
-  a_aw_id: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_aw_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_awvalid_o |-> axi_awid_o <= AXI_ID_W'(LAST_ID));
-  a_ar_shape: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ar_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_arvalid_o |-> (axi_arid_o == AXI_ID_IO) ? (axi_arlen_o == '0)
                       : (axi_arlen_o == LINE_LEN && axi_arsize_o == BEAT_SIZE
                          && axi_arburst_o == BURST_INCR));
-  a_aw_shape: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_aw_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_awvalid_o |-> (axi_awid_o == AXI_ID_IO) ? (axi_awlen_o == '0)
                       : (axi_awlen_o == LINE_LEN && axi_awsize_o == BEAT_SIZE
                          && axi_awburst_o == BURST_INCR));
-  a_ar_unique_id: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_fire |-> !read_open_q[axi_arid_o]);
-  a_aw_unique_id: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_fire |-> !write_open_q[axi_awid_o]);
+  a_ar_unique_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> !read_open_q[axi_arid_o]);
+  a_aw_unique_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> !write_open_q[axi_awid_o]);
 
   // Responses match a request, RLAST and WLAST on the right beat
-  a_r_open: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_rvalid_i |-> read_open_q[axi_rid_i]);
-  a_r_last: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_r_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rvalid_i |-> read_open_q[axi_rid_i]);
+  a_r_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_fire |-> axi_rlast_i == (read_beat_q[axi_rid_i] == read_len_q[axi_rid_i]));
-  a_b_open: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_bvalid_i |-> write_open_q[axi_bid_i]);
-  a_w_last: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_b_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_bvalid_i |-> write_open_q[axi_bid_i]);
+  a_w_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     len_pop |-> aw_len_q[aw_head_q[LEN_FIFO_W-1:0]] == w_len_q[w_head_q[LEN_FIFO_W-1:0]]);
-  a_w_beats: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_fire |-> w_beat_q <= LINE_LEN);
+  a_w_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire |-> w_beat_q <= LINE_LEN);
 
   // RACK and WACK only for completed transactions
-  a_rack: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_rack_o |-> rack_owed_q != '0);
-  a_wack: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    axi_wack_o |-> wack_owed_q != '0);
+  a_rack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rack_o |-> rack_owed_q != '0);
+  a_wack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_wack_o |-> wack_owed_q != '0);
 
   // Snoop data in whole lines
   logic [1:0] cd_beat_q;
@@ -293,7 +336,8 @@ module enc_core_chk
     end
   end
 
-  a_cd_last: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_cd_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     cd_fire |-> ace_cdlast_o == (cd_beat_q == 2'(LINE_BEATS - 1)));
 
   // Payload bits read only through the stability checks above

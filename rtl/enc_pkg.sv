@@ -4,15 +4,15 @@ package enc_pkg;
   // ==========================================================================
   // BASIC WIDTHS
   // ==========================================================================
-  localparam int unsigned XLEN        = 64;
-  localparam int unsigned ILEN        = 32;
-  localparam int unsigned VADDR_W     = 64;   // interface PCs and addresses
-  localparam int unsigned PADDR_W     = 48;
-  localparam int unsigned PPN_W       = PADDR_W - 12;
-  localparam int unsigned ASID_W      = 16;
-  localparam int unsigned SATP_PPN_W  = 44;
+  localparam int unsigned XLEN = 64;
+  localparam int unsigned ILEN = 32;
+  localparam int unsigned VADDR_W = 64;  // interface PCs and addresses
+  localparam int unsigned PADDR_W = 48;
+  localparam int unsigned PPN_W = PADDR_W - 12;
+  localparam int unsigned ASID_W = 16;
+  localparam int unsigned SATP_PPN_W = 44;
 
-  typedef logic [XLEN-1:0]    xlen_t;
+  typedef logic [XLEN-1:0] xlen_t;
   typedef logic [VADDR_W-1:0] vaddr_t;
   typedef logic [PADDR_W-1:0] paddr_t;
 
@@ -22,63 +22,63 @@ package enc_pkg;
   // ==========================================================================
   // CORE SIZES
   // ==========================================================================
-  localparam int unsigned SLOTS        = 3;    // micro-ops per group
-  localparam int unsigned SLOT_W       = 2;
-  localparam int unsigned GCT_DEPTH    = 24;
-  localparam int unsigned GCT_IDX_W    = 5;
+  localparam int unsigned SLOTS = 3;  // micro-ops per group
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned GCT_DEPTH = 24;
+  localparam int unsigned GCT_IDX_W = 5;
   localparam int unsigned NUM_PREG_INT = 96;
-  localparam int unsigned NUM_PREG_FP  = 64;
-  localparam int unsigned PREG_W       = 7;
-  localparam int unsigned NUM_LREG     = 64;   // x0..x31, f0..f31
-  localparam int unsigned LREG_W       = 6;
-  localparam int unsigned ISU_SIDES    = 2;
-  localparam int unsigned ISU_DEPTH    = 20;   // entries per side
-  localparam int unsigned ISU_CNT_W    = 5;
-  localparam int unsigned BQ_DEPTH     = 6;    // branch-queue entries per side
-  localparam int unsigned BQ_IDX_W     = 3;
-  localparam int unsigned LQ_DEPTH     = 16;
-  localparam int unsigned SQ_DEPTH     = 16;
-  localparam int unsigned LSQ_IDX_W    = 4;
-  localparam int unsigned FTQ_DEPTH    = 16;
-  localparam int unsigned FTQ_IDX_W    = 4;
-  localparam int unsigned FETCH_BYTES  = 16;
+  localparam int unsigned NUM_PREG_FP = 64;
+  localparam int unsigned PREG_W = 7;
+  localparam int unsigned NUM_LREG = 64;  // x0..x31, f0..f31
+  localparam int unsigned LREG_W = 6;
+  localparam int unsigned ISU_SIDES = 2;
+  localparam int unsigned ISU_DEPTH = 20;  // entries per side
+  localparam int unsigned ISU_CNT_W = 5;
+  localparam int unsigned BQ_DEPTH = 6;  // branch-queue entries per side
+  localparam int unsigned BQ_IDX_W = 3;
+  localparam int unsigned LQ_DEPTH = 16;
+  localparam int unsigned SQ_DEPTH = 16;
+  localparam int unsigned LSQ_IDX_W = 4;
+  localparam int unsigned FTQ_DEPTH = 16;
+  localparam int unsigned FTQ_IDX_W = 4;
+  localparam int unsigned FETCH_BYTES = 16;
   localparam int unsigned NUM_LS_PIPES = 2;
   localparam int unsigned NUM_FX_PIPES = 2;
 
   // Fixed latencies seen by wakeup (issue to dependent issue)
-  localparam int unsigned LAT_ALU      = 1;
-  localparam int unsigned LAT_MUL      = 3;
-  localparam int unsigned LAT_LOAD     = 4;
-  localparam int unsigned LAT_FMA      = 4;
-  localparam int unsigned LAT_FMISC    = 2;
+  localparam int unsigned LAT_ALU = 1;
+  localparam int unsigned LAT_MUL = 3;
+  localparam int unsigned LAT_LOAD = 4;
+  localparam int unsigned LAT_FMA = 4;
+  localparam int unsigned LAT_FMISC = 2;
 
   // ==========================================================================
   // D-CACHE AND BUS GEOMETRY
   // ==========================================================================
-  localparam int unsigned LINE_BYTES   = 64;
-  localparam int unsigned LINE_OFF_W   = 6;
-  localparam int unsigned DC_SETS      = 64;
-  localparam int unsigned DC_SET_W     = 6;
-  localparam int unsigned DC_WAYS      = 8;
-  localparam int unsigned DC_WAY_W     = 3;
-  localparam int unsigned DC_BANKS     = 8;    // one bank per doubleword of a line
-  localparam int unsigned DC_BANK_W    = 3;
-  localparam int unsigned DC_TAG_W     = PADDR_W - 12;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_OFF_W = 6;
+  localparam int unsigned DC_SETS = 64;
+  localparam int unsigned DC_SET_W = 6;
+  localparam int unsigned DC_WAYS = 8;
+  localparam int unsigned DC_WAY_W = 3;
+  localparam int unsigned DC_BANKS = 8;  // one bank per doubleword of a line
+  localparam int unsigned DC_BANK_W = 3;
+  localparam int unsigned DC_TAG_W = PADDR_W - 12;
   localparam int unsigned SETPRED_HASH_W = 8;
-  localparam int unsigned NUM_MSHR     = 6;
-  localparam int unsigned MSHR_ID_W    = 3;
-  localparam int unsigned NUM_EVB      = 8;
+  localparam int unsigned NUM_MSHR = 6;
+  localparam int unsigned MSHR_ID_W = 3;
+  localparam int unsigned NUM_EVB = 8;
 
-  localparam int unsigned AXI_ID_W     = 4;
-  localparam int unsigned AXI_ADDR_W   = 48;
-  localparam int unsigned AXI_DATA_W   = 128;
-  localparam int unsigned AXI_STRB_W   = AXI_DATA_W / 8;
-  localparam int unsigned LINE_BEATS   = LINE_BYTES / (AXI_DATA_W / 8);
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_ADDR_W = 48;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned LINE_BEATS = LINE_BYTES / (AXI_DATA_W / 8);
 
   // AXI read IDs 0..5 MSHRs, 6..7 I-cache miss buffers, 8 I/O
   localparam logic [AXI_ID_W-1:0] AXI_ID_ICACHE0 = 4'd6;
   localparam logic [AXI_ID_W-1:0] AXI_ID_ICACHE1 = 4'd7;
-  localparam logic [AXI_ID_W-1:0] AXI_ID_IO      = 4'd8;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_IO = 4'd8;
 
   // ==========================================================================
   // IDENTIFIERS
@@ -152,49 +152,49 @@ package enc_pkg;
   // ==========================================================================
   // CSR ADDRESSES
   // ==========================================================================
-  localparam logic [11:0] CSR_FFLAGS     = 12'h001;
-  localparam logic [11:0] CSR_FRM        = 12'h002;
-  localparam logic [11:0] CSR_FCSR       = 12'h003;
-  localparam logic [11:0] CSR_CYCLE      = 12'hC00;
-  localparam logic [11:0] CSR_TIME       = 12'hC01;
-  localparam logic [11:0] CSR_INSTRET    = 12'hC02;
-  localparam logic [11:0] CSR_SSTATUS    = 12'h100;
-  localparam logic [11:0] CSR_SIE        = 12'h104;
-  localparam logic [11:0] CSR_STVEC      = 12'h105;
+  localparam logic [11:0] CSR_FFLAGS = 12'h001;
+  localparam logic [11:0] CSR_FRM = 12'h002;
+  localparam logic [11:0] CSR_FCSR = 12'h003;
+  localparam logic [11:0] CSR_CYCLE = 12'hC00;
+  localparam logic [11:0] CSR_TIME = 12'hC01;
+  localparam logic [11:0] CSR_INSTRET = 12'hC02;
+  localparam logic [11:0] CSR_SSTATUS = 12'h100;
+  localparam logic [11:0] CSR_SIE = 12'h104;
+  localparam logic [11:0] CSR_STVEC = 12'h105;
   localparam logic [11:0] CSR_SCOUNTEREN = 12'h106;
-  localparam logic [11:0] CSR_SENVCFG    = 12'h10A;
-  localparam logic [11:0] CSR_SSCRATCH   = 12'h140;
-  localparam logic [11:0] CSR_SEPC       = 12'h141;
-  localparam logic [11:0] CSR_SCAUSE     = 12'h142;
-  localparam logic [11:0] CSR_STVAL      = 12'h143;
-  localparam logic [11:0] CSR_SIP        = 12'h144;
-  localparam logic [11:0] CSR_SATP       = 12'h180;
-  localparam logic [11:0] CSR_MVENDORID  = 12'hF11;
-  localparam logic [11:0] CSR_MARCHID    = 12'hF12;
-  localparam logic [11:0] CSR_MIMPID     = 12'hF13;
-  localparam logic [11:0] CSR_MHARTID    = 12'hF14;
+  localparam logic [11:0] CSR_SENVCFG = 12'h10A;
+  localparam logic [11:0] CSR_SSCRATCH = 12'h140;
+  localparam logic [11:0] CSR_SEPC = 12'h141;
+  localparam logic [11:0] CSR_SCAUSE = 12'h142;
+  localparam logic [11:0] CSR_STVAL = 12'h143;
+  localparam logic [11:0] CSR_SIP = 12'h144;
+  localparam logic [11:0] CSR_SATP = 12'h180;
+  localparam logic [11:0] CSR_MVENDORID = 12'hF11;
+  localparam logic [11:0] CSR_MARCHID = 12'hF12;
+  localparam logic [11:0] CSR_MIMPID = 12'hF13;
+  localparam logic [11:0] CSR_MHARTID = 12'hF14;
   localparam logic [11:0] CSR_MCONFIGPTR = 12'hF15;
-  localparam logic [11:0] CSR_MSTATUS    = 12'h300;
-  localparam logic [11:0] CSR_MISA       = 12'h301;
-  localparam logic [11:0] CSR_MEDELEG    = 12'h302;
-  localparam logic [11:0] CSR_MIDELEG    = 12'h303;
-  localparam logic [11:0] CSR_MIE        = 12'h304;
-  localparam logic [11:0] CSR_MTVEC      = 12'h305;
+  localparam logic [11:0] CSR_MSTATUS = 12'h300;
+  localparam logic [11:0] CSR_MISA = 12'h301;
+  localparam logic [11:0] CSR_MEDELEG = 12'h302;
+  localparam logic [11:0] CSR_MIDELEG = 12'h303;
+  localparam logic [11:0] CSR_MIE = 12'h304;
+  localparam logic [11:0] CSR_MTVEC = 12'h305;
   localparam logic [11:0] CSR_MCOUNTEREN = 12'h306;
-  localparam logic [11:0] CSR_MENVCFG    = 12'h30A;
+  localparam logic [11:0] CSR_MENVCFG = 12'h30A;
   localparam logic [11:0] CSR_MCOUNTINHIBIT = 12'h320;
-  localparam logic [11:0] CSR_MSCRATCH   = 12'h340;
-  localparam logic [11:0] CSR_MEPC       = 12'h341;
-  localparam logic [11:0] CSR_MCAUSE     = 12'h342;
-  localparam logic [11:0] CSR_MTVAL      = 12'h343;
-  localparam logic [11:0] CSR_MIP        = 12'h344;
-  localparam logic [11:0] CSR_PMPCFG0    = 12'h3A0;  // pmpcfg0, pmpcfg2 (even only)
-  localparam logic [11:0] CSR_PMPCFG2    = 12'h3A2;
-  localparam logic [11:0] CSR_PMPADDR0   = 12'h3B0;  // pmpaddr0..15
-  localparam logic [11:0] CSR_MCYCLE     = 12'hB00;
-  localparam logic [11:0] CSR_MINSTRET   = 12'hB02;
-  localparam logic [11:0] CSR_MDISPCTL   = 12'h7C0;  // dispatch-mode control
-  localparam logic [11:0] CSR_MBUSERR    = 12'h7C1;  // bus error record
+  localparam logic [11:0] CSR_MSCRATCH = 12'h340;
+  localparam logic [11:0] CSR_MEPC = 12'h341;
+  localparam logic [11:0] CSR_MCAUSE = 12'h342;
+  localparam logic [11:0] CSR_MTVAL = 12'h343;
+  localparam logic [11:0] CSR_MIP = 12'h344;
+  localparam logic [11:0] CSR_PMPCFG0 = 12'h3A0;  // pmpcfg0, pmpcfg2 (even only)
+  localparam logic [11:0] CSR_PMPCFG2 = 12'h3A2;
+  localparam logic [11:0] CSR_PMPADDR0 = 12'h3B0;  // pmpaddr0..15
+  localparam logic [11:0] CSR_MCYCLE = 12'hB00;
+  localparam logic [11:0] CSR_MINSTRET = 12'hB02;
+  localparam logic [11:0] CSR_MDISPCTL = 12'h7C0;  // dispatch-mode control
+  localparam logic [11:0] CSR_MBUSERR = 12'h7C1;  // bus error record
 
   localparam int unsigned MDISPCTL_SCALAR_BIT = 0;
 
@@ -243,45 +243,119 @@ package enc_pkg;
   typedef logic [OP_W-1:0] op_t;
 
   typedef enum logic [OP_W-1:0] {
-    ALU_ADD, ALU_SUB, ALU_SLL, ALU_SLT, ALU_SLTU, ALU_XOR, ALU_SRL, ALU_SRA,
-    ALU_OR, ALU_AND, ALU_LUI, ALU_AUIPC,
-    ALU_ADDW, ALU_SUBW, ALU_SLLW, ALU_SRLW, ALU_SRAW
+    ALU_ADD,
+    ALU_SUB,
+    ALU_SLL,
+    ALU_SLT,
+    ALU_SLTU,
+    ALU_XOR,
+    ALU_SRL,
+    ALU_SRA,
+    ALU_OR,
+    ALU_AND,
+    ALU_LUI,
+    ALU_AUIPC,
+    ALU_ADDW,
+    ALU_SUBW,
+    ALU_SLLW,
+    ALU_SRLW,
+    ALU_SRAW
   } alu_op_e;
 
   typedef enum logic [OP_W-1:0] {
-    BR_BEQ, BR_BNE, BR_BLT, BR_BGE, BR_BLTU, BR_BGEU, BR_JAL, BR_JALR
+    BR_BEQ,
+    BR_BNE,
+    BR_BLT,
+    BR_BGE,
+    BR_BLTU,
+    BR_BGEU,
+    BR_JAL,
+    BR_JALR
   } br_op_e;
 
   typedef enum logic [OP_W-1:0] {
-    MUL_MUL, MUL_MULH, MUL_MULHSU, MUL_MULHU, MUL_MULW
+    MUL_MUL,
+    MUL_MULH,
+    MUL_MULHSU,
+    MUL_MULHU,
+    MUL_MULW
   } mul_op_e;
 
   typedef enum logic [OP_W-1:0] {
-    DIV_DIV, DIV_DIVU, DIV_REM, DIV_REMU, DIV_DIVW, DIV_DIVUW, DIV_REMW, DIV_REMUW
+    DIV_DIV,
+    DIV_DIVU,
+    DIV_REM,
+    DIV_REMU,
+    DIV_DIVW,
+    DIV_DIVUW,
+    DIV_REMW,
+    DIV_REMUW
   } div_op_e;
 
   // Loads and store-address ops; the size and sign sit in uop.size and uop.sign
   typedef enum logic [OP_W-1:0] {
-    MEM_LOAD, MEM_STORE, MEM_LR, MEM_SC,
-    MEM_AMOSWAP, MEM_AMOADD, MEM_AMOXOR, MEM_AMOAND, MEM_AMOOR,
-    MEM_AMOMIN, MEM_AMOMAX, MEM_AMOMINU, MEM_AMOMAXU
+    MEM_LOAD,
+    MEM_STORE,
+    MEM_LR,
+    MEM_SC,
+    MEM_AMOSWAP,
+    MEM_AMOADD,
+    MEM_AMOXOR,
+    MEM_AMOAND,
+    MEM_AMOOR,
+    MEM_AMOMIN,
+    MEM_AMOMAX,
+    MEM_AMOMINU,
+    MEM_AMOMAXU
   } mem_op_e;
 
   typedef enum logic [OP_W-1:0] {
-    SYS_CSRRW, SYS_CSRRS, SYS_CSRRC, SYS_CSRRWI, SYS_CSRRSI, SYS_CSRRCI,
-    SYS_ECALL, SYS_EBREAK, SYS_MRET, SYS_SRET, SYS_WFI,
-    SYS_FENCE, SYS_FENCE_I, SYS_SFENCE_VMA
+    SYS_CSRRW,
+    SYS_CSRRS,
+    SYS_CSRRC,
+    SYS_CSRRWI,
+    SYS_CSRRSI,
+    SYS_CSRRCI,
+    SYS_ECALL,
+    SYS_EBREAK,
+    SYS_MRET,
+    SYS_SRET,
+    SYS_WFI,
+    SYS_FENCE,
+    SYS_FENCE_I,
+    SYS_SFENCE_VMA
   } sys_op_e;
 
   typedef enum logic [OP_W-1:0] {
-    FP_FADD, FP_FSUB, FP_FMUL, FP_FMADD, FP_FMSUB, FP_FNMSUB, FP_FNMADD,
-    FP_FDIV, FP_FSQRT,
-    FP_FSGNJ, FP_FSGNJN, FP_FSGNJX, FP_FMIN, FP_FMAX,
-    FP_FEQ, FP_FLT, FP_FLE, FP_FCLASS,
-    FP_FMV_X_F, FP_FMV_F_X,
+    FP_FADD,
+    FP_FSUB,
+    FP_FMUL,
+    FP_FMADD,
+    FP_FMSUB,
+    FP_FNMSUB,
+    FP_FNMADD,
+    FP_FDIV,
+    FP_FSQRT,
+    FP_FSGNJ,
+    FP_FSGNJN,
+    FP_FSGNJX,
+    FP_FMIN,
+    FP_FMAX,
+    FP_FEQ,
+    FP_FLT,
+    FP_FLE,
+    FP_FCLASS,
+    FP_FMV_X_F,
+    FP_FMV_F_X,
     FP_FCVT_F_F,                      // between S and D
-    FP_FCVT_W_F, FP_FCVT_WU_F, FP_FCVT_L_F, FP_FCVT_LU_F,
-    FP_FCVT_F_W, FP_FCVT_F_WU, FP_FCVT_F_L, FP_FCVT_F_LU
+    FP_FCVT_W_F,
+    FP_FCVT_WU_F,
+    FP_FCVT_L_F,
+    FP_FCVT_LU_F,
+    FP_FCVT_F_W,
+    FP_FCVT_F_WU,
+    FP_FCVT_F_L,
+    FP_FCVT_F_LU
   } fp_op_e;
 
   // Memory access size in uop.size
@@ -646,7 +720,10 @@ package enc_pkg;
   } itlb_req_t;
 
   typedef enum logic [1:0] {
-    PAGE_4K, PAGE_2M, PAGE_1G, PAGE_512G
+    PAGE_4K,
+    PAGE_2M,
+    PAGE_1G,
+    PAGE_512G
   } page_size_e;
 
   typedef struct packed {
@@ -844,7 +921,7 @@ package enc_pkg;
   // BUS ERROR RECORD
   // ==========================================================================
   // A completed store or a WriteBack that met an error response, DCU to GCT
-  localparam int unsigned IRQ_BUS_ERR = 16;   // local interrupt, mip/mie bit
+  localparam int unsigned IRQ_BUS_ERR = 16;  // local interrupt, mip/mie bit
 
   typedef struct packed {
     logic                        valid;

@@ -3,19 +3,19 @@ module enc_bpu
   import enc_pkg::*;
   import enc_bpu_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic          [XLEN-1:0] boot_addr_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the restart address and history are taken
-    input  flush_t                   gct_flush_i,
-    input  redirect_t                fxu_redirect_i,
-    input  idu_redirect_t            idu_redirect_i,
-    input  bp_train_t                isu_bpu_train_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output ftq_entry_t               bpu_ifu_ftq_o,
-    output logic                     bpu_ifu_ftq_valid_o,
-    input  logic                     ifu_bpu_ftq_ready_i,
-    output prefetch_t                bpu_ifu_prefetch_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic          [XLEN-1:0] boot_addr_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // only the restart address and history are taken
+  input  flush_t                   gct_flush_i,
+  input  redirect_t                fxu_redirect_i,
+  input  idu_redirect_t            idu_redirect_i,
+  input  bp_train_t                isu_bpu_train_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output ftq_entry_t               bpu_ifu_ftq_o,
+  output logic                     bpu_ifu_ftq_valid_o,
+  input  logic                     ifu_bpu_ftq_ready_i,
+  output prefetch_t                bpu_ifu_prefetch_o
 );
 
   // ==========================================================================
@@ -140,35 +140,35 @@ module enc_bpu
     logic [BTB_ROW_W-1:0] row_rdata;
 
     enc_ram_1p #(
-        .DEPTH(BTB_SETS),
-        .WIDTH(BTB_ROW_W)
+      .DEPTH(BTB_SETS),
+      .WIDTH(BTB_ROW_W)
     ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[way]),
-        .we_i   (ram_we),
-        .addr_i (ram_set),
-        .wdata_i(ram_wdata),
-        .rdata_o(row_rdata)
+      .clk_i  (clk_i),
+      .req_i  (ram_req[way]),
+      .we_i   (ram_we),
+      .addr_i (ram_set),
+      .wdata_i(ram_wdata),
+      .rdata_o(row_rdata)
     );
 
     assign ram_rdata[way] = btb_entry_t'(row_rdata);
   end
 
   enc_bpu_train u_train (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .train_i           (isu_bpu_train_i),
-      .idu_redirect_i    (idu_redirect_i),
-      .read_req_o        (update_read_req),
-      .read_set_o        (update_read_set),
-      .read_grant_i      (update_read_grant),
-      .read_data_i       (ram_rdata),
-      .write_req_o       (update_write_req),
-      .write_o           (update_write),
-      .write_grant_i     (update_write_grant),
-      .sdt_update_o      (sdt_update),
-      .sdt_update_pc_o   (sdt_update_pc),
-      .sdt_update_taken_o(sdt_update_taken)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .train_i           (isu_bpu_train_i),
+    .idu_redirect_i    (idu_redirect_i),
+    .read_req_o        (update_read_req),
+    .read_set_o        (update_read_set),
+    .read_grant_i      (update_read_grant),
+    .read_data_i       (ram_rdata),
+    .write_req_o       (update_write_req),
+    .write_o           (update_write),
+    .write_grant_i     (update_write_grant),
+    .sdt_update_o      (sdt_update),
+    .sdt_update_pc_o   (sdt_update_pc),
+    .sdt_update_taken_o(sdt_update_taken)
   );
 
   // ==========================================================================
@@ -313,42 +313,42 @@ module enc_bpu
   assign b1_hist = b2_valid_q ? b2_guess_hist_q : ghist_q;
 
   enc_bpu_pht u_pht (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .walk_i     (walk_active_q),
-      .walk_idx_i (walk_set_q),
-      .read_i     (b1_valid_q),
-      .read_pc_i  (b1_pc_q),
-      .read_hist_i(b1_hist),
-      .entry_o    (pht_entry),
-      .tag_o      (pht_tag),
-      .train_i    (isu_bpu_train_i)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .walk_i     (walk_active_q),
+    .walk_idx_i (walk_set_q),
+    .read_i     (b1_valid_q),
+    .read_pc_i  (b1_pc_q),
+    .read_hist_i(b1_hist),
+    .entry_o    (pht_entry),
+    .tag_o      (pht_tag),
+    .train_i    (isu_bpu_train_i)
   );
 
   enc_bpu_ctb u_ctb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .walk_i     (walk_active_q),
-      .walk_idx_i (walk_set_q[CTB_IDX_W-1:0]),
-      .read_i     (b1_valid_q),
-      .read_pc_i  (b1_pc_q),
-      .read_hist_i(b1_hist),
-      .entry_o    (ctb_entry),
-      .tag_o      (ctb_tag),
-      .train_i    (isu_bpu_train_i)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .walk_i     (walk_active_q),
+    .walk_idx_i (walk_set_q[CTB_IDX_W-1:0]),
+    .read_i     (b1_valid_q),
+    .read_pc_i  (b1_pc_q),
+    .read_hist_i(b1_hist),
+    .entry_o    (ctb_entry),
+    .tag_o      (ctb_tag),
+    .train_i    (isu_bpu_train_i)
   );
 
   enc_bpu_sdt u_sdt (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .walk_i        (walk_active_q),
-      .walk_row_i    (walk_set_q[SDT_ROW_IDX_W-1:0]),
-      .search_read_i (b1_valid_q),
-      .search_pc_i   (b1_pc_q),
-      .update_pc_i   (sdt_update_pc),
-      .row_o         (sdt_row),
-      .update_i      (sdt_update),
-      .update_taken_i(sdt_update_taken)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .walk_i        (walk_active_q),
+    .walk_row_i    (walk_set_q[SDT_ROW_IDX_W-1:0]),
+    .search_read_i (b1_valid_q),
+    .search_pc_i   (b1_pc_q),
+    .update_pc_i   (sdt_update_pc),
+    .row_o         (sdt_row),
+    .update_i      (sdt_update),
+    .update_taken_i(sdt_update_taken)
   );
 
   // Every halfword of the block the BTB holds, reported or not, is no surprise
@@ -601,16 +601,16 @@ module enc_bpu
   end
 
   enc_bpu_ftq u_ftq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (redirect_valid),
-      .push_i      (ftq_push),
-      .push_entry_i(b2_entry),
-      .push_idx_o  (ftq_push_idx),
-      .count_o     (ftq_count),
-      .valid_o     (bpu_ifu_ftq_valid_o),
-      .entry_o     (bpu_ifu_ftq_o),
-      .ready_i     (ifu_bpu_ftq_ready_i)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (redirect_valid),
+    .push_i      (ftq_push),
+    .push_entry_i(b2_entry),
+    .push_idx_o  (ftq_push_idx),
+    .count_o     (ftq_count),
+    .valid_o     (bpu_ifu_ftq_valid_o),
+    .entry_o     (bpu_ifu_ftq_o),
+    .ready_i     (ifu_bpu_ftq_ready_i)
   );
 
   // ==========================================================================
@@ -633,18 +633,18 @@ module enc_bpu
   end
 
   enc_bpu_ras u_ras (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .top_addr_o    (ras_top_addr),
-      .top_o         (ras_top),
-      .alloc_o       (ras_alloc),
-      .push_i        (ras_push),
-      .pop_i         (ras_pop),
-      .push_addr_i   (ras_push_addr),
-      .repair_i      (redirect_repair),
-      .repair_top_i  (redirect_meta.ras_ptr),
-      .repair_alloc_i(redirect_meta.ras_alloc),
-      .repair_addr_i (redirect_meta.ras_top)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .top_addr_o    (ras_top_addr),
+    .top_o         (ras_top),
+    .alloc_o       (ras_alloc),
+    .push_i        (ras_push),
+    .pop_i         (ras_pop),
+    .push_addr_i   (ras_push_addr),
+    .repair_i      (redirect_repair),
+    .repair_top_i  (redirect_meta.ras_ptr),
+    .repair_alloc_i(redirect_meta.ras_alloc),
+    .repair_addr_i (redirect_meta.ras_top)
   );
 
   // ==========================================================================

@@ -3,18 +3,18 @@ module enc_bpu_ctb
   import enc_pkg::*;
   import enc_bpu_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     walk_i,
-    input  ctb_idx_t                 walk_idx_i,
-    input  logic                     read_i,
-    input  vaddr_t                   read_pc_i,
-    input  logic       [GHIST_W-1:0] read_hist_i,
-    output ctb_entry_t               entry_o,
-    output ctb_tag_t                 tag_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // only indirect-branch fields are used
-    input  bp_train_t                train_i
-    /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     walk_i,
+  input  ctb_idx_t                 walk_idx_i,
+  input  logic                     read_i,
+  input  vaddr_t                   read_pc_i,
+  input  logic       [GHIST_W-1:0] read_hist_i,
+  output ctb_entry_t               entry_o,
+  output ctb_tag_t                 tag_o,
+  /* verilator lint_off UNUSEDSIGNAL */  // only indirect-branch fields are used
+  input  bp_train_t                train_i
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ==========================================================================
@@ -85,16 +85,16 @@ module enc_bpu_ctb
   end
 
   enc_ram_1r1w #(
-      .DEPTH(CTB_ENTRIES),
-      .WIDTH(CTB_ROW_W)
+    .DEPTH(CTB_ENTRIES),
+    .WIDTH(CTB_ROW_W)
   ) u_ram (
-      .clk_i  (clk_i),
-      .re_i   (read_i),
-      .raddr_i(ctb_idx_of(read_pc_i, read_hist_i)),
-      .rdata_o(read_row),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata)
+    .clk_i  (clk_i),
+    .re_i   (read_i),
+    .raddr_i(ctb_idx_of(read_pc_i, read_hist_i)),
+    .rdata_o(read_row),
+    .we_i   (ram_we),
+    .waddr_i(ram_waddr),
+    .wdata_i(ram_wdata)
   );
 
 endmodule

@@ -3,16 +3,16 @@ module enc_bpu_ftq
   import enc_pkg::*;
   import enc_bpu_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       flush_i,
-    input  logic                       push_i,
-    input  ftq_entry_t                 push_entry_i,
-    output logic       [FTQ_IDX_W-1:0] push_idx_o,
-    output logic       [  FTQ_IDX_W:0] count_o,
-    output logic                       valid_o,
-    output ftq_entry_t                 entry_o,
-    input  logic                       ready_i
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic                       flush_i,
+  input  logic                       push_i,
+  input  ftq_entry_t                 push_entry_i,
+  output logic       [FTQ_IDX_W-1:0] push_idx_o,
+  output logic       [  FTQ_IDX_W:0] count_o,
+  output logic                       valid_o,
+  output ftq_entry_t                 entry_o,
+  input  logic                       ready_i
 );
 
   // ==========================================================================

@@ -55,16 +55,20 @@ module enc_bpu_ftq_chk
   end
 
   // ORDER AND COUNT
-  a_count: assert property (count_o == ($bits(count_o))'(start_q.size()))
-    else $error("queue count %0d, %0d entries pushed and not taken", count_o, start_q.size());
-  a_valid: assert property (!flush_i |-> valid_o == (start_q.size() != 0 || push_i))
-    else $error("valid does not match the entries held");
-  a_order: assert property (valid_o |->
+  a_count :
+  assert property (count_o == ($bits(count_o))'(start_q.size()))
+  else $error("queue count %0d, %0d entries pushed and not taken", count_o, start_q.size());
+  a_valid :
+  assert property (!flush_i |-> valid_o == (start_q.size() != 0 || push_i))
+  else $error("valid does not match the entries held");
+  a_order :
+  assert property (valid_o |->
                             entry_o.start_pc[VADDR_W-1:1] == head_start &&
                             entry_o.target[VADDR_W-1:1] == head_target)
-    else $error("head entry is not the oldest one pushed");
-  a_room: assert property (push_i |-> count_o < ($bits(count_o))'(FTQ_DEPTH))
-    else $error("push into a full queue");
+  else $error("head entry is not the oldest one pushed");
+  a_room :
+  assert property (push_i |-> count_o < ($bits(count_o))'(FTQ_DEPTH))
+  else $error("push into a full queue");
 
 endmodule
 

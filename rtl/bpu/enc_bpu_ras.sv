@@ -2,18 +2,18 @@
 module enc_bpu_ras
   import enc_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    output vaddr_t                 top_addr_o,
-    output logic   [RAS_PTR_W-1:0] top_o,
-    output logic   [RAS_PTR_W-1:0] alloc_o,
-    input  logic                   push_i,
-    input  logic                   pop_i,
-    input  vaddr_t                 push_addr_i,
-    input  logic                   repair_i,
-    input  logic   [RAS_PTR_W-1:0] repair_top_i,
-    input  logic   [RAS_PTR_W-1:0] repair_alloc_i,
-    input  vaddr_t                 repair_addr_i
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  output vaddr_t                 top_addr_o,
+  output logic   [RAS_PTR_W-1:0] top_o,
+  output logic   [RAS_PTR_W-1:0] alloc_o,
+  input  logic                   push_i,
+  input  logic                   pop_i,
+  input  vaddr_t                 push_addr_i,
+  input  logic                   repair_i,
+  input  logic   [RAS_PTR_W-1:0] repair_top_i,
+  input  logic   [RAS_PTR_W-1:0] repair_alloc_i,
+  input  vaddr_t                 repair_addr_i
 );
 
   // ==========================================================================

@@ -3,18 +3,18 @@ module enc_bpu_sdt
   import enc_pkg::*;
   import enc_bpu_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         walk_i,
-    input  sdt_row_idx_t                 walk_row_i,
-    input  logic                         search_read_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the row is pc[13:5]
-    input  vaddr_t                       search_pc_i,
-    input  vaddr_t                       update_pc_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [SDT_ROW_W-1:0] row_o,
-    input  logic                         update_i,
-    input  logic                         update_taken_i
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         walk_i,
+  input  sdt_row_idx_t                 walk_row_i,
+  input  logic                         search_read_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // the row is pc[13:5]
+  input  vaddr_t                       search_pc_i,
+  input  vaddr_t                       update_pc_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic         [SDT_ROW_W-1:0] row_o,
+  input  logic                         update_i,
+  input  logic                         update_taken_i
 );
 
   // ==========================================================================
@@ -96,16 +96,16 @@ module enc_bpu_sdt
   end
 
   enc_ram_1r1w #(
-      .DEPTH(SDT_ROWS),
-      .WIDTH(SDT_ROW_W)
+    .DEPTH(SDT_ROWS),
+    .WIDTH(SDT_ROW_W)
   ) u_ram (
-      .clk_i  (clk_i),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(row_o),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata)
+    .clk_i  (clk_i),
+    .re_i   (ram_re),
+    .raddr_i(ram_raddr),
+    .rdata_o(row_o),
+    .we_i   (ram_we),
+    .waddr_i(ram_waddr),
+    .wdata_i(ram_wdata)
   );
 
 endmodule

@@ -5,18 +5,18 @@ module enc_bpu_sdt_chk
   import enc_pkg::*;
   import enc_bpu_pkg::*;
 (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               walk_i,
-    input logic               search_read_i,
-    input logic         [1:0] queue_count_q,
-    input logic               queue_push,
-    input logic               queue_pop,
-    input logic               modify_valid_q,
-    input logic               ram_re,
-    input logic               ram_we,
-    input sdt_row_idx_t       ram_raddr,
-    input sdt_row_idx_t       ram_waddr
+  input logic               clk_i,
+  input logic               rst_ni,
+  input logic               walk_i,
+  input logic               search_read_i,
+  input logic         [1:0] queue_count_q,
+  input logic               queue_push,
+  input logic               queue_pop,
+  input logic               modify_valid_q,
+  input logic               ram_re,
+  input logic               ram_we,
+  input sdt_row_idx_t       ram_raddr,
+  input sdt_row_idx_t       ram_waddr
 );
 
   default clocking cb @(posedge clk_i);

@@ -3,22 +3,22 @@ module enc_bpu_train
   import enc_pkg::*;
   import enc_bpu_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // mispredict and redirect metadata do not change the BTB
-    input  bp_train_t                    train_i,
-    input  idu_redirect_t                idu_redirect_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         read_req_o,
-    output btb_set_t                     read_set_o,
-    input  logic                         read_grant_i,
-    input  btb_entry_t    [BTB_WAYS-1:0] read_data_i,
-    output logic                         write_req_o,
-    output btb_write_t                   write_o,
-    input  logic                         write_grant_i,
-    output logic                         sdt_update_o,
-    output vaddr_t                       sdt_update_pc_o,
-    output logic                         sdt_update_taken_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  /* verilator lint_off UNUSEDSIGNAL */  // mispredict and redirect metadata do not change the BTB
+  input  bp_train_t                    train_i,
+  input  idu_redirect_t                idu_redirect_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                         read_req_o,
+  output btb_set_t                     read_set_o,
+  input  logic                         read_grant_i,
+  input  btb_entry_t    [BTB_WAYS-1:0] read_data_i,
+  output logic                         write_req_o,
+  output btb_write_t                   write_o,
+  input  logic                         write_grant_i,
+  output logic                         sdt_update_o,
+  output vaddr_t                       sdt_update_pc_o,
+  output logic                         sdt_update_taken_o
 );
 
   // ==========================================================================

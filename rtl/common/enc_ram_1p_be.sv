@@ -51,7 +51,7 @@ module enc_ram_1p_be #(
         end
         for (int unsigned b = 0; b < BYTES; b++) begin
           if (we_i[b]) begin
-            mem_q[addr_i][b*8 +: 8] <= wdata_i[b*8 +: 8];
+            mem_q[addr_i][b*8+:8] <= wdata_i[b*8+:8];
           end
         end
       end

@@ -26,11 +26,11 @@ module enc_ram_1p_tiles #(
       (MACRO_DEPTH == 512)  ? 8   :
       (MACRO_DEPTH == 256)  ? ((WIDTH > 64) ? 128 : 64) :
       (MACRO_DEPTH == 128)  ? 64  : 256;
-  localparam int unsigned ROWS     = DEPTH / MACRO_DEPTH;
-  localparam int unsigned COLS     = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int unsigned MADDR_W  = $clog2(MACRO_DEPTH);
-  localparam int unsigned ROW_W    = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned PAD_W    = COLS * MACRO_WIDTH;
+  localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
+  localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned MADDR_W = $clog2(MACRO_DEPTH);
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
 
   logic [PAD_W-1:0]            wdata_pad;
   logic [ROWS-1:0][PAD_W-1:0]  rdata_row;
@@ -40,7 +40,7 @@ module enc_ram_1p_tiles #(
   assign wdata_pad = PAD_W'(wdata_i);
 
   if (ROWS > 1) begin : g_row_sel
-    assign row_sel = addr_i[ADDR_W-1 -: ROW_W];
+    assign row_sel = addr_i[ADDR_W-1-:ROW_W];
   end else begin : g_row_one
     assign row_sel = '0;
   end

@@ -16,11 +16,11 @@ module enc_ram_1r1w_tiles #(
   // MACRO SHAPE
   localparam int unsigned MACRO_DEPTH = (DEPTH % 128 == 0) ? 128 : (DEPTH % 64 == 0) ? 64 : 32;
   localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
-  localparam int unsigned ROWS        = DEPTH / MACRO_DEPTH;
-  localparam int unsigned COLS        = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int unsigned MADDR_W     = $clog2(MACRO_DEPTH);
-  localparam int unsigned ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned PAD_W       = COLS * MACRO_WIDTH;
+  localparam int unsigned ROWS = DEPTH / MACRO_DEPTH;
+  localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned MADDR_W = $clog2(MACRO_DEPTH);
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
 
   logic [PAD_W-1:0]            wdata_pad;
   logic [ROWS-1:0][PAD_W-1:0]  rdata_row;
@@ -52,7 +52,7 @@ module enc_ram_1r1w_tiles #(
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] rd;
-      assign rdata_row[row][col*MACRO_WIDTH +: MACRO_WIDTH] = rd;
+      assign rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH] = rd;
 
       if (MACRO_DEPTH == 128) begin : g_128x64
         fakeregfile_128x64 u_macro (

@@ -134,7 +134,7 @@ module enc_dcu_array
         tag_req[p]    = 1'b1;
         tag_addr_o[p] = lp0_i.set;
       end else if (req_i[p].valid) begin
-        tag_req[p]    = 1'b1;
+        tag_req[p] = 1'b1;
       end
     end
   end

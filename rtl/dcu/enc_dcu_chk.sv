@@ -82,116 +82,140 @@ module enc_dcu_chk
   // ==========================================================================
   // AXI HANDSHAKES
   // ==========================================================================
-  ar_stable: assert property (
-    axi_arvalid_o && !axi_arready_i |=>
-      axi_arvalid_o && $stable(axi_arid_o) && $stable(axi_araddr_o) && $stable(axi_arsnoop_o));
+  ar_stable :
+  assert property (axi_arvalid_o && !axi_arready_i |=> axi_arvalid_o && $stable(
+      axi_arid_o
+  ) && $stable(
+      axi_araddr_o
+  ) && $stable(
+      axi_arsnoop_o
+  ));
 
-  aw_stable: assert property (
-    axi_awvalid_o && !axi_awready_i |=>
-      axi_awvalid_o && $stable(axi_awid_o) && $stable(axi_awaddr_o));
+  aw_stable :
+  assert property (axi_awvalid_o && !axi_awready_i |=> axi_awvalid_o && $stable(
+      axi_awid_o
+  ) && $stable(
+      axi_awaddr_o
+  ));
 
-  w_stable: assert property (
-    axi_wvalid_o && !axi_wready_i |=>
-      axi_wvalid_o && $stable(axi_wdata_o) && $stable(axi_wlast_o));
+  w_stable :
+  assert property (axi_wvalid_o && !axi_wready_i |=> axi_wvalid_o && $stable(
+      axi_wdata_o
+  ) && $stable(
+      axi_wlast_o
+  ));
 
-  rack_after_last: assert property (
-    axi_rvalid_i && axi_rready_o && axi_rlast_i |=> axi_rack_o);
+  rack_after_last :
+  assert property (axi_rvalid_i && axi_rready_o && axi_rlast_i |=> axi_rack_o);
 
-  rack_only_after_last: assert property (
-    axi_rack_o |-> $past(axi_rvalid_i && axi_rready_o && axi_rlast_i));
+  rack_only_after_last :
+  assert property (axi_rack_o |-> $past(axi_rvalid_i && axi_rready_o && axi_rlast_i));
 
   // RREADY is low exactly while the line pipe sends an I-cache hit, whatever
   // the beat on R. While it is high the IFU port carries R beats only.
-  r_held_for_sender: assert property (!axi_rready_o |-> dcu_ifu_iline_o.valid);
+  r_held_for_sender :
+  assert property (!axi_rready_o |-> dcu_ifu_iline_o.valid);
 
-  r_open_without_sender: assert property (
+  r_open_without_sender :
+  assert property (
     axi_rready_o && dcu_ifu_iline_o.valid |->
       axi_rvalid_i && ((axi_rid_i == AXI_ID_ICACHE0) || (axi_rid_i == AXI_ID_ICACHE1)));
 
-  wack_after_b: assert property (
-    axi_bvalid_i && axi_bready_o |=> axi_wack_o);
+  wack_after_b :
+  assert property (axi_bvalid_i && axi_bready_o |=> axi_wack_o);
 
-  wack_only_after_b: assert property (
-    axi_wack_o |-> $past(axi_bvalid_i && axi_bready_o));
+  wack_only_after_b :
+  assert property (axi_wack_o |-> $past(axi_bvalid_i && axi_bready_o));
 
-  read_id_range: assert property (
-    axi_arvalid_o |-> axi_arid_o <= AXI_ID_IO);
+  read_id_range :
+  assert property (axi_arvalid_o |-> axi_arid_o <= AXI_ID_IO);
 
-  write_id_range: assert property (
-    axi_awvalid_o |-> axi_awid_o <= AXI_ID_IO);
+  write_id_range :
+  assert property (axi_awvalid_o |-> axi_awid_o <= AXI_ID_IO);
 
   // ==========================================================================
   // RESET WALK
   // ==========================================================================
-  quiet_during_walk: assert property (
-    walk_active_q |-> !axi_arvalid_o && !axi_awvalid_o && !dcu_lsu_drain_ready_o);
+  quiet_during_walk :
+  assert property (walk_active_q |-> !axi_arvalid_o && !axi_awvalid_o && !dcu_lsu_drain_ready_o);
 
-  no_snoop_during_walk: assert property (walk_active_q |-> !ace_acready_o);
+  no_snoop_during_walk :
+  assert property (walk_active_q |-> !ace_acready_o);
 
   // ==========================================================================
   // SNOOP CHANNELS
   // ==========================================================================
-  ac_known_snoop: assert property (
+  ac_known_snoop :
+  assert property (
     ace_acvalid_i && ace_acready_o |->
       ace_acsnoop_i inside {SNOOP_READ_ONCE, SNOOP_READ_SHARED, SNOOP_READ_CLEAN,
                             SNOOP_READ_NSD, SNOOP_READ_UNIQUE, SNOOP_CLEAN_SHARED,
                             SNOOP_CLEAN_INVALID, SNOOP_MAKE_INVALID});
 
-  cr_stable: assert property (
-    ace_crvalid_o && !ace_crready_i |=> ace_crvalid_o && $stable(ace_crresp_o));
+  cr_stable :
+  assert property (ace_crvalid_o && !ace_crready_i |=> ace_crvalid_o && $stable(ace_crresp_o));
 
-  cd_stable: assert property (
-    ace_cdvalid_o && !ace_cdready_i |=>
-      ace_cdvalid_o && $stable(ace_cddata_o) && $stable(ace_cdlast_o));
+  cd_stable :
+  assert property (ace_cdvalid_o && !ace_cdready_i |=> ace_cdvalid_o && $stable(
+      ace_cddata_o
+  ) && $stable(
+      ace_cdlast_o
+  ));
 
-  one_snoop_in_flight: assert property (
-    ace_acvalid_i && ace_acready_o |=> !ace_acready_o);
+  one_snoop_in_flight :
+  assert property (ace_acvalid_i && ace_acready_o |=> !ace_acready_o);
 
-  cr_error_clear: assert property (ace_crvalid_o |-> !ace_crresp_o[CR_ERROR]);
+  cr_error_clear :
+  assert property (ace_crvalid_o |-> !ace_crresp_o[CR_ERROR]);
 
-  cr_pass_dirty_has_data: assert property (
-    ace_crvalid_o && ace_crresp_o[CR_PASS_DIRTY] |-> ace_crresp_o[CR_DATA_TRANSFER]);
+  cr_pass_dirty_has_data :
+  assert property (ace_crvalid_o && ace_crresp_o[CR_PASS_DIRTY] |-> ace_crresp_o[CR_DATA_TRANSFER]);
 
   // A snoop never changes a line in the cycle a drain or an AMO writes it
-  snoop_alone_in_lp1: assert property (
-    snoop_state_we |-> !drain_fire && !atomic_bank_write);
+  snoop_alone_in_lp1 :
+  assert property (snoop_state_we |-> !drain_fire && !atomic_bank_write);
 
-  bus_err_has_address: assert property (
-    dcu_gct_bus_err_o.valid |-> dcu_gct_bus_err_o.paddr[LINE_OFF_W-1:0] == '0);
+  bus_err_has_address :
+  assert property (dcu_gct_bus_err_o.valid |-> dcu_gct_bus_err_o.paddr[LINE_OFF_W-1:0] == '0);
 
   // ==========================================================================
   // LINE STATES
   // ==========================================================================
   // A ReadNotSharedDirty fill never carries IsShared with PassDirty
-  no_shared_dirty_fill: assert property (
+  no_shared_dirty_fill :
+  assert property (
     axi_rvalid_i && axi_rready_o && axi_rlast_i && axi_rid_i < AXI_ID_W'(NUM_MSHR) |->
       !(axi_rresp_i[RRESP_IS_SHARED] && axi_rresp_i[RRESP_PASS_DIRTY]));
 
-  drain_into_owned: assert property (
+  drain_into_owned :
+  assert property (
     dcu_lsu_drain_ready_o |->
       state_q[lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W]][lsu_dcu_drain_i.way]
         inside {MESI_E, MESI_M});
 
-  drain_needs_request: assert property (dcu_lsu_drain_ready_o |-> lsu_dcu_drain_i.valid);
+  drain_needs_request :
+  assert property (dcu_lsu_drain_ready_o |-> lsu_dcu_drain_i.valid);
 
-  own_ready_needs_request: assert property (dcu_lsu_own_ready_o |-> lsu_dcu_own_i.valid);
+  own_ready_needs_request :
+  assert property (dcu_lsu_own_ready_o |-> lsu_dcu_own_i.valid);
 
-  error_names_mshr: assert property (
-    dcu_lsu_event_o.valid && dcu_lsu_event_o.err |-> dcu_lsu_event_o.mshr_valid);
+  error_names_mshr :
+  assert property (dcu_lsu_event_o.valid && dcu_lsu_event_o.err |-> dcu_lsu_event_o.mshr_valid);
 
   // A line is never installed twice, so no fill finds its line present
-  fill_into_absent_line: assert property (lp1_fill |-> !lp1_hit);
+  fill_into_absent_line :
+  assert property (lp1_fill |-> !lp1_hit);
 
-  tag_copies_together: assert property (
-    tag_we[0] == tag_we[1] && (!tag_we[0] || tag_addr[0] == tag_addr[1]));
+  tag_copies_together :
+  assert property (tag_we[0] == tag_we[1] && (!tag_we[0] || tag_addr[0] == tag_addr[1]));
 
   // ==========================================================================
   // MSHRS AND EVICTION BUFFER
   // ==========================================================================
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_mshr
     for (genvar j = i + 1; j < NUM_MSHR; j++) begin : g_pair
-      mshr_lines_differ: assert property (
-        mshr_valid[i] && mshr_valid[j] |-> mshr_line[i] != mshr_line[j]);
+      mshr_lines_differ :
+      assert property (mshr_valid[i] && mshr_valid[j] |-> mshr_line[i] != mshr_line[j]);
     end
   end
 
@@ -232,16 +256,18 @@ module enc_dcu_chk
   end
 
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_miss
-    mshr_one_read: assert property (
+    mshr_one_read :
+    assert property (
       axi_arvalid_o && axi_arready_i && axi_arid_o == AXI_ID_W'(i) |-> !miss_sent_q[i]);
-    mshr_one_fill: assert property (
+    mshr_one_fill :
+    assert property (
       fill_req && fill_id == MSHR_ID_W'(i) |-> miss_arrived_q[i] && !miss_taken_q[i]);
   end
 
   for (genvar i = 0; i < NUM_EVB; i++) begin : g_evb
     for (genvar j = i + 1; j < NUM_EVB; j++) begin : g_pair
-      evb_lines_differ: assert property (
-        evb_valid[i] && evb_valid[j] |-> evb_line[i] != evb_line[j]);
+      evb_lines_differ :
+      assert property (evb_valid[i] && evb_valid[j] |-> evb_line[i] != evb_line[j]);
     end
   end
 

@@ -56,7 +56,7 @@ module enc_dcu_io
       size_q  <= req_i.size;
       data_q  <= req_i.data;
     end else if (done) begin
-      busy_q  <= 1'b0;
+      busy_q <= 1'b0;
     end
   end
 

@@ -168,7 +168,7 @@ module enc_dcu_line
 
   function automatic logic [DC_TAG_W-1:0] row_tag(logic [TAG_ROW_W-1:0] row,
                                                   logic [DC_WAY_W-1:0] way);
-    return row[way*DC_TAG_W +: DC_TAG_W];
+    return row[way*DC_TAG_W+:DC_TAG_W];
   endfunction
 
   // ==========================================================================
@@ -209,8 +209,7 @@ module enc_dcu_line
   always_comb begin
     atomic_wait = 1'b0;
     for (int i = 0; i < NUM_MSHR; i++) begin
-      atomic_wait |= mshr_valid_i[i]
-                     && (mshr_line_i[i] == atomic_i.paddr[PADDR_W-1:LINE_OFF_W]);
+      atomic_wait |= mshr_valid_i[i] && (mshr_line_i[i] == atomic_i.paddr[PADDR_W-1:LINE_OFF_W]);
     end
   end
 
@@ -295,8 +294,8 @@ module enc_dcu_line
   always_comb begin
     lp1_hit_way = '0;
     for (int w = 0; w < DC_WAYS; w++) begin
-      lp1_hit_ways[w] = (lp1_states_q[w] != MESI_I)
-                        && (row_tag(tag_rdata_i, DC_WAY_W'(w)) == lp1_tag);
+      lp1_hit_ways[w] = (lp1_states_q[w] != MESI_I) &&
+          (row_tag(tag_rdata_i, DC_WAY_W'(w)) == lp1_tag);
     end
     lp1_hit = |lp1_hit_ways;
     for (int w = DC_WAYS - 1; w >= 0; w--) begin
@@ -334,7 +333,7 @@ module enc_dcu_line
   // Dirty victim to the eviction buffer
   always_comb begin
     for (int b = 0; b < DC_BANKS; b++) begin
-      victim_data[b*XLEN +: XLEN] = bank_rdata_i[b];
+      victim_data[b*XLEN+:XLEN] = bank_rdata_i[b];
     end
     victim_line = {row_tag(tag_rdata_i, lp1_q.way), lp1_q.set};
   end
@@ -413,7 +412,7 @@ module enc_dcu_line
         event_d.state      = snoop_state_i;
       end
       default: begin
-        event_d.valid      = 1'b0;
+        event_d.valid = 1'b0;
       end
     endcase
   end

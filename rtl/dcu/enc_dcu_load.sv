@@ -104,8 +104,7 @@ module enc_dcu_load
 
   always_comb begin
     for (int w = 0; w < DC_WAYS; w++) begin
-      hits[w] = (state_i[a2_q.set][w] != MESI_I)
-                && (a2_tags_q[w*DC_TAG_W +: DC_TAG_W] == tag_i.tag);
+      hits[w] = (state_i[a2_q.set][w] != MESI_I) && (a2_tags_q[w*DC_TAG_W+:DC_TAG_W] == tag_i.tag);
     end
     way_o = '0;
     for (int w = DC_WAYS - 1; w >= 0; w--) begin
@@ -133,7 +132,7 @@ module enc_dcu_load
   // ==========================================================================
   // MISS CONTEXT (A3)
   // ==========================================================================
-  assign a3_stale_o  = a3_valid_q && a3_stale_q;
+  assign a3_stale_o = a3_valid_q && a3_stale_q;
 
   // The bank is needed only in A1
   logic unused_bank;

@@ -133,13 +133,15 @@ module enc_dcu_mshr
   logic [1:0]          iline_ready;
 
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_ready
-    assign mshr_ready[i] = entry_q[i].valid && !entry_q[i].sent
-                           && !evb_holds(entry_q[i].line, evb_valid_i, evb_line_i);
+    assign mshr_ready[i] = entry_q[i].valid && !entry_q[i].sent && !evb_holds(
+        entry_q[i].line, evb_valid_i, evb_line_i
+    );
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_iline_ready
-    assign iline_ready[b] = iline_valid_q[b] && !iline_sent_q[b]
-                            && !evb_holds(iline_line_q[b], evb_valid_i, evb_line_i);
+    assign iline_ready[b] = iline_valid_q[b] && !iline_sent_q[b] && !evb_holds(
+        iline_line_q[b], evb_valid_i, evb_line_i
+    );
   end
 
   // ==========================================================================
@@ -262,7 +264,7 @@ module enc_dcu_mshr
   end
 
   // I-cache beats
-  logic [BEAT_W-1:0] iline_beat_q [2];
+  logic [BEAT_W-1:0] iline_beat_q[2];
 
   always_comb begin
     iline_resp_o        = '0;
@@ -416,8 +418,7 @@ module enc_dcu_mshr
         iline_sent_q[ar_iline_buf] <= 1'b1;
       end
       if (r_fire && r_is_iline) begin
-        iline_beat_q[axi_rid_i == AXI_ID_ICACHE1] <=
-            iline_beat_q[axi_rid_i == AXI_ID_ICACHE1] + 1'b1;
+        iline_beat_q[axi_rid_i==AXI_ID_ICACHE1] <= iline_beat_q[axi_rid_i==AXI_ID_ICACHE1] + 1'b1;
         if (axi_rlast_i) begin
           iline_valid_q[axi_rid_i == AXI_ID_ICACHE1] <= 1'b0;
           iline_sent_q[axi_rid_i == AXI_ID_ICACHE1]  <= 1'b0;

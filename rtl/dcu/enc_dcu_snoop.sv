@@ -195,10 +195,10 @@ module enc_dcu_snoop
           state_o   = MESI_I;
         end
         SNOOP_MAKE_INVALID: begin
-          state_o   = MESI_I;
+          state_o = MESI_I;
         end
         default: begin
-          resp      = '0;
+          resp = '0;
         end
       endcase
     end else if (evb_hit) begin
@@ -274,8 +274,7 @@ module enc_dcu_snoop
   always_ff @(posedge clk_i) begin
     if (capture_q) begin
       for (int b = 0; b < DC_BANKS; b++) begin
-        cd_line_q[b*XLEN +: XLEN] <= capture_evb_q ? evb_rdata_i[b*XLEN +: XLEN]
-                                                   : bank_rdata_i[b];
+        cd_line_q[b*XLEN+:XLEN] <= capture_evb_q ? evb_rdata_i[b*XLEN+:XLEN] : bank_rdata_i[b];
       end
     end
   end

@@ -3,25 +3,25 @@ module enc_fpu
   import enc_pkg::*;
   import enc_fpu_pkg::*;
 (
-    input  logic                          clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The bound checker samples the reset in its disable condition
-    input  logic                          rst_ni,
-    // verilator lint_on SYNCASYNCNET
-    // verilator lint_off UNUSEDSIGNAL
-    // Only some fields of the broadcasts and of the issued op are needed
-    input  csr_state_t                    gct_csr_i,
-    input  flush_t                        gct_flush_i,
-    input  redirect_t                     fxu_redirect_i,
-    input  issue_t                        isu_fp_issue_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                          isu_fp_kill_i,
-    input  xlen_t                         fxu_fpu_operand_i,
-    input  wb_t        [NUM_LS_PIPES-1:0] lsu_wb_i,
-    output wb_t                           fpu_fxu_wb_o,
-    output std_t                          fpu_lsu_std_o,
-    output wakeup_t                       fpu_isu_wakeup_o,
-    output finish_t                       fpu_gct_finish_o
+  input  logic                          clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The bound checker samples the reset in its disable condition
+  input  logic                          rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_off UNUSEDSIGNAL
+  // Only some fields of the broadcasts and of the issued op are needed
+  input  csr_state_t                    gct_csr_i,
+  input  flush_t                        gct_flush_i,
+  input  redirect_t                     fxu_redirect_i,
+  input  issue_t                        isu_fp_issue_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                          isu_fp_kill_i,
+  input  xlen_t                         fxu_fpu_operand_i,
+  input  wb_t        [NUM_LS_PIPES-1:0] lsu_wb_i,
+  output wb_t                           fpu_fxu_wb_o,
+  output std_t                          fpu_lsu_std_o,
+  output wakeup_t                       fpu_isu_wakeup_o,
+  output finish_t                       fpu_gct_finish_o
 );
 
   localparam int unsigned NUM_FP_WR = NUM_LS_PIPES + 1;
@@ -214,28 +214,28 @@ module enc_fpu
   fpu_result_t       ex_result;
 
   enc_fpu_misc u_misc (
-      .op_i         (ex_op),
-      .double_i     (ex_double_q[DOUBLE_MISC+:3]),
-      .src_a_i      (ex_operand_q[RD_A]),
-      .src_b_i      (ex_operand_q[RD_B]),
-      .int_operand_i(fxu_fpu_operand_i),
-      .result_o     (misc_result),
-      .fflags_o     (misc_fflags),
-      .supported_o  (misc_supported)
+    .op_i         (ex_op),
+    .double_i     (ex_double_q[DOUBLE_MISC+:3]),
+    .src_a_i      (ex_operand_q[RD_A]),
+    .src_b_i      (ex_operand_q[RD_B]),
+    .int_operand_i(fxu_fpu_operand_i),
+    .result_o     (misc_result),
+    .fflags_o     (misc_fflags),
+    .supported_o  (misc_supported)
   );
 
   enc_fpu_cvt u_cvt (
-      .op_i           (ex_op),
-      .double_i       (ex_double_q[DOUBLE_CVT]),
-      .to_int_double_i(ex_double_q[DOUBLE_TO_INT+:3]),
-      .rm_i           (ex_rm_q),
-      .src_i          (ex_operand_q[RD_A]),
-      .int_operand_i  (fxu_fpu_operand_i),
-      .result_o       (cvt_result),
-      .fflags_o       (cvt_fflags),
-      .supported_o    (cvt_supported),
-      .int_round_o    (cvt_int_round),
-      .fp_round_o     (cvt_fp_round)
+    .op_i           (ex_op),
+    .double_i       (ex_double_q[DOUBLE_CVT]),
+    .to_int_double_i(ex_double_q[DOUBLE_TO_INT+:3]),
+    .rm_i           (ex_rm_q),
+    .src_i          (ex_operand_q[RD_A]),
+    .int_operand_i  (fxu_fpu_operand_i),
+    .result_o       (cvt_result),
+    .fflags_o       (cvt_fflags),
+    .supported_o    (cvt_supported),
+    .int_round_o    (cvt_int_round),
+    .fp_round_o     (cvt_fp_round)
   );
 
   always_comb begin
@@ -307,20 +307,20 @@ module enc_fpu
   end
 
   enc_fpu_fma u_fma (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .e1_valid_i       (fma_start),
-      .e1_op_i          (ex_fma_op_q),
-      .e1_double_i      (ex_double_q[DOUBLE_FMA]),
-      .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:9]),
-      .e1_sig_add_only_i(ex_sig_add_only_q),
-      .e1_rm_i          (ex_rm_q),
-      .e1_src_a_i       (ex_operand_q[RD_A]),
-      .e1_src_b_i       (ex_operand_q[RD_B]),
-      .e1_src_c_i       (ex_operand_q[RD_C]),
-      .e3_result_o      (fma_result),
-      .e3_fflags_o      (fma_fflags),
-      .e3_round_o       (fma_round)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .e1_valid_i       (fma_start),
+    .e1_op_i          (ex_fma_op_q),
+    .e1_double_i      (ex_double_q[DOUBLE_FMA]),
+    .e1_sig_double_i  (ex_double_q[DOUBLE_FMA_SIG+:9]),
+    .e1_sig_add_only_i(ex_sig_add_only_q),
+    .e1_rm_i          (ex_rm_q),
+    .e1_src_a_i       (ex_operand_q[RD_A]),
+    .e1_src_b_i       (ex_operand_q[RD_B]),
+    .e1_src_c_i       (ex_operand_q[RD_C]),
+    .e3_result_o      (fma_result),
+    .e3_fflags_o      (fma_fflags),
+    .e3_round_o       (fma_round)
   );
 
   always_comb begin
@@ -361,25 +361,25 @@ module enc_fpu
   assign div_start_tag = '{gct: ex_rop_q.gct, slot: ex_rop_q.slot, pdst: ex_rop_q.pdst};
 
   enc_fpu_divsqrt u_divsqrt (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (ex_live && (ex_rop_q.uop.fu == FU_FDIV)),
-      .op_i       (ex_op),
-      .double_i   (ex_double_q[DOUBLE_DIV]),
-      .rm_i       (ex_rm_q),
-      .src_a_i    (ex_operand_q[RD_A]),
-      .src_b_i    (ex_operand_q[RD_B]),
-      .tag_i      (div_start_tag),
-      .flush_i    (gct_flush_i.valid),
-      .redirect_i (fxu_redirect_i),
-      .slot_free_i(div_slot_free),
-      .busy_o     (div_busy),
-      .wakeup_o   (fpu_isu_wakeup_o),
-      .done_o     (div_done),
-      .tag_o      (div_tag),
-      .result_o   (div_result),
-      .fflags_o   (div_fflags),
-      .round_o    (div_round)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (ex_live && (ex_rop_q.uop.fu == FU_FDIV)),
+    .op_i       (ex_op),
+    .double_i   (ex_double_q[DOUBLE_DIV]),
+    .rm_i       (ex_rm_q),
+    .src_a_i    (ex_operand_q[RD_A]),
+    .src_b_i    (ex_operand_q[RD_B]),
+    .tag_i      (div_start_tag),
+    .flush_i    (gct_flush_i.valid),
+    .redirect_i (fxu_redirect_i),
+    .slot_free_i(div_slot_free),
+    .busy_o     (div_busy),
+    .wakeup_o   (fpu_isu_wakeup_o),
+    .done_o     (div_done),
+    .tag_o      (div_tag),
+    .result_o   (div_result),
+    .fflags_o   (div_fflags),
+    .round_o    (div_round)
   );
 
   always_comb begin
@@ -543,10 +543,10 @@ module enc_fpu
   logic  [4:0] int_rounded_fflags;
 
   enc_fpu_int_round u_int_round (
-      .int_round_i(wb_q.int_round),
-      .inverted_i  (wb_q.data),
-      .result_o   (int_rounded),
-      .fflags_o   (int_rounded_fflags)
+    .int_round_i(wb_q.int_round),
+    .inverted_i  (wb_q.data),
+    .result_o   (int_rounded),
+    .fflags_o   (int_rounded_fflags)
   );
 
   // FMA results finish their rounding here
@@ -554,15 +554,15 @@ module enc_fpu
   logic  [4:0] fp_rounded_fflags;
 
   enc_fpu_round u_round (
-      .double_i     (wb_q.fp_round.is_double),
-      .rm_i         (wb_q.fp_round.rm),
-      .sign_i       (wb_q.fp_round.sign),
-      .exponent_i   (wb_q.fp_round.exponent),
-      .shift_i      (wb_q.fp_round.shift),
-      .significand_i(wb_q.data),
-      .sticky_i     (wb_q.fp_round.sticky),
-      .result_o     (fp_rounded),
-      .fflags_o     (fp_rounded_fflags)
+    .double_i     (wb_q.fp_round.is_double),
+    .rm_i         (wb_q.fp_round.rm),
+    .sign_i       (wb_q.fp_round.sign),
+    .exponent_i   (wb_q.fp_round.exponent),
+    .shift_i      (wb_q.fp_round.shift),
+    .significand_i(wb_q.data),
+    .sticky_i     (wb_q.fp_round.sticky),
+    .result_o     (fp_rounded),
+    .fflags_o     (fp_rounded_fflags)
   );
 
   always_comb begin

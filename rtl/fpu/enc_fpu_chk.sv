@@ -3,29 +3,29 @@ module enc_fpu_chk
   import enc_pkg::*;
   import enc_fpu_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // Each property reads a few fields of these structs
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input issue_t                     isu_fp_issue_i,
-    input flush_t                     gct_flush_i,
-    input redirect_t                  fxu_redirect_i,
-    input wb_t                        fpu_fxu_wb_o,
-    input std_t                       fpu_lsu_std_o,
-    input finish_t                    fpu_gct_finish_o,
-    input logic      [NUM_LS_PIPES:0] write_valid,
-    input preg_t     [NUM_LS_PIPES:0] write_preg,
-    input logic                       fma_finishing,
-    input logic                       div_finishing,
-    input logic                       short_reserved,
-    input logic                       late_push,
-    input logic                       late_full,
-    input logic                       div_busy,
-    input wakeup_t                    fpu_isu_wakeup_o,
-    input logic                       rf_live,
-    input logic                       rf_uses_rm,
-    input round_mode_e                rf_rm
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // Each property reads a few fields of these structs
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input issue_t                     isu_fp_issue_i,
+  input flush_t                     gct_flush_i,
+  input redirect_t                  fxu_redirect_i,
+  input wb_t                        fpu_fxu_wb_o,
+  input std_t                       fpu_lsu_std_o,
+  input finish_t                    fpu_gct_finish_o,
+  input logic      [NUM_LS_PIPES:0] write_valid,
+  input preg_t     [NUM_LS_PIPES:0] write_preg,
+  input logic                       fma_finishing,
+  input logic                       div_finishing,
+  input logic                       short_reserved,
+  input logic                       late_push,
+  input logic                       late_full,
+  input logic                       div_busy,
+  input wakeup_t                    fpu_isu_wakeup_o,
+  input logic                       rf_live,
+  input logic                       rf_uses_rm,
+  input round_mode_e                rf_rm
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   // ==========================================================================

@@ -3,17 +3,17 @@ module enc_fpu_cvt
   import enc_pkg::*;
   import enc_fpu_pkg::*;
 (
-    input  fp_op_e            op_i,
-    input  logic              double_i,         // destination format
-    input  logic        [2:0] to_int_double_i,  // copies of double_i for FP to integer
-    input  round_mode_e       rm_i,
-    input  xlen_t             src_i,            // FP register value
-    input  xlen_t             int_operand_i,    // integer source from the FXU
-    output xlen_t             result_o,
-    output logic        [4:0] fflags_o,
-    output logic              supported_o,
-    output int_round_t        int_round_o,      // E1 half of an integer to FP conversion
-    output fp_round_t         fp_round_o        // double to single, rounded in WB
+  input  fp_op_e            op_i,
+  input  logic              double_i,         // destination format
+  input  logic        [2:0] to_int_double_i,  // copies of double_i for FP to integer
+  input  round_mode_e       rm_i,
+  input  xlen_t             src_i,            // FP register value
+  input  xlen_t             int_operand_i,    // integer source from the FXU
+  output xlen_t             result_o,
+  output logic        [4:0] fflags_o,
+  output logic              supported_o,
+  output int_round_t        int_round_o,      // E1 half of an integer to FP conversion
+  output fp_round_t         fp_round_o        // double to single, rounded in WB
 );
 
   logic to_int;

@@ -3,25 +3,25 @@ module enc_fpu_divsqrt
   import enc_pkg::*;
   import enc_fpu_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              start_i,
-    input  fp_op_e            op_i,
-    input  logic              double_i,
-    input  round_mode_e       rm_i,
-    input  xlen_t             src_a_i,
-    input  xlen_t             src_b_i,
-    input  fpu_tag_t          tag_i,
-    input  logic              flush_i,
-    input  redirect_t         redirect_i,
-    input  logic              slot_free_i,  // FP write port free two cycles from now
-    output logic              busy_o,
-    output wakeup_t           wakeup_o,
-    output logic              done_o,       // result in the WB register at the next edge
-    output fpu_tag_t          tag_o,
-    output xlen_t             result_o,     // special value, or the significand to round
-    output logic        [4:0] fflags_o,
-    output fp_round_t         round_o       // rounding in WB
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic              start_i,
+  input  fp_op_e            op_i,
+  input  logic              double_i,
+  input  round_mode_e       rm_i,
+  input  xlen_t             src_a_i,
+  input  xlen_t             src_b_i,
+  input  fpu_tag_t          tag_i,
+  input  logic              flush_i,
+  input  redirect_t         redirect_i,
+  input  logic              slot_free_i,  // FP write port free two cycles from now
+  output logic              busy_o,
+  output wakeup_t           wakeup_o,
+  output logic              done_o,       // result in the WB register at the next edge
+  output fpu_tag_t          tag_o,
+  output xlen_t             result_o,     // special value, or the significand to round
+  output logic        [4:0] fflags_o,
+  output fp_round_t         round_o       // rounding in WB
 );
 
   localparam int unsigned REM_W = SIG_W + 5;

@@ -3,20 +3,20 @@ module enc_fpu_fma
   import enc_pkg::*;
   import enc_fpu_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              e1_valid_i,
-    input  fma_op_t           e1_op_i,
-    input  logic              e1_double_i,
-    input  logic        [8:0] e1_sig_double_i,    // copies of the format, see SIG_*
-    input  logic        [4:0] e1_sig_add_only_i,  // copies of add_only, see ADD_*
-    input  round_mode_e       e1_rm_i,
-    input  xlen_t             e1_src_a_i,
-    input  xlen_t             e1_src_b_i,
-    input  xlen_t             e1_src_c_i,
-    output xlen_t             e3_result_o,        // final value, or the significand to round
-    output logic        [4:0] e3_fflags_o,
-    output fp_round_t         e3_round_o
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic              e1_valid_i,
+  input  fma_op_t           e1_op_i,
+  input  logic              e1_double_i,
+  input  logic        [8:0] e1_sig_double_i,    // copies of the format, see SIG_*
+  input  logic        [4:0] e1_sig_add_only_i,  // copies of add_only, see ADD_*
+  input  round_mode_e       e1_rm_i,
+  input  xlen_t             e1_src_a_i,
+  input  xlen_t             e1_src_b_i,
+  input  xlen_t             e1_src_c_i,
+  output xlen_t             e3_result_o,        // final value, or the significand to round
+  output logic        [4:0] e3_fflags_o,
+  output fp_round_t         e3_round_o
 );
 
   localparam int unsigned PRODUCT_W = 2 * SIG_W;
@@ -247,21 +247,21 @@ module enc_fpu_fma
   logic [SIG_W+HIGH_W-1:0] e1_product_high;
 
   enc_fpu_multiplier #(
-      .A_W(SIG_W),
-      .B_W(LOW_W)
+    .A_W(SIG_W),
+    .B_W(LOW_W)
   ) u_multiply_low (
-      .a_i      (e1_sig_a_low),
-      .b_i      (e1_sig_b[LOW_W-1:0]),
-      .product_o(e1_product_low)
+    .a_i      (e1_sig_a_low),
+    .b_i      (e1_sig_b[LOW_W-1:0]),
+    .product_o(e1_product_low)
   );
 
   enc_fpu_multiplier #(
-      .A_W(SIG_W),
-      .B_W(HIGH_W)
+    .A_W(SIG_W),
+    .B_W(HIGH_W)
   ) u_multiply_high (
-      .a_i      (e1_sig_a_high),
-      .b_i      (e1_sig_b[SIG_W-1:LOW_W]),
-      .product_o(e1_product_high)
+    .a_i      (e1_sig_a_high),
+    .b_i      (e1_sig_b[SIG_W-1:LOW_W]),
+    .product_o(e1_product_high)
   );
 
   // Addend bit i lands below the window when the alignment passes i plus

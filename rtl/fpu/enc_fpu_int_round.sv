@@ -3,13 +3,13 @@ module enc_fpu_int_round
   import enc_pkg::*;
   import enc_fpu_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // The valid bit selects this result in the parent
-    input  int_round_t       int_round_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  xlen_t            inverted_i,   // the integer, inverted when negative
-    output xlen_t            result_o,
-    output logic       [4:0] fflags_o
+  // verilator lint_off UNUSEDSIGNAL
+  // The valid bit selects this result in the parent
+  input  int_round_t       int_round_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  xlen_t            inverted_i,   // the integer, inverted when negative
+  output xlen_t            result_o,
+  output logic       [4:0] fflags_o
 );
 
   localparam int unsigned KEEP_S = 24;

@@ -2,14 +2,14 @@
 module enc_fpu_misc
   import enc_pkg::*;
 (
-    input  fp_op_e       op_i,
-    input  logic   [2:0] double_i,       // copies of the format: source 1, source 2, result
-    input  xlen_t        src_a_i,        // FP register values as stored
-    input  xlen_t        src_b_i,
-    input  xlen_t        int_operand_i,  // integer source of FMV.W.X and FMV.D.X
-    output xlen_t        result_o,
-    output logic   [4:0] fflags_o,
-    output logic         supported_o
+  input  fp_op_e       op_i,
+  input  logic   [2:0] double_i,       // copies of the format: source 1, source 2, result
+  input  xlen_t        src_a_i,        // FP register values as stored
+  input  xlen_t        src_b_i,
+  input  xlen_t        int_operand_i,  // integer source of FMV.W.X and FMV.D.X
+  output xlen_t        result_o,
+  output logic   [4:0] fflags_o,
+  output logic         supported_o
 );
 
   localparam xlen_t CANONICAL_NAN_S = 64'hFFFF_FFFF_7FC0_0000;

@@ -2,12 +2,12 @@
 module enc_fpu_multiplier
   import enc_fpu_pkg::*;
 #(
-    parameter int unsigned A_W = 53,
-    parameter int unsigned B_W = 27
+  parameter int unsigned A_W = 53,
+  parameter int unsigned B_W = 27
 ) (
-    input  logic [    A_W-1:0] a_i,
-    input  logic [    B_W-1:0] b_i,
-    output logic [A_W+B_W-1:0] product_o
+  input  logic [    A_W-1:0] a_i,
+  input  logic [    B_W-1:0] b_i,
+  output logic [A_W+B_W-1:0] product_o
 );
 
   localparam int unsigned P_W = A_W + B_W;

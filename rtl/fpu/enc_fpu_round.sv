@@ -3,15 +3,15 @@ module enc_fpu_round
   import enc_pkg::*;
   import enc_fpu_pkg::*;
 (
-    input logic double_i,
-    input round_mode_e rm_i,
-    input logic sign_i,
-    input fp_exp_t exponent_i,  // biased, of significand bit 63
-    input logic [ROUND_SHIFT_COPIES-1:0][6:0] shift_i,  // copies of denormal_shift(exponent_i)
-    input logic [ROUND_W-1:0] significand_i,  // bit 63 set, unless far below the normal range
-    input logic sticky_i,  // nonzero bits below the significand
-    output xlen_t result_o,
-    output logic [4:0] fflags_o
+  input logic double_i,
+  input round_mode_e rm_i,
+  input logic sign_i,
+  input fp_exp_t exponent_i,  // biased, of significand bit 63
+  input logic [ROUND_SHIFT_COPIES-1:0][6:0] shift_i,  // copies of denormal_shift(exponent_i)
+  input logic [ROUND_W-1:0] significand_i,  // bit 63 set, unless far below the normal range
+  input logic sticky_i,  // nonzero bits below the significand
+  output xlen_t result_o,
+  output logic [4:0] fflags_o
 );
 
   localparam int unsigned KEEP_D = SIG_W;

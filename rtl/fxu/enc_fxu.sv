@@ -3,37 +3,37 @@ module enc_fxu
   import enc_pkg::*;
   import enc_fxu_pkg::*;
 (
-    input  logic                           clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The bound checker samples the reset in its disable condition
-    input  logic                           rst_ni,
-    // verilator lint_on SYNCASYNCNET
-    // verilator lint_off UNUSEDSIGNAL
-    // The unit reads only the fields it needs of these broadcasts. The LS and
-    // FP kills are ignored because those ports get operand data only, and the
-    // LSU and FPU drop the op themselves.
-    input  flush_t                         gct_flush_i,
-    input  gct_tag_t                       gct_head_i,
-    input  ren_group_t                     map_rename_i,
-    input  issue_t      [NUM_FX_PIPES-1:0] isu_fx_issue_i,
-    input  issue_t      [NUM_LS_PIPES-1:0] isu_ls_issue_i,
-    input  issue_t                         isu_fp_issue_i,
-    input  logic        [NUM_FX_PIPES-1:0] isu_fx_kill_i,
-    input  logic        [NUM_LS_PIPES-1:0] isu_ls_kill_i,
-    input  logic                           isu_fp_kill_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  wb_t         [NUM_LS_PIPES-1:0] lsu_wb_i,
-    input  wb_t                            fpu_fxu_wb_i,
-    output xlen_t       [NUM_LS_PIPES-1:0] fxu_lsu_base_o,
-    output xlen_t                          fxu_fpu_operand_o,
-    output std_t        [NUM_FX_PIPES-1:0] fxu_lsu_std_o,
-    output wakeup_t                        fxu_isu_wakeup_o,
-    output bq_resolve_t [NUM_FX_PIPES-1:0] fxu_isu_resolve_o,
-    output redirect_t                      fxu_redirect_o,
-    output finish_t     [NUM_FX_PIPES-1:0] fxu_gct_finish_o,
-    output sys_req_t                       fxu_gct_sys_o,
-    input  sys_resp_t                      gct_fxu_sys_i,
-    output vaddr_t                         fxu_gct_head_pc_o
+  input  logic                           clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The bound checker samples the reset in its disable condition
+  input  logic                           rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_off UNUSEDSIGNAL
+  // The unit reads only the fields it needs of these broadcasts. The LS and
+  // FP kills are ignored because those ports get operand data only, and the
+  // LSU and FPU drop the op themselves.
+  input  flush_t                         gct_flush_i,
+  input  gct_tag_t                       gct_head_i,
+  input  ren_group_t                     map_rename_i,
+  input  issue_t      [NUM_FX_PIPES-1:0] isu_fx_issue_i,
+  input  issue_t      [NUM_LS_PIPES-1:0] isu_ls_issue_i,
+  input  issue_t                         isu_fp_issue_i,
+  input  logic        [NUM_FX_PIPES-1:0] isu_fx_kill_i,
+  input  logic        [NUM_LS_PIPES-1:0] isu_ls_kill_i,
+  input  logic                           isu_fp_kill_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  wb_t         [NUM_LS_PIPES-1:0] lsu_wb_i,
+  input  wb_t                            fpu_fxu_wb_i,
+  output xlen_t       [NUM_LS_PIPES-1:0] fxu_lsu_base_o,
+  output xlen_t                          fxu_fpu_operand_o,
+  output std_t        [NUM_FX_PIPES-1:0] fxu_lsu_std_o,
+  output wakeup_t                        fxu_isu_wakeup_o,
+  output bq_resolve_t [NUM_FX_PIPES-1:0] fxu_isu_resolve_o,
+  output redirect_t                      fxu_redirect_o,
+  output finish_t     [NUM_FX_PIPES-1:0] fxu_gct_finish_o,
+  output sys_req_t                       fxu_gct_sys_o,
+  input  sys_resp_t                      gct_fxu_sys_i,
+  output vaddr_t                         fxu_gct_head_pc_o
 );
 
   // ==========================================================================
@@ -194,8 +194,9 @@ module enc_fxu
     // operand mux behind the bypass
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
       if (!isu_fx_issue_i[p].rop.uop.src2_valid) begin
-        read_data[RD_FX0_B+2*p] = {{(XLEN - 32) {isu_fx_issue_i[p].rop.uop.imm[31]}},
-                                   isu_fx_issue_i[p].rop.uop.imm};
+        read_data[RD_FX0_B+2*p] = {
+          {(XLEN - 32) {isu_fx_issue_i[p].rop.uop.imm[31]}}, isu_fx_issue_i[p].rop.uop.imm
+        };
       end
     end
   end
@@ -374,19 +375,19 @@ module enc_fxu
 
   for (genvar p = 0; p < NUM_FX_PIPES; p++) begin : g_alu
     enc_fxu_alu u_alu (
-        .uop_i            (ex_issue_q[p].rop.uop),
-        .pc_imm_i         (ex_pc_imm[p]),
-        .link_i           (ex_link[p]),
-        .src_a_i          (operand[RD_FX0_A+2*p]),
-        .src_b_i          (operand[RD_FX0_B+2*p]),
-        .pred_taken_i     (ex_issue_q[p].pred_taken),
-        .pred_target_i    (ex_issue_q[p].pred_target),
-        .result_o         (alu_result[p]),
-        .taken_o          (branch_taken[p]),
-        .target_o         (branch_target[p]),
-        .next_pc_o        (branch_next_pc[p]),
-        .mispredict_o     (branch_mispredict[p]),
-        .kind_o           (branch_kind[p])
+      .uop_i            (ex_issue_q[p].rop.uop),
+      .pc_imm_i         (ex_pc_imm[p]),
+      .link_i           (ex_link[p]),
+      .src_a_i          (operand[RD_FX0_A+2*p]),
+      .src_b_i          (operand[RD_FX0_B+2*p]),
+      .pred_taken_i     (ex_issue_q[p].pred_taken),
+      .pred_target_i    (ex_issue_q[p].pred_target),
+      .result_o         (alu_result[p]),
+      .taken_o          (branch_taken[p]),
+      .target_o         (branch_target[p]),
+      .next_pc_o        (branch_next_pc[p]),
+      .mispredict_o     (branch_mispredict[p]),
+      .kind_o           (branch_kind[p])
     );
   end
 
@@ -541,19 +542,19 @@ module enc_fxu
   assign long_tag.pdst      = ex_issue_q[0].rop.pdst;
 
   enc_fxu_mul u_mul (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (mul_start),
-      .op_i          (ex_issue_q[0].rop.uop.op),
-      .src_a_i       (mul_operand[0]),
-      .src_b_i       (mul_operand[1]),
-      .tag_i         (long_tag),
-      .flush_i       (gct_flush_i.valid),
-      .redirect_i    (redirect_q),
-      .stage1_valid_o(mul_stage1_valid),
-      .stage2_valid_o(mul_stage2_valid),
-      .stage2_tag_o  (mul_stage2_tag),
-      .result_o      (mul_result)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (mul_start),
+    .op_i          (ex_issue_q[0].rop.uop.op),
+    .src_a_i       (mul_operand[0]),
+    .src_b_i       (mul_operand[1]),
+    .tag_i         (long_tag),
+    .flush_i       (gct_flush_i.valid),
+    .redirect_i    (redirect_q),
+    .stage1_valid_o(mul_stage1_valid),
+    .stage2_valid_o(mul_stage2_valid),
+    .stage2_tag_o  (mul_stage2_tag),
+    .result_o      (mul_result)
   );
 
   // The divider writes two cycles after it claims the slot. Only a
@@ -566,22 +567,22 @@ module enc_fxu
                            && (isu_fx_issue_i[0].rop.uop.fu != FU_DIV));
 
   enc_fxu_div u_div (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (div_start),
-      .op_i       (ex_issue_q[0].rop.uop.op),
-      .src_a_i    (operand[RD_FX0_A]),
-      .src_b_i    (operand[RD_FX0_B]),
-      .tag_i      (long_tag),
-      .flush_i    (gct_flush_i.valid),
-      .redirect_i (redirect_q),
-      .slot_free_i(div_slot_free),
-      .busy_o     (div_busy),
-      .ready_o    (div_ready),
-      .writing_o  (div_writing),
-      .tag_o      (div_tag),
-      .wakeup_o   (fxu_isu_wakeup_o),
-      .result_o   (div_result)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (div_start),
+    .op_i       (ex_issue_q[0].rop.uop.op),
+    .src_a_i    (operand[RD_FX0_A]),
+    .src_b_i    (operand[RD_FX0_B]),
+    .tag_i      (long_tag),
+    .flush_i    (gct_flush_i.valid),
+    .redirect_i (redirect_q),
+    .slot_free_i(div_slot_free),
+    .busy_o     (div_busy),
+    .ready_o    (div_ready),
+    .writing_o  (div_writing),
+    .tag_o      (div_tag),
+    .wakeup_o   (fxu_isu_wakeup_o),
+    .result_o   (div_result)
   );
 
   // PENDING WB DESTINATIONS
@@ -656,14 +657,14 @@ module enc_fxu
   end
 
   enc_fxu_finish_queue u_finish_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (late_finish),
-      .flush_i    (gct_flush_i.valid),
-      .redirect_i (redirect_q),
-      .port_free_i(~wb_live),
-      .pop_o      (queued_finish),
-      .full_o     (finish_queue_full)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (late_finish),
+    .flush_i    (gct_flush_i.valid),
+    .redirect_i (redirect_q),
+    .port_free_i(~wb_live),
+    .pop_o      (queued_finish),
+    .full_o     (finish_queue_full)
   );
 
   always_comb begin

@@ -2,22 +2,22 @@
 module enc_fxu_alu
   import enc_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the ALU and branch fields of the micro-op are read here
-    input  uop_t     uop_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  vaddr_t   pc_imm_i,           // op PC plus immediate
-    input  vaddr_t   link_i,             // op PC plus its length
-    input  xlen_t    src_a_i,
-    input  xlen_t    src_b_i,
-    input  logic     pred_taken_i,
-    input  vaddr_t   pred_target_i,
-    output xlen_t    result_o,
-    output logic     taken_o,
-    output vaddr_t   target_o,
-    output vaddr_t   next_pc_o,
-    output logic     mispredict_o,
-    output br_kind_e kind_o
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the ALU and branch fields of the micro-op are read here
+  input  uop_t     uop_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  vaddr_t   pc_imm_i,           // op PC plus immediate
+  input  vaddr_t   link_i,             // op PC plus its length
+  input  xlen_t    src_a_i,
+  input  xlen_t    src_b_i,
+  input  logic     pred_taken_i,
+  input  vaddr_t   pred_target_i,
+  output xlen_t    result_o,
+  output logic     taken_o,
+  output vaddr_t   target_o,
+  output vaddr_t   next_pc_o,
+  output logic     mispredict_o,
+  output br_kind_e kind_o
 );
 
   // ==========================================================================

@@ -3,30 +3,30 @@ module enc_fxu_chk
   import enc_pkg::*;
   import enc_fxu_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // Each property reads a few fields of these structs
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input issue_t      [NUM_FX_PIPES-1:0] isu_fx_issue_i,
-    input fxu_result_t [NUM_FX_PIPES-1:0] ex_result,
-    input fxu_result_t                    mul_result,
-    input fxu_result_t                    div_result,
-    input logic        [  NUM_INT_WR-1:0] write_valid,
-    input preg_t       [  NUM_INT_WR-1:0] write_preg,
-    input logic                           div_busy,
-    input logic                           div_ready,
-    input logic                           div_slot_free,
-    input fxu_tag_t                       div_tag,
-    input logic                           finish_queue_full,
-    input fxu_result_t                    late_finish,
-    input logic                           div_start,
-    input flush_t                         gct_flush_i,
-    input redirect_t                      redirect_q,
-    input wakeup_t                        fxu_isu_wakeup_o,
-    input redirect_t                      fxu_redirect_o,
-    input finish_t     [NUM_FX_PIPES-1:0] fxu_gct_finish_o,
-    input sys_req_t                       fxu_gct_sys_o
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // Each property reads a few fields of these structs
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input issue_t      [NUM_FX_PIPES-1:0] isu_fx_issue_i,
+  input fxu_result_t [NUM_FX_PIPES-1:0] ex_result,
+  input fxu_result_t                    mul_result,
+  input fxu_result_t                    div_result,
+  input logic        [  NUM_INT_WR-1:0] write_valid,
+  input preg_t       [  NUM_INT_WR-1:0] write_preg,
+  input logic                           div_busy,
+  input logic                           div_ready,
+  input logic                           div_slot_free,
+  input fxu_tag_t                       div_tag,
+  input logic                           finish_queue_full,
+  input fxu_result_t                    late_finish,
+  input logic                           div_start,
+  input flush_t                         gct_flush_i,
+  input redirect_t                      redirect_q,
+  input wakeup_t                        fxu_isu_wakeup_o,
+  input redirect_t                      fxu_redirect_o,
+  input finish_t     [NUM_FX_PIPES-1:0] fxu_gct_finish_o,
+  input sys_req_t                       fxu_gct_sys_o
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   // ==========================================================================
@@ -94,8 +94,11 @@ module enc_fxu_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) div_result.valid |-> !div_written_q);
 
   a_div_result_or_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $fell(div_busy) |-> div_written_q || $past(div_abort));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      div_busy
+  ) |-> div_written_q || $past(
+      div_abort
+  ));
 
   // ==========================================================================
   // REGISTER FILE

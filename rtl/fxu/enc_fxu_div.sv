@@ -3,22 +3,22 @@ module enc_fxu_div
   import enc_pkg::*;
   import enc_fxu_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        start_i,
-    input  op_t         op_i,
-    input  xlen_t       src_a_i,
-    input  xlen_t       src_b_i,
-    input  fxu_tag_t    tag_i,
-    input  logic        flush_i,
-    input  redirect_t   redirect_i,
-    input  logic        slot_free_i,  // FX0 write port free two cycles from now
-    output logic        busy_o,
-    output logic        ready_o,      // may claim the write slot
-    output logic        writing_o,    // result enters WB at the next edge
-    output fxu_tag_t    tag_o,
-    output wakeup_t     wakeup_o,
-    output fxu_result_t result_o
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic        start_i,
+  input  op_t         op_i,
+  input  xlen_t       src_a_i,
+  input  xlen_t       src_b_i,
+  input  fxu_tag_t    tag_i,
+  input  logic        flush_i,
+  input  redirect_t   redirect_i,
+  input  logic        slot_free_i,  // FX0 write port free two cycles from now
+  output logic        busy_o,
+  output logic        ready_o,      // may claim the write slot
+  output logic        writing_o,    // result enters WB at the next edge
+  output fxu_tag_t    tag_o,
+  output wakeup_t     wakeup_o,
+  output fxu_result_t result_o
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -163,8 +163,7 @@ module enc_fxu_div
       for (int node = 0; node < (DIGITS >> level); node++) begin
         node_zero[level][node] = node_zero[level-1][2*node+1] && node_zero[level-1][2*node];
         if (node_zero[level-1][2*node+1]) begin
-          node_count[level][node] = node_count[level-1][2*node]
-                                  | DIGIT_LEVELS'(1 << (level - 1));
+          node_count[level][node] = node_count[level-1][2*node] | DIGIT_LEVELS'(1 << (level - 1));
         end else begin
           node_count[level][node] = node_count[level-1][2*node+1];
         end

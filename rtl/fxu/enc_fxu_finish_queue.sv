@@ -3,16 +3,16 @@ module enc_fxu_finish_queue
   import enc_pkg::*;
   import enc_fxu_pkg::*;
 #(
-    parameter int unsigned DEPTH = 4
+  parameter int unsigned DEPTH = 4
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  fxu_result_t                    push_i,
-    input  logic                           flush_i,
-    input  redirect_t                      redirect_i,
-    input  logic        [NUM_FX_PIPES-1:0] port_free_i,
-    output fxu_result_t [NUM_FX_PIPES-1:0] pop_o,
-    output logic                           full_o
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  fxu_result_t                    push_i,
+  input  logic                           flush_i,
+  input  redirect_t                      redirect_i,
+  input  logic        [NUM_FX_PIPES-1:0] port_free_i,
+  output fxu_result_t [NUM_FX_PIPES-1:0] pop_o,
+  output logic                           full_o
 );
 
   fxu_result_t [DEPTH-1:0] entry_q;

@@ -3,19 +3,19 @@ module enc_fxu_mul
   import enc_pkg::*;
   import enc_fxu_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        start_i,
-    input  op_t         op_i,
-    input  xlen_t       src_a_i,
-    input  xlen_t       src_b_i,
-    input  fxu_tag_t    tag_i,
-    input  logic        flush_i,
-    input  redirect_t   redirect_i,
-    output logic        stage1_valid_o,
-    output logic        stage2_valid_o,
-    output fxu_tag_t    stage2_tag_o,
-    output fxu_result_t result_o
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic        start_i,
+  input  op_t         op_i,
+  input  xlen_t       src_a_i,
+  input  xlen_t       src_b_i,
+  input  fxu_tag_t    tag_i,
+  input  logic        flush_i,
+  input  redirect_t   redirect_i,
+  output logic        stage1_valid_o,
+  output logic        stage2_valid_o,
+  output fxu_tag_t    stage2_tag_o,
+  output fxu_result_t result_o
 );
 
   // Partial products are 16 x 8 bits, short enough to follow the operand
@@ -105,9 +105,8 @@ module enc_fxu_mul
   always_comb begin
     for (int i = 0; i < DIGITS_A; i++) begin
       for (int j = 0; j < DIGITS_B; j++) begin
-        partial_d[i*DIGITS_B+j] = digit_product(
-            src_a_i[i*DIGIT_A_W+:DIGIT_A_W], src_b_i[j*DIGIT_B_W+:DIGIT_B_W]
-        );
+        partial_d[i*DIGITS_B+j] =
+            digit_product(src_a_i[i*DIGIT_A_W+:DIGIT_A_W], src_b_i[j*DIGIT_B_W+:DIGIT_B_W]);
       end
     end
   end

@@ -428,7 +428,9 @@ module enc_gct
       for (int e = 0; e < GCT_DEPTH; e++) begin
         for (int k = 0; k < SLOTS; k++) begin
           if (finish[b].valid && !finish[b].exc.valid && finish[b].gct.idx == GCT_IDX_W'(e)
-              && finish[b].slot == SLOT_W'(k) && in_flight(finish[b].gct, head_q, tail_q)) begin
+              && finish[b].slot == SLOT_W'(k) && in_flight(
+                  finish[b].gct, head_q, tail_q
+              )) begin
             done_d[e][k] = 1'b1;
           end
         end
@@ -438,7 +440,9 @@ module enc_gct
       for (int k = 0; k < SLOTS; k++) begin
         if (fxu_gct_sys_i.valid && !sys_traps && fxu_gct_sys_i.gct.idx == GCT_IDX_W'(e)
             && fxu_gct_sys_i.slot == SLOT_W'(k)
-            && in_flight(fxu_gct_sys_i.gct, head_q, tail_q)) begin
+            && in_flight(
+                fxu_gct_sys_i.gct, head_q, tail_q
+            )) begin
           done_d[e][k] = 1'b1;
         end
       end
@@ -463,8 +467,9 @@ module enc_gct
       for (int e = 0; e < GCT_DEPTH; e++) begin
         for (int k = 0; k < SLOTS; k++) begin
           if (finish[b].valid && !finish[b].exc.valid && finish[b].gct.idx == GCT_IDX_W'(e)
-              && finish[b].slot == SLOT_W'(k) && in_flight(finish[b].gct, head_q, tail_q)
-              && live_d[e][k]) begin
+              && finish[b].slot == SLOT_W'(k) && in_flight(
+                  finish[b].gct, head_q, tail_q
+              ) && live_d[e][k]) begin
             fflags_d[e] = fflags_d[e] | finish[b].fflags;
           end
         end
@@ -509,8 +514,11 @@ module enc_gct
     target_pc_d    = target_pc_q;
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
       if (fxu_gct_finish_i[p].valid && fxu_gct_finish_i[p].taken && !fxu_gct_finish_i[p].exc.valid
-          && gct_next(fxu_gct_finish_i[p].gct) == tail_q
-          && in_flight(fxu_gct_finish_i[p].gct, head_q, tail_q)) begin
+          && gct_next(
+              fxu_gct_finish_i[p].gct
+          ) == tail_q && in_flight(
+              fxu_gct_finish_i[p].gct, head_q, tail_q
+          )) begin
         target_valid_d = 1'b1;
         target_pc_d    = fxu_gct_finish_i[p].next_pc;
       end

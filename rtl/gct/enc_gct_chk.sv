@@ -45,25 +45,29 @@ module enc_gct_chk
     return int'(tail.idx) + GCT_DEPTH - int'(head.idx);
   endfunction
 
-  a_occupancy : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    occupancy(head_q, tail_q) <= GCT_DEPTH &&
-    head_q.idx < GCT_IDX_W'(GCT_DEPTH) && tail_q.idx < GCT_IDX_W'(GCT_DEPTH))
-    else $error("gct: head or tail out of range");
+  a_occupancy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy(
+      head_q, tail_q
+  ) <= GCT_DEPTH && head_q.idx < GCT_IDX_W'(GCT_DEPTH) && tail_q.idx < GCT_IDX_W'(GCT_DEPTH))
+  else $error("gct: head or tail out of range");
 
-  a_free_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int'(free_q) == GCT_DEPTH - int'(occupancy(head_q, tail_q)))
-    else $error("gct: free count disagrees with the pointers");
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(free_q) == GCT_DEPTH - int'(occupancy(
+      head_q, tail_q
+  )))
+  else $error("gct: free count disagrees with the pointers");
 
-  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dispatch |-> free_q != '0)
-    else $error("gct: dispatch into a full table");
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch |-> free_q != '0)
+  else $error("gct: dispatch into a full table");
 
   // ==========================================================================
   // COMPLETION
   // ==========================================================================
-  a_complete_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    do_complete |-> head_ready)
-    else $error("gct: group completed with a live slot unfinished");
+  a_complete_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_complete |-> head_ready)
+  else $error("gct: group completed with a live slot unfinished");
 
   // Flushes never move the head, so every completion names the tag after
   // the one before it
@@ -80,13 +84,17 @@ module enc_gct_chk
     end
   end
 
-  a_complete_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    complete_valid && last_valid_q |-> complete_gct == gct_next(last_gct_q))
-    else $error("gct: completions out of order");
+  a_complete_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete_valid && last_valid_q |-> complete_gct == gct_next(
+      last_gct_q
+  ))
+  else $error("gct: completions out of order");
 
-  a_complete_whole : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_complete_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     do_complete |-> (head_live & ~head_done) == '0)
-    else $error("gct: group completed with a live slot not done");
+  else $error("gct: group completed with a live slot not done");
 
   // ==========================================================================
   // POINTER STEPS
@@ -129,62 +137,79 @@ module enc_gct_chk
     end
   end
 
-  a_complete_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_complete_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q && complete_valid |->
       complete_gct == past_head_q && past_head_q != past_tail_q
-      && head_q == gct_next(past_head_q) && complete_live == past_head_live_q)
-    else $error("gct: completion is not the head group, whole");
+      && head_q == gct_next(
+      past_head_q
+  ) && complete_live == past_head_live_q)
+  else $error("gct: completion is not the head group, whole");
 
-  a_head_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_head_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q && !complete_valid |-> head_q == past_head_q)
-    else $error("gct: head moved without a completion");
+  else $error("gct: head moved without a completion");
 
-  a_flush_empties : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_flush_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_valid |-> tail_q == head_q && !complete_valid)
-    else $error("gct: flush left a group in flight");
+  else $error("gct: flush left a group in flight");
 
-  a_redirect_tail : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    past_valid_q && !flush_valid && past_redirect_q |-> tail_q == gct_next(past_redirect_gct_q))
-    else $error("gct: mispredict did not keep exactly the groups up to its own");
+  a_redirect_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_valid_q && !flush_valid && past_redirect_q |-> tail_q == gct_next(
+      past_redirect_gct_q
+  ))
+  else $error("gct: mispredict did not keep exactly the groups up to its own");
 
-  a_dispatch_tail : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_dispatch_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q && !flush_valid && !past_redirect_q |->
-      tail_q == (past_dispatch_q ? gct_next(past_tail_q) : past_tail_q))
-    else $error("gct: tail moved other than by one dispatch");
+      tail_q == (past_dispatch_q ? gct_next(
+      past_tail_q
+  ) : past_tail_q))
+  else $error("gct: tail moved other than by one dispatch");
 
-  a_one_flush_source : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_one_flush_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_valid |-> !dispatch || !redirect_valid)
-    else $error("gct: flush together with a dispatch and a mispredict");
+  else $error("gct: flush together with a dispatch and a mispredict");
 
   // ==========================================================================
   // SERIALIZERS
   // ==========================================================================
-  a_fence_i_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_fence_i_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     fence_i_req && !fence_i_done |=> fence_i_req)
-    else $error("gct: FENCE.I request dropped before done");
+  else $error("gct: FENCE.I request dropped before done");
 
-  a_sys_address : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sys_valid |-> sys_csr == sys_csr_kept)
-    else $error("gct: system op address differs from the one dispatched");
+  a_sys_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_valid |-> sys_csr == sys_csr_kept)
+  else $error("gct: system op address differs from the one dispatched");
 
-  a_sys_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sys_valid |-> occupancy(head_q, tail_q) != 0)
-    else $error("gct: system op with no group in flight");
+  a_sys_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sys_valid |-> occupancy(
+      head_q, tail_q
+  ) != 0)
+  else $error("gct: system op with no group in flight");
 
   // ==========================================================================
   // INTERRUPTS AND WFI
   // ==========================================================================
-  a_irq_not_after_flush : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trap_irq |-> !last_flush)
-    else $error("gct: interrupt taken in the cycle after a flush");
+  a_irq_not_after_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_irq |-> !last_flush)
+  else $error("gct: interrupt taken in the cycle after a flush");
 
-  a_irq_not_over_serializer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trap_irq && occupancy(head_q, tail_q) != 0 |-> !head_serial)
-    else $error("gct: interrupt taken over a serializer at the head");
+  a_irq_not_over_serializer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap_irq && occupancy(
+      head_q, tail_q
+  ) != 0 |-> !head_serial)
+  else $error("gct: interrupt taken over a serializer at the head");
 
-  a_wfi_woken : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wfi_complete |-> irq_wake)
-    else $error("gct: WFI completed with no interrupt pending and enabled");
+  a_wfi_woken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wfi_complete |-> irq_wake)
+  else $error("gct: WFI completed with no interrupt pending and enabled");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -60,12 +60,12 @@ module enc_gct_csr
   // ==========================================================================
   // FIELD MASKS
   // ==========================================================================
-  localparam xlen_t MISA_VALUE    = 64'h8000_0000_0014_112D;  // RV64 IMAFDCSU
-  localparam xlen_t SSTATUS_MASK  = 64'h8000_0003_000D_E762;
+  localparam xlen_t MISA_VALUE = 64'h8000_0000_0014_112D;  // RV64 IMAFDCSU
+  localparam xlen_t SSTATUS_MASK = 64'h8000_0003_000D_E762;
   localparam logic [15:0] MEDELEG_MASK = 16'hB3FF;
-  localparam int unsigned IRQ_W        = IRQ_BUS_ERR + 1;
-  localparam logic [11:0] SUP_IRQ_MASK = 12'h222;             // SSI, STI, SEI
-  localparam logic [IRQ_W-1:0] MIE_MASK = 17'h1_0AAA;         // standard six and the bus error
+  localparam int unsigned IRQ_W = IRQ_BUS_ERR + 1;
+  localparam logic [11:0] SUP_IRQ_MASK = 12'h222;  // SSI, STI, SEI
+  localparam logic [IRQ_W-1:0] MIE_MASK = 17'h1_0AAA;  // standard six and the bus error
 
   // ==========================================================================
   // REGISTERS
@@ -374,18 +374,18 @@ module enc_gct_csr
   always_comb begin
     irq_valid    = 1'b1;
     irq_delegate = 1'b0;
-    if (m_ready[IRQ_MEI])          irq_code = 5'(IRQ_MEI);
-    else if (m_ready[IRQ_MSI])     irq_code = 5'(IRQ_MSI);
-    else if (m_ready[IRQ_MTI])     irq_code = 5'(IRQ_MTI);
+    if (m_ready[IRQ_MEI]) irq_code = 5'(IRQ_MEI);
+    else if (m_ready[IRQ_MSI]) irq_code = 5'(IRQ_MSI);
+    else if (m_ready[IRQ_MTI]) irq_code = 5'(IRQ_MTI);
     else if (m_ready[IRQ_BUS_ERR]) irq_code = 5'(IRQ_BUS_ERR);
-    else if (m_ready[IRQ_SEI])     irq_code = 5'(IRQ_SEI);
-    else if (m_ready[IRQ_SSI])     irq_code = 5'(IRQ_SSI);
-    else if (m_ready[IRQ_STI])     irq_code = 5'(IRQ_STI);
+    else if (m_ready[IRQ_SEI]) irq_code = 5'(IRQ_SEI);
+    else if (m_ready[IRQ_SSI]) irq_code = 5'(IRQ_SSI);
+    else if (m_ready[IRQ_STI]) irq_code = 5'(IRQ_STI);
     else begin
       irq_delegate = 1'b1;
-      if (s_ready[IRQ_SEI])        irq_code = 5'(IRQ_SEI);
-      else if (s_ready[IRQ_SSI])   irq_code = 5'(IRQ_SSI);
-      else if (s_ready[IRQ_STI])   irq_code = 5'(IRQ_STI);
+      if (s_ready[IRQ_SEI]) irq_code = 5'(IRQ_SEI);
+      else if (s_ready[IRQ_SSI]) irq_code = 5'(IRQ_SSI);
+      else if (s_ready[IRQ_STI]) irq_code = 5'(IRQ_STI);
       else begin
         irq_valid    = 1'b0;
         irq_delegate = 1'b0;

@@ -35,7 +35,7 @@ module enc_gct_exc
   // only system-op verdicts and faults carried from decode, which the two
   // direct reports below already give, so they are not taken here.
   localparam int unsigned FINISH_REPORTS = NUM_LS_PIPES + 1;
-  localparam int unsigned FIRST_LS_BUS   = NUM_FX_PIPES;
+  localparam int unsigned FIRST_LS_BUS = NUM_FX_PIPES;
 
   exc_record_t       report [FINISH_REPORTS];
   exc_record_t       report_q [FINISH_REPORTS];
@@ -75,9 +75,9 @@ module enc_gct_exc
   function automatic exc_record_t trimmed(exc_record_t record);
     exc_record_t result;
     result = record;
-    if (redirect_i.valid && record.valid &&
-        (gct_older(redirect_i.gct, record.gct) ||
-         (record.gct == redirect_i.gct && record.slot > redirect_i.slot))) begin
+    if (redirect_i.valid && record.valid && (gct_older(
+            redirect_i.gct, record.gct
+        ) || (record.gct == redirect_i.gct && record.slot > redirect_i.slot))) begin
       result.valid = 1'b0;
     end
     if (flush_i) begin
@@ -169,8 +169,11 @@ module enc_gct_exc
       for (int r = 0; r < FINISH_REPORTS; r++) begin
         report_q[r] <= trimmed(report[r]);
       end
-      order_valid_q <= order_i.valid && in_flight(order_i.gct, head_i, tail_i) && !flush_i
-                    && !(redirect_i.valid && gct_older(redirect_i.gct, order_i.gct));
+      order_valid_q <= order_i.valid && in_flight(
+          order_i.gct, head_i, tail_i
+      ) && !flush_i && !(redirect_i.valid && gct_older(
+          redirect_i.gct, order_i.gct
+      ));
       if (order_i.valid) begin
         order_gct_q    <= order_i.gct;
         order_scalar_q <= order_i.scalar;

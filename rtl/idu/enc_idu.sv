@@ -231,7 +231,7 @@ module enc_idu
   // ==========================================================================
   // G1 AND G2: GROUPING AND DISPATCH
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */ // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic       scalar_active;
   logic [1:0] group_insts;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -32,7 +32,7 @@ module enc_idu_chk
   input  decoded_inst_t [DECODE_WIDTH-1:0]     oq_head,
   input  logic [1:0]                           oq_pop
 );
-/* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDSIGNAL */
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -130,37 +130,52 @@ module enc_idu_chk
                          || isu_idu_bq_free_i[group.uop[group.br.slot].side] != '0);
   end
 
-  a_resources_held:        assert property (group.valid |-> resources_held)
-    else note_failure("a_resources_held");
-  a_dispatch_not_in_flush: assert property (group.valid |-> !flush_any)
-    else note_failure("a_dispatch_not_in_flush");
-  a_redirect_not_in_flush: assert property (idu_redirect_o.valid |-> !flush_any)
-    else note_failure("a_redirect_not_in_flush");
-  a_slot0_valid:           assert property (group.valid |-> group.uop[0].valid)
-    else note_failure("a_slot0_valid");
-  a_slots_prefix:          assert property (group.valid |->
+  a_resources_held :
+  assert property (group.valid |-> resources_held)
+  else note_failure("a_resources_held");
+  a_dispatch_not_in_flush :
+  assert property (group.valid |-> !flush_any)
+  else note_failure("a_dispatch_not_in_flush");
+  a_redirect_not_in_flush :
+  assert property (idu_redirect_o.valid |-> !flush_any)
+  else note_failure("a_redirect_not_in_flush");
+  a_slot0_valid :
+  assert property (group.valid |-> group.uop[0].valid)
+  else note_failure("a_slot0_valid");
+  a_slots_prefix :
+  assert property (group.valid |->
                                             (!group.uop[1].valid || group.uop[0].valid)
                                             && (!group.uop[2].valid || group.uop[1].valid))
-    else note_failure("a_slots_prefix");
-  a_no_x0_destination:     assert property (group.valid |-> !x0_destination)
-    else note_failure("a_no_x0_destination");
-  a_one_queue_branch:      assert property (group.valid |-> queue_branches <= 2'd1)
-    else note_failure("a_one_queue_branch");
-  a_branch_record:         assert property (group.valid |-> group.br.valid == (queue_branches == 2'd1))
-    else note_failure("a_branch_record");
-  a_serial_alone:          assert property (group.valid && group.serial |-> group_insts == '0)
-    else note_failure("a_serial_alone");
-  a_exception_alone:       assert property (group.valid && carries_exc |-> group_insts == '0)
-    else note_failure("a_exception_alone");
-  a_offsets_ordered:       assert property (group.valid |-> offsets_ordered)
-    else note_failure("a_offsets_ordered");
-  a_length_covers:         assert property (group.valid |-> group.length != '0)
-    else note_failure("a_length_covers");
-  a_gct_entry_free:        assert property (group.valid |-> gct_idu_free_i != '0)
-    else note_failure("a_gct_entry_free");
-  a_scalar_one:            assert property (group.valid && gct_csr_i.scalar_mode
-                                            && $past(gct_csr_i.scalar_mode, 4) |-> group_insts == '0)
-    else note_failure("a_scalar_one");
+  else note_failure("a_slots_prefix");
+  a_no_x0_destination :
+  assert property (group.valid |-> !x0_destination)
+  else note_failure("a_no_x0_destination");
+  a_one_queue_branch :
+  assert property (group.valid |-> queue_branches <= 2'd1)
+  else note_failure("a_one_queue_branch");
+  a_branch_record :
+  assert property (group.valid |-> group.br.valid == (queue_branches == 2'd1))
+  else note_failure("a_branch_record");
+  a_serial_alone :
+  assert property (group.valid && group.serial |-> group_insts == '0)
+  else note_failure("a_serial_alone");
+  a_exception_alone :
+  assert property (group.valid && carries_exc |-> group_insts == '0)
+  else note_failure("a_exception_alone");
+  a_offsets_ordered :
+  assert property (group.valid |-> offsets_ordered)
+  else note_failure("a_offsets_ordered");
+  a_length_covers :
+  assert property (group.valid |-> group.length != '0)
+  else note_failure("a_length_covers");
+  a_gct_entry_free :
+  assert property (group.valid |-> gct_idu_free_i != '0)
+  else note_failure("a_gct_entry_free");
+  a_scalar_one :
+  assert property (group.valid && gct_csr_i.scalar_mode && $past(
+      gct_csr_i.scalar_mode, 4
+  ) |-> group_insts == '0)
+  else note_failure("a_scalar_one");
 
   // ==========================================================================
   // GROUP FORMATION
@@ -208,22 +223,28 @@ module enc_idu_chk
     end
   end
 
-  a_scalar_window: assert property (scalar_active == (gct_csr_i.scalar_mode || scalar_left_q != '0))
-    else note_failure("a_scalar_window");
-  a_group_greedy:  assert property (oq_pop != '0 |-> oq_pop == allowed)
-    else note_failure("a_group_greedy");
+  a_scalar_window :
+  assert property (scalar_active == (gct_csr_i.scalar_mode || scalar_left_q != '0))
+  else note_failure("a_scalar_window");
+  a_group_greedy :
+  assert property (oq_pop != '0 |-> oq_pop == allowed)
+  else note_failure("a_group_greedy");
 
   // ==========================================================================
   // HANDSHAKES AND OCCUPANCY
   // ==========================================================================
-  a_ibuf_bound:       assert property (ibuf_count <= (IBUF_IDX_W + 1)'(IBUF_DEPTH))
-    else note_failure("a_ibuf_bound");
-  a_oq_bound:         assert property (oq_count <= OQ_CNT_W'(OQ_DEPTH))
-    else note_failure("a_oq_bound");
-  a_redirect_pulse:   assert property (idu_redirect_o.valid |=> !idu_redirect_o.valid)
-    else note_failure("a_redirect_pulse");
-  a_ready_means_space: assert property (idu_ifu_fetch_ready_o |-> ibuf_count < (IBUF_IDX_W + 1)'(IBUF_DEPTH))
-    else note_failure("a_ready_means_space");
+  a_ibuf_bound :
+  assert property (ibuf_count <= (IBUF_IDX_W + 1)'(IBUF_DEPTH))
+  else note_failure("a_ibuf_bound");
+  a_oq_bound :
+  assert property (oq_count <= OQ_CNT_W'(OQ_DEPTH))
+  else note_failure("a_oq_bound");
+  a_redirect_pulse :
+  assert property (idu_redirect_o.valid |=> !idu_redirect_o.valid)
+  else note_failure("a_redirect_pulse");
+  a_ready_means_space :
+  assert property (idu_ifu_fetch_ready_o |-> ibuf_count < (IBUF_IDX_W + 1)'(IBUF_DEPTH))
+  else note_failure("a_ready_means_space");
 
   // Nothing is dispatched behind a serializer until the GCT drains or flushes
   logic serial_pending_q;
@@ -238,17 +259,22 @@ module enc_idu_chk
     end
   end
 
-  a_serial_drains: assert property (serial_pending_q && !gct_idu_empty_i |-> !group.valid)
-    else note_failure("a_serial_drains");
+  a_serial_drains :
+  assert property (serial_pending_q && !gct_idu_empty_i |-> !group.valid)
+  else note_failure("a_serial_drains");
 
   // ==========================================================================
   // COVER POINTS
   // ==========================================================================
-  c_three_uops:   cover property (group.valid && group.uop[2].valid);
-  c_straddle:     cover property (group.valid && group.uop[0].pc_offset == '0
+  c_three_uops :
+  cover property (group.valid && group.uop[2].valid);
+  c_straddle :
+  cover property (group.valid && group.uop[0].pc_offset == '0
                                   && group.start_pc[3:0] == 4'hE && !group.uop[0].rvc);
-  c_stop:         cover property (idu_redirect_o.valid && idu_redirect_o.stop);
-  c_scalar_group: cover property (group.valid && scalar_active);
+  c_stop :
+  cover property (idu_redirect_o.valid && idu_redirect_o.stop);
+  c_scalar_group :
+  cover property (group.valid && scalar_active);
 
 endmodule
 

@@ -341,7 +341,9 @@ module enc_idu_decode
         op_main.src2       = xreg(rs2);
         op_main.dst        = xreg(rd);
         dst_enable         = 1'b1;
-        unique case ({funct7, funct3})
+        unique case ({
+          funct7, funct3
+        })
           {7'b0000000, 3'b000}: op_main.op = ALU_ADDW;
           {7'b0100000, 3'b000}: op_main.op = ALU_SUBW;
           {7'b0000000, 3'b001}: op_main.op = ALU_SLLW;

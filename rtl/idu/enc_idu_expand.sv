@@ -75,7 +75,7 @@ module enc_idu_expand
     return {f7, src2, rs1, f3, rdest, opcode};
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */ // offset bit 0 is never encoded
+  /* verilator lint_off UNUSEDSIGNAL */  // offset bit 0 is never encoded
   function automatic logic [31:0] enc_b(logic [12:0] imm, logic [4:0] rs1, logic [2:0] f3);
     return {imm[12], imm[10:5], 5'd0, rs1, f3, imm[4:1], imm[11], OPC_BRANCH};
   endfunction

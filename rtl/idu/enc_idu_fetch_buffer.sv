@@ -145,8 +145,8 @@ module enc_idu_fetch_buffer
     stored_head_steer = '0;
     stored_next_steer = '0;
     for (int i = 0; i < IBUF_DEPTH; i++) begin
-      stored_head_steer |= steer_q[i] & {$bits(steer_t){head_select_q[i]}};
-      stored_next_steer |= steer_q[i] & {$bits(steer_t){next_select[i]}};
+      stored_head_steer |= steer_q[i] & {$bits(steer_t) {head_select_q[i]}};
+      stored_next_steer |= steer_q[i] & {$bits(steer_t) {next_select[i]}};
     end
   end
 
@@ -330,7 +330,9 @@ module enc_idu_fetch_buffer
   always_comb begin
     logic [1:0] removed;
     removed = advance ? pops : 2'd0;
-    unique case ({push, removed})
+    unique case ({
+      push, removed
+    })
       {1'b1, 2'd0}:                fill_next = fill_q << 1;
       {1'b0, 2'd1}, {1'b1, 2'd2}:  fill_next = fill_q >> 1;
       {1'b0, 2'd2}:                fill_next = fill_q >> 2;

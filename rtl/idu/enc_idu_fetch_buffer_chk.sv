@@ -17,12 +17,14 @@ module enc_idu_fetch_buffer_chk
   /* verilator lint_on SYNCASYNCNET */
 
   // HEAD POINTER COPIES
-  a_head_select_matches: assert property (head_select_q == IBUF_DEPTH'(1) << head_q)
-    else $error("one-hot head %b disagrees with head pointer %0d", head_select_q, head_q);
+  a_head_select_matches :
+  assert property (head_select_q == IBUF_DEPTH'(1) << head_q)
+  else $error("one-hot head %b disagrees with head pointer %0d", head_select_q, head_q);
 
   // PACKET COUNT
-  a_fill_onehot: assert property ($onehot(fill_q))
-    else $error("packet count %b is not one-hot", fill_q);
+  a_fill_onehot :
+  assert property ($onehot(fill_q))
+  else $error("packet count %b is not one-hot", fill_q);
 
 endmodule
 

@@ -60,7 +60,7 @@ module enc_idu_overflow_queue
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < DECODE_WIDTH; k++) begin
       if (write_i[k] && !flush_i) begin
-        entry_q[tail_q + OQ_IDX_W'(k)] <= write_inst_i[k];
+        entry_q[tail_q+OQ_IDX_W'(k)] <= write_inst_i[k];
       end
     end
   end

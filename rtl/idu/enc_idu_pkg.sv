@@ -5,41 +5,41 @@ package enc_idu_pkg;
   // ==========================================================================
   // SIZES
   // ==========================================================================
-  localparam int unsigned IBUF_DEPTH   = 4;    // fetch packets
-  localparam int unsigned IBUF_IDX_W   = 2;
-  localparam int unsigned OQ_DEPTH     = 8;    // decoded instructions
-  localparam int unsigned OQ_IDX_W     = 3;
-  localparam int unsigned OQ_CNT_W     = 4;
+  localparam int unsigned IBUF_DEPTH = 4;  // fetch packets
+  localparam int unsigned IBUF_IDX_W = 2;
+  localparam int unsigned OQ_DEPTH = 8;  // decoded instructions
+  localparam int unsigned OQ_IDX_W = 3;
+  localparam int unsigned OQ_CNT_W = 4;
   localparam int unsigned CHUNK_HALVES = FETCH_BYTES / 2;
-  localparam int unsigned HALF_W       = 3;    // halfword index in a chunk
-  localparam int unsigned WINDOW_W     = 5;    // halfword index in two chunks
+  localparam int unsigned HALF_W = 3;  // halfword index in a chunk
+  localparam int unsigned WINDOW_W = 5;  // halfword index in two chunks
   localparam int unsigned DECODE_WIDTH = 3;
-  localparam int unsigned CHUNK_W      = VADDR_W - 4;
+  localparam int unsigned CHUNK_W = VADDR_W - 4;
 
   // ==========================================================================
   // MAJOR OPCODES
   // ==========================================================================
-  localparam logic [6:0] OPC_LOAD      = 7'b0000011;
-  localparam logic [6:0] OPC_LOAD_FP   = 7'b0000111;
-  localparam logic [6:0] OPC_MISC_MEM  = 7'b0001111;
-  localparam logic [6:0] OPC_OP_IMM    = 7'b0010011;
-  localparam logic [6:0] OPC_AUIPC     = 7'b0010111;
+  localparam logic [6:0] OPC_LOAD = 7'b0000011;
+  localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
+  localparam logic [6:0] OPC_MISC_MEM = 7'b0001111;
+  localparam logic [6:0] OPC_OP_IMM = 7'b0010011;
+  localparam logic [6:0] OPC_AUIPC = 7'b0010111;
   localparam logic [6:0] OPC_OP_IMM_32 = 7'b0011011;
-  localparam logic [6:0] OPC_STORE     = 7'b0100011;
-  localparam logic [6:0] OPC_STORE_FP  = 7'b0100111;
-  localparam logic [6:0] OPC_AMO       = 7'b0101111;
-  localparam logic [6:0] OPC_OP        = 7'b0110011;
-  localparam logic [6:0] OPC_LUI       = 7'b0110111;
-  localparam logic [6:0] OPC_OP_32     = 7'b0111011;
-  localparam logic [6:0] OPC_MADD      = 7'b1000011;
-  localparam logic [6:0] OPC_MSUB      = 7'b1000111;
-  localparam logic [6:0] OPC_NMSUB     = 7'b1001011;
-  localparam logic [6:0] OPC_NMADD     = 7'b1001111;
-  localparam logic [6:0] OPC_OP_FP     = 7'b1010011;
-  localparam logic [6:0] OPC_BRANCH    = 7'b1100011;
-  localparam logic [6:0] OPC_JALR      = 7'b1100111;
-  localparam logic [6:0] OPC_JAL       = 7'b1101111;
-  localparam logic [6:0] OPC_SYSTEM    = 7'b1110011;
+  localparam logic [6:0] OPC_STORE = 7'b0100011;
+  localparam logic [6:0] OPC_STORE_FP = 7'b0100111;
+  localparam logic [6:0] OPC_AMO = 7'b0101111;
+  localparam logic [6:0] OPC_OP = 7'b0110011;
+  localparam logic [6:0] OPC_LUI = 7'b0110111;
+  localparam logic [6:0] OPC_OP_32 = 7'b0111011;
+  localparam logic [6:0] OPC_MADD = 7'b1000011;
+  localparam logic [6:0] OPC_MSUB = 7'b1000111;
+  localparam logic [6:0] OPC_NMSUB = 7'b1001011;
+  localparam logic [6:0] OPC_NMADD = 7'b1001111;
+  localparam logic [6:0] OPC_OP_FP = 7'b1010011;
+  localparam logic [6:0] OPC_BRANCH = 7'b1100011;
+  localparam logic [6:0] OPC_JALR = 7'b1100111;
+  localparam logic [6:0] OPC_JAL = 7'b1101111;
+  localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
 
   // ==========================================================================
   // PIPELINE RECORDS

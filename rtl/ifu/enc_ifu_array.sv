@@ -3,15 +3,15 @@ module enc_ifu_array
   import enc_pkg::*;
   import enc_ifu_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         read_i,
-    input  ic_row_t                      read_row_i,
-    input  logic                         tag_write_i,
-    input  ic_tag_write_t                tag_write_data_i,
-    input  logic                         data_write_i,
-    input  ic_data_write_t               data_write_data_i,
-    output ic_tag_t        [IC_WAYS-1:0] tag_o,
-    output chunk_data_t    [IC_WAYS-1:0] data_o
+  input  logic                         clk_i,
+  input  logic                         read_i,
+  input  ic_row_t                      read_row_i,
+  input  logic                         tag_write_i,
+  input  ic_tag_write_t                tag_write_data_i,
+  input  logic                         data_write_i,
+  input  ic_data_write_t               data_write_data_i,
+  output ic_tag_t        [IC_WAYS-1:0] tag_o,
+  output chunk_data_t    [IC_WAYS-1:0] data_o
 );
 
   // A write to one way leaves the other ways free, but the fetch read needs
@@ -34,27 +34,27 @@ module enc_ifu_array
     assign data_addr = data_we ? data_write_data_i.row : read_row_i;
 
     enc_ram_1p #(
-        .DEPTH(IC_SETS),
-        .WIDTH(IC_TAG_ROW_W)
+      .DEPTH(IC_SETS),
+      .WIDTH(IC_TAG_ROW_W)
     ) u_tag (
-        .clk_i  (clk_i),
-        .req_i  (tag_req),
-        .we_i   (tag_we),
-        .addr_i (tag_addr),
-        .wdata_i(tag_write_data_i.value),
-        .rdata_o(tag_rdata)
+      .clk_i  (clk_i),
+      .req_i  (tag_req),
+      .we_i   (tag_we),
+      .addr_i (tag_addr),
+      .wdata_i(tag_write_data_i.value),
+      .rdata_o(tag_rdata)
     );
 
     enc_ram_1p #(
-        .DEPTH(IC_DATA_DEPTH),
-        .WIDTH(FETCH_BYTES * 8)
+      .DEPTH(IC_DATA_DEPTH),
+      .WIDTH(FETCH_BYTES * 8)
     ) u_data (
-        .clk_i  (clk_i),
-        .req_i  (data_req),
-        .we_i   (data_we),
-        .addr_i (data_addr),
-        .wdata_i(data_write_data_i.value),
-        .rdata_o(data_o[way])
+      .clk_i  (clk_i),
+      .req_i  (data_req),
+      .we_i   (data_we),
+      .addr_i (data_addr),
+      .wdata_i(data_write_data_i.value),
+      .rdata_o(data_o[way])
     );
 
     assign tag_o[way] = ic_tag_t'(tag_rdata);

@@ -5,65 +5,65 @@ module enc_ifu_chk
   import enc_pkg::*;
   import enc_ifu_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           redirect_valid,
-    input logic                           restart,
-    input logic                           walk_active_q,
-    input fence_state_e                   fence_state_q,
-    input logic                           miss_idle,
-    input logic                           f0_issue,
-    input logic                           tag_fill,
-    input logic                           data_fill,
-    input logic                           deliver,
-    input logic                           fault_deliver,
-    input logic                           miss_alloc,
-    input logic                           miss_free,
-    input logic                           tail_pending_q,
-    input logic                           stop_q,
-    input logic                           out_valid_q,
-    input fetch_packet_t                  out_q,
-    input logic          [WINDOW_PTR_W:0] window_count,
-    input fetch_packet_t                  ifu_idu_fetch_o,
-    input logic                           ifu_idu_fetch_valid_o,
-    input logic                           idu_ifu_fetch_ready_i,
-    input iline_req_t                     ifu_dcu_iline_o,
-    input logic                           dcu_ifu_iline_ready_i,
-    input logic                           gct_ifu_fence_i_i,
-    input logic                           ifu_gct_fence_i_done_o,
-    input logic                           lsu_gct_sq_empty_i,
-    input itlb_req_t                      ifu_mmu_itlb_req_o,
-    input logic                           prefetch_probe,
-    input logic                           prefetch_alloc,
-    input miss_state_e   [  NUM_MISS-1:0] miss_state,
-    input logic                           f1_valid_q,
-    input logic                           f1_move,
-    input logic                           f2_valid_q,
-    input logic                           f2_filled_q,
-    input logic                           miss_drop,
-    input logic                           miss_done,
-    input logic          [  NUM_MISS-1:0] miss_busy_hit,
-    input logic          [  NUM_MISS-1:0] miss_prefetch,
-    input line_t         [  NUM_MISS-1:0] miss_line,
-    input line_t                          prefetch_line,
-    input prefetch_drop_t                 prefetch_drop,
-    input vaddr_t                         f0_pc,
-    input vaddr_t                         lookup_pc,
-    input vaddr_t                         prefetch_lookup,
-    input logic                           prefetch_turn,
-    input logic                           page_valid_q,
-    input chunk_t                         f1_chunk_q,
-    input logic          [     PPN_W-1:0] f1_ppn_q,
-    input logic                           f0_translate,
-    input logic                           f0_known,
-    input logic                           f0_page_fault,
-    input logic          [     PPN_W-1:0] f0_ppn,
-    input pmp_req_t                       ifu_mmu_pmp_o,
-    input pmp_req_t                       prefetch_pmp,
-    input logic    [FETCH_GRANULES-1:0]   mmu_ifu_pmp_fault_i,
-    input sfence_t                        mmu_ifu_sfence_i,
-    input iline_resp_t                    dcu_ifu_iline_i,
-    input ic_tag_write_t                  fill_tag_write
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input logic                           redirect_valid,
+  input logic                           restart,
+  input logic                           walk_active_q,
+  input fence_state_e                   fence_state_q,
+  input logic                           miss_idle,
+  input logic                           f0_issue,
+  input logic                           tag_fill,
+  input logic                           data_fill,
+  input logic                           deliver,
+  input logic                           fault_deliver,
+  input logic                           miss_alloc,
+  input logic                           miss_free,
+  input logic                           tail_pending_q,
+  input logic                           stop_q,
+  input logic                           out_valid_q,
+  input fetch_packet_t                  out_q,
+  input logic          [WINDOW_PTR_W:0] window_count,
+  input fetch_packet_t                  ifu_idu_fetch_o,
+  input logic                           ifu_idu_fetch_valid_o,
+  input logic                           idu_ifu_fetch_ready_i,
+  input iline_req_t                     ifu_dcu_iline_o,
+  input logic                           dcu_ifu_iline_ready_i,
+  input logic                           gct_ifu_fence_i_i,
+  input logic                           ifu_gct_fence_i_done_o,
+  input logic                           lsu_gct_sq_empty_i,
+  input itlb_req_t                      ifu_mmu_itlb_req_o,
+  input logic                           prefetch_probe,
+  input logic                           prefetch_alloc,
+  input miss_state_e   [  NUM_MISS-1:0] miss_state,
+  input logic                           f1_valid_q,
+  input logic                           f1_move,
+  input logic                           f2_valid_q,
+  input logic                           f2_filled_q,
+  input logic                           miss_drop,
+  input logic                           miss_done,
+  input logic          [  NUM_MISS-1:0] miss_busy_hit,
+  input logic          [  NUM_MISS-1:0] miss_prefetch,
+  input line_t         [  NUM_MISS-1:0] miss_line,
+  input line_t                          prefetch_line,
+  input prefetch_drop_t                 prefetch_drop,
+  input vaddr_t                         f0_pc,
+  input vaddr_t                         lookup_pc,
+  input vaddr_t                         prefetch_lookup,
+  input logic                           prefetch_turn,
+  input logic                           page_valid_q,
+  input chunk_t                         f1_chunk_q,
+  input logic          [     PPN_W-1:0] f1_ppn_q,
+  input logic                           f0_translate,
+  input logic                           f0_known,
+  input logic                           f0_page_fault,
+  input logic          [     PPN_W-1:0] f0_ppn,
+  input pmp_req_t                       ifu_mmu_pmp_o,
+  input pmp_req_t                       prefetch_pmp,
+  input logic    [FETCH_GRANULES-1:0]   mmu_ifu_pmp_fault_i,
+  input sfence_t                        mmu_ifu_sfence_i,
+  input iline_resp_t                    dcu_ifu_iline_i,
+  input ic_tag_write_t                  fill_tag_write
 );
 
   default clocking cb @(posedge clk_i);
@@ -200,12 +200,17 @@ module enc_ifu_chk
   // A prefetch line was translated two cycles and checked by PMP one cycle
   // before it is requested, and neither check refused it
   a_prefetch_refused :
-  assert property (prefetch_alloc |-> $past(prefetch_probe, 2)
-      && (prefetch_line == $past({probe_ppn, prefetch_lookup[11:LINE_OFF_W]}, 2))
-      && $past(ifu_mmu_pmp_o.valid && !f1_valid_q)
-      && ($past(ifu_mmu_pmp_o.paddr[PADDR_W-1:LINE_OFF_W]) == prefetch_line)
-      && ($past(mmu_ifu_pmp_fault_i) == '0)
-      && ({prefetch_line, LINE_OFF_W'(0)} >= IO_LIMIT));
+  assert property (prefetch_alloc |-> $past(
+      prefetch_probe, 2
+  ) && (prefetch_line == $past(
+      {probe_ppn, prefetch_lookup[11:LINE_OFF_W]}, 2
+  )) && $past(
+      ifu_mmu_pmp_o.valid && !f1_valid_q
+  ) && ($past(
+      ifu_mmu_pmp_o.paddr[PADDR_W-1:LINE_OFF_W]
+  ) == prefetch_line) && ($past(
+      mmu_ifu_pmp_fault_i
+  ) == '0) && ({prefetch_line, LINE_OFF_W'(0)} >= IO_LIMIT));
 
   // A demand miss that found no buffer waits until it allocates
   logic demand_wait;

@@ -2,32 +2,32 @@
 module enc_ifu_itlb
   import enc_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // verilator lint_off UNUSEDSIGNAL
-    // Only privilege and satp are read
-    input csr_state_t gct_csr_i,
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // Only privilege and satp are read
+  input csr_state_t gct_csr_i,
+  // verilator lint_on UNUSEDSIGNAL
 
-    // LOOKUP IN F0
-    input  vaddr_t                 pc_i,
-    output logic                   translate_o,
-    output logic                   known_o,      // hit, recorded fault or no translation
-    output logic       [PPN_W-1:0] ppn_o,
-    output logic                   fault_o,
-    output logic                   no_exec_o,    // the fault is X or U of a hit leaf
-    output exc_cause_e             cause_o,
+  // LOOKUP IN F0
+  input  vaddr_t                 pc_i,
+  output logic                   translate_o,
+  output logic                   known_o,      // hit, recorded fault or no translation
+  output logic       [PPN_W-1:0] ppn_o,
+  output logic                   fault_o,
+  output logic                   no_exec_o,    // the fault is X or U of a hit leaf
+  output exc_cause_e             cause_o,
 
-    // MISS AND FILL
-    input  logic       want_i,               // F0 would issue this address
-    input  logic       clear_i,              // restart forgets the recorded fault
-    output itlb_req_t  ifu_mmu_itlb_req_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // Fetch needs only X and U of a leaf
-    input  itlb_fill_t mmu_ifu_itlb_fill_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  sfence_t    mmu_ifu_sfence_i
+  // MISS AND FILL
+  input  logic       want_i,               // F0 would issue this address
+  input  logic       clear_i,              // restart forgets the recorded fault
+  output itlb_req_t  ifu_mmu_itlb_req_o,
+  // verilator lint_off UNUSEDSIGNAL
+  // Fetch needs only X and U of a leaf
+  input  itlb_fill_t mmu_ifu_itlb_fill_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  sfence_t    mmu_ifu_sfence_i
 );
 
   localparam int unsigned ENTRIES = 32;

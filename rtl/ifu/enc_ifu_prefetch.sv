@@ -3,42 +3,42 @@ module enc_ifu_prefetch
   import enc_pkg::*;
   import enc_ifu_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  prefetch_t                                   hint_i,
-    input  logic                                        next_valid_i,
-    input  vline_t                                      next_line_i,
-    input  logic                                        restart_i,
-    input  logic                                        sfence_i,
-    input  logic                                        fence_i,
-    input  logic                                        slot_i,
-    input  logic                                        turn_i,
-    input  logic                                        page_valid_i,
-    input  logic           [VADDR_W-1:12]               page_vpn_i,
-    input  logic           [PPN_W-1:0]                  page_ppn_i,
-    output vaddr_t                                      lookup_addr_o,
-    input  logic                                        translate_i,
-    input  logic                                        known_i,
-    input  logic                                        fault_i,
-    input  logic                                        no_exec_i,
-    input  logic           [PPN_W-1:0]                  ppn_i,
-    output logic                                        probe_o,
-    output ic_row_t                                     probe_row_o,
-    input  ic_tag_t        [ IC_WAYS-1:0]               tag_i,
-    output pmp_req_t                                    pmp_o,
-    input  logic           [FETCH_GRANULES-1:0]         pmp_fault_i,
-    input  miss_state_e    [NUM_MISS-1:0]               miss_state_i,
-    input  line_t          [NUM_MISS-1:0]               miss_line_i,
-    input  logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way_i,
-    input  logic           [NUM_MISS-1:0]               miss_prefetch_i,
-    input  logic                                        miss_done_i,
-    input  logic                                        f2_busy_i,
-    input  logic                                        demand_wait_i,
-    output logic                                        alloc_o,
-    output logic                                        alloc_next_o,
-    output line_t                                       alloc_line_o,
-    output logic           [IC_WAY_W-1:0]               alloc_way_o,
-    output prefetch_drop_t                              drop_o
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  prefetch_t                                   hint_i,
+  input  logic                                        next_valid_i,
+  input  vline_t                                      next_line_i,
+  input  logic                                        restart_i,
+  input  logic                                        sfence_i,
+  input  logic                                        fence_i,
+  input  logic                                        slot_i,
+  input  logic                                        turn_i,
+  input  logic                                        page_valid_i,
+  input  logic           [VADDR_W-1:12]               page_vpn_i,
+  input  logic           [PPN_W-1:0]                  page_ppn_i,
+  output vaddr_t                                      lookup_addr_o,
+  input  logic                                        translate_i,
+  input  logic                                        known_i,
+  input  logic                                        fault_i,
+  input  logic                                        no_exec_i,
+  input  logic           [PPN_W-1:0]                  ppn_i,
+  output logic                                        probe_o,
+  output ic_row_t                                     probe_row_o,
+  input  ic_tag_t        [ IC_WAYS-1:0]               tag_i,
+  output pmp_req_t                                    pmp_o,
+  input  logic           [FETCH_GRANULES-1:0]         pmp_fault_i,
+  input  miss_state_e    [NUM_MISS-1:0]               miss_state_i,
+  input  line_t          [NUM_MISS-1:0]               miss_line_i,
+  input  logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way_i,
+  input  logic           [NUM_MISS-1:0]               miss_prefetch_i,
+  input  logic                                        miss_done_i,
+  input  logic                                        f2_busy_i,
+  input  logic                                        demand_wait_i,
+  output logic                                        alloc_o,
+  output logic                                        alloc_next_o,
+  output line_t                                       alloc_line_o,
+  output logic           [IC_WAY_W-1:0]               alloc_way_o,
+  output prefetch_drop_t                              drop_o
 );
 
   logic clear;
@@ -205,8 +205,11 @@ module enc_ifu_prefetch
     end
     // Two fills in one set must not share a way
     for (int index = 0; index < NUM_MISS; index++) begin
-      if ((miss_state_i[index] inside {MISS_REQUEST, MISS_FILL})
-          && (ic_set_of(miss_line_i[index]) == ic_set_of(line_q)) && (miss_way_i[index] == way)) begin
+      if ((miss_state_i[index] inside {MISS_REQUEST, MISS_FILL}) && (ic_set_of(
+              miss_line_i[index]
+          ) == ic_set_of(
+              line_q
+          )) && (miss_way_i[index] == way)) begin
         way = way + 1'b1;
       end
     end

@@ -50,7 +50,7 @@ module enc_isu
     shadow_t ids;
     ids = '0;
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
-      ids[p * PHASES + int'(phase)] = 1'b1;
+      ids[p*PHASES+int'(phase)] = 1'b1;
     end
     return ids;
   endfunction
@@ -72,7 +72,7 @@ module enc_isu
   always_comb begin
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       for (int h = 0; h < PHASES; h++) begin
-        reject_mask[p * PHASES + h] = confirm_mask[p * PHASES + h] && lsu_isu_reject_i[p];
+        reject_mask[p*PHASES+h] = confirm_mask[p*PHASES+h] && lsu_isu_reject_i[p];
       end
     end
   end
@@ -93,8 +93,9 @@ module enc_isu
     pending = '0;
     for (int s = 0; s < ISU_SIDES; s++) begin
       for (int k = 0; k < SLOTS; k++) begin
-        if (idu_dispatch_i.valid && enters_queue(idu_dispatch_i.uop[k]) &&
-            (idu_dispatch_i.uop[k].side == 1'(s))) begin
+        if (idu_dispatch_i.valid && enters_queue(
+                idu_dispatch_i.uop[k]
+            ) && (idu_dispatch_i.uop[k].side == 1'(s))) begin
           pending[s] = pending[s] + 1'b1;
         end
       end
@@ -107,8 +108,8 @@ module enc_isu
   // ==========================================================================
   // The third source only ever names an FP register (FMA addend), so the
   // integer table has two read ports a slot
-  localparam int unsigned READS     = SLOTS * NUM_SRC;
-  localparam int unsigned INT_SRC   = 2;
+  localparam int unsigned READS = SLOTS * NUM_SRC;
+  localparam int unsigned INT_SRC = 2;
   localparam int unsigned INT_READS = SLOTS * INT_SRC;
 
   logic    [SLOTS-1:0]              d3_enter;
@@ -274,8 +275,12 @@ module enc_isu
   always_comb begin
     fp_take = '0;
     if (fp_candidate[0].valid && fp_candidate[1].valid) begin
-      if (younger_than(fp_candidate[1].tag.gct, fp_candidate[1].tag.slot,
-                       fp_candidate[0].tag.gct, fp_candidate[0].tag.slot)) begin
+      if (younger_than(
+              fp_candidate[1].tag.gct,
+              fp_candidate[1].tag.slot,
+              fp_candidate[0].tag.gct,
+              fp_candidate[0].tag.slot
+          )) begin
         fp_take[0] = 1'b1;
       end else begin
         fp_take[1] = 1'b1;
@@ -377,7 +382,7 @@ module enc_isu
   // flush or mispredict removes in that cycle. Such a group is younger than
   // everything left, so its row is dead, and the enable comes from a flop of
   // its own instead of loading the rename valid net with 35 macro pins.
-  logic                                  payload_write_q;
+  logic payload_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,7 +471,7 @@ module enc_isu
   // increment uses a prefix AND, because a plain add of the 64-bit start
   // PC was built as a ripple carry that missed the clock.
   localparam int unsigned PC_LOW_W = 4;
-  localparam int unsigned PC_UP_W  = VADDR_W - PC_LOW_W;
+  localparam int unsigned PC_UP_W = VADDR_W - PC_LOW_W;
 
   logic   [PC_LOW_W:0]   branch_pc_low;
   logic   [PC_UP_W-1:0]  branch_pc_up;
@@ -487,7 +492,9 @@ module enc_isu
     for (int i = 1; i < PC_UP_W; i++) begin
       branch_pc_inc[i] = branch_pc_up[i] ^ branch_pc_ones[i-1];
     end
-    branch_pc = {branch_pc_low[PC_LOW_W] ? branch_pc_inc : branch_pc_up, branch_pc_low[PC_LOW_W-1:0]};
+    branch_pc = {
+      branch_pc_low[PC_LOW_W] ? branch_pc_inc : branch_pc_up, branch_pc_low[PC_LOW_W-1:0]
+    };
   end
 
   for (genvar s = 0; s < ISU_SIDES; s++) begin : g_bq
@@ -530,8 +537,8 @@ module enc_isu
   // completion. It is wide enough for register-file macros, which the
   // branch-queue flops it replaces were not.
   localparam int unsigned BRANCH_READS = NUM_FX_PIPES + 1;
-  localparam int unsigned TRAIN_READ   = NUM_FX_PIPES;
-  localparam int unsigned GCT_ROWS     = 2 ** GCT_IDX_W;
+  localparam int unsigned TRAIN_READ = NUM_FX_PIPES;
+  localparam int unsigned GCT_ROWS = 2 ** GCT_IDX_W;
 
   logic        [BRANCH_READS-1:0]                branch_read_valid;
   logic        [BRANCH_READS-1:0][GCT_IDX_W-1:0] branch_read_index;

@@ -46,27 +46,32 @@ module enc_isu_age_chk
 
   // GRANTS
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    a_grant_one: assert property ($onehot0(grant_o[p]))
-      else $error("port %0d grants more than one entry", p);
-    a_grant_requested: assert property ((grant_o[p] & ~request_i[p]) == '0)
-      else $error("port %0d grants an entry that does not request", p);
-    a_grant_progress: assert property (|request_i[p] |-> |grant_o[p])
-      else $error("port %0d grants nothing while entries request", p);
+    a_grant_one :
+    assert property ($onehot0(grant_o[p]))
+    else $error("port %0d grants more than one entry", p);
+    a_grant_requested :
+    assert property ((grant_o[p] & ~request_i[p]) == '0)
+    else $error("port %0d grants an entry that does not request", p);
+    a_grant_progress :
+    assert property (|request_i[p] |-> |grant_o[p])
+    else $error("port %0d grants nothing while entries request", p);
     for (genvar e = 0; e < DEPTH; e++) begin : g_entry
       for (genvar o = 0; o < DEPTH; o++) begin : g_other
         if (o != e) begin : g_pair
-          a_grant_oldest: assert property (
+          a_grant_oldest :
+          assert property (
             grant_o[p][e] && request_i[p][o] && written_q[e] && written_q[o]
             |-> order_q[e] < order_q[o])
-            else $error("port %0d grants entry %0d over older entry %0d", p, e, o);
+          else $error("port %0d grants entry %0d over older entry %0d", p, e, o);
         end
       end
     end
   end
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot
-    a_alloc_one: assert property ($onehot0(alloc_i[k]))
-      else $error("slot %0d writes more than one entry", k);
+    a_alloc_one :
+    assert property ($onehot0(alloc_i[k]))
+    else $error("slot %0d writes more than one entry", k);
   end
 
 endmodule

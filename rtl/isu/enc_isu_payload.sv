@@ -13,7 +13,7 @@ module enc_isu_payload
   output isu_payload_t                payload_rf_o
 );
 
-  localparam int unsigned ROWS  = 2 ** GCT_IDX_W;
+  localparam int unsigned ROWS = 2 ** GCT_IDX_W;
   localparam int unsigned ROW_W = SLOTS * $bits(isu_payload_t);
 
   isu_payload_t [SLOTS-1:0] row_rf;

@@ -6,33 +6,33 @@ package enc_isu_pkg;
   // ==========================================================================
   // SIZES
   // ==========================================================================
-  localparam int unsigned ENTRY_W   = 5;                 // index into one side
-  localparam int unsigned NUM_SRC   = 3;
-  localparam int unsigned PHASES    = 2;                 // shadow ids per load pipe
-  localparam int unsigned SHADOW_W  = NUM_LS_PIPES * PHASES;
+  localparam int unsigned ENTRY_W = 5;  // index into one side
+  localparam int unsigned NUM_SRC = 3;
+  localparam int unsigned PHASES = 2;  // shadow ids per load pipe
+  localparam int unsigned SHADOW_W = NUM_LS_PIPES * PHASES;
   localparam int unsigned NUM_BUSES = 9;
-  localparam int unsigned RESV_W    = 8;                 // write-slot horizon
-  localparam int unsigned PIPE_W    = 3;                 // wakeup delay stages
-  localparam int unsigned BQ_CNT_W  = 3;
+  localparam int unsigned RESV_W = 8;  // write-slot horizon
+  localparam int unsigned PIPE_W = 3;  // wakeup delay stages
+  localparam int unsigned BQ_CNT_W = 3;
 
   typedef logic [SHADOW_W-1:0] shadow_t;
-  typedef logic [ENTRY_W-1:0]  entry_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
 
   // Wakeup buses
-  localparam int unsigned BUS_FX0  = 0;
-  localparam int unsigned BUS_FX1  = 1;
-  localparam int unsigned BUS_LS0  = 2;
-  localparam int unsigned BUS_LS1  = 3;
-  localparam int unsigned BUS_FP   = 4;
-  localparam int unsigned BUS_DIV  = 5;
+  localparam int unsigned BUS_FX0 = 0;
+  localparam int unsigned BUS_FX1 = 1;
+  localparam int unsigned BUS_LS0 = 2;
+  localparam int unsigned BUS_LS1 = 3;
+  localparam int unsigned BUS_FP = 4;
+  localparam int unsigned BUS_DIV = 5;
   localparam int unsigned BUS_FDIV = 6;
-  localparam int unsigned BUS_FX0_SECOND = 7;     // second pick of FX0 after a reject
+  localparam int unsigned BUS_FX0_SECOND = 7;  // second pick of FX0 after a reject
   localparam int unsigned BUS_FX1_SECOND = 8;
 
   // Write slot of a result, counted from its issue cycle
-  localparam int unsigned WRITE_ALU   = LAT_ALU + 2;
-  localparam int unsigned WRITE_MUL   = LAT_MUL + 2;
-  localparam int unsigned WRITE_FMA   = LAT_FMA + 2;
+  localparam int unsigned WRITE_ALU = LAT_ALU + 2;
+  localparam int unsigned WRITE_MUL = LAT_MUL + 2;
+  localparam int unsigned WRITE_FMA = LAT_FMA + 2;
   localparam int unsigned WRITE_FMISC = LAT_FMISC + 2;
 
   // ==========================================================================
@@ -159,8 +159,8 @@ package enc_isu_pkg;
   endfunction
 
   // Op of (gct, slot) is younger than the reference (gct, slot)
-  function automatic logic younger_than(gct_tag_t gct, logic [SLOT_W-1:0] slot,
-                                        gct_tag_t ref_gct, logic [SLOT_W-1:0] ref_slot);
+  function automatic logic younger_than(gct_tag_t gct, logic [SLOT_W-1:0] slot, gct_tag_t ref_gct,
+                                        logic [SLOT_W-1:0] ref_slot);
     return gct_older(ref_gct, gct) || ((gct == ref_gct) && (slot > ref_slot));
   endfunction
 

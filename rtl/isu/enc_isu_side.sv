@@ -126,7 +126,7 @@ module enc_isu_side
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       for (int p = 0; p < NUM_LS_PIPES; p++) begin
-        decided[e][p] = |(entry_shadow[e][p * PHASES +: PHASES] & confirm_i[p * PHASES +: PHASES]);
+        decided[e][p] = |(entry_shadow[e][p*PHASES+:PHASES] & confirm_i[p*PHASES+:PHASES]);
       end
       hit_by_reject[e] = |(decided[e] & reject_pipe_i);
     end
@@ -145,9 +145,8 @@ module enc_isu_side
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      removed[e] = flush_i ||
-                   (redirect_i.valid &&
-                    younger_than(tag_q[e].gct, tag_q[e].slot, redirect_i.gct, redirect_i.slot));
+      removed[e] = flush_i || (redirect_i.valid && younger_than(tag_q[e].gct, tag_q[e].slot,
+                                                                redirect_i.gct, redirect_i.slot));
     end
     for (int p = 0; p < NUM_PORT_CLASSES; p++) begin
       for (int e = 0; e < DEPTH; e++) begin
@@ -159,7 +158,7 @@ module enc_isu_side
   // Every port selects twice from the same matrix: over all requests, and
   // over those that no reject of this cycle can reach
   enc_isu_age #(
-    .PORTS (PICKS)
+    .PORTS(PICKS)
   ) u_age (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),

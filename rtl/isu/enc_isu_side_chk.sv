@@ -26,27 +26,33 @@ module enc_isu_side_chk
   // REQUESTS
   for (genvar p = 0; p < NUM_PORT_CLASSES; p++) begin : g_port
     for (genvar e = 0; e < ISU_DEPTH; e++) begin : g_entry
-      a_request_ready: assert property (request_q[p][e] |-> &ready_q[e])
-        else $error("port %0d entry %0d requests with a source not ready", p, e);
-      a_request_open:  assert property (request_q[p][e] |-> valid_q[e] && !issued_q[e])
-        else $error("port %0d entry %0d requests while empty or issued", p, e);
+      a_request_ready :
+      assert property (request_q[p][e] |-> &ready_q[e])
+      else $error("port %0d entry %0d requests with a source not ready", p, e);
+      a_request_open :
+      assert property (request_q[p][e] |-> valid_q[e] && !issued_q[e])
+      else $error("port %0d entry %0d requests while empty or issued", p, e);
     end
   end
 
   // PICKS
   for (genvar p = 0; p < NUM_PORT_CLASSES; p++) begin : g_pick
-    a_pick_clean: assert property (select[p].valid |-> !hit_by_reject[select[p].entry])
-      else $error("port %0d issues an entry the reject reaches", p);
-    a_second_other: assert property (first_hit[p] |-> (grant[p] & grant_second[p]) == '0)
-      else $error("port %0d second pick is its rejected first pick", p);
-    a_one_grant: assert property ($onehot0(grant[p]) && $onehot0(grant_second[p]))
-      else $error("port %0d grants more than one entry", p);
+    a_pick_clean :
+    assert property (select[p].valid |-> !hit_by_reject[select[p].entry])
+    else $error("port %0d issues an entry the reject reaches", p);
+    a_second_other :
+    assert property (first_hit[p] |-> (grant[p] & grant_second[p]) == '0)
+    else $error("port %0d second pick is its rejected first pick", p);
+    a_one_grant :
+    assert property ($onehot0(grant[p]) && $onehot0(grant_second[p]))
+    else $error("port %0d grants more than one entry", p);
   end
 
-  a_one_port: assert property ((request_q[PORT_FX] & request_q[PORT_LS]) == '0
+  a_one_port :
+  assert property ((request_q[PORT_FX] & request_q[PORT_LS]) == '0
                                 && (request_q[PORT_FX] & request_q[PORT_FP]) == '0
                                 && (request_q[PORT_LS] & request_q[PORT_FP]) == '0)
-    else $error("an entry requests more than one port");
+  else $error("an entry requests more than one port");
 
 endmodule
 

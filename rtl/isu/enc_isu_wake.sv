@@ -35,7 +35,7 @@ module enc_isu_wake
     own = '0;
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       if (p == pipe) begin
-        own[p * PHASES + int'(phase)] = 1'b1;
+        own[p*PHASES+int'(phase)] = 1'b1;
       end
     end
     return own;

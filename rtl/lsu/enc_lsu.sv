@@ -416,8 +416,9 @@ module enc_lsu
   // the load's group first.
   always_comb begin
     lsu_gct_order_o = pipe_order[0];
-    if (pipe_order[1].valid
-        && (!pipe_order[0].valid || gct_older(pipe_order[1].gct, pipe_order[0].gct))) begin
+    if (pipe_order[1].valid && (!pipe_order[0].valid || gct_older(
+            pipe_order[1].gct, pipe_order[0].gct
+        ))) begin
       lsu_gct_order_o = pipe_order[1];
     end
   end

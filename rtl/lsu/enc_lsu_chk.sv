@@ -56,15 +56,19 @@ module enc_lsu_chk
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  a_free_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_free_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (32'(lsu_idu_lq_free_o) <= LQ_DEPTH) && (32'(lsu_idu_sq_free_o) <= SQ_DEPTH));
 
-  a_dispatch_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    idu_dispatch_i.valid |->
-      (count_fu(idu_dispatch_i, FU_LD) <= lsu_idu_lq_free_o)
-      && (count_fu(idu_dispatch_i, FU_STA) <= lsu_idu_sq_free_o));
+  a_dispatch_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idu_dispatch_i.valid |-> (count_fu(
+      idu_dispatch_i, FU_LD
+  ) <= lsu_idu_lq_free_o) && (count_fu(
+      idu_dispatch_i, FU_STA
+  ) <= lsu_idu_sq_free_o));
 
-  a_no_dispatch_in_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_dispatch_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     gct_flush_i.valid |-> !idu_dispatch_i.valid);
 
   // ==========================================================================
@@ -72,66 +76,97 @@ module enc_lsu_chk
   // ==========================================================================
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
     // The ISU leaves the port free in the cycle after a recycle announcement
-    a_recycle_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_recycle_slot_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_isu_recycle_o[p].valid |=> !isu_ls_issue_i[p].valid);
 
-    a_reject_or_result: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_reject_or_result :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_isu_reject_o[p] |-> !lsu_wb_o[p].valid && !lsu_gct_finish_o[p].valid);
 
     // A PTE read, announced four cycles before its A2 with no destination,
     // carries its physical address and asks the MMU nothing
-    a_tag_after_translation: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_tag_after_translation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_dcu_tag_o[p].valid |-> mmu_lsu_resp_i[p].valid
-      || $past(lsu_isu_recycle_o[p].valid && !lsu_isu_recycle_o[p].dst_valid, 4));
+      || $past(
+        lsu_isu_recycle_o[p].valid && !lsu_isu_recycle_o[p].dst_valid, 4
+    ));
 
-    a_miss_line_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_miss_line_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsu_dcu_miss_o[p].valid |-> (lsu_dcu_miss_o[p].paddr[LINE_OFF_W-1:0] == '0));
 
-    a_wb_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_wb_o[p].valid |-> !$isunknown(lsu_wb_o[p].data));
+    a_wb_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lsu_wb_o[p].valid |-> !$isunknown(
+        lsu_wb_o[p].data
+    ));
   end
 
   // ==========================================================================
   // DRAIN AND OWNERSHIP
   // ==========================================================================
-  a_drain_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_drain_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_dcu_drain_o.valid && !dcu_lsu_drain_ready_i ##1 !dcu_lsu_event_i.valid
-      |-> lsu_dcu_drain_o.valid && $stable(lsu_dcu_drain_o.paddr)
-          && $stable(lsu_dcu_drain_o.data) && $stable(lsu_dcu_drain_o.mask));
+      |-> lsu_dcu_drain_o.valid && $stable(
+      lsu_dcu_drain_o.paddr
+  ) && $stable(
+      lsu_dcu_drain_o.data
+  ) && $stable(
+      lsu_dcu_drain_o.mask
+  ));
 
-  a_drain_mask: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_dcu_drain_o.valid |-> (lsu_dcu_drain_o.mask != '0) && !$isunknown(lsu_dcu_drain_o));
+  a_drain_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lsu_dcu_drain_o.valid |-> (lsu_dcu_drain_o.mask != '0) && !$isunknown(
+      lsu_dcu_drain_o
+  ));
 
-  a_own_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_own_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_dcu_own_o.valid && !dcu_lsu_own_ready_i
-      |=> lsu_dcu_own_o.valid && $stable(lsu_dcu_own_o.paddr));
+      |=> lsu_dcu_own_o.valid && $stable(
+      lsu_dcu_own_o.paddr
+  ));
 
-  a_own_not_with_drain: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_own_not_with_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(lsu_dcu_own_o.valid && lsu_dcu_drain_o.valid));
 
   // ==========================================================================
   // ACCESSES AT THE HEAD
   // ==========================================================================
   // A request is withdrawn only by a flush, which also removes its op
-  a_io_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_io_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_dcu_io_o.valid && !dcu_lsu_io_ready_i
-      |=> gct_flush_i.valid || (lsu_dcu_io_o.valid && $stable(lsu_dcu_io_o)));
+      |=> gct_flush_i.valid || (lsu_dcu_io_o.valid && $stable(
+      lsu_dcu_io_o
+  )));
 
-  a_atomic_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_atomic_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_dcu_atomic_o.valid && !dcu_lsu_atomic_ready_i
-      |=> gct_flush_i.valid || (lsu_dcu_atomic_o.valid && $stable(lsu_dcu_atomic_o)));
+      |=> gct_flush_i.valid || (lsu_dcu_atomic_o.valid && $stable(
+      lsu_dcu_atomic_o
+  )));
 
-  a_io_not_in_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_io_not_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     gct_flush_i.valid |-> !lsu_dcu_io_o.valid);
 
-  a_one_channel: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_one_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(lsu_dcu_io_o.valid && lsu_dcu_atomic_o.valid));
 
   // The head unit's result never meets an LQ recycle on pipe 0
-  a_head_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_head_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_recycle.valid |-> !lq_recycle[0].valid);
 
-  a_head_op_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_head_op_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_recycle_op.valid |-> !lq_recycle_op[0].valid);
 
   // One I/O access in flight: no new request before the answer
@@ -147,11 +182,12 @@ module enc_lsu_chk
     end
   end
 
-  a_io_one_at_a_time: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    io_waiting_q |-> !lsu_dcu_io_o.valid);
+  a_io_one_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) io_waiting_q |-> !lsu_dcu_io_o.valid);
 
   // The GCT must see the side effect before the access can go out
-  a_io_side_effect: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_io_side_effect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_dcu_io_o.valid |-> lsu_gct_side_effect_o);
 
 endmodule

@@ -168,17 +168,17 @@ module enc_lsu_lq
       for (int s = 0; s < SLOTS; s++) begin
         if (map_rename_i.uop[s].uop.valid && (map_rename_i.uop[s].uop.fu == FU_LD)) begin
           info_q[map_rename_i.uop[s].lq_id.idx] <= '{
-            gct:       map_rename_i.uop[s].gct,
-            slot:      map_rename_i.uop[s].slot,
-            op:        map_rename_i.uop[s].uop.op,
-            size:      map_rename_i.uop[s].uop.size,
-            sign:      map_rename_i.uop[s].uop.sign,
-            dst_valid: map_rename_i.uop[s].uop.dst_valid,
-            is_fp:     map_rename_i.uop[s].uop.dst.is_fp,
-            pdst:      map_rename_i.uop[s].pdst,
-            lq_id:     map_rename_i.uop[s].lq_id,
-            sq_id:     map_rename_i.uop[s].sq_id,
-            dep_index: dep_index_i[s]
+              gct: map_rename_i.uop[s].gct,
+              slot: map_rename_i.uop[s].slot,
+              op: map_rename_i.uop[s].uop.op,
+              size: map_rename_i.uop[s].uop.size,
+              sign: map_rename_i.uop[s].uop.sign,
+              dst_valid: map_rename_i.uop[s].uop.dst_valid,
+              is_fp: map_rename_i.uop[s].uop.dst.is_fp,
+              pdst: map_rename_i.uop[s].pdst,
+              lq_id: map_rename_i.uop[s].lq_id,
+              sq_id: map_rename_i.uop[s].sq_id,
+              dep_index: dep_index_i[s]
           };
         end
       end
@@ -264,8 +264,7 @@ module enc_lsu_lq
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       logic event_fill;
-      event_fill = dcu_event_i.valid && dcu_event_i.mshr_valid
-                   && (dcu_event_i.mshr == mshr_q[i]);
+      event_fill = dcu_event_i.valid && dcu_event_i.mshr_valid && (dcu_event_i.mshr == mshr_q[i]);
       case (reason_q[i])
         REJ_MISS:           wake[i] = event_fill;
         REJ_TLB_MISS:       wake[i] = mmu_fill_i;
@@ -386,9 +385,8 @@ module enc_lsu_lq
 
   // A redirect may remove the entry between IS and A0, so A0 checks again
   function automatic logic recycle_killed(logic [LSQ_IDX_W-1:0] idx);
-    return gct_flush_i.valid
-           || (fxu_redirect_i.valid
-               && !lsq_before(info_q[idx].lq_id, fxu_redirect_i.lq_id, head_q));
+    return gct_flush_i.valid ||
+        (fxu_redirect_i.valid && !lsq_before(info_q[idx].lq_id, fxu_redirect_i.lq_id, head_q));
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

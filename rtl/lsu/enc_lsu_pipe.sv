@@ -105,13 +105,13 @@ module enc_lsu_pipe
   kill_t kill_now;
 
   assign kill_now = '{
-    flush:    gct_flush_i.valid,
-    redirect: fxu_redirect_i.valid,
-    lq_id:    fxu_redirect_i.lq_id,
-    sq_id:    fxu_redirect_i.sq_id,
-    lq_head:  lq_head_i,
-    sq_head:  sq_head_i
-  };
+          flush: gct_flush_i.valid,
+          redirect: fxu_redirect_i.valid,
+          lq_id: fxu_redirect_i.lq_id,
+          sq_id: fxu_redirect_i.sq_id,
+          lq_head: lq_head_i,
+          sq_head: sq_head_i
+      };
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the queue ids decide the age
@@ -543,7 +543,7 @@ module enc_lsu_pipe
 
   always_comb begin
     for (int b = 0; b < DW_BYTES; b++) begin
-      a3_merged[b*8 +: 8] = a3_fwd_hit_q[b] ? a3_fwd_data_q[b*8 +: 8] : a3_cache_data_q[b*8 +: 8];
+      a3_merged[b*8+:8] = a3_fwd_hit_q[b] ? a3_fwd_data_q[b*8+:8] : a3_cache_data_q[b*8+:8];
     end
   end
 
@@ -654,7 +654,7 @@ module enc_lsu_pipe
     if (head_lost_i) begin
       finish_o.exc = '{valid: 1'b1, cause: EXC_FLUSH_ORDER};
     end
-    finish_o.tval  = finish_o.exc.valid ? a3_vaddr_q : '0;
+    finish_o.tval = finish_o.exc.valid ? a3_vaddr_q : '0;
   end
 
   assign reject_o = a3_live && a3_op_q.load && !a3_op_q.walk && !a3_done_q;

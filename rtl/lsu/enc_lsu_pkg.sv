@@ -6,14 +6,14 @@ package enc_lsu_pkg;
   // ==========================================================================
   // SIZES
   // ==========================================================================
-  localparam int unsigned DW_BYTES      = 8;
-  localparam int unsigned OFFSET_W      = 12;                  // page offset
-  localparam int unsigned DW_ADDR_W     = OFFSET_W - 3;        // doubleword within a page
-  localparam int unsigned DEP_ENTRIES   = 256;
-  localparam int unsigned DEP_INDEX_W   = 8;
-  localparam int unsigned DEP_CLEAR_W   = 14;                  // clear every 16,384 cycles
-  localparam int unsigned URGENT_WAIT   = 8;                   // refused drain cycles before urgent
-  localparam int unsigned URGENT_CNT_W  = 4;
+  localparam int unsigned DW_BYTES = 8;
+  localparam int unsigned OFFSET_W = 12;  // page offset
+  localparam int unsigned DW_ADDR_W = OFFSET_W - 3;  // doubleword within a page
+  localparam int unsigned DEP_ENTRIES = 256;
+  localparam int unsigned DEP_INDEX_W = 8;
+  localparam int unsigned DEP_CLEAR_W = 14;  // clear every 16,384 cycles
+  localparam int unsigned URGENT_WAIT = 8;  // refused drain cycles before urgent
+  localparam int unsigned URGENT_CNT_W = 4;
 
   typedef logic [DW_BYTES-1:0] byte_mask_t;
   typedef logic [LQ_DEPTH-1:0] lq_vec_t;

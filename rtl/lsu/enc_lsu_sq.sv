@@ -201,13 +201,13 @@ module enc_lsu_sq
       for (int s = 0; s < SLOTS; s++) begin
         if (map_rename_i.uop[s].uop.valid && (map_rename_i.uop[s].uop.fu == FU_STA)) begin
           info_q[map_rename_i.uop[s].sq_id.idx] <= '{
-            gct:       map_rename_i.uop[s].gct,
-            slot:      map_rename_i.uop[s].slot,
-            op:        map_rename_i.uop[s].uop.op,
-            size:      map_rename_i.uop[s].uop.size,
-            dst_valid: map_rename_i.uop[s].uop.dst_valid,
-            pdst:      map_rename_i.uop[s].pdst,
-            lq_id:     map_rename_i.uop[s].lq_id
+              gct: map_rename_i.uop[s].gct,
+              slot: map_rename_i.uop[s].slot,
+              op: map_rename_i.uop[s].uop.op,
+              size: map_rename_i.uop[s].uop.size,
+              dst_valid: map_rename_i.uop[s].uop.dst_valid,
+              pdst: map_rename_i.uop[s].pdst,
+              lq_id: map_rename_i.uop[s].lq_id
           };
         end
       end
@@ -419,9 +419,9 @@ module enc_lsu_sq
       older_count = lsq_dist(fwd_sq_id_i[p], release_q);
       for (int i = 0; i < SQ_DEPTH; i++) begin
         logic candidate;
-        candidate = fwd_req_i[p] && visible[i] && addr_valid_q[i]
-                    && ({1'b0, queue_pos(LSQ_IDX_W'(i), release_q.idx)} < older_count)
-                    && (offset_q[i][OFFSET_W-1:3] == fwd_dw_i[p]);
+        candidate = fwd_req_i[p] && visible[i] && addr_valid_q[i] &&
+            ({1'b0, queue_pos(LSQ_IDX_W'(i), release_q.idx)} < older_count) &&
+            (offset_q[i][OFFSET_W-1:3] == fwd_dw_i[p]);
         for (int b = 0; b < DW_BYTES; b++) begin
           fwd_cand_o[p][b][i] = candidate && mask_q[i][b] && fwd_mask_i[p][b];
         end
@@ -459,8 +459,8 @@ module enc_lsu_sq
       fwd_o[p].not_ready = |waiting;
       last_waiting       = DW_BYTES'(highest_bit(queue_vec_t'(waiting)));
       for (int b = 0; b < DW_BYTES; b++) begin
-        fwd_o[p].block_idx = fwd_o[p].block_idx
-                             | (last_waiting[b] ? encode(queue_vec_t'(waiting_at[b])) : '0);
+        fwd_o[p].block_idx = fwd_o[p].block_idx |
+            (last_waiting[b] ? encode(queue_vec_t'(waiting_at[b])) : '0);
       end
     end
   end

@@ -5,37 +5,37 @@ module enc_lsu_sq_chk
   import enc_pkg::*;
   import enc_lsu_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // The checker reads only the fields its properties name
-    input logic         clk_i,
-    input logic         rst_ni,
-    input flush_t       gct_flush_i,
-    input redirect_t    fxu_redirect_i,
-    input logic         alloc_i,
-    input logic [1:0]   alloc_count_i,
-    input lsq_id_t      head_q,
-    input lsq_id_t      tail_q,
-    input lsq_id_t      commit_q,
-    input lsq_id_t      commit_next,
-    input logic         head_committed,
-    input drain_t       drain_o,
-    input logic         drain_ready_i,
-    input logic         drain_fire,
-    input logic         own_hold_q,
-    input logic         own_ready_i,
-    input logic         head_line_event,
-    input sq_vec_t      head_op_q,
-    input sq_vec_t      data_valid_q,
-    input sq_vec_t      ppn_valid_q,
-    input sq_vec_t      way_valid_q,
-    input sq_vec_t      owned_q,
-    input sq_vec_t      live,
-    input logic         head_vpn_valid_q,
-    input logic [LSQ_IDX_W-1:0] head_vpn_idx_q,
-    input logic [NUM_LS_PIPES-1:0] head_claim,
-    input logic [NUM_LS_PIPES-1:0] head_grant,
-    input head_entry_t  head_entry_o
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads only the fields its properties name
+  input logic         clk_i,
+  input logic         rst_ni,
+  input flush_t       gct_flush_i,
+  input redirect_t    fxu_redirect_i,
+  input logic         alloc_i,
+  input logic [1:0]   alloc_count_i,
+  input lsq_id_t      head_q,
+  input lsq_id_t      tail_q,
+  input lsq_id_t      commit_q,
+  input lsq_id_t      commit_next,
+  input logic         head_committed,
+  input drain_t       drain_o,
+  input logic         drain_ready_i,
+  input logic         drain_fire,
+  input logic         own_hold_q,
+  input logic         own_ready_i,
+  input logic         head_line_event,
+  input sq_vec_t      head_op_q,
+  input sq_vec_t      data_valid_q,
+  input sq_vec_t      ppn_valid_q,
+  input sq_vec_t      way_valid_q,
+  input sq_vec_t      owned_q,
+  input sq_vec_t      live,
+  input logic         head_vpn_valid_q,
+  input logic [LSQ_IDX_W-1:0] head_vpn_idx_q,
+  input logic [NUM_LS_PIPES-1:0] head_claim,
+  input logic [NUM_LS_PIPES-1:0] head_grant,
+  input head_entry_t  head_entry_o
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   // PREVIOUS CYCLE
@@ -81,8 +81,11 @@ module enc_lsu_sq_chk
 
   // DRAIN ORDER
   a_committed_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsq_dist(commit_q, head_q) <= lsq_dist(tail_q, head_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lsq_dist(
+      commit_q, head_q
+  ) <= lsq_dist(
+      tail_q, head_q
+  ));
 
   a_drain_committed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_o.valid |-> head_committed);
@@ -90,11 +93,15 @@ module enc_lsu_sq_chk
   a_head_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q && head_q != past_head_q |->
-      head_q == lsq_add(past_head_q, (LSQ_IDX_W + 1)'(1)) && past_commit_q != past_head_q);
+      head_q == lsq_add(
+      past_head_q, (LSQ_IDX_W + 1)'(1)
+  ) && past_commit_q != past_head_q);
 
   a_drain_leaves :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    past_valid_q && past_drain_q |-> head_q == lsq_add(past_head_q, (LSQ_IDX_W + 1)'(1)));
+    past_valid_q && past_drain_q |-> head_q == lsq_add(
+      past_head_q, (LSQ_IDX_W + 1)'(1)
+  ));
 
   // DRAIN BOUND
   // A committed store whose data, page and owned way are in drains in any
@@ -125,7 +132,9 @@ module enc_lsu_sq_chk
   a_alloc_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     past_valid_q && !past_flush_q && !past_redirect_q |->
-      tail_q == (past_alloc_q ? lsq_add(past_tail_q, (LSQ_IDX_W + 1)'(past_count_q)) : past_tail_q));
+      tail_q == (past_alloc_q ? lsq_add(
+      past_tail_q, (LSQ_IDX_W + 1)'(past_count_q)
+  ) : past_tail_q));
 
   // HEAD-OP PAGE
   // Every live head op owns the page register
@@ -139,8 +148,7 @@ module enc_lsu_sq_chk
     head_entry_o.valid |-> head_vpn_valid_q && (head_vpn_idx_q == head_q.idx));
 
   a_grant_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (head_grant & ~head_claim) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (head_grant & ~head_claim) == '0);
 
 endmodule
 

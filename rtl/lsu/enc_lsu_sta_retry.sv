@@ -3,29 +3,29 @@ module enc_lsu_sta_retry
   import enc_pkg::*;
   import enc_lsu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // FLUSHES
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the valid bits and the SQ ids decide
-    input flush_t    gct_flush_i,
-    input redirect_t fxu_redirect_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input lsq_id_t   sq_head_i,
+  // FLUSHES
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the valid bits and the SQ ids decide
+  input flush_t    gct_flush_i,
+  input redirect_t fxu_redirect_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input lsq_id_t   sq_head_i,
 
-    // ONE ENTRY PER PIPE
-    input  sta_retry_t [NUM_LS_PIPES-1:0] sta_retry_i,
-    output logic       [NUM_LS_PIPES-1:0] room_o,
-    input  logic                          mmu_fill_i,
+  // ONE ENTRY PER PIPE
+  input  sta_retry_t [NUM_LS_PIPES-1:0] sta_retry_i,
+  output logic       [NUM_LS_PIPES-1:0] room_o,
+  input  logic                          mmu_fill_i,
 
-    // PIPE SLOT, CLAIMED A CYCLE BEFORE IS WHEN NO PTE READ CLAIMS IT
-    input  logic                        walk_claim_i,
-    output logic                        claim_o,
-    output logic                        is_o,
-    output ls_op_t                      op_o,
-    output vaddr_t                      vaddr_o,
-    output logic   [SETPRED_HASH_W-1:0] hash_o
+  // PIPE SLOT, CLAIMED A CYCLE BEFORE IS WHEN NO PTE READ CLAIMS IT
+  input  logic                        walk_claim_i,
+  output logic                        claim_o,
+  output logic                        is_o,
+  output ls_op_t                      op_o,
+  output vaddr_t                      vaddr_o,
+  output logic   [SETPRED_HASH_W-1:0] hash_o
 );
 
   typedef enum logic [1:0] {

@@ -5,17 +5,17 @@ module enc_lsu_sta_retry_chk
   import enc_pkg::*;
   import enc_lsu_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // The checker reads only the fields its properties name
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input sta_retry_t [NUM_LS_PIPES-1:0] sta_retry_i,
-    input logic       [NUM_LS_PIPES-1:0] room_o,
-    input logic                          walk_claim_i,
-    input logic                          claim_o,
-    input logic                          is_o,
-    input ls_op_t                        op_o
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads only the fields its properties name
+  input logic                          clk_i,
+  input logic                          rst_ni,
+  input sta_retry_t [NUM_LS_PIPES-1:0] sta_retry_i,
+  input logic       [NUM_LS_PIPES-1:0] room_o,
+  input logic                          walk_claim_i,
+  input logic                          claim_o,
+  input logic                          is_o,
+  input ls_op_t                        op_o
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   // A PTE read has the slot first

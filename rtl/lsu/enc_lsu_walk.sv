@@ -3,26 +3,26 @@ module enc_lsu_walk
   import enc_pkg::*;
   import enc_lsu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // MMU
-    input  walk_req_t  mmu_lsu_walk_req_i,
-    output logic       lsu_mmu_walk_ready_o,
-    output walk_resp_t lsu_mmu_walk_resp_o,
+  // MMU
+  input  walk_req_t  mmu_lsu_walk_req_i,
+  output logic       lsu_mmu_walk_ready_o,
+  output walk_resp_t lsu_mmu_walk_resp_o,
 
-    // PIPE SLOT, CLAIMED A CYCLE BEFORE IS
-    output logic                               claim_o,
-    output logic                               is_o,
-    output ls_op_t                             op_o,
-    output vaddr_t                             vaddr_o,
-    output logic          [SETPRED_HASH_W-1:0] hash_o,
-    output way_hint_t                          way_o,
-    input  walk_outcome_t [  NUM_LS_PIPES-1:0] outcome_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only fills that complete an MSHR matter here
-    input  line_event_t                        dcu_event_i
-    // verilator lint_on UNUSEDSIGNAL
+  // PIPE SLOT, CLAIMED A CYCLE BEFORE IS
+  output logic                               claim_o,
+  output logic                               is_o,
+  output ls_op_t                             op_o,
+  output vaddr_t                             vaddr_o,
+  output logic          [SETPRED_HASH_W-1:0] hash_o,
+  output way_hint_t                          way_o,
+  input  walk_outcome_t [  NUM_LS_PIPES-1:0] outcome_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only fills that complete an MSHR matter here
+  input  line_event_t                        dcu_event_i
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned NUM_READS = 2;  // one per walker

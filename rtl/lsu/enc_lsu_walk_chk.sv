@@ -4,16 +4,16 @@
 module enc_lsu_walk_chk
   import enc_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // The checker reads only the fields its properties name
-    input logic       clk_i,
-    input logic       rst_ni,
-    input walk_req_t  mmu_lsu_walk_req_i,
-    input logic       lsu_mmu_walk_ready_o,
-    input walk_resp_t lsu_mmu_walk_resp_o,
-    input logic       claim_o,
-    input logic       is_o
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads only the fields its properties name
+  input logic       clk_i,
+  input logic       rst_ni,
+  input walk_req_t  mmu_lsu_walk_req_i,
+  input logic       lsu_mmu_walk_ready_o,
+  input walk_resp_t lsu_mmu_walk_resp_o,
+  input logic       claim_o,
+  input logic       is_o
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   // A claimed slot is announced in IS in the next cycle

@@ -31,11 +31,8 @@ module enc_map_chk
   // Every register sits once in the free-list FIFO (free or held) or in the
   // architected mapper. Integer register 0 is x0 and owned by neither.
   function automatic logic owners_ok(
-    input logic [PREG_W-1:0]                int_list [INT_FREE],
-    input fp_preg_t                         fp_list [FP_FREE],
-    input logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch,
-    input fp_preg_t [ARCH_REGS-1:0]         fp_arch
-  );
+      input logic [PREG_W-1:0] int_list[INT_FREE], input fp_preg_t fp_list[FP_FREE],
+      input logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch, input fp_preg_t [ARCH_REGS-1:0] fp_arch);
     int unsigned int_seen [NUM_PREG_INT];
     int unsigned fp_seen [NUM_PREG_FP];
     logic ok;
@@ -54,17 +51,11 @@ module enc_map_chk
 
   // A speculative mapping names an architected or a held register
   function automatic logic speculative_ok(
-    input logic [PREG_W-1:0]                int_list [INT_FREE],
-    input fp_preg_t                         fp_list [FP_FREE],
-    input logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch,
-    input fp_preg_t [ARCH_REGS-1:0]         fp_arch,
-    input logic [ARCH_REGS-1:0][PREG_W-1:0] int_spec,
-    input fp_preg_t [ARCH_REGS-1:0]         fp_spec,
-    input logic [INT_PTR_W-1:0]             int_head,
-    input logic [INT_PTR_W-1:0]             int_arch_head,
-    input logic [FP_PTR_W-1:0]              fp_head,
-    input logic [FP_PTR_W-1:0]              fp_arch_head
-  );
+      input logic [PREG_W-1:0] int_list[INT_FREE], input fp_preg_t fp_list[FP_FREE],
+      input logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch, input fp_preg_t [ARCH_REGS-1:0] fp_arch,
+      input logic [ARCH_REGS-1:0][PREG_W-1:0] int_spec, input fp_preg_t [ARCH_REGS-1:0] fp_spec,
+      input logic [INT_PTR_W-1:0] int_head, input logic [INT_PTR_W-1:0] int_arch_head,
+      input logic [FP_PTR_W-1:0] fp_head, input logic [FP_PTR_W-1:0] fp_arch_head);
     logic [NUM_PREG_INT-1:0] int_owned;
     logic [NUM_PREG_FP-1:0]  fp_owned;
     logic [INT_PTR_W-1:0]    int_held;
@@ -79,12 +70,12 @@ module enc_map_chk
     for (int r = 0; r < ARCH_REGS; r++) fp_owned[fp_arch[r]] = 1'b1;
     for (int i = 0; i < INT_FREE; i++) begin
       if (INT_PTR_W'(i) < int_held) begin
-        int_owned[int_list[(int'(int_arch_head) + i) % INT_FREE]] = 1'b1;
+        int_owned[int_list[(int'(int_arch_head)+i)%INT_FREE]] = 1'b1;
       end
     end
     for (int i = 0; i < FP_FREE; i++) begin
       if (FP_PTR_W'(i) < fp_held) begin
-        fp_owned[fp_list[(int'(fp_arch_head) + i) % FP_FREE]] = 1'b1;
+        fp_owned[fp_list[(int'(fp_arch_head)+i)%FP_FREE]] = 1'b1;
       end
     end
     for (int r = 1; r < ARCH_REGS; r++) if (!int_owned[int_spec[r]]) ok = 1'b0;
@@ -114,33 +105,35 @@ module enc_map_chk
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  a_owners : assert property (@(posedge clk_i) disable iff (!rst_ni) owners_hold)
-    else $error("map: a physical register is not owned exactly once");
+  a_owners :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owners_hold)
+  else $error("map: a physical register is not owned exactly once");
 
   // The unified mapper is stale in the cycle after a mispredict, while the
   // snapshot read is in flight.
-  a_speculative : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !restore_q |-> speculative_hold)
-    else $error("map: a speculative mapping names a free register");
+  a_speculative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restore_q |-> speculative_hold)
+  else $error("map: a speculative mapping names a free register");
 
-  a_held_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int_held_ok && fp_held_ok)
-    else $error("map: head pointer outside the free-list FIFO");
+  a_held_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int_held_ok && fp_held_ok)
+  else $error("map: head pointer outside the free-list FIFO");
 
   // ==========================================================================
   // DISPATCH
   // ==========================================================================
-  a_int_pops : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    PREG_W'(int_pops) <= map_idu_free_int_o)
-    else $error("map: dispatch took more integer registers than were free");
+  a_int_pops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) PREG_W'(int_pops) <= map_idu_free_int_o)
+  else $error("map: dispatch took more integer registers than were free");
 
-  a_fp_pops : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    PREG_W'(fp_pops) <= map_idu_free_fp_o)
-    else $error("map: dispatch took more FP registers than were free");
+  a_fp_pops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) PREG_W'(fp_pops) <= map_idu_free_fp_o)
+  else $error("map: dispatch took more FP registers than were free");
 
-  a_no_dispatch_in_flush : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_dispatch_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (flush_valid || redirect_valid) |-> !dispatch_valid)
-    else $error("map: dispatch in a flush or mispredict cycle");
+  else $error("map: dispatch in a flush or mispredict cycle");
 
 endmodule
 

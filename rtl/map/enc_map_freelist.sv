@@ -48,7 +48,7 @@ module enc_map_freelist
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      pop_preg_o[k] = entry_q[INDEX_W'(head_now[INDEX_W-1:0] + INDEX_W'(k))];
+      pop_preg_o[k] = entry_q[INDEX_W'(head_now[INDEX_W-1:0]+INDEX_W'(k))];
     end
   end
 
@@ -87,7 +87,7 @@ module enc_map_freelist
     end else begin
       for (int k = 0; k < SLOTS; k++) begin
         if (SLOT_W'(k) < push_count_i) begin
-          entry_q[INDEX_W'(arch_head_q[INDEX_W-1:0] + INDEX_W'(k))] <= push_preg_i[k];
+          entry_q[INDEX_W'(arch_head_q[INDEX_W-1:0]+INDEX_W'(k))] <= push_preg_i[k];
         end
       end
     end

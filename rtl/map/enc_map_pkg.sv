@@ -6,13 +6,13 @@ package enc_map_pkg;
   // ==========================================================================
   // SIZES
   // ==========================================================================
-  localparam int unsigned ARCH_REGS  = 32;
-  localparam int unsigned INT_FREE   = NUM_PREG_INT - ARCH_REGS;  // x0 holds preg 0
-  localparam int unsigned FP_FREE    = NUM_PREG_FP - ARCH_REGS;
-  localparam int unsigned FP_PREG_W  = $clog2(NUM_PREG_FP);
-  localparam int unsigned INT_PTR_W  = $clog2(INT_FREE) + 1;
-  localparam int unsigned FP_PTR_W   = $clog2(FP_FREE) + 1;
-  localparam int unsigned SNAP_ROWS  = 64;   // register-file macro depth
+  localparam int unsigned ARCH_REGS = 32;
+  localparam int unsigned INT_FREE = NUM_PREG_INT - ARCH_REGS;  // x0 holds preg 0
+  localparam int unsigned FP_FREE = NUM_PREG_FP - ARCH_REGS;
+  localparam int unsigned FP_PREG_W = $clog2(NUM_PREG_FP);
+  localparam int unsigned INT_PTR_W = $clog2(INT_FREE) + 1;
+  localparam int unsigned FP_PTR_W = $clog2(FP_FREE) + 1;
+  localparam int unsigned SNAP_ROWS = 64;  // register-file macro depth
   localparam int unsigned SNAP_IDX_W = $clog2(SNAP_ROWS);
 
   typedef logic [FP_PREG_W-1:0] fp_preg_t;

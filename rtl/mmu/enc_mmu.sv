@@ -3,36 +3,36 @@ module enc_mmu
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // BROADCASTS
-    // verilator lint_off UNUSEDSIGNAL
-    // The CSR state and flush carry fields for other units
-    input csr_state_t gct_csr_i,
-    input flush_t     gct_flush_i,
-    // verilator lint_on UNUSEDSIGNAL
+  // BROADCASTS
+  // verilator lint_off UNUSEDSIGNAL
+  // The CSR state and flush carry fields for other units
+  input csr_state_t gct_csr_i,
+  input flush_t     gct_flush_i,
+  // verilator lint_on UNUSEDSIGNAL
 
-    // CSR BUS AND SFENCE
-    input  csr_bus_t gct_mmu_csr_i,
-    output xlen_t    mmu_gct_csr_rdata_o,
-    input  sfence_t  gct_mmu_sfence_i,
-    output logic     mmu_gct_sfence_done_o,
-    output sfence_t  mmu_ifu_sfence_o,
+  // CSR BUS AND SFENCE
+  input  csr_bus_t gct_mmu_csr_i,
+  output xlen_t    mmu_gct_csr_rdata_o,
+  input  sfence_t  gct_mmu_sfence_i,
+  output logic     mmu_gct_sfence_done_o,
+  output sfence_t  mmu_ifu_sfence_o,
 
-    // LOAD PIPES
-    input  tlb_req_t   [NUM_LS_PIPES-1:0] lsu_mmu_req_i,
-    output tlb_resp_t  [NUM_LS_PIPES-1:0] mmu_lsu_resp_o,
-    output logic                          mmu_lsu_fill_o,
-    output walk_req_t                     mmu_lsu_walk_req_o,
-    input  logic                          lsu_mmu_walk_ready_i,
-    input  walk_resp_t                    lsu_mmu_walk_resp_i,
+  // LOAD PIPES
+  input  tlb_req_t   [NUM_LS_PIPES-1:0] lsu_mmu_req_i,
+  output tlb_resp_t  [NUM_LS_PIPES-1:0] mmu_lsu_resp_o,
+  output logic                          mmu_lsu_fill_o,
+  output walk_req_t                     mmu_lsu_walk_req_o,
+  input  logic                          lsu_mmu_walk_ready_i,
+  input  walk_resp_t                    lsu_mmu_walk_resp_i,
 
-    // FETCH
-    input  itlb_req_t                       ifu_mmu_itlb_req_i,
-    output itlb_fill_t                      mmu_ifu_itlb_fill_o,
-    input  pmp_req_t                        ifu_mmu_pmp_i,
-    output logic       [FETCH_GRANULES-1:0] mmu_ifu_pmp_fault_o
+  // FETCH
+  input  itlb_req_t                       ifu_mmu_itlb_req_i,
+  output itlb_fill_t                      mmu_ifu_itlb_fill_o,
+  input  pmp_req_t                        ifu_mmu_pmp_i,
+  output logic       [FETCH_GRANULES-1:0] mmu_ifu_pmp_fault_o
 );
 
   // ==========================================================================
@@ -146,18 +146,18 @@ module enc_mmu
   logic                       walkers_idle;
 
   enc_mmu_fence u_fence (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .gct_mmu_sfence_i(gct_mmu_sfence_i),
-      .walkers_idle_i  (walkers_idle),
-      .fence_o         (fence),
-      .busy_o          (fence_busy),
-      .dtlb_read_o     (dtlb_sweep_read),
-      .dtlb_set_o      (dtlb_sweep_set),
-      .l2_read_o       (l2_sweep_read),
-      .l2_set_o        (l2_sweep_set),
-      .done_o          (fence_done),
-      .ifu_sfence_o    (mmu_ifu_sfence_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .gct_mmu_sfence_i(gct_mmu_sfence_i),
+    .walkers_idle_i  (walkers_idle),
+    .fence_o         (fence),
+    .busy_o          (fence_busy),
+    .dtlb_read_o     (dtlb_sweep_read),
+    .dtlb_set_o      (dtlb_sweep_set),
+    .l2_read_o       (l2_sweep_read),
+    .l2_set_o        (l2_sweep_set),
+    .done_o          (fence_done),
+    .ifu_sfence_o    (mmu_ifu_sfence_o)
   );
 
   assign mmu_gct_sfence_done_o = fence_done;
@@ -174,29 +174,29 @@ module enc_mmu
   vaddr_t                     fill_vaddr;
 
   enc_mmu_miss u_miss (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .gct_csr_i           (gct_csr_i),
-      .fence_i             (fence),
-      .fence_busy_i        (fence_busy),
-      .fence_kill_i        (gct_mmu_sfence_i.valid),
-      .l2_sweep_read_i     (l2_sweep_read),
-      .l2_sweep_set_i      (l2_sweep_set),
-      .walkers_idle_o      (walkers_idle),
-      .ls_miss_i           (ls_miss),
-      .ls_miss_vpn_i       (ls_miss_vpn),
-      .ifu_mmu_itlb_req_i  (ifu_mmu_itlb_req_i),
-      .pmp_cfg_i           (pmp_cfg_q),
-      .pmp_addr_i          (pmp_addr_q),
-      .pmp_ignore_i        (pmp_ignore),
-      .mmu_lsu_walk_req_o  (mmu_lsu_walk_req_o),
-      .lsu_mmu_walk_ready_i(lsu_mmu_walk_ready_i),
-      .lsu_mmu_walk_resp_i (lsu_mmu_walk_resp_i),
-      .fill_valid_o        (fill_valid),
-      .fill_result_o       (fill_result),
-      .fill_leaf_o         (fill_leaf),
-      .fill_slots_o        (fill_slots),
-      .fill_vaddr_o        (fill_vaddr)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .gct_csr_i           (gct_csr_i),
+    .fence_i             (fence),
+    .fence_busy_i        (fence_busy),
+    .fence_kill_i        (gct_mmu_sfence_i.valid),
+    .l2_sweep_read_i     (l2_sweep_read),
+    .l2_sweep_set_i      (l2_sweep_set),
+    .walkers_idle_o      (walkers_idle),
+    .ls_miss_i           (ls_miss),
+    .ls_miss_vpn_i       (ls_miss_vpn),
+    .ifu_mmu_itlb_req_i  (ifu_mmu_itlb_req_i),
+    .pmp_cfg_i           (pmp_cfg_q),
+    .pmp_addr_i          (pmp_addr_q),
+    .pmp_ignore_i        (pmp_ignore),
+    .mmu_lsu_walk_req_o  (mmu_lsu_walk_req_o),
+    .lsu_mmu_walk_ready_i(lsu_mmu_walk_ready_i),
+    .lsu_mmu_walk_resp_i (lsu_mmu_walk_resp_i),
+    .fill_valid_o        (fill_valid),
+    .fill_result_o       (fill_result),
+    .fill_leaf_o         (fill_leaf),
+    .fill_slots_o        (fill_slots),
+    .fill_vaddr_o        (fill_vaddr)
   );
 
   logic fill_ls;
@@ -243,33 +243,33 @@ module enc_mmu
   end
 
   enc_mmu_dtlb u_dtlb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .a0_valid_i  (a0_valid),
-      .a0_set_i    (a0_set),
-      .a1_vpn_i    (a1_vpn),
-      .a1_asid_i   (gct_csr_i.satp_asid),
-      .a1_hit_o    (dtlb_hit),
-      .a1_ppn_o    (dtlb_ppn),
-      .a1_perm_o   (dtlb_perm),
-      .fill_valid_i(fill_ls_leaf && (fill_leaf.size == PAGE_4K)),
-      .fill_leaf_i (fill_leaf),
-      .fence_i     (fence),
-      .sweep_read_i(dtlb_sweep_read),
-      .sweep_set_i (dtlb_sweep_set)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .a0_valid_i  (a0_valid),
+    .a0_set_i    (a0_set),
+    .a1_vpn_i    (a1_vpn),
+    .a1_asid_i   (gct_csr_i.satp_asid),
+    .a1_hit_o    (dtlb_hit),
+    .a1_ppn_o    (dtlb_ppn),
+    .a1_perm_o   (dtlb_perm),
+    .fill_valid_i(fill_ls_leaf && (fill_leaf.size == PAGE_4K)),
+    .fill_leaf_i (fill_leaf),
+    .fence_i     (fence),
+    .sweep_read_i(dtlb_sweep_read),
+    .sweep_set_i (dtlb_sweep_set)
   );
 
   enc_mmu_stlb u_stlb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .a1_vpn_i    (a1_vpn),
-      .a1_asid_i   (gct_csr_i.satp_asid),
-      .a1_hit_o    (stlb_hit),
-      .a1_ppn_o    (stlb_ppn),
-      .a1_perm_o   (stlb_perm),
-      .fill_valid_i(fill_ls_leaf && (fill_leaf.size != PAGE_4K)),
-      .fill_leaf_i (fill_leaf),
-      .fence_i     (fence)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .a1_vpn_i    (a1_vpn),
+    .a1_asid_i   (gct_csr_i.satp_asid),
+    .a1_hit_o    (stlb_hit),
+    .a1_ppn_o    (stlb_ppn),
+    .a1_perm_o   (stlb_perm),
+    .fill_valid_i(fill_ls_leaf && (fill_leaf.size != PAGE_4K)),
+    .fill_leaf_i (fill_leaf),
+    .fence_i     (fence)
   );
 
   // ==========================================================================
@@ -401,16 +401,16 @@ module enc_mmu
     logic       split;
 
     enc_mmu_pmp_check #(
-        .GRANULES(2)
+      .GRANULES(2)
     ) u_pmp (
-        .cfg_i   (pmp_cfg_q),
-        .addr_i  (pmp_addr_q),
-        .ignore_i(pmp_ignore),
-        .paddr_i (a2_q.paddr),
-        .priv_i  (a2_q.priv),
-        .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
-        .allow_o (allow),
-        .split_o (split)
+      .cfg_i   (pmp_cfg_q),
+      .addr_i  (pmp_addr_q),
+      .ignore_i(pmp_ignore),
+      .paddr_i (a2_q.paddr),
+      .priv_i  (a2_q.priv),
+      .access_i(a2_q.store ? ACCESS_WRITE : ACCESS_READ),
+      .allow_o (allow),
+      .split_o (split)
     );
 
     always_comb begin
@@ -444,16 +444,16 @@ module enc_mmu
   // verilator lint_on UNUSEDSIGNAL
 
   enc_mmu_pmp_check #(
-      .GRANULES(FETCH_GRANULES)
+    .GRANULES(FETCH_GRANULES)
   ) u_pmp_fetch (
-      .cfg_i   (pmp_cfg_q),
-      .addr_i  (pmp_addr_q),
-      .ignore_i(pmp_ignore),
-      .paddr_i (ifu_mmu_pmp_i.paddr),
-      .priv_i  (gct_csr_i.priv),
-      .access_i(ACCESS_EXEC),
-      .allow_o (fetch_allow),
-      .split_o (fetch_split)
+    .cfg_i   (pmp_cfg_q),
+    .addr_i  (pmp_addr_q),
+    .ignore_i(pmp_ignore),
+    .paddr_i (ifu_mmu_pmp_i.paddr),
+    .priv_i  (gct_csr_i.priv),
+    .access_i(ACCESS_EXEC),
+    .allow_o (fetch_allow),
+    .split_o (fetch_split)
   );
 
   for (genvar g = 0; g < FETCH_GRANULES; g++) begin : g_fetch

@@ -4,19 +4,19 @@
 module enc_mmu_chk
   import enc_pkg::*;
 (
-    // verilator lint_off UNUSEDSIGNAL
-    // The checker reads only the fields its properties name
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input csr_state_t                    gct_csr_i,
-    input tlb_req_t   [NUM_LS_PIPES-1:0] lsu_mmu_req_i,
-    input tlb_resp_t  [NUM_LS_PIPES-1:0] mmu_lsu_resp_o,
-    input sfence_t                       gct_mmu_sfence_i,
-    input logic                          mmu_gct_sfence_done_o,
-    input walk_req_t                     mmu_lsu_walk_req_o,
-    input logic                          lsu_mmu_walk_ready_i,
-    input itlb_fill_t                    mmu_ifu_itlb_fill_o
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads only the fields its properties name
+  input logic                          clk_i,
+  input logic                          rst_ni,
+  input csr_state_t                    gct_csr_i,
+  input tlb_req_t   [NUM_LS_PIPES-1:0] lsu_mmu_req_i,
+  input tlb_resp_t  [NUM_LS_PIPES-1:0] mmu_lsu_resp_o,
+  input sfence_t                       gct_mmu_sfence_i,
+  input logic                          mmu_gct_sfence_done_o,
+  input walk_req_t                     mmu_lsu_walk_req_o,
+  input logic                          lsu_mmu_walk_ready_i,
+  input itlb_fill_t                    mmu_ifu_itlb_fill_o
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe

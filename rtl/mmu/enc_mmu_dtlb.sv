@@ -3,29 +3,29 @@ module enc_mmu_dtlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // LOOKUP, SET READ IN A0 AND COMPARE IN A1
-    input  logic  [NUM_LS_PIPES-1:0]                 a0_valid_i,
-    input  logic  [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set_i,
-    input  vpn_t  [NUM_LS_PIPES-1:0]                 a1_vpn_i,
-    input  asid_t                                    a1_asid_i,
-    output logic  [NUM_LS_PIPES-1:0]                 a1_hit_o,
-    output ppn_t  [NUM_LS_PIPES-1:0]                 a1_ppn_o,
-    output perm_t [NUM_LS_PIPES-1:0]                 a1_perm_o,
+  // LOOKUP, SET READ IN A0 AND COMPARE IN A1
+  input  logic  [NUM_LS_PIPES-1:0]                 a0_valid_i,
+  input  logic  [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set_i,
+  input  vpn_t  [NUM_LS_PIPES-1:0]                 a1_vpn_i,
+  input  asid_t                                    a1_asid_i,
+  output logic  [NUM_LS_PIPES-1:0]                 a1_hit_o,
+  output ppn_t  [NUM_LS_PIPES-1:0]                 a1_ppn_o,
+  output perm_t [NUM_LS_PIPES-1:0]                 a1_perm_o,
 
-    // FILL
-    input logic  fill_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // Every fill here is a 4 KiB page
-    input leaf_t fill_leaf_i,
-    // verilator lint_on UNUSEDSIGNAL
+  // FILL
+  input logic  fill_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Every fill here is a 4 KiB page
+  input leaf_t fill_leaf_i,
+  // verilator lint_on UNUSEDSIGNAL
 
-    // FENCE AND ITS SET READS THROUGH COPY 0
-    input fence_op_t                  fence_i,
-    input logic                       sweep_read_i,
-    input logic      [DTLB_SET_W-1:0] sweep_set_i
+  // FENCE AND ITS SET READS THROUGH COPY 0
+  input fence_op_t                  fence_i,
+  input logic                       sweep_read_i,
+  input logic      [DTLB_SET_W-1:0] sweep_set_i
 );
 
   localparam int unsigned ENTRY_W = $bits(dtlb_entry_t);
@@ -91,16 +91,16 @@ module enc_mmu_dtlb
       logic [ENTRY_W-1:0] way_rdata;
 
       enc_ram_1r1w #(
-          .DEPTH(RAM_DEPTH),
-          .WIDTH(ENTRY_W)
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(ENTRY_W)
       ) u_array (
-          .clk_i  (clk_i),
-          .re_i   (read_en[p]),
-          .raddr_i(RAM_ADDR_W'(read_set[p])),
-          .rdata_o(way_rdata),
-          .we_i   (fill_valid_i && (fill_way == 1'(w))),
-          .waddr_i(RAM_ADDR_W'(fill_set)),
-          .wdata_i(fill_entry)
+        .clk_i  (clk_i),
+        .re_i   (read_en[p]),
+        .raddr_i(RAM_ADDR_W'(read_set[p])),
+        .rdata_o(way_rdata),
+        .we_i   (fill_valid_i && (fill_way == 1'(w))),
+        .waddr_i(RAM_ADDR_W'(fill_set)),
+        .wdata_i(fill_entry)
       );
 
       assign rdata[p][w*ENTRY_W+:ENTRY_W] = way_rdata;

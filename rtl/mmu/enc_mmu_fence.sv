@@ -3,23 +3,23 @@ module enc_mmu_fence
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    input sfence_t gct_mmu_sfence_i,
-    input logic    walkers_idle_i,
+  input sfence_t gct_mmu_sfence_i,
+  input logic    walkers_idle_i,
 
-    // TO THE TLBS
-    output fence_op_t                  fence_o,
-    output logic                       busy_o,
-    output logic                       dtlb_read_o,
-    output logic      [DTLB_SET_W-1:0] dtlb_set_o,
-    output logic                       l2_read_o,
-    output logic      [  L2_SET_W-1:0] l2_set_o,
+  // TO THE TLBS
+  output fence_op_t                  fence_o,
+  output logic                       busy_o,
+  output logic                       dtlb_read_o,
+  output logic      [DTLB_SET_W-1:0] dtlb_set_o,
+  output logic                       l2_read_o,
+  output logic      [  L2_SET_W-1:0] l2_set_o,
 
-    // HANDSHAKES
-    output logic    done_o,
-    output sfence_t ifu_sfence_o
+  // HANDSHAKES
+  output logic    done_o,
+  output sfence_t ifu_sfence_o
 );
 
   typedef enum logic [1:0] {

@@ -3,28 +3,28 @@ module enc_mmu_l2tlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // LOOKUP, SET READ IN M0 AND COMPARE IN M1
-    input  logic                 m0_valid_i,
-    input  logic  [L2_SET_W-1:0] m0_set_i,
-    input  vpn_t                 m1_vpn_i,
-    input  asid_t                m1_asid_i,
-    output logic                 m1_hit_o,
-    output leaf_t                m1_leaf_o,
+  // LOOKUP, SET READ IN M0 AND COMPARE IN M1
+  input  logic                 m0_valid_i,
+  input  logic  [L2_SET_W-1:0] m0_set_i,
+  input  vpn_t                 m1_vpn_i,
+  input  asid_t                m1_asid_i,
+  output logic                 m1_hit_o,
+  output leaf_t                m1_leaf_o,
 
-    // FILL
-    input logic  fill_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // Every fill here is a 4 KiB page
-    input leaf_t fill_leaf_i,
-    // verilator lint_on UNUSEDSIGNAL
+  // FILL
+  input logic  fill_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Every fill here is a 4 KiB page
+  input leaf_t fill_leaf_i,
+  // verilator lint_on UNUSEDSIGNAL
 
-    // FENCE
-    input fence_op_t                fence_i,
-    input logic                     sweep_read_i,
-    input logic      [L2_SET_W-1:0] sweep_set_i
+  // FENCE
+  input fence_op_t                fence_i,
+  input logic                     sweep_read_i,
+  input logic      [L2_SET_W-1:0] sweep_set_i
 );
 
   localparam int unsigned ENTRY_W = $bits(l2_entry_t);
@@ -76,16 +76,16 @@ module enc_mmu_l2tlb
     logic [ENTRY_W-1:0] way_rdata;
 
     enc_ram_1r1w #(
-        .DEPTH(L2_SETS),
-        .WIDTH(ENTRY_W)
+      .DEPTH(L2_SETS),
+      .WIDTH(ENTRY_W)
     ) u_array (
-        .clk_i  (clk_i),
-        .re_i   (re),
-        .raddr_i(read_set),
-        .rdata_o(way_rdata),
-        .we_i   (fill_valid_i && (fill_way == L2_WAY_W'(w))),
-        .waddr_i(fill_set),
-        .wdata_i(fill_entry)
+      .clk_i  (clk_i),
+      .re_i   (re),
+      .raddr_i(read_set),
+      .rdata_o(way_rdata),
+      .we_i   (fill_valid_i && (fill_way == L2_WAY_W'(w))),
+      .waddr_i(fill_set),
+      .wdata_i(fill_entry)
     );
 
     assign row[w] = way_rdata;

@@ -3,43 +3,43 @@ module enc_mmu_miss
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // verilator lint_off UNUSEDSIGNAL
-    // Only privilege and satp are read
-    input csr_state_t gct_csr_i,
-    // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // Only privilege and satp are read
+  input csr_state_t gct_csr_i,
+  // verilator lint_on UNUSEDSIGNAL
 
-    // FENCE
-    input  fence_op_t                fence_i,
-    input  logic                     fence_busy_i,
-    input  logic                     fence_kill_i,
-    input  logic                     l2_sweep_read_i,
-    input  logic      [L2_SET_W-1:0] l2_sweep_set_i,
-    output logic                     walkers_idle_o,
+  // FENCE
+  input  fence_op_t                fence_i,
+  input  logic                     fence_busy_i,
+  input  logic                     fence_kill_i,
+  input  logic                     l2_sweep_read_i,
+  input  logic      [L2_SET_W-1:0] l2_sweep_set_i,
+  output logic                     walkers_idle_o,
 
-    // MISSES
-    input logic      [NUM_LS_PIPES-1:0] ls_miss_i,
-    input vpn_t      [NUM_LS_PIPES-1:0] ls_miss_vpn_i,
-    input itlb_req_t                    ifu_mmu_itlb_req_i,
+  // MISSES
+  input logic      [NUM_LS_PIPES-1:0] ls_miss_i,
+  input vpn_t      [NUM_LS_PIPES-1:0] ls_miss_vpn_i,
+  input itlb_req_t                    ifu_mmu_itlb_req_i,
 
-    // PMP OF THE PTE READS
-    input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
-    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
-    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_ignore_i,
+  // PMP OF THE PTE READS
+  input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
+  input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
+  input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_ignore_i,
 
-    // PTE READS THROUGH LS1
-    output walk_req_t  mmu_lsu_walk_req_o,
-    input  logic       lsu_mmu_walk_ready_i,
-    input  walk_resp_t lsu_mmu_walk_resp_i,
+  // PTE READS THROUGH LS1
+  output walk_req_t  mmu_lsu_walk_req_o,
+  input  logic       lsu_mmu_walk_ready_i,
+  input  walk_resp_t lsu_mmu_walk_resp_i,
 
-    // FILL STAGE
-    output logic                    fill_valid_o,
-    output result_e                 fill_result_o,
-    output leaf_t                   fill_leaf_o,
-    output logic    [NUM_SLOTS-1:0] fill_slots_o,
-    output vaddr_t                  fill_vaddr_o
+  // FILL STAGE
+  output logic                    fill_valid_o,
+  output result_e                 fill_result_o,
+  output leaf_t                   fill_leaf_o,
+  output logic    [NUM_SLOTS-1:0] fill_slots_o,
+  output vaddr_t                  fill_vaddr_o
 );
 
   typedef enum logic [2:0] {
@@ -142,33 +142,33 @@ module enc_mmu_miss
   vaddr_t                  fill_vaddr_q;
 
   enc_mmu_l2tlb u_l2tlb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .m0_valid_i(m0_valid),
-      .m0_set_i(m0_set),
-      .m1_vpn_i(m1_slot.vpn),
-      .m1_asid_i(m1_slot.asid),
-      .m1_hit_o(l2_hit),
-      .m1_leaf_o(l2_leaf),
-      .fill_valid_i (fill_valid_q && fill_from_walk_q && (fill_result_q == RESULT_LEAF)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .m0_valid_i(m0_valid),
+    .m0_set_i(m0_set),
+    .m1_vpn_i(m1_slot.vpn),
+    .m1_asid_i(m1_slot.asid),
+    .m1_hit_o(l2_hit),
+    .m1_leaf_o(l2_leaf),
+    .fill_valid_i (fill_valid_q && fill_from_walk_q && (fill_result_q == RESULT_LEAF)
                    && (fill_leaf_q.size == PAGE_4K)),
-      .fill_leaf_i(fill_leaf_q),
-      .fence_i(fence_i),
-      .sweep_read_i(l2_sweep_read_i),
-      .sweep_set_i(l2_sweep_set_i)
+    .fill_leaf_i(fill_leaf_q),
+    .fence_i(fence_i),
+    .sweep_read_i(l2_sweep_read_i),
+    .sweep_set_i(l2_sweep_set_i)
   );
 
   ptec_write_t [NUM_WALKERS-1:0] ptec_write;
 
   enc_mmu_ptec u_ptec (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .vpn_i  (m1_slot.vpn),
-      .asid_i (m1_slot.asid),
-      .hit_o  (ptec_hit),
-      .entry_o(ptec_entry),
-      .write_i(ptec_write),
-      .clear_i(fence_i.start)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .vpn_i  (m1_slot.vpn),
+    .asid_i (m1_slot.asid),
+    .hit_o  (ptec_hit),
+    .entry_o(ptec_entry),
+    .write_i(ptec_write),
+    .clear_i(fence_i.start)
   );
 
   // A miss joins a walk for the same page, else takes the first idle walker
@@ -235,28 +235,28 @@ module enc_mmu_miss
     end
 
     enc_mmu_walker u_walker (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .start_i     (walker_start),
-        .kill_i      (fence_kill_i),
-        .idle_o      (walker_idle[w]),
-        .joinable_o  (walker_joinable[w]),
-        .vpn_o       (walker_vpn[w]),
-        .asid_o      (walker_asid[w]),
-        .pmp_cfg_i   (pmp_cfg_i),
-        .pmp_addr_i  (pmp_addr_i),
-        .pmp_ignore_i(pmp_ignore_i),
-        .read_valid_o(walker_read_valid[w]),
-        .read_paddr_o(walker_read_paddr[w]),
-        .read_ready_i(walker_read_ready[w]),
-        .resp_valid_i(lsu_mmu_walk_resp_i.valid && (lsu_mmu_walk_resp_i.id == w[0])),
-        .resp_data_i (lsu_mmu_walk_resp_i.data),
-        .resp_err_i  (lsu_mmu_walk_resp_i.err),
-        .ptec_write_o(ptec_write[w]),
-        .done_o      (walker_done[w]),
-        .result_o    (walker_result[w]),
-        .leaf_o      (walker_leaf[w]),
-        .take_i      (walker_take[w])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (walker_start),
+      .kill_i      (fence_kill_i),
+      .idle_o      (walker_idle[w]),
+      .joinable_o  (walker_joinable[w]),
+      .vpn_o       (walker_vpn[w]),
+      .asid_o      (walker_asid[w]),
+      .pmp_cfg_i   (pmp_cfg_i),
+      .pmp_addr_i  (pmp_addr_i),
+      .pmp_ignore_i(pmp_ignore_i),
+      .read_valid_o(walker_read_valid[w]),
+      .read_paddr_o(walker_read_paddr[w]),
+      .read_ready_i(walker_read_ready[w]),
+      .resp_valid_i(lsu_mmu_walk_resp_i.valid && (lsu_mmu_walk_resp_i.id == w[0])),
+      .resp_data_i (lsu_mmu_walk_resp_i.data),
+      .resp_err_i  (lsu_mmu_walk_resp_i.err),
+      .ptec_write_o(ptec_write[w]),
+      .done_o      (walker_done[w]),
+      .result_o    (walker_result[w]),
+      .leaf_o      (walker_leaf[w]),
+      .take_i      (walker_take[w])
     );
   end
 

@@ -3,19 +3,19 @@ module enc_mmu_pmp_check
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 #(
-    parameter int unsigned GRANULES = 2
+  parameter int unsigned GRANULES = 2
 ) (
-    input  pmp_cfg_t [ NUM_PMP-1:0]                 cfg_i,
-    input  logic     [ NUM_PMP-1:0][PMP_ADDR_W-1:0] addr_i,
-    input  logic     [ NUM_PMP-1:0][PMP_ADDR_W-1:0] ignore_i,  // NAPOT bits not compared
-    // verilator lint_off UNUSEDSIGNAL
-    // Bits 1:0 sit inside the four-byte granule
-    input  paddr_t                                  paddr_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  priv_e                                   priv_i,
-    input  access_e                                 access_i,
-    output logic     [GRANULES-1:0]                 allow_o,
-    output logic                                    split_o    // lowest matching entries differ
+  input  pmp_cfg_t [ NUM_PMP-1:0]                 cfg_i,
+  input  logic     [ NUM_PMP-1:0][PMP_ADDR_W-1:0] addr_i,
+  input  logic     [ NUM_PMP-1:0][PMP_ADDR_W-1:0] ignore_i,  // NAPOT bits not compared
+  // verilator lint_off UNUSEDSIGNAL
+  // Bits 1:0 sit inside the four-byte granule
+  input  paddr_t                                  paddr_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  priv_e                                   priv_i,
+  input  access_e                                 access_i,
+  output logic     [GRANULES-1:0]                 allow_o,
+  output logic                                    split_o    // lowest matching entries differ
 );
 
   // Granule g is the word {upper, low | g}, so the upper part is compared once

@@ -3,20 +3,20 @@ module enc_mmu_ptec
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // LOOKUP IN M1
-    input  vpn_t        vpn_i,
-    input  asid_t       asid_i,
-    output logic        hit_o,
-    output ptec_entry_t entry_o,
+  // LOOKUP IN M1
+  input  vpn_t        vpn_i,
+  input  asid_t       asid_i,
+  output logic        hit_o,
+  output ptec_entry_t entry_o,
 
-    // WRITES FROM THE WALKERS, LOWER WALKER FIRST
-    input ptec_write_t [NUM_WALKERS-1:0] write_i,
+  // WRITES FROM THE WALKERS, LOWER WALKER FIRST
+  input ptec_write_t [NUM_WALKERS-1:0] write_i,
 
-    // EVERY FENCE EMPTIES THE CACHE
-    input logic clear_i
+  // EVERY FENCE EMPTIES THE CACHE
+  input logic clear_i
 );
 
   ptec_entry_t [ PTEC_SIZE-1:0] entry_q;

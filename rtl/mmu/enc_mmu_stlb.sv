@@ -3,22 +3,22 @@ module enc_mmu_stlb
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // LOOKUP IN A1
-    input  vpn_t  [NUM_LS_PIPES-1:0] a1_vpn_i,
-    input  asid_t                    a1_asid_i,
-    output logic  [NUM_LS_PIPES-1:0] a1_hit_o,
-    output ppn_t  [NUM_LS_PIPES-1:0] a1_ppn_o,
-    output perm_t [NUM_LS_PIPES-1:0] a1_perm_o,
+  // LOOKUP IN A1
+  input  vpn_t  [NUM_LS_PIPES-1:0] a1_vpn_i,
+  input  asid_t                    a1_asid_i,
+  output logic  [NUM_LS_PIPES-1:0] a1_hit_o,
+  output ppn_t  [NUM_LS_PIPES-1:0] a1_ppn_o,
+  output perm_t [NUM_LS_PIPES-1:0] a1_perm_o,
 
-    // FILL
-    input logic  fill_valid_i,
-    input leaf_t fill_leaf_i,
+  // FILL
+  input logic  fill_valid_i,
+  input leaf_t fill_leaf_i,
 
-    // FENCE
-    input fence_op_t fence_i
+  // FENCE
+  input fence_op_t fence_i
 );
 
   stlb_entry_t [ STLB_SIZE-1:0] entry_q;

@@ -3,36 +3,36 @@ module enc_mmu_walker
   import enc_pkg::*;
   import enc_mmu_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // START AND DISCARD
-    input  walk_start_t start_i,
-    input  logic        kill_i,
-    output logic        idle_o,
-    output logic        joinable_o,
-    output vpn_t        vpn_o,
-    output asid_t       asid_o,
+  // START AND DISCARD
+  input  walk_start_t start_i,
+  input  logic        kill_i,
+  output logic        idle_o,
+  output logic        joinable_o,
+  output vpn_t        vpn_o,
+  output asid_t       asid_o,
 
-    // PMP OF THE PTE READS
-    input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
-    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
-    input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_ignore_i,
+  // PMP OF THE PTE READS
+  input pmp_cfg_t [NUM_PMP-1:0]                 pmp_cfg_i,
+  input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_addr_i,
+  input logic     [NUM_PMP-1:0][PMP_ADDR_W-1:0] pmp_ignore_i,
 
-    // PTE READ
-    output logic   read_valid_o,
-    output paddr_t read_paddr_o,
-    input  logic   read_ready_i,
-    input  logic   resp_valid_i,
-    input  xlen_t  resp_data_i,
-    input  logic   resp_err_i,
+  // PTE READ
+  output logic   read_valid_o,
+  output paddr_t read_paddr_o,
+  input  logic   read_ready_i,
+  input  logic   resp_valid_i,
+  input  xlen_t  resp_data_i,
+  input  logic   resp_err_i,
 
-    // RESULTS
-    output ptec_write_t ptec_write_o,
-    output logic        done_o,
-    output result_e     result_o,
-    output leaf_t       leaf_o,
-    input  logic        take_i
+  // RESULTS
+  output ptec_write_t ptec_write_o,
+  output logic        done_o,
+  output result_e     result_o,
+  output leaf_t       leaf_o,
+  input  logic        take_i
 );
 
   typedef enum logic [2:0] {
@@ -96,16 +96,16 @@ module enc_mmu_walker
 
   // Page table reads are checked as S-mode reads on both granules
   enc_mmu_pmp_check #(
-      .GRANULES(2)
+    .GRANULES(2)
   ) u_pmp (
-      .cfg_i   (pmp_cfg_i),
-      .addr_i  (pmp_addr_i),
-      .ignore_i(pmp_ignore_i),
-      .paddr_i (pte_paddr),
-      .priv_i  (PRIV_S),
-      .access_i(ACCESS_READ),
-      .allow_o (allow),
-      .split_o (split)
+    .cfg_i   (pmp_cfg_i),
+    .addr_i  (pmp_addr_i),
+    .ignore_i(pmp_ignore_i),
+    .paddr_i (pte_paddr),
+    .priv_i  (PRIV_S),
+    .access_i(ACCESS_READ),
+    .allow_o (allow),
+    .split_o (split)
   );
 
   // A PTE that one entry matches only in part is refused

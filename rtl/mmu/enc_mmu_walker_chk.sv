@@ -4,13 +4,13 @@
 module enc_mmu_walker_chk
   import enc_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic read_valid_o,
-    input logic read_ready_i,
-    input logic resp_valid_i,
-    input logic idle_o,
-    input logic done_o
+  input logic clk_i,
+  input logic rst_ni,
+  input logic read_valid_o,
+  input logic read_ready_i,
+  input logic resp_valid_i,
+  input logic idle_o,
+  input logic done_o
 );
 
   // Granted read not yet answered
