@@ -3,7 +3,7 @@
 MUTANT_UNITS ?= bpu ifu idu map isu gct fxu fpu lsu mmu dcu
 
 .PHONY: mutants
-mutants:
+mutants: mutants-equiv
 	@$(MAKE) --no-print-directory -j$(DV_JOBS) dv-programs
 	$(DV_PYTHON) dv/mutants/run.py --sim "$(SIM_RUN)" --units "$(MUTANT_UNITS)" \
 	  --programs $(DV_PROG) --work $(DV_BUILD)/mutants --jobs $(DV_JOBS)
