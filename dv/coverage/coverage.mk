@@ -85,6 +85,7 @@ cov-top: $(TOP_DONE)
 # MERGE AND REPORT
 # ============================================================================
 cov-report:
+	@mkdir -p $(COV_DIR)
 	verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_DATA)/*.dat) $(DV_LOGS)/*.dat
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat \
