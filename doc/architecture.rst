@@ -444,51 +444,51 @@ the current RTL are:
      - Standard cells (um2)
      - Registers
    * - enc_bpu
-     - 295
-     - 4,162
+     - 337
+     - 4,159
      -
    * - enc_ifu
-     - 244
-     - 4,153
+     - 272
+     - 4,247
      -
    * - enc_idu
-     - 207
-     - 5,120
+     - 255
+     - 5,105
      -
    * - enc_map
-     - 397
-     - 2,257
+     - 455
+     - 2,260
      - 2,126
    * - enc_isu
-     - 131
-     - 8,178
+     - 194
+     - 8,223
      - 5,673
    * - enc_gct
-     - 336
-     - 2,491
+     - 194
+     - 2,493
      - 3,759
    * - enc_fxu
-     - 160
-     - 14,291
+     - 206
+     - 14,107
      -
    * - enc_fpu
-     - 186
-     - 7,136
+     - 174
+     - 7,131
      -
    * - enc_lsu
-     - 220
-     - 7,460
+     - 170
+     - 7,455
      -
    * - enc_dcu
-     - 71
-     - 9,897
+     - 309
+     - 9,917
      -
    * - enc_mmu
-     - 209
-     - 6,631
+     - 371
+     - 6,599
      -
 
-No endpoint fails, and map, isu and gct take 18.0% of the 71,817 um2 of
+No endpoint fails, and map, isu and gct take 18.1% of the 71,749 um2 of
 standard cells. The unit notes keep the figures of the builds in which
 each unit's paths were worked on, most of them taken at the full period
 before the 90% aim. Layout is run unit by unit (``doc/layout.rst``).
