@@ -1388,7 +1388,7 @@ shortfall as missed and does not fail on it, as ``dv-measure`` does with
 the performance targets. It fails when a build fails, when a result file
 or the merged data is missing or cannot be read, and on a bad exclusion.
 
-.. list-table:: Coverage of ``rtl/`` (``make coverage``, the 306 top-level runs in Verilator)
+.. list-table:: Coverage of ``rtl/`` (``make coverage``, the 332 top-level runs in Verilator)
    :header-rows: 1
 
    * - Unit
@@ -1404,48 +1404,48 @@ or the merged data is missing or cannot be read, and on a bad exclusion.
      - 16 of 16 (100%)
      - 0
    * - dcu
-     - 851 of 860 (99.0%)
-     - 233 of 240 (97.1%)
+     - 851 of 859 (99.1%)
+     - 234 of 240 (97.5%)
      - 0
    * - fpu
-     - 880 of 904 (97.3%)
-     - 274 of 286 (95.8%)
+     - 867 of 891 (97.3%)
+     - 270 of 282 (95.7%)
      - 14
    * - fxu
-     - 587 of 594 (98.8%)
-     - 147 of 150 (98.0%)
+     - 596 of 603 (98.8%)
+     - 150 of 154 (97.4%)
      - 1
    * - gct
-     - 713 of 751 (94.9%)
+     - 715 of 751 (95.2%)
      - 163 of 172 (94.8%)
      - 0
    * - idu
-     - 981 of 998 (98.3%)
+     - 985 of 1,001 (98.4%)
      - 129 of 132 (97.7%)
      - 0
    * - ifu
-     - 452 of 459 (98.5%)
-     - 159 of 162 (98.1%)
+     - 523 of 530 (98.7%)
+     - 189 of 192 (98.4%)
      - 4
    * - isu
-     - 723 of 723 (100%)
+     - 724 of 724 (100%)
      - 148 of 148 (100%)
      - 0
    * - lsu
-     - 1,131 of 1,160 (97.5%)
-     - 262 of 274 (95.6%)
+     - 1,166 of 1,192 (97.8%)
+     - 275 of 286 (96.2%)
      - 0
    * - map
      - 164 of 167 (98.2%)
      - 59 of 62 (95.2%)
      - 0
    * - mmu
-     - 726 of 756 (96.0%)
+     - 724 of 756 (95.8%)
      - 184 of 194 (94.8%)
      - 2
    * - total
-     - 7,768 of 7,935 (97.9%)
-     - 1,951 of 2,016 (96.8%)
+     - 7,875 of 8,037 (98.0%)
+     - 1,994 of 2,058 (96.9%)
      - 21
 
 Every unit meets the 90% target for lines and for branches. The figures
@@ -1508,6 +1508,12 @@ of the three programs was added to the suite. The point has since been
 proved unreachable under the BTB slot order and replaced (see Cover
 points). That run predates the count of mispredicted branches in the last
 slot.
+
+In the final run of the test command, every cover property of the
+checkers and the commit monitor was hit at the top level but
+``c_prefetch_pmp`` of the IFU checker: no program puts a predicted target
+or a next line into a region PMP refuses for execute. ``tb_ifu_prefetch``
+drives that case, and its cover counts are read only with ``COV_UNITS=1``.
 
 After ``make test``, ``make coverage`` took 18 seconds (15 s of
 processor time) with ``JOBS=2``, for the merge and the report. The
