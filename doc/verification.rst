@@ -1830,20 +1830,13 @@ DV_RUN='$(DV_RUN_SIM)'``.
 Results
 -------
 
-The last full ``make test``, with every unit of the core merged, gave 317
-passed and 18 failed in 8 minutes 18 seconds with six simulations at a time
-(``DV_JOBS=6``), every failure a listed known failure: ``pmp_granule`` in
-every mode, ``m_mprv``, and ``vm_sfence_walk`` in scalar dispatch. All
-three have since been fixed (a fetch packet cut before a refused granule,
-the MPRV program opening a PMP entry as firmware would, and the walkers'
-set-predictor livelock), and the known-failure list is empty. A run of
-``.ci/run`` on a fresh clone of the final tree, with an empty ``HOME``,
-then gave 335 passed and 0 failed in ``make test``, and 27 of 30 mutants
-killed with the three others listed, in 8 minutes 20 seconds for the whole
-script on eight cores.
-
-Apart from those, every program passes in M mode in both dispatch modes, the matrix
-programs pass in all six lower modes, the ``vm_`` programs and
+The final run of the test command on a fresh clone, with an empty
+``HOME``, gave 373 passed and 0 failed in ``make test`` (the unit tests,
+332 top-level runs in Verilator and the four-state and random-start runs in
+the simulator), every proof of ``make formal``, line and branch coverage
+met in every unit, and 28 of 30 mutants killed with M03 proved equivalent
+and M13 waived. Every program passes in M mode in both dispatch modes, the
+matrix programs pass in all six lower modes, the ``vm_`` programs and
 ``gen_vm_1`` and ``gen_vm_2`` pass in ``s_sv39`` and ``s_sv48``, and every
 ``@shared`` and ``@coherent`` run and every ``coh_`` program passes. The
 interrupt programs pass in both dispatch modes with all six inputs driven.
@@ -1855,30 +1848,32 @@ interrupt programs pass in both dispatch modes with all six inputs driven.
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.112 / 0.913 / 0.780 / 1.536
+     - 1.114 / 0.914 / 0.773 / 1.529
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.085
+     - 1.082
      - missed
    * - Load-to-use from the cache (4 cycles)
      - 4.00 over the 64 loads of the chase, worst 4
      - met
    * - Load-to-use from the SQ (4 cycles)
-     - 4.00 over the 10 chase loads that read the SQ, worst 4
+     - 4.00 over the 36 loads of the chase of ``ltu_sq`` that read the SQ,
+       worst 4
      - met
    * - First correct-path dispatch after a branch resolves (10 cycles)
      - worst 6, mean 6.00 over 142 mispredicts in ``branch_restart``
      - met
 
-With translation in S mode the same runs give 4.11 cycles from the cache
-(Sv39 and Sv48, worst 11, one load rejected on a bank conflict in A2), 4.00 from the SQ with Sv39
-over 16 loads and 5.67 with Sv48 over 24 loads (worst 36), so the cache
-figure is missed in both and the SQ figure with Sv48. No load of either
-window missed the DTLB. All SQ loads of ``ltu_sq`` lie in its chases, so
-the window gives the same counts as the whole program did.
+With translation in S mode the same runs give, from the cache, 4.00 cycles
+with Sv39 and 4.11 with Sv48 (worst 11, one load rejected on a bank
+conflict), and from the SQ 4.35 with Sv39 over 23 loads and 4.32 with Sv48
+over 25 loads (worst 12, one rejected load each), so three of the four
+figures are missed. No load of either window missed the DTLB. The SQ
+window runs from ``main`` to the end mark of ``ltu_sq``, read from the
+ELF symbol table (``+PIPE_WINDOW``), so the start code stays out of it.
 
 The CPI stack of the kernels in M mode, in cycles per committed
-instruction, is below. The S-mode stacks with Sv39 differ by at most 0.024
+instruction, is below. The S-mode stacks with Sv39 differ by at most 0.041
 in any cause.
 
 .. list-table:: CPI stack (grouped dispatch, ``make dv-measure``)
@@ -1900,50 +1895,51 @@ in any cause.
      - 0.002
      - 0.001
    * - load at the head
-     - 0.057
-     - 0.192
-     - 0.147
-     - 0.079
+     - 0.058
+     - 0.193
+     - 0.156
+     - 0.080
    * - store at the head
      - 0.151
      - 0.011
-     - 0.026
+     - 0.025
      - 0.030
    * - divide at the head
      - 0.000
      - 0.000
-     - 0.349
+     - 0.319
      - 0.000
    * - multiply at the head
      - 0.001
      - 0.050
      - 0.001
-     - 0.005
+     - 0.008
    * - ALU, branch or system op at the head
      - 0.137
-     - 0.302
-     - 0.280
-     - 0.015
+     - 0.301
+     - 0.281
+     - 0.014
    * - dispatch held, every resource
      - 0.004
      - 0.033
      - 0.033
-     - 0.014
+     - 0.016
    * - every other cause
+     - 0.000
+     - 0.002
      - 0.002
      - 0.003
-     - 0.003
-     - 0.006
    * - total
-     - 0.899
+     - 0.898
      - 1.095
-     - 1.318
-     - 0.651
+     - 1.294
+     - 0.654
 
-In the kernels the restart monitor measures a mean of 6.06 to 9.09 cycles
-and a worst case of 42, where the target's line misses in the I-cache. An
-earlier build measured the SQ figure at 5.06 over 17 loads, because the
-consumer of one load waited for an I-cache fill.
+In the kernels the restart monitor measures a mean of 6.06 to 8.76 cycles
+and a worst case of 41, where the target's line misses in the I-cache.
+Next-line prefetch requested 7 or 8 lines in each kernel in M mode and 10
+or 11 in S mode with Sv39, most of them later hit by demand fetch, and no
+BPU hint started a prefetch (the README gives the counts).
 
 Known issues
 ~~~~~~~~~~~~
@@ -1955,9 +1951,8 @@ Known issues
 * ``tb_mmu_rand`` runs seed 1 in ``make test``; with ``+FENCE_HOLD``,
   seed 11 was rerun after the walker fix and passes, other seeds were not
   rerun.
-* The IFU fetches a sequential line only on a miss, so a consumer or a
-  branch target at the start of a line that was not fetched yet waits for
-  an I-cache fill (see Results).
+* A branch target whose line is not in the I-cache waits for its fill,
+  up to 41 cycles in the kernels (see Results).
 
 Branch predictor model
 ----------------------
