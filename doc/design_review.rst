@@ -5,7 +5,9 @@ The plan was reviewed before any RTL was written by reviewers who saw only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan against the
 requirements added the cases R1 to R6, and the design of the translation
-path added R7 to R9. Each row gives the failing case, its
+path added R7 to R9. The prefetch, divider, trap-value and read-channel
+changes were read by the engineers who wrote their tests and proofs from
+the notes alone, which added R10 to R13. Each row gives the failing case, its
 severity, what we changed, and the test or run that covers it. A row whose
 test comes with a later feature says so.
 
@@ -236,3 +238,39 @@ Second reading
      - The valid and global bits are sampled with the array read in the
        DTLB and the L2 TLB.
      - No test forces the race; it was found by reading the RTL
+   * - R10
+     - A prefetch takes its miss buffer while fetch runs in M mode, and an
+       MRET to U mode follows before its read is accepted. The read of a
+       line that U mode could not execute is then still waiting on AR.
+     - low
+     - None in the RTL: the prefetch is judged at the privilege in force
+       when it takes its buffer, and the interface says so. The line is
+       only installed, and fetch checks it again at the new privilege.
+     - Not forced by a test; listed as a weakness
+   * - R11
+     - An SFENCE.VMA and a redirect reach the IFU in the same cycle. The
+       redirect is translated by the entry the fence removes at the end of
+       that cycle and fetches from the old frame.
+     - low
+     - None: the core refetches two or more cycles after the fence, and
+       the IFU note states the order. The prefetch testbench keeps that
+       gap in its random part.
+     - ``tb_ifu_prefetch``
+   * - R12
+     - The completion table takes a mispredict whose tag has an index of
+       24 or more while the live range wraps, and moves its tail out of
+       the table.
+     - low
+     - None: the FXU names only tags of groups in flight, and the proof of
+       the completion table assumes it. The table does not check it.
+     - Proof ``gct`` (found there); listed as a weakness
+   * - R13
+     - Two I/O stores, or an I/O store and an SC or AMO, are in the SQ
+       together. Both fault on the bus, and the second needs its virtual
+       page for its fault value while the first holds the one page
+       register.
+     - medium
+     - The second op is refetched when it reaches the head until the
+       register is free, which costs one refetch.
+     - ``tb_lsu_io``, top-level ``io``, ``vm_io_fault``,
+       ``vm_atomic_fault``
