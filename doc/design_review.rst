@@ -272,5 +272,6 @@ Second reading
      - medium
      - The second op is refetched when it reaches the head until the
        register is free, which costs one refetch.
-     - ``tb_lsu_io``, top-level ``io``, ``vm_io_fault``,
+     - ``tb_lsu``, whose completion-table model refetches on this cause,
+       top-level ``io``, ``gen_atom_N``, ``vm_io_fault`` and
        ``vm_atomic_fault``
