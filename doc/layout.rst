@@ -123,12 +123,9 @@ parasitics.
 Results
 -------
 
-Measured with ``make pnr UNIT=<name>``. Slack is the worst over all
-endpoints, in ps, and areas are in um2. The RTL column gives the commit
-whose RTL was laid out. The units whose RTL had not changed since the
-earlier runs on 498d665 (``enc_map``, ``enc_ifu``, ``enc_idu``,
-``enc_bpu`` and ``enc_dcu``) gave the same figures again, apart from the
-run time.
+Measured with ``make pnr UNIT=<name>`` on the RTL of commit b476f29, the
+first with the RTL laid out by the formatter, for every unit. Slack is the
+worst over all endpoints, in ps, and areas are in um2.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +143,7 @@ run time.
      - Equivalence
      - Time
    * - enc_map
-     - 307fce2
+     - b476f29
      - 25,074
      - 2,816
      - 7 (1,639)
@@ -156,9 +153,9 @@ run time.
      - 0
      - 0
      - proved
-     - 2.5 min
+     - 3.6 min
    * - enc_gct
-     - 307fce2
+     - b476f29
      - 23,856
      - 3,157
      - none
@@ -168,9 +165,9 @@ run time.
      - 0
      - 0
      - proved
-     - 2.6 min
+     - 3.2 min
    * - enc_isu
-     - 307fce2
+     - b476f29
      - 92,817
      - 10,337
      - 46 (4,699)
@@ -180,33 +177,33 @@ run time.
      - 0
      - 0
      - proved
-     - 7.2 min
+     - 10.0 min
    * - enc_ifu
-     - 307fce2
-     - 44,433
-     - 5,052
+     - b476f29
+     - 44,992
+     - 5,140
      - 12 (12,680)
-     - 43,638
-     - 285.6 / 845.0
-     - 27.4 / 19.5
+     - 43,930
+     - 289.9 / 827.9
+     - 27.1 / 19.9
      - 0
      - 0
      - proved
-     - 2.9 min
+     - 5.1 min
    * - enc_idu
-     - 307fce2
-     - 40,203
-     - 5,189
+     - b476f29
+     - 38,619
+     - 5,058
      - none
-     - 12,254
-     - 234.9 / 998.1
-     - 21.6 / 20.1
+     - 12,252
+     - 269.1 / 1,026.9
+     - 24.5 / 19.3
      - 0
      - 0
      - proved
-     - 3.6 min
+     - 5.2 min
    * - enc_bpu
-     - 307fce2
+     - b476f29
      - 46,484
      - 5,095
      - 30 (15,168)
@@ -216,45 +213,45 @@ run time.
      - 0
      - 0
      - proved
-     - 3.4 min
+     - 5.4 min
    * - enc_lsu
-     - 307fce2
-     - 64,767
-     - 8,158
+     - b476f29
+     - 63,423
+     - 8,070
      - none
-     - 19,332
-     - 278.2 / 795.0
-     - 30.9 / 19.7
+     - 19,384
+     - 257.0 / 796.2
+     - 35.3 / 18.2
      - 0
      - 0
      - proved
-     - 5.0 min
+     - 6.9 min
    * - enc_fpu
-     - 307fce2
-     - 58,177
-     - 7,226
+     - b476f29
+     - 58,166
+     - 7,242
      - none
-     - 18,049
-     - 520.5 / 1,040.8
-     - 29.3 / 19.7
+     - 18,074
+     - 499.5 / 1,052.4
+     - 30.6 / 18.5
      - 0
      - 0
      - proved
-     - 4.6 min
+     - 6.2 min
    * - enc_dcu
-     - 307fce2
-     - 118,198
-     - 12,654
+     - b476f29
+     - 116,678
+     - 12,453
      - 68 (17,460)
-     - 70,733
-     - 81.7 / 659.6
-     - 23.6 / 13.4
+     - 70,669
+     - 91.2 / 680.6
+     - 28.0 / 15.7
      - 0
      - 0
      - proved
-     - 5.6 min
+     - 8.4 min
    * - enc_mmu
-     - 307fce2
+     - b476f29
      - 60,926
      - 7,469
      - 16 (4,120)
@@ -264,27 +261,28 @@ run time.
      - 0
      - 0
      - proved
-     - 6.9 min
+     - 9.2 min
    * - enc_fxu
-     - 307fce2
-     - 117,935
-     - 15,428
+     - b476f29
+     - 121,901
+     - 15,680
      - none
-     - 36,184
-     - 494.8 / 891.2
-     - 34.3 / 19.7
+     - 35,914
+     - 184.7 / 775.4
+     - 36.4 / 18.8
      - 0
      - 0
      - proved
-     - 9.3 min
+     - 13.4 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
 Each unit is laid out whole and at full size, also those past 40,000 cells
-(``enc_fxu`` has 94,589 after synthesis). The time is the wall time of
-``make pnr`` on a shared eight-core machine, with the flow on two cores.
+(``enc_fxu`` has 93,600 after synthesis). The time is the wall time of
+``make pnr`` on an eight-core machine running three units at a time on six
+cores, with the flow on two cores each.
 Every unit in the table passes. A hold slack under the repair margin of
-20 ps, as at BC on ``enc_dcu`` and ``enc_mmu``, is still met.
+20 ps, as at BC on most units, is still met.
 
 Known limits
 ------------
