@@ -1636,12 +1636,10 @@ end of reset to the end of the run.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The netlist of the last ``make synth`` has 528,997 standard cells and 179
-RAM macros. ``make gate`` ran both checks one after the other in 2 minutes
-15 seconds, each time below including the simulator's compile of the
-netlist, on a machine shared with other jobs (load average about 50 on
-eight cores). Earlier runs of the same checks took from 28 s to 151 s
-each, with the load.
+The netlist of ``make synth`` on the final RTL has 526,191 cells, 75,187
+of them registers. ``make gate`` ran both checks one after the other in
+1 minute 53 seconds, each time below including the simulator's compile of
+the netlist, on six cores of an eight-core machine shared with layout runs.
 
 .. list-table:: Gate-level runs (``make gate``)
    :header-rows: 1
@@ -1650,18 +1648,17 @@ each, with the load.
      - Result
      - Time
    * - ``gate-reset``
-     - passed: no control output unknown in the 3,000 cycles after reset;
-       62 snoops of all eight types answered, 24 with data and 19 with
-       PassDirty, no L2 error
-     - 41 s
+     - passed: no control output unknown in the 3,000 cycles after reset,
+       no L2 error
+     - 23 s
    * - ``gate-sim``, ``memcpy``
-     - passed: ``tohost`` read back as 1 at cycle 12,806 after reset
-       (17,543 commits on Spike), the 62,992 bytes of memory equal to
-       Spike's, of which Spike stored 8,200, and no control output unknown
-       in 14,307 cycles
-     - 93 s
+     - passed: ``tohost`` read back as 1 at cycle 12,806 after reset, the
+       63,028 bytes of memory equal to Spike's, of which Spike stored
+       8,208, and no control output unknown in 14,307 cycles
+     - 89 s
 
-The same testbench with ``GATE_PROGRAM`` set also passed on the netlist with
+On an earlier netlist, before the trap-value and read-channel changes, the
+same testbench with ``GATE_PROGRAM`` set also passed on the netlist with
 the ISA programs ``loadstore``, ``branch``, ``muldiv``, ``fp``, ``amo``,
 ``compressed``, ``trap`` and ``csr``, in 47 to 147 s each. Each of these
 runs and ``memcpy`` ended at the same cycle as on the RTL with the same
