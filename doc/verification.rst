@@ -1146,7 +1146,7 @@ such a net take different values at two of its readers in one trace.
        entries ahead of it
      - Full size (16 entries). The predictor pushes only while the queue
        has room
-     - unbounded, 3 to 10 minutes
+     - unbounded, 3 to 12 minutes
      - ``enc_bpu_ftq_chk``, with a reference queue of whole start and
        target addresses
    * - Completion table (``enc_gct``): a completion names the head group of
@@ -1164,7 +1164,7 @@ such a net take different values at two of its readers in one trace.
        free entry and never with a flush or a mispredict. A mispredict
        names a group in flight whose index lies inside the table. Finishes,
        renames, system ops and interrupts are free
-     - unbounded, 5 to 6 minutes
+     - unbounded, 4 to 6 minutes
      - ``enc_gct_chk`` (``a_complete_whole``, ``a_complete_head``,
        ``a_head_held``, ``a_flush_empties``, ``a_redirect_tail``,
        ``a_dispatch_tail``)
