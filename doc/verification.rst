@@ -1770,6 +1770,13 @@ also run in the simulator, because every mutant needs a build of its own,
 which the simulator compiles in seconds (2.5 s of processor time for
 ``tb_enc_core``) and Verilator in minutes.
 
+``.ci/run`` on a fresh clone of the final tree, with an empty ``HOME``,
+passed in 16 minutes 47 seconds on eight cores. Held to two cores with
+``taskset -c 0,1``, so that ``nproc`` and every job count gave two, it
+passed in 48 minutes 40 seconds, while unit layouts ran on the other six
+cores. Before the suite ran once, ``.ci/run`` took 34 minutes 30 seconds on
+eight cores.
+
 Each top-level run is cut after ``DV_TIMEOUT`` seconds, each unit test
 after ``UNIT_TIMEOUT`` and each unit run under Verilator after
 ``COV_TIMEOUT`` (1,800 s each). A run cut by its time-out is a ``FAIL``
