@@ -25,20 +25,24 @@ DV_INT_LENGTH ?= 2400
 DV_GEN        := $(addprefix gen_,$(DV_SEEDS)) $(addprefix gen_int_,$(DV_INT_SEEDS))
 DV_GEN_LONG   := $(addprefix gen_,$(DV_LONG_SEEDS))
 DV_GEN_LONG   += $(addprefix gen_int_,$(shell seq 17 64))
-DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) $(filter-out vm_%,$(DV_DIRECTED)) \
-                 $(DV_MEASURE) $(DV_GEN)
+DV_PMP_FETCH  := pmp_prefetch
+DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) \
+                 $(filter-out vm_% $(DV_PMP_FETCH),$(DV_DIRECTED)) $(DV_MEASURE) $(DV_GEN)
 
 # PRIVILEGE AND TRANSLATION MODES
 # Every program above runs in M mode. The matrix programs also run in S and
 # U mode with each translation. The vm_ programs and the page-table random
 # programs edit page tables, so they run in S mode with Sv39 and Sv48, and
 # the m_ programs set up translation themselves and run in M mode only.
+# PMP does not bind M mode, so pmp_prefetch runs in S mode with Sv39 and in
+# U mode without translation, and in the other lower modes in dv-test-long.
 # dv-test-long runs every other program in every mode.
 DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
 DV_TRANSLATED := s_sv39 s_sv48
 DV_MATRIX     ?= sort trap exception_slots bus_error pmp_granule gen_int_1 gen_irqd_5
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
-DV_ANY_MODE    = $(filter-out m_% gen_irq_% gen_irqd_%,$(DV_PROGRAMS))
+DV_PMP_MODES  := s_sv39 u_bare
+DV_ANY_MODE    = $(filter-out m_% gen_irq_% gen_irqd_%,$(DV_PROGRAMS)) $(DV_PMP_FETCH)
 DV_VM_SEEDS   ?= 1 2
 DV_VM_GEN     := $(addprefix gen_vm_,$(DV_VM_SEEDS))
 DV_VM_GEN_LONG := $(addprefix gen_vm_,$(DV_LONG_SEEDS))
@@ -106,7 +110,8 @@ dv_mode_images = $(foreach mode,$(2),$(foreach name,$(1),$(DV_PROG)/$(mode)/$(na
                    $(DV_PROG)/$(mode)/$(name).trace))
 DV_MODE_IMAGES = $(call dv_mode_images,$(DV_MATRIX),$(DV_PRIVILEGES)) \
                  $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
-                 $(call dv_mode_images,$(DV_VM_GEN),$(DV_TRANSLATED))
+                 $(call dv_mode_images,$(DV_VM_GEN),$(DV_TRANSLATED)) \
+                 $(call dv_mode_images,$(DV_PMP_FETCH),$(DV_PMP_MODES))
 
 # RUNS
 # Every run goes to the one Verilator build of the testbench, which checks
@@ -183,11 +188,13 @@ dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
     $(call dv_mode_images,$(DV_VM_GEN_LONG),$(DV_TRANSLATED))
 
 # Runs in the lower modes
+DV_PMP_RUN   = $(DV_RUN) --tag .pmp --privileges $(call dv_list,$(DV_PMP_MODES)) $(DV_PMP_FETCH)
 DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
                  $(DV_MATRIX) \
                $(if $(DV_VM),; $(DV_RUN) --tag .vm $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_TRANSLATED)) \
                  $(DV_VM)) \
-               $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN))
+               $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN)) \
+               $(if $(DV_PMP_FETCH),; $(DV_PMP_RUN))
 
 # Every program in grouped and scalar dispatch, the matrix in every mode
 dv-test: dv-programs
@@ -367,6 +374,11 @@ $(patsubst %,$(DV_PROG)/gen_pipe_%.elf,$(sort $(DV_PIPE_SEEDS) $(DV_PIPE_LONG_SE
 .PHONY: dv-pipe
 dv-pipe: $(call dv_images,$(DV_PIPE))
 	-$(DV_RUN) --tag .pipe $(DV_PIPE)
+
+# Prefetch into a region without execute permission, alone
+.PHONY: dv-pmp
+dv-pmp: $(DV_TOP_BIN) $(call dv_mode_images,$(DV_PMP_FETCH),$(DV_PMP_MODES))
+	$(DV_PMP_RUN)
 
 dv-programs: $(call dv_images,$(DV_PIPE))
 dv-programs-long: $(call dv_images,$(addprefix gen_pipe_,$(DV_PIPE_LONG_SEEDS)))
