@@ -433,6 +433,18 @@ jump and holds at most three micro-ops, a store taking two.
        as the privileged architecture requires, although both words may be
        read), and a 4-byte instruction whose upper half lies in a granule
        without X. Runs in every mode
+   * - ``pmp_prefetch``
+     - PMP entry 0 leaves 128 bytes of a code page readable and writable
+       but not executable, and an ECALL to the program's machine handler
+       sets or clears its X, followed by SFENCE.VMA. Eight rounds, each
+       after FENCE.I. An MRET enters the cold line right below the region,
+       so that its miss names the region's first line as the next line. A
+       conditional branch behind sixteen taken branches, which give it the
+       same history in every phase, and a call into the region are then
+       trained with X set. With X clear the branch, now not taken, is still
+       predicted taken into the region, and the call takes an instruction
+       access fault, which the handler returns to the caller. Runs in
+       ``s_sv39`` and ``u_bare`` (see Cover points)
    * - ``frm_reserved``
      - frm set to 5, 6 and 7 through frm, fcsr and FSRMI, then a
        dynamic-rounding op on each FP pipe (add, FMA, divide, square root,
@@ -802,8 +814,11 @@ Run names add the mode between program and dispatch mode
 ``sort``, ``trap``, ``exception_slots``, ``bus_error``, ``pmp_granule``,
 ``gen_int_1`` and ``gen_irqd_5`` in all seven modes, the ``vm_`` directed programs and
 ``gen_vm_1`` and ``gen_vm_2`` in ``s_sv39`` and ``s_sv48``,
+``pmp_prefetch`` in ``s_sv39`` and ``u_bare``,
 and every other program in M mode. ``make dv-test-long`` runs every
-program but the ``m_`` ones in every mode. A program that reads M-mode CSRs (``csr``,
+program but the ``m_`` ones in every mode. PMP does not bind M mode
+without a locked entry, so ``pmp_prefetch`` runs only in the lower modes,
+and ``make dv-pmp`` runs it alone in its two. A program that reads M-mode CSRs (``csr``,
 ``trap``) takes illegal-instruction traps in S and U mode on both sides,
 which the comparison covers like any other trap.
 
@@ -1050,6 +1065,64 @@ branch removes it from both counts.
        random programs
    * - The same behind an older trap
      - ``vm_mispredict_fault`` (a page fault of the load in slot 0)
+   * - Prefetch refused by PMP (``c_prefetch_pmp`` of the IFU checker)
+     - ``pmp_prefetch`` in ``s_sv39`` and ``u_bare``
+
+``pmp_prefetch`` refuses two kinds of candidate. The miss of the cold line
+below the region names the region's first line as its next line, and the
+trained branch and call hint the region's second line. The code shares a
+4 KiB page with the region, so in ``s_sv39`` the ITLB entry that fetch
+just used also translates the candidate. Nothing in the notes keeps a
+hint out of the region once X is clear. The BTB is cleared only by reset,
+its tags hold neither privilege nor ASID, and FENCE.I, SFENCE.VMA, traps
+and xRETs leave it alone. P1 checks PMP before the tags, so the target
+line is refused even while it is still in the I-cache from a round with X
+set.
+
+``make dv-pmp`` (seed 1) passed in all four runs. The prefetch monitor
+printed these counts, and ``make cov-report`` on the data of these runs
+alone (``COV_TOP_RESULTS`` set to their result file) counted 285 hits of
+``c_prefetch_pmp``. Each run's data held as many hits as its
+``dropped_pmp``.
+
+.. list-table:: Prefetch in ``pmp_prefetch`` (``make dv-pmp``)
+   :header-rows: 1
+
+   * - Run
+     - ``dropped_pmp``
+     - ``hint``
+     - ``next_line``
+   * - ``s_sv39.grouped``
+     - 71
+     - 11
+     - 40
+   * - ``s_sv39.scalar``
+     - 72
+     - 10
+     - 43
+   * - ``u_bare.grouped``
+     - 71
+     - 10
+     - 40
+   * - ``u_bare.scalar``
+     - 71
+     - 10
+     - 42
+
+The monitor does not tell a refused next line from a refused hint. We
+separated them once with a copy of the testbench, not kept, that printed
+the line of each refusal, and placed each refusal by the last commit
+before it. That build has no coverage and counted 71, 73, 73 and 71
+refusals in the same four runs. In each run 8 were the region's first
+line, one a round, and the rest were hints to its second line. Of those,
+40 fell in the tries of the branch, which resolved not taken, and 9 or 10
+in the refused calls. The other 14 to 16 fell between the start of a
+round and the first training call, while X was still clear, on the path
+that fetch predicts past FENCE.I and the ECALLs. A copy of the program
+without the cold line and the calls counted 32 refusals in its 32 tries
+of the branch in both modes. Without the taken branches that fill the
+history, the pattern table learned the tries as not taken, and that copy
+counted only 11 refusals in the tries in ``s_sv39`` and 2 in ``u_bare``.
 
 MMU unit test
 -------------
@@ -1513,6 +1586,8 @@ checkers and the commit monitor was hit at the top level but
 ``c_prefetch_pmp`` of the IFU checker: no program puts a predicted target
 or a next line into a region PMP refuses for execute. ``tb_ifu_prefetch``
 drives that case, and its cover counts are read only with ``COV_UNITS=1``.
+``pmp_prefetch`` has since been added for this point (see Cover points).
+The test command has not been run with it.
 
 After ``make test``, ``make coverage`` took 18 seconds (15 s of
 processor time) with ``JOBS=2``, for the merge and the report. The
@@ -1816,6 +1891,9 @@ DV_RUN='$(DV_RUN_SIM)'``.
        settings; ``make test`` runs them as ``top_coherent``
    * - ``dv-pipe``
      - The bypass-matrix programs of ``make test`` in both dispatch modes
+   * - ``dv-pmp``
+     - ``pmp_prefetch`` in ``s_sv39`` and ``u_bare``, in both dispatch
+       modes, as ``make test`` runs it in ``top_modes``
    * - ``dv-selftest``
      - The L2 model and checker against a small AXI master
    * - ``dv-verilate``
