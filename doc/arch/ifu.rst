@@ -322,6 +322,33 @@ Ports
      - prefetch hint, a virtual address valid for one cycle
 
 
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``enc_ifu``
+     - redirects, FTQ entry window, F0 fetch address, page record of the
+       prefetcher, wiring
+   * - ``enc_ifu_fence``
+     - tag walk after reset, FENCE.I sequence, fetch start
+   * - ``enc_ifu_itlb``
+     - ITLB lookup in F0 and its requests to the MMU
+   * - ``enc_ifu_array``
+     - tag and data arrays
+   * - ``enc_ifu_f1``
+     - F1 registers, tag compare, way select, PMP port
+   * - ``enc_ifu_f2``
+     - F2 check against the FTQ, miss allocation, packet, output register
+   * - ``enc_ifu_miss``
+     - two miss buffers, line requests and fills
+   * - ``enc_ifu_prefetch``
+     - prefetch candidates, P0 to P2
+
+
 Known limits
 ------------
 

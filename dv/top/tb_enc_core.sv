@@ -334,10 +334,10 @@ module tb_enc_core;
     .miss_prefetch       (u_ifu.miss_prefetch),
     .miss_line           (u_ifu.miss_line),
     .walk_active         (u_ifu.walk_active_q),
-    .deliver             (u_ifu.deliver),
-    .fault               (u_ifu.fault),
-    .f2_hit              (u_ifu.f2_hit_q),
-    .f2_line             (u_ifu.f2_line_q)
+    .deliver             (u_ifu.u_f2.deliver),
+    .fault               (u_ifu.u_f2.fault),
+    .f2_hit              (u_ifu.u_f2.f2_hit_q),
+    .f2_line             (u_ifu.u_f2.f2_line_q)
   );
 
   enc_tb_l2 u_l2 (

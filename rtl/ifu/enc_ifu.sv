@@ -68,63 +68,24 @@ module enc_ifu
   // ==========================================================================
   fence_state_e fence_state_q;
   ic_set_t      walk_set_q;
-  logic         fence_done_q;
   logic         fence_block;
   logic         miss_idle;
 
-  assign fence_block            = (fence_state_q == FENCE_DRAIN) || (fence_state_q == FENCE_WALK);
-  assign ifu_gct_fence_i_done_o = fence_done_q;
+  enc_ifu_fence u_fence (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .restart_i    (restart),
+    .fence_i_i    (gct_ifu_fence_i_i),
+    .sq_empty_i   (lsu_gct_sq_empty_i),
+    .miss_idle_i  (miss_idle),
+    .started_o    (started_q),
+    .walk_active_o(walk_active_q),
+    .walk_set_o   (walk_set_q),
+    .fence_state_o(fence_state_q),
+    .fence_done_o (ifu_gct_fence_i_done_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_active_q <= 1'b1;
-      walk_set_q    <= '0;
-      fence_state_q <= FENCE_IDLE;
-      fence_done_q  <= 1'b0;
-      started_q     <= 1'b0;
-    end else begin
-      fence_done_q <= 1'b0;
-      if (restart) begin
-        started_q <= 1'b1;
-      end
-      if (walk_active_q) begin
-        walk_set_q <= walk_set_q + 1'b1;
-        if (walk_set_q == ic_set_t'(IC_SETS - 1)) begin
-          walk_active_q <= 1'b0;
-        end
-      end
-
-      // Fills started before the fence must land before the invalidation
-      unique case (fence_state_q)
-        FENCE_IDLE: begin
-          if (gct_ifu_fence_i_i && started_q) begin
-            fence_state_q <= FENCE_DRAIN;
-          end
-        end
-        FENCE_DRAIN: begin
-          if (lsu_gct_sq_empty_i && miss_idle) begin
-            fence_state_q <= FENCE_WALK;
-            walk_active_q <= 1'b1;
-            walk_set_q    <= '0;
-          end
-        end
-        FENCE_WALK: begin
-          if (walk_active_q && (walk_set_q == ic_set_t'(IC_SETS - 1))) begin
-            fence_state_q <= FENCE_RELEASE;
-            fence_done_q  <= 1'b1;
-          end
-        end
-        FENCE_RELEASE: begin
-          if (!gct_ifu_fence_i_i) begin
-            fence_state_q <= FENCE_IDLE;
-          end
-        end
-        default: begin
-          fence_state_q <= FENCE_IDLE;
-        end
-      endcase
-    end
-  end
+  assign fence_block = (fence_state_q == FENCE_DRAIN) || (fence_state_q == FENCE_WALK);
 
   // ==========================================================================
   // ENTRY WINDOW
@@ -136,6 +97,8 @@ module enc_ifu
   logic          [WINDOW_PTR_W:0] window_count;
   logic                           window_accept;
   window_entry_t                  arriving;
+  logic                           check_known;
+  ftq_entry_t                     check_entry;
 
   assign window_count = write_ptr_q - check_ptr_q;
   // Nothing is taken before the first fetch, because the start clears the window
@@ -154,6 +117,21 @@ module enc_ifu
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+    end else if (restart) begin
+      write_ptr_q <= '0;
+    end else if (window_accept) begin
+      write_ptr_q <= write_ptr_q + 1'b1;
+    end
+  end
+
+  // Entry at the check pointer, straight from the BPU when the window is empty
+  assign check_known = (check_ptr_q != write_ptr_q) || bpu_ifu_ftq_valid_i;
+  assign check_entry = (check_ptr_q != write_ptr_q) ? window_q[check_ptr_q[WINDOW_PTR_W-1:0]].entry
+                                                     : bpu_ifu_ftq_i;
+
   // ==========================================================================
   // F0: FETCH ADDRESS
   // ==========================================================================
@@ -165,7 +143,7 @@ module enc_ifu
   logic          f2_valid_q;
   chunk_t        f1_chunk_q;
   logic [PPN_W-1:0] f1_ppn_q;
-  chunk_t        f2_chunk_q;
+  vline_t        f2_vline;
   logic          resteer;
   vaddr_t        expect_pc_q;
   logic          fill_busy;
@@ -385,7 +363,7 @@ module enc_ifu
     end
   end
 
-  assign next_line = f2_chunk_q[CHUNK_W-1:LINE_CHUNK_W] + 1'b1;
+  assign next_line = f2_vline + 1'b1;
 
   enc_ifu_prefetch u_prefetch (
     .clk_i          (clk_i),
@@ -426,364 +404,97 @@ module enc_ifu
     .drop_o         (prefetch_drop)
   );
 
+
   // ==========================================================================
   // F1: TAG COMPARE AND WAY SELECT
   // ==========================================================================
   logic                      f1_filled_q;
   logic                      f2_consume;
-  paddr_t                    f1_paddr;
+  line_t                     f1_line;
   logic        [IC_WAYS-1:0] f1_way_hit;
   logic        [IC_WAYS-1:0] f1_way_valid;
   chunk_data_t               f1_data;
   logic                      f1_fault;
+  exc_cause_e                f1_cause;
 
-  logic             f1_translate_q;
-  logic             f1_page_fault_q;
-  exc_cause_e       f1_page_cause_q;
-  exc_cause_e       f1_cause;
-
-  assign f1_move = f1_valid_q && (!f2_valid_q || f2_consume);
-  assign f1_paddr = {f1_ppn_q, f1_chunk_q[11-CHUNK_OFF_W:0], CHUNK_OFF_W'(0)};
-
-  assign ifu_mmu_pmp_o.valid = f1_valid_q || prefetch_pmp.valid;
-  assign ifu_mmu_pmp_o.paddr = f1_valid_q ? f1_paddr : prefetch_pmp.paddr;
-
-  always_comb begin
-    f1_data = '0;
-    for (int way = 0; way < IC_WAYS; way++) begin
-      f1_way_valid[way] = array_tag[way].valid;
-      f1_way_hit[way] = array_tag[way].valid &&
-          (array_tag[way].tag == ic_tag_of(f1_paddr[PADDR_W-1:LINE_OFF_W]));
-      if (f1_way_hit[way]) begin
-        f1_data = f1_data | array_data[way];
-      end
-    end
-  end
-
-  // Without translation, bits above the physical address fault. A page
-  // fault comes before the access faults of I/O space and PMP, and PMP is
-  // judged per granule in F2.
-  assign f1_fault = (!f1_translate_q && (f1_chunk_q[CHUNK_W-1:PADDR_W-CHUNK_OFF_W] != '0))
-                    || f1_page_fault_q || (f1_paddr < IO_LIMIT);
-  assign f1_cause = f1_page_fault_q ? f1_page_cause_q : EXC_INSTR_ACCESS;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f1_valid_q  <= 1'b0;
-      f1_filled_q <= 1'b0;
-    end else begin
-      if (fault_deliver && !restart) begin
-        f1_valid_q <= 1'b0;
-      end else if (restart || resteer) begin
-        f1_valid_q <= f0_issue;
-      end else if (f0_issue) begin
-        f1_valid_q <= 1'b1;
-      end else if (f1_move) begin
-        f1_valid_q <= 1'b0;
-      end
-      if (f0_issue) begin
-        f1_filled_q <= 1'b0;
-      end else if (miss_done) begin
-        f1_filled_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (f0_issue) begin
-      f1_chunk_q      <= f0_pc[VADDR_W-1:CHUNK_OFF_W];
-      f1_translate_q  <= f0_translate;
-      f1_ppn_q        <= f0_ppn;
-      f1_page_fault_q <= f0_page_fault;
-      f1_page_cause_q <= f0_cause;
-    end
-  end
+  enc_ifu_f1 u_f1 (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .restart_i      (restart),
+    .resteer_i      (resteer),
+    .fault_deliver_i(fault_deliver),
+    .issue_i        (f0_issue),
+    .issue_chunk_i  (f0_pc[VADDR_W-1:CHUNK_OFF_W]),
+    .translate_i    (f0_translate),
+    .ppn_i          (f0_ppn),
+    .page_fault_i   (f0_page_fault),
+    .page_cause_i   (f0_cause),
+    .miss_done_i    (miss_done),
+    .f2_valid_i     (f2_valid_q),
+    .f2_consume_i   (f2_consume),
+    .tag_i          (array_tag),
+    .data_i         (array_data),
+    .prefetch_pmp_i (prefetch_pmp),
+    .pmp_o          (ifu_mmu_pmp_o),
+    .valid_o        (f1_valid_q),
+    .move_o         (f1_move),
+    .filled_o       (f1_filled_q),
+    .chunk_o        (f1_chunk_q),
+    .ppn_o          (f1_ppn_q),
+    .line_o         (f1_line),
+    .way_hit_o      (f1_way_hit),
+    .way_valid_o    (f1_way_valid),
+    .data_o         (f1_data),
+    .fault_o        (f1_fault),
+    .cause_o        (f1_cause)
+  );
 
   // ==========================================================================
-  // F2: CHECK AGAINST THE FTQ
+  // F2: CHECK, MISS ALLOCATION AND PACKET
   // ==========================================================================
-  chunk_t                    f2_next_q;
-  logic                      f2_hit_q;
-  logic                      f2_fault_q;
-  logic [FETCH_GRANULES-1:0] f2_pmp_fault_q;
-  exc_cause_e                f2_cause_q;
-  line_t                     f2_line_q;
-  logic                      f2_filled_q;
-  chunk_data_t               f2_data_q;
-  logic        [IC_WAYS-1:0] f2_way_valid_q;
+  logic out_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f2_valid_q  <= 1'b0;
-      f2_filled_q <= 1'b0;
-    end else begin
-      if (restart || resteer || fault_deliver) begin
-        f2_valid_q <= 1'b0;
-      end else if (f1_move) begin
-        f2_valid_q <= 1'b1;
-      end else if (f2_consume) begin
-        f2_valid_q <= 1'b0;
-      end
-      if (f1_move) begin
-        f2_filled_q <= f1_filled_q || miss_done;
-      end else if (miss_done) begin
-        f2_filled_q <= 1'b1;
-      end
-    end
-  end
+  enc_ifu_f2 u_f2 (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .restart_i        (restart),
+    .restart_pc_i     (restart_pc),
+    .f1_move_i        (f1_move),
+    .f1_chunk_i       (f1_chunk_q),
+    .f1_way_hit_i     (f1_way_hit),
+    .f1_way_valid_i   (f1_way_valid),
+    .f1_fault_i       (f1_fault),
+    .f1_cause_i       (f1_cause),
+    .f1_line_i        (f1_line),
+    .f1_data_i        (f1_data),
+    .f1_filled_i      (f1_filled_q),
+    .pmp_fault_i      (mmu_ifu_pmp_fault_i),
+    .check_known_i    (check_known),
+    .check_entry_i    (check_entry),
+    .fetch_ready_i    (idu_ifu_fetch_ready_i),
+    .miss_state_i     (miss_state),
+    .miss_line_i      (miss_line),
+    .miss_way_i       (miss_way),
+    .miss_free_i      (miss_free),
+    .miss_done_i      (miss_done),
+    .fence_state_i    (fence_state_q),
+    .valid_o          (f2_valid_q),
+    .vline_o          (f2_vline),
+    .consume_o        (f2_consume),
+    .resteer_o        (resteer),
+    .fault_deliver_o  (fault_deliver),
+    .expect_pc_o      (expect_pc_q),
+    .check_ptr_o      (check_ptr_q),
+    .miss_alloc_o     (miss_alloc),
+    .miss_alloc_line_o(miss_alloc_line),
+    .miss_alloc_way_o (miss_alloc_way),
+    .miss_consume_o   (miss_consume),
+    .miss_wait_o      (miss_wait_q),
+    .demand_wait_o    (demand_wait_q),
+    .out_valid_o      (out_valid_q),
+    .out_o            (ifu_idu_fetch_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (f1_move) begin
-      f2_chunk_q     <= f1_chunk_q;
-      f2_next_q      <= f1_chunk_q + 1'b1;
-      f2_hit_q       <= f1_way_hit != '0;
-      f2_fault_q     <= f1_fault;
-      f2_pmp_fault_q <= mmu_ifu_pmp_fault_i;
-      f2_cause_q     <= f1_cause;
-      f2_line_q      <= f1_paddr[PADDR_W-1:LINE_OFF_W];
-      f2_data_q      <= f1_data;
-      f2_way_valid_q <= f1_way_valid;
-    end
-  end
-
-  // Entry at the check pointer, straight from the BPU when the window is empty
-  /* verilator lint_off UNUSEDSIGNAL */  // start and index are not needed once the chunk matches
-  ftq_entry_t                check_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      check_known;
-  logic                      out_valid_q;
-  logic                      out_free;
-  logic                      chunk_match;
-  logic       [NUM_MISS-1:0] miss_error_hit;
-  logic       [NUM_MISS-1:0] miss_busy_hit;
-  logic                      fault;
-  logic                      deliver;
-  logic                      miss_drop;
-  logic                      tail_pending_q;
-  logic       [         4:0] tail_last_q;
-  line_t                     f2_line;
-
-  assign check_known = (check_ptr_q != write_ptr_q) || bpu_ifu_ftq_valid_i;
-  assign check_entry = (check_ptr_q != write_ptr_q) ? window_q[check_ptr_q[WINDOW_PTR_W-1:0]].entry
-                                                     : bpu_ifu_ftq_i;
-  assign out_free = !out_valid_q || idu_ifu_fetch_ready_i;
-  assign chunk_match = (f2_chunk_q == expect_pc_q[VADDR_W-1:CHUNK_OFF_W]);
-  assign f2_line = f2_line_q;
-
-  always_comb begin
-    for (int index = 0; index < NUM_MISS; index++) begin
-      miss_error_hit[index] = (miss_state[index] == MISS_ERROR) && (miss_line[index] == f2_line);
-      miss_busy_hit[index]  = (miss_state[index] inside {MISS_REQUEST, MISS_FILL})
-                              && (miss_line[index] == f2_line);
-    end
-  end
-
-  // PMP: a refused first granule faults the packet, a refused later one
-  // cuts the packet before it, and the chunk is fetched again from there
-  logic [FETCH_GRANULES-1:0] pmp_ahead;
-  logic                      pmp_first;
-  logic                      pmp_cut;
-  logic [4:0]                pmp_cut_at;
-
-  always_comb begin
-    pmp_ahead  = f2_pmp_fault_q & ({FETCH_GRANULES{1'b1}} << expect_pc_q[CHUNK_OFF_W-1:2]);
-    pmp_first  = pmp_ahead[expect_pc_q[CHUNK_OFF_W-1:2]];
-    pmp_cut_at = 5'd16;
-    for (int g = FETCH_GRANULES - 1; g >= 0; g--) begin
-      if (pmp_ahead[g]) begin
-        pmp_cut_at = 5'(4 * g);
-      end
-    end
-  end
-
-  assign fault = f2_fault_q || pmp_first || (!f2_hit_q && (miss_error_hit != '0));
-  assign deliver       = !restart && f2_valid_q && chunk_match && (f2_hit_q || fault)
-                         && check_known && out_free;
-  assign fault_deliver = deliver && fault;
-  assign miss_drop = !restart && f2_valid_q && chunk_match && !f2_hit_q && !fault;
-  assign resteer = !restart && f2_valid_q && (!chunk_match || miss_drop);
-  assign f2_consume = deliver || resteer;
-  assign miss_consume = fault_deliver && !f2_fault_q ? miss_error_hit : '0;
-
-  // ==========================================================================
-  // F2: MISS ALLOCATION
-  // ==========================================================================
-  logic [IC_WAY_W-1:0] victim_q;
-  logic [IC_WAY_W-1:0] victim;
-
-  always_comb begin
-    victim = victim_q;
-    for (int way = IC_WAYS - 1; way >= 0; way--) begin
-      if (!f2_way_valid_q[way]) begin
-        victim = IC_WAY_W'(way);
-      end
-    end
-    // Two fills in one set must not share a way
-    for (int index = 0; index < NUM_MISS; index++) begin
-      if ((miss_state[index] inside {MISS_REQUEST, MISS_FILL}) && (ic_set_of(
-              miss_line[index]
-          ) == ic_set_of(
-              f2_line
-          )) && (miss_way[index] == victim)) begin
-        victim = victim + 1'b1;
-      end
-    end
-  end
-
-  // A fill that finished after this chunk read the tags is not asked for again
-  assign miss_alloc      = miss_drop && !f2_filled_q && !miss_done && (miss_busy_hit == '0)
-                           && miss_free && (fence_state_q == FENCE_IDLE);
-  assign miss_alloc_line = f2_line;
-  assign miss_alloc_way = victim;
-
-  // A demand miss that found both buffers busy keeps prefetches off the
-  // buffers until it allocates
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      demand_wait_q <= 1'b0;
-    end else if (restart || miss_alloc || deliver) begin
-      demand_wait_q <= 1'b0;
-    end else if (miss_drop && !f2_filled_q && !miss_done && (miss_busy_hit == '0) && !miss_free) begin
-      demand_wait_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_q    <= '0;
-      miss_wait_q <= 1'b0;
-    end else begin
-      if (miss_alloc) begin
-        victim_q <= victim_q + 1'b1;
-      end
-      if (restart || miss_done || (fence_state_q == FENCE_RELEASE)) begin
-        miss_wait_q <= 1'b0;
-      end else if (miss_drop && !f2_filled_q) begin
-        miss_wait_q <= 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // F2: PACKET
-  // ==========================================================================
-  fetch_packet_t       packet;
-  logic                packet_final;
-  logic                tail_next;
-  logic          [4:0] tail_last_next;
-
-  always_comb begin
-    logic [3:0] branch_offset;
-    logic       branch_wide;
-    logic [4:0] branch_end;
-    logic [4:0] entry_last;
-
-    packet = '0;
-    packet.pc = {f2_chunk_q, CHUNK_OFF_W'(0)};
-    packet.data = fault ? '0 : f2_data_q;
-    packet.first = expect_pc_q[CHUNK_OFF_W-1:0];
-    packet.last = 5'd16;
-    packet.exc.valid = fault;
-    packet.exc.cause = f2_fault_q ? f2_cause_q : EXC_INSTR_ACCESS;
-    pmp_cut = 1'b0;
-    packet.pred_kind = check_entry.br_kind;
-    packet.pred_target = check_entry.target;
-    packet.meta = check_entry.meta;
-    packet.sdt_taken = f2_chunk_q[0] ? check_entry.sdt_taken[15:8] : check_entry.sdt_taken[7:0];
-    packet_final = 1'b0;
-    tail_next = 1'b0;
-    tail_last_next = '0;
-
-    branch_offset = check_entry.br_pc[CHUNK_OFF_W-1:0];
-    branch_wide = (f2_data_q[{branch_offset, 3'b000}+:2] == 2'b11);
-    branch_end = {1'b0, branch_offset} + (branch_wide ? 5'd4 : 5'd2);
-    entry_last    = (check_entry.end_pc[CHUNK_OFF_W-1:0] == '0) ? 5'd16
-                                                                : {1'b0, check_entry.end_pc[CHUNK_OFF_W-1:0]};
-
-    if (check_entry.taken && !fault) begin
-      // The branch length comes from the fetched bytes, not from the BTB
-      if (tail_pending_q) begin
-        packet.last  = tail_last_q;
-        packet_final = 1'b1;
-      end else if (check_entry.br_pc[VADDR_W-1:CHUNK_OFF_W] == f2_chunk_q) begin
-        packet.pred_taken  = 1'b1;
-        packet.pred_offset = branch_offset;
-        if (branch_end <= 5'd16) begin
-          packet.last  = branch_end;
-          packet_final = 1'b1;
-        end else begin
-          tail_next      = 1'b1;
-          tail_last_next = branch_end - 5'd16;
-        end
-      end
-    end else begin
-      if (((check_entry.end_pc[VADDR_W-1:CHUNK_OFF_W] == f2_chunk_q)
-           && (check_entry.end_pc[CHUNK_OFF_W-1:0] != '0))
-          || ((check_entry.end_pc[VADDR_W-1:CHUNK_OFF_W] == f2_next_q)
-              && (check_entry.end_pc[CHUNK_OFF_W-1:0] == '0))) begin
-        packet.last  = entry_last;
-        packet_final = 1'b1;
-      end
-    end
-
-    if (!fault && (pmp_cut_at < packet.last)) begin
-      pmp_cut            = 1'b1;
-      packet.pmp_cut     = 1'b1;
-      packet.last        = pmp_cut_at;
-      packet.pred_taken  = 1'b0;
-      packet_final       = 1'b0;
-      tail_next          = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expect_pc_q    <= '0;
-      check_ptr_q    <= '0;
-      write_ptr_q    <= '0;
-      tail_pending_q <= 1'b0;
-      tail_last_q    <= '0;
-      out_valid_q    <= 1'b0;
-    end else if (restart) begin
-      expect_pc_q    <= restart_pc;
-      check_ptr_q    <= '0;
-      write_ptr_q    <= '0;
-      tail_pending_q <= 1'b0;
-      out_valid_q    <= 1'b0;
-    end else begin
-      if (window_accept) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (deliver) begin
-        out_valid_q    <= 1'b1;
-        tail_pending_q <= tail_next;
-        tail_last_q    <= tail_last_next;
-        if (pmp_cut) begin
-          expect_pc_q <= {f2_chunk_q, pmp_cut_at[CHUNK_OFF_W-1:0]};
-        end else if (packet_final) begin
-          check_ptr_q <= check_ptr_q + 1'b1;
-          expect_pc_q <= check_entry.taken ? check_entry.target : check_entry.end_pc;
-        end else begin
-          expect_pc_q <= {f2_next_q, CHUNK_OFF_W'(0)};
-        end
-      end else if (idu_ifu_fetch_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // OUTPUT
-  // ==========================================================================
-  fetch_packet_t out_q;
-
-  always_ff @(posedge clk_i) begin
-    if (deliver) begin
-      out_q <= packet;
-    end
-  end
-
-  assign ifu_idu_fetch_o       = out_q;
   assign ifu_idu_fetch_valid_o = out_valid_q && !redirect_valid;
 
 endmodule

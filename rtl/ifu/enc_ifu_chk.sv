@@ -304,4 +304,12 @@ module enc_ifu_chk
 
 endmodule
 
-bind enc_ifu enc_ifu_chk u_chk (.*);
+bind enc_ifu enc_ifu_chk u_chk (
+  .*,
+  .deliver        (u_f2.deliver),
+  .tail_pending_q (u_f2.tail_pending_q),
+  .out_q          (u_f2.out_q),
+  .f2_filled_q    (u_f2.f2_filled_q),
+  .miss_drop      (u_f2.miss_drop),
+  .miss_busy_hit  (u_f2.miss_busy_hit)
+);
