@@ -429,6 +429,30 @@ Ports
      - out
      - prefetch hint, target of a taken entry in another line
 
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``enc_bpu``
+     - redirects, reset walk, BTB ways and their slot order, B0 search
+       address, wiring
+   * - ``enc_bpu_b1``
+     - B1 tag compare and branch order, block history, targets, the BTB-only
+       guess, B2 registers
+   * - ``enc_bpu_b2``
+     - B2 direction, FTQ entry, speculative and architectural history,
+       return stack updates, prefetch hint
+   * - ``enc_bpu_pht``, ``enc_bpu_ctb``, ``enc_bpu_sdt``
+     - PHT, CTB and SDT, read in B1 and written at training
+   * - ``enc_bpu_ftq``, ``enc_bpu_ras``
+     - fetch target queue, return stack
+   * - ``enc_bpu_train``
+     - training: BTB read and write, SDT updates
+
 Known limits
 ------------
 

@@ -31,8 +31,8 @@ module enc_bpu
   logic                   redirect_taken;
   logic                   redirect_rvc;
   logic     [GHIST_W-1:0] redirect_ghist;
-  logic     [GHIST_W-1:0] ghist_q;
-  logic     [GHIST_W-1:0] ghist_arch_q;
+  logic     [GHIST_W-1:0] ghist;
+  logic     [GHIST_W-1:0] ghist_arch;
 
   // A GCT flush removes everything, a mispredict everything younger than a
   // dispatched branch, and a decode redirect only undispatched work
@@ -58,7 +58,7 @@ module enc_bpu
     end else begin
       redirect_stop = idu_redirect_i.stop;
     end
-    redirect_ghist = gct_flush_i.valid ? ghist_arch_q :
+    redirect_ghist = gct_flush_i.valid ? ghist_arch :
         ghist_repair(redirect_meta, redirect_br_pc, redirect_kind, redirect_taken);
   end
 
@@ -179,8 +179,6 @@ module enc_bpu
   logic                 b1_valid_q;
   vaddr_t               b1_pc_q;
   logic                 b2_valid_q;
-  logic                 b2_taken;
-  vaddr_t               b2_target;
   logic   [FTQ_IDX_W:0] ftq_count;
   logic                 ftq_room;
   logic                 b2_restart;
@@ -232,193 +230,16 @@ module enc_bpu
   end
 
   // ==========================================================================
-  // B1: TAG COMPARE AND ORDER
+  // B1: TAG COMPARE, TABLE READS AND GUESS
   // ==========================================================================
-  logic       [ BTB_WAYS-1:0] way_hit;
-  logic       [ BTB_WAYS-1:0] way_first;
-  logic       [ BTB_WAYS-1:0] way_second;
-  btb_entry_t                 first_entry;
-  btb_entry_t                 second_entry;
-  logic                       first_valid;
-  logic                       second_valid;
-  logic       [BTB_WAY_W-1:0] first_way;
-  logic       [BTB_WAY_W-1:0] second_way;
-
-  always_comb begin
-    for (int way = 0; way < BTB_WAYS; way++) begin
-      way_hit[way] = ram_rdata[way].valid && (ram_rdata[way].tag == btb_tag_of(b1_pc_q)) &&
-          (ram_rdata[way].slot >= btb_slot_of(b1_pc_q));
-    end
-  end
-
-  // Rank each hit by the hits before it, the lower way first on a tie
-  always_comb begin
-    logic [1:0] rank;
-
-    way_first  = '0;
-    way_second = '0;
-    for (int way = 0; way < BTB_WAYS; way++) begin
-      rank = '0;
-      for (int other = 0; other < BTB_WAYS; other++) begin
-        if ((other != way) && way_hit[other]
-            && ((ram_rdata[other].slot < ram_rdata[way].slot)
-                || ((ram_rdata[other].slot == ram_rdata[way].slot) && (other < way)))) begin
-          rank = rank + 1'b1;
-        end
-      end
-      way_first[way]  = way_hit[way] && (rank == 2'd0);
-      way_second[way] = way_hit[way] && (rank == 2'd1);
-    end
-  end
-
-  always_comb begin
-    first_entry  = '0;
-    second_entry = '0;
-    first_way    = '0;
-    second_way   = '0;
-    for (int way = 0; way < BTB_WAYS; way++) begin
-      if (way_first[way]) begin
-        first_entry = ram_rdata[way];
-        first_way   = BTB_WAY_W'(way);
-      end
-      if (way_second[way]) begin
-        second_entry = ram_rdata[way];
-        second_way   = BTB_WAY_W'(way);
-      end
-    end
-    first_valid  = (way_first != '0);
-    second_valid = (way_second != '0);
-  end
-
-  // ==========================================================================
-  // B1: BLOCK HISTORY, PHT READ AND TARGETS
-  // ==========================================================================
-  logic       [  GHIST_W-1:0] b1_hist;
-  logic       [  GHIST_W-1:0] b2_guess_hist_q;
-  vaddr_t                     ras_top_addr;
-  logic       [RAS_PTR_W-1:0] ras_top;
-  logic       [RAS_PTR_W-1:0] ras_alloc;
-  vaddr_t                     first_target;
-  vaddr_t                     second_target;
-  pht_entry_t                 pht_entry;
-  pht_tag_t                   pht_tag;
-  ctb_entry_t                 ctb_entry;
-  ctb_tag_t                   ctb_tag;
-  logic       [SDT_ROW_W-1:0] sdt_row;
-  logic       [SDT_ROW_W-1:0] btb_slots;
-
-  // The search in B2 has not written the history yet. The history its B1
-  // guess leaves is right whenever this search survives, because B2 kills
-  // it when the full prediction disagrees.
-  assign b1_hist = b2_valid_q ? b2_guess_hist_q : ghist_q;
-
-  enc_bpu_pht u_pht (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .walk_i     (walk_active_q),
-    .walk_idx_i (walk_set_q),
-    .read_i     (b1_valid_q),
-    .read_pc_i  (b1_pc_q),
-    .read_hist_i(b1_hist),
-    .entry_o    (pht_entry),
-    .tag_o      (pht_tag),
-    .train_i    (isu_bpu_train_i)
-  );
-
-  enc_bpu_ctb u_ctb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .walk_i     (walk_active_q),
-    .walk_idx_i (walk_set_q[CTB_IDX_W-1:0]),
-    .read_i     (b1_valid_q),
-    .read_pc_i  (b1_pc_q),
-    .read_hist_i(b1_hist),
-    .entry_o    (ctb_entry),
-    .tag_o      (ctb_tag),
-    .train_i    (isu_bpu_train_i)
-  );
-
-  enc_bpu_sdt u_sdt (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .walk_i        (walk_active_q),
-    .walk_row_i    (walk_set_q[SDT_ROW_IDX_W-1:0]),
-    .search_read_i (b1_valid_q),
-    .search_pc_i   (b1_pc_q),
-    .update_pc_i   (sdt_update_pc),
-    .row_o         (sdt_row),
-    .update_i      (sdt_update),
-    .update_taken_i(sdt_update_taken)
-  );
-
-  // Every halfword of the block the BTB holds, reported or not, is no surprise
-  always_comb begin
-    btb_slots = '0;
-    for (int way = 0; way < BTB_WAYS; way++) begin
-      if (ram_rdata[way].valid && (ram_rdata[way].tag == btb_tag_of(b1_pc_q))) begin
-        btb_slots[ram_rdata[way].slot] = 1'b1;
-      end
-    end
-  end
-
-  // The stack only moves in B2 for a call or return, which B1 never steers
-  // for, so B2 restarts and kills this search; the top read here is the one
-  // B2 will pop
-  /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
-  function automatic vaddr_t branch_target(btb_entry_t entry, vaddr_t pc, vaddr_t stack_top);
-    if (entry.kind == BRK_RET) begin
-      return stack_top;
-    end
-    return {pc[VADDR_W-1:BTB_TARGET_W+1], entry.target, 1'b0};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign first_target  = branch_target(first_entry, b1_pc_q, ras_top_addr);
-  assign second_target = branch_target(second_entry, b1_pc_q, ras_top_addr);
-
-  // ==========================================================================
-  // B1: GUESS FROM THE BTB COUNTERS
-  // ==========================================================================
-  // B1 steers only for a first branch that is a jump or a strongly taken
-  // conditional branch, since a PHT hit in B2 mostly overrides weak counters.
-  // Calls and returns move the return stack in B2, which the search behind
-  // them would read too early, so they are left to the B2 restart. The
-  // steer is worked out per way to keep it short, because it ends at the
-  // BTB address.
-  logic [BTB_WAYS-1:0] steer_way;
-  logic                guess_steer;
-  logic [ GHIST_W-1:0] guess_hist;
-
-  always_comb begin
-    for (int way = 0; way < BTB_WAYS; way++) begin
-      steer_way[way] = way_first[way] && !(ram_rdata[way].kind inside {BRK_CALL, BRK_RET})
-                       && ((ram_rdata[way].kind != BRK_COND) || (ram_rdata[way].ctr == 2'b11));
-    end
-  end
-
-  assign guess_steer  = (steer_way != '0);
-  assign guess_target = {b1_pc_q[VADDR_W-1:BTB_TARGET_W+1], first_entry.target, 1'b0};
-  assign b1_steer     = b1_live && guess_steer;
-
-  // History after this search when it is not restarted: with a steer, the
-  // first branch taken; without, every reported branch not taken
-  always_comb begin
-    guess_hist = b1_hist;
-    if (first_valid && (first_entry.kind == BRK_COND)) begin
-      guess_hist = {guess_hist[GHIST_W-2:0], guess_steer};
-      if (!guess_steer && second_valid && (second_entry.kind == BRK_COND)) begin
-        guess_hist = {guess_hist[GHIST_W-2:0], 1'b0};
-      end
-    end
-  end
-
-  // ==========================================================================
-  // B1 TO B2
-  // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // valid, tag and target were used in B1
+  logic                               guess_steer;
+  pht_entry_t                         pht_entry;
+  pht_tag_t                           pht_tag;
+  ctb_entry_t                         ctb_entry;
+  ctb_tag_t                           ctb_tag;
+  logic       [        SDT_ROW_W-1:0] sdt_row;
   btb_entry_t                         b2_first_q;
   btb_entry_t                         b2_second_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                               b2_first_valid_q;
   logic                               b2_second_valid_q;
   logic       [        BTB_WAY_W-1:0] b2_first_way_q;
@@ -433,247 +254,103 @@ module enc_bpu
   logic       [        RAS_PTR_W-1:0] b2_ras_top_q;
   logic       [        RAS_PTR_W-1:0] b2_ras_alloc_q;
   vaddr_t                             b2_ras_addr_q;
+  vaddr_t                             ras_top_addr;
+  logic       [        RAS_PTR_W-1:0] ras_top;
+  logic       [        RAS_PTR_W-1:0] ras_alloc;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b2_valid_q       <= 1'b0;
-      b2_guess_steer_q <= 1'b0;
-    end else begin
-      b2_valid_q <= b1_live;
-      if (b1_valid_q) begin
-        b2_guess_steer_q <= guess_steer;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b1_valid_q) begin
-      b2_pc_q            <= b1_pc_q;
-      b2_block_next_q    <= b1_pc_q[VADDR_W-1:BLOCK_OFF_W] + 1'b1;
-      b2_first_valid_q   <= first_valid;
-      b2_second_valid_q  <= second_valid;
-      b2_first_q         <= first_entry;
-      b2_second_q        <= second_entry;
-      b2_first_way_q     <= first_way;
-      b2_second_way_q    <= second_way;
-      b2_first_target_q  <= first_target;
-      b2_second_target_q <= second_target;
-      b2_hist_q          <= b1_hist;
-      b2_guess_hist_q    <= guess_hist;
-      b2_btb_slots_q     <= btb_slots;
-      b2_ras_top_q       <= ras_top;
-      b2_ras_alloc_q     <= ras_alloc;
-      b2_ras_addr_q      <= ras_top_addr;
-    end
-  end
-
-  // ==========================================================================
-  // B2: DIRECTION
-  // ==========================================================================
-  logic                       pht_match;
-  logic                       first_taken;
-  logic                       second_taken;
-  logic                       use_second;
-  /* verilator lint_off UNUSEDSIGNAL */  // valid and tag were used in B1
-  btb_entry_t                 pred_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [BTB_WAY_W-1:0] pred_way;
-  vaddr_t                     b2_br_pc;
-  logic                       ctb_match;
-
-  // A PHT hit overrides the BTB counter of the one branch its slot names
-  /* verilator lint_off UNUSEDSIGNAL */  // each takes only its own fields
-  function automatic logic branch_taken(btb_entry_t entry, pht_entry_t pht, logic pht_hit);
-    if (entry.kind != BRK_COND) begin
-      return 1'b1;
-    end
-    if (pht_hit && (pht.slot == entry.slot)) begin
-      return pht.ctr[1];
-    end
-    return entry.ctr[1];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign pht_match = pht_entry.valid && (pht_entry.tag == pht_tag);
-  assign first_taken = b2_first_valid_q && branch_taken(b2_first_q, pht_entry, pht_match);
-  assign second_taken = branch_taken(b2_second_q, pht_entry, pht_match);
-  assign use_second = b2_first_valid_q && !first_taken && b2_second_valid_q;
-  assign b2_taken = first_taken || (use_second && second_taken);
-  assign pred_entry = use_second ? b2_second_q : b2_first_q;
-  assign pred_way = use_second ? b2_second_way_q : b2_first_way_q;
-  assign b2_br_pc = {b2_pc_q[VADDR_W-1:BLOCK_OFF_W], pred_entry.slot, 1'b0};
-
-  // A CTB hit replaces the BTB target of an indirect jump or call
-  assign ctb_match = b2_first_valid_q && ctb_entry.valid && (ctb_entry.tag == ctb_tag)
-                     && (ctb_entry.slot == pred_entry.slot)
-                     && (pred_entry.kind inside {BRK_JALR, BRK_CALL});
-
-  always_comb begin
-    b2_target = use_second ? b2_second_target_q : b2_first_target_q;
-    if (ctb_match) begin
-      b2_target = {b2_pc_q[VADDR_W-1:BTB_TARGET_W+1], ctb_entry.target, 1'b0};
-    end
-  end
-
-  // The search behind is right only if B2 takes the first branch where B1
-  // steered, to the BTB's target, or takes nothing where B1 did not
-  assign b2_restart = b2_valid_q
-                      && ((b2_taken != b2_guess_steer_q)
-                          || (b2_taken && (use_second
-                                           || (ctb_match
-                                               && (ctb_entry.target != pred_entry.target)))));
-
-  // ==========================================================================
-  // B2: FTQ ENTRY AND HISTORY
-  // ==========================================================================
-  ftq_entry_t                 b2_entry;
-  logic       [  GHIST_W-1:0] ghist_before;
-  logic       [  GHIST_W-1:0] ghist_after;
-  logic       [FTQ_IDX_W-1:0] ftq_push_idx;
-  logic                       ftq_push;
-
-  // A second branch is only used after a not-taken conditional first one
-  always_comb begin
-    ghist_before = use_second ? {b2_hist_q[GHIST_W-2:0], 1'b0} : b2_hist_q;
-    ghist_after  = ghist_before;
-    if (b2_first_valid_q && (pred_entry.kind == BRK_COND)) begin
-      ghist_after = {ghist_before[GHIST_W-2:0], b2_taken};
-    end
-  end
-
-  // A taken block ends right after its branch. The next block number is
-  // registered in B1 to keep the increment off the IFU's path.
-  vaddr_t                 b2_block_end;
-  logic   [BLOCK_OFF_W:0] b2_branch_end;
-  vaddr_t                 b2_taken_end;
-
-  assign b2_block_end = {b2_block_next_q, BLOCK_OFF_W'(0)};
-  assign b2_next_pc = b2_taken ? b2_target : b2_block_end;
-  assign b2_branch_end = {1'b0, b2_br_pc[BLOCK_OFF_W-1:0]}
-                         + (pred_entry.rvc ? (BLOCK_OFF_W + 1)'(2) : (BLOCK_OFF_W + 1)'(4));
-  assign b2_taken_end = {
-    b2_branch_end[BLOCK_OFF_W] ? b2_block_next_q : b2_pc_q[VADDR_W-1:BLOCK_OFF_W],
-    b2_branch_end[BLOCK_OFF_W-1:0]
-  };
-
-  always_comb begin
-    b2_entry                      = '0;
-    b2_entry.start_pc             = b2_pc_q;
-    b2_entry.end_pc               = b2_taken ? b2_taken_end : b2_block_end;
-    b2_entry.taken                = b2_taken;
-    b2_entry.br_pc                = b2_first_valid_q ? b2_br_pc : '0;
-    b2_entry.br_kind              = b2_first_valid_q ? pred_entry.kind : BRK_NONE;
-    b2_entry.target               = b2_taken ? b2_target : b2_block_end;
-    b2_entry.meta.ghist           = b2_hist_q;
-    b2_entry.meta.cond_first      = use_second;
-    b2_entry.meta.cond_first_slot = b2_first_q.slot;
-    b2_entry.meta.btb_hit         = b2_first_valid_q;
-    b2_entry.meta.btb_way         = pred_way;
-    b2_entry.meta.btb_ctr         = pred_entry.ctr;
-    b2_entry.meta.pht_hit         = pht_match;
-    b2_entry.meta.pht_slot        = pht_entry.slot;
-    b2_entry.meta.pht_ctr         = pht_entry.ctr;
-    b2_entry.meta.ctb_hit         = ctb_match;
-    b2_entry.meta.ras_ptr         = b2_ras_top_q;
-    b2_entry.meta.ras_alloc       = b2_ras_alloc_q;
-    b2_entry.meta.ras_top         = b2_ras_addr_q;
-    b2_entry.ftq_idx              = ftq_push_idx;
-    b2_entry.sdt_taken            = sdt_row & ~b2_btb_slots_q;
-  end
-
-  assign ftq_push = b2_valid_q && !redirect_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ghist_q      <= '0;
-      ghist_arch_q <= '0;
-    end else begin
-      if (redirect_valid) begin
-        ghist_q <= redirect_ghist;
-      end else if (ftq_push) begin
-        ghist_q <= ghist_after;
-      end
-      if (isu_bpu_train_i.valid && (isu_bpu_train_i.kind == BRK_COND)) begin
-        ghist_arch_q <=
-            ghist_repair(isu_bpu_train_i.meta, isu_bpu_train_i.pc, BRK_COND, isu_bpu_train_i.taken);
-      end
-    end
-  end
-
-  enc_bpu_ftq u_ftq (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (redirect_valid),
-    .push_i      (ftq_push),
-    .push_entry_i(b2_entry),
-    .push_idx_o  (ftq_push_idx),
-    .count_o     (ftq_count),
-    .valid_o     (bpu_ifu_ftq_valid_o),
-    .entry_o     (bpu_ifu_ftq_o),
-    .ready_i     (ifu_bpu_ftq_ready_i)
+  enc_bpu_b1 u_b1 (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .walk_i            (walk_active_q),
+    .walk_set_i        (walk_set_q),
+    .valid_i           (b1_valid_q),
+    .pc_i              (b1_pc_q),
+    .live_i            (b1_live),
+    .rdata_i           (ram_rdata),
+    .ghist_i           (ghist),
+    .ras_top_addr_i    (ras_top_addr),
+    .ras_top_i         (ras_top),
+    .ras_alloc_i       (ras_alloc),
+    .train_i           (isu_bpu_train_i),
+    .sdt_update_i      (sdt_update),
+    .sdt_update_pc_i   (sdt_update_pc),
+    .sdt_update_taken_i(sdt_update_taken),
+    .guess_steer_o     (guess_steer),
+    .guess_target_o    (guess_target),
+    .pht_entry_o       (pht_entry),
+    .pht_tag_o         (pht_tag),
+    .ctb_entry_o       (ctb_entry),
+    .ctb_tag_o         (ctb_tag),
+    .sdt_row_o         (sdt_row),
+    .b2_valid_o        (b2_valid_q),
+    .b2_first_o        (b2_first_q),
+    .b2_second_o       (b2_second_q),
+    .b2_first_valid_o  (b2_first_valid_q),
+    .b2_second_valid_o (b2_second_valid_q),
+    .b2_first_way_o    (b2_first_way_q),
+    .b2_second_way_o   (b2_second_way_q),
+    .b2_first_target_o (b2_first_target_q),
+    .b2_second_target_o(b2_second_target_q),
+    .b2_pc_o           (b2_pc_q),
+    .b2_block_next_o   (b2_block_next_q),
+    .b2_hist_o         (b2_hist_q),
+    .b2_guess_steer_o  (b2_guess_steer_q),
+    .b2_btb_slots_o    (b2_btb_slots_q),
+    .b2_ras_top_o      (b2_ras_top_q),
+    .b2_ras_alloc_o    (b2_ras_alloc_q),
+    .b2_ras_addr_o     (b2_ras_addr_q)
   );
 
-  // ==========================================================================
-  // RETURN STACK
-  // ==========================================================================
-  logic   ras_push;
-  logic   ras_pop;
-  vaddr_t ras_push_addr;
+  assign b1_steer = b1_live && guess_steer;
 
-  // A redirect restores the checkpoint and replays its own branch
-  always_comb begin
-    ras_push      = ftq_push && b2_taken && (pred_entry.kind == BRK_CALL);
-    ras_pop       = ftq_push && b2_taken && (pred_entry.kind == BRK_RET);
-    ras_push_addr = return_addr(b2_br_pc, pred_entry.rvc);
-    if (redirect_valid) begin
-      ras_push      = redirect_repair && (redirect_kind == BRK_CALL);
-      ras_pop       = redirect_repair && (redirect_kind == BRK_RET);
-      ras_push_addr = return_addr(redirect_br_pc, redirect_rvc);
-    end
-  end
-
-  enc_bpu_ras u_ras (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .top_addr_o    (ras_top_addr),
-    .top_o         (ras_top),
-    .alloc_o       (ras_alloc),
-    .push_i        (ras_push),
-    .pop_i         (ras_pop),
-    .push_addr_i   (ras_push_addr),
-    .repair_i      (redirect_repair),
-    .repair_top_i  (redirect_meta.ras_ptr),
-    .repair_alloc_i(redirect_meta.ras_alloc),
-    .repair_addr_i (redirect_meta.ras_top)
+  // ==========================================================================
+  // B2: DIRECTION, FTQ, HISTORY AND RETURN STACK
+  // ==========================================================================
+  enc_bpu_b2 u_b2 (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .valid_i           (b2_valid_q),
+    .first_i           (b2_first_q),
+    .second_i          (b2_second_q),
+    .first_valid_i     (b2_first_valid_q),
+    .second_valid_i    (b2_second_valid_q),
+    .first_way_i       (b2_first_way_q),
+    .second_way_i      (b2_second_way_q),
+    .first_target_i    (b2_first_target_q),
+    .second_target_i   (b2_second_target_q),
+    .pc_i              (b2_pc_q),
+    .block_next_i      (b2_block_next_q),
+    .hist_i            (b2_hist_q),
+    .guess_steer_i     (b2_guess_steer_q),
+    .btb_slots_i       (b2_btb_slots_q),
+    .search_ras_top_i  (b2_ras_top_q),
+    .search_ras_alloc_i(b2_ras_alloc_q),
+    .search_ras_addr_i (b2_ras_addr_q),
+    .pht_entry_i       (pht_entry),
+    .pht_tag_i         (pht_tag),
+    .ctb_entry_i       (ctb_entry),
+    .ctb_tag_i         (ctb_tag),
+    .sdt_row_i         (sdt_row),
+    .redirect_valid_i  (redirect_valid),
+    .redirect_repair_i (redirect_repair),
+    .redirect_ghist_i  (redirect_ghist),
+    .redirect_kind_i   (redirect_kind),
+    .redirect_br_pc_i  (redirect_br_pc),
+    .redirect_rvc_i    (redirect_rvc),
+    .redirect_meta_i   (redirect_meta),
+    .train_i           (isu_bpu_train_i),
+    .restart_o         (b2_restart),
+    .next_pc_o         (b2_next_pc),
+    .ghist_o           (ghist),
+    .ghist_arch_o      (ghist_arch),
+    .ras_top_addr_o    (ras_top_addr),
+    .ras_top_o         (ras_top),
+    .ras_alloc_o       (ras_alloc),
+    .ftq_count_o       (ftq_count),
+    .ftq_o             (bpu_ifu_ftq_o),
+    .ftq_valid_o       (bpu_ifu_ftq_valid_o),
+    .ftq_ready_i       (ifu_bpu_ftq_ready_i),
+    .prefetch_o        (bpu_ifu_prefetch_o)
   );
-
-  // ==========================================================================
-  // PREFETCH
-  // ==========================================================================
-  // A taken target outside the branch's own line is sent to the IFU, a cycle
-  // after B2 to keep the hint off the restart path
-  logic   prefetch_want;
-  logic   prefetch_valid_q;
-  vaddr_t prefetch_addr_q;
-
-  assign prefetch_want = ftq_push && b2_taken
-                         && (b2_target[VADDR_W-1:LINE_OFF_W] != b2_br_pc[VADDR_W-1:LINE_OFF_W]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefetch_valid_q <= 1'b0;
-    end else begin
-      prefetch_valid_q <= prefetch_want;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prefetch_want) begin
-      prefetch_addr_q <= b2_target;
-    end
-  end
-
-  assign bpu_ifu_prefetch_o.valid = prefetch_valid_q;
-  assign bpu_ifu_prefetch_o.addr  = prefetch_addr_q;
 
 endmodule

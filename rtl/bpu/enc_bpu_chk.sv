@@ -142,4 +142,12 @@ module enc_bpu_chk
 
 endmodule
 
-bind enc_bpu enc_bpu_chk u_chk (.*);
+bind enc_bpu enc_bpu_chk u_chk (
+  .*,
+  .ftq_push  (u_b2.ftq_push),
+  .b2_taken  (u_b2.b2_taken),
+  .use_second(u_b2.use_second),
+  .ras_push  (u_b2.ras_push),
+  .ras_pop   (u_b2.ras_pop),
+  .b2_entry  (u_b2.b2_entry)
+);
