@@ -396,12 +396,17 @@ Modules
    * - Module
      - Contents
    * - ``enc_dcu``
-     - line states, replacement and set prediction, reset walk, wiring
+     - reset walk, drain set lookup, wiring
+   * - ``enc_dcu_state``
+     - line states, pseudo-LRU replacement, set predictor
    * - ``enc_dcu_line``
      - line pipe LP0 and LP1, MSHR allocation in A3, line events, I-cache
        hit sender, bus error reports
    * - ``enc_dcu_array``
      - tag and bank port arbitration, load grants, drain acceptance
+   * - ``enc_dcu_bus``
+     - AXI and ACE master: the snoop unit, MSHRs, eviction buffer and I/O
+       accesses, fixed AXI attributes
    * - ``enc_dcu_snoop``
      - AC, CR and CD channels, snoop holds and answers
    * - ``enc_dcu_mshr``

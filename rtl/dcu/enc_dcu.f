@@ -8,4 +8,6 @@ rtl/dcu/enc_dcu_atomic.sv
 rtl/dcu/enc_dcu_io.sv
 rtl/dcu/enc_dcu_snoop.sv
 rtl/dcu/enc_dcu_line.sv
+rtl/dcu/enc_dcu_state.sv
+rtl/dcu/enc_dcu_bus.sv
 rtl/dcu/enc_dcu.sv

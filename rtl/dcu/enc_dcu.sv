@@ -100,10 +100,9 @@ module enc_dcu
   logic [DC_SET_W-1:0]                      walk_set_q;
   logic                                     walk_done;
 
-  // Line states, replacement and set prediction (flops)
+  // Line states and replacement
   mesi_e [DC_SETS-1:0][DC_WAYS-1:0]         state_q;
   logic  [DC_SETS-1:0][PLRU_W-1:0]          plru_q;
-  logic  [SETPRED_N-1:0][DC_WAY_W-1:0]      setpred_q;
 
   // Arrays
   /* verilator lint_off UNUSEDSIGNAL */  // read by the checker only
@@ -139,7 +138,6 @@ module enc_dcu
   logic                                     alloc_free;
   logic [MSHR_ID_W-1:0]                     alloc_id;
   logic [NUM_MSHR-1:0]                      mshr_valid;
-  logic [NUM_MSHR-1:0]                      mshr_arrived;
   line_addr_t [NUM_MSHR-1:0]                mshr_line;
   logic                                     fill_req;
   logic [MSHR_ID_W-1:0]                     fill_id;
@@ -159,10 +157,6 @@ module enc_dcu
   // Eviction buffer interface
   logic                                     evb_push;
   logic                                     evb_free;
-  logic [NUM_EVB-1:0]                       evb_valid;
-  logic [NUM_EVB-1:0]                       evb_live;
-  line_addr_t [NUM_EVB-1:0]                 evb_line;
-  logic [LINE_BITS-1:0]                     evb_rdata;
   logic                                     wb_error;
   line_addr_t                               wb_error_line;
 
@@ -199,21 +193,6 @@ module enc_dcu
   logic                                     snoop_state_we;
   mesi_e                                    snoop_state;
   logic                                     snoop_bank_read;
-  logic                                     snoop_evb_kill;
-  logic [EVB_IDX_W-1:0]                     snoop_evb_idx;
-  logic [EVB_IDX_W-1:0]                     snoop_evb_read_idx;
-
-  // I/O access
-  logic                                     io_read;
-  logic                                     io_write;
-  paddr_t                                   io_addr;
-  logic [2:0]                               io_size;
-  logic [AXI_DATA_W-1:0]                    io_wdata;
-  logic [AXI_STRB_W-1:0]                    io_wstrb;
-  logic                                     io_r_valid;
-  logic                                     io_r_err;
-  logic                                     io_b_valid;
-  logic                                     io_b_err;
 
   // Drain and line events
   line_event_t                              event_q;
@@ -221,19 +200,6 @@ module enc_dcu
   logic                                     drain_owned;
   logic                                     drain_fire;
   logic                                     drain_mark;
-
-  // ==========================================================================
-  // HELPERS
-  // ==========================================================================
-  function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] tree,
-                                                   logic [DC_WAY_W-1:0] way);
-    logic [PLRU_W-1:0] next;
-    next = tree;
-    next[0] = ~way[2];
-    next[1 + way[2]] = ~way[1];
-    next[3 + {way[2], way[1]}] = ~way[0];
-    return next;
-  endfunction
 
   // ==========================================================================
   // RESET WALK
@@ -336,13 +302,6 @@ module enc_dcu
   // ==========================================================================
   // ARRAYS AND STORE DRAIN
   // ==========================================================================
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      a0_pred_way[p] = lsu_dcu_req_i[p].way_valid ? lsu_dcu_req_i[p].way
-                                                  : setpred_q[lsu_dcu_req_i[p].hash];
-    end
-  end
-
   assign drain_set   = lsu_dcu_drain_i.paddr[LINE_OFF_W +: DC_SET_W];
   assign drain_owned = state_q[drain_set][lsu_dcu_drain_i.way] inside {MESI_E, MESI_M};
 
@@ -412,194 +371,143 @@ module enc_dcu
   // ==========================================================================
   // LINE STATES, REPLACEMENT AND SET PREDICTOR
   // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int set = 0; set < DC_SETS; set++) begin
-        for (int w = 0; w < DC_WAYS; w++) begin
-          state_q[set][w] <= MESI_I;
-        end
-      end
-      plru_q    <= '0;
-      setpred_q <= '0;
-    end else begin
-      for (int p = 0; p < PIPES; p++) begin
-        if (a2_hit[p]) begin
-          plru_q[a2_set[p]] <= plru_touch(plru_q[a2_set[p]], a2_way[p]);
-        end
-        if (dcu_lsu_resp_o[p].set_mispredict) begin
-          setpred_q[a2_hash[p]] <= a2_way[p];
-        end
-      end
-
-      // A drain that may write marks its line M whether or not it gets its
-      // bank, which keeps the load pipes' bank grants off the state flops.
-      // A line marked early costs at most one extra write-back. The line
-      // pipe writes below come later and win.
-      if (drain_mark) begin
-        state_q[drain_set][lsu_dcu_drain_i.way] <= MESI_M;
-      end
-      if (lp1_fill) begin
-        state_q[lp1_q.set][lp1_q.way] <= lp1_fill_state;
-        plru_q[lp1_q.set] <= plru_touch(plru_q[lp1_q.set], lp1_q.way);
-      end
-      if (lp1_upgrade) begin
-        state_q[lp1_q.set][lp1_hit_way] <= MESI_E;
-      end
-      if (atomic_bank_write) begin
-        state_q[lp1_q.set][lp1_hit_way] <= MESI_M;
-      end
-      if (snoop_state_we) begin
-        state_q[lp1_q.set][lp1_hit_way] <= snoop_state;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // MISSES AND WRITE-BACKS
-  // ==========================================================================
-  enc_dcu_mshr u_mshr (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .walk_done_i       (walk_done),
-    .alloc_valid_i     (alloc_valid),
-    .alloc_line_i      (alloc_line),
-    .alloc_kind_i      (alloc_kind),
-    .alloc_free_o      (alloc_free),
-    .alloc_id_o        (alloc_id),
-    .entry_valid_o     (mshr_valid),
-    .entry_arrived_o   (mshr_arrived),
-    .entry_line_o      (mshr_line),
-    .fill_req_o        (fill_req),
-    .fill_id_o         (fill_id),
-    .fill_line_o       (fill_line),
-    .fill_kind_o       (fill_kind),
-    .fill_err_o        (fill_err),
-    .fill_shared_o     (fill_shared),
-    .fill_dirty_o      (fill_dirty),
-    .fill_take_i       (lp0_take_fill),
-    .fill_read_id_i    (lp1_q.mshr),
-    .fill_read_data_o  (fill_data),
-    .fill_done_i       (fill_done),
-    .fill_reissue_i    (fill_reissue),
-    .fill_done_id_i    (lp1_q.mshr),
-    .evb_valid_i       (evb_valid),
-    .evb_line_i        (evb_line),
-    .iline_miss_i      (iline_miss),
-    .iline_miss_buf_i  (lp1_q.buf_id),
-    .iline_miss_line_i (lp1_q.line),
-    .iline_busy_o      (iline_busy),
-    .r_open_i          (r_open),
-    .iline_resp_o      (iline_bus_resp),
-    .io_read_i         (io_read),
-    .io_addr_i         (io_addr),
-    .io_size_i         (io_size),
-    .io_r_valid_o      (io_r_valid),
-    .io_r_err_o        (io_r_err),
-    .axi_arvalid_o     (axi_arvalid_o),
-    .axi_arready_i     (axi_arready_i),
-    .axi_arid_o        (axi_arid_o),
-    .axi_araddr_o      (axi_araddr_o),
-    .axi_arsnoop_o     (axi_arsnoop_o),
-    .axi_arlen_o       (axi_arlen_o),
-    .axi_arsize_o      (axi_arsize_o),
-    .axi_arcache_o     (axi_arcache_o),
-    .axi_ardomain_o    (axi_ardomain_o),
-    .axi_rvalid_i      (axi_rvalid_i),
-    .axi_rready_o      (axi_rready_o),
-    .axi_rid_i         (axi_rid_i),
-    .axi_rdata_i       (axi_rdata_i),
-    .axi_rresp_i       (axi_rresp_i),
-    .axi_rlast_i       (axi_rlast_i),
-    .axi_rack_o        (axi_rack_o)
-  );
-
-  enc_dcu_evict u_evict (
+  enc_dcu_state u_state (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .walk_done_i     (walk_done),
-    .push_i          (evb_push),
-    .push_line_i     (victim_line),
-    .push_data_i     (victim_data),
-    .free_o          (evb_free),
-    .entry_valid_o   (evb_valid),
-    .entry_live_o    (evb_live),
-    .entry_line_o    (evb_line),
-    .kill_i          (snoop_evb_kill),
-    .kill_idx_i      (snoop_evb_idx),
-    .read_idx_i      (snoop_evb_read_idx),
-    .read_data_o     (evb_rdata),
-    .wb_error_o      (wb_error),
-    .wb_error_line_o (wb_error_line),
-    .io_write_i      (io_write),
-    .io_addr_i       (io_addr),
-    .io_size_i       (io_size),
-    .io_wdata_i      (io_wdata),
-    .io_wstrb_i      (io_wstrb),
-    .io_b_valid_o    (io_b_valid),
-    .io_b_err_o      (io_b_err),
-    .axi_awvalid_o   (axi_awvalid_o),
-    .axi_awready_i   (axi_awready_i),
-    .axi_awid_o      (axi_awid_o),
-    .axi_awaddr_o    (axi_awaddr_o),
-    .axi_awlen_o     (axi_awlen_o),
-    .axi_awsize_o    (axi_awsize_o),
-    .axi_awcache_o   (axi_awcache_o),
-    .axi_awsnoop_o   (axi_awsnoop_o),
-    .axi_awdomain_o  (axi_awdomain_o),
-    .axi_wvalid_o    (axi_wvalid_o),
-    .axi_wready_i    (axi_wready_i),
-    .axi_wdata_o     (axi_wdata_o),
-    .axi_wstrb_o     (axi_wstrb_o),
-    .axi_wlast_o     (axi_wlast_o),
-    .axi_bvalid_i    (axi_bvalid_i),
-    .axi_bready_o    (axi_bready_o),
-    .axi_bid_i       (axi_bid_i),
-    .axi_bresp_i     (axi_bresp_i),
-    .axi_wack_o      (axi_wack_o)
+    .req_i           (lsu_dcu_req_i),
+    .resp_i          (dcu_lsu_resp_o),
+    .pred_way_o      (a0_pred_way),
+    .hit_i           (a2_hit),
+    .way_i           (a2_way),
+    .set_i           (a2_set),
+    .hash_i          (a2_hash),
+    .drain_mark_i    (drain_mark),
+    .drain_set_i     (drain_set),
+    .drain_way_i     (lsu_dcu_drain_i.way),
+    .lp1_fill_i      (lp1_fill),
+    .lp1_set_i       (lp1_q.set),
+    .lp1_way_i       (lp1_q.way),
+    .lp1_fill_state_i(lp1_fill_state),
+    .lp1_upgrade_i   (lp1_upgrade),
+    .lp1_hit_way_i   (lp1_hit_way),
+    .atomic_write_i  (atomic_bank_write),
+    .snoop_state_we_i(snoop_state_we),
+    .snoop_state_i   (snoop_state),
+    .state_o         (state_q),
+    .plru_o          (plru_q)
   );
 
   // ==========================================================================
-  // SNOOPS
+  // AXI AND ACE MASTER
   // ==========================================================================
-  enc_dcu_snoop u_snoop (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .walk_done_i     (walk_done),
-    .ace_acvalid_i   (ace_acvalid_i),
-    .ace_acready_o   (ace_acready_o),
-    .ace_acaddr_i    (ace_acaddr_i),
-    .ace_acsnoop_i   (ace_acsnoop_i),
-    .ace_crvalid_o   (ace_crvalid_o),
-    .ace_crready_i   (ace_crready_i),
-    .ace_crresp_o    (ace_crresp_o),
-    .ace_cdvalid_o   (ace_cdvalid_o),
-    .ace_cdready_i   (ace_cdready_i),
-    .ace_cddata_o    (ace_cddata_o),
-    .ace_cdlast_o    (ace_cdlast_o),
-    .mshr_valid_i    (mshr_valid),
-    .mshr_arrived_i  (mshr_arrived),
-    .mshr_line_i     (mshr_line),
-    .reserved_i      (reserved),
-    .reserved_line_i (reserved_line),
-    .lock_i          (lock_valid),
-    .lock_line_i     (lock_line),
-    .lp_idle_i       (lp_idle),
-    .take_o          (lp0_take_snoop),
-    .line_o          (snoop_line),
-    .lp1_snoop_i     (lp1_q.op == LP_SNOOP),
-    .hit_i           (lp1_hit),
-    .hit_state_i     (lp1_hit_state),
-    .evb_valid_i     (evb_valid),
-    .evb_live_i      (evb_live),
-    .evb_line_i      (evb_line),
-    .state_we_o      (snoop_state_we),
-    .state_o         (snoop_state),
-    .bank_read_o     (snoop_bank_read),
-    .evb_kill_o      (snoop_evb_kill),
-    .evb_idx_o       (snoop_evb_idx),
-    .evb_read_idx_o  (snoop_evb_read_idx),
-    .bank_rdata_i    (bank_rdata),
-    .evb_rdata_i     (evb_rdata)
+  enc_dcu_bus u_bus (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .walk_done_i      (walk_done),
+    .alloc_valid_i    (alloc_valid),
+    .alloc_line_i     (alloc_line),
+    .alloc_kind_i     (alloc_kind),
+    .alloc_free_o     (alloc_free),
+    .alloc_id_o       (alloc_id),
+    .mshr_valid_o     (mshr_valid),
+    .mshr_line_o      (mshr_line),
+    .fill_req_o       (fill_req),
+    .fill_id_o        (fill_id),
+    .fill_line_o      (fill_line),
+    .fill_kind_o      (fill_kind),
+    .fill_err_o       (fill_err),
+    .fill_shared_o    (fill_shared),
+    .fill_dirty_o     (fill_dirty),
+    .fill_take_i      (lp0_take_fill),
+    .fill_read_id_i   (lp1_q.mshr),
+    .fill_read_data_o (fill_data),
+    .fill_done_i      (fill_done),
+    .fill_reissue_i   (fill_reissue),
+    .fill_done_id_i   (lp1_q.mshr),
+    .iline_miss_i     (iline_miss),
+    .iline_miss_buf_i (lp1_q.buf_id),
+    .iline_miss_line_i(lp1_q.line),
+    .iline_busy_o     (iline_busy),
+    .r_open_i         (r_open),
+    .iline_resp_o     (iline_bus_resp),
+    .evb_push_i       (evb_push),
+    .evb_line_i       (victim_line),
+    .evb_data_i       (victim_data),
+    .evb_free_o       (evb_free),
+    .wb_error_o       (wb_error),
+    .wb_error_line_o  (wb_error_line),
+    .reserved_i       (reserved),
+    .reserved_line_i  (reserved_line),
+    .lock_i           (lock_valid),
+    .lock_line_i      (lock_line),
+    .lp_idle_i        (lp_idle),
+    .snoop_take_o     (lp0_take_snoop),
+    .snoop_line_o     (snoop_line),
+    .lp1_snoop_i      (lp1_q.op == LP_SNOOP),
+    .hit_i            (lp1_hit),
+    .hit_state_i      (lp1_hit_state),
+    .snoop_state_we_o (snoop_state_we),
+    .snoop_state_o    (snoop_state),
+    .snoop_bank_read_o(snoop_bank_read),
+    .bank_rdata_i     (bank_rdata),
+    .io_req_i         (lsu_dcu_io_i),
+    .io_ready_o       (dcu_lsu_io_ready_o),
+    .io_resp_o        (dcu_lsu_io_resp_o),
+    .axi_awvalid_o    (axi_awvalid_o),
+    .axi_awready_i    (axi_awready_i),
+    .axi_awid_o       (axi_awid_o),
+    .axi_awaddr_o     (axi_awaddr_o),
+    .axi_awlen_o      (axi_awlen_o),
+    .axi_awsize_o     (axi_awsize_o),
+    .axi_awburst_o    (axi_awburst_o),
+    .axi_awlock_o     (axi_awlock_o),
+    .axi_awcache_o    (axi_awcache_o),
+    .axi_awprot_o     (axi_awprot_o),
+    .axi_awsnoop_o    (axi_awsnoop_o),
+    .axi_awdomain_o   (axi_awdomain_o),
+    .axi_awbar_o      (axi_awbar_o),
+    .axi_wvalid_o     (axi_wvalid_o),
+    .axi_wready_i     (axi_wready_i),
+    .axi_wdata_o      (axi_wdata_o),
+    .axi_wstrb_o      (axi_wstrb_o),
+    .axi_wlast_o      (axi_wlast_o),
+    .axi_bvalid_i     (axi_bvalid_i),
+    .axi_bready_o     (axi_bready_o),
+    .axi_bid_i        (axi_bid_i),
+    .axi_bresp_i      (axi_bresp_i),
+    .axi_wack_o       (axi_wack_o),
+    .axi_arvalid_o    (axi_arvalid_o),
+    .axi_arready_i    (axi_arready_i),
+    .axi_arid_o       (axi_arid_o),
+    .axi_araddr_o     (axi_araddr_o),
+    .axi_arlen_o      (axi_arlen_o),
+    .axi_arsize_o     (axi_arsize_o),
+    .axi_arburst_o    (axi_arburst_o),
+    .axi_arlock_o     (axi_arlock_o),
+    .axi_arcache_o    (axi_arcache_o),
+    .axi_arprot_o     (axi_arprot_o),
+    .axi_arsnoop_o    (axi_arsnoop_o),
+    .axi_ardomain_o   (axi_ardomain_o),
+    .axi_arbar_o      (axi_arbar_o),
+    .axi_rvalid_i     (axi_rvalid_i),
+    .axi_rready_o     (axi_rready_o),
+    .axi_rid_i        (axi_rid_i),
+    .axi_rdata_i      (axi_rdata_i),
+    .axi_rresp_i      (axi_rresp_i),
+    .axi_rlast_i      (axi_rlast_i),
+    .axi_rack_o       (axi_rack_o),
+    .ace_acvalid_i    (ace_acvalid_i),
+    .ace_acready_o    (ace_acready_o),
+    .ace_acaddr_i     (ace_acaddr_i),
+    .ace_acsnoop_i    (ace_acsnoop_i),
+    .ace_acprot_i     (ace_acprot_i),
+    .ace_crvalid_o    (ace_crvalid_o),
+    .ace_crready_i    (ace_crready_i),
+    .ace_crresp_o     (ace_crresp_o),
+    .ace_cdvalid_o    (ace_cdvalid_o),
+    .ace_cdready_i    (ace_cdready_i),
+    .ace_cddata_o     (ace_cddata_o),
+    .ace_cdlast_o     (ace_cdlast_o)
   );
 
   // ==========================================================================
@@ -636,44 +544,5 @@ module enc_dcu
     .fill_err_i      ((lp1_q.op == LP_FILL) && lp1_q.err),
     .fill_err_line_i (lp1_q.line)
   );
-
-  // ==========================================================================
-  // I/O ACCESSES
-  // ==========================================================================
-  enc_dcu_io u_io (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .walk_done_i (walk_done),
-    .req_i       (lsu_dcu_io_i),
-    .ready_o     (dcu_lsu_io_ready_o),
-    .resp_o      (dcu_lsu_io_resp_o),
-    .read_o      (io_read),
-    .write_o     (io_write),
-    .addr_o      (io_addr),
-    .size_o      (io_size),
-    .wdata_o     (io_wdata),
-    .wstrb_o     (io_wstrb),
-    .r_valid_i   (io_r_valid),
-    .r_err_i     (io_r_err),
-    .r_data_i    (axi_rdata_i),
-    .b_valid_i   (io_b_valid),
-    .b_err_i     (io_b_err)
-  );
-
-  // ==========================================================================
-  // FIXED AXI ATTRIBUTES
-  // ==========================================================================
-  assign axi_arburst_o  = BURST_INCR;
-  assign axi_arlock_o   = 1'b0;
-  assign axi_arprot_o   = 3'b000;
-  assign axi_arbar_o    = BAR_NORMAL;
-  assign axi_awburst_o  = BURST_INCR;
-  assign axi_awlock_o   = 1'b0;
-  assign axi_awprot_o   = 3'b000;
-  assign axi_awbar_o    = BAR_NORMAL;
-
-  // Snoops carry no protection check, so ACPROT is not used
-  logic unused_acprot;
-  assign unused_acprot = ^ace_acprot_i;
 
 endmodule

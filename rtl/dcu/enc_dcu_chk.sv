@@ -273,4 +273,8 @@ module enc_dcu_chk
 
 endmodule
 
-bind enc_dcu enc_dcu_chk u_chk (.*);
+bind enc_dcu enc_dcu_chk u_chk (
+  .*,
+  .evb_valid(u_bus.evb_valid),
+  .evb_line (u_bus.evb_line)
+);

@@ -1128,10 +1128,10 @@ module tb_dcu;
       if (u_dut.lp1_q.op == LP_SNOOP) begin
         snoop_lp1_cycle = cycle;
       end
-      if (u_dut.u_snoop.busy_q && !u_dut.u_snoop.issued_q) begin
-        fill_hold_cycles += u_dut.u_snoop.fill_hold;
-        reserve_hold_cycles += u_dut.u_snoop.reserve_hold;
-        lock_hold_cycles += u_dut.u_snoop.lock_hold;
+      if (u_dut.u_bus.u_snoop.busy_q && !u_dut.u_bus.u_snoop.issued_q) begin
+        fill_hold_cycles += u_dut.u_bus.u_snoop.fill_hold;
+        reserve_hold_cycles += u_dut.u_bus.u_snoop.reserve_hold;
+        lock_hold_cycles += u_dut.u_bus.u_snoop.lock_hold;
       end
       if (bus_err.valid) begin
         bus_err_count++;
@@ -1349,7 +1349,7 @@ module tb_dcu;
 
   function automatic bit in_evb(line_addr_t line);
     for (int e = 0; e < NUM_EVB; e++) begin
-      if (u_dut.evb_valid[e] && u_dut.evb_line[e] == line) begin
+      if (u_dut.u_bus.evb_valid[e] && u_dut.u_bus.evb_line[e] == line) begin
         return 1'b1;
       end
     end
@@ -1398,7 +1398,7 @@ module tb_dcu;
 
   function automatic bit fill_arrived(line_addr_t line);
     for (int i = 0; i < NUM_MSHR; i++) begin
-      if (u_dut.mshr_valid[i] && u_dut.mshr_arrived[i] && u_dut.mshr_line[i] == line) begin
+      if (u_dut.mshr_valid[i] && u_dut.u_bus.mshr_arrived[i] && u_dut.mshr_line[i] == line) begin
         return 1'b1;
       end
     end
