@@ -35,7 +35,7 @@ module enc_bpu_b2
   input  br_kind_e                             redirect_kind_i,
   input  vaddr_t                               redirect_br_pc_i,
   input  logic                                 redirect_rvc_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // only the return stack checkpoint is taken
+  /* verilator lint_off UNUSEDSIGNAL */  // the return stack and history take a few fields
   input  bp_meta_t                             redirect_meta_i,
   input  bp_train_t                            train_i,
   /* verilator lint_on UNUSEDSIGNAL */
