@@ -180,6 +180,7 @@ module enc_lsu
   logic       [NUM_LS_PIPES-1:0]                 sq_head_lost;
   lq_search_t [NUM_LS_PIPES-1:0]                 sta_search;
   lq_hit_t    [NUM_LS_PIPES-1:0]                 sta_hit;
+  logic       [NUM_LS_PIPES-1:0]                 sta_cancel;
   lq_search_t [NUM_LS_PIPES-1:0]                 load_search;
   lq_hit_t    [NUM_LS_PIPES-1:0]                 load_hit;
   order_flush_t [NUM_LS_PIPES-1:0]               pipe_order;
@@ -231,6 +232,7 @@ module enc_lsu
       .sq_head_i        (sq_head),
       .sta_search_o     (sta_search[p]),
       .sta_hit_i        (sta_hit[p]),
+      .sta_cancel_i     (sta_cancel[p]),
       .load_search_o    (load_search[p]),
       .load_hit_i       (load_hit[p]),
       .head_result_i    (head_result),
@@ -344,6 +346,7 @@ module enc_lsu
     .outcome_i        (outcome),
     .sta_search_i     (sta_search),
     .sta_hit_o        (sta_hit),
+    .sta_cancel_o     (sta_cancel),
     .load_search_i    (load_search),
     .load_hit_o       (load_hit),
     .dcu_event_i      (dcu_lsu_event_i),

@@ -32,6 +32,7 @@ module enc_lsu_lq
   // SEARCHES
   input  lq_search_t [NUM_LS_PIPES-1:0]          sta_search_i,
   output lq_hit_t    [NUM_LS_PIPES-1:0]          sta_hit_o,
+  output logic       [NUM_LS_PIPES-1:0]          sta_cancel_o,   // every A2 hit is rejected in A3
   input  lq_search_t [NUM_LS_PIPES-1:0]          load_search_i,
   output lq_hit_t    [NUM_LS_PIPES-1:0]          load_hit_o,
 
@@ -232,26 +233,51 @@ module enc_lsu_lq
     return 1'b0;
   endfunction
 
+  // A load rejected in A3 has returned no data, so no store needs to flush
+  // it. Its exposed bit falls only at the end of A3, so the STA search skips
+  // it in that cycle, and the hits of the search one cycle earlier are
+  // checked again in the STA's A3 to catch a load that was in A2 beside it.
+  lq_vec_t                    rejecting;
+  lq_vec_t [NUM_LS_PIPES-1:0] sta_vec;
+  lq_vec_t [NUM_LS_PIPES-1:0] sta_vec_q;
+
+  always_comb begin
+    rejecting = '0;
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      if (outcome_i[p].valid && !outcome_i[p].done) begin
+        rejecting[outcome_i[p].idx] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
-      lq_vec_t sta_vec;
       lq_vec_t load_vec;
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        sta_vec[i]  = live[i] && exposed_q[i]
+        sta_vec[p][i] = live[i] && exposed_q[i] && !rejecting[i]
                       && younger_from(LSQ_IDX_W'(i), sta_search_i[p].from_id)
                       && overlaps(LSQ_IDX_W'(i), sta_search_i[p]);
         load_vec[i] = live[i] && exposed_q[i] && marked_q[i]
                       && younger_from(LSQ_IDX_W'(i), load_search_i[p].from_id)
                       && overlaps(LSQ_IDX_W'(i), load_search_i[p]);
       end
-      sta_hit_o[p].hit        = |sta_vec;
-      sta_hit_o[p].idx        = first_from(sta_vec, sta_search_i[p].from_id.idx);
+      sta_hit_o[p].hit        = |sta_vec[p];
+      sta_hit_o[p].idx        = first_from(sta_vec[p], sta_search_i[p].from_id.idx);
       sta_hit_o[p].gct        = info_q[sta_hit_o[p].idx].gct;
       sta_hit_o[p].dep_index  = info_q[sta_hit_o[p].idx].dep_index;
       load_hit_o[p].hit       = |load_vec;
       load_hit_o[p].idx       = first_from(load_vec, load_search_i[p].from_id.idx);
       load_hit_o[p].gct       = info_q[load_hit_o[p].idx].gct;
       load_hit_o[p].dep_index = info_q[load_hit_o[p].idx].dep_index;
+      sta_cancel_o[p]         = (sta_vec_q[p] & ~rejecting) == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sta_vec_q <= '0;
+    end else begin
+      sta_vec_q <= sta_vec;
     end
   end
 

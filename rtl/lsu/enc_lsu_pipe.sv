@@ -73,6 +73,7 @@ module enc_lsu_pipe
   // LOAD QUEUE SEARCHES
   output lq_search_t              sta_search_o,
   input  lq_hit_t                 sta_hit_i,
+  input  logic                    sta_cancel_i,   // every A2 hit rejected in A3
   output lq_search_t              load_search_o,
   input  lq_hit_t                 load_hit_i,
 
@@ -365,15 +366,15 @@ module enc_lsu_pipe
     a2_head_op = 1'b0;
 
     if (a2_op_q.walk) begin
-      if (!dcu_resp_i.hit) begin
+      if (dcu_resp_i.bank_conflict) begin
+        a2_done   = 1'b0;
+        a2_reason = REJ_BANK_CONFLICT;
+      end else if (!dcu_resp_i.hit) begin
         a2_done   = 1'b0;
         a2_reason = REJ_MISS;
       end else if (dcu_resp_i.set_mispredict) begin
         a2_done   = 1'b0;
         a2_reason = REJ_SET_MISPREDICT;
-      end else if (dcu_resp_i.bank_conflict) begin
-        a2_done   = 1'b0;
-        a2_reason = REJ_BANK_CONFLICT;
       end
     end else if (a2_op_q.result) begin
       a2_done = 1'b1;
@@ -402,15 +403,16 @@ module enc_lsu_pipe
         a2_reason = REJ_DATA_NOT_READY;
       end else if (a2_all_forwarded) begin
         a2_load_ok = 1'b1;
+        // A refused access comes back without a hit, so it is not a miss
+      end else if (dcu_resp_i.bank_conflict) begin
+        a2_done   = 1'b0;
+        a2_reason = REJ_BANK_CONFLICT;
       end else if (!dcu_resp_i.hit) begin
         a2_done   = 1'b0;
         a2_reason = REJ_MISS;
       end else if (dcu_resp_i.set_mispredict) begin
         a2_done   = 1'b0;
         a2_reason = REJ_SET_MISPREDICT;
-      end else if (dcu_resp_i.bank_conflict) begin
-        a2_done   = 1'b0;
-        a2_reason = REJ_BANK_CONFLICT;
       end else begin
         a2_load_ok = 1'b1;
       end
@@ -626,11 +628,13 @@ module enc_lsu_pipe
   // so the op does not finish. The GCT marks a slot finished one cycle after
   // its finish but records the flush two cycles after it, so a finish beside
   // the flush would let the group complete before the flush is recorded.
+  logic a3_sta_hit;
   logic a3_sta_own_group;
   logic a3_load_own_group;
   logic a3_own_group_flush;
 
-  assign a3_sta_own_group   = a3_sta_hit_q.hit && (a3_sta_hit_q.gct == a3_op_q.gct);
+  assign a3_sta_hit         = a3_sta_hit_q.hit && !sta_cancel_i;
+  assign a3_sta_own_group   = a3_sta_hit && (a3_sta_hit_q.gct == a3_op_q.gct);
   assign a3_load_own_group  = a3_load_hit_q.hit && (a3_load_hit_q.gct == a3_op_q.gct);
   assign a3_own_group_flush = a3_sta_own_group || a3_load_own_group;
 
@@ -664,7 +668,7 @@ module enc_lsu_pipe
     order_o       = '0;
     train_o       = 1'b0;
     train_index_o = a3_sta_hit_q.dep_index;
-    if (a3_live && a3_sta_hit_q.hit) begin
+    if (a3_live && a3_sta_hit) begin
       order_o.valid  = 1'b1;
       order_o.gct    = a3_sta_hit_q.gct;
       order_o.scalar = a3_sta_own_group;

@@ -457,6 +457,7 @@ module tb_lsu #(
   int          review4_at;
   longint unsigned race_line[$];      // lines the sta_load_race test installs
   bit          race_bin[12];          // relative A1 timings seen, see race_cover
+  bit          reject_race_bin[4];    // reject_race timings seen, see race_cover
 
   // Pipeline state of the testbench's own stages
   group_c      dispatched_g;          // on idu_dispatch in the current cycle
@@ -1461,6 +1462,30 @@ module tb_lsu #(
           end
         end
       end
+      // An STA and a younger load of its group to the same bytes of an
+      // absent line, the load one cycle ahead of the STA or beside it, on
+      // both pipe orders. The load misses and returns no data, so its STA
+      // must not flush it.
+      "reject_race": begin
+        int block;
+        block = 0;
+        for (int sta_pipe = 0; sta_pipe < NUM_LS_PIPES; sta_pipe++) begin
+          for (int lead = 0; lead <= 1; lead++) begin
+            longint unsigned addr;
+            addr = WINDOW + 64'h400 + 64'(block * 64);
+            prog.push_back(barrier_branch());
+            in = mem_instr(KIND_STORE, addr, 3);
+            in.pipe       = sta_pipe;
+            in.addr_delay = 4 + lead;
+            prog.push_back(in);
+            in = mem_instr(KIND_LOAD, addr, 3);
+            in.pipe       = NUM_LS_PIPES - 1 - sta_pipe;
+            in.addr_delay = 4;
+            prog.push_back(in);
+            block++;
+          end
+        end
+      end
       // Snoop between the STA's tag read and its queue write
       "review4": begin
         in = mem_instr(KIND_STORE, WINDOW + 8'hc0, 3);
@@ -1607,7 +1632,7 @@ module tb_lsu #(
     irq_rate            = (test_name == "io") ? 16 : 0;
     interrupts          = 0;
     io_checked          = 0;
-    dispatch_gaps       = (test_name != "sta_load_race");
+    dispatch_gaps       = !(test_name inside {"sta_load_race", "reject_race"});
     dcache.pred_by_set  = (test_name != "setpred_pingpong");
     case (test_name)
       "random": begin
@@ -1630,7 +1655,7 @@ module tb_lsu #(
 
     case (test_name)
       "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order",
-      "sta_load_race", "disjoint", "atomics": begin
+      "sta_load_race", "disjoint", "atomics", "reject_race": begin
         dcache.bank_rate   = 0;
         dcache.refuse_rate = 0;
         dcache.snoop_rate  = 0;
@@ -1725,10 +1750,12 @@ module tb_lsu #(
       if (a1_live[s] && a1_live_d1[l]
           && race_pair(a1_op[s], a1_vaddr[s], a1_op_d1[l], a1_vaddr_d1[l])) begin
         race_bin[3 * s + 6 * int'(a1_op_d1[l].recycled)] = 1'b1;
+        reject_race_bin[2 * s] = 1'b1;
       end
       if (a1_live[s] && a1_live[l]
           && race_pair(a1_op[s], a1_vaddr[s], a1_op[l], a1_vaddr[l])) begin
         race_bin[1 + 3 * s + 6 * int'(a1_op[l].recycled)] = 1'b1;
+        reject_race_bin[1 + 2 * s] = 1'b1;
       end
       if (a1_live_d1[s] && a1_live[l]
           && race_pair(a1_op_d1[s], a1_vaddr_d1[s], a1_op[l], a1_vaddr[l])) begin
@@ -1780,6 +1807,15 @@ module tb_lsu #(
           seen   = race_bin[b] ? "seen" : ((b == 7) ? "cannot occur" : "not seen");
           $display("tb: STA on pipe %0d, %s load %s: %s", (b / 3) % 2,
                    (b >= 6) ? "recycled" : "issued", timing, seen);
+        end
+      end
+      "reject_race": begin
+        ok &= (order_flushes == 0) && (reject_count[2] > 0) && (model.loads_checked == 4);
+        for (int b = 0; b < 4; b++) begin
+          ok &= reject_race_bin[b];
+          $display("tb: STA on pipe %0d, missing load %s: %s", b / 2,
+                   (b % 2 == 0) ? "one cycle ahead" : "in the same cycle",
+                   reject_race_bin[b] ? "seen" : "not seen");
         end
       end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
