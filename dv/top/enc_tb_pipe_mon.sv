@@ -13,6 +13,8 @@ module enc_tb_pipe_mon
   input logic [NUM_LS_PIPES-1:0]       isu_ls_kill,
   input logic                          isu_fp_kill,
   input logic [NUM_LS_PIPES-1:0]       lsu_isu_reject,
+  input enc_lsu_pkg::ls_op_t [NUM_LS_PIPES-1:0] lsu_reject_op,      // A3 op of each pipe
+  input enc_lsu_pkg::reject_e [NUM_LS_PIPES-1:0] lsu_reject_reason, // and its reject reason
   input xlen_t [NUM_LS_PIPES-1:0]      fxu_lsu_base,
   input dc_resp_a2_t [NUM_LS_PIPES-1:0] dcu_lsu_resp,
   input tlb_resp_t [NUM_LS_PIPES-1:0]  mmu_lsu_resp,
@@ -40,12 +42,20 @@ module enc_tb_pipe_mon
     longint unsigned high;
   } window_t;
 
+  localparam int unsigned REASONS = 8;
+
   typedef struct {
     longint unsigned count;
     longint unsigned sum;
     longint unsigned worst;
     longint unsigned rejected;
+    longint unsigned accepted_count;  // loads never rejected
+    longint unsigned accepted_sum;
+    longint unsigned accepted_worst;
+    longint unsigned rejects [REASONS];
   } tally_t;
+
+  typedef int unsigned reject_count_t [REASONS];
 
   window_t windows [string];
   tally_t  load_tally [string];
@@ -99,9 +109,10 @@ module enc_tb_pipe_mon
   endfunction
 
   function automatic void add(ref tally_t tally [string], input string scope,
-                              input longint unsigned cycles, input bit rejected);
+                              input longint unsigned cycles, input bit rejected,
+                              input reject_count_t rejects);
     if (!tally.exists(scope)) begin
-      tally[scope] = '{0, 0, 0, 0};
+      tally[scope] = '{0, 0, 0, 0, 0, 0, 0, '{default: 0}};
     end
     tally[scope].count++;
     tally[scope].sum += cycles;
@@ -109,17 +120,50 @@ module enc_tb_pipe_mon
     if (cycles > tally[scope].worst) begin
       tally[scope].worst = cycles;
     end
+    if (!rejected) begin
+      tally[scope].accepted_count++;
+      tally[scope].accepted_sum += cycles;
+      if (cycles > tally[scope].accepted_worst) begin
+        tally[scope].accepted_worst = cycles;
+      end
+    end
+    for (int r = 0; r < REASONS; r++) begin
+      tally[scope].rejects[r] += rejects[r];
+    end
   endfunction
 
   function automatic void add_scoped(ref tally_t tally [string], input string kind,
                                      input longint unsigned pc, input longint unsigned cycles,
-                                     input bit rejected);
-    add(tally, {"all ", kind}, cycles, rejected);
+                                     input bit rejected, input reject_count_t rejects);
+    add(tally, {"all ", kind}, cycles, rejected, rejects);
     foreach (windows[stem]) begin
       if (pc >= windows[stem].low && pc < windows[stem].high) begin
-        add(tally, {stem, " ", kind}, cycles, rejected);
+        add(tally, {stem, " ", kind}, cycles, rejected, rejects);
       end
     end
+  endfunction
+
+  function automatic string reason_name(int unsigned reason);
+    case (enc_lsu_pkg::reject_e'(reason))
+      enc_lsu_pkg::REJ_SET_MISPREDICT: return "set_mispredict";
+      enc_lsu_pkg::REJ_MISS:           return "miss";
+      enc_lsu_pkg::REJ_BANK_CONFLICT:  return "bank_conflict";
+      enc_lsu_pkg::REJ_DATA_NOT_READY: return "data_not_ready";
+      enc_lsu_pkg::REJ_TLB_MISS:       return "tlb_miss";
+      enc_lsu_pkg::REJ_STORE_ADDRESS:  return "store_address";
+      enc_lsu_pkg::REJ_HEAD:           return "head";
+      default:                         return "none";
+    endcase
+  endfunction
+
+  function automatic string reasons(reject_count_t rejects);
+    string text = "";
+    for (int r = 1; r < REASONS; r++) begin
+      if (rejects[r] != 0) begin
+        text = {text, $sformatf(" %s x%0d", reason_name(r), rejects[r])};
+      end
+    end
+    return text;
   endfunction
 
   // ==========================================================================
@@ -151,6 +195,7 @@ module enc_tb_pipe_mon
     bit              tlb_missed;   // in this issue or an earlier one of the same op
     int unsigned     port;
     dc_resp_a2_t     response;
+    reject_count_t   rejects;      // by reason, over the first issue and every recycle
   } load_t;
 
   load_t           loads [$];
@@ -245,11 +290,17 @@ module enc_tb_pipe_mon
           end
         end
       end
+      // A reject names its load by the A3 op, so that rejects of recycled
+      // loads are counted too
       for (int p = 0; p < NUM_LS_PIPES; p++) begin
         if (lsu_isu_reject[p]) begin
           foreach (loads[i]) begin
-            if (loads[i].port == p && loads[i].issued + 4 == cycle) begin
+            if (loads[i].rop.gct == lsu_reject_op[p].gct
+                && loads[i].rop.slot == lsu_reject_op[p].slot
+                && loads[i].rop.pdst == lsu_reject_op[p].pdst
+                && loads[i].issued + 4 <= cycle) begin
               loads[i].rejected = 1'b1;
+              loads[i].rejects[int'(lsu_reject_reason[p])]++;
             end
           end
         end
@@ -265,13 +316,13 @@ module enc_tb_pipe_mon
                 $display("PIPE load %h at %0d dword %h %s%s, A2 hit/way/bank %0b%0b%0b, use %0d",
                          loads[i].pc, loads[i].issued, loads[i].dword << 3,
                          loads[i].from_queue ? "store queue" : "cache",
-                         loads[i].rejected ? " rejected" : "", loads[i].response.hit,
-                         loads[i].response.set_mispredict, loads[i].response.bank_conflict,
-                         cycle - loads[i].issued);
+                         loads[i].rejected ? {" rejected", reasons(loads[i].rejects)} : "",
+                         loads[i].response.hit, loads[i].response.set_mispredict,
+                         loads[i].response.bank_conflict, cycle - loads[i].issued);
               end
               add_scoped(load_tally, {loads[i].from_queue ? "sq" : "cache",
                                       loads[i].tlb_missed ? "_dtlb_miss" : ""}, loads[i].pc,
-                         cycle - loads[i].issued, loads[i].rejected);
+                         cycle - loads[i].issued, loads[i].rejected, loads[i].rejects);
               loads.delete(i);
             end
           end
@@ -295,7 +346,7 @@ module enc_tb_pipe_mon
             end
           end
           loads.push_back('{issue.rop, cycle, op_pc(issue.rop), 0, 1'b0, 1'b0, 1'b0,
-                            missed_before, p, '0});
+                            missed_before, p, '0, '{default: 0}});
         end
       end
 
@@ -339,7 +390,8 @@ module enc_tb_pipe_mon
       end else if (restart_open && idu_dispatch.valid) begin
         restart_open <= 1'b0;
         if (idu_dispatch.start_pc == restart_target) begin
-          add_scoped(restart_tally, "restart", restart_pc, cycle - restart_resolved, 1'b0);
+          add_scoped(restart_tally, "restart", restart_pc, cycle - restart_resolved, 1'b0,
+                     '{default: 0});
         end else begin
           restart_wrong_start++;
           $display("PIPE cycle %0d: first group after the redirect of %h starts at %h, not %h",
@@ -360,8 +412,24 @@ module enc_tb_pipe_mon
     end
   endfunction
 
+  // Loads never rejected, and the rejects of every load by reason
+  function automatic void print_rejects(tally_t tally [string], string figure);
+    foreach (tally[scope]) begin
+      string line;
+      $display("PIPE %s_accepted %s count %0d sum %0d max %0d", figure, scope,
+               tally[scope].accepted_count, tally[scope].accepted_sum,
+               tally[scope].accepted_worst);
+      line = $sformatf("PIPE %s_rejects %s", figure, scope);
+      for (int r = 1; r < REASONS; r++) begin
+        line = {line, $sformatf(" %s %0d", reason_name(r), tally[scope].rejects[r])};
+      end
+      $display("%s", line);
+    end
+  endfunction
+
   final begin
     print(load_tally, "load_to_use");
+    print_rejects(load_tally, "load_to_use");
     print(restart_tally, "branch_restart");
     $display("PIPE restarts not at the redirect target %0d", restart_wrong_start);
   end

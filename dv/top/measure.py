@@ -66,6 +66,31 @@ def pipe(text, figure, scope):
     return count, total / count, worst, rejected
 
 
+REJECT_REASONS = [("set_mispredict", "set mispredict"), ("miss", "miss"),
+                  ("bank_conflict", "bank conflict"), ("data_not_ready", "store data not ready"),
+                  ("tlb_miss", "TLB miss"), ("store_address", "store address"), ("head", "head")]
+
+
+def accepted(text, scope):
+    """Count, mean and worst case of the loads of a tally that were never rejected."""
+    match = re.search(rf"^PIPE load_to_use_accepted {scope} count (\d+) sum (\d+) max (\d+)$",
+                      text or "", re.M)
+    if not match:
+        return None
+    count, total, worst = (int(group) for group in match.groups())
+    return count, (total / count if count else None), worst
+
+
+def rejects(text, scope):
+    """Rejects of a tally's loads by reason, or None."""
+    pattern = rf"^PIPE load_to_use_rejects {scope}" + "".join(
+        rf" {reason} (\d+)" for reason, _ in REJECT_REASONS) + "$"
+    match = re.search(pattern, text or "", re.M)
+    if not match:
+        return None
+    return {reason: int(value) for (reason, _), value in zip(REJECT_REASONS, match.groups())}
+
+
 def cpi_stack(text):
     """Cycles of each cause and the instruction count, or None."""
     result = re.search(r"^RESULT cycles (\d+) instructions (\d+)", text or "", re.M)
@@ -171,22 +196,40 @@ def main():
     # Cache loads are those of the marked chase of ltu_cache. SQ loads are the loads
     # of ltu_sq's chases, from main to the end mark, that took their data from the
     # SQ (the window ltu_sq_chase, set by a plusarg). Loads that missed the DTLB in
-    # any of their issues are counted apart.
-    for run_mode, where in [(args.mode, "")] + [(f"{args.mode}.{privilege}", f" in {privilege}")
-                                               for privilege in args.load_to_use_in]:
+    # any of their issues are counted apart. The figure is taken over the loads that
+    # were never rejected, and the mean over every load and the rejects by reason
+    # are given beside it.
+    rows = []
+    for run_mode, where, privilege in [(args.mode, "", "m")] + [
+            (f"{args.mode}.{privilege}", f" in {privilege}", privilege)
+            for privilege in args.load_to_use_in]:
         for program, label, window, kind in (("ltu_cache", "cache", "ltu_cache", "cache"),
                                              ("ltu_sq", "SQ", "ltu_sq_chase", "sq")):
             text = read(args.logs, program, run_mode)
             figure = pipe(text, "load_to_use", f"{window} {kind}")
-            if figure is None:
-                print(f"Load-to-use from the {label}{where}: not measured (run missing, failed "
-                      f"or no such load)")
+            clean = accepted(text, f"{window} {kind}")
+            counts = rejects(text, f"{window} {kind}")
+            if figure is None or clean is None or counts is None:
+                print(f"Load-to-use from the {label}{where}: not measured (run missing, failed, "
+                      f"no such load or no reject lines)")
                 missing.append(program + where)
                 continue
             count, mean, worst, rejected = figure
-            print(f"Load-to-use from the {label}{where}: {mean:.2f} cycles mean over {count} "
-                  f"loads (worst {worst}, {rejected} rejected) against {LOAD_TO_USE_TARGET}, "
-                  f"{verdict(mean <= LOAD_TO_USE_TARGET)}")
+            clean_count, clean_mean, clean_worst = clean
+            if clean_mean is None:
+                print(f"Load-to-use from the {label}{where}: every one of {count} loads was "
+                      f"rejected, MISSED")
+                missing.append(program + where)
+                continue
+            reasons = ", ".join(f"{name} {counts[reason]}" for reason, name in REJECT_REASONS
+                                if counts[reason])
+            print(f"Load-to-use from the {label}{where}: {clean_mean:.2f} cycles mean over "
+                  f"{clean_count} loads not rejected (worst {clean_worst}) against "
+                  f"{LOAD_TO_USE_TARGET}, {verdict(clean_mean <= LOAD_TO_USE_TARGET)}; "
+                  f"over every load {mean:.2f} (worst {worst}, {count} loads, {rejected} "
+                  f"rejected{': ' + reasons if reasons else ''})")
+            rows.append((label, privilege, clean_count, clean_mean, clean_worst, count, mean,
+                         worst, sum(counts.values()), reasons or "none"))
             for other, what in ((f"{kind}_dtlb_miss", "missed the DTLB"),
                                 ("cache" if kind == "sq" else None, "read the cache")):
                 if other is None:
@@ -195,8 +238,21 @@ def main():
                 if apart is None:
                     print(f"  {window}{where}: no load {what}")
                 else:
+                    apart_counts = rejects(text, f"{window} {other}") or {}
+                    apart_reasons = ", ".join(f"{name} {apart_counts[reason]}"
+                                              for reason, name in REJECT_REASONS
+                                              if apart_counts.get(reason))
                     print(f"  {window}{where}: {apart[0]} loads {what}, mean {apart[1]:.2f}, "
-                          f"worst {apart[2]} cycles")
+                          f"worst {apart[2]} cycles, {apart[3]} rejected"
+                          f"{': ' + apart_reasons if apart_reasons else ''}")
+    if rows:
+        print(f"Load-to-use table (target {LOAD_TO_USE_TARGET} cycles over the loads not "
+              f"rejected):")
+        print("  source mode    loads  mean worst | all loads  mean worst | rejects")
+        for label, privilege, clean_count, clean_mean, clean_worst, count, mean, worst, \
+                total, reasons in rows:
+            print(f"  {label:<6} {privilege:<7}{clean_count:>5} {clean_mean:>5.2f} "
+                  f"{clean_worst:>5} | {count:>9} {mean:>5.2f} {worst:>5} | {total} ({reasons})")
 
     # First correct-path dispatch, from the EX cycle of a mispredicted branch of
     # the random-direction loop to the dispatch of the group at its target

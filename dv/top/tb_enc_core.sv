@@ -271,6 +271,8 @@ module tb_enc_core;
     .isu_ls_kill         (isu_ls_kill),
     .isu_fp_kill         (isu_fp_kill),
     .lsu_isu_reject      (lsu_isu_reject),
+    .lsu_reject_op       ({u_lsu.g_pipe[1].u_pipe.a3_op_q, u_lsu.g_pipe[0].u_pipe.a3_op_q}),
+    .lsu_reject_reason   ({u_lsu.g_pipe[1].u_pipe.a3_reason_q, u_lsu.g_pipe[0].u_pipe.a3_reason_q}),
     .fxu_lsu_base        (fxu_lsu_base),
     .dcu_lsu_resp        (dcu_lsu_resp),
     .mmu_lsu_resp        (mmu_lsu_resp),
