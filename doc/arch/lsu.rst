@@ -161,6 +161,11 @@ is held in its LQ entry with one reason.
    * - TLB miss
      - ``mmu_lsu_fill``
 
+The D-cache answers an access it refused for the line pipe or a drain
+with ``bank_conflict`` and without a hit, so the pipe tests
+``bank_conflict`` before the hit and records such a load as a bank
+conflict, not a miss.
+
 The LQ picks the oldest ready loads, up to one per pipe a cycle, and
 announces each on ``lsu_isu_recycle`` in IS, so the ISU leaves that port
 free in RF and wakes the destination again. The two picks are made side by
@@ -188,6 +193,16 @@ cycle the STA finishes, with ``scalar`` set when the STA shares the load's
 group, and its PC index sets a bit of the dependence predictor. The
 search does not exclude bytes the load took from a younger store, which
 costs a flush that was not needed.
+
+A load that is rejected returns no data, so no store needs to flush it.
+Its exposed bit falls only at the end of its A3, so the search skips a load
+that is rejected in the same cycle. The LQ also keeps the hit vector of
+each STA search for one cycle, and the STA sends no flush in A3 when every
+load it found is rejected in that cycle, which covers a load that was in
+A2 beside the STA. Without this, an STA that missed the DTLB and came back
+from its retry entry flushed the chase's first load while that load waited
+for its line, and the dependence predictor then held the refetched load
+for older store addresses.
 
 Together with the load's A1 compare against the SQ, the search covers every
 timing of an STA and a younger load: a load in A1 a cycle or more after the
@@ -455,6 +470,10 @@ such flush is never followed by ``ATOM_CLEAR``. Assertions of
        is counted from the pipes' A1 and must be seen. An STA on pipe 0
        never meets a recycled load in the same cycle, since the LQ recycles
        on pipe 1 only beside a recycle on pipe 0
+   * - ``tb_lsu_reject_race``
+     - STA and younger load of its group to the same bytes of an absent
+       line, the load one cycle ahead and in the same cycle, on both pipe
+       orders. The load misses, and any ordering flush fails the test
    * - ``tb_lsu_review4``
      - invalidation and refill of the STA's way between its tag read and
        its SQ write (finding 4)
@@ -539,6 +558,14 @@ Known weaknesses:
 
 * An STA that misses the TLB while its pipe's retry entry is taken has its
   group refetched.
+* A fill for an STA's ownership request rejects a load that meets it in
+  the line pipe, 7 cycles each time. In ``ltu_cache`` with Sv48 the fill
+  for the ``tohost`` store lands on one load of the chase.
+* When an STA's search finds a load beside it in A2 that is then rejected,
+  and also a younger load that is not, the flush still starts at the
+  rejected load, because the pipe keeps only the oldest hit. This flushes
+  more than needed but never too little.
+* The load-load search does not skip rejected loads.
 * The STA search flushes loads that took the bytes from a younger store.
 * In the unit testbenches, snoops reach the LSU only from the behavioural
   D-cache.
@@ -567,6 +594,125 @@ Known weaknesses:
 * LR, SC and AMOs run in ``tb_lsu_atomics`` only, not in the random
   streams, and the D-cache's side of them only in the top-level ``amo``
   program.
+
+Load-to-use in the measurement chases
+-------------------------------------
+
+``make dv-measure`` runs ``ltu_cache`` and ``ltu_sq`` in M mode and in S
+mode with Sv39 and Sv48. The figure is the mean from a load's issue to the
+issue of its first consumer over the loads that were never rejected. The
+pipe monitor also gives the mean over every load and counts each reject,
+of the first issue and of every recycle, by the reason code in the pipe's
+A3.
+
+.. list-table:: Load-to-use, target 4 cycles (``make dv-measure``)
+   :header-rows: 1
+
+   * - Source
+     - Mode
+     - Loads not rejected
+     - Mean
+     - Worst
+     - Every load
+     - Rejects
+   * - cache
+     - M
+     - 64
+     - 4.00
+     - 4
+     - 4.00 (64 loads)
+     - none
+   * - cache
+     - S, Sv39
+     - 64
+     - 4.00
+     - 4
+     - 4.00 (64 loads)
+     - none
+   * - cache
+     - S, Sv48
+     - 63
+     - 4.00
+     - 4
+     - 4.11 (64 loads, worst 11)
+     - one ``REJ_BANK_CONFLICT``
+   * - SQ
+     - M
+     - 36
+     - 4.00
+     - 4
+     - 4.00 (36 loads)
+     - none
+   * - SQ
+     - S, Sv39
+     - 27
+     - 4.00
+     - 4
+     - 4.00 (27 loads)
+     - none
+   * - SQ
+     - S, Sv48
+     - 31
+     - 4.00
+     - 4
+     - 4.00 (31 loads)
+     - none
+
+A chase has one load in flight, so no other load takes its bank or
+retrains the set predictor. Its rejects come from the line pipe of the
+D-cache, from the first touch of a line or a page, and from the stores
+around it. We found these causes.
+
+.. list-table:: Rejects in the chases
+   :header-rows: 1
+
+   * - Run
+     - Reason code
+     - Cause
+   * - ``ltu_sq``, S mode, first load of the first chase, before the fix
+     - ``REJ_STORE_ADDRESS``
+     - An STA that came back from its DTLB retry entry flushed the load
+       while the load waited for its line, as described under Ordering.
+       The refetched load was held by the dependence predictor and its
+       consumer issued 12 cycles after it. Fixed, ``tb_lsu_reject_race``
+   * - every run, before the fix
+     - ``REJ_MISS``
+     - an access refused by the D-cache, recorded as a miss. Fixed, the
+       code is now ``REJ_BANK_CONFLICT``
+   * - ``ltu_cache``, Sv48, one load of the ring
+     - ``REJ_BANK_CONFLICT``
+     - The STA of the ``tohost`` store after the chase issues early, finds
+       its line absent and asks for ownership at once. LP0 of the fill
+       reads the victim's row in every bank beside the load. In M mode and
+       with Sv39 the fill falls between two loads
+   * - ``ltu_sq``, loads that read the cache
+     - ``REJ_BANK_CONFLICT``
+     - the fills of the next block's lines, which its STAs ask to own at
+       once (Sv48, twice), the SQ head asking again for a line it owns
+       (M mode), because the refill of that line came between its STA's
+       tag read and its SQ write and dropped the way, and the lookups of
+       I-cache misses in the D-cache (M mode and Sv48)
+   * - ``ltu_sq``, Sv39, first load of one line
+     - ``REJ_SET_MISPREDICT``
+     - The line came in by its stores' ownership request. A refill does
+       not write the set predictor, whose entry for the load's hash named
+       another way of the set
+   * - ``ltu_sq``, S mode, first load of the first chase
+     - ``REJ_MISS``, with Sv48 ``REJ_TLB_MISS`` first
+     - first touch of the line and of the data page. The block's STAs miss
+       the DTLB as well, and those that find their pipe's retry entry
+       taken refetch their group at the head, with the load. The monitor
+       drops a flushed load, so this reject is in no tally, and the
+       refetched load reads the SQ in 4 cycles
+
+Every remaining reject is one that the architecture calls for: the line
+pipe has priority over the load pipes and a load that meets it is rejected
+for bank conflict, an STA asks for ownership as soon as it finds its line
+absent, and a set prediction is learnt from a load. Each costs 7 cycles
+over the target (11 in place of 4). The loads of ``ltu_sq`` that read the
+cache are no target figure. Some of them wait up to 16 cycles without a
+reject, because their consumer, the first load of the next block, comes
+after eight stores and has not issued yet. We did not trace what holds it.
 
 Timing and area
 ---------------
