@@ -853,12 +853,14 @@ prints one line per figure.
    * - Load-to-use of 4 cycles from the cache
      - ``ltu_cache``
      - 64 dependent loads around a warm eight-entry pointer ring. The pipe
-       monitor's mean over the loads between the marks
+       monitor's mean over the loads between the marks that were never
+       rejected
    * - Load-to-use of 4 cycles from the SQ
      - ``ltu_sq``
      - Eight blocks that each store an eight-entry pointer chain and chase
        it at once. The pipe monitor's mean over the loads from ``main`` to
-       ``enc_mark_ltu_sq_end`` that took their data from the SQ
+       ``enc_mark_ltu_sq_end`` that took their data from the SQ and were
+       never rejected
    * - First correct-path dispatch at most 10 cycles after a branch resolves
      - ``branch_restart``
      - A loop over 256 random branch directions. The pipe monitor's worst
@@ -877,17 +879,22 @@ measured in M mode and again in S mode with Sv39 and Sv48.
 Pipe monitor
 ~~~~~~~~~~~~
 
-``enc_tb_pipe_mon`` is bound into ``enc_core`` and reads only top-level
-nets: ``map_rename`` for the start PC of each group, the issue registers
+``enc_tb_pipe_mon`` is bound into ``enc_core`` and reads top-level nets:
+``map_rename`` for the start PC of each group, the issue registers
 and kills of every port, ``fxu_lsu_base``, ``dcu_lsu_resp``,
 ``mmu_lsu_resp``, ``lsu_isu_reject``, the store drain, ``fxu_redirect``, ``idu_dispatch`` and
-``gct_flush``. It prints one ``PIPE`` line per figure and window at the end
-of every run, and ``+PIPE_LOG`` prints each load and drain.
+``gct_flush``. For the reason of a reject it also reads the A3 op and
+reject reason of each LSU pipe (``a3_op_q`` and ``a3_reason_q`` in
+``enc_lsu_pipe_result``). It prints one ``PIPE`` line per figure and window
+at the end of every run, and ``+PIPE_LOG`` prints each load and drain.
 
 * Load-to-use is the number of cycles from the RF cycle of a load to the RF
   cycle of the first op that reads its destination and is not killed. A
-  load that is rejected keeps the cycle of its first issue, so a reject
-  shows in the figure and is counted beside it.
+  load that is rejected keeps the cycle of its first issue. The monitor
+  prints each tally over every load, over the loads never rejected
+  (``load_to_use_accepted``), and the rejects of its loads by reason
+  (``load_to_use_rejects``), counting the first issue and every recycle.
+  ``dv-measure`` judges the target on the loads never rejected.
 * A load whose A2 saw a DTLB miss (``mmu_lsu_resp.miss``) in this or an
   earlier issue of the same op is counted in its own tally (kind
   ``sq_dtlb_miss`` or ``cache_dtlb_miss``) and not in the figure.
