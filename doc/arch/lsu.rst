@@ -12,7 +12,10 @@ captured.
 
 The unit is split into ``enc_lsu_pipe`` (one per pipe), ``enc_lsu_lq``,
 ``enc_lsu_sq``, ``enc_lsu_dep`` (dependence predictor) and ``enc_lsu_head``
-(accesses at the head of the GCT). Local types are in ``enc_lsu_pkg``.
+(accesses at the head of the GCT). Each pipe holds one module a stage group:
+``enc_lsu_pipe_addr`` (RF to A1), ``enc_lsu_pipe_access`` (A2) and
+``enc_lsu_pipe_result`` (A3), and computes the kill of its ops once for all
+three. Local types, the kill among them, are in ``enc_lsu_pkg``.
 
 Pipeline
 --------

@@ -65,6 +65,16 @@ package enc_lsu_pkg;
     logic              result;      // result of a head op, makes no access
   } ls_op_t;
 
+  // Kill of a pipe op by a flush or an older redirect
+  typedef struct packed {
+    logic    flush;
+    logic    redirect;
+    lsq_id_t lq_id;       // first LQ id removed by the redirect
+    lsq_id_t sq_id;
+    lsq_id_t lq_head;
+    lsq_id_t sq_head;
+  } kill_t;
+
   // Static part of a load queue entry, written in D3
   typedef struct packed {
     gct_tag_t               gct;
@@ -242,6 +252,20 @@ package enc_lsu_pkg;
   function automatic lsq_id_t lsq_add(lsq_id_t a, logic [LSQ_IDX_W:0] n);
     return lsq_id_t'({a.wrap, a.idx} + n);
   endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the queue ids decide the age
+  function automatic logic killed(ls_op_t op, kill_t kill);
+    logic younger;
+    if (op.load) begin
+      younger = !lsq_before(op.lq_id, kill.lq_id, kill.lq_head);
+    end else begin
+      younger = !lsq_before(op.sq_id, kill.sq_id, kill.sq_head);
+    end
+    // A walker's PTE read belongs to no instruction
+    return !op.walk && (kill.flush || (kill.redirect && younger));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // The searches below are written as one-hot selects over masks, because
   // synthesis kept a loop of conditional assignments as a priority chain

@@ -330,14 +330,14 @@ module tb_lsu #(
   preg_t [NUM_LS_PIPES-1:0]                a3_pdst;
   logic [NUM_LS_PIPES-1:0]                 a3_forwarded;
 
-  assign a3_reason[0]    = dut.g_pipe[0].u_pipe.a3_reason_q;
-  assign a3_reason[1]    = dut.g_pipe[1].u_pipe.a3_reason_q;
-  assign a3_is_fp[0]     = dut.g_pipe[0].u_pipe.a3_op_q.is_fp;
-  assign a3_is_fp[1]     = dut.g_pipe[1].u_pipe.a3_op_q.is_fp;
-  assign a3_pdst[0]      = dut.g_pipe[0].u_pipe.a3_op_q.pdst;
-  assign a3_pdst[1]      = dut.g_pipe[1].u_pipe.a3_op_q.pdst;
-  assign a3_forwarded[0] = |dut.g_pipe[0].u_pipe.a3_fwd_hit_q;
-  assign a3_forwarded[1] = |dut.g_pipe[1].u_pipe.a3_fwd_hit_q;
+  assign a3_reason[0]    = dut.g_pipe[0].u_pipe.u_result.a3_reason_q;
+  assign a3_reason[1]    = dut.g_pipe[1].u_pipe.u_result.a3_reason_q;
+  assign a3_is_fp[0]     = dut.g_pipe[0].u_pipe.u_result.a3_op_q.is_fp;
+  assign a3_is_fp[1]     = dut.g_pipe[1].u_pipe.u_result.a3_op_q.is_fp;
+  assign a3_pdst[0]      = dut.g_pipe[0].u_pipe.u_result.a3_op_q.pdst;
+  assign a3_pdst[1]      = dut.g_pipe[1].u_pipe.u_result.a3_op_q.pdst;
+  assign a3_forwarded[0] = |dut.g_pipe[0].u_pipe.u_result.a3_fwd_hit_q;
+  assign a3_forwarded[1] = |dut.g_pipe[1].u_pipe.u_result.a3_fwd_hit_q;
 
   logic [NUM_LS_PIPES-1:0]                 own_group_flush;
   enc_lsu_pkg::ls_op_t [NUM_LS_PIPES-1:0]  a1_op;
@@ -345,18 +345,18 @@ module tb_lsu #(
   vaddr_t [NUM_LS_PIPES-1:0]               a1_vaddr;
 
   // An older load in A3 whose search found a younger load of its own group
-  assign own_group_flush[0] = dut.g_pipe[0].u_pipe.a3_load_hit_q.hit
-                              && (dut.g_pipe[0].u_pipe.a3_load_hit_q.gct
-                                  == dut.g_pipe[0].u_pipe.a3_op_q.gct);
-  assign own_group_flush[1] = dut.g_pipe[1].u_pipe.a3_load_hit_q.hit
-                              && (dut.g_pipe[1].u_pipe.a3_load_hit_q.gct
-                                  == dut.g_pipe[1].u_pipe.a3_op_q.gct);
-  assign a1_op[0]           = dut.g_pipe[0].u_pipe.a1_op_q;
-  assign a1_op[1]           = dut.g_pipe[1].u_pipe.a1_op_q;
-  assign a1_live[0]         = dut.g_pipe[0].u_pipe.a1_live;
-  assign a1_live[1]         = dut.g_pipe[1].u_pipe.a1_live;
-  assign a1_vaddr[0]        = dut.g_pipe[0].u_pipe.a1_vaddr_q;
-  assign a1_vaddr[1]        = dut.g_pipe[1].u_pipe.a1_vaddr_q;
+  assign own_group_flush[0] = dut.g_pipe[0].u_pipe.u_result.a3_load_hit_q.hit
+                              && (dut.g_pipe[0].u_pipe.u_result.a3_load_hit_q.gct
+                                  == dut.g_pipe[0].u_pipe.u_result.a3_op_q.gct);
+  assign own_group_flush[1] = dut.g_pipe[1].u_pipe.u_result.a3_load_hit_q.hit
+                              && (dut.g_pipe[1].u_pipe.u_result.a3_load_hit_q.gct
+                                  == dut.g_pipe[1].u_pipe.u_result.a3_op_q.gct);
+  assign a1_op[0]           = dut.g_pipe[0].u_pipe.u_addr.a1_op_q;
+  assign a1_op[1]           = dut.g_pipe[1].u_pipe.u_addr.a1_op_q;
+  assign a1_live[0]         = dut.g_pipe[0].u_pipe.u_addr.a1_live;
+  assign a1_live[1]         = dut.g_pipe[1].u_pipe.u_addr.a1_live;
+  assign a1_vaddr[0]        = dut.g_pipe[0].u_pipe.u_addr.a1_vaddr_q;
+  assign a1_vaddr[1]        = dut.g_pipe[1].u_pipe.u_addr.a1_vaddr_q;
 
   // ==========================================================================
   // PROGRAM
