@@ -189,10 +189,12 @@ fetch faults and ``imm`` otherwise.
 Divider
 -------
 
-The divider is radix 4 and takes one division at a time. The ISU holds the
-next DIV until the divider's wakeup. It works on magnitudes, with the word
-forms sign- or zero-extended to 64 bits first, and it iterates only over
-the significant digits of the dividend's magnitude:
+The divider is a radix-4 SRT divider that retires two quotient digits a
+cycle, and it takes one division at a time. The ISU holds the next DIV
+until the divider's wakeup. The divider works on magnitudes, with the word
+forms sign- or zero-extended to 64 bits first. Both magnitudes are shifted
+up by their leading-zero counts, so the loop runs only for as many digits
+as the quotient can have.
 
 .. list-table::
    :header-rows: 1
@@ -200,56 +202,91 @@ the significant digits of the dividend's magnitude:
    * - State
      - Cycles
      - Work
-   * - ABS
-     - 1
-     - magnitudes, result signs, divide by zero, leading zero digits of the
-       dividend's magnitude
+   * - IDLE
+     - \-
+     - no division. The divide's EX cycle starts the divider and captures
+       its operands, with the word forms extended.
    * - NORM
      - 1
-     - dividend shifted up by its leading zero digits, divisor times 2 and
-       3, compare of the two magnitudes
+     - magnitudes, result signs, zero divisor, compare of the magnitudes,
+       leading-zero counts, both magnitudes normalized, iteration count,
+       first partial remainder
    * - ITER
-     - n (0 to 32)
-     - two quotient bits a cycle from three parallel subtracts
+     - ceil(n/2), 1 to 16
+     - two radix-4 digits a cycle on the carry-save partial remainder,
+       quotient converted on the fly
    * - SIGN
      - 1
-     - quotient or remainder, sign correction, divide by zero, word result,
-       claim of FX0's write slot two cycles ahead
+     - carry-propagate add of the remainder, correction of a negative
+       remainder, remainder shifted back down, claim of FX0's write slot
+       two cycles ahead
    * - WAIT
      - 0 or more
      - claim of the write slot when SIGN could not take it
    * - WRITE
      - 1
-     - result into FX0's WB register
+     - sign correction, divide-by-zero and word results, result into FX0's
+       WB register
 
-A digit is two bits, and the digits of a magnitude are its significant bits
-divided by two and rounded up. NORM shifts the dividend up by its leading
-zero digits, so ITER starts at its highest significant digit and takes one
-cycle for each of its digits. A zero divisor and a divisor whose magnitude
-is above the dividend's skip ITER. The first takes its result from SIGN
-alone, and the second leaves quotient 0 and the dividend as the remainder.
-The signed overflow case (the most negative value divided by -1) needs no
-special path, because its magnitudes give quotient 2^63 and remainder 0,
-which are the ISA's results once signed.
+A zero divisor and a divisor whose magnitude is above the dividend's go
+from NORM straight to SIGN. A zero divisor gives the quotient all ones and
+the dividend as the remainder, as the ISA defines. A larger divisor gives
+quotient 0 and the dividend as the remainder. In both cases the dividend is
+returned as it was given, so it needs no sign correction. The signed
+overflow case (the most negative value divided by -1) needs no special
+path either. Its magnitudes give quotient 2^63 and remainder 0, which are
+the ISA's results once signed, and it runs the full loop.
+
+A flush, or a redirect that names an older branch, returns the divider to
+IDLE from any state. The divide then neither wakes up a consumer nor
+writes. In its EX cycle the divide is dropped by the pipe's own flush check
+and the divider does not start.
 
 Latency
 ~~~~~~~
 
-A divide issued in cycle t is in WB, where it writes its destination and
-finishes, in cycle t + 7 + n when FX0's write slot is free in its SIGN
-cycle. Every cycle in which the slot is taken adds one WAIT cycle. The
-number of iterations n is:
-
-* 0 when the divisor is zero,
-* 0 when the divisor's magnitude is larger than the dividend's,
-* otherwise the number of digits of the dividend's magnitude.
-
 The operands are those that the op divides. The word forms take bits 31:0
 of each source, sign-extended for DIVW and REMW and zero-extended for DIVUW
-and REMUW, so their n is at most 16. The unsigned forms take the sources as
-they are. The signed forms take the magnitude of the two's complement
-value, so the most negative value has 32 digits. A divide therefore takes 7
-to 39 cycles from issue to WB, or 7 to 23 for the word forms.
+and REMUW. The unsigned forms take the sources as they are. The signed
+forms take the magnitude of the two's complement value, so the most
+negative value has the magnitude 2^63. With a the magnitude of the dividend
+and b that of the divisor, and lzc the number of leading zeros of a 64-bit
+value:
+
+* a divide is a shortcut when b = 0 or b > a,
+* otherwise d = lzc(b) - lzc(a), the quotient has n = floor(d/2) + 1
+  radix-4 digits, and ITER takes c = ceil(n/2) cycles,
+* for a shortcut c = 0.
+
+A divide issued in cycle t is in WB, where it writes its destination and
+finishes, in cycle t + 6 + c when FX0's write slot is free in its SIGN
+cycle. Every cycle in which the slot is taken adds one WAIT cycle. The
+states fall on these cycles, with w the number of WAIT cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage or state
+   * - t + 2
+     - EX, divider start
+   * - t + 3
+     - NORM
+   * - t + 4 to t + 3 + c
+     - ITER (none for a shortcut)
+   * - t + 4 + c
+     - SIGN
+   * - t + 5 + c to t + 4 + c + w
+     - WAIT
+   * - t + 5 + c + w
+     - WRITE
+   * - t + 6 + c + w
+     - WB
+
+The wakeup goes out in the cycle that claims the slot, which is SIGN or
+the last WAIT cycle, two cycles before WB. A divide therefore takes 6 to
+22 cycles from issue to WB. For the word forms d is at most 31, so they
+take 6 to 14 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -257,93 +294,234 @@ to 39 cycles from issue to WB, or 7 to 23 for the word forms.
    * - Op
      - rs1
      - rs2
+     - d
      - n
      - Cycles
    * - DIVU
      - 100
      - 7
      - 4
-     - 11
+     - 3
+     - 8
    * - DIV
      - -100
      - 7
      - 4
-     - 11
+     - 3
+     - 8
    * - REM
      - 7
      - -100
-     - 0 (divisor larger)
-     - 7
+     - shortcut (divisor larger)
+     - 0
+     - 6
    * - DIVU
      - 0
      - 5
-     - 0 (divisor larger)
-     - 7
+     - shortcut (divisor larger)
+     - 0
+     - 6
+   * - DIVU
+     - 9
+     - 12
+     - shortcut (divisor larger, same length)
+     - 0
+     - 6
    * - DIV
      - 5
      - 0
-     - 0 (divide by zero)
-     - 7
+     - shortcut (divide by zero)
+     - 0
+     - 6
    * - DIVU
      - 1
      - 1
+     - 0
      - 1
-     - 8
+     - 7
    * - REMU
      - 9
      - 9
+     - 0
+     - 1
+     - 7
+   * - DIVU
+     - 15
+     - 4
+     - 1
+     - 1
+     - 7
+   * - DIVU
+     - 2^63
+     - 2^61
      - 2
+     - 2
+     - 7
+   * - DIVU
+     - 1,000
+     - 3
+     - 8
+     - 5
      - 9
+   * - DIVU
+     - 2^32
+     - 1
+     - 32
+     - 17
+     - 15
+   * - REMU
+     - 2^53 - 1
+     - 300
+     - 44
+     - 23
+     - 18
+   * - REMU
+     - 2^53 - 1
+     - 512
+     - 43
+     - 22
+     - 17
    * - DIVU
      - 2^64 - 1
      - 3
+     - 62
      - 32
-     - 39
+     - 22
+   * - DIVU
+     - 2^64 - 1
+     - 1
+     - 63
+     - 32
+     - 22
    * - DIV
      - -2^63
      - -1
-     - 32 (overflow)
-     - 39
+     - 63 (overflow)
+     - 32
+     - 22
    * - DIVW
      - 0xFFFF_FFFF_8000_0000
      - -1
-     - 16 (overflow)
-     - 23
+     - 31 (overflow)
+     - 16
+     - 14
+   * - DIVUW
+     - 0xFFFF_FFFF
+     - 1
+     - 31
+     - 16
+     - 14
    * - DIVUW
      - 0x1234_5678_0000_0010
      - 3
      - 3
-     - 10
+     - 2
+     - 7
    * - REMW
      - 0x0000_0000_FFFF_FFFB
      - 2
-     - 2
-     - 9
+     - 1
+     - 1
+     - 7
    * - REMUW
      - 0x55
      - 0x1_0000_0000
-     - 0 (divide by zero)
-     - 7
+     - shortcut (divide by zero)
+     - 0
+     - 6
+
+The two REMU rows of 2^53 - 1 are the divides of the list kernel's
+shuffle, a 53-bit value by a divisor of at most 512.
 
 Implementation
 ~~~~~~~~~~~~~~
 
-The count of leading zero digits is a tree over the 32 digits of the
-magnitude. Each of its five levels merges pairs of halves into a zero flag
-and a count, so its depth does not grow with the position of the first
-digit. It follows the negation in ABS rather than sitting in EX, because
-the operands reach the divider at the end of EX's bypass mux. The compare
-of the magnitudes in NORM is a prefix subtract, like the subtracts of ITER.
+The divisor is normalized to D = b shifted up by lzc(b), read as a
+fraction in [1/2, 1). The partial remainder is kept as a sum and a carry
+vector of 72 bits, with three integer bits (sign included) and 69 fraction
+bits. Each digit q is taken from {-2, -1, 0, 1, 2}, and each step computes
+4w - qD with one row of full adders. The multiple -qD is the divisor or
+twice the divisor, inverted for a positive digit with the +1 in the free
+low bit of the carry vector. The remainder stays within two thirds of D in
+magnitude.
 
-Each subtract of an iteration is a Sklansky prefix sum, because the signs of
-the three subtracts pick the digit and a carry-select split still left a
-34-bit ripple in the loop. The remainder is not muxed at the end of ITER.
-The four candidates (the shifted remainder and the three differences) are
-registered with a one-hot pick and merged at the start of the next cycle,
-so the late digit decision drives six flops rather than a 64-bit mux. The
-negations of ABS, the divisor times three of NORM and the sign correction
-of SIGN are prefix sums as well. Divide by zero returns all ones or the
-dividend, as the ISA defines.
+The digit is chosen from an estimate of 4w, the sum of the top seven bits
+(three integer and four fraction bits) of the two shifted vectors. The
+estimate is compared with four thresholds picked by the three bits of D
+below its leading one. The estimate selects digit k when it is at least
+the threshold of k and below that of k + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - D (in sixteenths)
+     - Digit 2 from
+     - Digit 1 from
+     - Digit 0 from
+     - Digit -1 from
+   * - 8
+     - 12/16
+     - 4/16
+     - -4/16
+     - -13/16
+   * - 9
+     - 14/16
+     - 4/16
+     - -6/16
+     - -15/16
+   * - 10
+     - 15/16
+     - 4/16
+     - -6/16
+     - -16/16
+   * - 11
+     - 16/16
+     - 4/16
+     - -6/16
+     - -18/16
+   * - 12
+     - 18/16
+     - 6/16
+     - -8/16
+     - -20/16
+   * - 13
+     - 20/16
+     - 6/16
+     - -8/16
+     - -20/16
+   * - 14
+     - 20/16
+     - 8/16
+     - -8/16
+     - -22/16
+   * - 15
+     - 24/16
+     - 8/16
+     - -8/16
+     - -24/16
+
+Estimates below the digit -1 threshold select -2.
+
+ITER always runs an even number of digits, 2c. The dividend, shifted up by
+lzc(a), enters the remainder shifted right by 4 - (d mod 4) bits, which
+places the quotient's lowest bit at the last digit. Half of D is
+subtracted from the first remainder and added back as 2 in the first
+digit. Without that, the first remainder could come close to D when d is
+odd, beyond the two thirds the digit set allows, and n would need one more
+digit.
+
+The quotient is built on the fly in two registers, Q and Q - 1, which
+take each digit by a shift and an append, so no add sits in the loop.
+SIGN adds the two vectors, and in parallel adds them with D. When the
+remainder is negative it takes the second sum and Q - 1. The remainder
+is then shifted down by lzc(b). WRITE negates the quotient or remainder
+when its sign is negative, and picks the divide-by-zero, larger-divisor
+and word results.
+
+The negations of NORM and WRITE are prefix sums, and so are the
+leading-zero counts, which are trees over the 64 bits. The compare of the
+magnitudes in NORM is a prefix subtract that runs beside the counts and the
+shifts.
 
 In SIGN and WAIT the divider claims the write slot two cycles ahead only
 when the op now in RF on FX0 is not a one-cycle op with a destination and
