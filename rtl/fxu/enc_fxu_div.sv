@@ -1,4 +1,4 @@
-// Radix-4 divider of FX0 that starts at the dividend's highest significant digit.
+// Radix-4 SRT divider of FX0 with two quotient digits a cycle.
 module enc_fxu_div
   import enc_pkg::*;
   import enc_fxu_pkg::*;
@@ -21,17 +21,20 @@ module enc_fxu_div
   output fxu_result_t result_o
 );
 
-  localparam int unsigned COUNT_W = 6;
-  localparam int unsigned PARTIAL_W = XLEN + 3;
-  localparam int unsigned DIGITS = XLEN / 2;
-  localparam int unsigned DIGIT_LEVELS = $clog2(DIGITS);
+  localparam int unsigned COUNT_W = $clog2(XLEN) + 1;
+  localparam int unsigned ZERO_LEVELS = $clog2(XLEN);
+  localparam int unsigned FRACTION_W = XLEN + 5;
+  localparam int unsigned PARTIAL_W = FRACTION_W + 3;  // sign, two integer bits, fraction
+  localparam int unsigned PARTIAL_LEVELS = $clog2(PARTIAL_W);
+  localparam int unsigned ESTIMATE_W = 7;
+  localparam int unsigned CYCLES_W = 4;
 
   typedef logic [PARTIAL_W-1:0] partial_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [ESTIMATE_W-1:0] estimate_t;
 
   typedef enum logic [2:0] {
     DIV_IDLE,
-    DIV_ABS,
     DIV_NORM,
     DIV_ITER,
     DIV_SIGN,
@@ -39,16 +42,34 @@ module enc_fxu_div
     DIV_WRITE
   } div_state_e;
 
+  // One-hot quotient digit, zero when no bit is set
+  typedef struct packed {
+    logic plus_2;
+    logic plus_1;
+    logic minus_1;
+    logic minus_2;
+  } digit_t;
+
+  typedef struct packed {
+    partial_t sum_vector;
+    partial_t carry_vector;
+  } remainder_t;
+
+  typedef struct packed {
+    xlen_t quotient;
+    xlen_t quotient_minus_1;
+  } quotient_t;
+
   // ==========================================================================
   // CONTROL
   // ==========================================================================
-  div_state_e state_q;
-  div_state_e state_d;
-  fxu_tag_t   tag_q;
-  div_op_e    op_q;
-  count_t     count_q;
-  logic       skip_iterations;
-  logic       abort;
+  div_state_e                state_q;
+  div_state_e                state_d;
+  fxu_tag_t                  tag_q;
+  div_op_e                   op_q;
+  logic       [CYCLES_W-1:0] cycles_left_q;  // ITER cycles after this one
+  logic                      shortcut;
+  logic                      abort;
 
   assign abort = (state_q != DIV_IDLE) && (flush_i || uop_younger(
       tag_q.gct, tag_q.slot, redirect_i
@@ -74,10 +95,9 @@ module enc_fxu_div
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      DIV_IDLE:  if (start_i) state_d = DIV_ABS;
-      DIV_ABS:   state_d = DIV_NORM;
-      DIV_NORM:  state_d = skip_iterations ? DIV_SIGN : DIV_ITER;
-      DIV_ITER:  if (count_q <= count_t'(1)) state_d = DIV_SIGN;
+      DIV_IDLE:  if (start_i) state_d = DIV_NORM;
+      DIV_NORM:  state_d = shortcut ? DIV_SIGN : DIV_ITER;
+      DIV_ITER:  if (cycles_left_q == '0) state_d = DIV_SIGN;
       DIV_SIGN:  state_d = slot_free_i ? DIV_WRITE : DIV_WAIT;
       DIV_WAIT:  if (slot_free_i) state_d = DIV_WRITE;
       DIV_WRITE: state_d = DIV_IDLE;
@@ -109,18 +129,15 @@ module enc_fxu_div
   assign tag_o     = tag_q;
 
   // ==========================================================================
-  // OPERANDS AND MAGNITUDES
+  // OPERANDS
   // ==========================================================================
   // Word forms are extended to 64 bits first, so one datapath serves both
-  xlen_t dividend_q;
-  xlen_t divisor_q;
-  logic negative_quotient_q;
-  logic negative_remainder_q;
-  logic divide_by_zero_q;
+  xlen_t   dividend_q;  // as given, returned by the shortcuts
+  xlen_t   divisor_q;  // as given, then normalized in NORM
 
   div_op_e start_op;
-  xlen_t start_a;
-  xlen_t start_b;
+  xlen_t   start_a;
+  xlen_t   start_b;
 
   assign start_op = div_op_e'(op_i);
 
@@ -133,83 +150,10 @@ module enc_fxu_div
     end
   end
 
-  // The negations and the divisor times three are prefix sums, to keep
-  // their carry chains short
-  xlen_t dividend_negated;
-  xlen_t divisor_negated;
-  xlen_t dividend_magnitude;
-
-  assign dividend_negated   = prefix_sum(~dividend_q, '0, 1'b1);
-  assign divisor_negated    = prefix_sum(~divisor_q, '0, 1'b1);
-  assign dividend_magnitude = (signed_op && dividend_q[XLEN-1]) ? dividend_negated : dividend_q;
-
   // ==========================================================================
-  // LEADING ZERO DIGITS
+  // ARITHMETIC HELPERS
   // ==========================================================================
-  // The count is a tree over the 32 radix-4 digits of the magnitude, one
-  // level per halving. It follows the negation in ABS, because the cycle
-  // that captures the operands already ends in the bypass mux.
-  count_t zero_digits_q;  // 0 to 32
-
-  function automatic count_t leading_zero_digits(xlen_t value);
-    logic [DIGIT_LEVELS:0][DIGITS-1:0]                   node_zero;
-    logic [DIGIT_LEVELS:0][DIGITS-1:0][DIGIT_LEVELS-1:0] node_count;
-    node_zero  = '0;
-    node_count = '0;
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      node_zero[0][digit] = (value[2*digit+:2] == 2'b00);
-    end
-    for (int level = 1; level <= DIGIT_LEVELS; level++) begin
-      for (int node = 0; node < (DIGITS >> level); node++) begin
-        node_zero[level][node] = node_zero[level-1][2*node+1] && node_zero[level-1][2*node];
-        if (node_zero[level-1][2*node+1]) begin
-          node_count[level][node] = node_count[level-1][2*node] | DIGIT_LEVELS'(1 << (level - 1));
-        end else begin
-          node_count[level][node] = node_count[level-1][2*node+1];
-        end
-      end
-    end
-    return node_zero[DIGIT_LEVELS][0] ? count_t'(DIGITS) : count_t'(node_count[DIGIT_LEVELS][0]);
-  endfunction
-
-  // ==========================================================================
-  // ITERATION
-  // ==========================================================================
-  xlen_t          quotient_q;  // dividend bits shift out, quotient digits shift in
-  partial_t       divisor_1_q;
-  partial_t       divisor_2_q;
-  partial_t       divisor_3_q;
-
-  partial_t       shifted;
-  partial_t       minus_1;
-  partial_t       minus_2;
-  partial_t       minus_3;
-  partial_t       dividend_minus_divisor;
-  logic     [1:0] digit;
-  logic     [3:0] pick;
-
-  // The remainder is kept as its four candidates and a one-hot pick, and
-  // the candidates are merged at the start of the next cycle. The digit
-  // decision comes at the end of the subtracts and now drives six flops
-  // instead of a 64-bit mux, whose fan-out synthesis leaves unbuffered.
-  // A kept remainder is below the divisor, so the top bits of a candidate
-  // are zero and are not stored.
-  xlen_t    [3:0] candidate_q;
-  logic     [3:0] pick_q;
-  xlen_t          remainder;
-
-  always_comb begin
-    remainder = '0;
-    for (int k = 0; k < 4; k++) begin
-      remainder = remainder | ({XLEN{pick_q[k]}} & candidate_q[k]);
-    end
-  end
-
-  assign shifted = {1'b0, remainder, quotient_q[XLEN-1:XLEN-2]};
-  // The subtracts are Sklansky prefix sums, because the sign of each one
-  // picks the digit and a carry chain of 67 bits does not fit the cycle
-  localparam int unsigned SUBTRACT_LEVELS = $clog2(PARTIAL_W);
-
+  // Sklansky prefix sum over the width of the partial remainder
   function automatic partial_t add(partial_t a, partial_t b, logic carry_in);
     partial_t propagate;
     partial_t generate_group;
@@ -218,11 +162,11 @@ module enc_fxu_div
     generate_group    = a & b;
     propagate_group   = propagate;
     generate_group[0] = generate_group[0] || (propagate[0] && carry_in);
-    for (int level = 0; level < SUBTRACT_LEVELS; level++) begin
+    for (int level = 0; level < PARTIAL_LEVELS; level++) begin
       for (int i = 0; i < PARTIAL_W; i++) begin
         if (((i >> level) & 1) == 1) begin
-          logic [SUBTRACT_LEVELS-1:0] j;
-          j                  = SUBTRACT_LEVELS'(((i >> level) << level) - 1);
+          logic [PARTIAL_LEVELS-1:0] j;
+          j                  = PARTIAL_LEVELS'(((i >> level) << level) - 1);
           generate_group[i]  = generate_group[i] || (propagate_group[i] && generate_group[j]);
           propagate_group[i] = propagate_group[i] && propagate_group[j];
         end
@@ -231,44 +175,249 @@ module enc_fxu_div
     return propagate ^ {generate_group[PARTIAL_W-2:0], carry_in};
   endfunction
 
-  function automatic partial_t subtract(partial_t minuend, partial_t subtrahend);
-    return add(minuend, ~subtrahend, 1'b1);
+  // Tree over the bits, one level per halving, so the depth does not
+  // depend on where the first one is
+  function automatic count_t leading_zeros(xlen_t value);
+    logic [ZERO_LEVELS:0][XLEN-1:0]                  node_zero;
+    logic [ZERO_LEVELS:0][XLEN-1:0][ZERO_LEVELS-1:0] node_count;
+    node_zero  = '0;
+    node_count = '0;
+    for (int bit_index = 0; bit_index < XLEN; bit_index++) begin
+      node_zero[0][bit_index] = !value[bit_index];
+    end
+    for (int level = 1; level <= ZERO_LEVELS; level++) begin
+      for (int node = 0; node < (XLEN >> level); node++) begin
+        node_zero[level][node] = node_zero[level-1][2*node+1] && node_zero[level-1][2*node];
+        if (node_zero[level-1][2*node+1]) begin
+          node_count[level][node] = node_count[level-1][2*node] | ZERO_LEVELS'(1 << (level - 1));
+        end else begin
+          node_count[level][node] = node_count[level-1][2*node+1];
+        end
+      end
+    end
+    return node_zero[ZERO_LEVELS][0] ? count_t'(XLEN) : count_t'(node_count[ZERO_LEVELS][0]);
   endfunction
 
-  assign minus_1 = subtract(shifted, divisor_1_q);
-  assign minus_2 = subtract(shifted, divisor_2_q);
-  assign minus_3 = subtract(shifted, divisor_3_q);
+  // ==========================================================================
+  // NORMALIZATION
+  // ==========================================================================
+  xlen_t    dividend_magnitude;
+  xlen_t    divisor_magnitude;
+  count_t   dividend_zeros;
+  count_t   divisor_zeros;
+  logic     [COUNT_W-2:0] zeros_difference;  // d, 0 to 63 when not a shortcut
+  partial_t magnitude_difference;
+  logic     divide_by_zero;
+  xlen_t    dividend_normalized;
+  xlen_t    divisor_normalized;
+  partial_t first_sum;
+  partial_t first_carry;
 
+  assign dividend_magnitude = (signed_op && dividend_q[XLEN-1]) ?
+      prefix_sum(~dividend_q, '0, 1'b1) : dividend_q;
+  assign divisor_magnitude = (signed_op && divisor_q[XLEN-1]) ?
+      prefix_sum(~divisor_q, '0, 1'b1) : divisor_q;
+
+  assign dividend_zeros = leading_zeros(dividend_magnitude);
+  assign divisor_zeros = leading_zeros(divisor_magnitude);
+  assign zeros_difference = (COUNT_W - 1)'(divisor_zeros - dividend_zeros);
+
+  assign magnitude_difference = add(
+      {8'b0, dividend_magnitude}, ~{8'b0, divisor_magnitude}, 1'b1
+  );
+  assign divide_by_zero = (divisor_q == '0);
+  assign shortcut = divide_by_zero || magnitude_difference[PARTIAL_W-1];
+
+  assign dividend_normalized = dividend_magnitude << dividend_zeros;
+  assign divisor_normalized = divisor_magnitude << divisor_zeros;
+
+  // The loop always runs an even number of digits, so the dividend enters
+  // 4 - (d mod 4) bits below the divisor. Half the divisor is taken off the
+  // first remainder to keep it within two thirds of the divisor, and the
+  // first digit adds it back. Its +1 goes in the dividend's free low bit.
   always_comb begin
-    pick[3] = !minus_3[PARTIAL_W-1];
-    pick[2] = minus_3[PARTIAL_W-1] && !minus_2[PARTIAL_W-1];
-    pick[1] = minus_3[PARTIAL_W-1] && minus_2[PARTIAL_W-1] && !minus_1[PARTIAL_W-1];
-    pick[0] = minus_3[PARTIAL_W-1] && minus_2[PARTIAL_W-1] && minus_1[PARTIAL_W-1];
-    digit   = {pick[3] || pick[2], pick[3] || pick[1]};
+    unique case (zeros_difference[1:0])
+      2'd0: first_sum = {7'b0, dividend_normalized, 1'b1};
+      2'd1: first_sum = {6'b0, dividend_normalized, 2'b01};
+      2'd2: first_sum = {5'b0, dividend_normalized, 3'b001};
+      default: first_sum = {4'b0, dividend_normalized, 4'b0001};
+    endcase
   end
 
-  // A divisor above the dividend gives quotient 0 and the dividend as the
-  // remainder, and a divide by zero takes its result from SIGN alone, so
-  // both leave out ITER
-  assign dividend_minus_divisor = subtract({3'b0, dividend_q}, divisor_1_q);
-  assign skip_iterations = divide_by_zero_q || dividend_minus_divisor[PARTIAL_W-1];
+  assign first_carry = ~{4'b0, divisor_normalized, 4'b0};
+
+  // ==========================================================================
+  // DIGIT SELECTION
+  // ==========================================================================
+  // Thresholds in sixteenths for digits 2, 1, 0 and -1, by the three
+  // divisor bits below the leading one
+  function automatic logic [3:0][ESTIMATE_W-1:0] thresholds(logic [2:0] interval);
+    unique case (interval)
+      3'd0: return {ESTIMATE_W'(12), ESTIMATE_W'(4), ESTIMATE_W'(-4), ESTIMATE_W'(-13)};
+      3'd1: return {ESTIMATE_W'(14), ESTIMATE_W'(4), ESTIMATE_W'(-6), ESTIMATE_W'(-15)};
+      3'd2: return {ESTIMATE_W'(15), ESTIMATE_W'(4), ESTIMATE_W'(-6), ESTIMATE_W'(-16)};
+      3'd3: return {ESTIMATE_W'(16), ESTIMATE_W'(4), ESTIMATE_W'(-6), ESTIMATE_W'(-18)};
+      3'd4: return {ESTIMATE_W'(18), ESTIMATE_W'(6), ESTIMATE_W'(-8), ESTIMATE_W'(-20)};
+      3'd5: return {ESTIMATE_W'(20), ESTIMATE_W'(6), ESTIMATE_W'(-8), ESTIMATE_W'(-20)};
+      3'd6: return {ESTIMATE_W'(20), ESTIMATE_W'(8), ESTIMATE_W'(-8), ESTIMATE_W'(-22)};
+      default: return {ESTIMATE_W'(24), ESTIMATE_W'(8), ESTIMATE_W'(-8), ESTIMATE_W'(-24)};
+    endcase
+  endfunction
+
+  // The estimate is the top seven bits of 4w, three integer and four
+  // fraction bits, added from the two vectors
+  function automatic digit_t select_digit(remainder_t remainder, logic [3:0][ESTIMATE_W-1:0] limit);
+    estimate_t    estimate;
+    logic   [3:0] at_least;
+    digit_t       digit;
+    estimate = remainder.sum_vector[PARTIAL_W-3-:ESTIMATE_W]
+             + remainder.carry_vector[PARTIAL_W-3-:ESTIMATE_W];
+    for (int k = 0; k < 4; k++) begin
+      at_least[k] = $signed(estimate) >= $signed(limit[k]);
+    end
+    digit.plus_2  = at_least[3];
+    digit.plus_1  = at_least[2] && !at_least[3];
+    digit.minus_1 = at_least[0] && !at_least[1];
+    digit.minus_2 = !at_least[0];
+    return digit;
+  endfunction
+
+  // ==========================================================================
+  // RECURRENCE
+  // ==========================================================================
+  // One step is 4w - qD with one row of full adders. A positive digit
+  // adds the inverted multiple, and its +1 fills the carry's low bit.
+  function automatic remainder_t srt_step(remainder_t remainder, digit_t digit, partial_t divisor);
+    partial_t   shifted_sum;
+    partial_t   shifted_carry;
+    partial_t   multiple;
+    logic       [PARTIAL_W-2:0] majority;  // the top carry leaves the 72 bits
+    remainder_t next;
+    shifted_sum = remainder.sum_vector << 2;
+    shifted_carry = remainder.carry_vector << 2;
+    multiple = ({PARTIAL_W{digit.plus_2}} & ~(divisor << 1))
+             | ({PARTIAL_W{digit.plus_1}} & ~divisor)
+             | ({PARTIAL_W{digit.minus_1}} & divisor)
+             | ({PARTIAL_W{digit.minus_2}} & (divisor << 1));
+    majority = (shifted_sum[PARTIAL_W-2:0] & shifted_carry[PARTIAL_W-2:0])
+             | (shifted_sum[PARTIAL_W-2:0] & multiple[PARTIAL_W-2:0])
+             | (shifted_carry[PARTIAL_W-2:0] & multiple[PARTIAL_W-2:0]);
+    next.sum_vector = shifted_sum ^ shifted_carry ^ multiple;
+    next.carry_vector = {majority, digit.plus_2 || digit.plus_1};
+    return next;
+  endfunction
+
+  // On-the-fly conversion into Q and Q - 1. The first digit carries the
+  // half divisor taken off the first remainder, so it counts two more.
+  function automatic quotient_t convert(quotient_t current, digit_t digit, logic first);
+    quotient_t next;
+    logic      [XLEN-3:0] upper;
+    logic      [XLEN-3:0] upper_minus_1;
+    upper = current.quotient[XLEN-3:0];
+    upper_minus_1 = current.quotient_minus_1[XLEN-3:0];
+    if (first) begin
+      unique case (1'b1)
+        digit.plus_2:  next = '{quotient: XLEN'(4), quotient_minus_1: XLEN'(3)};
+        digit.plus_1:  next = '{quotient: XLEN'(3), quotient_minus_1: XLEN'(2)};
+        digit.minus_1: next = '{quotient: XLEN'(1), quotient_minus_1: XLEN'(0)};
+        digit.minus_2: next = '{quotient: XLEN'(0), quotient_minus_1: '1};
+        default:       next = '{quotient: XLEN'(2), quotient_minus_1: XLEN'(1)};
+      endcase
+    end else begin
+      unique case (1'b1)
+        digit.plus_2: begin
+          next = '{quotient: {upper, 2'd2}, quotient_minus_1: {upper, 2'd1}};
+        end
+        digit.plus_1: begin
+          next = '{quotient: {upper, 2'd1}, quotient_minus_1: {upper, 2'd0}};
+        end
+        digit.minus_1: begin
+          next = '{quotient: {upper_minus_1, 2'd3}, quotient_minus_1: {upper_minus_1, 2'd2}};
+        end
+        digit.minus_2: begin
+          next = '{quotient: {upper_minus_1, 2'd2}, quotient_minus_1: {upper_minus_1, 2'd1}};
+        end
+        default: begin
+          next = '{quotient: {upper, 2'd0}, quotient_minus_1: {upper_minus_1, 2'd3}};
+        end
+      endcase
+    end
+    return next;
+  endfunction
+
+  remainder_t remainder_q;
+  quotient_t quotient_q;
+  logic first_q;
+  logic [COUNT_W-2:0] divisor_zeros_q;
+  partial_t divisor_partial;
+  logic [3:0][ESTIMATE_W-1:0] limit;
+
+  digit_t digit_1;
+  digit_t digit_2;
+  remainder_t remainder_1;
+  remainder_t remainder_2;
+  quotient_t quotient_1;
+  quotient_t quotient_2;
+
+  assign divisor_partial = {3'b0, divisor_q, 5'b0};
+  assign limit = thresholds(divisor_q[XLEN-2-:3]);
+
+  // Two steps a cycle, the second selecting on the first one's vectors
+  assign digit_1 = select_digit(remainder_q, limit);
+  assign remainder_1 = srt_step(remainder_q, digit_1, divisor_partial);
+  assign digit_2 = select_digit(remainder_1, limit);
+  assign remainder_2 = srt_step(remainder_1, digit_2, divisor_partial);
+
+  assign quotient_1 = convert(quotient_q, digit_1, first_q);
+  assign quotient_2 = convert(quotient_1, digit_2, 1'b0);
 
   // ==========================================================================
   // RESULT
   // ==========================================================================
-  xlen_t magnitude;
+  // A negative remainder takes the divisor back and the quotient one less.
+  // Both sums are formed at once, so the sign only drives the pick.
+  partial_t remainder_sum;
+  partial_t restored_sum;
+  logic     [PARTIAL_W-2:0] restored_majority;
+  partial_t restored_carry;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the integer bits are read, and the sign only through the sum
+  partial_t remainder_final;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     remainder_negative;
+  xlen_t    remainder_magnitude;
+  xlen_t    magnitude_q;
+  logic     negative_quotient_q;
+  logic     negative_remainder_q;
+  logic     divide_by_zero_q;
+  logic     shortcut_q;
+
+  assign remainder_sum = add(remainder_q.sum_vector, remainder_q.carry_vector, 1'b0);
+  assign restored_sum = remainder_q.sum_vector ^ remainder_q.carry_vector ^ divisor_partial;
+  assign restored_majority =
+      (remainder_q.sum_vector[PARTIAL_W-2:0] & remainder_q.carry_vector[PARTIAL_W-2:0])
+      | (remainder_q.sum_vector[PARTIAL_W-2:0] & divisor_partial[PARTIAL_W-2:0])
+      | (remainder_q.carry_vector[PARTIAL_W-2:0] & divisor_partial[PARTIAL_W-2:0]);
+  assign restored_carry = {restored_majority, 1'b0};
+  assign remainder_negative = remainder_sum[PARTIAL_W-1];
+  assign remainder_final = remainder_negative ? add(restored_sum, restored_carry, 1'b0) :
+      remainder_sum;
+  assign remainder_magnitude = remainder_final[FRACTION_W-1-:XLEN] >> divisor_zeros_q;
+
+  xlen_t magnitude_result;
+  assign magnitude_result = rem_op ? remainder_magnitude :
+      (remainder_negative ? quotient_q.quotient_minus_1 : quotient_q.quotient);
+
   logic  negate;
   xlen_t corrected;
   xlen_t selected;
-  xlen_t result_q;
 
-  assign magnitude = rem_op ? remainder : quotient_q;
   assign negate    = rem_op ? negative_remainder_q : negative_quotient_q;
-  assign corrected = negate ? prefix_sum(~magnitude, '0, 1'b1) : magnitude;
+  assign corrected = negate ? prefix_sum(~magnitude_q, '0, 1'b1) : magnitude_q;
 
   always_comb begin
-    if (divide_by_zero_q) begin
-      selected = rem_op ? divisor_q : '1;
+    if (shortcut_q) begin
+      selected = rem_op ? dividend_q : {XLEN{divide_by_zero_q}};
     end else begin
       selected = corrected;
     end
@@ -280,8 +429,6 @@ module enc_fxu_div
   // ==========================================================================
   // DATAPATH REGISTERS
   // ==========================================================================
-  // divisor_q holds the original dividend after ABS, because a divide by
-  // zero returns it as the remainder.
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       DIV_IDLE: begin
@@ -290,37 +437,26 @@ module enc_fxu_div
           divisor_q  <= start_b;
         end
       end
-      DIV_ABS: begin
+      DIV_NORM: begin
         negative_quotient_q <= signed_op && (dividend_q[XLEN-1] ^ divisor_q[XLEN-1]);
         negative_remainder_q <= signed_op && dividend_q[XLEN-1];
-        divide_by_zero_q <= (divisor_q == '0);
-        dividend_q <= dividend_magnitude;
-        divisor_1_q <= {3'b0, (signed_op && divisor_q[XLEN-1]) ? divisor_negated : divisor_q};
-        divisor_q <= dividend_q;
-        zero_digits_q <= leading_zero_digits(dividend_magnitude);
-      end
-      DIV_NORM: begin
-        divisor_2_q <= {divisor_1_q[PARTIAL_W-2:0], 1'b0};
-        divisor_3_q <= add(divisor_1_q, {divisor_1_q[PARTIAL_W-2:0], 1'b0}, 1'b0);
-        pick_q      <= 4'b0001;
-        count_q     <= count_t'(DIGITS) - zero_digits_q;
-        if (skip_iterations) begin
-          candidate_q <= {{(3 * XLEN) {1'b0}}, dividend_q};
-          quotient_q  <= '0;
-        end else begin
-          candidate_q <= '0;
-          quotient_q  <= dividend_q << {zero_digits_q[COUNT_W-2:0], 1'b0};
-        end
+        divide_by_zero_q <= divide_by_zero;
+        shortcut_q <= shortcut;
+        divisor_q <= divisor_normalized;
+        divisor_zeros_q <= divisor_zeros[COUNT_W-2:0];
+        cycles_left_q <= zeros_difference[CYCLES_W+1:2];
+        remainder_q <= '{sum_vector: first_sum, carry_vector: first_carry};
+        quotient_q <= '0;
+        first_q <= 1'b1;
       end
       DIV_ITER: begin
-        candidate_q <= {minus_3[XLEN-1:0], minus_2[XLEN-1:0], minus_1[XLEN-1:0],
-                        shifted[XLEN-1:0]};
-        pick_q      <= pick;
-        quotient_q  <= {quotient_q[XLEN-3:0], digit};
-        count_q     <= count_q - 1'b1;
+        remainder_q   <= remainder_2;
+        quotient_q    <= quotient_2;
+        first_q       <= 1'b0;
+        cycles_left_q <= cycles_left_q - 1'b1;
       end
       DIV_SIGN: begin
-        result_q <= selected;
+        magnitude_q <= magnitude_result;
       end
       default: begin
       end
@@ -343,7 +479,7 @@ module enc_fxu_div
     result_o.valid = (state_q == DIV_WRITE) && !abort;
     result_o.write = result_o.valid && tag_q.dst_valid;
     result_o.pdst  = tag_q.pdst;
-    result_o.data  = result_q;
+    result_o.data  = selected;
     result_o.gct   = tag_q.gct;
     result_o.slot  = tag_q.slot;
   end
