@@ -203,18 +203,21 @@ module tb_fxu;
     endcase
   endfunction
 
-  // Cycles from issue to WB when the write slot is free: 7 plus the
-  // radix-4 digits of the dividend's magnitude, or 7 alone for a zero
-  // divisor or a divisor of larger magnitude. Word forms count their
-  // extended 32-bit operands.
-  localparam int DIV_BASE_LATENCY = 7;
+  // Cycles from issue to WB when the write slot is free: 6 plus
+  // ceil(n/2), with n = floor(d/2) + 1 radix-4 digits for d the difference
+  // of the leading-zero counts of the divisor's and the dividend's
+  // magnitudes, or 6 alone for a zero divisor or a divisor of larger
+  // magnitude. Word forms count their extended 32-bit operands.
+  localparam int DIV_BASE_LATENCY = 6;
 
   function automatic int ref_div_latency(div_op_e op, xlen_t a, xlen_t b);
     bit    word;
     bit    signed_op;
     xlen_t magnitude_a;
     xlen_t magnitude_b;
-    int    bits;
+    int    zeros_a;
+    int    zeros_b;
+    int    digits;
     word      = op inside {DIV_DIVW, DIV_DIVUW, DIV_REMW, DIV_REMUW};
     signed_op = op inside {DIV_DIV, DIV_REM, DIV_DIVW, DIV_REMW};
     if (word) begin
@@ -224,11 +227,14 @@ module tb_fxu;
     magnitude_a = (signed_op && $signed(a) < 0) ? -a : a;
     magnitude_b = (signed_op && $signed(b) < 0) ? -b : b;
     if (b == 0 || magnitude_b > magnitude_a) return DIV_BASE_LATENCY;
-    bits = 0;
+    zeros_a = 64;
+    zeros_b = 64;
     for (int i = 0; i < 64; i++) begin
-      if (magnitude_a[i]) bits = i + 1;
+      if (magnitude_a[i]) zeros_a = 63 - i;
+      if (magnitude_b[i]) zeros_b = 63 - i;
     end
-    return DIV_BASE_LATENCY + (bits + 1) / 2;
+    digits = (zeros_b - zeros_a) / 2 + 1;
+    return DIV_BASE_LATENCY + (digits + 1) / 2;
   endfunction
 
   // ==========================================================================
@@ -1077,19 +1083,28 @@ module tb_fxu;
     xlen_t            x;
     // Latency table of the FXU note
     examples = '{
-        '{DIV_DIVU, 64'd100, 64'd7, 11},
-        '{DIV_DIV, -64'd100, 64'd7, 11},
-        '{DIV_REM, 64'd7, -64'd100, 7},
-        '{DIV_DIVU, 64'd0, 64'd5, 7},
-        '{DIV_DIV, 64'd5, 64'd0, 7},
-        '{DIV_DIVU, 64'd1, 64'd1, 8},
-        '{DIV_REMU, 64'd9, 64'd9, 9},
-        '{DIV_DIVU, '1, 64'd3, 39},
-        '{DIV_DIV, {1'b1, 63'b0}, '1, 39},
-        '{DIV_DIVW, 64'hFFFF_FFFF_8000_0000, '1, 23},
-        '{DIV_DIVUW, 64'h1234_5678_0000_0010, 64'd3, 10},
-        '{DIV_REMW, 64'h0000_0000_FFFF_FFFB, 64'd2, 9},
-        '{DIV_REMUW, 64'h55, 64'h1_0000_0000, 7}
+        '{DIV_DIVU, 64'd100, 64'd7, 8},
+        '{DIV_DIV, -64'd100, 64'd7, 8},
+        '{DIV_REM, 64'd7, -64'd100, 6},
+        '{DIV_DIVU, 64'd0, 64'd5, 6},
+        '{DIV_DIVU, 64'd9, 64'd12, 6},
+        '{DIV_DIV, 64'd5, 64'd0, 6},
+        '{DIV_DIVU, 64'd1, 64'd1, 7},
+        '{DIV_REMU, 64'd9, 64'd9, 7},
+        '{DIV_DIVU, 64'd15, 64'd4, 7},
+        '{DIV_DIVU, {1'b1, 63'b0}, {3'b001, 61'b0}, 7},
+        '{DIV_DIVU, 64'd1000, 64'd3, 9},
+        '{DIV_DIVU, 64'h1_0000_0000, 64'd1, 15},
+        '{DIV_REMU, {11'b0, {53{1'b1}}}, 64'd300, 18},
+        '{DIV_REMU, {11'b0, {53{1'b1}}}, 64'd512, 17},
+        '{DIV_DIVU, '1, 64'd3, 22},
+        '{DIV_DIVU, '1, 64'd1, 22},
+        '{DIV_DIV, {1'b1, 63'b0}, '1, 22},
+        '{DIV_DIVW, 64'hFFFF_FFFF_8000_0000, '1, 14},
+        '{DIV_DIVUW, 64'hFFFF_FFFF, 64'd1, 14},
+        '{DIV_DIVUW, 64'h1234_5678_0000_0010, 64'd3, 7},
+        '{DIV_REMW, 64'h0000_0000_FFFF_FFFB, 64'd2, 7},
+        '{DIV_REMUW, 64'h55, 64'h1_0000_0000, 6}
     };
     foreach (examples[e]) begin
       if (ref_div_latency(examples[e].op, examples[e].a, examples[e].b) != examples[e].cycles) begin
