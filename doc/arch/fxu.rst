@@ -687,10 +687,11 @@ never meet in WB, that only ops without a destination are queued and the
 finish queue never overflows, that the divider never starts while busy and
 writes right after its wakeup, that a divide writes exactly once unless it
 is flushed, and that it writes within 36 cycles of its start in EX, not
-counting the cycles in which its result waits for the write slot (39
-cycles from issue to WB, the largest latency above), that no two write ports write one register
-and register 0 is never written, that FX1 never gets a multiply, divide or
-system op, and that redirect targets are even.
+counting the cycles in which its result waits for the write slot (the
+divider writes at age 19 at most, 22 cycles from issue to WB), that no
+two write ports write one register and register 0 is never written, that
+FX1 never gets a multiply, divide or system op, and that redirect targets
+are even.
 
 Tests
 -----
@@ -792,3 +793,19 @@ of the remainder when ITER is skipped, a second write of one divide and a
 divide that never writes. A bound one cycle tighter in the checker and a
 formula one cycle longer in the testbench both failed the unchanged
 divider.
+
+With the SRT divider, ``tb_fxu`` passed on seeds 1 to 8 in the simulator.
+These faults were planted in a copy of the RTL and caught on seed 1 of the
+simulator by the result check: a digit threshold moved out of its range,
+the +1 of the half divisor or of a positive digit dropped, the half
+divisor subtracted at twice its weight, a wrong first digit, the second
+step selecting on the first step's input, the estimate or the divisor
+interval taken one bit too low, the -2 multiple taken as -1, no correction
+of a negative remainder (in the quotient or in the remainder), the
+remainder shifted back one bit short, one ITER cycle too many, the
+leading-zero tree taking the wrong half, no shortcut for a larger divisor,
+the two result signs swapped and the word result zero-extended. In a copy
+with the checker's bound set to age 19 the test passed, and with 18 it
+failed on that bound. A latency formula one cycle shorter or longer in the
+testbench, with its check against the example table left out, failed the
+unchanged divider at its first divide.
