@@ -518,10 +518,10 @@ is then shifted down by lzc(b). WRITE negates the quotient or remainder
 when its sign is negative, and picks the divide-by-zero, larger-divisor
 and word results.
 
-The negations of NORM and WRITE are prefix sums, and so are the
-leading-zero counts, which are trees over the 64 bits. The compare of the
-magnitudes in NORM is a prefix subtract that runs beside the counts and the
-shifts.
+The negations of NORM and WRITE are prefix sums, and each leading-zero
+count is a tree over the 64 bits whose depth does not depend on where the
+first one is. The compare of the magnitudes in NORM is a prefix subtract
+that runs beside the counts and the shifts.
 
 In SIGN and WAIT the divider claims the write slot two cycles ahead only
 when the op now in RF on FX0 is not a one-cycle op with a destination and
@@ -659,6 +659,17 @@ built its 64-bit negation as a chain of OR gates, which fits because only
 the merge of the remainder candidates comes ahead of it. No path of the
 leading-zero count in ABS or of the compare in NORM is among the reported
 paths. The whole core has not been synthesized with this divider.
+
+With the SRT divider, ``make synth-unit UNIT=fxu`` gives the unit's worst
+internal path 85.8 ps to spare in the layout estimate (336 ps to the
+clock, as synthesis aims at 90% of the period), still from the
+multiplier's select into a partial product. The area is 13,900.7 um2 with
+11,929 registers. The timing report without the layout estimate puts the
+divider's NORM cycle first, with 175.5 ps to spare, from the dividend
+through its negation, the leading-zero count and the normalizing shift into
+the first partial remainder. Synthesis built that negation as a chain of
+AND and AO21 gates, and two selects of the shift drive 66 and 106 loads
+without buffers.
 
 Synthesis rebuilds some of the written prefix sums as carry chains, and
 which ones changes from build to build. The figures of ``make synth`` move
