@@ -671,6 +671,14 @@ the first partial remainder. Synthesis built that negation as a chain of
 AND and AO21 gates, and two selects of the shift drive 66 and 106 loads
 without buffers.
 
+``make pnr UNIT=fxu`` lays the unit out with the SRT divider at 271.6 ps of
+setup slack at WC and 844.6 ps at BC, with hold slack of 42.0 and 18.9 ps,
+118,585 standard cells (15,361 um2) and the routed netlist proved equal to
+the RTL. The worst WC path ends at ``fxu_isu_resolve_o``. The worst path
+between registers is the divider's SIGN cycle, from the remainder vectors
+through the carry-propagate add into the result register, with 352.4 ps to
+spare, so the two-step loop of ITER has at least as much.
+
 Synthesis rebuilds some of the written prefix sums as carry chains, and
 which ones changes from build to build. The figures of ``make synth`` move
 by 100 to 300 ps between builds of nearly the same text, so a path with
