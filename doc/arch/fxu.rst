@@ -813,7 +813,8 @@ divide that never writes. A bound one cycle tighter in the checker and a
 formula one cycle longer in the testbench both failed the unchanged
 divider.
 
-With the SRT divider, ``tb_fxu`` passed on seeds 1 to 8 in the simulator.
+With the SRT divider, ``tb_fxu`` passed on seeds 1 to 8 in the simulator
+and on seed 1 in Verilator.
 These faults were planted in a copy of the RTL and caught on seed 1 of the
 simulator by the result check: a digit threshold moved out of its range,
 the +1 of the half divisor or of a positive digit dropped, the half
