@@ -679,6 +679,14 @@ between registers is the divider's SIGN cycle, from the remainder vectors
 through the carry-propagate add into the result register, with 352.4 ps to
 spare, so the two-step loop of ITER has at least as much.
 
+``make synth`` of the whole core with the SRT divider reports no failing
+endpoint and an FXU area of 14,153.8 um2. The FXU's worst endpoint has
+65.1 ps to spare, in the divider's NORM cycle. Its path runs from the
+divisor through its negation and leading-zero count, the two low bits of
+the count difference and the select of the dividend's alignment into the
+first remainder. Two selects on it drive 117 and 60 loads without buffers.
+This is close to the 50 ps below which a path can fail in the next build.
+
 Synthesis rebuilds some of the written prefix sums as carry chains, and
 which ones changes from build to build. The figures of ``make synth`` move
 by 100 to 300 ps between builds of nearly the same text, so a path with
