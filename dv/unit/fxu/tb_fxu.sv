@@ -2,7 +2,7 @@
 module tb_fxu;
   import enc_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned WATCHDOG_CYCLES = 4000000;
   localparam int unsigned FIRST_PREG = 32;
   localparam int unsigned TAGS = 32 * SLOTS;
   localparam int unsigned CSR_ENTRIES = 16;
@@ -69,19 +69,29 @@ module tb_fxu;
     bit     expect_finish;
     bit     seen;
     bit     is_divide;
-    int     finish_cycle;  // checked when not zero
     bit     write;
     preg_t  pdst;
     xlen_t  data;
     exc_t   exc;
     bit     taken;
     vaddr_t next_pc;
+    int     div_op;
+    xlen_t  operand_a;
+    xlen_t  operand_b;
+    int     issue_cycle;
+    int     digits;
+    int     latency;  // with a free write slot, checked when not zero
   } expect_t;
 
   typedef struct {
     preg_t preg;
     xlen_t data;
   } reg_check_t;
+
+  typedef struct {
+    int    cycle;
+    preg_t preg;
+  } wakeup_record_t;
 
   xlen_t                   model_reg     [NUM_PREG_INT];
   vaddr_t                  model_pc      [   GCT_DEPTH];
@@ -96,7 +106,10 @@ module tb_fxu;
   preg_t                   wakeup_preg;
   int                      errors;
   int                      finishes;
-  int                      latencies_checked;
+  int                      divides_checked;
+  int                      digit_counts  [            33];
+  wakeup_record_t          wakeup_log    [           $];
+  bit                      claim_blocked [         int];  // FX0 write slot two cycles on is taken
 
   gct_tag_t                next_gct;
   logic       [SLOT_W-1:0] next_slot;
@@ -203,32 +216,42 @@ module tb_fxu;
     endcase
   endfunction
 
-  // Cycles from issue to WB when the write slot is free: 7 plus the
-  // radix-4 digits of the dividend's magnitude, or 7 alone for a zero
-  // divisor or a divisor of larger magnitude. Word forms count their
-  // extended 32-bit operands.
-  localparam int DIV_BASE_LATENCY = 7;
-
-  function automatic int ref_div_latency(div_op_e op, xlen_t a, xlen_t b);
-    bit    word;
-    bit    signed_op;
-    xlen_t magnitude_a;
-    xlen_t magnitude_b;
-    int    bits;
+  // Operands as the divider sees them, word forms extended from bits 31:0
+  function automatic void div_magnitudes(div_op_e op, xlen_t a, xlen_t b, output xlen_t magnitude_a,
+                                         output xlen_t magnitude_b);
+    bit word;
+    bit signed_op;
     word      = op inside {DIV_DIVW, DIV_DIVUW, DIV_REMW, DIV_REMUW};
     signed_op = op inside {DIV_DIV, DIV_REM, DIV_DIVW, DIV_REMW};
     if (word) begin
       a = signed_op ? sext32(a[31:0]) : xlen_t'(a[31:0]);
       b = signed_op ? sext32(b[31:0]) : xlen_t'(b[31:0]);
     end
-    magnitude_a = (signed_op && $signed(a) < 0) ? -a : a;
-    magnitude_b = (signed_op && $signed(b) < 0) ? -b : b;
-    if (b == 0 || magnitude_b > magnitude_a) return DIV_BASE_LATENCY;
-    bits = 0;
-    for (int i = 0; i < 64; i++) begin
-      if (magnitude_a[i]) bits = i + 1;
+    magnitude_a = (signed_op && a[63]) ? -a : a;
+    magnitude_b = (signed_op && b[63]) ? -b : b;
+  endfunction
+
+  function automatic int leading_zeros(xlen_t value);
+    for (int i = 63; i >= 0; i--) begin
+      if (value[i]) return 63 - i;
     end
-    return DIV_BASE_LATENCY + (bits + 1) / 2;
+    return 64;
+  endfunction
+
+  // Radix-4 quotient digits, 0 when the divider takes the short path
+  function automatic int ref_div_digits(div_op_e op, xlen_t a, xlen_t b);
+    xlen_t magnitude_a;
+    xlen_t magnitude_b;
+    div_magnitudes(op, a, b, magnitude_a, magnitude_b);
+    if (magnitude_b == 0 || magnitude_b > magnitude_a) return 0;
+    return (leading_zeros(magnitude_b) - leading_zeros(magnitude_a)) / 2 + 1;
+  endfunction
+
+  // Issue to WB with a free write slot, two digits a cycle
+  localparam int DIV_BASE_LATENCY = 6;
+
+  function automatic int ref_div_latency(div_op_e op, xlen_t a, xlen_t b);
+    return DIV_BASE_LATENCY + (ref_div_digits(op, a, b) + 1) / 2;
   endfunction
 
   // ==========================================================================
@@ -261,6 +284,18 @@ module tb_fxu;
     end
   end
 
+  function automatic string divide_text(div_op_e op, xlen_t a, xlen_t b);
+    return $sformatf("%s %h, %h", op.name(), a, b);
+  endfunction
+
+  // First free claim from the cycle that the free-slot latency gives
+  function automatic int divide_finish_cycle(int issue_cycle, int latency);
+    int claim;
+    claim = issue_cycle + latency - WAKE_AHEAD;
+    while (claim_blocked.exists(claim)) claim++;
+    return claim + WAKE_AHEAD;
+  endfunction
+
   // ==========================================================================
   // MONITORS
   // ==========================================================================
@@ -269,7 +304,18 @@ module tb_fxu;
     if (rst_n && fxu_isu_wakeup.valid) begin
       wakeup_cycle = cycle;
       wakeup_preg  = fxu_isu_wakeup.preg;
+      wakeup_log.push_back('{cycle: cycle, preg: fxu_isu_wakeup.preg});
     end
+
+    // The divider cannot claim the slot of a one-cycle op with a
+    // destination in FX0's RF, nor that of a product in its second stage
+    if (rst_n && isu_fx_issue[0].valid) begin
+      if (isu_fx_issue[0].rop.uop.fu == FU_MUL) claim_blocked[cycle+2] = 1'b1;
+      else if (isu_fx_issue[0].rop.uop.fu != FU_DIV && isu_fx_issue[0].rop.uop.dst_valid) begin
+        claim_blocked[cycle] = 1'b1;
+      end
+    end
+
     if (rst_n) begin
       while (reg_checks.size() > 0) begin
         reg_check_t check;
@@ -304,11 +350,26 @@ module tb_fxu;
                 && (cycle - wakeup_cycle != WAKE_AHEAD || wakeup_preg !== scoreboard[i].pdst)) begin
               fail($sformatf("divide finished %0d cycles after its wakeup", cycle - wakeup_cycle));
             end
-            if (scoreboard[i].finish_cycle != 0) begin
-              latencies_checked++;
-              if (cycle != scoreboard[i].finish_cycle) begin
-                fail($sformatf("divide finished in cycle %0d, expected %0d", cycle,
-                               scoreboard[i].finish_cycle));
+            if (scoreboard[i].latency != 0) begin
+              int expected;
+              int issued;
+              issued   = scoreboard[i].issue_cycle;
+              expected = divide_finish_cycle(issued, scoreboard[i].latency);
+              divides_checked++;
+              digit_counts[scoreboard[i].digits]++;
+              if (cycle != expected) begin
+                fail($sformatf(
+                     "%s issued in cycle %0d: WB after %0d cycles, expected %0d (%0d with a free slot)",
+                     divide_text(
+                         div_op_e'(scoreboard[i].div_op),
+                         scoreboard[i].operand_a,
+                         scoreboard[i].operand_b
+                     ),
+                     issued,
+                     cycle - issued,
+                     expected - issued,
+                     scoreboard[i].latency
+                     ));
               end
             end
             if (fxu_gct_finish[p].exc !== scoreboard[i].exc) begin
@@ -936,6 +997,88 @@ module tb_fxu;
     drain("multiply");
   endtask
 
+  // Scoreboard entry of a divide about to be issued, with its operands and
+  // the latency the formula gives
+  function automatic void expect_divide(issue_t issue, bit will_finish);
+    int      i;
+    div_op_e op;
+    xlen_t   a;
+    xlen_t   b;
+    expect_op(issue, will_finish);
+    i  = tag_index(issue.rop.gct, issue.rop.slot);
+    op = div_op_e'(issue.rop.uop.op);
+    a  = source_value(issue, 1);
+    b  = source_value(issue, 2);
+    scoreboard[i].div_op      = int'(op);
+    scoreboard[i].operand_a   = a;
+    scoreboard[i].operand_b   = b;
+    scoreboard[i].issue_cycle = cycle;
+    scoreboard[i].digits      = ref_div_digits(op, a, b);
+    scoreboard[i].latency     = will_finish ? ref_div_latency(op, a, b) : 0;
+  endfunction
+
+  // A register read on the LS0 base port in RF, taken in A0
+  task automatic read_register(preg_t preg, output xlen_t value);
+    issue_t reader;
+    reader                    = '0;
+    reader.valid              = 1'b1;
+    reader.rop.uop.src1_valid = 1'b1;
+    reader.rop.psrc1          = preg;
+    isu_ls_issue[0]           = reader;
+    step();
+    #2;
+    value = fxu_lsu_base[0];
+  endtask
+
+  task automatic check_register(preg_t preg, xlen_t expected, string what);
+    xlen_t value;
+    read_register(preg, value);
+    if (value !== expected) begin
+      fail($sformatf("%s: p%0d reads %h, expected %h", what, preg, value, expected));
+    end
+  endtask
+
+  // Wait for a divide's finish and read its destination
+  task automatic await_divide(issue_t issue);
+    int i;
+    int waited;
+    i = tag_index(issue.rop.gct, issue.rop.slot);
+    waited = 0;
+    while (!scoreboard[i].seen && waited < 80) begin
+      step();
+      waited++;
+    end
+    if (scoreboard[i].seen) begin
+      check_register(issue.rop.pdst, scoreboard[i].data,
+                     divide_text(div_op_e'(scoreboard[i].div_op), scoreboard[i].operand_a,
+                                 scoreboard[i].operand_b));
+    end
+  endtask
+
+  // Two sources loaded through the LS write ports in one cycle
+  task automatic load_pair(preg_t a, xlen_t value_a, preg_t b, xlen_t value_b);
+    lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b0, preg: a, data: value_a};
+    lsu_wb[1] = '{valid: 1'b1, is_fp: 1'b0, preg: b, data: value_b};
+    model_reg[a] = value_a;
+    model_reg[b] = value_b;
+    step();
+  endtask
+
+  // One divide alone on FX0, so its write slot is free
+  task automatic divide_alone(div_op_e op, xlen_t value_a, xlen_t value_b);
+    issue_t issue;
+    preg_t  a;
+    preg_t  b;
+    a = alloc_preg();
+    b = alloc_preg();
+    load_pair(a, value_a, b, value_b);
+    issue = make_op(FU_DIV, op, 1'b1, a, 1'b1, b, '0, 1'b1, alloc_preg());
+    expect_divide(issue, 1'b1);
+    isu_fx_issue[0] = issue;
+    step();
+    await_divide(issue);
+  endtask
+
   // Divides one at a time while FX0 keeps issuing ALU ops
   task automatic test_divide(int count);
     for (int n = 0; n < count; n++) begin
@@ -965,14 +1108,10 @@ module tb_fxu;
         3: value_b = xlen_t'($urandom_range(1, 9));
         default: ;
       endcase
-      lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b0, preg: a, data: value_a};
-      lsu_wb[1] = '{valid: 1'b1, is_fp: 1'b0, preg: b, data: value_b};
-      model_reg[a] = value_a;
-      model_reg[b] = value_b;
-      step();
+      load_pair(a, value_a, b, value_b);
       op    = div_op_e'($urandom_range(0, 7));
       issue = make_op(FU_DIV, op, 1'b1, a, 1'b1, b, '0, 1'b1, alloc_preg());
-      expect_op(issue, 1'b1);
+      expect_divide(issue, 1'b1);
       isu_fx_issue[0] = issue;
       step();
       waited = 0;
@@ -1019,105 +1158,314 @@ module tb_fxu;
     drain("divide");
   endtask
 
-  // A value with a random number of significant bits (0 to 64) and
-  // either sign. Word values may get random upper halves.
-  function automatic xlen_t random_width_value(bit word);
-    int    width;
+  // A value whose magnitude has the given number of significant bits, the
+  // word forms' operands in bits 31:0 with stale or extended upper halves
+  function automatic xlen_t width_value(int width, bit negative, bit word);
     xlen_t value;
-    width = $urandom_range(0, (word && $urandom_range(0, 1) == 1) ? 32 : 64);
     value = {$urandom, $urandom};
     if (width < 64) value = value & ((xlen_t'(1) << width) - 1);
     if (width > 0) value[width-1] = 1'b1;
-    if ($urandom_range(0, 1) == 1) value = -value;
-    if (word && $urandom_range(0, 1) == 1) value[63:32] = $urandom;
+    if (negative) value = -value;
+    if (word) begin
+      case ($urandom_range(0, 2))
+        0: value = sext32(value[31:0]);
+        1: value = xlen_t'(value[31:0]);
+        default: value[63:32] = $urandom;
+      endcase
+    end
     return value;
   endfunction
 
-  // One divide alone on FX0, so its write slot is free, with the finish
-  // checked against the latency of the FXU note
-  task automatic divide_alone(div_op_e op, xlen_t value_a, xlen_t value_b);
-    issue_t issue;
-    preg_t  a;
-    preg_t  b;
-    int     waited;
-    int     i;
-    a = alloc_preg();
-    b = alloc_preg();
-    lsu_wb[0] = '{valid: 1'b1, is_fp: 1'b0, preg: a, data: value_a};
-    lsu_wb[1] = '{valid: 1'b1, is_fp: 1'b0, preg: b, data: value_b};
-    model_reg[a] = value_a;
-    model_reg[b] = value_b;
-    step();
-    issue = make_op(FU_DIV, op, 1'b1, a, 1'b1, b, '0, 1'b1, alloc_preg());
-    expect_op(issue, 1'b1);
-    i = tag_index(issue.rop.gct, issue.rop.slot);
-    // The issue cycle is the one before RF, whose negedge is still to come
-    scoreboard[i].finish_cycle = cycle + ref_div_latency(op, value_a, value_b);
-    isu_fx_issue[0] = issue;
-    step();
-    waited = 0;
-    while (!scoreboard[i].seen && waited < 60) begin
-      step();
-      waited++;
+  function automatic xlen_t random_width_value(bit word);
+    return width_value($urandom_range(0, word ? 32 : 64), 1'($urandom_range(0, 1)), word);
+  endfunction
+
+  // Every pair of operand widths and signs with every op
+  task automatic test_divide_widths();
+    for (int op = 0; op < 8; op++) begin
+      bit word;
+      int widest;
+      word   = div_op_e'(op) inside {DIV_DIVW, DIV_DIVUW, DIV_REMW, DIV_REMUW};
+      widest = word ? 32 : 64;
+      for (int width_a = 0; width_a <= widest; width_a++) begin
+        for (int width_b = 0; width_b <= widest; width_b++) begin
+          for (int signs = 0; signs < 4; signs++) begin
+            divide_alone(div_op_e'(op), width_value(width_a, signs[0], word),
+                         width_value(width_b, signs[1], word));
+          end
+        end
+      end
     end
+    drain("divide widths");
+  endtask
+
+  // Corner operand pairs, each with every op
+  task automatic test_divide_corners();
+    xlen_t x;
+    xlen_t corner_a[$];
+    xlen_t corner_b[$];
+    x = {1'b0, 31'($urandom), $urandom};
+    corner_a = '{
+        // most negative by -1, 64-bit and word, word with stale upper halves
+        {1'b1, 63'b0}, sext32(32'h8000_0000), {$urandom, 32'h8000_0000},
+        // zero divisor
+        x, -x, '0, {1'b1, 63'b0}, {$urandom, $urandom},
+        // divisor 1 and -1
+        x, -x, x, -x, {1'b1, 63'b0}, '1,
+        // equal operands
+        x, -x, -x, {1'b1, 63'b0}, '1, 64'd1,
+        // all ones
+        '1, '1, '1, 64'd1,
+        // word forms with stale upper halves in both sources
+        {$urandom, 32'd100}, {$urandom, 32'hFFFF_FF9C}, {$urandom, 32'd7}, {32'h7FFF_FFFF, 32'd0},
+        // one digit
+        64'd3, 64'd7, 64'd2, -64'd3,
+        // 32 digits
+        '1, {1'b1, 63'b0}, {1'b1, 63'b0}, {1'b0, {63{1'b1}}},
+        // even digits (2, 16) and odd digits (3, 17, 31)
+        64'd8, 64'd4, 64'h8000_0000, 64'd16, 64'd32, 64'h1_0000_0000, {4'b0001, 60'b0}
+    };
+    corner_b = '{
+        '1, '1, {$urandom, 32'hFFFF_FFFF},
+        '0, '0, '0, '0, {$urandom, 32'h0},
+        64'd1, 64'd1, '1, '1, 64'd1, 64'd1,
+        x, -x, x, {1'b1, 63'b0}, '1, 64'd1,
+        '1, 64'd1, 64'd3, '1,
+        {$urandom, 32'd7}, {$urandom, 32'd7}, {$urandom, 32'd100}, {32'h8000_0000, 32'd0},
+        64'd1, 64'd4, 64'd2, 64'd2,
+        64'd1, 64'd1, '1, 64'd1,
+        64'd1, 64'd1, 64'd1, 64'd1, 64'd1, 64'd1, 64'd1
+    };
+    if (corner_a.size() != corner_b.size()) fail("corner operand lists differ in length");
+    for (int c = 0; c < corner_a.size(); c++) begin
+      for (int op = 0; op < 8; op++) begin
+        divide_alone(div_op_e'(op), corner_a[c], corner_b[c]);
+      end
+    end
+    drain("divide corners");
   endtask
 
   typedef struct {
     div_op_e op;
     xlen_t   a;
     xlen_t   b;
+    int      digits;
     int      cycles;
   } latency_example_t;
 
-  // Divides of random widths and the corner operands, one at a time
-  task automatic test_divide_latency(int count);
+  // Latency table of the FXU note, against the formula and the unit
+  task automatic test_divide_examples();
     latency_example_t examples[$];
-    xlen_t            corner_a  [$];
-    xlen_t            corner_b  [$];
-    xlen_t            x;
-    // Latency table of the FXU note
     examples = '{
-        '{DIV_DIVU, 64'd100, 64'd7, 11},
-        '{DIV_DIV, -64'd100, 64'd7, 11},
-        '{DIV_REM, 64'd7, -64'd100, 7},
-        '{DIV_DIVU, 64'd0, 64'd5, 7},
-        '{DIV_DIV, 64'd5, 64'd0, 7},
-        '{DIV_DIVU, 64'd1, 64'd1, 8},
-        '{DIV_REMU, 64'd9, 64'd9, 9},
-        '{DIV_DIVU, '1, 64'd3, 39},
-        '{DIV_DIV, {1'b1, 63'b0}, '1, 39},
-        '{DIV_DIVW, 64'hFFFF_FFFF_8000_0000, '1, 23},
-        '{DIV_DIVUW, 64'h1234_5678_0000_0010, 64'd3, 10},
-        '{DIV_REMW, 64'h0000_0000_FFFF_FFFB, 64'd2, 9},
-        '{DIV_REMUW, 64'h55, 64'h1_0000_0000, 7}
+        '{DIV_DIVU, 64'd100, 64'd7, 3, 8},
+        '{DIV_DIV, -64'd100, 64'd7, 3, 8},
+        '{DIV_REM, 64'd7, -64'd100, 0, 6},
+        '{DIV_DIVU, 64'd0, 64'd5, 0, 6},
+        '{DIV_DIVU, 64'd9, 64'd12, 0, 6},
+        '{DIV_DIV, 64'd5, 64'd0, 0, 6},
+        '{DIV_DIVU, 64'd1, 64'd1, 1, 7},
+        '{DIV_REMU, 64'd9, 64'd9, 1, 7},
+        '{DIV_DIVU, 64'd15, 64'd4, 1, 7},
+        '{DIV_DIVU, {1'b1, 63'b0}, {3'b001, 61'b0}, 2, 7},
+        '{DIV_DIVU, 64'd1000, 64'd3, 5, 9},
+        '{DIV_DIVU, 64'h1_0000_0000, 64'd1, 17, 15},
+        '{DIV_REMU, {11'b0, {53{1'b1}}}, 64'd300, 23, 18},
+        '{DIV_REMU, {11'b0, {53{1'b1}}}, 64'd512, 22, 17},
+        '{DIV_DIVU, '1, 64'd3, 32, 22},
+        '{DIV_DIVU, '1, 64'd1, 32, 22},
+        '{DIV_DIV, {1'b1, 63'b0}, '1, 32, 22},
+        '{DIV_DIVW, 64'hFFFF_FFFF_8000_0000, '1, 16, 14},
+        '{DIV_DIVUW, 64'hFFFF_FFFF, 64'd1, 16, 14},
+        '{DIV_DIVUW, 64'h1234_5678_0000_0010, 64'd3, 2, 7},
+        '{DIV_REMW, 64'h0000_0000_FFFF_FFFB, 64'd2, 1, 7},
+        '{DIV_REMUW, 64'h55, 64'h1_0000_0000, 0, 6}
     };
     foreach (examples[e]) begin
-      if (ref_div_latency(examples[e].op, examples[e].a, examples[e].b) != examples[e].cycles) begin
-        fail($sformatf("latency example %0d: formula gives %0d, table %0d", e,
+      if (ref_div_digits(examples[e].op, examples[e].a, examples[e].b) != examples[e].digits
+          || ref_div_latency(examples[e].op, examples[e].a, examples[e].b) != examples[e].cycles) begin
+        fail($sformatf("latency example %0d (%s): formula gives %0d digits and %0d cycles, table %0d and %0d",
+                       e, divide_text(examples[e].op, examples[e].a, examples[e].b),
+                       ref_div_digits(examples[e].op, examples[e].a, examples[e].b),
                        ref_div_latency(examples[e].op, examples[e].a, examples[e].b),
-                       examples[e].cycles));
+                       examples[e].digits, examples[e].cycles));
       end
       divide_alone(examples[e].op, examples[e].a, examples[e].b);
     end
-    x = random_width_value(1'b0);
-    corner_a = '{x, '0, {1'b1, 63'b0}, sext32(32'h8000_0000), {1'b1, 63'b0}, {1'b1, 63'b0}, '0,
-                 x, x, x + 1, '1, 64'd1, '1, {1'b0, {63{1'b1}}}, {$urandom, 32'h8000_0000},
-                 {$urandom, 32'h0000_0007}, 64'd5, 64'd9};
-    corner_b = '{'0, '0, '1, '1, 64'd1, {1'b1, 63'b0}, x, x, x + 1, x, 64'd3, '1, 64'd1, 64'd1,
-                 {$urandom, 32'hFFFF_FFFF}, {32'b0, 32'h0000_0000}, 64'd9, 64'd9};
-    for (int c = 0; c < corner_a.size(); c++) begin
-      for (int op = 0; op < 8; op++) begin
-        divide_alone(div_op_e'(op), corner_a[c], corner_b[c]);
+    drain("divide examples");
+  endtask
+
+  // A divide dropped by a flush or by an older mispredict at the given
+  // offset from its issue cycle, then the next divide at the first cycle
+  // the ISU may select it
+  task automatic divide_dropped(div_op_e op, xlen_t value_a, xlen_t value_b, int offset,
+                                bit by_redirect);
+    issue_t branch;
+    issue_t divide;
+    issue_t next;
+    preg_t  a;
+    preg_t  b;
+    preg_t  dst;
+    preg_t  next_a;
+    preg_t  next_b;
+    xlen_t  old_value;
+    xlen_t  quotient;
+    int     latency;
+    int     issue_cycle;
+    int     next_offset;
+    int     redirects_before;
+    string  what;
+    a         = alloc_preg();
+    b         = alloc_preg();
+    dst       = alloc_preg();
+    next_a    = alloc_preg();
+    next_b    = alloc_preg();
+    old_value = random_value();
+    fpu_fxu_wb = '{valid: 1'b1, is_fp: 1'b0, preg: dst, data: old_value};
+    model_reg[dst] = old_value;
+    load_pair(a, value_a, b, value_b);
+    load_pair(next_a, random_width_value(1'b0), next_b, random_width_value(1'b0));
+    what = $sformatf("%s %s at offset %0d", divide_text(op, value_a, value_b),
+                     by_redirect ? "redirected" : "flushed", offset);
+
+    // After a flush the next divide is a new op. Before a redirect it is
+    // an older op that the ISU held, so it may issue in the cycle of the
+    // redirect once the dropped divide has announced.
+    new_group();
+    if (by_redirect) begin
+      next = make_op(FU_DIV, div_op_e'($urandom_range(0, 7)), 1'b1, next_a, 1'b1, next_b, '0, 1'b1,
+                     alloc_preg());
+      expect_divide(next, 1'b1);
+      branch = make_op(FU_BR, BR_BEQ, 1'b1, 7'd1, 1'b1, 7'd1, 32'd64, 1'b0, '0);
+      branch.pred_taken = 1'b0;
+      expect_op(branch, 1'b1);
+      if (offset % 2 == 1) new_group();
+    end
+    divide = make_op(FU_DIV, op, 1'b1, a, 1'b1, b, '0, 1'b1, dst);
+    expect_divide(divide, 1'b0);
+    if (!by_redirect) begin
+      next = make_op(FU_DIV, div_op_e'($urandom_range(0, 7)), 1'b1, next_a, 1'b1, next_b, '0, 1'b1,
+                     alloc_preg());
+      expect_divide(next, 1'b1);
+    end
+    quotient = ref_div(op, value_a, value_b);
+    latency = ref_div_latency(op, value_a, value_b);
+    next_offset = offset + 1;
+    if (by_redirect && next_offset > latency) next_offset = latency;
+    redirects_before = redirects_seen.size();
+    wakeup_log.delete();
+
+    // Offsets count from the issue cycle, which is three steps ahead
+    issue_cycle = cycle + 3;
+    for (int step_offset = -3; step_offset <= next_offset; step_offset++) begin
+      if (step_offset == 0) isu_fx_issue[0] = divide;
+      if (!by_redirect && step_offset == offset - 1) gct_flush.valid = 1'b1;
+      if (by_redirect && step_offset == offset - 3) isu_fx_issue[1] = branch;
+      if (step_offset == next_offset) begin
+        scoreboard[tag_index(next.rop.gct, next.rop.slot)].issue_cycle = cycle;
+        isu_fx_issue[0] = next;
+      end
+      step();
+    end
+    await_divide(next);
+
+    if (by_redirect && redirects_seen.size() != redirects_before + 1) begin
+      fail($sformatf("%s: %0d redirects", what, redirects_seen.size() - redirects_before));
+    end
+    foreach (wakeup_log[w]) begin
+      if (wakeup_log[w].preg == dst
+          && (wakeup_log[w].cycle != issue_cycle + latency - WAKE_AHEAD
+              || offset < latency - WAKE_AHEAD)) begin
+        fail($sformatf("%s: wakeup in cycle %0d after issue", what, wakeup_log[w].cycle - issue_cycle));
       end
     end
-    for (int n = 0; n < count; n++) begin
-      div_op_e op;
-      bit      word;
-      op   = div_op_e'($urandom_range(0, 7));
-      word = op inside {DIV_DIVW, DIV_DIVUW, DIV_REMW, DIV_REMUW};
-      divide_alone(op, random_width_value(word), random_width_value(word));
+    if (offset > latency - WAKE_AHEAD) begin
+      int announced;
+      announced = 0;
+      foreach (wakeup_log[w]) if (wakeup_log[w].preg == dst) announced++;
+      if (announced != 1) fail($sformatf("%s: %0d wakeups before the drop", what, announced));
     end
-    drain("divide latency");
+
+    // The WB register writes the file even when its op is dropped in WB
+    if (offset == latency) begin
+      xlen_t value;
+      read_register(dst, value);
+      if (value === quotient) model_reg[dst] = quotient;
+      else if (value !== old_value) begin
+        fail($sformatf("%s: p%0d reads %h, expected %h or %h", what, dst, value, old_value,
+                       quotient));
+      end
+    end else begin
+      check_register(dst, old_value, what);
+    end
+    drain("divide dropped");
+  endtask
+
+  task automatic test_divide_dropped();
+    div_op_e ops[4];
+    xlen_t   dividends[4];
+    xlen_t   divisors[4];
+    // short path, zero divisor, one digit, 32 digits
+    ops       = '{DIV_REM, DIV_DIVU, DIV_DIVW, DIV_DIV};
+    dividends = '{64'd7, 64'd5, {$urandom, 32'd9}, {1'b1, 63'b0}};
+    divisors  = '{-64'd100, 64'd0, {$urandom, 32'd7}, '1};
+    for (int d = 0; d < 4; d++) begin
+      int latency;
+      latency = ref_div_latency(ops[d], dividends[d], divisors[d]);
+      for (int offset = 0; offset <= latency; offset++) begin
+        divide_dropped(ops[d], dividends[d], divisors[d], offset, 1'b0);
+        divide_dropped(ops[d], dividends[d], divisors[d], offset, 1'b1);
+      end
+    end
+  endtask
+
+  // The next divide issued a given number of cycles after the earliest
+  // that the ISU allows, WAKE_AHEAD cycles after the first's wakeup
+  task automatic divide_pair(div_op_e first_op, xlen_t first_a, xlen_t first_b, div_op_e second_op,
+                             xlen_t second_a, xlen_t second_b, int gap);
+    issue_t first;
+    issue_t second;
+    preg_t  a;
+    preg_t  b;
+    preg_t  c;
+    preg_t  d;
+    int     waited;
+    a = alloc_preg();
+    b = alloc_preg();
+    c = alloc_preg();
+    d = alloc_preg();
+    load_pair(a, first_a, b, first_b);
+    load_pair(c, second_a, d, second_b);
+    first = make_op(FU_DIV, first_op, 1'b1, a, 1'b1, b, '0, 1'b1, alloc_preg());
+    expect_divide(first, 1'b1);
+    isu_fx_issue[0] = first;
+    step();
+    waited = 0;
+    while ((wakeup_cycle <= scoreboard[tag_index(first.rop.gct, first.rop.slot)].issue_cycle
+            || wakeup_preg != first.rop.pdst) && waited < 80) begin
+      step();
+      waited++;
+    end
+    if (waited == 80) begin
+      fail($sformatf("%s: no wakeup", divide_text(first_op, first_a, first_b)));
+      drain("divide pair");
+      return;
+    end
+    repeat (wakeup_cycle + WAKE_AHEAD + gap - cycle) step();
+    second = make_op(FU_DIV, second_op, 1'b1, c, 1'b1, d, '0, 1'b1, alloc_preg());
+    expect_divide(second, 1'b1);
+    isu_fx_issue[0] = second;
+    step();
+    await_divide(first);
+    await_divide(second);
+    drain("divide pair");
+  endtask
+
+  task automatic test_divide_back_to_back(int count);
+    for (int n = 0; n < count; n++) begin
+      divide_pair(div_op_e'($urandom_range(0, 7)), random_width_value(1'b0),
+                  random_width_value(1'b0), div_op_e'($urandom_range(0, 7)),
+                  random_width_value(1'b0), random_width_value(1'b0), n % 3);
+    end
   endtask
 
   // CSR accesses on FX0 against the small GCT responder
@@ -1254,6 +1602,7 @@ module tb_fxu;
   // MAIN
   // ==========================================================================
   initial begin
+    $display("seed %0d", $get_initial_random_seed());
     rst_n         = 1'b0;
     errors        = 0;
     finishes      = 0;
@@ -1264,7 +1613,8 @@ module tb_fxu;
     cycle         = 0;
     wakeup_cycle  = -100;
     sys_requests  = 0;
-    latencies_checked = 0;
+    divides_checked = 0;
+    for (int n = 0; n <= 32; n++) digit_counts[n] = 0;
     for (int i = 0; i < TAGS; i++) scoreboard[i] = '{default: '0};
     for (int i = 0; i < CSR_ENTRIES; i++) begin
       model_csr[i]     = {$urandom, $urandom};
@@ -1296,16 +1646,23 @@ module tb_fxu;
     test_double_mispredict(10);
     test_multiply(400);
     test_divide(300);
-    test_divide_latency(1500);
+    test_divide_examples();
+    test_divide_corners();
+    test_divide_widths();
+    test_divide_dropped();
+    test_divide_back_to_back(60);
     test_system(60);
     test_carried_faults(20);
     test_flush_and_kill();
     test_reset_in_traffic();
 
     if (sys_requests == 0) fail("no system request reached the responder");
-    if (latencies_checked == 0) fail("no divide latency was checked");
-    $display("finishes checked: %0d, resolves: %0d, redirects: %0d, divide latencies: %0d",
-             finishes, resolves_seen, redirects_seen.size(), latencies_checked);
+    for (int n = 0; n <= 32; n++) begin
+      if (digit_counts[n] == 0) fail($sformatf("no divide of %0d digits was checked", n));
+    end
+    $display("finishes checked: %0d, resolves: %0d, redirects: %0d", finishes, resolves_seen,
+             redirects_seen.size());
+    $display("divides checked (result and latency): %0d", divides_checked);
     $display("cycles: %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
