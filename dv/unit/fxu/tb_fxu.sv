@@ -2,7 +2,7 @@
 module tb_fxu;
   import enc_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 4000000;
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned FIRST_PREG = 32;
   localparam int unsigned TAGS = 32 * SLOTS;
   localparam int unsigned CSR_ENTRIES = 16;
@@ -107,6 +107,7 @@ module tb_fxu;
   int                      errors;
   int                      finishes;
   int                      divides_checked;
+  int                      divide_results_checked;
   int                      digit_counts  [            33];
   wakeup_record_t          wakeup_log    [           $];
   bit                      claim_blocked [         int];  // FX0 write slot two cycles on is taken
@@ -356,6 +357,7 @@ module tb_fxu;
               issued   = scoreboard[i].issue_cycle;
               expected = divide_finish_cycle(issued, scoreboard[i].latency);
               divides_checked++;
+              if (scoreboard[i].write) divide_results_checked++;
               digit_counts[scoreboard[i].digits]++;
               if (cycle != expected) begin
                 fail($sformatf(
@@ -1048,7 +1050,7 @@ module tb_fxu;
       step();
       waited++;
     end
-    if (scoreboard[i].seen) begin
+    if (scoreboard[i].seen && issue.rop.uop.dst_valid) begin
       check_register(issue.rop.pdst, scoreboard[i].data,
                      divide_text(div_op_e'(scoreboard[i].div_op), scoreboard[i].operand_a,
                                  scoreboard[i].operand_b));
@@ -1179,6 +1181,26 @@ module tb_fxu;
   function automatic xlen_t random_width_value(bit word);
     return width_value($urandom_range(0, word ? 32 : 64), 1'($urandom_range(0, 1)), word);
   endfunction
+
+  // Divides without a destination still announce, naming register 0
+  task automatic test_divide_no_destination();
+    for (int op = 0; op < 8; op++) begin
+      for (int n = 0; n < 2; n++) begin
+        issue_t issue;
+        preg_t  a;
+        preg_t  b;
+        a = alloc_preg();
+        b = alloc_preg();
+        load_pair(a, random_width_value(1'b0), b, random_width_value(1'b0));
+        issue = make_op(FU_DIV, op, 1'b1, a, 1'b1, b, '0, 1'b0, '0);
+        expect_divide(issue, 1'b1);
+        isu_fx_issue[0] = issue;
+        step();
+        await_divide(issue);
+      end
+    end
+    drain("divide without destination");
+  endtask
 
   // Every pair of operand widths and signs with every op
   task automatic test_divide_widths();
@@ -1614,6 +1636,7 @@ module tb_fxu;
     wakeup_cycle  = -100;
     sys_requests  = 0;
     divides_checked = 0;
+    divide_results_checked = 0;
     for (int n = 0; n <= 32; n++) digit_counts[n] = 0;
     for (int i = 0; i < TAGS; i++) scoreboard[i] = '{default: '0};
     for (int i = 0; i < CSR_ENTRIES; i++) begin
@@ -1648,6 +1671,7 @@ module tb_fxu;
     test_divide(300);
     test_divide_examples();
     test_divide_corners();
+    test_divide_no_destination();
     test_divide_widths();
     test_divide_dropped();
     test_divide_back_to_back(60);
@@ -1662,7 +1686,8 @@ module tb_fxu;
     end
     $display("finishes checked: %0d, resolves: %0d, redirects: %0d", finishes, resolves_seen,
              redirects_seen.size());
-    $display("divides checked (result and latency): %0d", divides_checked);
+    $display("divides checked: %0d for latency, %0d of them for their result", divides_checked,
+             divide_results_checked);
     $display("cycles: %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
