@@ -1318,12 +1318,15 @@ module tb_fxu;
 
   // A divide dropped by a flush or by an older mispredict at the given
   // offset from its issue cycle, then the next divide at the first cycle
-  // the ISU may select it
-  task automatic divide_dropped(div_op_e op, xlen_t value_a, xlen_t value_b, int offset,
+  // the ISU may select it. ALU ops on FX0 hold the divide in WAIT for the
+  // given number of cycles.
+  task automatic divide_dropped(div_op_e op, xlen_t value_a, xlen_t value_b, int waits, int offset,
                                 bit by_redirect);
     issue_t branch;
     issue_t divide;
     issue_t next;
+    issue_t fillers      [$];
+    int     filler_offset[$];
     preg_t  a;
     preg_t  b;
     preg_t  dst;
@@ -1331,7 +1334,8 @@ module tb_fxu;
     preg_t  next_b;
     xlen_t  old_value;
     xlen_t  quotient;
-    int     latency;
+    int     write_offset;
+    int     announce_offset;
     int     issue_cycle;
     int     next_offset;
     int     redirects_before;
@@ -1346,17 +1350,39 @@ module tb_fxu;
     model_reg[dst] = old_value;
     load_pair(a, value_a, b, value_b);
     load_pair(next_a, random_width_value(1'b0), next_b, random_width_value(1'b0));
-    what = $sformatf("%s %s at offset %0d", divide_text(op, value_a, value_b),
-                     by_redirect ? "redirected" : "flushed", offset);
+    what = $sformatf("%s with %0d WAIT cycles %s at offset %0d", divide_text(op, value_a, value_b),
+                     waits, by_redirect ? "redirected" : "flushed", offset);
+
+    write_offset    = ref_div_latency(op, value_a, value_b) + waits;
+    announce_offset = write_offset - WAKE_AHEAD;
+    next_offset     = offset + 1;
+    if (by_redirect && next_offset > write_offset) next_offset = write_offset;
+    quotient = ref_div(op, value_a, value_b);
 
     // After a flush the next divide is a new op. Before a redirect it is
     // an older op that the ISU held, so it may issue in the cycle of the
-    // redirect once the dropped divide has announced.
+    // redirect once the dropped divide has announced. The ALU ops are
+    // older than the branch too and survive it.
     new_group();
     if (by_redirect) begin
       next = make_op(FU_DIV, div_op_e'($urandom_range(0, 7)), 1'b1, next_a, 1'b1, next_b, '0, 1'b1,
                      alloc_preg());
       expect_divide(next, 1'b1);
+    end
+    for (int w = 0; w < waits; w++) begin
+      int     at;
+      issue_t filler;
+      // In RF in the cycles that the divide would claim
+      at = announce_offset - waits + w - 1;
+      if (at < next_offset) begin
+        filler = make_op(FU_ALU, ALU_ADD, 1'b1, random_source(), 1'b0, '0, 32'd5, 1'b1,
+                         alloc_preg());
+        expect_op(filler, by_redirect || offset < at || offset > at + 3);
+        fillers.push_back(filler);
+        filler_offset.push_back(at);
+      end
+    end
+    if (by_redirect) begin
       branch = make_op(FU_BR, BR_BEQ, 1'b1, 7'd1, 1'b1, 7'd1, 32'd64, 1'b0, '0);
       branch.pred_taken = 1'b0;
       expect_op(branch, 1'b1);
@@ -1369,10 +1395,6 @@ module tb_fxu;
                      alloc_preg());
       expect_divide(next, 1'b1);
     end
-    quotient = ref_div(op, value_a, value_b);
-    latency = ref_div_latency(op, value_a, value_b);
-    next_offset = offset + 1;
-    if (by_redirect && next_offset > latency) next_offset = latency;
     redirects_before = redirects_seen.size();
     wakeup_log.delete();
 
@@ -1380,6 +1402,7 @@ module tb_fxu;
     issue_cycle = cycle + 3;
     for (int step_offset = -3; step_offset <= next_offset; step_offset++) begin
       if (step_offset == 0) isu_fx_issue[0] = divide;
+      foreach (fillers[f]) if (step_offset == filler_offset[f]) isu_fx_issue[0] = fillers[f];
       if (!by_redirect && step_offset == offset - 1) gct_flush.valid = 1'b1;
       if (by_redirect && step_offset == offset - 3) isu_fx_issue[1] = branch;
       if (step_offset == next_offset) begin
@@ -1395,12 +1418,11 @@ module tb_fxu;
     end
     foreach (wakeup_log[w]) begin
       if (wakeup_log[w].preg == dst
-          && (wakeup_log[w].cycle != issue_cycle + latency - WAKE_AHEAD
-              || offset < latency - WAKE_AHEAD)) begin
+          && (wakeup_log[w].cycle != issue_cycle + announce_offset || offset < announce_offset)) begin
         fail($sformatf("%s: wakeup in cycle %0d after issue", what, wakeup_log[w].cycle - issue_cycle));
       end
     end
-    if (offset > latency - WAKE_AHEAD) begin
+    if (offset > announce_offset) begin
       int announced;
       announced = 0;
       foreach (wakeup_log[w]) if (wakeup_log[w].preg == dst) announced++;
@@ -1408,7 +1430,7 @@ module tb_fxu;
     end
 
     // The WB register writes the file even when its op is dropped in WB
-    if (offset == latency) begin
+    if (offset == write_offset) begin
       xlen_t value;
       read_register(dst, value);
       if (value === quotient) model_reg[dst] = quotient;
@@ -1431,11 +1453,13 @@ module tb_fxu;
     dividends = '{64'd7, 64'd5, {$urandom, 32'd9}, {1'b1, 63'b0}};
     divisors  = '{-64'd100, 64'd0, {$urandom, 32'd7}, '1};
     for (int d = 0; d < 4; d++) begin
-      int latency;
-      latency = ref_div_latency(ops[d], dividends[d], divisors[d]);
-      for (int offset = 0; offset <= latency; offset++) begin
-        divide_dropped(ops[d], dividends[d], divisors[d], offset, 1'b0);
-        divide_dropped(ops[d], dividends[d], divisors[d], offset, 1'b1);
+      for (int waits = 0; waits <= 2; waits += 2) begin
+        int last;
+        last = ref_div_latency(ops[d], dividends[d], divisors[d]) + waits;
+        for (int offset = 0; offset <= last; offset++) begin
+          divide_dropped(ops[d], dividends[d], divisors[d], waits, offset, 1'b0);
+          divide_dropped(ops[d], dividends[d], divisors[d], waits, offset, 1'b1);
+        end
       end
     end
   endtask
