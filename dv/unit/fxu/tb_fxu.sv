@@ -1464,8 +1464,10 @@ module tb_fxu;
     end
   endtask
 
-  // The next divide issued a given number of cycles after the earliest
-  // that the ISU allows, WAKE_AHEAD cycles after the first's wakeup
+  // The next divide issued gap cycles after the ISU's earliest cycle,
+  // WAKE_AHEAD cycles past the first's wakeup. Gaps down to -WAKE_AHEAD
+  // are taken too, because the divider is idle again by the next divide's
+  // EX when it issues in the wakeup cycle.
   task automatic divide_pair(div_op_e first_op, xlen_t first_a, xlen_t first_b, div_op_e second_op,
                              xlen_t second_a, xlen_t second_b, int gap);
     issue_t first;
@@ -1510,7 +1512,7 @@ module tb_fxu;
     for (int n = 0; n < count; n++) begin
       divide_pair(div_op_e'($urandom_range(0, 7)), random_width_value(1'b0),
                   random_width_value(1'b0), div_op_e'($urandom_range(0, 7)),
-                  random_width_value(1'b0), random_width_value(1'b0), n % 3);
+                  random_width_value(1'b0), random_width_value(1'b0), n % 5 - 2);
     end
   endtask
 
@@ -1698,7 +1700,7 @@ module tb_fxu;
     test_divide_no_destination();
     test_divide_widths();
     test_divide_dropped();
-    test_divide_back_to_back(60);
+    test_divide_back_to_back(100);
     test_system(60);
     test_carried_faults(20);
     test_flush_and_kill();
