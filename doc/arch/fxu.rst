@@ -238,9 +238,14 @@ path either. Its magnitudes give quotient 2^63 and remainder 0, which are
 the ISA's results once signed, and it runs the full loop.
 
 A flush, or a redirect that names an older branch, returns the divider to
-IDLE from any state. The divide then neither wakes up a consumer nor
-writes. In its EX cycle the divide is dropped by the pipe's own flush check
-and the divider does not start.
+IDLE from any state up to WRITE. The divide then writes nothing, and it
+sends no wakeup from the cycle of the flush on, also when that cycle would
+have claimed the write slot. In its EX cycle the divide is dropped by the
+pipe's own flush check and the divider does not start. A flush in the WB
+cycle finds the result in FX0's WB register, which writes as it does for
+every op (see the register file). The ISU selects the next divide
+``WAKE_AHEAD`` cycles after the wakeup at the earliest (ISU note), and the
+divider accepts a start from the wakeup cycle on.
 
 Latency
 ~~~~~~~
@@ -713,7 +718,7 @@ The bound checker ``enc_fxu_chk`` asserts that a product and a quotient
 never meet in WB, that only ops without a destination are queued and the
 finish queue never overflows, that the divider never starts while busy and
 writes right after its wakeup, that a divide writes exactly once unless it
-is flushed, and that it writes within 36 cycles of its start in EX, not
+is flushed, and that it writes within 19 cycles of its start in EX, not
 counting the cycles in which its result waits for the write slot (the
 divider writes at age 19 at most, 22 cycles from issue to WB), that no
 two write ports write one register and register 0 is never written, that
@@ -765,16 +770,29 @@ compared with the model in the cycle after.
    * - divide
      - 300 divisions with random, zero, overflow and small divisors while
        FX0 keeps issuing ALU and store-data ops. The wakeup must come
-       exactly two cycles before the finish, and consumers issued at the
-       wakeup and one cycle later read the quotient
+       exactly two cycles before the finish, consumers issued at the
+       wakeup and one cycle later read the quotient, and the finish must
+       come in the cycle that the latency formula and the claim rule of the
+       write slot give
    * - divide latency
-     - the examples of the latency table, 18 corner pairs with every divide
-       op (zero divisor, overflow, zero dividend, equal and neighbouring
-       magnitudes, word operands with upper halves set), and 1,500 divisions
-       of random ops and operand widths (0 to 64 significant bits, either
-       sign, word operands with random upper halves). FX0 is otherwise
-       idle, and every finish must come in the cycle that the latency
-       formula gives
+     - the examples of the latency table, checked against the formula and
+       the unit, 43 corner pairs with every divide op, 16 divides without a
+       destination, and every pair of operand widths (0 to 64 significant
+       bits, 0 to 32 for the word forms, with stale or extended upper
+       halves) with all four sign pairs and every op. FX0 is otherwise
+       idle, every finish must come in the cycle that the formula gives,
+       and each quotient or remainder is read back on the LS base port.
+       Every digit count from 0 to 32 must occur
+   * - divide flush
+     - a shortcut, a zero divisor, a one-digit and a 32-digit divide, each
+       also held two cycles in WAIT by ALU ops, flushed and removed by an
+       older mispredict in every cycle from issue to WB (196 cases).
+       The divide must not finish or wake up after the drop, nor write
+       before WB, and the next divide, issued in the first cycle the ISU may
+       select it, must finish in time with the right result
+   * - back-to-back divides
+     - 100 pairs, the second issued from the first's wakeup cycle to four
+       cycles after it, each divide checked for its latency and result
    * - system
      - 60 CSR accesses of every form against the responder
    * - carried faults

@@ -57,9 +57,9 @@ module enc_fxu_chk
   // ==========================================================================
   // The age counts the cycles since the start in EX, leaving out those in
   // which the result waits for a taken write slot. A divide of 32 digits
-  // writes at age 36 (39 cycles from issue to WB).
+  // writes at age 19 (22 cycles from issue to WB).
   localparam int unsigned DIV_AGE_W = 7;
-  localparam int unsigned DIV_AGE_MAX = XLEN / 2 + 4;
+  localparam int unsigned DIV_AGE_MAX = XLEN / 4 + 3;
 
   logic [DIV_AGE_W-1:0] div_age_q;
   logic                 div_written_q;
