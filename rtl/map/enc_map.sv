@@ -1,8 +1,20 @@
 // Register renaming: unified and architected mappers, free lists and snapshots.
 module enc_map
   import enc_pkg::*;
-  import enc_map_pkg::*;
-(
+#(
+  parameter int unsigned ARCH_REGS  = enc_map_pkg::ARCH_REGS,
+  parameter int unsigned INT_PREGS  = NUM_PREG_INT,
+  parameter int unsigned FP_PREGS   = NUM_PREG_FP,
+  parameter int unsigned SNAP_ROWS  = enc_map_pkg::SNAP_ROWS,
+  parameter int unsigned SIDE_SNAPS = BQ_DEPTH,                  // rows of side 0, side 1 above
+  localparam int unsigned INT_FREE   = INT_PREGS - ARCH_REGS,    // x0 holds preg 0
+  localparam int unsigned FP_FREE    = FP_PREGS - ARCH_REGS,
+  localparam int unsigned INT_PREG_W = $clog2(INT_PREGS),
+  localparam int unsigned FP_PREG_W  = $clog2(FP_PREGS),
+  localparam int unsigned INT_PTR_W  = $clog2(INT_FREE) + 1,
+  localparam int unsigned FP_PTR_W   = $clog2(FP_FREE) + 1,
+  localparam int unsigned SNAP_IDX_W = $clog2(SNAP_ROWS)
+) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
 
@@ -31,17 +43,36 @@ module enc_map
 );
 
   // ==========================================================================
+  // SNAPSHOT FORMAT
+  // ==========================================================================
+  typedef logic [INT_PREG_W-1:0] int_preg_t;
+  typedef logic [FP_PREG_W-1:0] fp_preg_t;
+
+  typedef struct packed {
+    logic [INT_PTR_W-1:0]       int_head;
+    logic [FP_PTR_W-1:0]        fp_head;
+    int_preg_t [ARCH_REGS-1:1]  int_map;
+    fp_preg_t [ARCH_REGS-1:0]   fp_map;
+  } snapshot_t;
+
+  localparam int unsigned SNAP_W = $bits(snapshot_t);
+
+  function automatic logic [SNAP_IDX_W-1:0] snap_index(bq_id_t id);
+    return id.side ? SNAP_IDX_W'(id.idx) + SNAP_IDX_W'(SIDE_SNAPS) : SNAP_IDX_W'(id.idx);
+  endfunction
+
+  // ==========================================================================
   // DECLARATIONS
   // ==========================================================================
   // Unified and architected mappers; entry x0 stays zero and is never written
-  logic [ARCH_REGS-1:0][PREG_W-1:0] int_map_q;
+  int_preg_t [ARCH_REGS-1:0]        int_map_q;
   fp_preg_t [ARCH_REGS-1:0]         fp_map_q;
-  logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch_q;
+  int_preg_t [ARCH_REGS-1:0]        int_arch_q;
   fp_preg_t [ARCH_REGS-1:0]         fp_arch_q;
 
-  logic [ARCH_REGS-1:0][PREG_W-1:0] int_map_d;
+  int_preg_t [ARCH_REGS-1:0]        int_map_d;
   fp_preg_t [ARCH_REGS-1:0]         fp_map_d;
-  logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch_d;
+  int_preg_t [ARCH_REGS-1:0]        int_arch_d;
   fp_preg_t [ARCH_REGS-1:0]         fp_arch_d;
 
   // Snapshot restore
@@ -60,8 +91,8 @@ module enc_map
   logic [SLOTS-1:0]                 fp_alloc;
   logic [SLOT_W-1:0]                int_pops;
   logic [SLOT_W-1:0]                fp_pops;
-  logic [SLOTS-1:0][PREG_W-1:0]     int_pop_preg;
-  logic [SLOTS-1:0][FP_PREG_W-1:0]  fp_pop_preg;
+  int_preg_t [SLOTS-1:0]            int_pop_preg;
+  fp_preg_t [SLOTS-1:0]             fp_pop_preg;
   logic [INT_PTR_W-1:0]             int_head;
   logic [FP_PTR_W-1:0]              fp_head;
   preg_t [SLOTS-1:0]                pdst;
@@ -72,8 +103,8 @@ module enc_map
   // Completion
   logic [SLOT_W-1:0]                int_pushes;
   logic [SLOT_W-1:0]                fp_pushes;
-  logic [SLOTS-1:0][PREG_W-1:0]     int_push_preg;
-  logic [SLOTS-1:0][FP_PREG_W-1:0]  fp_push_preg;
+  int_preg_t [SLOTS-1:0]            int_push_preg;
+  fp_preg_t [SLOTS-1:0]             fp_push_preg;
   logic [INT_PTR_W-1:0]             int_free;
   logic [FP_PTR_W-1:0]              fp_free;
 
@@ -95,8 +126,9 @@ module enc_map
   // ==========================================================================
   // SNAPSHOTS
   // ==========================================================================
-  // Only twelve rows are used, six a side. The depth is padded to that of
-  // the register-file macros, so the array leaves the standard-cell area.
+  // Only twelve rows are used in the core, six a side. The depth is padded
+  // to that of the register-file macros, so the array leaves the
+  // standard-cell area.
   enc_ram_1r1w #(
     .DEPTH (SNAP_ROWS),
     .WIDTH (SNAP_W)
@@ -123,7 +155,7 @@ module enc_map
   // ==========================================================================
   enc_map_freelist #(
     .CAPACITY   (INT_FREE),
-    .PREG_BITS  (PREG_W),
+    .PREG_BITS  (INT_PREG_W),
     .FIRST_FREE (ARCH_REGS)
   ) u_int_free (
     .clk_i          (clk_i),
@@ -164,20 +196,20 @@ module enc_map
   // RENAME
   // ==========================================================================
   always_comb begin
-    logic [ARCH_REGS-1:0][PREG_W-1:0] int_walk;
+    int_preg_t [ARCH_REGS-1:0]        int_walk;
     fp_preg_t [ARCH_REGS-1:0]         fp_walk;
     logic [SLOT_W-1:0]                int_count;
     logic [SLOT_W-1:0]                fp_count;
     logic [LSQ_IDX_W:0]               loads;
     logic [LSQ_IDX_W:0]               stores;
     logic                             br_side;
-    logic [ARCH_REGS-1:0][PREG_W-1:0] int_inst_walk;
+    int_preg_t [ARCH_REGS-1:0]        int_inst_walk;
     fp_preg_t [ARCH_REGS-1:0]         fp_inst_walk;
     uop_t                             uop;
     lreg_t                            src;
     preg_t                            psrc;
 
-    int_walk  = restore ? {snap_rdata.int_map, PREG_W'(0)} : int_map_q;
+    int_walk  = restore ? {snap_rdata.int_map, INT_PREG_W'(0)} : int_map_q;
     fp_walk   = restore ? snap_rdata.fp_map : fp_map_q;
     int_inst_walk = int_walk;
     fp_inst_walk  = fp_walk;
@@ -213,7 +245,7 @@ module enc_map
       fp_alloc[k]  = dispatch & uop.valid & uop.dst_valid & uop.dst.is_fp;
       pdst[k]      = '0;
       if (int_alloc[k]) begin
-        pdst[k] = int_pop_preg[int_count];
+        pdst[k] = PREG_W'(int_pop_preg[int_count]);
       end else if (fp_alloc[k]) begin
         pdst[k] = PREG_W'(fp_pop_preg[fp_count]);
       end
@@ -231,7 +263,7 @@ module enc_map
         if (src.is_fp) begin
           psrc = PREG_W'(fp_inst_walk[src.idx]);
         end else begin
-          psrc = int_inst_walk[src.idx];
+          psrc = PREG_W'(int_inst_walk[src.idx]);
         end
         case (s)
           0:       rename_d.uop[k].psrc1 = uop.src1_valid ? psrc : '0;
@@ -259,7 +291,7 @@ module enc_map
 
       // Walk
       if (int_alloc[k]) begin
-        int_walk[uop.dst.idx] = pdst[k];
+        int_walk[uop.dst.idx] = pdst[k][INT_PREG_W-1:0];
         int_count = int_count + 1'b1;
       end
       if (fp_alloc[k]) begin
@@ -314,7 +346,7 @@ module enc_map
           fp_pushes = fp_pushes + 1'b1;
         end else if (slot.dst.idx != '0) begin
           int_push_preg[int_pushes] = int_arch_d[slot.dst.idx];
-          int_arch_d[slot.dst.idx]  = slot.pdst;
+          int_arch_d[slot.dst.idx]  = slot.pdst[INT_PREG_W-1:0];
           int_pushes = int_pushes + 1'b1;
         end
       end
@@ -327,8 +359,8 @@ module enc_map
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < ARCH_REGS; r++) begin
-        int_map_q[r]  <= PREG_W'(r);
-        int_arch_q[r] <= PREG_W'(r);
+        int_map_q[r]  <= INT_PREG_W'(r);
+        int_arch_q[r] <= INT_PREG_W'(r);
       end
       for (int r = 0; r < ARCH_REGS; r++) begin
         fp_map_q[r]  <= FP_PREG_W'(r);

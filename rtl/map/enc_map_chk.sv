@@ -1,29 +1,41 @@
 // Assertions of the register mapper, bound into enc_map.
 module enc_map_chk
   import enc_pkg::*;
-  import enc_map_pkg::*;
-(
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  logic [PREG_W-1:0]                int_entry [INT_FREE],
-  input  fp_preg_t                         fp_entry [FP_FREE],
-  input  logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch_q,
-  input  fp_preg_t [ARCH_REGS-1:0]         fp_arch_q,
-  input  logic [ARCH_REGS-1:0][PREG_W-1:0] int_map_q,
-  input  fp_preg_t [ARCH_REGS-1:0]         fp_map_q,
-  input  logic [INT_PTR_W-1:0]             int_head_q,
-  input  logic [INT_PTR_W-1:0]             int_arch_head_q,
-  input  logic [FP_PTR_W-1:0]              fp_head_q,
-  input  logic [FP_PTR_W-1:0]              fp_arch_head_q,
-  input  logic [SLOT_W-1:0]                int_pops,
-  input  logic [SLOT_W-1:0]                fp_pops,
-  input  logic [PREG_W-1:0]                map_idu_free_int_o,
-  input  logic [PREG_W-1:0]                map_idu_free_fp_o,
-  input  logic                             restore_q,
-  input  logic                             dispatch_valid,
-  input  logic                             flush_valid,
-  input  logic                             redirect_valid
+#(
+  parameter int unsigned ARCH_REGS  = enc_map_pkg::ARCH_REGS,
+  parameter int unsigned INT_PREGS  = NUM_PREG_INT,
+  parameter int unsigned FP_PREGS   = NUM_PREG_FP,
+  localparam int unsigned INT_FREE   = INT_PREGS - ARCH_REGS,
+  localparam int unsigned FP_FREE    = FP_PREGS - ARCH_REGS,
+  localparam int unsigned INT_PREG_W = $clog2(INT_PREGS),
+  localparam int unsigned FP_PREG_W  = $clog2(FP_PREGS),
+  localparam int unsigned INT_PTR_W  = $clog2(INT_FREE) + 1,
+  localparam int unsigned FP_PTR_W   = $clog2(FP_FREE) + 1
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  logic [INT_PREG_W-1:0]                int_entry [INT_FREE],
+  input  logic [FP_PREG_W-1:0]                 fp_entry [FP_FREE],
+  input  logic [ARCH_REGS-1:0][INT_PREG_W-1:0] int_arch_q,
+  input  logic [ARCH_REGS-1:0][FP_PREG_W-1:0]  fp_arch_q,
+  input  logic [ARCH_REGS-1:0][INT_PREG_W-1:0] int_map_q,
+  input  logic [ARCH_REGS-1:0][FP_PREG_W-1:0]  fp_map_q,
+  input  logic [INT_PTR_W-1:0]                 int_head_q,
+  input  logic [INT_PTR_W-1:0]                 int_arch_head_q,
+  input  logic [FP_PTR_W-1:0]                  fp_head_q,
+  input  logic [FP_PTR_W-1:0]                  fp_arch_head_q,
+  input  logic [SLOT_W-1:0]                    int_pops,
+  input  logic [SLOT_W-1:0]                    fp_pops,
+  input  logic [PREG_W-1:0]                    map_idu_free_int_o,
+  input  logic [PREG_W-1:0]                    map_idu_free_fp_o,
+  input  logic                                 restore_q,
+  input  logic                                 dispatch_valid,
+  input  logic                                 flush_valid,
+  input  logic                                 redirect_valid
 );
+
+  typedef logic [INT_PREG_W-1:0] int_preg_t;
+  typedef logic [FP_PREG_W-1:0] fp_preg_t;
 
   // ==========================================================================
   // OWNERSHIP
@@ -31,33 +43,33 @@ module enc_map_chk
   // Every register sits once in the free-list FIFO (free or held) or in the
   // architected mapper. Integer register 0 is x0 and owned by neither.
   function automatic logic owners_ok(
-      input logic [PREG_W-1:0] int_list[INT_FREE], input fp_preg_t fp_list[FP_FREE],
-      input logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch, input fp_preg_t [ARCH_REGS-1:0] fp_arch);
-    int unsigned int_seen [NUM_PREG_INT];
-    int unsigned fp_seen [NUM_PREG_FP];
+      input int_preg_t int_list[INT_FREE], input fp_preg_t fp_list[FP_FREE],
+      input int_preg_t [ARCH_REGS-1:0] int_arch, input fp_preg_t [ARCH_REGS-1:0] fp_arch);
+    int unsigned int_seen [INT_PREGS];
+    int unsigned fp_seen [FP_PREGS];
     logic ok;
     ok = 1'b1;
-    for (int p = 0; p < NUM_PREG_INT; p++) int_seen[p] = 0;
-    for (int p = 0; p < NUM_PREG_FP; p++) fp_seen[p] = 0;
+    for (int p = 0; p < INT_PREGS; p++) int_seen[p] = 0;
+    for (int p = 0; p < FP_PREGS; p++) fp_seen[p] = 0;
     for (int i = 0; i < INT_FREE; i++) int_seen[int_list[i]]++;
     for (int i = 0; i < FP_FREE; i++) fp_seen[fp_list[i]]++;
     for (int r = 1; r < ARCH_REGS; r++) int_seen[int_arch[r]]++;
     for (int r = 0; r < ARCH_REGS; r++) fp_seen[fp_arch[r]]++;
     if (int_seen[0] != 0) ok = 1'b0;
-    for (int p = 1; p < NUM_PREG_INT; p++) if (int_seen[p] != 1) ok = 1'b0;
-    for (int p = 0; p < NUM_PREG_FP; p++) if (fp_seen[p] != 1) ok = 1'b0;
+    for (int p = 1; p < INT_PREGS; p++) if (int_seen[p] != 1) ok = 1'b0;
+    for (int p = 0; p < FP_PREGS; p++) if (fp_seen[p] != 1) ok = 1'b0;
     return ok;
   endfunction
 
   // A speculative mapping names an architected or a held register
   function automatic logic speculative_ok(
-      input logic [PREG_W-1:0] int_list[INT_FREE], input fp_preg_t fp_list[FP_FREE],
-      input logic [ARCH_REGS-1:0][PREG_W-1:0] int_arch, input fp_preg_t [ARCH_REGS-1:0] fp_arch,
-      input logic [ARCH_REGS-1:0][PREG_W-1:0] int_spec, input fp_preg_t [ARCH_REGS-1:0] fp_spec,
+      input int_preg_t int_list[INT_FREE], input fp_preg_t fp_list[FP_FREE],
+      input int_preg_t [ARCH_REGS-1:0] int_arch, input fp_preg_t [ARCH_REGS-1:0] fp_arch,
+      input int_preg_t [ARCH_REGS-1:0] int_spec, input fp_preg_t [ARCH_REGS-1:0] fp_spec,
       input logic [INT_PTR_W-1:0] int_head, input logic [INT_PTR_W-1:0] int_arch_head,
       input logic [FP_PTR_W-1:0] fp_head, input logic [FP_PTR_W-1:0] fp_arch_head);
-    logic [NUM_PREG_INT-1:0] int_owned;
-    logic [NUM_PREG_FP-1:0]  fp_owned;
+    logic [INT_PREGS-1:0] int_owned;
+    logic [FP_PREGS-1:0]  fp_owned;
     logic [INT_PTR_W-1:0]    int_held;
     logic [FP_PTR_W-1:0]     fp_held;
     logic ok;
@@ -137,7 +149,11 @@ module enc_map_chk
 
 endmodule
 
-bind enc_map enc_map_chk u_chk (
+bind enc_map enc_map_chk #(
+  .ARCH_REGS (ARCH_REGS),
+  .INT_PREGS (INT_PREGS),
+  .FP_PREGS  (FP_PREGS)
+) u_chk (
   .clk_i              (clk_i),
   .rst_ni             (rst_ni),
   .int_entry          (u_int_free.entry_q),
