@@ -29,6 +29,7 @@ module enc_map_chk
   input  logic [PREG_W-1:0]                    map_idu_free_int_o,
   input  logic [PREG_W-1:0]                    map_idu_free_fp_o,
   input  logic                                 restore_q,
+  input  complete_t                            complete_i,
   input  logic                                 dispatch_valid,
   input  logic                                 flush_valid,
   input  logic                                 redirect_valid
@@ -99,6 +100,7 @@ module enc_map_chk
   logic speculative_hold;
   logic int_held_ok;
   logic fp_held_ok;
+  logic complete_held;
 
   assign owners_hold      = owners_ok(int_entry, fp_entry, int_arch_q, fp_arch_q);
   assign speculative_hold = speculative_ok(int_entry, fp_entry, int_arch_q, fp_arch_q,
@@ -107,15 +109,30 @@ module enc_map_chk
   assign int_held_ok      = INT_PTR_W'(int_head_q - int_arch_head_q) <= INT_PTR_W'(INT_FREE);
   assign fp_held_ok       = FP_PTR_W'(fp_head_q - fp_arch_head_q) <= FP_PTR_W'(FP_FREE);
 
-  // Clocked one-expression form for the formal flow. Reset only qualifies
-  // the check here, so the mixed use of rst_ni is intended.
-  /* verilator lint_off SYNCASYNCNET */
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      assert (owners_hold);
+  // A completing group frees the registers from the architected head on, in
+  // slot order, so each held register belongs to exactly one group.
+  always_comb begin
+    logic [INT_PTR_W-1:0] int_position;
+    logic [FP_PTR_W-1:0]  fp_position;
+    complete_held = 1'b1;
+    int_position  = int_arch_head_q;
+    fp_position   = fp_arch_head_q;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (complete_i.valid && complete_i.slot[k].live && complete_i.slot[k].dst_valid) begin
+        if (complete_i.slot[k].dst.is_fp) begin
+          if (PREG_W'(fp_entry[fp_position[FP_PTR_W-2:0]]) != complete_i.slot[k].pdst) begin
+            complete_held = 1'b0;
+          end
+          fp_position = fp_position + 1'b1;
+        end else if (complete_i.slot[k].dst.idx != '0) begin
+          if (PREG_W'(int_entry[int_position[INT_PTR_W-2:0]]) != complete_i.slot[k].pdst) begin
+            complete_held = 1'b0;
+          end
+          int_position = int_position + 1'b1;
+        end
+      end
     end
   end
-  /* verilator lint_on SYNCASYNCNET */
 
   a_owners :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owners_hold)
@@ -126,6 +143,10 @@ module enc_map_chk
   a_speculative :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !restore_q |-> speculative_hold)
   else $error("map: a speculative mapping names a free register");
+
+  a_complete_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) complete_held)
+  else $error("map: a completing group frees a register it does not hold");
 
   a_held_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int_held_ok && fp_held_ok)
@@ -171,6 +192,7 @@ bind enc_map enc_map_chk #(
   .map_idu_free_int_o (map_idu_free_int_o),
   .map_idu_free_fp_o  (map_idu_free_fp_o),
   .restore_q          (restore_q),
+  .complete_i         (gct_complete_i),
   .dispatch_valid     (idu_dispatch_i.valid),
   .flush_valid        (gct_flush_i.valid),
   .redirect_valid     (fxu_redirect_i.valid)
