@@ -15,6 +15,42 @@ xN maps to integer register N and fN to FP register N in both mappers, and
 the remaining registers sit on their free lists in ascending order, as the
 unit interface notes (section Physical registers) require.
 
+Parameters
+----------
+
+The sizes are parameters of ``enc_map``. Their defaults are the values of
+``enc_pkg`` and ``enc_map_pkg``, and the core's instance sets none of them.
+The formal proof instantiates a reduced mapper through them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``ARCH_REGS``
+     - 32
+     - logical registers of each type
+   * - ``INT_PREGS``
+     - 96 (``NUM_PREG_INT``)
+     - integer physical registers
+   * - ``FP_PREGS``
+     - 64 (``NUM_PREG_FP``)
+     - FP physical registers
+   * - ``SNAP_ROWS``
+     - 64
+     - rows of the snapshot array
+   * - ``SIDE_SNAPS``
+     - 6 (``BQ_DEPTH``)
+     - snapshot rows of side 0, with side 1 in the rows above
+
+Each free list holds the physical registers less the logical ones, and
+that size must be a power of two, because the pointers wrap by their index
+bits. The snapshot row is built from the sizes (head pointers, then the
+integer mapping of x1 up and the FP mapping). Logical register numbers on
+the ports keep their five bits, so a reduced mapper must only be given
+numbers below ``ARCH_REGS``.
+
 State
 -----
 
@@ -182,13 +218,108 @@ Checker
 ``enc_map_chk`` is bound into every instance and checks each cycle:
 
 * every physical register appears exactly once in the free-list FIFOs or the
-  architected mapper, and integer register 0 in neither (concurrent form and
-  a clocked one-expression form for a formal tool);
+  architected mapper, and integer register 0 in neither (``a_owners``);
+* a completing group frees, in slot order, the registers from the
+  architected head on, so each held register is held by exactly the group
+  that popped it (``a_complete_held``);
 * every entry of the unified mapper names an architected or held register,
   except in the cycle in which a snapshot read is in flight;
 * the heads stay within one list of their architected heads;
 * dispatch never takes more registers than the free counts allow, and never
   comes with a flush or mispredict.
+
+Formal proof
+------------
+
+``make formal`` proves the ownership of physical registers on a reduced
+mapper (``dv/formal/map.sby``, harness ``enc_map_formal``). The harness
+plays the IDU, the branch queue and the completion table. It keeps the
+groups in flight, oldest first, with the live destinations that
+``map_rename`` gave them. It completes the oldest group, and a mispredict
+trims the slots after the branch and drops every younger group, as the
+completion table does. Every physical register must have exactly one of
+these owners:
+
+* the free part of its free list, from the head in use (the restored head
+  in the cycle after a mispredict) up to the architected head plus the list
+  size;
+* the architected mapper, where x0 owns integer register 0;
+* a live destination slot of a group in flight, from the cycle its register
+  leaves the free list, while the group is still in the rename register.
+
+The same proof shows that the free counts never exceed the free registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Proof
+     - Core
+   * - ``ARCH_REGS``
+     - 2
+     - 32
+   * - ``INT_PREGS`` (free list)
+     - 6 (4)
+     - 96 (64)
+   * - ``FP_PREGS`` (free list)
+     - 4 (2)
+     - 64 (32)
+   * - ``SNAP_ROWS``, ``SIDE_SNAPS``
+     - 2, 1
+     - 64, 6
+   * - Groups in flight
+     - 3
+     - 24
+   * - Slots per group
+     - 3
+     - 3
+
+The harness assumes that:
+
+* nothing happens in the reset cycle;
+* the IDU dispatches only outside flushes and mispredicts, with room among
+  the groups in flight, with no more destinations of a type than the
+  mapper's free count, with logical registers below ``ARCH_REGS``, and with
+  a branch slot inside the group whose snapshot row no group in flight owns;
+* a mispredict names a group in flight that has a branch and does not
+  complete in the same cycle.
+
+Completions and flushes are otherwise free, also together in one cycle.
+
+The proof is unbounded, by k-induction of depth 1 with the SMT engine. It
+has three tasks. ``invariants`` proves the invariants that the induction
+needs:
+
+* the held part of each free list, from the architected head to the head in
+  use, lists the live destinations of the groups in flight in order, and its
+  length is their number, at most the list size;
+* the free-list entries and the architected mapper (x1 up) hold different
+  registers, all in range;
+* the snapshot row of every branch group in flight holds both heads as they
+  stood just after its branch slot;
+* the registered free count is the list size less the registered held
+  length, and in the cycle of a restore the registered head is not behind
+  the restored one;
+* the harness and the mapper agree on the rename register, and the branch
+  slot and snapshot row of every group in flight are in range.
+
+``owners`` assumes these invariants and proves ownership in one step. This
+is sound because ``invariants`` proves them in every reachable state.
+``cover`` shows that the assumptions leave the cases of interest reachable:
+a full wrap of the integer list pointers (eight completed destinations,
+reached at step 8), a restore that returns held registers, a flush with
+registers of both types held, and a group that takes three integer
+registers.
+
+The run takes 81 s with the three tasks side by side and 108 s of
+processor time (``make build/formal/map.pass``). In a copy of the RTL whose
+completion writes the replaced registers one FIFO position too far, a
+bounded run of the same harness fails at step 4.
+
+The proof does not cover the full-size mapper. A mapper of 10 integer and
+6 FP registers with 4 groups in flight and 4 snapshot rows did not finish
+either task within five minutes, so the reduced sizes above are the ones
+proved.
 
 Testbench
 ---------
