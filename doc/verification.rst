@@ -1230,6 +1230,25 @@ such a net take different values at two of its readers in one trace.
        FTQ room and the kill of the search in B1 are free
      - unbounded (``abc pdr``), about 1 s
      - ``enc_bpu_sdt_chk`` (``a_queue_never_full``)
+   * - Register mapper ownership (``enc_map``): every physical register is
+       free, named by the architected mapper or held by exactly one group
+       in flight, through dispatch, completion, mispredicts restored from a
+       snapshot and flushes from the architected mapper. The free counts
+       never exceed the free registers. The harness keeps the groups in
+       flight with the live destinations that the rename gave them
+     - Reduced mapper through the ``enc_map`` parameters: 2 logical
+       registers a type, 6 integer and 4 FP physical registers (free lists
+       of 4 and 2), 2 snapshot rows, 3 groups in flight of 3 slots. The IDU
+       dispatches only outside flushes and mispredicts, with room, within
+       the mapper's free counts, and with a branch whose snapshot row no
+       group in flight owns. Completion takes the oldest group. A
+       mispredict names a group in flight with a branch that does not
+       complete in that cycle. Flushes are free. The cover task reaches a
+       full wrap of the integer list pointers at step 8
+     - unbounded (k-induction of depth 1, ``smtbmc boolector``), with the
+       invariants that induction needs proved in a task of their own. 81 s
+       with its three tasks side by side, 108 s of processor time
+     - ``enc_map_chk`` (``a_owners``, ``a_complete_held``)
 
 ``make formal`` with eight jobs passed all eight proofs in 11 min 57 s,
 with 19 min 56 s of processor time. The fetch target queue's proof took
