@@ -29,7 +29,10 @@ module enc_map_chk
   input  logic [PREG_W-1:0]                    map_idu_free_int_o,
   input  logic [PREG_W-1:0]                    map_idu_free_fp_o,
   input  logic                                 restore_q,
+  // Only the valid bit and the slot destinations are read
+  /* verilator lint_off UNUSEDSIGNAL */
   input  complete_t                            complete_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                 dispatch_valid,
   input  logic                                 flush_valid,
   input  logic                                 redirect_valid
@@ -134,6 +137,8 @@ module enc_map_chk
     end
   end
 
+  // Assertions sample the reset synchronously
+  /* verilator lint_off SYNCASYNCNET */
   a_owners :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owners_hold)
   else $error("map: a physical register is not owned exactly once");
@@ -167,6 +172,7 @@ module enc_map_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (flush_valid || redirect_valid) |-> !dispatch_valid)
   else $error("map: dispatch in a flush or mispredict cycle");
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
