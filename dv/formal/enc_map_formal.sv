@@ -17,9 +17,9 @@ module enc_map_formal
   localparam int unsigned ARCH_REGS  = 2;
   localparam int unsigned INT_PREGS  = 6;
   localparam int unsigned FP_PREGS   = 4;
-  localparam int unsigned SNAP_ROWS  = 2;
-  localparam int unsigned SIDE_SNAPS = 1;
-  localparam int unsigned GROUPS     = 3;  // groups in flight
+  localparam int unsigned SNAP_ROWS  = 4;
+  localparam int unsigned SIDE_SNAPS = 2;
+  localparam int unsigned GROUPS     = 4;  // groups in flight
   localparam int unsigned GROUP_W    = $clog2(GROUPS + 1);
   localparam int unsigned INT_FREE   = INT_PREGS - ARCH_REGS;
   localparam int unsigned FP_FREE    = FP_PREGS - ARCH_REGS;
@@ -262,9 +262,9 @@ module enc_map_formal
   // head in use (the restored head in the cycle after a mispredict), the
   // architected mapper (x0 owns integer register 0), and the destination
   // slots of the groups in flight. The group in the rename register counts
-  // from the cycle its registers leave the free list. A register is owned
-  // exactly once when no two places hold it and some place holds it, and a
-  // place holds nothing else.
+  // from the cycle its registers leave the free list. Places that hold
+  // different registers, all in range, and are as many as the registers
+  // give every register exactly one owner.
   localparam int unsigned INT_PLACES = INT_FREE + ARCH_REGS + (GROUPS + 1) * SLOTS;
   localparam int unsigned FP_PLACES  = FP_FREE + ARCH_REGS + (GROUPS + 1) * SLOTS;
 
@@ -334,14 +334,7 @@ module enc_map_formal
         end
       end
     end
-    for (int p = 0; p < INT_PREGS; p++) begin
-      logic seen;
-      seen = 1'b0;
-      for (int i = 0; i < INT_PLACES; i++) begin
-        if (int_place_valid[i] && int_place[i] == INT_PREG_W'(p)) seen = 1'b1;
-      end
-      if (!seen) int_once = 1'b0;
-    end
+    if ($countones(int_place_valid) != INT_PREGS) int_once = 1'b0;
 
     fp_once = 1'b1;
     for (int i = 0; i < FP_PLACES; i++) begin
@@ -352,14 +345,7 @@ module enc_map_formal
         end
       end
     end
-    for (int p = 0; p < FP_PREGS; p++) begin
-      logic seen;
-      seen = 1'b0;
-      for (int i = 0; i < FP_PLACES; i++) begin
-        if (fp_place_valid[i] && fp_place[i] == INT_PREG_W'(p)) seen = 1'b1;
-      end
-      if (!seen) fp_once = 1'b0;
-    end
+    if ($countones(fp_place_valid) != FP_PREGS) fp_once = 1'b0;
   end
 
   // ==========================================================================
