@@ -1238,7 +1238,7 @@ such a net take different values at two of its readers in one trace.
        flight with the live destinations that the rename gave them
      - Reduced mapper through the ``enc_map`` parameters: 2 logical
        registers a type, 6 integer and 4 FP physical registers (free lists
-       of 4 and 2), 2 snapshot rows, 3 groups in flight of 3 slots. The IDU
+       of 4 and 2), 4 snapshot rows, 4 groups in flight of 3 slots. The IDU
        dispatches only outside flushes and mispredicts, with room, within
        the mapper's free counts, and with a branch whose snapshot row no
        group in flight owns. Completion takes the oldest group. A
@@ -1246,8 +1246,8 @@ such a net take different values at two of its readers in one trace.
        complete in that cycle. Flushes are free. The cover task reaches a
        full wrap of the integer list pointers at step 8
      - unbounded (k-induction of depth 1, ``smtbmc boolector``), with the
-       invariants that induction needs proved in a task of their own. 81 s
-       with its three tasks side by side, 108 s of processor time
+       invariants that induction needs proved in a task of their own. 91 s
+       with its three tasks side by side, 188 s of processor time
      - ``enc_map_chk`` (``a_owners``, ``a_complete_held``)
 
 ``make formal`` with eight jobs passed all eight proofs in 11 min 57 s,

@@ -265,10 +265,10 @@ The same proof shows that the free counts never exceed the free registers.
      - 4 (2)
      - 64 (32)
    * - ``SNAP_ROWS``, ``SIDE_SNAPS``
-     - 2, 1
+     - 4, 2
      - 64, 6
    * - Groups in flight
-     - 3
+     - 4
      - 24
    * - Slots per group
      - 3
@@ -304,22 +304,24 @@ needs:
   slot and snapshot row of every group in flight are in range.
 
 ``owners`` assumes these invariants and proves ownership in one step. This
-is sound because ``invariants`` proves them in every reachable state.
+is sound because ``invariants`` proves them in every reachable state. It
+checks that the owner places hold different registers, all in range, and
+that there are as many of them as registers, which gives every register
+exactly one owner.
 ``cover`` shows that the assumptions leave the cases of interest reachable:
 a full wrap of the integer list pointers (eight completed destinations,
 reached at step 8), a restore that returns held registers, a flush with
 registers of both types held, and a group that takes three integer
 registers.
 
-The run takes 81 s with the three tasks side by side and 108 s of
+The run takes 91 s with the three tasks side by side and 188 s of
 processor time (``make build/formal/map.pass``). In a copy of the RTL whose
 completion writes the replaced registers one FIFO position too far, a
 bounded run of the same harness fails at step 4.
 
-The proof does not cover the full-size mapper. A mapper of 10 integer and
-6 FP registers with 4 groups in flight and 4 snapshot rows did not finish
-either task within five minutes, so the reduced sizes above are the ones
-proved.
+The proof does not cover the full-size mapper. With 10 integer and 6 FP
+registers, the ``invariants`` task did not finish within five minutes, so
+the reduced sizes above are the ones proved.
 
 Testbench
 ---------
