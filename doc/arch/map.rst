@@ -308,6 +308,7 @@ is sound because ``invariants`` proves them in every reachable state. It
 checks that the owner places hold different registers, all in range, and
 that there are as many of them as registers, which gives every register
 exactly one owner.
+
 ``cover`` shows that the assumptions leave the cases of interest reachable:
 a full wrap of the integer list pointers (eight completed destinations,
 reached at step 8), a restore that returns held registers, a flush with
