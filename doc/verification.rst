@@ -1246,8 +1246,9 @@ such a net take different values at two of its readers in one trace.
        complete in that cycle. Flushes are free. The cover task reaches a
        full wrap of the integer list pointers at step 8
      - unbounded (k-induction of depth 1, ``smtbmc boolector``), with the
-       invariants that induction needs proved in a task of their own. 91 s
-       with its three tasks side by side, 188 s of processor time
+       invariants that induction needs proved in a task of their own. 91 to
+       96 s with its three tasks side by side, 188 to 197 s of processor
+       time
      - ``enc_map_chk`` (``a_owners``, ``a_complete_held``)
 
 ``make formal`` with eight jobs passed all eight proofs in 11 min 57 s,

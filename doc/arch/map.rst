@@ -315,8 +315,8 @@ reached at step 8), a restore that returns held registers, a flush with
 registers of both types held, and a group that takes three integer
 registers.
 
-The run takes 91 s with the three tasks side by side and 188 s of
-processor time (``make build/formal/map.pass``). In a copy of the RTL whose
+Two runs took 91 s and 96 s with the three tasks side by side, and 188 s
+and 197 s of processor time (``make build/formal/map.pass``). In a copy of the RTL whose
 completion writes the replaced registers one FIFO position too far, a
 bounded run of the same harness fails at step 4.
 
