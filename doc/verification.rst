@@ -1190,7 +1190,8 @@ holds the block at a reduced size or at its full size, drives its inputs
 freely within the stated assumptions and keeps a reference of its own. The
 same properties are written as concurrent assertions in a bound checker, so
 they also run in every unit and top-level simulation that includes the
-block. Every proof below is unbounded and uses ``abc pdr``. The run times
+block. Every proof below is unbounded. The mapper's proof uses k-induction
+with the SMT engine, every other one ``abc pdr``. The run times
 are from single runs on the shared eight-core build machine, which other
 jobs were using at the same time.
 
@@ -1337,16 +1338,12 @@ with 19 min 56 s of processor time. The fetch target queue's proof took
 every other proof under 100 s, so the fetch target queue's proof sets the
 time of the target on any number of cores.
 
-The mapper's ownership invariant (every physical register free, mapped or
-held by exactly one group, through dispatch, completion, snapshot restores
-and full flushes) has no proof. The free list was tried as a harness, with
-a reference that tracks whether each register is free, in flight or
-mapped. At 4 and 8 entries neither the unbounded engine nor a bounded one
-reached 6 cycles in several minutes. A smaller mapper needs the
-architectural register count, the physical register counts and the
-snapshot format, which come from the packages, to become parameters of
-``enc_map``, and that has not been done. The invariant is checked in
-simulation by ``enc_map_chk``.
+The mapper's ownership proof runs on a mapper reduced through the
+parameters of ``enc_map`` (mapper note, section Formal proof). ``abc pdr``
+found no proof on the harness without stated invariants, so the harness
+states the invariants that induction needs and proves them first. The
+registers restored from a snapshot are not part of the proof, and the
+full-size mapper is checked in simulation by ``enc_map_chk``.
 
 The SDT proof covers the slot order as the BPU note gives it, not the BPU's
 own arbitration, which ``tb_bpu_sdt`` and the assertion in every run check.
