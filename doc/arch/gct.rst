@@ -7,8 +7,11 @@ and a tail tag that carry a wrap bit above the index. The head group
 completes when every live slot has finished, one group a cycle and always
 whole. The GCT also keeps the oldest exception in flight, decides every
 flush that is not a branch mispredict, runs serializers at the head and
-holds the CSR file. The table and the head control are in ``enc_gct``, the
-exception record in ``enc_gct_exc`` and the CSR file in ``enc_gct_csr``.
+holds the CSR file. The entries and the head and tail pointers are in
+``enc_gct_table``, the head control with the serializers and the resume pc
+in ``enc_gct_head``, the exception record in ``enc_gct_exc`` and the CSR
+file in ``enc_gct_csr``. ``enc_gct`` forms the input events and connects
+them.
 
 Entry
 -----

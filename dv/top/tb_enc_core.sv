@@ -298,7 +298,7 @@ module tb_enc_core;
     .rst_ni           (rst_ni),
     .gct_dispatch     (u_gct.dispatch),
     .gct_tail         (u_gct.tail_q),
-    .gct_head_valid   (u_gct.head_valid),
+    .gct_head_valid   (u_gct.u_head.head_valid),
     .gct_head         (u_gct.head_q),
     .gct_head_live    (u_gct.head_live),
     .gct_head_done    (u_gct.head_done),

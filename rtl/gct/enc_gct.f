@@ -1,4 +1,6 @@
 rtl/gct/enc_gct_pkg.sv
 rtl/gct/enc_gct_csr.sv
 rtl/gct/enc_gct_exc.sv
+rtl/gct/enc_gct_table.sv
+rtl/gct/enc_gct_head.sv
 rtl/gct/enc_gct.sv
