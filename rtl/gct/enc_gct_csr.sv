@@ -87,9 +87,6 @@ module enc_gct_csr
   logic [15:0]           medeleg_q;
   logic [11:0]           mideleg_q;
   logic [IRQ_W-1:0]      irq_enable_q;   // mie
-  logic                  ssip_q;
-  logic                  stip_q;
-  logic                  seip_q;
   xlen_t                 mtvec_q;
   xlen_t                 stvec_q;
   xlen_t                 mscratch_q;
@@ -105,23 +102,22 @@ module enc_gct_csr
   logic [SATP_PPN_W-1:0] satp_ppn_q;
   logic [2:0]            mcounteren_q;
   logic [2:0]            scounteren_q;
-  logic                  inhibit_cycle_q;
-  logic                  inhibit_instret_q;
   logic                  menvcfg_fiom_q;
   logic                  senvcfg_fiom_q;
-  logic [63:0]           mcycle_q;
-  logic [63:0]           minstret_q;
-  logic                  instret_written_q;
   logic [4:0]            fflags_q;
   logic [2:0]            frm_q;
   logic                  scalar_q;
-  bus_err_t              bus_err_q;      // mbuserr
-  logic                  bus_err_seen_q; // record was valid when the clearing write read it
 
   // ==========================================================================
   // READ VIEWS
   // ==========================================================================
   xlen_t        mstatus;
+  logic [63:0]  mcycle;
+  logic [63:0]  minstret;
+  logic         inhibit_cycle;
+  logic         inhibit_instret;
+  bus_err_t     bus_err;       // mbuserr
+  logic         delegate;
   logic [11:0]  irq_pending;
   logic [IRQ_W-1:0] mip;
   logic [IRQ_W-1:0] sup_delegated;
@@ -155,36 +151,6 @@ module enc_gct_csr
     mstatus[63]    = (fs_q == 2'b11);
   end
 
-  // Interrupt inputs are registered once, to keep them off the trap path
-  logic m_ext_q;
-  logic s_ext_q;
-  logic m_timer_q;
-  logic m_soft_q;
-  logic s_timer_q;
-  logic s_soft_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m_ext_q   <= 1'b0;
-      s_ext_q   <= 1'b0;
-      m_timer_q <= 1'b0;
-      m_soft_q  <= 1'b0;
-      s_timer_q <= 1'b0;
-      s_soft_q  <= 1'b0;
-    end else begin
-      m_ext_q   <= irq_m_ext_i;
-      s_ext_q   <= irq_s_ext_i;
-      m_timer_q <= irq_m_timer_i;
-      m_soft_q  <= irq_m_soft_i;
-      s_timer_q <= irq_s_timer_i;
-      s_soft_q  <= irq_s_soft_i;
-    end
-  end
-
-  // Each supervisor bit reads as the written bit ORed with its input
-  assign irq_pending = {m_ext_q, 1'b0, seip_q | s_ext_q, 1'b0, m_timer_q, 1'b0,
-                        stip_q | s_timer_q, 1'b0, m_soft_q, 1'b0, ssip_q | s_soft_q, 1'b0};
-  assign mip           = {bus_err_q.valid, 4'b0, irq_pending};
   assign sup_delegated = IRQ_W'(mideleg_q);
 
   // ==========================================================================
@@ -202,7 +168,7 @@ module enc_gct_csr
       CSR_FRM:           rdata = XLEN'(frm_q);
       CSR_FCSR:          rdata = XLEN'({frm_q, fflags_q});
       CSR_CYCLE:         begin
-        rdata      = mcycle_q;
+        rdata      = mcycle;
         counter_ok = (priv_q == PRIV_M)
                   || (mcounteren_q[0] && (priv_q == PRIV_S || scounteren_q[0]));
       end
@@ -212,7 +178,7 @@ module enc_gct_csr
                   || (mcounteren_q[1] && (priv_q == PRIV_S || scounteren_q[1]));
       end
       CSR_INSTRET:       begin
-        rdata      = minstret_q;
+        rdata      = minstret;
         counter_ok = (priv_q == PRIV_M)
                   || (mcounteren_q[2] && (priv_q == PRIV_S || scounteren_q[2]));
       end
@@ -240,16 +206,16 @@ module enc_gct_csr
       CSR_MTVEC:         rdata = mtvec_q;
       CSR_MCOUNTEREN:    rdata = XLEN'(mcounteren_q);
       CSR_MENVCFG:       rdata = XLEN'(menvcfg_fiom_q);
-      CSR_MCOUNTINHIBIT: rdata = XLEN'({inhibit_instret_q, 1'b0, inhibit_cycle_q});
+      CSR_MCOUNTINHIBIT: rdata = XLEN'({inhibit_instret, 1'b0, inhibit_cycle});
       CSR_MSCRATCH:      rdata = mscratch_q;
       CSR_MEPC:          rdata = mepc_q;
       CSR_MCAUSE:        rdata = mcause_q;
       CSR_MTVAL:         rdata = mtval_q;
       CSR_MIP:           rdata = XLEN'(mip);
-      CSR_MCYCLE:        rdata = mcycle_q;
-      CSR_MINSTRET:      rdata = minstret_q;
+      CSR_MCYCLE:        rdata = mcycle;
+      CSR_MINSTRET:      rdata = minstret;
       CSR_MDISPCTL:      rdata = XLEN'(scalar_q);
-      CSR_MBUSERR:       rdata = {bus_err_q.valid, bus_err_q.writeback, 14'b0, bus_err_q.paddr};
+      CSR_MBUSERR:       rdata = {bus_err.valid, bus_err.writeback, 14'b0, bus_err.paddr};
       default: begin
         rdata  = mmu_rdata_i;
         exists = pmp_csr;
@@ -319,16 +285,6 @@ module enc_gct_csr
     end
   end
 
-  // A write clears the bus error record only when the record it read was
-  // valid, so a record that arrives between the read and the write survives
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bus_err_seen_q <= 1'b0;
-    end else if (write) begin
-      bus_err_seen_q <= bus_err_q.valid;
-    end
-  end
-
   // PMP registers live in the MMU, read in EX and written a cycle later
   assign write_pmp       = write_q && ((write_addr_q == CSR_PMPCFG0)
                                        || (write_addr_q == CSR_PMPCFG2)
@@ -338,100 +294,42 @@ module enc_gct_csr
   assign mmu_csr_o.wdata = write_data_q;
 
   // ==========================================================================
-  // INTERRUPT SELECT
+  // INTERRUPTS AND TRAP TARGETS
   // ==========================================================================
-  // The selected interrupt is registered. Its one-cycle lag after a change of
-  // mstatus, mie or the privilege cannot be seen: a serializer holds off
-  // interrupts until its refetch, and the cycle after a trap or return takes
-  // none.
-  logic [IRQ_W-1:0] m_ready;
-  logic [IRQ_W-1:0] s_ready;
-  logic             m_enabled;
-  logic             s_enabled;
-  logic             irq_valid;
-  logic [4:0]       irq_code;
-  logic             irq_valid_q;
-  logic [4:0]       irq_code_q;
-  logic             irq_wake_q;
-  logic             delegate;
-  logic             exc_delegate;
-  logic             irq_delegate;
-  logic             irq_delegate_q;
-  vaddr_t           irq_pc;
-  vaddr_t           irq_pc_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  xlen_t            exc_tvec;                  // bit 1 always reads zero
-  xlen_t            irq_tvec;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign m_enabled = (priv_q != PRIV_M) || mie_q;
-  assign s_enabled = (priv_q == PRIV_U) || (priv_q == PRIV_S && sie_q);
-  assign m_ready   = mip & irq_enable_q & ~sup_delegated & {IRQ_W{m_enabled}};
-  assign s_ready   = mip & irq_enable_q & sup_delegated & {IRQ_W{s_enabled}};
-
-  // Interrupts to M go before those delegated to S. The bus error interrupt
-  // follows the standard machine interrupts.
-  always_comb begin
-    irq_valid    = 1'b1;
-    irq_delegate = 1'b0;
-    if (m_ready[IRQ_MEI]) irq_code = 5'(IRQ_MEI);
-    else if (m_ready[IRQ_MSI]) irq_code = 5'(IRQ_MSI);
-    else if (m_ready[IRQ_MTI]) irq_code = 5'(IRQ_MTI);
-    else if (m_ready[IRQ_BUS_ERR]) irq_code = 5'(IRQ_BUS_ERR);
-    else if (m_ready[IRQ_SEI]) irq_code = 5'(IRQ_SEI);
-    else if (m_ready[IRQ_SSI]) irq_code = 5'(IRQ_SSI);
-    else if (m_ready[IRQ_STI]) irq_code = 5'(IRQ_STI);
-    else begin
-      irq_delegate = 1'b1;
-      if (s_ready[IRQ_SEI]) irq_code = 5'(IRQ_SEI);
-      else if (s_ready[IRQ_SSI]) irq_code = 5'(IRQ_SSI);
-      else if (s_ready[IRQ_STI]) irq_code = 5'(IRQ_STI);
-      else begin
-        irq_valid    = 1'b0;
-        irq_delegate = 1'b0;
-        irq_code     = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_valid_q    <= 1'b0;
-      irq_code_q     <= '0;
-      irq_delegate_q <= 1'b0;
-      irq_pc_q       <= '0;
-      irq_wake_q     <= 1'b0;
-    end else begin
-      irq_valid_q    <= irq_valid;
-      irq_code_q     <= irq_code;
-      irq_delegate_q <= irq_delegate;
-      irq_pc_q       <= irq_pc;
-      irq_wake_q     <= ((mip & irq_enable_q) != '0);
-    end
-  end
-
-  assign irq_valid_o = irq_valid_q;
-  assign irq_code_o  = irq_code_q;
-  assign irq_wake_o  = irq_wake_q;
-
-  // ==========================================================================
-  // TRAP TARGET
-  // ==========================================================================
-  // The exception target is formed from registers alone, and the interrupt
-  // target is registered, so the decision to trap only selects between them.
-  assign exc_delegate = (priv_q != PRIV_M) && medeleg_q[exc_code_i];
-  assign delegate     = trap_irq_i ? irq_delegate_q : exc_delegate;
-  assign exc_tvec     = exc_delegate ? stvec_q : mtvec_q;
-  assign irq_tvec     = irq_delegate ? stvec_q : mtvec_q;
-  assign exc_pc_o     = {exc_tvec[63:2], 2'b00};
-  assign irq_pc_o     = irq_pc_q;
-
-  always_comb begin
-    irq_pc = {irq_tvec[63:2], 2'b00};
-    if (irq_tvec[0]) begin
-      irq_pc = {irq_tvec[63:2], 2'b00} + {57'b0, irq_code, 2'b00};
-    end
-  end
+  enc_gct_csr_irq u_irq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .irq_m_ext_i   (irq_m_ext_i),
+    .irq_s_ext_i   (irq_s_ext_i),
+    .irq_m_timer_i (irq_m_timer_i),
+    .irq_m_soft_i  (irq_m_soft_i),
+    .irq_s_timer_i (irq_s_timer_i),
+    .irq_s_soft_i  (irq_s_soft_i),
+    .bus_err_i     (bus_err_i),
+    .priv_i        (priv_q),
+    .mie_i         (mie_q),
+    .sie_i         (sie_q),
+    .irq_enable_i  (irq_enable_q),
+    .mideleg_i     (mideleg_q),
+    .medeleg_i     (medeleg_q),
+    .mtvec_i       (mtvec_q),
+    .stvec_i       (stvec_q),
+    .csr_write_i   (write),
+    .write_valid_i (write_q),
+    .write_addr_i  (write_addr_q),
+    .write_data_i  (write_data_q),
+    .trap_irq_i    (trap_irq_i),
+    .exc_code_i    (exc_code_i),
+    .delegate_o    (delegate),
+    .exc_pc_o      (exc_pc_o),
+    .irq_pc_o      (irq_pc_o),
+    .irq_pending_o (irq_pending),
+    .mip_o         (mip),
+    .bus_err_o     (bus_err),
+    .irq_valid_o   (irq_valid_o),
+    .irq_code_o    (irq_code_o),
+    .irq_wake_o    (irq_wake_o)
+  );
 
   assign mepc_o = mepc_q;
   assign sepc_o = sepc_q;
@@ -439,36 +337,18 @@ module enc_gct_csr
   // ==========================================================================
   // COUNTERS
   // ==========================================================================
-  // Each 64-bit counter adds in two halves, with the upper half incremented
-  // in parallel and selected by the lower carry, to keep the add short.
-  function automatic logic [63:0] count_up(logic [63:0] value, logic [SLOT_W-1:0] step);
-    logic [32:0] low;
-    logic [31:0] high_plus_one;
-    low           = {1'b0, value[31:0]} + 33'(step);
-    high_plus_one = value[63:32] + 32'd1;
-    return {low[32] ? high_plus_one : value[63:32], low[31:0]};
-  endfunction
-
-  logic [63:0]       mcycle_next;
-  logic [63:0]       minstret_next;
-  logic [SLOT_W-1:0] retire_q;
-  logic [SLOT_W-1:0] retire_step;
-
-  // Completions are counted one cycle late, to keep the completion decision
-  // off the counter's add. A CSR op reads minstret no earlier than three
-  // cycles after the group before it completed, so no read misses a count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_q <= '0;
-    end else begin
-      retire_q <= retire_count_i;
-    end
-  end
-
-  // The instruction that wrote minstret does not count itself
-  assign retire_step   = retire_q - SLOT_W'(instret_written_q);
-  assign mcycle_next   = count_up(mcycle_q, SLOT_W'(1));
-  assign minstret_next = count_up(minstret_q, retire_step);
+  enc_gct_csr_counter u_counter (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .retire_count_i    (retire_count_i),
+    .write_valid_i     (write_q),
+    .write_addr_i      (write_addr_q),
+    .write_data_i      (write_data_q),
+    .mcycle_o          (mcycle),
+    .minstret_o        (minstret),
+    .inhibit_cycle_o   (inhibit_cycle),
+    .inhibit_instret_o (inhibit_instret)
+  );
 
   // ==========================================================================
   // STATE UPDATE
@@ -492,9 +372,6 @@ module enc_gct_csr
       medeleg_q         <= '0;
       mideleg_q         <= '0;
       irq_enable_q      <= '0;
-      ssip_q            <= 1'b0;
-      stip_q            <= 1'b0;
-      seip_q            <= 1'b0;
       mtvec_q           <= '0;
       stvec_q           <= '0;
       mscratch_q        <= '0;
@@ -510,36 +387,12 @@ module enc_gct_csr
       satp_ppn_q        <= '0;
       mcounteren_q      <= '0;
       scounteren_q      <= '0;
-      inhibit_cycle_q   <= 1'b0;
-      inhibit_instret_q <= 1'b0;
       menvcfg_fiom_q    <= 1'b0;
       senvcfg_fiom_q    <= 1'b0;
-      mcycle_q          <= '0;
-      minstret_q        <= '0;
-      instret_written_q <= 1'b0;
       fflags_q          <= '0;
       frm_q             <= '0;
       scalar_q          <= 1'b0;
-      bus_err_q         <= '0;
     end else begin
-      // Bus error record, kept until software clears it
-      if (write_q && write_addr_q == CSR_MBUSERR && bus_err_seen_q) begin
-        bus_err_q <= bus_err_i.valid ? bus_err_i : '0;
-      end else if (!bus_err_q.valid && bus_err_i.valid) begin
-        bus_err_q <= bus_err_i;
-      end
-
-      // Counters; a CSR write replaces the increment
-      if (!inhibit_cycle_q) begin
-        mcycle_q <= mcycle_next;
-      end
-      if (retire_q != '0) begin
-        instret_written_q <= 1'b0;
-        if (!inhibit_instret_q) begin
-          minstret_q <= minstret_next;
-        end
-      end
-
       // Accrued flags at completion
       if (fflags_i != '0) begin
         fflags_q <= fflags_q | fflags_i;
@@ -582,11 +435,6 @@ module enc_gct_csr
           CSR_SEPC:       sepc_q <= {write_data_q[63:1], 1'b0};
           CSR_SCAUSE:     scause_q <= write_data_q;
           CSR_STVAL:      stval_q <= write_data_q;
-          CSR_SIP: begin
-            if (mideleg_q[IRQ_SSI]) begin
-              ssip_q <= write_data_q[IRQ_SSI];
-            end
-          end
           CSR_SATP: begin
             // Any other mode leaves the whole register unchanged
             if (write_data_q[63:60] inside {SATP_MODE_BARE, SATP_MODE_SV39, SATP_MODE_SV48}) begin
@@ -618,24 +466,10 @@ module enc_gct_csr
           CSR_MTVEC:         mtvec_q <= {write_data_q[63:2], 1'b0, write_data_q[0]};
           CSR_MCOUNTEREN:    mcounteren_q <= write_data_q[2:0];
           CSR_MENVCFG:       menvcfg_fiom_q <= write_data_q[0];
-          CSR_MCOUNTINHIBIT: begin
-            inhibit_cycle_q   <= write_data_q[0];
-            inhibit_instret_q <= write_data_q[2];
-          end
           CSR_MSCRATCH:      mscratch_q <= write_data_q;
           CSR_MEPC:          mepc_q <= {write_data_q[63:1], 1'b0};
           CSR_MCAUSE:        mcause_q <= write_data_q;
           CSR_MTVAL:         mtval_q <= write_data_q;
-          CSR_MIP: begin
-            ssip_q <= write_data_q[IRQ_SSI];
-            stip_q <= write_data_q[IRQ_STI];
-            seip_q <= write_data_q[IRQ_SEI];
-          end
-          CSR_MCYCLE:        mcycle_q <= write_data_q;
-          CSR_MINSTRET: begin
-            minstret_q        <= write_data_q;
-            instret_written_q <= 1'b1;
-          end
           CSR_MDISPCTL:      scalar_q <= write_data_q[MDISPCTL_SCALAR_BIT];
           default: ;
         endcase
