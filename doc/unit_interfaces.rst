@@ -279,7 +279,7 @@ these points, so they keep their names:
 * ``gct_flush``: traps, returns and refetches;
 * ``fxu_redirect``: the group and slot of each mispredicted branch, for a
   cover point;
-* ``u_fxu.prf_q`` and ``u_fpu.prf_q``: the register file arrays, unpacked
+* ``u_fxu.u_rf.prf_q`` and ``u_fpu.prf_q``: the register file arrays, unpacked
   and indexed by physical register. A destination holds its value by the
   cycle its group completes;
 * ``lsu_dcu_drain`` accepted with ``dcu_lsu_drain_ready``, and

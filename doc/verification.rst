@@ -206,7 +206,7 @@ The monitor reads only the points the unit interface notes list under
 commit observation. For each live slot of ``gct_complete`` with ``first``
 set it forms the PC from ``start_pc`` and ``pc_offset`` and takes the
 destination of any micro-op of the same instruction. The value is read from
-``u_fxu.prf_q`` or ``u_fpu.prf_q`` at ``pdst`` in the cycle the group
+``u_fxu.u_rf.prf_q`` or ``u_fpu.prf_q`` at ``pdst`` in the cycle the group
 completes. Stores are taken from ``lsu_dcu_drain`` when
 ``dcu_lsu_drain_ready`` is high and from the rising edge of
 ``lsu_dcu_io.valid`` for I/O writes.

@@ -8,6 +8,12 @@ Both pipes take store-data ops with integer data. The unit also reads the
 integer operands of the two load-store pipes and of the FP pipe, so every
 integer register read in the core happens here.
 
+The register file is in ``enc_fxu_rf``, the PC table and the PCs of the ops
+in EX in ``enc_fxu_pc``, the EX results, branch resolution and system
+requests of both pipes in ``enc_fxu_ex``, and the WB registers with the
+finish queue in ``enc_fxu_wb``. ``enc_fxu`` keeps the operand bypass, the
+redirect register, the multiplier and the divider, and connects them.
+
 Pipeline
 --------
 

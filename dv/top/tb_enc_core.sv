@@ -255,7 +255,7 @@ module tb_enc_core;
     .dcu_lsu_drain_ready (dcu_lsu_drain_ready),
     .lsu_dcu_io          (lsu_dcu_io),
     .dcu_lsu_io_resp     (dcu_lsu_io_resp),
-    .int_prf             (u_fxu.prf_q),
+    .int_prf             (u_fxu.u_rf.prf_q),
     .fp_prf              (u_fpu.prf_q)
   );
 

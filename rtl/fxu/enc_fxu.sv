@@ -39,18 +39,12 @@ module enc_fxu
   // ==========================================================================
   // STATE
   // ==========================================================================
-  xlen_t prf_q[NUM_PREG_INT];
-  vaddr_t pc_table_q[GCT_DEPTH];
-
   redirect_t redirect_q;
   redirect_t redirect_last_q;  // the ISU may still issue in the cycle it sees a redirect
   logic flush_last_q;
 
   fxu_result_t [NUM_FX_PIPES-1:0] wb_q;
-  // The register file takes its write data from a copy of the WB data,
-  // zeroed without a write so that synthesis keeps it apart. The WB data
-  // itself then drives only the operand bypass.
-  xlen_t       [NUM_FX_PIPES-1:0] wb_write_data_q;
+  xlen_t       [NUM_FX_PIPES-1:0] wb_write_data;
 
   // ==========================================================================
   // REGISTER FILE WRITE PORTS
@@ -58,18 +52,15 @@ module enc_fxu
   logic [NUM_INT_WR-1:0] write_valid;
   preg_t [NUM_INT_WR-1:0] write_preg;
   xlen_t [NUM_INT_WR-1:0] write_data;
-  logic [NUM_FX_PIPES-1:0] wb_live;
 
   always_comb begin
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      wb_live[p] = wb_q[p].valid && !gct_flush_i.valid &&
-          !uop_younger(wb_q[p].gct, wb_q[p].slot, redirect_q);
       // A flushed op still writes: its register is free until a later
       // dispatch, and keeping the flush off this enable keeps it off the
       // bypass path into EX.
       write_valid[WR_FX0+p] = wb_q[p].valid && wb_q[p].write;
       write_preg[WR_FX0+p] = wb_q[p].pdst;
-      write_data[WR_FX0+p] = wb_write_data_q[p];
+      write_data[WR_FX0+p] = wb_write_data[p];
     end
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       write_valid[WR_LS0+p] = lsu_wb_i[p].valid && !lsu_wb_i[p].is_fp;
@@ -88,56 +79,36 @@ module enc_fxu
     end
   end
 
-  // One process per register keeps the file in flops with a write decode
-  // per entry, rather than a memory that synthesis would refuse. At most one
-  // port writes a register in a cycle (the checker asserts it), so the write
-  // data is an AND-OR of the ports rather than a priority chain.
-  assign prf_q[0] = '0;
-
-  for (genvar i = 1; i < NUM_PREG_INT; i++) begin : g_prf
-    logic [NUM_INT_WR-1:0] write_hit;
-    xlen_t write_value;
-
-    always_comb begin
-      write_value = '0;
-      for (int w = 0; w < NUM_INT_WR; w++) begin
-        write_hit[w] = write_valid[w] && (write_preg[w] == preg_t'(i));
-        write_value  = write_value | ({XLEN{write_hit[w]}} & write_data[w]);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (|write_hit) begin
-        prf_q[i] <= write_value;
-      end
-    end
-  end
-
   // ==========================================================================
   // PC TABLE
   // ==========================================================================
-  always_ff @(posedge clk_i) begin
-    if (map_rename_i.valid) begin
-      pc_table_q[map_rename_i.gct.idx] <= map_rename_i.start_pc;
-    end
-  end
+  vaddr_t [NUM_FX_PIPES-1:0] ex_pc;
+  vaddr_t [NUM_FX_PIPES-1:0] ex_pc_imm;
+  vaddr_t [NUM_FX_PIPES-1:0] ex_link;
+  vaddr_t [NUM_FX_PIPES-1:0] ex_fault_pc;
+  logic   [NUM_FX_PIPES-1:0] rf_live;
+  logic   [NUM_FX_PIPES-1:0][3:0] ex_pc_offset;
 
-  // The completion table reads its head group's start pc here and keeps no
-  // copy; the select is written out so no index past the table is read
-  always_comb begin
-    fxu_gct_head_pc_o = pc_table_q[0];
-    for (int e = 1; e < GCT_DEPTH; e++) begin
-      if (gct_head_i.idx == GCT_IDX_W'(e)) begin
-        fxu_gct_head_pc_o = pc_table_q[e];
-      end
-    end
-  end
+  enc_fxu_pc u_pc (
+    .clk_i          (clk_i),
+    .rename_i       (map_rename_i),
+    .head_i         (gct_head_i),
+    .head_pc_o      (fxu_gct_head_pc_o),
+    .issue_i        (isu_fx_issue_i),
+    .live_i         (rf_live),
+    .ex_pc_offset_i (ex_pc_offset),
+    .ex_pc_o        (ex_pc),
+    .ex_pc_imm_o    (ex_pc_imm),
+    .ex_link_o      (ex_link),
+    .ex_fault_pc_o  (ex_fault_pc)
+  );
 
   // ==========================================================================
   // RF STAGE: READ WITH BYPASS
   // ==========================================================================
   logic  [NUM_INT_RD-1:0] read_enable;
   preg_t [NUM_INT_RD-1:0] read_preg;
+  xlen_t [NUM_INT_RD-1:0] file_data;
   xlen_t [NUM_INT_RD-1:0] read_data;
 
   always_comb begin
@@ -169,26 +140,18 @@ module enc_fxu
     end
   end
 
-  // The write ports bypass the file as an AND-OR for the same reason as the
-  // write data above
+  enc_fxu_rf u_rf (
+    .clk_i         (clk_i),
+    .write_valid_i (write_valid),
+    .write_preg_i  (write_preg),
+    .write_data_i  (write_data),
+    .read_enable_i (read_enable),
+    .read_preg_i   (read_preg),
+    .read_data_o   (file_data)
+  );
+
   always_comb begin
-    for (int r = 0; r < NUM_INT_RD; r++) begin
-      automatic logic  written = 1'b0;
-      automatic xlen_t written_data = '0;
-      for (int w = 0; w < NUM_INT_WR; w++) begin
-        automatic logic hit = write_valid[w] && (write_preg[w] == read_preg[r]);
-        written      = written || hit;
-        written_data = written_data | ({XLEN{hit}} & write_data[w]);
-      end
-      // Tags past the last register never occur. Zero there keeps the netlist defined.
-      read_data[r] = (32'(read_preg[r]) < NUM_PREG_INT) ? prf_q[read_preg[r]] : '0;
-      if (written) begin
-        read_data[r] = written_data;
-      end
-      if (!read_enable[r] || (read_preg[r] == '0)) begin
-        read_data[r] = '0;
-      end
-    end
+    read_data = file_data;
 
     // The immediate forms read the immediate as source 2, so the ALU has no
     // operand mux behind the bypass
@@ -204,30 +167,12 @@ module enc_fxu
   // ==========================================================================
   // RF STAGE: ISSUE FILTER AND PC
   // ==========================================================================
-  logic [NUM_FX_PIPES-1:0] rf_live;
-  vaddr_t [NUM_FX_PIPES-1:0] rf_pc_base;
-  vaddr_t [NUM_FX_PIPES-1:0] rf_imm_offset;
-  logic [NUM_FX_PIPES-1:0][4:0] rf_link_offset;
-  logic [NUM_FX_PIPES-1:0][4:0] rf_fault_offset;
-
-  // The PC table is read here, but the group base is added to the op's
-  // offsets only in EX, because the issue register arrives late in RF.
   always_comb begin
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      automatic uop_t uop = isu_fx_issue_i[p].rop.uop;
-      // verilator lint_on UNUSEDSIGNAL
       rf_live[p] = isu_fx_issue_i[p].valid && !isu_fx_kill_i[p]
                 && !gct_flush_i.valid && !flush_last_q
                 && !uop_younger(isu_fx_issue_i[p].rop.gct, isu_fx_issue_i[p].rop.slot, redirect_q)
           && !uop_younger(isu_fx_issue_i[p].rop.gct, isu_fx_issue_i[p].rop.slot, redirect_last_q);
-      rf_pc_base[p] = '0;
-      if (32'(isu_fx_issue_i[p].rop.gct.idx) < GCT_DEPTH) begin
-        rf_pc_base[p] = pc_table_q[isu_fx_issue_i[p].rop.gct.idx];
-      end
-      rf_imm_offset[p] = {{(XLEN - 32) {uop.imm[31]}}, uop.imm} + vaddr_t'(uop.pc_offset);
-      rf_link_offset[p] = 5'(uop.pc_offset) + (uop.rvc ? 5'd2 : 5'd4);
-      rf_fault_offset[p] = 5'(uop.pc_offset) + (uop.exc_tval_hi ? 5'd2 : 5'd0);
     end
   end
 
@@ -236,10 +181,6 @@ module enc_fxu
   // ==========================================================================
   logic [NUM_FX_PIPES-1:0] ex_valid_q;
   issue_t [NUM_FX_PIPES-1:0] ex_issue_q;
-  vaddr_t [NUM_FX_PIPES-1:0] ex_pc_base_q;
-  vaddr_t [NUM_FX_PIPES-1:0] ex_imm_offset_q;
-  logic [NUM_FX_PIPES-1:0][4:0] ex_link_offset_q;
-  logic [NUM_FX_PIPES-1:0][4:0] ex_fault_offset_q;
   xlen_t [NUM_INT_RD-1:0] operand_q;
   logic [NUM_INT_RD-1:0][NUM_FX_PIPES-1:0] bypass_select_q;
 
@@ -254,11 +195,7 @@ module enc_fxu
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_FX_PIPES; p++) begin
       if (rf_live[p]) begin
-        ex_issue_q[p]           <= isu_fx_issue_i[p];
-        ex_pc_base_q[p]         <= rf_pc_base[p];
-        ex_imm_offset_q[p]      <= rf_imm_offset[p];
-        ex_link_offset_q[p]     <= rf_link_offset[p];
-        ex_fault_offset_q[p]    <= rf_fault_offset[p];
+        ex_issue_q[p] <= isu_fx_issue_i[p];
       end
     end
     operand_q       <= read_data;
@@ -320,7 +257,6 @@ module enc_fxu
   // ==========================================================================
   // EX STAGE: EXECUTE
   // ==========================================================================
-  logic        [NUM_FX_PIPES-1:0] ex_live;
   xlen_t       [NUM_FX_PIPES-1:0] alu_result;
   logic        [NUM_FX_PIPES-1:0] branch_taken;
   vaddr_t      [NUM_FX_PIPES-1:0] branch_target;
@@ -329,48 +265,11 @@ module enc_fxu
   br_kind_e    [NUM_FX_PIPES-1:0] branch_kind;
   logic        [NUM_FX_PIPES-1:0] mispredict;
   fxu_result_t [NUM_FX_PIPES-1:0] ex_result;
-  logic                           sys_valid;
   logic                           mul_start;
   logic                           div_start;
-  vaddr_t      [NUM_FX_PIPES-1:0] ex_pc;
-  vaddr_t      [NUM_FX_PIPES-1:0] ex_pc_imm;
-  vaddr_t      [NUM_FX_PIPES-1:0] ex_link;
-  vaddr_t      [NUM_FX_PIPES-1:0] ex_fault_pc;
 
-  // PC SUMS
-  // The op's PC, its link and its fault PC add less than 32 to the group
-  // base. They share one prefix increment of the base above bit 5, and
-  // each only adds its offset to the low five bits.
-  localparam int unsigned PC_LOW_W = 5;
-
-  vaddr_t [NUM_FX_PIPES-1:0] ex_base_stepped;
-  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_pc_low;
-  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_link_low;
-  logic   [NUM_FX_PIPES-1:0][PC_LOW_W:0] ex_fault_low;
-
-  always_comb begin
-    for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      ex_base_stepped[p] = prefix_sum(
-          {ex_pc_base_q[p][XLEN-1:PC_LOW_W], PC_LOW_W'(0)},
-          vaddr_t'(1) << PC_LOW_W,
-          1'b0
-      );
-      ex_pc_low[p]    = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]}
-                      + (PC_LOW_W + 1)'(ex_issue_q[p].rop.uop.pc_offset);
-      ex_link_low[p]  = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]} + {1'b0, ex_link_offset_q[p]};
-      ex_fault_low[p] = {1'b0, ex_pc_base_q[p][PC_LOW_W-1:0]} + {1'b0, ex_fault_offset_q[p]};
-
-      ex_pc[p] = {ex_pc_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
-                                         : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
-                  ex_pc_low[p][PC_LOW_W-1:0]};
-      ex_link[p] = {ex_link_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
-                                             : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
-                    ex_link_low[p][PC_LOW_W-1:0]};
-      ex_fault_pc[p] = {ex_fault_low[p][PC_LOW_W] ? ex_base_stepped[p][XLEN-1:PC_LOW_W]
-                                                  : ex_pc_base_q[p][XLEN-1:PC_LOW_W],
-                        ex_fault_low[p][PC_LOW_W-1:0]};
-      ex_pc_imm[p] = prefix_sum(ex_pc_base_q[p], ex_imm_offset_q[p], 1'b0);
-    end
+  for (genvar p = 0; p < NUM_FX_PIPES; p++) begin : g_pc_offset
+    assign ex_pc_offset[p] = ex_issue_q[p].rop.uop.pc_offset;
   end
 
   for (genvar p = 0; p < NUM_FX_PIPES; p++) begin : g_alu
@@ -391,129 +290,26 @@ module enc_fxu
     );
   end
 
-  always_comb begin
-    sys_valid = 1'b0;
-    mul_start = 1'b0;
-    div_start = 1'b0;
-
-    for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      automatic uop_t uop = ex_issue_q[p].rop.uop;
-      // verilator lint_on UNUSEDSIGNAL
-      automatic
-      logic
-      fetch_fault = (uop.exc.cause == EXC_INSTR_ACCESS)
-                                 || (uop.exc.cause == EXC_INSTR_PAGE)
-                                 || (uop.exc.cause == EXC_INSTR_MISALIGNED);
-      automatic logic is_branch = (uop.fu == FU_BR);
-
-      ex_live[p] = ex_valid_q[p] && !gct_flush_i.valid &&
-          !uop_younger(ex_issue_q[p].rop.gct, ex_issue_q[p].rop.slot, redirect_q);
-
-      ex_result[p] = '0;
-      ex_result[p].valid = ex_live[p];
-      ex_result[p].pdst = ex_issue_q[p].rop.pdst;
-      ex_result[p].gct = ex_issue_q[p].rop.gct;
-      ex_result[p].slot = ex_issue_q[p].rop.slot;
-      mispredict[p] = 1'b0;
-
-      fxu_lsu_std_o[p] = '0;
-      fxu_lsu_std_o[p].sq_id = ex_issue_q[p].rop.sq_id;
-      fxu_lsu_std_o[p].data = ex_issue_q[p].rop.uop.src2_valid ? operand[RD_FX0_B+2*p] : '0;
-
-      fxu_isu_resolve_o[p] = '0;
-      fxu_isu_resolve_o[p].bq_id = ex_issue_q[p].rop.bq_id;
-      fxu_isu_resolve_o[p].taken = branch_taken[p];
-      fxu_isu_resolve_o[p].target = branch_target[p];
-      fxu_isu_resolve_o[p].mispredict = branch_mispredict[p];
-
-      if (uop.exc.valid) begin
-        // Fetch and decode faults finish here with the carried cause
-        ex_result[p].exc  = uop.exc;
-        ex_result[p].tval = fetch_fault ? ex_fault_pc[p] : xlen_t'(uop.imm);
-      end else begin
-        unique case (uop.fu)
-          FU_ALU: begin
-            ex_result[p].write = uop.dst_valid;
-            ex_result[p].data  = alu_result[p];
-          end
-          FU_BR: begin
-            ex_result[p].write         = uop.dst_valid;
-            ex_result[p].data          = alu_result[p];
-            ex_result[p].taken         = branch_taken[p];
-            ex_result[p].next_pc       = branch_target[p];
-            fxu_isu_resolve_o[p].valid = ex_live[p] && (br_op_e'(uop.op) != BR_JAL);
-            mispredict[p]              = ex_live[p] && branch_mispredict[p];
-          end
-          FU_STD: begin
-            fxu_lsu_std_o[p].valid = ex_live[p];
-          end
-          FU_NONE: begin
-          end
-          FU_SYS, FU_MUL, FU_DIV: begin
-            if (p == 0) begin
-              unique case (uop.fu)
-                FU_SYS: begin
-                  sys_valid          = ex_live[p];
-                  ex_result[p].write = uop.dst_valid && !gct_fxu_sys_i.illegal;
-                  ex_result[p].data  = gct_fxu_sys_i.rdata;
-                  if (gct_fxu_sys_i.illegal) begin
-                    ex_result[p].exc.valid = 1'b1;
-                    ex_result[p].exc.cause = EXC_ILLEGAL;
-                  end
-                end
-                FU_MUL: begin
-                  mul_start          = ex_live[p];
-                  ex_result[p].valid = 1'b0;
-                end
-                default: begin
-                  div_start          = ex_live[p];
-                  ex_result[p].valid = 1'b0;
-                end
-              endcase
-            end else begin
-              ex_result[p].exc.valid = 1'b1;
-              ex_result[p].exc.cause = EXC_ILLEGAL;
-            end
-          end
-          default: begin
-            ex_result[p].exc.valid = 1'b1;
-            ex_result[p].exc.cause = EXC_ILLEGAL;
-          end
-        endcase
-      end
-
-      if (!is_branch || uop.exc.valid) begin
-        fxu_isu_resolve_o[p].valid = 1'b0;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // SYSTEM OPS
-  // ==========================================================================
-  logic immediate_csr;
-
-  assign immediate_csr = (sys_op_e'(ex_issue_q[0].rop.uop.op) == SYS_CSRRWI)
-                      || (sys_op_e'(ex_issue_q[0].rop.uop.op) == SYS_CSRRSI)
-                      || (sys_op_e'(ex_issue_q[0].rop.uop.op) == SYS_CSRRCI);
-
-  always_comb begin
-    fxu_gct_sys_o = '0;
-    fxu_gct_sys_o.valid = sys_valid;
-    fxu_gct_sys_o.gct = ex_issue_q[0].rop.gct;
-    fxu_gct_sys_o.slot = ex_issue_q[0].rop.slot;
-    fxu_gct_sys_o.op = sys_op_e'(ex_issue_q[0].rop.uop.op);
-    fxu_gct_sys_o.csr = ex_issue_q[0].rop.uop.imm[11:0];
-    fxu_gct_sys_o.operand  = immediate_csr ? xlen_t'(ex_issue_q[0].rop.uop.imm[16:12])
-                                           : operand[RD_FX0_A];
-    fxu_gct_sys_o.operand2 = ex_issue_q[0].rop.uop.src2_valid ? operand[RD_FX0_B] : '0;
-    fxu_gct_sys_o.rs1_zero = immediate_csr ? (ex_issue_q[0].rop.uop.imm[16:12] == '0)
-                                           : (!ex_issue_q[0].rop.uop.src1_valid
-                                              || (ex_issue_q[0].rop.uop.src1.idx == '0));
-    fxu_gct_sys_o.rs2_zero = !ex_issue_q[0].rop.uop.src2_valid
-                          || (ex_issue_q[0].rop.uop.src2.idx == '0);
-  end
+  enc_fxu_ex u_ex (
+    .valid_i             (ex_valid_q),
+    .issue_i             (ex_issue_q),
+    .flush_i             (gct_flush_i.valid),
+    .redirect_i          (redirect_q),
+    .operand_i           (operand),
+    .alu_result_i        (alu_result),
+    .branch_taken_i      (branch_taken),
+    .branch_target_i     (branch_target),
+    .branch_mispredict_i (branch_mispredict),
+    .fault_pc_i          (ex_fault_pc),
+    .sys_resp_i          (gct_fxu_sys_i),
+    .result_o            (ex_result),
+    .mispredict_o        (mispredict),
+    .std_o               (fxu_lsu_std_o),
+    .resolve_o           (fxu_isu_resolve_o),
+    .sys_o               (fxu_gct_sys_o),
+    .mul_start_o         (mul_start),
+    .div_start_o         (div_start)
+  );
 
   // ==========================================================================
   // MULTIPLIER AND DIVIDER
@@ -602,11 +398,10 @@ module enc_fxu
   end
 
   // ==========================================================================
-  // WB REGISTERS
+  // WB STAGE
   // ==========================================================================
   fxu_result_t [NUM_FX_PIPES-1:0] wb_d;
   fxu_result_t                    late_finish;
-  fxu_result_t [NUM_FX_PIPES-1:0] queued_finish;
   // verilator lint_off UNUSEDSIGNAL
   // Read by the bound checker only
   logic                           finish_queue_full;
@@ -624,65 +419,18 @@ module enc_fxu
     end
   end
 
-  // Only the valid bits are reset. The other fields are read only with
-  // their valid bit, and they are written every cycle.
-  logic        [NUM_FX_PIPES-1:0] wb_valid_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // The valid bit of the payload copy is not read
-  fxu_result_t [NUM_FX_PIPES-1:0] wb_payload_q;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= '0;
-    end else begin
-      for (int p = 0; p < NUM_FX_PIPES; p++) begin
-        wb_valid_q[p] <= wb_d[p].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    wb_payload_q <= wb_d;
-    for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      wb_write_data_q[p] <= wb_d[p].write ? wb_d[p].data : '0;
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      wb_q[p]       = wb_payload_q[p];
-      wb_q[p].valid = wb_valid_q[p];
-    end
-  end
-
-  enc_fxu_finish_queue u_finish_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (late_finish),
-    .flush_i    (gct_flush_i.valid),
-    .redirect_i (redirect_q),
-    .port_free_i(~wb_live),
-    .pop_o      (queued_finish),
-    .full_o     (finish_queue_full)
+  enc_fxu_wb u_wb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .wb_i          (wb_d),
+    .late_finish_i (late_finish),
+    .flush_i       (gct_flush_i.valid),
+    .redirect_i    (redirect_q),
+    .wb_o          (wb_q),
+    .write_data_o  (wb_write_data),
+    .queue_full_o  (finish_queue_full),
+    .finish_o      (fxu_gct_finish_o)
   );
-
-  always_comb begin
-    for (int p = 0; p < NUM_FX_PIPES; p++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      // The write fields of a result do not go to the GCT
-      automatic fxu_result_t finish = wb_live[p] ? wb_q[p] : queued_finish[p];
-      // verilator lint_on UNUSEDSIGNAL
-      fxu_gct_finish_o[p]         = '0;
-      fxu_gct_finish_o[p].valid   = wb_live[p] || queued_finish[p].valid;
-      fxu_gct_finish_o[p].gct     = finish.gct;
-      fxu_gct_finish_o[p].slot    = finish.slot;
-      fxu_gct_finish_o[p].exc     = finish.exc;
-      fxu_gct_finish_o[p].tval    = finish.tval;
-      fxu_gct_finish_o[p].taken   = finish.taken;
-      fxu_gct_finish_o[p].next_pc = finish.next_pc;
-    end
-  end
 
   // ==========================================================================
   // REDIRECT

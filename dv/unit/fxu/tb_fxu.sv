@@ -274,9 +274,9 @@ module tb_fxu;
       while (reg_checks.size() > 0) begin
         reg_check_t check;
         check = reg_checks.pop_front();
-        if (u_dut.prf_q[check.preg] !== check.data) begin
+        if (u_dut.u_rf.prf_q[check.preg] !== check.data) begin
           fail($sformatf(
-               "p%0d holds %h, expected %h", check.preg, u_dut.prf_q[check.preg], check.data));
+               "p%0d holds %h, expected %h", check.preg, u_dut.u_rf.prf_q[check.preg], check.data));
         end
       end
 
