@@ -1161,13 +1161,16 @@ such a net take different values at two of its readers in one trace.
        done and with exactly those slots live
      - Full size (24 groups, 3 slots, 5 finish buses). The CSR file and the
        oldest-exception record are cut free. The IDU dispatches only into a
-       free entry and never with a flush or a mispredict. A mispredict
-       names a group in flight whose index lies inside the table. Finishes,
-       renames, system ops and interrupts are free
+       free entry and never with a flush or a mispredict. Every mispredict
+       tag has its index inside the table, and a mispredict that does not
+       meet a flush names a group in flight. Finishes, renames, system ops
+       and interrupts are free
      - unbounded, 4 to 6 minutes
      - ``enc_gct_chk`` (``a_complete_whole``, ``a_complete_head``,
        ``a_head_held``, ``a_flush_empties``, ``a_redirect_tail``,
-       ``a_dispatch_tail``)
+       ``a_dispatch_tail``). The proof's assumption on mispredict tags is
+       now checked in every simulation by ``a_redirect_in_table`` and
+       ``a_redirect_in_flight``
    * - Store queue order (``enc_lsu_sq``): only committed stores drain or
        leave the head, the head moves by one at most and always after a
        drain was taken, a flush leaves the tail at the commit point, a

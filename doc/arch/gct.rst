@@ -419,6 +419,13 @@ names the CSR address kept at dispatch. For interrupts it checks that none
 is taken in the cycle after a flush or over a serializer at the head, and
 that WFI completes only with an interrupt pending and enabled.
 
+Every mispredict tag must have its index inside the table, and a mispredict
+that the table takes must name a group in flight. The age compare alone
+would take an index past entry 23 once the live range wraps, and the
+completion proof assumes both, so the checker asserts them. A mispredict
+in the cycle of a flush is exempt from the second, because its branch was
+in EX when the flush was decided and the table ignores it.
+
 Tests
 -----
 

@@ -120,18 +120,20 @@ module enc_gct_formal
 
   // INPUTS
   // The IDU dispatches only into a free entry and never in a cycle with a
-  // flush or a mispredict. A mispredict names a group in flight, by a tag
-  // whose index lies inside the table. Finishes,
-  // renames, system ops and the cut-free CSR file and exception record are
-  // otherwise unconstrained.
+  // flush or a mispredict. Every mispredict tag has its index inside the
+  // table, and one that does not meet a flush names a group in flight. The
+  // checker asserts both in simulation. Finishes, renames, system ops and
+  // the cut-free CSR file and exception record are otherwise unconstrained.
   always_comb begin
     if (dispatch) begin
       assume (free != '0);
       assume (!flush.valid && !fxu_redirect_i.valid);
     end
     if (fxu_redirect_i.valid) begin
-      assume (in_flight(fxu_redirect_i.gct, head, tail));
       assume (fxu_redirect_i.gct.idx < GCT_IDX_W'(GCT_DEPTH));
+    end
+    if (redirect) begin
+      assume (in_flight(fxu_redirect_i.gct, head, tail));
     end
   end
 

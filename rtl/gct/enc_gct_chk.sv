@@ -1,6 +1,7 @@
 // Assertions of the completion table, bound into enc_gct.
 module enc_gct_chk
   import enc_pkg::*;
+  import enc_gct_pkg::*;
 (
   input  logic                       clk_i,
   input  logic                       rst_ni,
@@ -170,6 +171,31 @@ module enc_gct_chk
       past_tail_q
   ) : past_tail_q))
   else $error("gct: tail moved other than by one dispatch");
+
+  // The completion proof assumes both of the FXU. The index must lie inside
+  // the table, because the age compare alone takes one past the last entry
+  // once the live range wraps. A mispredict that meets a flush is exempt
+  // from the second: its branch was in EX when the flush was decided, and
+  // the table, already empty, ignores it.
+  a_redirect_in_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    redirect_valid |-> redirect_gct.idx < GCT_IDX_W'(GCT_DEPTH))
+  else $error("gct: mispredict tag index %0d past the table", redirect_gct.idx);
+
+  a_redirect_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect |-> in_flight(
+      redirect_gct, head_q, tail_q
+  ))
+  else
+    $error(
+        "gct: mispredict tag %0d:%0d not between head %0d:%0d and tail %0d:%0d",
+        redirect_gct.wrap,
+        redirect_gct.idx,
+        head_q.wrap,
+        head_q.idx,
+        tail_q.wrap,
+        tail_q.idx
+    );
 
   a_one_flush_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
