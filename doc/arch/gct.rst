@@ -11,8 +11,9 @@ holds the CSR file. The entries and the head and tail pointers are in
 ``enc_gct_table``, the head control with the serializers and the resume pc
 in ``enc_gct_head``, the exception record in ``enc_gct_exc`` and the CSR
 file in ``enc_gct_csr``. ``enc_gct`` forms the input events and connects
-them. The CSR file keeps the pending bits, the bus error record, the
-interrupt select and the trap targets in ``enc_gct_csr_irq`` and the cycle
+them. The CSR file keeps the privilege, the mstatus fields and the FP CSRs
+in ``enc_gct_csr_status``, the pending bits, the bus error record, the
+interrupt select and the trap targets in ``enc_gct_csr_irq``, and the cycle
 and instret counters in ``enc_gct_csr_counter``.
 
 Entry

@@ -70,20 +70,6 @@ module enc_gct_csr
   // ==========================================================================
   // REGISTERS
   // ==========================================================================
-  priv_e                 priv_q;
-  logic                  sie_q;
-  logic                  mie_q;
-  logic                  spie_q;
-  logic                  mpie_q;
-  logic                  spp_q;
-  logic [1:0]            mpp_q;
-  logic [1:0]            fs_q;
-  logic                  mprv_q;
-  logic                  sum_q;
-  logic                  mxr_q;
-  logic                  tvm_q;
-  logic                  tw_q;
-  logic                  tsr_q;
   logic [15:0]           medeleg_q;
   logic [11:0]           mideleg_q;
   logic [IRQ_W-1:0]      irq_enable_q;   // mie
@@ -104,14 +90,25 @@ module enc_gct_csr
   logic [2:0]            scounteren_q;
   logic                  menvcfg_fiom_q;
   logic                  senvcfg_fiom_q;
-  logic [4:0]            fflags_q;
-  logic [2:0]            frm_q;
   logic                  scalar_q;
 
   // ==========================================================================
   // READ VIEWS
   // ==========================================================================
   xlen_t        mstatus;
+  priv_e        priv;
+  logic         sie;
+  logic         mie;
+  logic [1:0]   mpp;
+  logic [1:0]   fs;
+  logic         mprv;
+  logic         sum;
+  logic         mxr;
+  logic         tvm;
+  logic         tw;
+  logic         tsr;
+  logic [4:0]   fflags;
+  logic [2:0]   frm;
   logic [63:0]  mcycle;
   logic [63:0]  minstret;
   logic         inhibit_cycle;
@@ -131,26 +128,6 @@ module enc_gct_csr
   xlen_t        wdata;
   logic         write;
 
-  always_comb begin
-    mstatus        = '0;
-    mstatus[1]     = sie_q;
-    mstatus[3]     = mie_q;
-    mstatus[5]     = spie_q;
-    mstatus[7]     = mpie_q;
-    mstatus[8]     = spp_q;
-    mstatus[12:11] = mpp_q;
-    mstatus[14:13] = fs_q;
-    mstatus[17]    = mprv_q;
-    mstatus[18]    = sum_q;
-    mstatus[19]    = mxr_q;
-    mstatus[20]    = tvm_q;
-    mstatus[21]    = tw_q;
-    mstatus[22]    = tsr_q;
-    mstatus[33:32] = 2'd2;
-    mstatus[35:34] = 2'd2;
-    mstatus[63]    = (fs_q == 2'b11);
-  end
-
   assign sup_delegated = IRQ_W'(mideleg_q);
 
   // ==========================================================================
@@ -164,23 +141,23 @@ module enc_gct_csr
     exists     = 1'b1;
     counter_ok = 1'b1;
     case (csr_addr_i)
-      CSR_FFLAGS:        rdata = XLEN'(fflags_q);
-      CSR_FRM:           rdata = XLEN'(frm_q);
-      CSR_FCSR:          rdata = XLEN'({frm_q, fflags_q});
+      CSR_FFLAGS:        rdata = XLEN'(fflags);
+      CSR_FRM:           rdata = XLEN'(frm);
+      CSR_FCSR:          rdata = XLEN'({frm, fflags});
       CSR_CYCLE:         begin
         rdata      = mcycle;
-        counter_ok = (priv_q == PRIV_M)
-                  || (mcounteren_q[0] && (priv_q == PRIV_S || scounteren_q[0]));
+        counter_ok = (priv == PRIV_M)
+                  || (mcounteren_q[0] && (priv == PRIV_S || scounteren_q[0]));
       end
       CSR_TIME:          begin
         rdata      = time_i;
-        counter_ok = (priv_q == PRIV_M)
-                  || (mcounteren_q[1] && (priv_q == PRIV_S || scounteren_q[1]));
+        counter_ok = (priv == PRIV_M)
+                  || (mcounteren_q[1] && (priv == PRIV_S || scounteren_q[1]));
       end
       CSR_INSTRET:       begin
         rdata      = minstret;
-        counter_ok = (priv_q == PRIV_M)
-                  || (mcounteren_q[2] && (priv_q == PRIV_S || scounteren_q[2]));
+        counter_ok = (priv == PRIV_M)
+                  || (mcounteren_q[2] && (priv == PRIV_S || scounteren_q[2]));
       end
       CSR_SSTATUS:       rdata = mstatus & SSTATUS_MASK;
       CSR_SIE:           rdata = XLEN'(irq_enable_q & sup_delegated);
@@ -231,16 +208,16 @@ module enc_gct_csr
     illegal = 1'b0;
     if (is_csr_op) begin
       illegal = !exists || !counter_ok
-             || (2'(priv_q) < csr_addr_i[9:8])
+             || (2'(priv) < csr_addr_i[9:8])
              || (csr_write && csr_addr_i[11:10] == 2'b11)
-             || (csr_addr_i inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR} && fs_q == 2'b00)
-             || (csr_addr_i == CSR_SATP && priv_q == PRIV_S && tvm_q);
+             || (csr_addr_i inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR} && fs == 2'b00)
+             || (csr_addr_i == CSR_SATP && priv == PRIV_S && tvm);
     end else begin
       case (sys_i.op)
-        SYS_MRET:       illegal = (priv_q != PRIV_M);
-        SYS_SRET:       illegal = (priv_q == PRIV_U) || (priv_q == PRIV_S && tsr_q);
-        SYS_WFI:        illegal = (priv_q != PRIV_M && tw_q) || (priv_q == PRIV_U);
-        SYS_SFENCE_VMA: illegal = (priv_q == PRIV_U) || (priv_q == PRIV_S && tvm_q);
+        SYS_MRET:       illegal = (priv != PRIV_M);
+        SYS_SRET:       illegal = (priv == PRIV_U) || (priv == PRIV_S && tsr);
+        SYS_WFI:        illegal = (priv != PRIV_M && tw) || (priv == PRIV_U);
+        SYS_SFENCE_VMA: illegal = (priv == PRIV_U) || (priv == PRIV_S && tvm);
         default:        illegal = 1'b0;
       endcase
     end
@@ -294,6 +271,37 @@ module enc_gct_csr
   assign mmu_csr_o.wdata = write_data_q;
 
   // ==========================================================================
+  // STATUS AND FP CSRS
+  // ==========================================================================
+  enc_gct_csr_status u_status (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .write_valid_i (write_q),
+    .write_addr_i  (write_addr_q),
+    .write_data_i  (write_data_q),
+    .trap_i        (trap_i),
+    .delegate_i    (delegate),
+    .mret_i        (mret_i),
+    .sret_i        (sret_i),
+    .fflags_i      (fflags_i),
+    .fp_dirty_i    (fp_dirty_i),
+    .mstatus_o     (mstatus),
+    .priv_o        (priv),
+    .sie_o         (sie),
+    .mie_o         (mie),
+    .mpp_o         (mpp),
+    .fs_o          (fs),
+    .mprv_o        (mprv),
+    .sum_o         (sum),
+    .mxr_o         (mxr),
+    .tvm_o         (tvm),
+    .tw_o          (tw),
+    .tsr_o         (tsr),
+    .fflags_o      (fflags),
+    .frm_o         (frm)
+  );
+
+  // ==========================================================================
   // INTERRUPTS AND TRAP TARGETS
   // ==========================================================================
   enc_gct_csr_irq u_irq (
@@ -306,9 +314,9 @@ module enc_gct_csr
     .irq_s_timer_i (irq_s_timer_i),
     .irq_s_soft_i  (irq_s_soft_i),
     .bus_err_i     (bus_err_i),
-    .priv_i        (priv_q),
-    .mie_i         (mie_q),
-    .sie_i         (sie_q),
+    .priv_i        (priv),
+    .mie_i         (mie),
+    .sie_i         (sie),
     .irq_enable_i  (irq_enable_q),
     .mideleg_i     (mideleg_q),
     .medeleg_i     (medeleg_q),
@@ -355,20 +363,6 @@ module enc_gct_csr
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      priv_q            <= PRIV_M;
-      sie_q             <= 1'b0;
-      mie_q             <= 1'b0;
-      spie_q            <= 1'b0;
-      mpie_q            <= 1'b0;
-      spp_q             <= 1'b0;
-      mpp_q             <= 2'b00;
-      fs_q              <= 2'b00;
-      mprv_q            <= 1'b0;
-      sum_q             <= 1'b0;
-      mxr_q             <= 1'b0;
-      tvm_q             <= 1'b0;
-      tw_q              <= 1'b0;
-      tsr_q             <= 1'b0;
       medeleg_q         <= '0;
       mideleg_q         <= '0;
       irq_enable_q      <= '0;
@@ -389,42 +383,11 @@ module enc_gct_csr
       scounteren_q      <= '0;
       menvcfg_fiom_q    <= 1'b0;
       senvcfg_fiom_q    <= 1'b0;
-      fflags_q          <= '0;
-      frm_q             <= '0;
       scalar_q          <= 1'b0;
     end else begin
-      // Accrued flags at completion
-      if (fflags_i != '0) begin
-        fflags_q <= fflags_q | fflags_i;
-      end
-      if (fp_dirty_i && fs_q != 2'b00) begin
-        fs_q <= 2'b11;
-      end
-
       // CSR write, one cycle after the op's EX
       if (write_q) begin
         case (write_addr_q)
-          CSR_FFLAGS: begin
-            fflags_q <= write_data_q[4:0];
-            fs_q     <= 2'b11;
-          end
-          CSR_FRM: begin
-            frm_q <= write_data_q[2:0];
-            fs_q  <= 2'b11;
-          end
-          CSR_FCSR: begin
-            fflags_q <= write_data_q[4:0];
-            frm_q    <= write_data_q[7:5];
-            fs_q     <= 2'b11;
-          end
-          CSR_SSTATUS: begin
-            sie_q  <= write_data_q[1];
-            spie_q <= write_data_q[5];
-            spp_q  <= write_data_q[8];
-            fs_q   <= write_data_q[14:13];
-            sum_q  <= write_data_q[18];
-            mxr_q  <= write_data_q[19];
-          end
           CSR_SIE: begin
             irq_enable_q <= (irq_enable_q & ~sup_delegated) | (write_data_q[IRQ_W-1:0] & sup_delegated);
           end
@@ -442,23 +405,6 @@ module enc_gct_csr
               satp_asid_q <= write_data_q[59:44];
               satp_ppn_q  <= write_data_q[43:0];
             end
-          end
-          CSR_MSTATUS: begin
-            sie_q  <= write_data_q[1];
-            mie_q  <= write_data_q[3];
-            spie_q <= write_data_q[5];
-            mpie_q <= write_data_q[7];
-            spp_q  <= write_data_q[8];
-            if (write_data_q[12:11] != 2'b10) begin
-              mpp_q <= write_data_q[12:11];
-            end
-            fs_q   <= write_data_q[14:13];
-            mprv_q <= write_data_q[17];
-            sum_q  <= write_data_q[18];
-            mxr_q  <= write_data_q[19];
-            tvm_q  <= write_data_q[20];
-            tw_q   <= write_data_q[21];
-            tsr_q  <= write_data_q[22];
           end
           CSR_MEDELEG:       medeleg_q <= write_data_q[15:0] & MEDELEG_MASK;
           CSR_MIDELEG:       mideleg_q <= write_data_q[11:0] & SUP_IRQ_MASK;
@@ -481,37 +427,11 @@ module enc_gct_csr
           sepc_q   <= {trap_epc_i[63:1], 1'b0};
           scause_q <= {trap_irq_i, 58'b0, trap_code_i};
           stval_q  <= trap_tval_i;
-          spp_q    <= (priv_q != PRIV_U);
-          spie_q   <= sie_q;
-          sie_q    <= 1'b0;
-          priv_q   <= PRIV_S;
         end else begin
           mepc_q   <= {trap_epc_i[63:1], 1'b0};
           mcause_q <= {trap_irq_i, 58'b0, trap_code_i};
           mtval_q  <= trap_tval_i;
-          mpp_q    <= 2'(priv_q);
-          mpie_q   <= mie_q;
-          mie_q    <= 1'b0;
-          priv_q   <= PRIV_M;
         end
-      end
-
-      // Returns
-      if (mret_i) begin
-        priv_q <= priv_e'(mpp_q);
-        mie_q  <= mpie_q;
-        mpie_q <= 1'b1;
-        mpp_q  <= 2'(PRIV_U);
-        if (mpp_q != 2'(PRIV_M)) begin
-          mprv_q <= 1'b0;
-        end
-      end
-      if (sret_i) begin
-        priv_q <= spp_q ? PRIV_S : PRIV_U;
-        sie_q  <= spie_q;
-        spie_q <= 1'b1;
-        spp_q  <= 1'b0;
-        mprv_q <= 1'b0;
       end
     end
   end
@@ -521,18 +441,18 @@ module enc_gct_csr
   // ==========================================================================
   always_comb begin
     csr_o             = '0;
-    csr_o.priv        = priv_q;
-    csr_o.ls_priv     = mprv_q ? priv_e'(mpp_q) : priv_q;
+    csr_o.priv        = priv;
+    csr_o.ls_priv     = mprv ? priv_e'(mpp) : priv;
     csr_o.satp_mode   = satp_mode_q;
     csr_o.satp_asid   = satp_asid_q;
     csr_o.satp_ppn    = satp_ppn_q;
-    csr_o.sum         = sum_q;
-    csr_o.mxr         = mxr_q;
-    csr_o.fs          = fs_q;
-    csr_o.tvm         = tvm_q;
-    csr_o.tw          = tw_q;
-    csr_o.tsr         = tsr_q;
-    csr_o.frm         = frm_q;
+    csr_o.sum         = sum;
+    csr_o.mxr         = mxr;
+    csr_o.fs          = fs;
+    csr_o.tvm         = tvm;
+    csr_o.tw          = tw;
+    csr_o.tsr         = tsr;
+    csr_o.frm         = frm;
     csr_o.scalar_mode = scalar_q;
   end
 
