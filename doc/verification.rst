@@ -206,7 +206,7 @@ The monitor reads only the points the unit interface notes list under
 commit observation. For each live slot of ``gct_complete`` with ``first``
 set it forms the PC from ``start_pc`` and ``pc_offset`` and takes the
 destination of any micro-op of the same instruction. The value is read from
-``u_fxu.prf_q`` or ``u_fpu.prf_q`` at ``pdst`` in the cycle the group
+``u_fxu.u_rf.prf_q`` or ``u_fpu.prf_q`` at ``pdst`` in the cycle the group
 completes. Stores are taken from ``lsu_dcu_drain`` when
 ``dcu_lsu_drain_ready`` is high and from the rising edge of
 ``lsu_dcu_io.valid`` for I/O writes.
@@ -1242,13 +1242,16 @@ such a net take different values at two of its readers in one trace.
        done and with exactly those slots live
      - Full size (24 groups, 3 slots, 5 finish buses). The CSR file and the
        oldest-exception record are cut free. The IDU dispatches only into a
-       free entry and never with a flush or a mispredict. A mispredict
-       names a group in flight whose index lies inside the table. Finishes,
-       renames, system ops and interrupts are free
+       free entry and never with a flush or a mispredict. Every mispredict
+       tag has its index inside the table, and a mispredict that does not
+       meet a flush names a group in flight. Finishes, renames, system ops
+       and interrupts are free
      - unbounded, 4 to 6 minutes
      - ``enc_gct_chk`` (``a_complete_whole``, ``a_complete_head``,
        ``a_head_held``, ``a_flush_empties``, ``a_redirect_tail``,
-       ``a_dispatch_tail``)
+       ``a_dispatch_tail``). The proof's assumption on mispredict tags is
+       now checked in every simulation by ``a_redirect_in_table`` and
+       ``a_redirect_in_flight``
    * - Store queue order (``enc_lsu_sq``): only committed stores drain or
        leave the head, the head moves by one at most and always after a
        drain was taken, a flush leaves the tail at the commit point, a

@@ -7,8 +7,14 @@ and a tail tag that carry a wrap bit above the index. The head group
 completes when every live slot has finished, one group a cycle and always
 whole. The GCT also keeps the oldest exception in flight, decides every
 flush that is not a branch mispredict, runs serializers at the head and
-holds the CSR file. The table and the head control are in ``enc_gct``, the
-exception record in ``enc_gct_exc`` and the CSR file in ``enc_gct_csr``.
+holds the CSR file. The entries and the head and tail pointers are in
+``enc_gct_table``, the head control with the serializers and the resume pc
+in ``enc_gct_head``, the exception record in ``enc_gct_exc`` and the CSR
+file in ``enc_gct_csr``. ``enc_gct`` forms the input events and connects
+them. The CSR file keeps the privilege, the mstatus fields and the FP CSRs
+in ``enc_gct_csr_status``, the pending bits, the bus error record, the
+interrupt select and the trap targets in ``enc_gct_csr_irq``, and the cycle
+and instret counters in ``enc_gct_csr_counter``.
 
 Entry
 -----
@@ -413,6 +419,13 @@ held until done, and that a system op only comes with a group in flight and
 names the CSR address kept at dispatch. For interrupts it checks that none
 is taken in the cycle after a flush or over a serializer at the head, and
 that WFI completes only with an interrupt pending and enabled.
+
+Every mispredict tag must have its index inside the table, and a mispredict
+that the table takes must name a group in flight. The age compare alone
+would take an index past entry 23 once the live range wraps, and the
+completion proof assumes both, so the checker asserts them. A mispredict
+in the cycle of a flush is exempt from the second, because its branch was
+in EX when the flush was decided and the table ignores it.
 
 Tests
 -----

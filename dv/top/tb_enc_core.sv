@@ -255,7 +255,7 @@ module tb_enc_core;
     .dcu_lsu_drain_ready (dcu_lsu_drain_ready),
     .lsu_dcu_io          (lsu_dcu_io),
     .dcu_lsu_io_resp     (dcu_lsu_io_resp),
-    .int_prf             (u_fxu.prf_q),
+    .int_prf             (u_fxu.u_rf.prf_q),
     .fp_prf              (u_fpu.prf_q)
   );
 
@@ -300,7 +300,7 @@ module tb_enc_core;
     .rst_ni           (rst_ni),
     .gct_dispatch     (u_gct.dispatch),
     .gct_tail         (u_gct.tail_q),
-    .gct_head_valid   (u_gct.head_valid),
+    .gct_head_valid   (u_gct.u_head.head_valid),
     .gct_head         (u_gct.head_q),
     .gct_head_live    (u_gct.head_live),
     .gct_head_done    (u_gct.head_done),

@@ -1,6 +1,7 @@
 // Assertions of the completion table, bound into enc_gct.
 module enc_gct_chk
   import enc_pkg::*;
+  import enc_gct_pkg::*;
 (
   input  logic                       clk_i,
   input  logic                       rst_ni,
@@ -171,6 +172,31 @@ module enc_gct_chk
   ) : past_tail_q))
   else $error("gct: tail moved other than by one dispatch");
 
+  // The completion proof assumes both of the FXU. The index must lie inside
+  // the table, because the age compare alone takes one past the last entry
+  // once the live range wraps. A mispredict that meets a flush is exempt
+  // from the second: its branch was in EX when the flush was decided, and
+  // the table, already empty, ignores it.
+  a_redirect_in_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    redirect_valid |-> redirect_gct.idx < GCT_IDX_W'(GCT_DEPTH))
+  else $error("gct: mispredict tag index %0d past the table", redirect_gct.idx);
+
+  a_redirect_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect |-> in_flight(
+      redirect_gct, head_q, tail_q
+  ))
+  else
+    $error(
+        "gct: mispredict tag %0d:%0d not between head %0d:%0d and tail %0d:%0d",
+        redirect_gct.wrap,
+        redirect_gct.idx,
+        head_q.wrap,
+        head_q.idx,
+        tail_q.wrap,
+        tail_q.idx
+    );
+
   a_one_flush_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_valid |-> !dispatch || !redirect_valid)
@@ -223,7 +249,7 @@ bind enc_gct enc_gct_chk u_chk (
   .free_q         (free_q),
   .dispatch       (dispatch),
   .do_complete    (do_complete),
-  .head_ready     (head_ready),
+  .head_ready     (u_head.head_ready),
   .complete_valid (gct_complete_o.valid),
   .complete_gct   (gct_complete_o.gct),
   .flush_valid    (gct_flush_o.valid),
@@ -234,8 +260,8 @@ bind enc_gct enc_gct_chk u_chk (
   .fence_i_req    (gct_ifu_fence_i_o),
   .fence_i_done   (ifu_gct_fence_i_done_i),
   .trap_irq       (trap_irq),
-  .last_flush     (flush_q.valid),
-  .wfi_complete   (do_complete && head_sys && sys_op_q == SYS_WFI),
+  .last_flush     (gct_flush_o.valid),
+  .wfi_complete   (do_complete && u_head.head_sys && u_head.sys_op_q == SYS_WFI),
   .irq_wake       (irq_wake),
   .head_serial    (head_entry.serial),
   .head_live      (head_live),
