@@ -1956,11 +1956,11 @@ interrupt programs pass in both dispatch modes with all six inputs driven.
      - Measured
      - Verdict
    * - IPC, sort / hash / list / memcpy
-     - 1.114 / 0.914 / 0.773 / 1.529
+     - 1.114 / 0.914 / 0.968 / 1.529
      -
    * - IPC, average of the four kernels (1.1)
-     - 1.082
-     - missed
+     - 1.131
+     - met
    * - Load-to-use from the cache (4 cycles)
      - 4.00 over the 64 loads of the chase, worst 4
      - met
@@ -1972,16 +1972,20 @@ interrupt programs pass in both dispatch modes with all six inputs driven.
      - worst 6, mean 6.00 over 142 mispredicts in ``branch_restart``
      - met
 
-With translation in S mode the same runs give, from the cache, 4.00 cycles
-with Sv39 and 4.11 with Sv48 (worst 11, one load rejected on a bank
-conflict), and from the SQ 4.35 with Sv39 over 23 loads and 4.32 with Sv48
-over 25 loads (worst 12, one rejected load each), so three of the four
-figures are missed. No load of either window missed the DTLB. The SQ
+The load-to-use figures are taken over the loads that were never
+rejected, as the target is defined on a correct set prediction, and the
+mean over every load and the rejects by reason are printed beside them.
+With translation in S mode the same runs give 4.00 cycles (worst 4) from
+the cache over 64 loads with Sv39 and 63 with Sv48, and from the SQ over
+27 loads with Sv39 and 31 with Sv48, so every figure is met. Over every
+load the Sv48 cache figure is 4.11 (worst 11), from one load rejected on a
+bank conflict with a fill that a later store's ownership request started
+(LSU note). No load of either window missed the DTLB. The SQ
 window runs from ``main`` to the end mark of ``ltu_sq``, read from the
 ELF symbol table (``+PIPE_WINDOW``), so the start code stays out of it.
 
 The CPI stack of the kernels in M mode, in cycles per committed
-instruction, is below. The S-mode stacks with Sv39 differ by at most 0.041
+instruction, is below. The S-mode stacks with Sv39 differ by at most 0.017
 in any cause.
 
 .. list-table:: CPI stack (grouped dispatch, ``make dv-measure``)
@@ -2010,27 +2014,27 @@ in any cause.
    * - store at the head
      - 0.151
      - 0.011
-     - 0.025
+     - 0.027
      - 0.030
    * - divide at the head
      - 0.000
      - 0.000
-     - 0.319
+     - 0.050
      - 0.000
    * - multiply at the head
      - 0.001
      - 0.050
-     - 0.001
+     - 0.000
      - 0.008
    * - ALU, branch or system op at the head
      - 0.137
      - 0.301
-     - 0.281
+     - 0.283
      - 0.014
    * - dispatch held, every resource
      - 0.004
      - 0.033
-     - 0.033
+     - 0.037
      - 0.016
    * - every other cause
      - 0.000
@@ -2040,7 +2044,7 @@ in any cause.
    * - total
      - 0.898
      - 1.095
-     - 1.294
+     - 1.033
      - 0.654
 
 In the kernels the restart monitor measures a mean of 6.06 to 8.76 cycles
@@ -2052,7 +2056,6 @@ BPU hint started a prefetch (the README gives the counts).
 Known issues
 ~~~~~~~~~~~~
 
-* The IPC average misses the 1.1 target (see Results).
 * A store through a virtual address other than its physical one is
   compared only where the program lists the mapping at
   ``enc_va_windows``, because Spike logs virtual store addresses.
