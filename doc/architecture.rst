@@ -444,54 +444,54 @@ the current RTL are:
      - Standard cells (um2)
      - Registers
    * - enc_bpu
-     - 337
-     - 4,159
+     - 362
+     - 4,152
      -
    * - enc_ifu
-     - 272
-     - 4,247
+     - 172
+     - 4,226
      -
    * - enc_idu
-     - 255
-     - 5,105
+     - 250
+     - 5,053
      -
    * - enc_map
-     - 455
-     - 2,260
-     - 2,126
+     - 521
+     - 2,261
+     - 2,127
    * - enc_isu
-     - 194
-     - 8,223
+     - 133
+     - 8,372
      - 5,673
    * - enc_gct
-     - 194
-     - 2,493
-     - 3,759
+     - 248
+     - 2,507
+     - 3,783
    * - enc_fxu
-     - 206
-     - 14,107
+     - 37
+     - 14,186
      -
    * - enc_fpu
-     - 174
-     - 7,131
+     - 197
+     - 7,127
      -
    * - enc_lsu
-     - 170
-     - 7,455
+     - 306
+     - 7,488
      -
    * - enc_dcu
-     - 309
-     - 9,917
+     - 284
+     - 9,914
      -
    * - enc_mmu
-     - 371
-     - 6,599
+     - 312
+     - 6,618
      -
 
-No endpoint fails, and map, isu and gct take 18.1% of the 71,749 um2 of
-standard cells. The unit notes keep the figures of the builds in which
-each unit's paths were worked on, most of them taken at the full period
-before the 90% aim. Layout is run unit by unit (``doc/layout.rst``).
+No endpoint fails, and map, isu and gct take 18.3% of the 71,965 um2 of
+standard cells. The FXU's worst path starts in the divider's first cycle.
+The unit notes keep the figures of the builds in which each unit's paths
+were worked on, most of them taken at the full period before the 90% aim. Layout is run unit by unit (``doc/layout.rst``).
 
 Unit notes
 ----------
