@@ -1738,9 +1738,9 @@ end of reset to the end of the run.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth`` on the final RTL has 526,191 cells, 75,187
+The netlist of ``make synth`` on the final RTL has 530,952 cells, 74,997
 of them registers. ``make gate`` ran both checks one after the other in
-1 minute 53 seconds, each time below including the simulator's compile of
+2 minutes 10 seconds, each time below including the simulator's compile of
 the netlist, on six cores of an eight-core machine shared with layout runs.
 
 .. list-table:: Gate-level runs (``make gate``)
@@ -1752,12 +1752,12 @@ the netlist, on six cores of an eight-core machine shared with layout runs.
    * - ``gate-reset``
      - passed: no control output unknown in the 3,000 cycles after reset,
        no L2 error
-     - 23 s
+     - 30 s
    * - ``gate-sim``, ``memcpy``
      - passed: ``tohost`` read back as 1 at cycle 12,806 after reset, the
        63,028 bytes of memory equal to Spike's, of which Spike stored
        8,208, and no control output unknown in 14,307 cycles
-     - 89 s
+     - 100 s
 
 On an earlier netlist, before the trap-value and read-channel changes, the
 same testbench with ``GATE_PROGRAM`` set also passed on the netlist with
