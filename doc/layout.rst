@@ -123,9 +123,10 @@ parasitics.
 Results
 -------
 
-Measured with ``make pnr UNIT=<name>`` on the RTL of commit b476f29, the
-first with the RTL laid out by the formatter, for every unit. Slack is the
-worst over all endpoints, in ps, and areas are in um2.
+Measured with ``make pnr UNIT=<name>`` for every unit on the RTL of the
+release. The RTL column names the commit each unit was laid out from, and
+no unit's RTL changed after it. Slack is the worst over all endpoints, in
+ps, and areas are in um2.
 
 .. list-table::
    :header-rows: 1
@@ -143,7 +144,7 @@ worst over all endpoints, in ps, and areas are in um2.
      - Equivalence
      - Time
    * - enc_map
-     - b476f29
+     - 5423176
      - 25,074
      - 2,816
      - 7 (1,639)
@@ -153,21 +154,21 @@ worst over all endpoints, in ps, and areas are in um2.
      - 0
      - 0
      - proved
-     - 3.6 min
+     - 5.3 min
    * - enc_gct
-     - b476f29
-     - 23,856
-     - 3,157
+     - 17fb7b9
+     - 24,252
+     - 3,188
      - none
      - 7,498
-     - 660.6 / 1,122.6
-     - 18.8 / 20.6
+     - 809.7 / 1,147.8
+     - 24.8 / 19.6
      - 0
      - 0
      - proved
-     - 3.2 min
+     - 6.5 min
    * - enc_isu
-     - b476f29
+     - 17fb7b9
      - 92,817
      - 10,337
      - 46 (4,699)
@@ -177,21 +178,21 @@ worst over all endpoints, in ps, and areas are in um2.
      - 0
      - 0
      - proved
-     - 10.0 min
+     - 9.6 min
    * - enc_ifu
-     - b476f29
-     - 44,992
-     - 5,140
+     - 5423176
+     - 45,932
+     - 5,233
      - 12 (12,680)
-     - 43,930
-     - 289.9 / 827.9
-     - 27.1 / 19.9
+     - 43,941
+     - 168.9 / 760.6
+     - 24.0 / 19.1
      - 0
      - 0
      - proved
-     - 5.1 min
+     - 4.3 min
    * - enc_idu
-     - b476f29
+     - 17fb7b9
      - 38,619
      - 5,058
      - none
@@ -201,33 +202,33 @@ worst over all endpoints, in ps, and areas are in um2.
      - 0
      - 0
      - proved
-     - 5.2 min
+     - 5.1 min
    * - enc_bpu
-     - b476f29
-     - 46,484
-     - 5,095
+     - 5423176
+     - 48,478
+     - 5,252
      - 30 (15,168)
      - 50,093
-     - 555.3 / 1,092.5
-     - 31.1 / 18.6
-     - 0
-     - 0
-     - proved
-     - 5.4 min
-   * - enc_lsu
-     - b476f29
-     - 63,423
-     - 8,070
-     - none
-     - 19,384
-     - 257.0 / 796.2
-     - 35.3 / 18.2
+     - 377.9 / 1,062.8
+     - 25.4 / 20.2
      - 0
      - 0
      - proved
      - 6.9 min
+   * - enc_fxu
+     - 17fb7b9
+     - 119,358
+     - 15,410
+     - none
+     - 35,911
+     - 211.9 / 766.3
+     - 38.8 / 19.7
+     - 0
+     - 0
+     - proved
+     - 16.8 min
    * - enc_fpu
-     - b476f29
+     - 17fb7b9
      - 58,166
      - 7,242
      - none
@@ -237,21 +238,33 @@ worst over all endpoints, in ps, and areas are in um2.
      - 0
      - 0
      - proved
-     - 6.2 min
+     - 6.9 min
    * - enc_dcu
-     - b476f29
-     - 116,678
-     - 12,453
+     - 5423176
+     - 114,116
+     - 12,236
      - 68 (17,460)
      - 70,669
-     - 91.2 / 680.6
-     - 28.0 / 15.7
+     - 73.1 / 676.4
+     - 27.0 / 16.4
      - 0
      - 0
      - proved
-     - 8.4 min
+     - 9.8 min
+   * - enc_lsu
+     - 5423176
+     - 64,985
+     - 8,175
+     - none
+     - 19,430
+     - 251.8 / 787.3
+     - 30.1 / 19.0
+     - 0
+     - 0
+     - proved
+     - 6.8 min
    * - enc_mmu
-     - b476f29
+     - 17fb7b9
      - 60,926
      - 7,469
      - 16 (4,120)
@@ -261,26 +274,14 @@ worst over all endpoints, in ps, and areas are in um2.
      - 0
      - 0
      - proved
-     - 9.2 min
-   * - enc_fxu
-     - b476f29
-     - 121,901
-     - 15,680
-     - none
-     - 35,914
-     - 184.7 / 775.4
-     - 36.4 / 18.8
-     - 0
-     - 0
-     - proved
-     - 13.4 min
+     - 12.8 min
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
 Each unit is laid out whole and at full size, also those past 40,000 cells
-(``enc_fxu`` has 93,600 after synthesis). The time is the wall time of
-``make pnr`` on an eight-core machine running three units at a time on six
-cores, with the flow on two cores each.
+(``enc_fxu`` has 94,130 after synthesis). The time is the wall time of
+``make pnr`` on an eight-core machine running two or three units at a time
+beside simulation and synthesis runs, with the flow on two cores each.
 Every unit in the table passes. A hold slack under the repair margin of
 20 ps, as at BC on most units, is still met.
 
