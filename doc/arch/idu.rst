@@ -345,7 +345,7 @@ Implementation
 All storage is in flops. Packet, instruction and group payloads are not
 reset, but their valid bits and the pointers are.
 
-Synthesis of the unit alone (gatesyn, effort low, ASAP7 RVT SS, the core's
+Synthesis of the unit alone (effort low, ASAP7 RVT SS, the core's
 constraints with inputs at 40% of the period) gave about 30,600 cells, 6,000
 of them flops, and met the 2.5 ns clock by an estimate of 83 ps (64 ps
 without the bypasses, 30,100 cells). With the OpenROAD wire figures at the
@@ -355,7 +355,7 @@ into the G2 register, from the CSR inputs through decode into the redirect
 register, and from the fetch port through extraction into the buffer
 pointers. In the core the fetch port comes straight from the IFU's output
 register, so the last of these has more room than the unit's constraints
-give it. The period gatesyn reaches with a fast build grew from 2,228 ps to
+give it. The period synthesis reaches with a fast build grew from 2,228 ps to
 2,580 ps: the clock is met by sizing, with less to spare than before.
 
 In the synthesis of the whole core (``make synth``) the unit missed the clock
