@@ -1227,7 +1227,7 @@ such a net take different values at two of its readers in one trace.
        entries ahead of it
      - Full size (16 entries). The predictor pushes only while the queue
        has room
-     - unbounded, 3 to 12 minutes
+     - unbounded, 4 to 23 minutes with the machine's load
      - ``enc_bpu_ftq_chk``, with a reference queue of whole start and
        target addresses
    * - Completion table (``enc_gct``): a completion names the head group of
@@ -1250,7 +1250,7 @@ such a net take different values at two of its readers in one trace.
      - ``enc_gct_chk`` (``a_complete_whole``, ``a_complete_head``,
        ``a_head_held``, ``a_flush_empties``, ``a_redirect_tail``,
        ``a_dispatch_tail``). The proof's assumption on mispredict tags is
-       now checked in every simulation by ``a_redirect_in_table`` and
+       also checked in every simulation by ``a_redirect_in_table`` and
        ``a_redirect_in_flight``
    * - Store queue order (``enc_lsu_sq``): only committed stores drain or
        leave the head, the head moves by one at most and always after a
@@ -1335,11 +1335,13 @@ such a net take different values at two of its readers in one trace.
        time
      - ``enc_map_chk`` (``a_owners``, ``a_complete_held``)
 
-``make formal`` with eight jobs passed all eight proofs in 11 min 57 s,
-with 19 min 56 s of processor time. The fetch target queue's proof took
-716 s, the store queue order's 267 s and the completion table's 250 s, and
-every other proof under 100 s, so the fetch target queue's proof sets the
-time of the target on any number of cores.
+In the continuous-integration run held to two cores, ``make formal`` with
+two jobs passed all nine proofs in 8 min 19 s. By the processor time that
+the proof tool reports, the fetch target queue's proof took 280 s, the
+completion table's 220 s, the store queue order's 215 s, the mapper's
+175 s and every other proof 30 s or less. On a loaded machine the fetch
+target queue's proof has taken up to 23 minutes, and it sets the time of
+the target on any number of cores.
 
 The mapper's ownership proof runs on a mapper reduced through the
 parameters of ``enc_map`` (mapper note, section Formal proof). ``abc pdr``
@@ -1609,12 +1611,9 @@ points). That run predates the count of mispredicted branches in the last
 slot.
 
 In the final run of the test command, every cover property of the
-checkers and the commit monitor was hit at the top level but
-``c_prefetch_pmp`` of the IFU checker: no program puts a predicted target
-or a next line into a region PMP refuses for execute. ``tb_ifu_prefetch``
-drives that case, and its cover counts are read only with ``COV_UNITS=1``.
-``pmp_prefetch`` has since been added for this point (see Cover points).
-The test command has not been run with it.
+checkers and the commit monitor was hit at the top level, and
+``c_prefetch_pmp`` of the IFU checker 285 times, all of them in the runs
+of ``pmp_prefetch``.
 
 After ``make test``, ``make coverage`` took 18 seconds (15 s of
 processor time) with ``JOBS=2``, for the merge and the report. The
@@ -1939,8 +1938,8 @@ Results
 -------
 
 The final run of the test command on a fresh clone, with an empty
-``HOME``, gave 373 passed and 0 failed in ``make test`` (the unit tests,
-332 top-level runs in Verilator and the four-state and random-start runs in
+``HOME``, gave 378 passed and 0 failed in ``make test`` (the unit tests,
+336 top-level runs in Verilator and the four-state and random-start runs in
 the simulator), every proof of ``make formal``, line and branch coverage
 met in every unit, and 28 of 30 mutants killed with M03 proved equivalent
 and M13 waived. Every program passes in M mode in both dispatch modes, the
