@@ -1872,10 +1872,10 @@ which the simulator compiles in seconds (2.5 s of processor time for
 ``tb_enc_core``) and Verilator in minutes.
 
 ``.ci/run`` on a fresh clone of the final tree, with an empty ``HOME``,
-passed in 16 minutes 47 seconds on eight cores. Held to two cores with
+passed in 16 minutes 17 seconds on eight cores. Held to two cores with
 ``taskset -c 0,1``, so that ``nproc`` and every job count gave two, it
-passed in 48 minutes 40 seconds, while unit layouts ran on the other six
-cores. Before the suite ran once, ``.ci/run`` took 34 minutes 30 seconds on
+passed in 40 minutes 55 seconds, while unit layouts, synthesis and
+gate-level runs used the other six cores. Before the suite ran once, ``.ci/run`` took 34 minutes 30 seconds on
 eight cores.
 
 Each top-level run is cut after ``DV_TIMEOUT`` seconds, each unit test
