@@ -176,6 +176,7 @@ module enc_core
   sfence_t                     mmu_ifu_sfence;
   logic                        gct_ifu_fence_i;
   logic                        ifu_gct_fence_i_done;
+  hyp_trap_t                   ifu_gct_fetch_htrap;
   logic                        lsu_gct_sq_empty;
   order_flush_t                lsu_gct_order;
   logic                        lsu_gct_side_effect;
@@ -260,7 +261,8 @@ module enc_core
     .dcu_ifu_iline_i        (dcu_ifu_iline),
     .gct_ifu_fence_i_i      (gct_ifu_fence_i),
     .ifu_gct_fence_i_done_o (ifu_gct_fence_i_done),
-    .lsu_gct_sq_empty_i     (lsu_gct_sq_empty)
+    .lsu_gct_sq_empty_i     (lsu_gct_sq_empty),
+    .ifu_gct_fetch_htrap_o  (ifu_gct_fetch_htrap)
   );
 
   enc_idu u_idu (
@@ -364,6 +366,7 @@ module enc_core
     .gct_ifu_fence_i_o      (gct_ifu_fence_i),
     .ifu_gct_fence_i_done_i (ifu_gct_fence_i_done),
     .dcu_gct_bus_err_i      (dcu_gct_bus_err),
+    .ifu_gct_fetch_htrap_i  (ifu_gct_fetch_htrap),
     .gct_complete_o         (gct_complete),
     .gct_flush_o            (gct_flush),
     .gct_csr_o              (gct_csr)

@@ -11,6 +11,7 @@ package enc_pkg;
   localparam int unsigned PPN_W = PADDR_W - 12;
   localparam int unsigned ASID_W = 16;
   localparam int unsigned SATP_PPN_W = 44;
+  localparam int unsigned VMID_W = 14;
 
   typedef logic [XLEN-1:0] xlen_t;
   typedef logic [VADDR_W-1:0] vaddr_t;
@@ -128,21 +129,30 @@ package enc_pkg;
     EXC_STORE_ACCESS     = 5'd7,
     EXC_ECALL_U          = 5'd8,
     EXC_ECALL_S          = 5'd9,
+    EXC_ECALL_VS         = 5'd10,
     EXC_ECALL_M          = 5'd11,
     EXC_INSTR_PAGE       = 5'd12,
     EXC_LOAD_PAGE        = 5'd13,
     EXC_STORE_PAGE       = 5'd15,
+    EXC_INSTR_GUEST_PAGE = 5'd20,
+    EXC_LOAD_GUEST_PAGE  = 5'd21,
+    EXC_VIRTUAL_INSTR    = 5'd22,
+    EXC_STORE_GUEST_PAGE = 5'd23,
     // Internal causes, never written to mcause or scause
     EXC_FLUSH_ORDER      = 5'd24,  // ordering violation: refetch from group start
     EXC_FLUSH_SCALAR     = 5'd25   // replay the group one instruction at a time
   } exc_cause_e;
 
   localparam int unsigned IRQ_SSI = 1;
+  localparam int unsigned IRQ_VSSI = 2;
   localparam int unsigned IRQ_MSI = 3;
   localparam int unsigned IRQ_STI = 5;
+  localparam int unsigned IRQ_VSTI = 6;
   localparam int unsigned IRQ_MTI = 7;
   localparam int unsigned IRQ_SEI = 9;
+  localparam int unsigned IRQ_VSEI = 10;
   localparam int unsigned IRQ_MEI = 11;
+  localparam int unsigned IRQ_SGEI = 12;  // never pending, GEILEN is 0
 
   typedef struct packed {
     logic       valid;
@@ -169,6 +179,29 @@ package enc_pkg;
   localparam logic [11:0] CSR_STVAL = 12'h143;
   localparam logic [11:0] CSR_SIP = 12'h144;
   localparam logic [11:0] CSR_SATP = 12'h180;
+  localparam logic [11:0] CSR_VSSTATUS = 12'h200;
+  localparam logic [11:0] CSR_VSIE = 12'h204;
+  localparam logic [11:0] CSR_VSTVEC = 12'h205;
+  localparam logic [11:0] CSR_VSSCRATCH = 12'h240;
+  localparam logic [11:0] CSR_VSEPC = 12'h241;
+  localparam logic [11:0] CSR_VSCAUSE = 12'h242;
+  localparam logic [11:0] CSR_VSTVAL = 12'h243;
+  localparam logic [11:0] CSR_VSIP = 12'h244;
+  localparam logic [11:0] CSR_VSATP = 12'h280;
+  localparam logic [11:0] CSR_HSTATUS = 12'h600;
+  localparam logic [11:0] CSR_HEDELEG = 12'h602;
+  localparam logic [11:0] CSR_HIDELEG = 12'h603;
+  localparam logic [11:0] CSR_HIE = 12'h604;
+  localparam logic [11:0] CSR_HTIMEDELTA = 12'h605;
+  localparam logic [11:0] CSR_HCOUNTEREN = 12'h606;
+  localparam logic [11:0] CSR_HGEIE = 12'h607;
+  localparam logic [11:0] CSR_HENVCFG = 12'h60A;
+  localparam logic [11:0] CSR_HTVAL = 12'h643;
+  localparam logic [11:0] CSR_HIP = 12'h644;
+  localparam logic [11:0] CSR_HVIP = 12'h645;
+  localparam logic [11:0] CSR_HTINST = 12'h64A;
+  localparam logic [11:0] CSR_HGATP = 12'h680;
+  localparam logic [11:0] CSR_HGEIP = 12'hE12;
   localparam logic [11:0] CSR_MVENDORID = 12'hF11;
   localparam logic [11:0] CSR_MARCHID = 12'hF12;
   localparam logic [11:0] CSR_MIMPID = 12'hF13;
@@ -188,6 +221,8 @@ package enc_pkg;
   localparam logic [11:0] CSR_MCAUSE = 12'h342;
   localparam logic [11:0] CSR_MTVAL = 12'h343;
   localparam logic [11:0] CSR_MIP = 12'h344;
+  localparam logic [11:0] CSR_MTINST = 12'h34A;
+  localparam logic [11:0] CSR_MTVAL2 = 12'h34B;
   localparam logic [11:0] CSR_PMPCFG0 = 12'h3A0;  // pmpcfg0, pmpcfg2 (even only)
   localparam logic [11:0] CSR_PMPCFG2 = 12'h3A2;
   localparam logic [11:0] CSR_PMPADDR0 = 12'h3B0;  // pmpaddr0..15
@@ -201,13 +236,21 @@ package enc_pkg;
   localparam logic [3:0] SATP_MODE_BARE = 4'd0;
   localparam logic [3:0] SATP_MODE_SV39 = 4'd8;
   localparam logic [3:0] SATP_MODE_SV48 = 4'd9;
+  localparam logic [3:0] HGATP_MODE_SV39X4 = 4'd8;
+  localparam logic [3:0] HGATP_MODE_SV48X4 = 4'd9;
+
+  // htinst and mtinst of a guest-page fault met on a VS-stage PTE read
+  localparam logic [31:0] TINST_PTE_READ = 32'h0000_3000;
 
   localparam int unsigned NUM_PMP = 16;
 
-  // CSR state other units need, driven by the GCT from its registers
+  // CSR state other units need, driven by the GCT from its registers. It
+  // changes only at a refetch, so every op in flight sees one value.
   typedef struct packed {
     priv_e                 priv;        // current privilege
+    logic                  virt;        // virtualization mode V
     priv_e                 ls_priv;     // effective privilege of loads and stores (MPRV)
+    logic                  ls_virt;     // effective V of loads and stores (MPRV with MPV)
     logic [3:0]            satp_mode;
     logic [ASID_W-1:0]     satp_asid;
     logic [SATP_PPN_W-1:0] satp_ppn;
@@ -219,7 +262,38 @@ package enc_pkg;
     logic                  tsr;
     logic [2:0]            frm;
     logic                  scalar_mode; // mdispctl.SCALAR
+    // VS stage
+    logic [3:0]            vsatp_mode;
+    logic [ASID_W-1:0]     vsatp_asid;
+    logic [SATP_PPN_W-1:0] vsatp_ppn;
+    logic                  vs_sum;      // vsstatus.SUM
+    logic                  vs_mxr;      // vsstatus.MXR
+    logic [1:0]            vs_fs;       // vsstatus.FS
+    // G stage
+    logic [3:0]            hgatp_mode;
+    logic [VMID_W-1:0]     hgatp_vmid;
+    logic [SATP_PPN_W-1:0] hgatp_ppn;
+    // hstatus
+    logic                  spvp;
+    logic                  hu;
+    logic                  vtvm;
+    logic                  vtw;
+    logic                  vtsr;
   } csr_state_t;
+
+  // Translation context of one load or store, chosen in the LSU
+  typedef struct packed {
+    logic  virt;  // two-stage translation through vsatp and hgatp
+    priv_e priv;  // privilege the access is checked at
+    logic  hlvx;  // HLVX: execute permission in place of read, in both stages
+  } acc_ctx_t;
+
+  // Trap values beside tval for a fault of a guest access
+  typedef struct packed {
+    logic  gva;        // tval holds a guest virtual address
+    logic  pte_read;   // guest-page fault met on a VS-stage PTE read
+    xlen_t gpa_shift;  // guest physical address shifted right by two
+  } hyp_trap_t;
 
   // ==========================================================================
   // MICRO-OP CLASSES AND OPERATIONS
@@ -309,6 +383,10 @@ package enc_pkg;
     MEM_AMOMAXU
   } mem_op_e;
 
+  // Loads and STAs carry the hypervisor access marks in uop.rm
+  localparam int unsigned RM_HYP = 0;   // HLV, HLVX or HSV: V=1 at hstatus.SPVP
+  localparam int unsigned RM_HLVX = 1;  // HLVX: execute permission in place of read
+
   typedef enum logic [OP_W-1:0] {
     SYS_CSRRW,
     SYS_CSRRS,
@@ -323,7 +401,9 @@ package enc_pkg;
     SYS_WFI,
     SYS_FENCE,
     SYS_FENCE_I,
-    SYS_SFENCE_VMA
+    SYS_SFENCE_VMA,
+    SYS_HFENCE_VVMA,
+    SYS_HFENCE_GVMA
   } sys_op_e;
 
   typedef enum logic [OP_W-1:0] {
@@ -568,6 +648,7 @@ package enc_pkg;
     logic               taken;      // branch or jump taken
     vaddr_t             next_pc;    // taken target
     logic [4:0]         fflags;
+    hyp_trap_t          htrap;      // loads and stores only
   } finish_t;
 
   // Branch mispredict, FXU to everyone, one cycle after EX
@@ -676,6 +757,7 @@ package enc_pkg;
   typedef struct packed {
     xlen_t  rdata;
     logic   illegal;
+    logic   virt_instr;  // with illegal: virtual-instruction exception in place of illegal
   } sys_resp_t;
 
   // CSR bus, GCT to MMU (PMP registers)
@@ -685,12 +767,24 @@ package enc_pkg;
     xlen_t        wdata;
   } csr_bus_t;
 
+  // Address-translation fences. SFENCE.VMA in V=1 is a guest fence, and a
+  // write of vsatp or hgatp that turns translation on or off is sent as a
+  // G-stage fence of every VMID.
+  typedef enum logic [1:0] {
+    SFENCE_HOST,    // SFENCE.VMA in HS or M: host entries
+    SFENCE_GUEST,   // SFENCE.VMA in VS, HFENCE.VVMA: guest entries of vmid
+    SFENCE_GSTAGE   // HFENCE.GVMA: guest and G-stage entries of vmid, or of all
+  } sfence_kind_e;
+
   typedef struct packed {
     logic               valid;
+    sfence_kind_e       kind;
     logic               has_addr;
     logic               has_asid;
+    logic               has_vmid;  // G-stage fence of one VMID; guest fences always have one
     vaddr_t             vaddr;
     logic [ASID_W-1:0]  asid;
+    logic [VMID_W-1:0]  vmid;
   } sfence_t;
 
   // ==========================================================================
@@ -703,14 +797,16 @@ package enc_pkg;
     logic    store;     // store, SC or AMO
     logic    exec;      // walker-free check only, unused by the load pipes
     mem_size_e size;    // granules the PMP checks
+    acc_ctx_t ctx;
   } tlb_req_t;
 
   typedef struct packed {
-    logic    valid;
-    logic    miss;       // DTLB miss, walk requested
-    paddr_t  paddr;
-    exc_t    exc;        // page or access fault
-    logic    io;         // address below IO_LIMIT
+    logic      valid;
+    logic      miss;       // DTLB miss, walk requested
+    paddr_t    paddr;
+    exc_t      exc;        // page, guest-page or access fault
+    hyp_trap_t htrap;      // with exc
+    logic      io;         // address below IO_LIMIT
   } tlb_resp_t;
 
   // ITLB miss, IFU to MMU
@@ -736,8 +832,12 @@ package enc_pkg;
     logic              x;
     logic              u;
     logic              g;
-    exc_t              exc;   // page or access fault found by the walk
+    exc_t              exc;   // page, guest-page or access fault found by the walk
+    hyp_trap_t         htrap; // with exc
     logic [ASID_W-1:0] asid;  // ASID the walk used
+    logic              virt;  // guest entry
+    logic [VMID_W-1:0] vmid;  // VMID the walk used, guest entries
+    logic              piece; // piece of a larger leaf
   } itlb_fill_t;
 
   // Fetch PMP check, IFU to MMU, combinational; answered per 4-byte granule

@@ -107,7 +107,7 @@ module enc_fxu_ex
                   result_o[p].data  = sys_resp_i.rdata;
                   if (sys_resp_i.illegal) begin
                     result_o[p].exc.valid = 1'b1;
-                    result_o[p].exc.cause = EXC_ILLEGAL;
+                    result_o[p].exc.cause = sys_resp_i.virt_instr ? EXC_VIRTUAL_INSTR : EXC_ILLEGAL;
                   end
                 end
                 FU_MUL: begin

@@ -54,6 +54,10 @@ module enc_gct
   output logic                              gct_ifu_fence_i_o,
   input  logic                              ifu_gct_fence_i_done_i,
   input  bus_err_t                          dcu_gct_bus_err_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Fetch guest-page faults are not taken yet
+  input  hyp_trap_t                         ifu_gct_fetch_htrap_i,
+  // verilator lint_on UNUSEDSIGNAL
 
   // BROADCASTS
   output complete_t                         gct_complete_o,

@@ -235,6 +235,7 @@ module enc_gct_csr
   assign sys_write_o  = write;
   assign sys_o.rdata  = rdata;
   assign sys_o.illegal = illegal;
+  assign sys_o.virt_instr = 1'b0;
 
   // ==========================================================================
   // CSR WRITE

@@ -29,7 +29,8 @@ module enc_ifu
   input  iline_resp_t              dcu_ifu_iline_i,
   input  logic                     gct_ifu_fence_i_i,
   output logic                     ifu_gct_fence_i_done_o,
-  input  logic                     lsu_gct_sq_empty_i
+  input  logic                     lsu_gct_sq_empty_i,
+  output hyp_trap_t                ifu_gct_fetch_htrap_o
 );
 
 
@@ -496,5 +497,8 @@ module enc_ifu
   );
 
   assign ifu_idu_fetch_valid_o = out_valid_q && !redirect_valid;
+
+  // Fetch guest-page faults are not made yet
+  assign ifu_gct_fetch_htrap_o = '0;
 
 endmodule

@@ -175,7 +175,8 @@ module enc_mmu_dtlb
     row = rdata[0];
     for (int w = 0; w < DTLB_WAYS; w++) begin
       sweep_clear[w] = sweep_cmp_q &&
-          fence_hits(fence_i, {row[w].tag, sweep_set_q}, row[w].asid, a1_global_q[0][w]);
+          fence_hits(fence_i, KIND_HOST, {row[w].tag, sweep_set_q}, vmid_t'(0), row[w].asid,
+                     a1_global_q[0][w], 1'b0);
     end
   end
 

@@ -147,7 +147,8 @@ module enc_mmu_l2tlb
   always_comb begin
     for (int w = 0; w < L2_WAYS; w++) begin
       sweep_clear[w] = sweep_cmp_q &&
-          fence_hits(fence_i, {row[w].tag, sweep_set_q}, row[w].asid, m1_global_q[w]);
+          fence_hits(fence_i, KIND_HOST, {row[w].tag, sweep_set_q}, vmid_t'(0), row[w].asid,
+                     m1_global_q[w], 1'b0);
     end
   end
 

@@ -69,6 +69,24 @@ package enc_mmu_pkg;
   typedef logic [VPN_W-1:0] vpn_t;
   typedef logic [ASID_W-1:0] asid_t;
   typedef logic [PPN_W-1:0] ppn_t;
+  typedef logic [VMID_W-1:0] vmid_t;
+
+  // Kind of a cached translation. Host entries map a virtual address of
+  // V=0, guest entries a guest virtual address to a physical address through
+  // both stages, and G-stage entries (L2 TLB and PTE cache only) a guest
+  // physical address to a physical address.
+  typedef enum logic [1:0] {
+    KIND_HOST,
+    KIND_GUEST,
+    KIND_GSTAGE
+  } tkind_e;
+
+  // Context a lookup compares with an entry's tag
+  typedef struct packed {
+    tkind_e kind;
+    vmid_t  vmid;   // guest and G-stage entries
+    asid_t  asid;   // host and guest entries
+  } tctx_t;
 
   // ==========================================================================
   // ENTRIES
@@ -81,6 +99,15 @@ package enc_mmu_pkg;
     logic u;
     logic d;
   } perm_t;
+
+  // G-stage permissions of a guest entry, U and A being set in every cached
+  // one; all set in a guest entry made under hgatp Bare
+  typedef struct packed {
+    logic r;
+    logic w;
+    logic x;
+    logic d;
+  } gperm_t;
 
   // 4 KiB entry in a DTLB array, whose valid and global bits are flops
   typedef struct packed {
@@ -120,21 +147,34 @@ package enc_mmu_pkg;
     ppn_t               ppn;
   } ptec_entry_t;
 
-  // Translation found by the L2 TLB or a walk
+  // Translation found by the L2 TLB or a walk. A guest leaf is combined:
+  // its size is the smaller of the two stages' leaves, and piece is set when
+  // that is smaller than the VS-stage or host leaf.
   typedef struct packed {
     vpn_t       vpn;
+    tkind_e     kind;
+    vmid_t      vmid;
     asid_t      asid;
     ppn_t       ppn;
     page_size_e size;
     perm_t      perm;
+    gperm_t     gperm;
     logic       g;
+    logic       piece;
   } leaf_t;
 
   typedef enum logic [1:0] {
     RESULT_LEAF,
     RESULT_PAGE_FAULT,
-    RESULT_ACCESS_FAULT
+    RESULT_ACCESS_FAULT,
+    RESULT_GUEST_PAGE_FAULT
   } result_e;
+
+  // What a guest-page fault keeps for htval and htinst
+  typedef struct packed {
+    logic  pte_read;   // met on the G-stage translation of a VS-stage PTE address
+    xlen_t gpa_shift;  // guest physical address shifted right by two
+  } gfault_t;
 
   // ==========================================================================
   // WALKS AND FENCES
@@ -158,24 +198,34 @@ package enc_mmu_pkg;
     logic               g;
   } ptec_write_t;
 
-  // SFENCE.VMA as the TLBs see it
+  // Fence as the TLBs see it
   typedef struct packed {
-    logic  start;     // first cycle, flop TLBs and full clears
-    logic  has_addr;
-    logic  has_asid;
-    vpn_t  vpn;
-    asid_t asid;
+    logic         start;     // first cycle, flop TLBs and full clears
+    sfence_kind_e kind;
+    logic         has_addr;
+    logic         has_asid;
+    logic         has_vmid;
+    vpn_t         vpn;
+    asid_t        asid;
+    vmid_t        vmid;
   } fence_op_t;
 
-  // An entry of a 4 KiB page goes when the fence names it
+  // An entry of a 4 KiB page goes when the fence names it. A piece entry
+  // goes with every fence of its kind that has an address, because it can
+  // sit in another set than the address fenced.
   // verilator lint_off UNUSEDSIGNAL
   // The start bit is not part of the match
-  function automatic logic fence_hits(fence_op_t f, vpn_t vpn, asid_t asid, logic g);
+  function automatic logic fence_hits(fence_op_t f, tkind_e kind, vpn_t vpn, vmid_t vmid,
+                                      asid_t asid, logic g, logic piece);
     logic page;
     logic space;
-    page  = !f.has_addr || (vpn == f.vpn);
+    page  = !f.has_addr || (vpn == f.vpn) || piece;
     space = !f.has_asid || ((asid == f.asid) && !g);
-    return page && space;
+    unique case (f.kind)
+      SFENCE_HOST:  return (kind == KIND_HOST) && page && space;
+      SFENCE_GUEST: return (kind == KIND_GUEST) && (vmid == f.vmid) && page && space;
+      default:      return (kind != KIND_HOST) && (!f.has_vmid || (vmid == f.vmid));
+    endcase
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -211,7 +211,7 @@ module enc_mmu_walker
             level_q <= start_i.level;
             table_q <= start_i.table_ppn;
             g_q     <= start_i.g;
-            leaf_q  <= '{vpn: start_i.vpn, asid: start_i.asid, size: PAGE_4K, default: '0};
+            leaf_q  <= '{vpn: start_i.vpn, asid: start_i.asid, size: PAGE_4K, kind: KIND_HOST, default: '0};
           end
         end
         WALK_ISSUE: begin
