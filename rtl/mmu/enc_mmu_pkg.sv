@@ -170,6 +170,16 @@ package enc_mmu_pkg;
     RESULT_GUEST_PAGE_FAULT
   } result_e;
 
+  // A load pipe's DTLB miss as the walk side takes it
+  typedef struct packed {
+    vpn_t  vpn;
+    tctx_t ctx;
+    priv_e priv;            // privilege the access is checked at
+    logic  store;
+    logic  hlvx;
+    logic  gstage_refused;  // a guest entry hit but its G-stage bits refused: skip L2 TLB hits
+  } miss_req_t;
+
   // What a guest-page fault keeps for htval and htinst
   typedef struct packed {
     logic  pte_read;   // met on the G-stage translation of a VS-stage PTE address
