@@ -28,7 +28,7 @@ def main():
 
     command = [
         spike_trace.spike_binary(),
-        "--isa=rv64gc_zicntr",
+        "--isa=rv64gch_zicntr",
         f"-m{spike_trace.MEMORY_MAP}",
         f"--instructions={args.max_instructions}",
         "--log-commits",

@@ -236,7 +236,7 @@ def main():
 
     command = [
         spike_binary(),
-        "--isa=rv64gc_zicntr",
+        "--isa=rv64gch_zicntr",
         f"-m{MEMORY_MAP}",
         f"--instructions={args.max_instructions}",
         "--log-commits",
