@@ -59,6 +59,7 @@ DEPS_tb_lsu_dcu := lsu mmu dcu
 DEPS_tb_mmu_lsu := lsu mmu dcu
 DEPS_tb_mmu_lsu_err := lsu mmu
 DEPS_tb_gct     := gct
+DEPS_tb_gct_hyp := gct
 
 unit_dir  = $(patsubst dv/unit/%/,%,$(dir $(filter %/$(1).f,$(UNIT_TB_F))))
 unit_deps = $(if $(DEPS_$(1)),$(DEPS_$(1)),$(call unit_dir,$(1)))

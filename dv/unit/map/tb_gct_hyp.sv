@@ -1,0 +1,1192 @@
+// Hypervisor traps, returns, interrupts and CSR checks of the completion table against a model.
+module tb_gct_hyp;
+
+  import enc_pkg::*;
+  import enc_gct_hyp_model_pkg::*;
+
+  localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned RANDOM_CASES = 300;
+  localparam int unsigned MAX_REPORTS = 200;
+  localparam vaddr_t      BASE_PC = 64'h8000_1000;
+  localparam vaddr_t      RETURN_PC = 64'h8000_3F40;
+  localparam vaddr_t      FAULT_PC = 64'h8000_2200;
+  localparam vaddr_t      M_VECTOR = 64'h8000_4000;
+  localparam vaddr_t      S_VECTOR = 64'h8000_6000;
+  localparam vaddr_t      VS_VECTOR = 64'h8000_8000;
+  localparam xlen_t       BIT = 64'h1;
+  localparam xlen_t       ALL_ONES = '1;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                       clk;
+  logic                       rst_n;
+  logic                       irq_m_ext;
+  logic                       irq_s_ext;
+  logic                       irq_m_timer;
+  logic                       irq_m_soft;
+  logic                       irq_s_timer;
+  logic                       irq_s_soft;
+  vaddr_t                     head_pc;
+  logic [63:0]                time_value;
+  disp_group_t                dispatch;
+  ren_group_t                 rename;
+  logic [GCT_IDX_W-1:0]       free;
+  logic                       empty;
+  gct_tag_t                   tail;
+  gct_tag_t                   head;
+  finish_t [NUM_FX_PIPES-1:0] fx_finish;
+  finish_t [NUM_LS_PIPES-1:0] ls_finish;
+  finish_t                    fp_finish;
+  redirect_t                  redirect;
+  order_flush_t               order;
+  sys_req_t                   sys_req;
+  sys_resp_t                  sys_resp;
+  csr_bus_t                   mmu_csr;
+  sfence_t                    sfence;
+  logic                       sfence_done;
+  logic                       fence_i;
+  logic                       fence_i_done;
+  hyp_trap_t                  fetch_htrap;
+  complete_t                  complete;
+  flush_t                     flush;
+  csr_state_t                 csr;
+
+  enc_gct u_dut (
+    .clk_i                  (clk),
+    .rst_ni                 (rst_n),
+    .boot_addr_i            (64'h8000_0000),
+    .hart_id_i              (64'd3),
+    .irq_m_ext_i            (irq_m_ext),
+    .irq_s_ext_i            (irq_s_ext),
+    .irq_m_timer_i          (irq_m_timer),
+    .irq_m_soft_i           (irq_m_soft),
+    .irq_s_timer_i          (irq_s_timer),
+    .irq_s_soft_i           (irq_s_soft),
+    .time_i                 (time_value),
+    .idu_dispatch_i         (dispatch),
+    .map_rename_i           (rename),
+    .gct_idu_free_o         (free),
+    .gct_idu_empty_o        (empty),
+    .gct_map_tail_o         (tail),
+    .gct_head_o             (head),
+    .fxu_gct_head_pc_i      (head_pc),
+    .fxu_gct_finish_i       (fx_finish),
+    .lsu_gct_finish_i       (ls_finish),
+    .fpu_gct_finish_i       (fp_finish),
+    .fxu_redirect_i         (redirect),
+    .lsu_gct_order_i        (order),
+    .lsu_gct_sq_empty_i     (1'b1),
+    .lsu_gct_side_effect_i  (1'b0),
+    .fxu_gct_sys_i          (sys_req),
+    .gct_fxu_sys_o          (sys_resp),
+    .gct_mmu_csr_o          (mmu_csr),
+    .mmu_gct_csr_rdata_i    ('0),
+    .gct_mmu_sfence_o       (sfence),
+    .mmu_gct_sfence_done_i  (sfence_done),
+    .gct_ifu_fence_i_o      (fence_i),
+    .ifu_gct_fence_i_done_i (fence_i_done),
+    .dcu_gct_bus_err_i      ('0),
+    .ifu_gct_fetch_htrap_i  (fetch_htrap),
+    .gct_complete_o         (complete),
+    .gct_flush_o            (flush),
+    .gct_csr_o              (csr)
+  );
+
+  // PC table of the FXU, written at rename, and the group lengths
+  vaddr_t     pc_table[GCT_DEPTH];
+  logic [3:0] length_table[GCT_DEPTH];
+
+  always @(posedge clk) begin
+    if (rename.valid) begin
+      pc_table[rename.gct.idx]     <= rename.start_pc;
+      length_table[rename.gct.idx] <= rename.length;
+    end
+  end
+
+  assign head_pc = pc_table[head.idx];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // MMU and IFU answer their fences a few cycles later
+  logic [2:0] sfence_delay;
+
+  always @(posedge clk) begin
+    sfence_delay <= {sfence_delay[1:0], sfence.valid};
+    fence_i_done <= fence_i && !fence_i_done;
+  end
+
+  assign sfence_done = sfence_delay[2];
+
+  // ==========================================================================
+  // MONITOR
+  // ==========================================================================
+  flush_t flushes[$];
+  vaddr_t resume_pc;  // pc an interrupt taken now reports
+  int     errors;
+  int     checks;
+  int     cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && complete.valid) resume_pc <= complete.start_pc + length_table[complete.gct.idx];
+    if (rst_n && flush.valid) begin
+      flushes.push_back(flush);
+      resume_pc <= flush.pc;
+    end
+  end
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= MAX_REPORTS) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endtask
+
+  // ==========================================================================
+  // MODEL
+  // ==========================================================================
+  gct_hyp_model model;
+
+  function automatic string mode_name(priv_e priv, bit virt);
+    if (priv == PRIV_M) return "M";
+    if (priv == PRIV_S) return virt ? "VS" : "HS";
+    return virt ? "VU" : "U";
+  endfunction
+
+  function automatic xlen_t random64();
+    return {$urandom, $urandom};
+  endfunction
+
+  // ==========================================================================
+  // DRIVERS
+  // ==========================================================================
+  task automatic idle();
+    dispatch  = '0;
+    rename    = '0;
+    fx_finish = '0;
+    ls_finish = '0;
+    fp_finish = '0;
+    redirect  = '0;
+    order     = '0;
+    sys_req   = '0;
+  endtask
+
+  task automatic tick(int n = 1);
+    repeat (n) @(negedge clk);
+    idle();
+  endtask
+
+  function automatic uop_t alu(int dst, int offset);
+    uop_t u;
+    u           = '0;
+    u.valid     = 1'b1;
+    u.fu        = FU_ALU;
+    u.first     = 1'b1;
+    u.dst_valid = (dst != 0);
+    u.dst.idx   = 5'(dst);
+    u.pc_offset = 4'(offset);
+    return u;
+  endfunction
+
+  // Dispatch in G2 and rename in D3
+  task automatic send_group(disp_group_t g, output gct_tag_t tag);
+    @(negedge clk);
+    idle();
+    tag      = tail;
+    dispatch = g;
+    @(negedge clk);
+    idle();
+    rename          = '0;
+    rename.valid    = 1'b1;
+    rename.gct      = tag;
+    rename.br       = g.br;
+    rename.start_pc = g.start_pc;
+    rename.length   = g.length;
+    for (int k = 0; k < SLOTS; k++) begin
+      rename.uop[k].uop   = g.uop[k];
+      rename.uop[k].pdst  = PREG_W'(g.uop[k].dst_valid ? 40 + k : 0);
+      rename.uop[k].bq_id = '{side: 1'b1, idx: 3'd4};
+    end
+    @(negedge clk);
+    idle();
+  endtask
+
+  function automatic disp_group_t single_group(fu_e fu, vaddr_t pc);
+    disp_group_t g;
+    g          = '0;
+    g.valid    = 1'b1;
+    g.start_pc = pc;
+    g.length   = 4'd4;
+    g.uop[0]   = alu(7, 0);
+    g.uop[0].fu = fu;
+    return g;
+  endfunction
+
+  function automatic disp_group_t sys_group(sys_op_e op, logic [11:0] address, int rs1, vaddr_t pc);
+    disp_group_t g;
+    g                    = single_group(FU_SYS, pc);
+    g.serial             = 1'b1;
+    g.uop[0].dst.idx     = 5'd5;
+    g.uop[0].op          = OP_W'(op);
+    g.uop[0].at_head     = 1'b1;
+    g.uop[0].imm         = {15'b0, 5'(rs1), address};
+    g.uop[0].src1_valid  = (rs1 != 0);
+    g.uop[0].src1.idx    = 5'(rs1);
+    return g;
+  endfunction
+
+  // Instruction bits of csrrs x5, csr, xN, which the trap reports
+  function automatic xlen_t csrrs_bits(logic [11:0] address, int rs1);
+    return xlen_t'({address, 5'(rs1), 3'd2, 5'd5, 7'h73});
+  endfunction
+
+  task automatic wait_head(gct_tag_t tag);
+    int guard;
+    guard = 0;
+    while (head != tag && guard < 100) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (head != tag) fail("group never reached the head");
+  endtask
+
+  // One system op at the head; the response is sampled in its EX
+  task automatic system_op(sys_op_e op, logic [11:0] address, xlen_t operand, int rs1,
+                           output xlen_t rdata, output bit illegal, output bit virt_instr,
+                           input vaddr_t pc);
+    gct_tag_t tag;
+    send_group(sys_group(op, address, rs1, pc), tag);
+    wait_head(tag);
+    sys_req.valid    = 1'b1;
+    sys_req.gct      = tag;
+    sys_req.op       = op;
+    sys_req.csr      = address;
+    sys_req.operand  = operand;
+    sys_req.rs1_zero = (rs1 == 0);
+    sys_req.rs2_zero = 1'b1;
+    #1;
+    rdata      = sys_resp.rdata;
+    illegal    = sys_resp.illegal;
+    virt_instr = sys_resp.illegal && sys_resp.virt_instr;
+    @(negedge clk);
+    idle();
+    fx_finish[0]           = '0;
+    fx_finish[0].valid     = 1'b1;
+    fx_finish[0].gct       = tag;
+    fx_finish[0].exc.valid = illegal;
+    fx_finish[0].exc.cause = virt_instr ? EXC_VIRTUAL_INSTR : EXC_ILLEGAL;
+    tick(6);
+  endtask
+
+  // Waits for the table to drain, which covers the fence handshake of some writes
+  task automatic settle();
+    int guard;
+    guard = 0;
+    while (!empty && guard < 60) begin
+      @(negedge clk);
+      guard++;
+    end
+    tick(2);
+  endtask
+
+  // ==========================================================================
+  // FLUSHES AND MODE
+  // ==========================================================================
+  task automatic next_flush(output flush_t f, output bit found, input int timeout = 40);
+    int guard;
+    guard = 0;
+    while (flushes.size() == 0 && guard < timeout) begin
+      @(negedge clk);
+      guard++;
+    end
+    found = flushes.size() != 0;
+    if (found) f = flushes.pop_front();
+  endtask
+
+  task automatic expect_flush(flush_kind_e kind, vaddr_t pc, string what);
+    flush_t f;
+    bit     found;
+    next_flush(f, found);
+    checks++;
+    if (!found) fail($sformatf("%s: no %s flush to %h", what, kind.name(), pc));
+    else if (f.kind != kind || f.pc != pc)
+      fail($sformatf("%s: flush %s to %h, expected %s to %h", what, f.kind.name(), f.pc,
+                     kind.name(), pc));
+  endtask
+
+  task automatic expect_no_flush(string what);
+    checks++;
+    if (flushes.size() != 0) begin
+      fail($sformatf("%s: unexpected %s flush to %h", what, flushes[0].kind.name(),
+                     flushes[0].pc));
+    end
+    flushes.delete();
+  endtask
+
+  // Mode and translation state sent to the other units
+  task automatic check_mode(string what);
+    string seen;
+    string expected;
+    seen     = $sformatf("%s ls %s/%0d", mode_name(csr.priv, csr.virt), csr.ls_priv.name(),
+                         csr.ls_virt);
+    expected = $sformatf("%s ls %s/%0d", mode_name(model.priv, model.virt),
+                         model.ls_priv().name(), model.ls_virt());
+    check(seen == expected, $sformatf("%s: mode %s, expected %s", what, seen, expected));
+    check({csr.spvp, csr.hu, csr.vtvm, csr.vtw, csr.vtsr} ==
+          {model.hstatus[HST_SPVP], model.hstatus[HST_HU], model.hstatus[HST_VTVM],
+           model.hstatus[HST_VTW], model.hstatus[HST_VTSR]},
+          $sformatf("%s: hstatus fields of the CSR state", what));
+    check({csr.tvm, csr.tw, csr.tsr, csr.sum, csr.mxr} ==
+          {model.mstatus[ST_TVM], model.mstatus[ST_TW], model.mstatus[ST_TSR],
+           model.mstatus[ST_SUM], model.mstatus[ST_MXR]},
+          $sformatf("%s: mstatus fields of the CSR state", what));
+    check({csr.vs_sum, csr.vs_mxr} == {model.vsstatus[ST_SUM], model.vsstatus[ST_MXR]},
+          $sformatf("%s: vsstatus fields of the CSR state", what));
+  endtask
+
+  // ==========================================================================
+  // CSR ACCESS
+  // ==========================================================================
+  // Setup write in M; the model takes the same write
+  task automatic m_write(logic [11:0] address, xlen_t value);
+    xlen_t old;
+    bit    illegal;
+    bit    virt_instr;
+    if (model.priv != PRIV_M) fail($sformatf("setup write of csr %03h outside M", address));
+    system_op(SYS_CSRRW, address, value, 6, old, illegal, virt_instr, BASE_PC);
+    check(!illegal, $sformatf("write of csr %03h in M illegal", address));
+    model.write_csr(address, value);
+    settle();
+    flushes.delete();
+  endtask
+
+  // Read in the current mode, checked against the model where it holds the value
+  task automatic check_csr(logic [11:0] address, string what);
+    xlen_t value;
+    xlen_t expected;
+    xlen_t mask;
+    bit    illegal;
+    bit    virt_instr;
+    system_op(SYS_CSRRS, address, '0, 0, value, illegal, virt_instr, BASE_PC + 64'h40);
+    check(!illegal, $sformatf("%s: read of csr %03h in %s illegal", what, address,
+                              mode_name(model.priv, model.virt)));
+    expected = model.read_csr(address, mask);
+    check((value & mask) == (expected & mask),
+          $sformatf("%s: csr %03h = %h, expected %h (bits %h)", what, address, value, expected,
+                    mask));
+    flushes.delete();
+  endtask
+
+  // Every trap register and status, read in M
+  task automatic check_trap_state(string what);
+    logic [11:0] addresses[$] = '{
+      CSR_MSTATUS, CSR_MCAUSE, CSR_MEPC, CSR_MTVAL, CSR_MTVAL2, CSR_MTINST,
+      CSR_HSTATUS, CSR_SCAUSE, CSR_SEPC, CSR_STVAL, CSR_HTVAL, CSR_HTINST,
+      CSR_VSSTATUS, CSR_VSCAUSE, CSR_VSEPC, CSR_VSTVAL
+    };
+    if (model.priv != PRIV_M) begin
+      fail($sformatf("%s: trap state read outside M", what));
+      return;
+    end
+    foreach (addresses[i]) check_csr(addresses[i], what);
+  endtask
+
+  // ==========================================================================
+  // MODE CHANGES
+  // ==========================================================================
+  // MRET from M to RETURN_PC; an interrupt taken at once stays queued
+  task automatic mret_to(priv_e priv, bit virt, string what);
+    xlen_t status;
+    xlen_t value;
+    bit    illegal;
+    bit    virt_instr;
+    status              = model.mstatus;
+    status[ST_MPP+:2]   = priv;
+    status[ST_MPV]      = virt;
+    m_write(CSR_MSTATUS, status);
+    m_write(CSR_MEPC, RETURN_PC);
+    system_op(SYS_MRET, '0, '0, 0, value, illegal, virt_instr, BASE_PC + 64'h80);
+    check(!illegal, $sformatf("%s: MRET illegal", what));
+    expect_flush(FLUSH_XRET, model.mret(), $sformatf("%s: MRET", what));
+  endtask
+
+  task automatic enter_mode(priv_e priv, bit virt, string what);
+    mret_to(priv, virt, what);
+    tick(2);
+    check_mode($sformatf("%s: entry", what));
+  endtask
+
+  // Back to M through ECALL, which no test here delegates while it uses this
+  task automatic ecall_to_machine(string what);
+    xlen_t  value;
+    bit     illegal;
+    bit     virt_instr;
+    level_e level;
+    vaddr_t vector;
+    int unsigned code;
+    if (model.priv == PRIV_M) return;
+    code = model.exception_code_of_ecall();
+    system_op(SYS_ECALL, '0, '0, 0, value, illegal, virt_instr, BASE_PC + 64'hC0);
+    vector = model.take_exception(code, BASE_PC + 64'hC0, '0, 1'b0, '0, 1'b0, level);
+    check(level == LEVEL_M, $sformatf("%s: ECALL home delegated", what));
+    expect_flush(FLUSH_TRAP, vector, $sformatf("%s: ECALL to M", what));
+    tick(2);
+  endtask
+
+  // Back to M through MSI, which goes to M whatever medeleg holds
+  task automatic msi_to_machine(string what);
+    level_e      level;
+    int unsigned code;
+    vaddr_t      vector;
+    if (model.priv == PRIV_M) return;
+    irq_m_soft       = 1'b1;
+    model.irq_m_soft = 1'b1;
+    if (!model.select_interrupt(level, code) || level != LEVEL_M) begin
+      fail($sformatf("%s: MSI not enabled", what));
+    end
+    vector = model.take_interrupt(level, code, resume_pc);
+    expect_flush(FLUSH_TRAP, vector, $sformatf("%s: MSI to M", what));
+    irq_m_soft       = 1'b0;
+    model.irq_m_soft = 1'b0;
+    tick(3);
+    check_mode($sformatf("%s: MSI to M", what));
+  endtask
+
+  // ==========================================================================
+  // EXCEPTIONS
+  // ==========================================================================
+  typedef enum int {
+    KIND_DECODE,
+    KIND_FETCH,
+    KIND_LOAD,
+    KIND_STORE,
+    KIND_ECALL,
+    KIND_EBREAK
+  } kind_e;
+
+  function automatic kind_e kind_of(int unsigned cause);
+    case (cause)
+      EXC_INSTR_ACCESS, EXC_INSTR_PAGE, EXC_INSTR_GUEST_PAGE: return KIND_FETCH;
+      EXC_BREAKPOINT: return KIND_EBREAK;
+      EXC_LOAD_MISALIGNED, EXC_LOAD_ACCESS, EXC_LOAD_PAGE, EXC_LOAD_GUEST_PAGE: return KIND_LOAD;
+      EXC_STORE_MISALIGNED, EXC_STORE_ACCESS, EXC_STORE_PAGE, EXC_STORE_GUEST_PAGE:
+      return KIND_STORE;
+      EXC_ECALL_U, EXC_ECALL_S, EXC_ECALL_VS, EXC_ECALL_M: return KIND_ECALL;
+      default: return KIND_DECODE;
+    endcase
+  endfunction
+
+  // Causes each mode can raise
+  function automatic bit cause_occurs(int unsigned cause, priv_e priv, bit virt);
+    case (cause)
+      EXC_ECALL_U: return priv == PRIV_U;
+      EXC_ECALL_S: return priv == PRIV_S && !virt;
+      EXC_ECALL_VS: return priv == PRIV_S && virt;
+      EXC_ECALL_M: return priv == PRIV_M;
+      EXC_INSTR_PAGE: return priv != PRIV_M;
+      EXC_INSTR_GUEST_PAGE, EXC_VIRTUAL_INSTR: return virt;
+      EXC_INSTR_ACCESS, EXC_ILLEGAL, EXC_BREAKPOINT, EXC_LOAD_MISALIGNED, EXC_LOAD_ACCESS,
+      EXC_STORE_MISALIGNED, EXC_STORE_ACCESS, EXC_LOAD_PAGE, EXC_STORE_PAGE,
+      EXC_LOAD_GUEST_PAGE, EXC_STORE_GUEST_PAGE:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Raises the cause at pc and checks the trap's flush and mode
+  task automatic raise_exception(int unsigned cause, vaddr_t pc, string what);
+    gct_tag_t    tag;
+    disp_group_t g;
+    finish_t     f;
+    xlen_t       tval;
+    bit          gva;
+    xlen_t       gpa_shift;
+    bit          pte_read;
+    xlen_t       value;
+    bit          illegal;
+    bit          virt_instr;
+    level_e      level;
+    vaddr_t      vector;
+    kind_e       kind;
+
+    kind      = kind_of(cause);
+    gpa_shift = '0;
+    pte_read  = 1'b0;
+    if (guest_page_fault(cause)) begin
+      gpa_shift = random64() & 64'h0000_FFFF_FFFF_FFFF;
+      pte_read  = 1'($urandom);
+    end
+
+    case (kind)
+      KIND_ECALL: begin
+        system_op(SYS_ECALL, '0, '0, 0, value, illegal, virt_instr, pc);
+        tval = '0;
+        gva  = 1'b0;
+      end
+      KIND_EBREAK: begin
+        system_op(SYS_EBREAK, '0, '0, 0, value, illegal, virt_instr, pc);
+        tval = pc;
+        gva  = model.virt;
+      end
+      KIND_DECODE, KIND_FETCH: begin
+        g                  = single_group(FU_NONE, pc);
+        g.uop[0].exc.valid = 1'b1;
+        g.uop[0].exc.cause = exc_cause_e'(cause);
+        g.uop[0].imm       = $urandom;
+        if (kind == KIND_FETCH) begin
+          tval = pc;
+          gva  = model.virt;
+          fetch_htrap = '{gva: gva, pte_read: pte_read, gpa_shift: gpa_shift};
+        end else begin
+          tval = xlen_t'(g.uop[0].imm);
+          gva  = 1'b0;
+        end
+        send_group(g, tag);
+        tick(3);
+      end
+      default: begin
+        // A V=0 mode meets a guest address only through HLV, HLVX, HSV or MPRV
+        tval = random64();
+        gva  = model.virt || guest_page_fault(cause) || 1'($urandom);
+        send_group(single_group(kind == KIND_LOAD ? FU_LD : FU_STA, pc), tag);
+        f           = '0;
+        f.valid     = 1'b1;
+        f.gct       = tag;
+        f.exc.valid = 1'b1;
+        f.exc.cause = exc_cause_e'(cause);
+        f.tval      = tval;
+        f.htrap     = '{gva: gva, pte_read: pte_read, gpa_shift: gpa_shift};
+        ls_finish[$urandom_range(0, 1)] = f;
+        tick(4);
+      end
+    endcase
+
+    vector = model.take_exception(cause, pc, tval, gva, gpa_shift, pte_read, level);
+    expect_flush(FLUSH_TRAP, vector, $sformatf("%s: trap to %s", what, level.name()));
+    tick(2);
+    check_mode($sformatf("%s: after the trap", what));
+  endtask
+
+  // Random interrupt stacks and previous-mode bits ahead of a trap
+  task automatic scramble_stacks();
+    xlen_t status;
+    status                  = model.hstatus;
+    status[HST_SPV]         = 1'($urandom);
+    status[HST_SPVP]        = 1'($urandom);
+    status[HST_HU]          = 1'($urandom);
+    m_write(CSR_HSTATUS, status);
+    status                  = model.vsstatus;
+    status[ST_SIE]          = 1'($urandom);
+    status[ST_SPIE]         = 1'($urandom);
+    status[ST_SPP]          = 1'($urandom);
+    m_write(CSR_VSSTATUS, status);
+    status                  = model.mstatus;
+    status[ST_SIE]          = 1'($urandom);
+    status[ST_SPIE]         = 1'($urandom);
+    status[ST_SPP]          = 1'($urandom);
+    status[ST_MPIE]         = 1'($urandom);
+    m_write(CSR_MSTATUS, status);
+  endtask
+
+  // One exception from one mode with the given delegation
+  task automatic exception_case(int unsigned cause, priv_e priv, bit virt, xlen_t medeleg_value,
+                                xlen_t hedeleg_value);
+    string what;
+    what = $sformatf("cause %0d from %s, medeleg %h, hedeleg %h", cause, mode_name(priv, virt),
+                     medeleg_value, hedeleg_value);
+    m_write(CSR_MEDELEG, medeleg_value);
+    m_write(CSR_HEDELEG, hedeleg_value);
+    scramble_stacks();
+    enter_mode(priv, virt, what);
+    raise_exception(cause, FAULT_PC + 64'(4 * $urandom_range(0, 60)), what);
+    msi_to_machine(what);
+    check_trap_state(what);
+  endtask
+
+  function automatic xlen_t with_bit(xlen_t value, int unsigned position, bit set);
+    value[position] = set;
+    return value;
+  endfunction
+
+  // Every cause from every mode that raises it, with its delegation bits set and clear
+  task automatic test_exception_matrix();
+    typedef struct {
+      int unsigned cause;
+      priv_e       priv;
+      bit          virt;
+      bit          medeleg_bit;
+      bit          hedeleg_bit;
+    } exc_case_t;
+    exc_case_t cases[$];
+    priv_e     privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit        virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    for (int unsigned cause = 0; cause < 24; cause++) begin
+      for (int m = 0; m < 5; m++) begin
+        if (!cause_occurs(cause, privs[m], virts[m])) continue;
+        for (int d = 0; d < 4; d++) cases.push_back('{cause, privs[m], virts[m], d[0], d[1]});
+      end
+    end
+    cases.shuffle();
+    $display("exception matrix: %0d cases", cases.size());
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    foreach (cases[i]) begin
+      exception_case(cases[i].cause, cases[i].priv, cases[i].virt,
+                     with_bit(cases[i].medeleg_bit ? ALL_ONES : '0, cases[i].cause, cases[i].medeleg_bit),
+                     with_bit(cases[i].hedeleg_bit ? ALL_ONES : '0, cases[i].cause, cases[i].hedeleg_bit));
+    end
+  endtask
+
+  task automatic test_exception_random();
+    int unsigned cause;
+    int          m;
+    priv_e       privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit          virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    for (int i = 0; i < RANDOM_CASES; i++) begin
+      do begin
+        cause = $urandom_range(0, 23);
+        m     = $urandom_range(0, 4);
+      end while (!cause_occurs(cause, privs[m], virts[m]));
+      exception_case(cause, privs[m], virts[m], random64(), random64());
+    end
+  endtask
+
+  // ==========================================================================
+  // INTERRUPTS
+  // ==========================================================================
+  localparam int unsigned SOURCES[9] = '{
+    IRQ_MEI, IRQ_MSI, IRQ_MTI, IRQ_SEI, IRQ_SSI, IRQ_STI, IRQ_VSEI, IRQ_VSSI, IRQ_VSTI
+  };
+
+  // Input lines for the M and S sources; the VS sources come from hvip
+  task automatic set_lines(xlen_t sources);
+    irq_m_ext         = sources[IRQ_MEI];
+    irq_m_soft        = sources[IRQ_MSI];
+    irq_m_timer       = sources[IRQ_MTI];
+    irq_s_ext         = sources[IRQ_SEI];
+    irq_s_soft        = sources[IRQ_SSI];
+    irq_s_timer       = sources[IRQ_STI];
+    model.irq_m_ext   = irq_m_ext;
+    model.irq_m_soft  = irq_m_soft;
+    model.irq_m_timer = irq_m_timer;
+    model.irq_s_ext   = irq_s_ext;
+    model.irq_s_soft  = irq_s_soft;
+    model.irq_s_timer = irq_s_timer;
+  endtask
+
+  task automatic interrupt_case(xlen_t sources, priv_e priv, bit virt, xlen_t mideleg_value,
+                                xlen_t hideleg_value, xlen_t mie_value, bit m_enable,
+                                bit s_enable, bit vs_enable);
+    string       what;
+    xlen_t       status;
+    level_e      level;
+    int unsigned code;
+    vaddr_t      vector;
+    vaddr_t      epc;
+    int          taken;
+    what = $sformatf("sources %h in %s, mideleg %h, hideleg %h, mie %h, enables %0d%0d%0d",
+                     sources, mode_name(priv, virt), mideleg_value, hideleg_value, mie_value,
+                     m_enable, s_enable, vs_enable);
+
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_MIDELEG, mideleg_value);
+    m_write(CSR_HIDELEG, hideleg_value);
+    m_write(CSR_MIE, mie_value);
+    m_write(CSR_HVIP, sources & IRQ_VS_BITS);
+    status          = model.vsstatus;
+    status[ST_SIE]  = vs_enable;
+    status[ST_SPIE] = 1'($urandom);
+    status[ST_SPP]  = 1'($urandom);
+    m_write(CSR_VSSTATUS, status);
+    status          = model.mstatus;
+    status[ST_SIE]  = s_enable;
+    status[ST_MPIE] = m_enable;
+    status[ST_SPIE] = 1'($urandom);
+    status[ST_SPP]  = 1'($urandom);
+    m_write(CSR_MSTATUS, status);
+    set_lines(sources);
+    tick(3);
+    expect_no_flush($sformatf("%s: interrupt in M with MIE clear", what));
+
+    // Each trap can enable the next, so follow the chain to its end
+    mret_to(priv, virt, what);
+    epc   = RETURN_PC;
+    taken = 0;
+    while (taken < 4 && model.select_interrupt(level, code)) begin
+      vector = model.take_interrupt(level, code, epc);
+      expect_flush(FLUSH_TRAP, vector, $sformatf("%s: interrupt %0d to %s", what, code,
+                                                 level.name()));
+      epc = vector;
+      taken++;
+    end
+    tick(20);
+    expect_no_flush($sformatf("%s: after %0d interrupts", what, taken));
+    check_mode(what);
+
+    ecall_to_machine(what);
+    check_csr(CSR_MIP, what);
+    set_lines('0);
+    tick(3);
+    if (model.mstatus[ST_MIE]) m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_MIE, 1'b0));
+    m_write(CSR_HVIP, '0);
+    check_trap_state(what);
+  endtask
+
+  // Each source alone in each mode, with delegation and enables set and clear
+  task automatic test_interrupt_matrix();
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    m_write(CSR_MTVEC, M_VECTOR | 64'h1);
+    m_write(CSR_STVEC, S_VECTOR | 64'h1);
+    m_write(CSR_VSTVEC, VS_VECTOR | 64'h1);
+    foreach (SOURCES[s]) begin
+      for (int m = 0; m < 5; m++) begin
+        for (int combo = 0; combo < 16; combo++) begin
+          interrupt_case(BIT << SOURCES[s], privs[m], virts[m], combo[0] ? ALL_ONES : '0,
+                         combo[1] ? ALL_ONES : '0, combo[2] ? BIT << SOURCES[s] : '0, combo[3],
+                         combo[3], combo[3]);
+        end
+      end
+    end
+  endtask
+
+  task automatic test_interrupt_random();
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    xlen_t sources;
+    int    m;
+    for (int i = 0; i < RANDOM_CASES; i++) begin
+      sources = '0;
+      while (sources == '0) begin
+        foreach (SOURCES[s]) sources[SOURCES[s]] = ($urandom_range(0, 2) == 0);
+      end
+      m = $urandom_range(0, 4);
+      m_write(CSR_MTVEC, M_VECTOR | 64'($urandom_range(0, 1)));
+      m_write(CSR_STVEC, S_VECTOR | 64'($urandom_range(0, 1)));
+      m_write(CSR_VSTVEC, VS_VECTOR | 64'($urandom_range(0, 1)));
+      interrupt_case(sources, privs[m], virts[m], random64(), random64(), random64(),
+                     1'($urandom), 1'($urandom), 1'($urandom));
+    end
+    m_write(CSR_MTVEC, M_VECTOR);
+    m_write(CSR_STVEC, S_VECTOR);
+    m_write(CSR_VSTVEC, VS_VECTOR);
+  endtask
+
+  // ==========================================================================
+  // CSR ACCESS FROM EACH MODE
+  // ==========================================================================
+  // One read or write attempt from a mode, then back to M
+  task automatic csr_case(priv_e priv, bit virt, logic [11:0] address, bit write, string what);
+    xlen_t   value;
+    xlen_t   expected;
+    xlen_t   mask;
+    bit      illegal;
+    bit      virt_instr;
+    access_e access;
+    level_e  level;
+    vaddr_t  vector;
+    vaddr_t  pc;
+    int      rs1;
+    string   seen;
+    string   wanted;
+
+    what = $sformatf("%s of csr %03h in %s (%s)", write ? "write" : "read", address,
+                     mode_name(priv, virt), what);
+    enter_mode(priv, virt, what);
+    access = model.csr_access(address, write);
+    rs1    = write ? 6 : 0;
+    pc     = BASE_PC + 64'h100;
+
+    // A write sets no bit, so a legal one leaves the value alone
+    system_op(SYS_CSRRS, address, '0, rs1, value, illegal, virt_instr, pc);
+    seen   = illegal ? (virt_instr ? "virtual" : "illegal") : "legal";
+    wanted = access == ACCESS_OK ? "legal" : (access == ACCESS_VIRTUAL ? "virtual" : "illegal");
+    check(seen == wanted, $sformatf("%s: %s, expected %s", what, seen, wanted));
+
+    if (illegal) begin
+      vector = model.take_exception(virt_instr ? EXC_VIRTUAL_INSTR : EXC_ILLEGAL, pc,
+                                    csrrs_bits(address, rs1), 1'b0, '0, 1'b0, level);
+      expect_flush(FLUSH_TRAP, vector, what);
+      tick(2);
+      check_mode(what);
+      check_csr(CSR_MCAUSE, what);
+      check_csr(CSR_MTVAL, what);
+      check_csr(CSR_MEPC, what);
+    end else begin
+      expected = model.read_csr(address, mask);
+      check((value & mask) == (expected & mask),
+            $sformatf("%s: value %h, expected %h", what, value, expected));
+      if (write && address inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR}) model.write_csr(address, '0);
+      settle();
+      flushes.delete();
+      ecall_to_machine(what);
+    end
+  endtask
+
+  task automatic csr_both(priv_e priv, bit virt, logic [11:0] address, string what);
+    csr_case(priv, virt, address, 1'b0, what);
+    csr_case(priv, virt, address, 1'b1, what);
+  endtask
+
+  // Each address class from each mode
+  task automatic test_csr_classes();
+    logic [11:0] addresses[$] = '{
+      CSR_FFLAGS, CSR_FCSR, CSR_CYCLE, CSR_TIME, CSR_INSTRET,
+      CSR_SSTATUS, CSR_SIE, CSR_STVEC, CSR_SCOUNTEREN, CSR_SENVCFG, CSR_SSCRATCH, CSR_SEPC,
+      CSR_SCAUSE, CSR_STVAL, CSR_SIP, CSR_SATP, 12'h1FF,
+      CSR_VSSTATUS, CSR_VSIE, CSR_VSTVEC, CSR_VSSCRATCH, CSR_VSEPC, CSR_VSCAUSE, CSR_VSTVAL,
+      CSR_VSIP, CSR_VSATP, 12'h2FF,
+      CSR_HSTATUS, CSR_HEDELEG, CSR_HIDELEG, CSR_HIE, CSR_HTIMEDELTA, CSR_HCOUNTEREN,
+      CSR_HGEIE, CSR_HENVCFG, CSR_HTVAL, CSR_HIP, CSR_HVIP, CSR_HTINST, CSR_HGATP, CSR_HGEIP,
+      12'h6FF,
+      CSR_MSTATUS, CSR_MISA, CSR_MEDELEG, CSR_MIDELEG, CSR_MIE, CSR_MTVEC, CSR_MCOUNTEREN,
+      CSR_MENVCFG, CSR_MCOUNTINHIBIT, CSR_MSCRATCH, CSR_MEPC, CSR_MCAUSE, CSR_MTVAL, CSR_MIP,
+      CSR_MTINST, CSR_MTVAL2, CSR_PMPCFG0, CSR_PMPADDR0, CSR_MCYCLE, CSR_MINSTRET,
+      CSR_MDISPCTL, CSR_MBUSERR, CSR_MVENDORID, CSR_MHARTID, 12'h3FF
+    };
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+
+    // Distinct values where HS and VS registers share an address
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_MIDELEG, '0);
+    m_write(CSR_HIDELEG, '0);
+    m_write(CSR_MIE, '0);
+    m_write(CSR_MSCRATCH, 64'h1111_0000_0000_1111);
+    m_write(CSR_SSCRATCH, 64'h2222_0000_0000_2222);
+    m_write(CSR_VSSCRATCH, 64'h3333_0000_0000_3333);
+    m_write(CSR_VSATP, 64'h8000_0000_0004_2000);
+    m_write(CSR_HTIMEDELTA, 64'h0000_0100_0000_0000);
+    m_write(CSR_MCOUNTEREN, 64'h7);
+    m_write(CSR_HCOUNTEREN, 64'h7);
+    m_write(CSR_SCOUNTEREN, 64'h7);
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_FS, 1'b1));
+    m_write(CSR_VSSTATUS, with_bit(model.vsstatus, ST_FS, 1'b1));
+    for (int m = 0; m < 5; m++) foreach (addresses[i]) csr_both(privs[m], virts[m], addresses[i], "class");
+  endtask
+
+  // satp and hgatp under TVM and VTVM
+  task automatic test_csr_tvm();
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    for (int combo = 0; combo < 4; combo++) begin
+      m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_TVM, combo[0]));
+      m_write(CSR_HSTATUS, with_bit(model.hstatus, HST_VTVM, combo[1]));
+      for (int m = 0; m < 5; m++) begin
+        csr_both(privs[m], virts[m], CSR_SATP, $sformatf("TVM %0d VTVM %0d", combo[0], combo[1]));
+        csr_case(privs[m], virts[m], CSR_HGATP, 1'b0,
+                 $sformatf("TVM %0d VTVM %0d", combo[0], combo[1]));
+      end
+    end
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_TVM, 1'b0));
+    m_write(CSR_HSTATUS, with_bit(model.hstatus, HST_VTVM, 1'b0));
+  endtask
+
+  // Counter enables of M, HS and VS, each on and off, for every counter
+  task automatic test_csr_counters();
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    for (int combo = 0; combo < 8; combo++) begin
+      m_write(CSR_MCOUNTEREN, combo[0] ? 64'h7 : 64'h0);
+      m_write(CSR_HCOUNTEREN, combo[1] ? 64'h7 : 64'h0);
+      m_write(CSR_SCOUNTEREN, combo[2] ? 64'h7 : 64'h0);
+      for (int m = 0; m < 5; m++) begin
+        for (int counter = 0; counter < 3; counter++) begin
+          csr_case(privs[m], virts[m], CSR_CYCLE + 12'(counter), 1'b0,
+                   $sformatf("counter enables m %0d h %0d s %0d", combo[0], combo[1], combo[2]));
+        end
+      end
+    end
+
+    // One enable bit at a time
+    for (int counter = 0; counter < 3; counter++) begin
+      m_write(CSR_MCOUNTEREN, 64'h7);
+      m_write(CSR_HCOUNTEREN, 64'h7 ^ (BIT << counter));
+      m_write(CSR_SCOUNTEREN, 64'h7);
+      for (int other = 0; other < 3; other++) begin
+        csr_case(PRIV_S, 1'b1, CSR_CYCLE + 12'(other), 1'b0, "hcounteren with one bit clear");
+        csr_case(PRIV_U, 1'b1, CSR_CYCLE + 12'(other), 1'b0, "hcounteren with one bit clear");
+      end
+    end
+    m_write(CSR_HCOUNTEREN, 64'h7);
+  endtask
+
+  // FP CSRs in V=1 need both FS fields on
+  task automatic test_csr_fp();
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    xlen_t status;
+    for (int combo = 0; combo < 4; combo++) begin
+      status = model.mstatus;
+      status[ST_FS+:2] = combo[0] ? 2'b01 : 2'b00;
+      m_write(CSR_MSTATUS, status);
+      status = model.vsstatus;
+      status[ST_FS+:2] = combo[1] ? 2'b01 : 2'b00;
+      m_write(CSR_VSSTATUS, status);
+      for (int m = 0; m < 5; m++) begin
+        csr_case(privs[m], virts[m], CSR_FFLAGS, 1'b0,
+                 $sformatf("FS %0d vsstatus.FS %0d", combo[0], combo[1]));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // RETURNS AND PREVIOUS-MODE BITS
+  // ==========================================================================
+  // MPRV picks the privilege of loads and stores, and MPV only below M
+  task automatic test_mprv();
+    priv_e privs[3] = '{PRIV_U, PRIV_S, PRIV_M};
+    xlen_t status;
+    for (int p = 0; p < 3; p++) begin
+      for (int combo = 0; combo < 4; combo++) begin
+        status             = model.mstatus;
+        status[ST_MPP+:2]  = privs[p];
+        status[ST_MPV]     = combo[0];
+        status[ST_MPRV]    = combo[1];
+        m_write(CSR_MSTATUS, status);
+        tick(2);
+        check_mode($sformatf("MPRV %0d MPP %s MPV %0d", combo[1], privs[p].name(), combo[0]));
+      end
+    end
+
+    // MRET below M clears MPRV, to M it keeps it and ignores MPV
+    for (int p = 0; p < 3; p++) begin
+      for (int v = 0; v < 2; v++) begin
+        m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_MPRV, 1'b1));
+        enter_mode(privs[p], v[0], $sformatf("MRET with MPRV to MPP %s MPV %0d",
+                                             privs[p].name(), v));
+        ecall_to_machine("MRET with MPRV");
+        check_csr(CSR_MSTATUS, "MRET with MPRV");
+      end
+    end
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_MPRV, 1'b0));
+  endtask
+
+  task automatic sret_case(priv_e from, bit from_virt, bit spv, bit spp, string what);
+    xlen_t  value;
+    bit     illegal;
+    bit     virt_instr;
+    vaddr_t target;
+    what = $sformatf("SRET from %s with SPV %0d SPP %0d (%s)", mode_name(from, from_virt), spv,
+                     spp, what);
+    m_write(CSR_HSTATUS, with_bit(model.hstatus, HST_SPV, spv));
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_SPP, spp));
+    m_write(CSR_VSSTATUS, with_bit(model.vsstatus, ST_SPP, spp));
+    m_write(CSR_SEPC, 64'h8000_5100);
+    m_write(CSR_VSEPC, 64'h8000_5200);
+    if (from != PRIV_M) enter_mode(from, from_virt, what);
+    system_op(SYS_SRET, '0, '0, 0, value, illegal, virt_instr, BASE_PC + 64'h140);
+    check(!illegal, $sformatf("%s: illegal", what));
+    target = model.sret();
+    expect_flush(FLUSH_XRET, target, what);
+    tick(2);
+    check_mode(what);
+    ecall_to_machine(what);
+    check_trap_state(what);
+  endtask
+
+  task automatic test_returns();
+    priv_e privs[3] = '{PRIV_U, PRIV_S, PRIV_M};
+    m_write(CSR_MEDELEG, '0);
+
+    // MRET with MPV: V follows MPV only when MPP is not M
+    for (int p = 0; p < 3; p++) begin
+      for (int v = 0; v < 2; v++) begin
+        enter_mode(privs[p], v[0], $sformatf("MRET to MPP %s MPV %0d", privs[p].name(), v));
+        ecall_to_machine("MRET");
+        check_csr(CSR_MSTATUS, $sformatf("MRET to MPP %s MPV %0d", privs[p].name(), v));
+      end
+    end
+
+    // SRET from HS follows SPV and clears it; from VS it stays in V=1
+    for (int combo = 0; combo < 4; combo++) begin
+      sret_case(PRIV_S, 1'b0, combo[0], combo[1], "HS");
+      sret_case(PRIV_S, 1'b1, combo[0], combo[1], "VS");
+      sret_case(PRIV_M, 1'b0, combo[0], combo[1], "M");
+    end
+  endtask
+
+  // SPVP records the previous privilege only for traps from V=1
+  task automatic spvp_step(sys_op_e op, string what);
+    xlen_t  value;
+    bit     illegal;
+    bit     virt_instr;
+    level_e level;
+    vaddr_t vector;
+    int unsigned code;
+    vaddr_t pc;
+    pc = BASE_PC + 64'h180;
+    if (op == SYS_ECALL) begin
+      code = model.exception_code_of_ecall();
+      system_op(SYS_ECALL, '0, '0, 0, value, illegal, virt_instr, pc);
+      vector = model.take_exception(code, pc, '0, 1'b0, '0, 1'b0, level);
+      expect_flush(FLUSH_TRAP, vector, what);
+    end else begin
+      system_op(SYS_SRET, '0, '0, 0, value, illegal, virt_instr, pc);
+      check(!illegal, $sformatf("%s: illegal", what));
+      expect_flush(FLUSH_XRET, model.sret(), what);
+    end
+    tick(2);
+    check_mode(what);
+  endtask
+
+  task automatic hs_write(logic [11:0] address, xlen_t value, string what);
+    xlen_t old;
+    bit    illegal;
+    bit    virt_instr;
+    system_op(SYS_CSRRW, address, value, 6, old, illegal, virt_instr, BASE_PC + 64'h1C0);
+    check(!illegal, $sformatf("%s: write of csr %03h in HS illegal", what, address));
+    model.write_csr(address, value);
+    settle();
+    flushes.delete();
+  endtask
+
+  task automatic test_spvp();
+    m_write(CSR_MEDELEG, with_bit(with_bit(with_bit('0, EXC_ECALL_U, 1'b1), EXC_ECALL_S, 1'b1),
+                                  EXC_ECALL_VS, 1'b1));
+    m_write(CSR_HEDELEG, '0);
+    m_write(CSR_STVEC, S_VECTOR);
+    m_write(CSR_HSTATUS, with_bit(model.hstatus, HST_SPVP, 1'b1));
+
+    // From VU: SPVP 0, then from VS: SPVP 1
+    enter_mode(PRIV_U, 1'b1, "SPVP");
+    spvp_step(SYS_ECALL, "ECALL from VU to HS");
+    check_csr(CSR_HSTATUS, "SPVP after a trap from VU");
+    hs_write(CSR_SSTATUS, with_bit(model.mstatus, ST_SPP, 1'b1), "SPVP");
+    spvp_step(SYS_SRET, "SRET from HS to VS");
+    spvp_step(SYS_ECALL, "ECALL from VS to HS");
+    check_csr(CSR_HSTATUS, "SPVP after a trap from VS");
+
+    // Traps from U and HS leave it alone
+    hs_write(CSR_HSTATUS, with_bit(model.hstatus, HST_SPV, 1'b0), "SPVP");
+    hs_write(CSR_SSTATUS, with_bit(model.mstatus, ST_SPP, 1'b0), "SPVP");
+    spvp_step(SYS_SRET, "SRET from HS to U");
+    spvp_step(SYS_ECALL, "ECALL from U to HS");
+    check_csr(CSR_HSTATUS, "SPVP after a trap from U");
+    spvp_step(SYS_ECALL, "ECALL from HS to HS");
+    check_csr(CSR_HSTATUS, "SPVP after a trap from HS");
+
+    // Again from VU with SPVP set
+    hs_write(CSR_HSTATUS, with_bit(model.hstatus, HST_SPV, 1'b1), "SPVP");
+    hs_write(CSR_SSTATUS, with_bit(model.mstatus, ST_SPP, 1'b0), "SPVP");
+    spvp_step(SYS_SRET, "SRET from HS to VU");
+    spvp_step(SYS_ECALL, "second ECALL from VU to HS");
+    check_csr(CSR_HSTATUS, "SPVP after a second trap from VU");
+    msi_to_machine("SPVP");
+    check_trap_state("SPVP");
+    m_write(CSR_MEDELEG, '0);
+  endtask
+
+  // ==========================================================================
+  // WARL FIELDS
+  // ==========================================================================
+  task automatic test_warl();
+    logic [11:0] addresses[$] = '{
+      CSR_MEDELEG, CSR_HEDELEG, CSR_MIDELEG, CSR_HIDELEG, CSR_HVIP, CSR_MIE, CSR_HCOUNTEREN
+    };
+    expect_misa();
+    foreach (addresses[i]) begin
+      m_write(addresses[i], '1);
+      check_csr(addresses[i], "all ones");
+      m_write(addresses[i], '0);
+      check_csr(addresses[i], "zero");
+    end
+
+    // hie and hip are views of mie and mip
+    m_write(CSR_HIE, '1);
+    check_csr(CSR_MIE, "hie write");
+    check_csr(CSR_HIE, "hie write");
+    m_write(CSR_HIP, '1);
+    check_csr(CSR_HVIP, "hip write");
+    check_csr(CSR_MIP, "hip write");
+    m_write(CSR_HIDELEG, '1);
+    check_csr(CSR_VSIE, "vsie through hideleg");
+    check_csr(CSR_VSIP, "vsip through hideleg");
+    m_write(CSR_HVIP, '0);
+    m_write(CSR_HIDELEG, '0);
+    m_write(CSR_MIE, '0);
+
+    m_write(CSR_HSTATUS, '1);
+    check_csr(CSR_HSTATUS, "all ones");
+    check_mode("hstatus all ones");
+    m_write(CSR_HSTATUS, '0);
+    check_csr(CSR_HSTATUS, "zero");
+    m_write(CSR_HGEIE, '1);
+    check_csr(CSR_HGEIE, "no guest external interrupts");
+    check_csr(CSR_HGEIP, "no guest external interrupts");
+  endtask
+
+  task automatic expect_misa();
+    xlen_t value;
+    bit    illegal;
+    bit    virt_instr;
+    system_op(SYS_CSRRS, CSR_MISA, '0, 0, value, illegal, virt_instr, BASE_PC);
+    check(!illegal && value == 64'h8000_0000_0014_11AD,
+          $sformatf("misa %h, expected RV64IMAFDCHSU", value));
+  endtask
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  initial begin
+    errors       = 0;
+    checks       = 0;
+    cycle        = 0;
+    irq_m_ext    = 1'b0;
+    irq_s_ext    = 1'b0;
+    irq_m_timer  = 1'b0;
+    irq_m_soft   = 1'b0;
+    irq_s_timer  = 1'b0;
+    irq_s_soft   = 1'b0;
+    time_value   = 64'd1000;
+    fetch_htrap  = '0;
+    sfence_delay = '0;
+    fence_i_done = 1'b0;
+    model        = new();
+    model.time_value = time_value;
+    idle();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    tick(2);
+    check_mode("reset");
+
+    m_write(CSR_MTVEC, M_VECTOR);
+    m_write(CSR_STVEC, S_VECTOR);
+    m_write(CSR_VSTVEC, VS_VECTOR);
+
+    test_warl();
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    test_mprv();
+    test_returns();
+    test_spvp();
+
+    test_exception_matrix();
+    test_exception_random();
+
+    test_interrupt_matrix();
+    test_interrupt_random();
+
+    test_csr_classes();
+    test_csr_tvm();
+    test_csr_counters();
+    test_csr_fp();
+
+    $display("%0d checks, %0d failed", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
+endmodule
