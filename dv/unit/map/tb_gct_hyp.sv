@@ -122,15 +122,19 @@ module tb_gct_hyp;
   // ==========================================================================
   // MONITOR
   // ==========================================================================
-  flush_t flushes[$];
-  vaddr_t resume_pc;  // pc an interrupt taken now reports
+  flush_t    flushes[$];
+  complete_t completions[$];
+  vaddr_t    resume_pc;  // pc an interrupt taken now reports
   int     errors;
   int     checks;
   int     cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && complete.valid) resume_pc <= complete.start_pc + length_table[complete.gct.idx];
+    if (rst_n && complete.valid) begin
+      completions.push_back(complete);
+      resume_pc <= complete.start_pc + length_table[complete.gct.idx];
+    end
     if (rst_n && flush.valid) begin
       flushes.push_back(flush);
       resume_pc <= flush.pc;
@@ -1083,6 +1087,89 @@ module tb_gct_hyp;
   endtask
 
   // ==========================================================================
+  // WFI
+  // ==========================================================================
+  // WFI in VS waits for mip and mie, then the interrupts the model enables follow it
+  task automatic wfi_case(xlen_t lines, xlen_t hvip_value, xlen_t mie_value, xlen_t hideleg_value,
+                          bit vs_enable, string what);
+    gct_tag_t    tag;
+    xlen_t       status;
+    level_e      level;
+    int unsigned code;
+    vaddr_t      vector;
+    vaddr_t      epc;
+    vaddr_t      pc;
+    bit          woken;
+    int          taken;
+    pc = BASE_PC + 64'h200;
+
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_MIDELEG, IRQ_S_BITS);
+    m_write(CSR_HIDELEG, hideleg_value);
+    m_write(CSR_MIE, mie_value);
+    m_write(CSR_HVIP, hvip_value);
+    status         = model.vsstatus;
+    status[ST_SIE] = vs_enable;
+    m_write(CSR_VSSTATUS, status);
+    enter_mode(PRIV_S, 1'b1, what);
+    if (model.select_interrupt(level, code)) fail($sformatf("%s: interrupt at entry", what));
+
+    completions.delete();
+    send_group(sys_group(SYS_WFI, '0, 0, pc), tag);
+    wait_head(tag);
+    sys_req.valid = 1'b1;
+    sys_req.gct   = tag;
+    sys_req.op    = SYS_WFI;
+    tick();
+    fx_finish[0]       = '0;
+    fx_finish[0].valid = 1'b1;
+    fx_finish[0].gct   = tag;
+    tick(12);
+    woken = model.wfi_wakes();
+    check(completions.size() == int'(woken),
+          $sformatf("%s: %0d completions before the lines, expected %0d", what,
+                    completions.size(), woken));
+    expect_no_flush($sformatf("%s: before the lines", what));
+
+    // Lines rise: WFI completes first, so the trap names the next instruction
+    set_lines(lines);
+    tick(8);
+    check(completions.size() == int'(woken || model.wfi_wakes()),
+          $sformatf("%s: %0d completions after the lines", what, completions.size()));
+    epc   = pc + 64'd4;
+    taken = 0;
+    while (taken < 4 && model.select_interrupt(level, code)) begin
+      vector = model.take_interrupt(level, code, epc);
+      expect_flush(FLUSH_TRAP, vector, $sformatf("%s: interrupt %0d to %s", what, code,
+                                                 level.name()));
+      epc = vector;
+      taken++;
+    end
+    tick(10);
+    expect_no_flush($sformatf("%s: after %0d interrupts", what, taken));
+    check_mode(what);
+
+    ecall_to_machine(what);
+    set_lines('0);
+    tick(3);
+    m_write(CSR_HVIP, '0);
+    check_trap_state(what);
+    completions.delete();
+  endtask
+
+  task automatic test_wfi();
+    wfi_case('0, BIT << IRQ_VSSI, BIT << IRQ_VSSI, IRQ_VS_BITS, 1'b0,
+             "WFI in VS woken by a VS interrupt it has disabled");
+    wfi_case(BIT << IRQ_SSI, BIT << IRQ_VSSI, BIT << IRQ_SSI, IRQ_VS_BITS, 1'b0,
+             "WFI in VS woken by an HS interrupt");
+    wfi_case(BIT << IRQ_MTI, '0, BIT << IRQ_MTI, '0, 1'b1, "WFI in VS woken by an M interrupt");
+    wfi_case(BIT << IRQ_SEI, BIT << IRQ_VSEI, BIT << IRQ_SEI, '0, 1'b1,
+             "WFI in VS woken by SEI beside a VSEI disabled in mie");
+    wfi_case(BIT << IRQ_MEI, BIT << IRQ_VSTI, (BIT << IRQ_MEI) | (BIT << IRQ_VSTI), IRQ_VS_BITS,
+             1'b0, "WFI in VS woken at once by a disabled VS interrupt, then MEI");
+  endtask
+
+  // ==========================================================================
   // WARL FIELDS
   // ==========================================================================
   task automatic test_warl();
@@ -1171,6 +1258,8 @@ module tb_gct_hyp;
 
     test_interrupt_matrix();
     test_interrupt_random();
+
+    test_wfi();
 
     test_csr_classes();
     test_csr_tvm();
