@@ -146,6 +146,16 @@ module tb_gct_hyp;
     if (errors <= MAX_REPORTS) $error("cycle %0d: %s", cycle, what);
   endtask
 
+  // Checks and failures of each group of tests
+  int group_checks;
+  int group_errors;
+
+  task automatic group_done(string name);
+    $display("%-22s %6d checks, %6d failed", name, checks - group_checks, errors - group_errors);
+    group_checks = checks;
+    group_errors = errors;
+  endtask
+
   task automatic check(bit ok, string what);
     checks++;
     if (!ok) fail(what);
@@ -1223,6 +1233,8 @@ module tb_gct_hyp;
   initial begin
     errors       = 0;
     checks       = 0;
+    group_checks = 0;
+    group_errors = 0;
     cycle        = 0;
     irq_m_ext    = 1'b0;
     irq_s_ext    = 1'b0;
@@ -1248,23 +1260,36 @@ module tb_gct_hyp;
     m_write(CSR_VSTVEC, VS_VECTOR);
 
     test_warl();
+    group_done("WARL fields");
     m_write(CSR_MIE, BIT << IRQ_MSI);
     test_mprv();
+    group_done("MPRV and MPV");
     test_returns();
+    group_done("MRET and SRET");
     test_spvp();
+    group_done("SPVP");
 
     test_exception_matrix();
+    group_done("exception matrix");
     test_exception_random();
+    group_done("random exceptions");
 
     test_interrupt_matrix();
+    group_done("interrupt matrix");
     test_interrupt_random();
+    group_done("random interrupts");
 
     test_wfi();
+    group_done("WFI");
 
     test_csr_classes();
+    group_done("CSR address classes");
     test_csr_tvm();
+    group_done("TVM and VTVM");
     test_csr_counters();
+    group_done("counter enables");
     test_csr_fp();
+    group_done("FP CSRs");
 
     $display("%0d checks, %0d failed", checks, errors);
     if (errors == 0) $display("TEST PASSED");
