@@ -52,7 +52,6 @@ package enc_gct_hyp_model_pkg;
   // FS and SD follow the FP ops of the unit, so the testbench leaves them out
   localparam xlen_t MSTATUS_CHECK = 64'h0000_00CF_007E_19AA;
   localparam xlen_t SSTATUS_CHECK = 64'h0000_0003_000C_0122;
-  localparam xlen_t HSTATUS_CHECK = '1;
 
   // Exceptions each register can delegate
   localparam xlen_t MEDELEG_WRITE = 64'h00F0_B7FF;

@@ -269,7 +269,7 @@ module tb_gct_hyp;
     if (head != tag) fail("group never reached the head");
   endtask
 
-  // One system op at the head; the response is sampled in its EX
+  // One system op at the head, answered in its EX
   task automatic system_op(sys_op_e op, logic [11:0] address, xlen_t operand, int rs1,
                            output xlen_t rdata, output bit illegal, output bit virt_instr,
                            input vaddr_t pc);
@@ -366,7 +366,7 @@ module tb_gct_hyp;
   // ==========================================================================
   // CSR ACCESS
   // ==========================================================================
-  // Setup write in M; the model takes the same write
+  // Setup write in M, mirrored in the model
   task automatic m_write(logic [11:0] address, xlen_t value);
     xlen_t old;
     bit    illegal;
@@ -413,7 +413,7 @@ module tb_gct_hyp;
   // ==========================================================================
   // MODE CHANGES
   // ==========================================================================
-  // MRET from M to RETURN_PC; an interrupt taken at once stays queued
+  // MRET from M to RETURN_PC. An interrupt taken at once stays in the flush queue.
   task automatic mret_to(priv_e priv, bit virt, string what);
     xlen_t status;
     xlen_t value;
@@ -677,7 +677,7 @@ module tb_gct_hyp;
     IRQ_MEI, IRQ_MSI, IRQ_MTI, IRQ_SEI, IRQ_SSI, IRQ_STI, IRQ_VSEI, IRQ_VSSI, IRQ_VSTI
   };
 
-  // Input lines for the M and S sources; the VS sources come from hvip
+  // Input lines of the M and S sources. The VS sources come from hvip.
   task automatic set_lines(xlen_t sources);
     irq_m_ext         = sources[IRQ_MEI];
     irq_m_soft        = sources[IRQ_MSI];
@@ -1017,7 +1017,7 @@ module tb_gct_hyp;
       end
     end
 
-    // SRET from HS follows SPV and clears it; from VS it stays in V=1
+    // SRET from HS follows SPV and clears it, and from VS it stays in V=1
     for (int combo = 0; combo < 4; combo++) begin
       sret_case(PRIV_S, 1'b0, combo[0], combo[1], "HS");
       sret_case(PRIV_S, 1'b1, combo[0], combo[1], "VS");
@@ -1067,7 +1067,7 @@ module tb_gct_hyp;
     m_write(CSR_STVEC, S_VECTOR);
     m_write(CSR_HSTATUS, with_bit(model.hstatus, HST_SPVP, 1'b1));
 
-    // From VU: SPVP 0, then from VS: SPVP 1
+    // Traps from VU, then from VS
     enter_mode(PRIV_U, 1'b1, "SPVP");
     spvp_step(SYS_ECALL, "ECALL from VU to HS");
     check_csr(CSR_HSTATUS, "SPVP after a trap from VU");
@@ -1141,7 +1141,7 @@ module tb_gct_hyp;
                     completions.size(), woken));
     expect_no_flush($sformatf("%s: before the lines", what));
 
-    // Lines rise: WFI completes first, so the trap names the next instruction
+    // WFI completes before the trap, which names the next instruction
     set_lines(lines);
     tick(8);
     check(completions.size() == int'(woken || model.wfi_wakes()),
