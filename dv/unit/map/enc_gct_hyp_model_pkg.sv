@@ -53,18 +53,19 @@ package enc_gct_hyp_model_pkg;
   localparam xlen_t MSTATUS_CHECK = 64'h0000_00CF_007E_19AA;
   localparam xlen_t SSTATUS_CHECK = 64'h0000_0003_000C_0122;
 
-  // Exceptions each register can delegate
-  localparam xlen_t MEDELEG_WRITE = 64'h00F0_B7FF;
-  localparam xlen_t HEDELEG_WRITE = 64'h0000_B1FF;
+  // Exceptions each register can delegate, as in the reference simulator
+  localparam xlen_t MEDELEG_WRITE = 64'h00FC_B7FE;
+  localparam xlen_t HEDELEG_WRITE = 64'h000C_B1FF;
 
   // Interrupt bits
   localparam xlen_t IRQ_S_BITS = 64'h222;
   localparam xlen_t IRQ_VS_BITS = 64'h444;
   localparam xlen_t IRQ_M_BITS = 64'h888;
-  localparam xlen_t MIE_WRITE = 64'h1_0000 | IRQ_M_BITS | IRQ_S_BITS | IRQ_VS_BITS;
 
-  // SGEI (bit 12) can never be pending with GEILEN 0, so no check reads it
-  localparam xlen_t IRQ_CHECK = ~64'h1000;
+  // SGEI is never pending with GEILEN 0, but its enable is writable and
+  // mideleg reads it one, as in the reference simulator
+  localparam xlen_t IRQ_H_BITS = IRQ_VS_BITS | 64'h1000;
+  localparam xlen_t MIE_WRITE = 64'h1_0000 | IRQ_M_BITS | IRQ_S_BITS | IRQ_H_BITS;
 
   localparam xlen_t CAUSE_IRQ = 64'h8000_0000_0000_0000;
   localparam xlen_t TVEC_BASE = ~64'h3;
@@ -166,7 +167,7 @@ package enc_gct_hyp_model_pkg;
     function void reset();
       priv        = PRIV_M;
       virt        = 1'b0;
-      mstatus     = (XL64 << 32) | (XL64 << 34) | (64'h3 << ST_MPP);
+      mstatus     = (XL64 << 32) | (XL64 << 34);
       hstatus     = XL64 << 32;
       vsstatus    = XL64 << 32;
       medeleg     = '0;
@@ -229,7 +230,7 @@ package enc_gct_hyp_model_pkg;
 
     // VS interrupt bits are always delegated past M
     function xlen_t mideleg_read();
-      return mideleg | IRQ_VS_BITS;
+      return mideleg | IRQ_H_BITS;
     endfunction
 
     function xlen_t mip_read();
@@ -325,29 +326,14 @@ package enc_gct_hyp_model_pkg;
         CSR_HSTATUS: return hstatus;
         CSR_MEDELEG: return medeleg;
         CSR_HEDELEG: return hedeleg;
-        CSR_MIDELEG: begin
-          check = IRQ_CHECK;
-          return mideleg_read();
-        end
+        CSR_MIDELEG: return mideleg_read();
         CSR_HIDELEG: return hideleg;
-        CSR_MIE: begin
-          check = IRQ_CHECK;
-          return mie;
-        end
-        CSR_MIP: begin
-          check = IRQ_CHECK;
-          return mip_read();
-        end
+        CSR_MIE: return mie;
+        CSR_MIP: return mip_read();
         CSR_SIE: return mie & deleg_s;
         CSR_SIP: return mip_read() & deleg_s;
-        CSR_HIE: begin
-          check = IRQ_CHECK;
-          return mie & IRQ_VS_BITS;
-        end
-        CSR_HIP: begin
-          check = IRQ_CHECK;
-          return mip_read() & IRQ_VS_BITS;
-        end
+        CSR_HIE: return mie & IRQ_H_BITS;
+        CSR_HIP: return mip_read() & IRQ_VS_BITS;
         CSR_HVIP: return hvip;
         CSR_VSIE: return (mie & hideleg) >> 1;
         CSR_VSIP: return (mip_read() & hideleg) >> 1;
@@ -405,7 +391,7 @@ package enc_gct_hyp_model_pkg;
           mask = mideleg_read() & IRQ_S_BITS;
           mie  = (mie & ~mask) | (value & mask);
         end
-        CSR_HIE: mie = (mie & ~IRQ_VS_BITS) | (value & IRQ_VS_BITS);
+        CSR_HIE: mie = (mie & ~IRQ_H_BITS) | (value & IRQ_H_BITS);
         CSR_VSIE: mie = (mie & ~hideleg) | ((value << 1) & hideleg);
         CSR_MIP: begin
           mip_written = (mip_written & ~IRQ_S_BITS) | (value & IRQ_S_BITS);
