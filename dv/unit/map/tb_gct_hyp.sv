@@ -553,7 +553,9 @@ module tb_gct_hyp;
         g.uop[0].exc.cause = exc_cause_e'(cause);
         g.uop[0].imm       = $urandom;
         if (kind == KIND_FETCH) begin
-          tval = pc;
+          // A fault on the second half of a straddling instruction reports that half
+          g.uop[0].exc_tval_hi = 1'($urandom);
+          tval = g.uop[0].exc_tval_hi ? pc + 64'd2 : pc;
           gva  = model.virt;
           fetch_htrap = '{gva: gva, pte_read: pte_read, gpa_shift: gpa_shift};
         end else begin
