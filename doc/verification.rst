@@ -2499,8 +2499,9 @@ The testbench plays the IDU, the map, the GCT and the execution units:
   the recycle port.
 * Branches resolve in EX with random outcomes. A mispredict becomes a
   redirect in the next cycle, and the older branch wins.
-* Divides and FP divides announce 6 to 30 cycles after RF, in the first
-  cycle whose write slot two cycles later is free.
+* Divides announce 3 to 19 cycles after RF, the range of the SRT divider,
+  and FP divides 3 to 20 cycles after it, each in the first cycle whose
+  write slot two cycles later is free.
 * Groups complete in order at the head. Half of the serializers end with a
   refetch flush, GCT flushes come at random, and each seed resets the unit
   once in mid-traffic.

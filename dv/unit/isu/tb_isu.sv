@@ -1070,7 +1070,7 @@ module tb_isu;
 
     // Divider announcements, WAKE_AHEAD before the write into a free slot
     if (div_op != null && !div_op.removed && div_op.sel_ok >= 0 && div_op.announce < 0) begin
-      if (div_ready_at < 0) div_ready_at = now + $urandom_range(3, 14);
+      if (div_ready_at < 0) div_ready_at = now + $urandom_range(3, 19);
       if (now >= div_ready_at && !fx0_claims.exists(now + WAKE_AHEAD)) begin
         fxu_isu_wakeup.valid = 1'b1;
         fxu_isu_wakeup.is_fp = 1'b0;
