@@ -39,10 +39,27 @@ UNITS = ["bpu", "ifu", "idu", "map", "isu", "gct", "fxu", "fpu", "lsu", "dcu", "
 TABLE_HEADER = ["id", "unit", "location", "old text", "new text", "operator", "kind", "test"]
 
 
-def candidates(root):
-    """Every product line of every unit that some operator changes."""
+def added_lines(root, since):
+    """Lines of the units' RTL added or changed since a commit, as path:number."""
+    result = subprocess.run(["git", "-C", root, "diff", "-U0", since, "--", "rtl"],
+                            capture_output=True, text=True, check=True)
+    added = set()
+    path = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match and path:
+            start = int(match.group(1))
+            length = int(match.group(2)) if match.group(2) is not None else 1
+            added.update(f"{path}:{number}" for number in range(start, start + length))
+    return added
+
+
+def candidates(root, units=UNITS):
+    """Every product line of the units that some operator changes."""
     lines = []
-    for unit in UNITS:
+    for unit in units:
         for path in sorted(glob.glob(os.path.join(root, "rtl", unit, "*.sv"))):
             name = os.path.basename(path)
             if name.endswith("_chk.sv") or name.endswith("_pkg.sv"):
@@ -91,6 +108,10 @@ def main():
                         help="append this many control rows to the table instead of drawing it anew")
     parser.add_argument("--add-data", type=int, default=0,
                         help="append this many data rows to the table instead of drawing it anew")
+    parser.add_argument("--units", default=",".join(UNITS),
+                        help="comma-separated units whose lines may be drawn")
+    parser.add_argument("--added-since",
+                        help="draw only lines added or changed since this commit")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
 
@@ -111,7 +132,11 @@ def main():
 
     rng = random.Random(args.seed)
     rows = []
-    for location in shuffled(candidates(args.root), args.seed, args.work):
+    pool = candidates(args.root, args.units.split(","))
+    if args.added_since:
+        added = added_lines(args.root, args.added_since)
+        pool = [location for location in pool if location in added]
+    for location in shuffled(pool, args.seed, args.work):
         if len(rows) == count:
             break
         if location in taken:
