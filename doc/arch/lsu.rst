@@ -714,8 +714,16 @@ for bank conflict, an STA asks for ownership as soon as it finds its line
 absent, and a set prediction is learnt from a load. Each costs 7 cycles
 over the target (11 in place of 4). The loads of ``ltu_sq`` that read the
 cache are no target figure. Some of them wait up to 16 cycles without a
-reject, because their consumer, the first load of the next block, comes
-after eight stores and has not issued yet. We did not trace what holds it.
+reject, because their consumer, the first load of the next block, has not
+been fetched yet. The program is unrolled, so each block runs through an
+I-cache line that was never fetched before. We traced one such load in M
+mode: the demand miss for the line of the next block went out on AR at once,
+but the L2 model first returned the ownership read of the block's stores and
+the next-line prefetch sent after the miss, and the demand line came back 37
+cycles after its AR. Dispatch stopped at the last instruction of the line
+before it, and the consumer issued 16 cycles after its load. The stall is a
+cold I-cache miss, outside the LSU, and the order in which the L2 answers
+reads of different IDs is its own to choose, so we changed nothing.
 
 Timing and area
 ---------------
