@@ -54,10 +54,10 @@ module enc_gct
   output logic                              gct_ifu_fence_i_o,
   input  logic                              ifu_gct_fence_i_done_i,
   input  bus_err_t                          dcu_gct_bus_err_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Fetch guest-page faults are not taken yet
+  // Its GVA is not read: a fetch fault has a guest address whenever V=1
+  /* verilator lint_off UNUSEDSIGNAL */
   input  hyp_trap_t                         ifu_gct_fetch_htrap_i,
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BROADCASTS
   output complete_t                         gct_complete_o,
@@ -89,6 +89,7 @@ module enc_gct
   logic [4:0]                       sys_rs1_q;     // register fields of a CSR access,
   logic [4:0]                       sys_rd_q;      // for the tval of an illegal one
   logic [2:0]                       sys_funct3;
+  logic [31:0]                      sys_bits;      // instruction bits of an illegal one
 
   // Events
   finish_t [FINISH_BUSES-1:0]       finish;
@@ -102,12 +103,17 @@ module enc_gct
   logic [4:0]                       trap_code;
   vaddr_t                           trap_epc;
   xlen_t                            trap_tval;
+  hyp_trap_t                        trap_htrap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  trap_target_e                     trap_target;   // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             mret;
   logic                             sret;
   logic                             sys_traps;
 
   // CSR file
   logic                             sys_write;
+  logic                             sys_fence;
   vaddr_t                           exc_pc;
   vaddr_t                           irq_pc;
   vaddr_t                           mepc;
@@ -184,6 +190,10 @@ module enc_gct
     .fx_finish_i       (fxu_gct_finish_i),
     .sys_i             (fxu_gct_sys_i),
     .sys_write_i       (sys_write),
+    .sys_fence_i       (sys_fence),
+    .virt_i            (gct_csr_o.virt),
+    .vmid_i            (gct_csr_o.hgatp_vmid),
+    .fetch_htrap_i     (ifu_gct_fetch_htrap_i),
     .sq_empty_i        (lsu_gct_sq_empty_i),
     .side_effect_i     (lsu_gct_side_effect_i),
     .fence_i_done_i    (ifu_gct_fence_i_done_i),
@@ -200,6 +210,7 @@ module enc_gct
     .trap_code_o       (trap_code),
     .trap_epc_o        (trap_epc),
     .trap_tval_o       (trap_tval),
+    .trap_htrap_o      (trap_htrap),
     .mret_o            (mret),
     .sret_o            (sret),
     .retire_count_o    (retire_count),
@@ -231,17 +242,35 @@ module enc_gct
     endcase
   end
 
+  // An illegal system op other than a CSR access carries a fixed encoding;
+  // the fence encodings keep their register fields at zero, because the
+  // decoder normally takes those ops first
+  always_comb begin
+    case (fxu_gct_sys_i.op)
+      SYS_MRET:        sys_bits = 32'h3020_0073;
+      SYS_SRET:        sys_bits = 32'h1020_0073;
+      SYS_WFI:         sys_bits = 32'h1050_0073;
+      SYS_SFENCE_VMA:  sys_bits = 32'h1200_0073;
+      SYS_HFENCE_VVMA: sys_bits = 32'h2200_0073;
+      SYS_HFENCE_GVMA: sys_bits = 32'h6200_0073;
+      default:         sys_bits = {sys_csr_q, sys_rs1_q, sys_funct3, sys_rd_q, OPCODE_SYSTEM};
+    endcase
+  end
+
   always_comb begin
     sys_report       = '0;
     sys_report.valid = sys_traps;
     sys_report.gct   = fxu_gct_sys_i.gct;
     sys_report.slot  = fxu_gct_sys_i.slot;
     if (gct_fxu_sys_o.illegal) begin
-      // Only CSR accesses are found illegal here; the decoder takes the rest
-      sys_report.cause = EXC_ILLEGAL;
-      sys_report.tval  = XLEN'({sys_csr_q, sys_rs1_q, sys_funct3, sys_rd_q, OPCODE_SYSTEM});
+      sys_report.cause = gct_fxu_sys_o.virt_instr ? EXC_VIRTUAL_INSTR : EXC_ILLEGAL;
+      sys_report.tval  = XLEN'(sys_bits);
     end else if (fxu_gct_sys_i.op == SYS_ECALL) begin
-      sys_report.cause = exc_cause_e'(5'(EXC_ECALL_U) + 5'(gct_csr_o.priv));
+      if (gct_csr_o.virt) begin
+        sys_report.cause = (gct_csr_o.priv == PRIV_S) ? EXC_ECALL_VS : EXC_ECALL_U;
+      end else begin
+        sys_report.cause = exc_cause_e'(5'(EXC_ECALL_U) + 5'(gct_csr_o.priv));
+      end
     end else begin
       sys_report.cause      = EXC_BREAKPOINT;
       sys_report.tval_is_pc = 1'b1;
@@ -283,6 +312,7 @@ module enc_gct
     .sys_i          (fxu_gct_sys_i),
     .sys_o          (gct_fxu_sys_o),
     .sys_write_o    (sys_write),
+    .gstage_fence_o (sys_fence),
     .mmu_csr_o      (gct_mmu_csr_o),
     .mmu_rdata_i    (mmu_gct_csr_rdata_i),
     .trap_i         (trap),
@@ -290,7 +320,9 @@ module enc_gct
     .trap_code_i    (trap_code),
     .trap_epc_i     (trap_epc),
     .trap_tval_i    (trap_tval),
-    .exc_code_i     (4'(exc_q.cause)),
+    .trap_htrap_i   (trap_htrap),
+    .exc_code_i     (exc_q.cause),
+    .trap_target_o  (trap_target),
     .exc_pc_o       (exc_pc),
     .irq_pc_o       (irq_pc),
     .mret_i         (mret),

@@ -101,6 +101,7 @@ module enc_gct_exc
       report[r].slot  = finish_i[b].slot;
       report[r].cause = finish_i[b].exc.cause;
       report[r].tval  = finish_i[b].tval;
+      report[r].htrap = finish_i[b].htrap;
     end
   end
 
@@ -126,7 +127,8 @@ module enc_gct_exc
         dispatch_report.cause      = dispatch_group_i.uop[k].exc.cause;
         dispatch_report.tval       = XLEN'(dispatch_group_i.uop[k].imm);
         dispatch_report.tval_is_pc = dispatch_group_i.uop[k].exc.cause inside
-                                     {EXC_INSTR_MISALIGNED, EXC_INSTR_ACCESS, EXC_INSTR_PAGE};
+                                     {EXC_INSTR_MISALIGNED, EXC_INSTR_ACCESS, EXC_INSTR_PAGE,
+                                      EXC_INSTR_GUEST_PAGE};
         dispatch_report.tval_hi    = dispatch_group_i.uop[k].exc_tval_hi;
       end
     end

@@ -30,6 +30,13 @@ module enc_gct_head
   input  sys_req_t                          sys_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                              sys_write_i,
+  input  logic                              sys_fence_i,       // CSR write that needs a G-stage fence
+  input  logic                              virt_i,
+  input  logic [VMID_W-1:0]                 vmid_i,            // hgatp.VMID
+  // A fetch fault has a guest virtual address whenever V=1, so GVA is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  hyp_trap_t                         fetch_htrap_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                              sq_empty_i,
   input  logic                              side_effect_i,
   input  logic                              fence_i_done_i,
@@ -48,6 +55,7 @@ module enc_gct_head
   output logic [4:0]                        trap_code_o,
   output vaddr_t                            trap_epc_o,
   output xlen_t                             trap_tval_o,
+  output hyp_trap_t                         trap_htrap_o,
   output logic                              mret_o,
   output logic                              sret_o,
   output logic [SLOT_W-1:0]                 retire_count_o,
@@ -74,6 +82,7 @@ module enc_gct_head
   gct_tag_t                         sys_gct_q;
   sys_op_e                          sys_op_q;
   logic                             sys_wrote_q;
+  logic                             sys_fence_q;
   sfence_t                          sfence_info_q;
   logic                             fence_done_q;
   head_state_e                      state_q;
@@ -110,6 +119,8 @@ module enc_gct_head
   logic [4:0]                       trap_code;
   vaddr_t                           trap_epc;
   xlen_t                            trap_tval;
+  hyp_trap_t                        trap_htrap;
+  logic                             guest_page;
   logic                             mret;
   logic                             sret;
   logic [SLOT_W-1:0]                retire_count;
@@ -155,6 +166,9 @@ module enc_gct_head
     end
   end
 
+  assign guest_page = exc_i.cause inside {EXC_INSTR_GUEST_PAGE, EXC_LOAD_GUEST_PAGE,
+                                          EXC_STORE_GUEST_PAGE};
+
   // Restart pc after a serializer at the head
   always_comb begin
     next_pc = head_next_pc;
@@ -164,6 +178,40 @@ module enc_gct_head
       next_pc = sepc_i;
     end
   end
+
+  // ==========================================================================
+  // FENCE REQUEST
+  // ==========================================================================
+  // SFENCE.VMA in V=1 and HFENCE.VVMA fence the guest entries of the current
+  // VMID. HFENCE.GVMA names its VMID in rs2, and a CSR write that turns
+  // vsatp or hgatp on or off fences every VMID.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic sfence_t sfence_info(sys_req_t sys, logic csr_fence, logic virt,
+                                          logic [VMID_W-1:0] vmid);
+    sfence_t info;
+    info          = '0;
+    info.kind     = SFENCE_HOST;
+    info.has_addr = !sys.rs1_zero;
+    info.has_asid = !sys.rs2_zero;
+    info.vaddr    = sys.operand;
+    info.asid     = sys.operand2[ASID_W-1:0];
+    info.vmid     = vmid;
+    if (csr_fence) begin
+      info          = '0;
+      info.kind     = SFENCE_GSTAGE;
+    end else if (sys.op == SYS_HFENCE_GVMA) begin
+      info.kind     = SFENCE_GSTAGE;
+      info.has_asid = 1'b0;
+      info.asid     = '0;
+      info.has_vmid = !sys.rs2_zero;
+      info.vmid     = sys.operand2[VMID_W-1:0];
+    end else if (sys.op == SYS_HFENCE_VVMA || (sys.op == SYS_SFENCE_VMA && virt)) begin
+      info.kind     = SFENCE_GUEST;
+      info.has_vmid = 1'b1;
+    end
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // HEAD CONTROL
@@ -178,6 +226,7 @@ module enc_gct_head
     irq_take       = 1'b0;
     trap_epc       = head_valid ? head_pc_i : resume_pc_q;
     trap_tval      = '0;
+    trap_htrap     = '0;
     mret           = 1'b0;
     sret           = 1'b0;
     flush_d        = '0;
@@ -221,19 +270,30 @@ module enc_gct_head
             trap_code = 5'(exc_i.cause);
             trap_epc  = head_pc_i + VADDR_W'(exc_offset);
             trap_tval = exc_i.tval_is_pc ? trap_epc + (exc_i.tval_hi ? 64'd2 : 64'd0) : exc_i.tval;
+
+            // Guest trap values. A fetch fault or breakpoint has a guest
+            // virtual address in V=1; a fetch guest-page fault takes its
+            // address from the IFU, the others from the record.
+            trap_htrap.gva = exc_i.tval_is_pc ? virt_i : exc_i.htrap.gva;
+            if (guest_page) begin
+              trap_htrap.pte_read  = (exc_i.cause == EXC_INSTR_GUEST_PAGE) ? fetch_htrap_i.pte_read
+                                                                        : exc_i.htrap.pte_read;
+              trap_htrap.gpa_shift = (exc_i.cause == EXC_INSTR_GUEST_PAGE) ? fetch_htrap_i.gpa_shift
+                                                                        : exc_i.htrap.gpa_shift;
+            end
           end
         end else if (head_ready && head_sys) begin
           case (sys_op_q)
             SYS_FENCE: begin
               do_complete = sq_empty_i;
             end
-            SYS_FENCE_I, SYS_SFENCE_VMA: begin
+            SYS_FENCE_I, SYS_SFENCE_VMA, SYS_HFENCE_VVMA, SYS_HFENCE_GVMA: begin
               if (fence_done_q) begin
                 do_complete = 1'b1;
                 state_d     = HEAD_FLUSH;
               end else if (sq_empty_i) begin
                 state_d      = (sys_op_q == SYS_FENCE_I) ? HEAD_FENCE_I : HEAD_SFENCE;
-                sfence_start = (sys_op_q == SYS_SFENCE_VMA);
+                sfence_start = (sys_op_q != SYS_FENCE_I);
               end
             end
             SYS_MRET, SYS_SRET: begin
@@ -248,9 +308,18 @@ module enc_gct_head
               do_complete = irq_wake_i;
             end
             SYS_CSRRW, SYS_CSRRS, SYS_CSRRC, SYS_CSRRWI, SYS_CSRRSI, SYS_CSRRCI: begin
-              do_complete = 1'b1;
-              if (sys_wrote_q) begin
-                state_d = HEAD_FLUSH;
+              // A write that turns vsatp or hgatp on or off fences every
+              // VMID first, as SFENCE.VMA does
+              if (sys_fence_q && !fence_done_q) begin
+                if (sq_empty_i) begin
+                  state_d      = HEAD_SFENCE;
+                  sfence_start = 1'b1;
+                end
+              end else begin
+                do_complete = 1'b1;
+                if (sys_wrote_q) begin
+                  state_d = HEAD_FLUSH;
+                end
               end
             end
             default: begin
@@ -387,6 +456,7 @@ module enc_gct_head
       sys_gct_q     <= '0;
       sys_op_q      <= SYS_FENCE;
       sys_wrote_q   <= 1'b0;
+      sys_fence_q   <= 1'b0;
       sfence_info_q <= '0;
       fence_done_q  <= 1'b0;
       state_q       <= HEAD_RUN;
@@ -415,10 +485,8 @@ module enc_gct_head
         sys_gct_q              <= sys_i.gct;
         sys_op_q               <= sys_i.op;
         sys_wrote_q            <= sys_write_i;
-        sfence_info_q.has_addr <= !sys_i.rs1_zero;
-        sfence_info_q.has_asid <= !sys_i.rs2_zero;
-        sfence_info_q.vaddr    <= sys_i.operand;
-        sfence_info_q.asid     <= sys_i.operand2[ASID_W-1:0];
+        sys_fence_q            <= sys_fence_i;
+        sfence_info_q          <= sfence_info(sys_i, sys_fence_i, virt_i, vmid_i);
         fence_done_q           <= 1'b0;
       end else if ((do_complete && head_sys) || flush_d.valid) begin
         sys_valid_q  <= 1'b0;
@@ -443,6 +511,7 @@ module enc_gct_head
   assign trap_code_o       = trap_code;
   assign trap_epc_o        = trap_epc;
   assign trap_tval_o       = trap_tval;
+  assign trap_htrap_o      = trap_htrap;
   assign mret_o            = mret;
   assign sret_o            = sret;
   assign retire_count_o    = retire_count;

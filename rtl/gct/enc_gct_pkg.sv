@@ -39,7 +39,17 @@ package enc_gct_pkg;
     logic              tval_is_pc;  // fetch faults and EBREAK report the pc
     logic              tval_hi;     // second half of a straddling instruction
     logic              scalar;      // ordering violation inside one group
+    hyp_trap_t         htrap;       // guest trap values of a load or store fault
   } exc_record_t;
+
+  // ==========================================================================
+  // TRAP TARGETS
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    TRAP_M,
+    TRAP_HS,
+    TRAP_VS
+  } trap_target_e;
 
   // ==========================================================================
   // HEAD STATES
