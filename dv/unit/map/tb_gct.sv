@@ -642,10 +642,11 @@ module tb_gct;
   task automatic to_machine();
     xlen_t value;
     bit    illegal;
-    if (csr.priv != PRIV_M) begin
+    // An ECALL from VS may be delegated to HS, and a second one leaves HS
+    for (int i = 0; i < 2 && csr.priv != PRIV_M; i++) begin
       system_op(SYS_ECALL, '0, '0, 1'b1, value, illegal, BASE_PC + 64'h1F80);
-      if (csr.priv != PRIV_M) fail("ECALL did not return to M");
     end
+    if (csr.priv != PRIV_M) fail("ECALL did not return to M");
     flushes.delete();
   endtask
 
@@ -1234,6 +1235,428 @@ module tb_gct;
     completions.delete();
   endtask
 
+  // ==========================================================================
+  // HYPERVISOR
+  // ==========================================================================
+  // Expected values are those of the reference simulator with the hypervisor
+  // extension and of the hypervisor chapter of the privileged architecture.
+  localparam xlen_t MSTATUS_MPV  = 64'h80_0000_0000;
+  localparam xlen_t HSTATUS_SPV  = 64'h80;
+  localparam xlen_t HSTATUS_SPVP = 64'h100;
+  localparam xlen_t HSTATUS_VTSR = 64'h40_0000;
+  localparam vaddr_t VS_VECTOR   = 64'h8000_7000;
+
+  // MMU model for the fences that hgatp and vsatp writes send
+  bit auto_sfence_done;
+
+  always @(negedge clk) begin
+    if (auto_sfence_done) sfence_done <= sfence.valid;
+  end
+
+  // One system op at the head with its virtual-instruction verdict
+  task automatic hyp_op(sys_op_e op, logic [11:0] address, xlen_t operand, bit rs1_zero,
+                        output xlen_t rdata, output bit illegal, output bit virt_instr);
+    gct_tag_t tag;
+    send_group(sys_group(op, address, 5, BASE_PC + 64'h1C00), tag);
+    wait_head(tag);
+    sys_req.valid    = 1'b1;
+    sys_req.gct      = tag;
+    sys_req.op       = op;
+    sys_req.csr      = address;
+    sys_req.operand  = operand;
+    sys_req.rs1_zero = rs1_zero;
+    sys_req.rs2_zero = 1'b1;
+    #1;
+    rdata      = sys_resp.rdata;
+    illegal    = sys_resp.illegal;
+    virt_instr = sys_resp.virt_instr;
+    @(negedge clk);
+    idle();
+    finish_slot(tag, 0, EXC_ILLEGAL, illegal);
+    tick(6);
+  endtask
+
+  task automatic expect_virtual_op(sys_op_e op, logic [11:0] address, bit expect_virtual,
+                                   string what);
+    xlen_t value;
+    bit    illegal;
+    bit    virt_instr;
+    hyp_op(op, address, '0, 1'b1, value, illegal, virt_instr);
+    if (!illegal || virt_instr != expect_virtual) begin
+      fail($sformatf("%s: illegal %0d virtual %0d", what, illegal, virt_instr));
+    end
+    flushes.delete();
+  endtask
+
+  task automatic enter_guest(priv_e priv);
+    enter_mode(priv, MSTATUS_MPV);
+    if (flushes.size() == 0 && (!csr.virt || csr.priv != priv)) begin
+      fail($sformatf("mret with MPV to %s", priv.name()));
+    end
+  endtask
+
+  task automatic test_hypervisor_warl();
+    csr_write(CSR_HSTATUS, '1);
+    expect_csr(CSR_HSTATUS, 64'h2_0070_03C0, "hstatus mask");
+    csr_write(CSR_HSTATUS, '0);
+    expect_csr(CSR_HSTATUS, 64'h2_0000_0000, "hstatus VSXL");
+    csr_write(CSR_HEDELEG, '1);
+    expect_csr(CSR_HEDELEG, 64'hC_B1FF, "hedeleg mask");
+    csr_write(CSR_HEDELEG, '0);
+    csr_write(CSR_HIE, '1);
+    expect_csr(CSR_HIE, 64'h1444, "hie mask");
+    expect_csr(CSR_MIE, 64'h1444, "hie bits in mie");
+    csr_write(CSR_MIE, '0);
+    csr_write(CSR_HGATP, '1);
+    expect_csr(CSR_HGATP, 64'h03FF_FFFF_FFFF_FFFC, "hgatp with a mode not built");
+    csr_write(CSR_HGATP, 64'h9000_0000_0000_0123);
+    expect_csr(CSR_HGATP, 64'h9000_0000_0000_0120, "hgatp Sv48x4");
+    if (csr.hgatp_mode != HGATP_MODE_SV48X4) fail("hgatp mode not sent");
+    csr_write(CSR_HGATP, '0);
+    csr_write(CSR_VSATP, '1);
+    expect_csr(CSR_VSATP, 64'h0FFF_FFFF_FFFF_FFFF, "vsatp with a mode not built");
+    csr_write(CSR_VSATP, '0);
+    csr_write(CSR_VSSTATUS, '1);
+    expect_csr(CSR_VSSTATUS, 64'h8000_0002_000C_6122, "vsstatus mask");
+    csr_write(CSR_VSSTATUS, '0);
+    csr_write(CSR_VSTVEC, '1);
+    expect_csr(CSR_VSTVEC, 64'hFFFF_FFFF_FFFF_FFFD, "vstvec mode");
+    csr_write(CSR_VSEPC, '1);
+    expect_csr(CSR_VSEPC, 64'hFFFF_FFFF_FFFF_FFFE, "vsepc bit 0");
+    csr_write(CSR_HENVCFG, '1);
+    expect_csr(CSR_HENVCFG, 64'h0, "henvcfg");
+    csr_write(CSR_MTINST, '1);
+    expect_csr(CSR_MTINST, '1, "mtinst");
+    csr_write(CSR_MSTATUS, '1);
+    expect_csr(CSR_MSTATUS, 64'h8000_00CA_007E_79AA, "mstatus with MPV and GVA");
+    csr_write(CSR_MSTATUS, 64'h1000);
+    expect_csr(CSR_MSTATUS, 64'hA_0000_0000, "mstatus MPP of 2 becomes U");
+
+    // VS interrupt bits through hvip, hip, vsip and mip
+    csr_write(CSR_HIDELEG, '1);
+    expect_csr(CSR_HIDELEG, 64'h444, "hideleg mask");
+    csr_write(CSR_HVIP, '1);
+    expect_csr(CSR_HVIP, 64'h444, "hvip mask");
+    expect_csr(CSR_HIP, 64'h444, "hip from hvip");
+    expect_csr(CSR_VSIP, 64'h222, "vsip from hvip");
+    expect_csr(CSR_MIP, 64'h444, "mip from hvip");
+    csr_write(CSR_MIP, 64'h0);
+    expect_csr(CSR_HVIP, 64'h440, "mip write clears VSSIP only");
+    csr_write(CSR_HVIP, 64'h0);
+    csr_write(CSR_VSIP, 64'h2);
+    expect_csr(CSR_HVIP, 64'h4, "vsip write of SSIP");
+    csr_write(CSR_HVIP, 64'h0);
+    csr_write(CSR_HIDELEG, 64'h0);
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+  endtask
+
+  task automatic test_hypervisor_access();
+    xlen_t value;
+    bit    illegal;
+    bit    virt_instr;
+
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_MEDELEG, '0);
+    csr_write(CSR_MCOUNTEREN, 64'h7);
+    csr_write(CSR_VSSTATUS, 64'h4_0000);
+    csr_write(CSR_VSSCRATCH, 64'h55);
+    flushes.delete();
+
+    // Supervisor addresses reach the VS CSRs
+    enter_guest(PRIV_S);
+    hyp_op(SYS_CSRRS, CSR_SSTATUS, '0, 1'b1, value, illegal, virt_instr);
+    if (illegal || value != 64'h2_0004_0000) fail($sformatf("sstatus in VS reads %h", value));
+    hyp_op(SYS_CSRRS, CSR_SSCRATCH, '0, 1'b1, value, illegal, virt_instr);
+    if (illegal || value != 64'h55) fail("sscratch in VS is not vsscratch");
+    if (csr.vs_sum != 1'b1 || csr.sum != 1'b0) fail("vsstatus.SUM not sent");
+
+    // Hypervisor and VS addresses and counters without hcounteren
+    expect_virtual_op(SYS_CSRRS, CSR_HSTATUS, 1'b1, "hstatus in VS");
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_CSRRS, CSR_VSSTATUS, 1'b1, "vsstatus in VS");
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_CSRRS, CSR_MSTATUS, 1'b0, "mstatus in VS");
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_CSRRS, CSR_CYCLE, 1'b1, "cycle in VS without hcounteren");
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_CSRRW, CSR_HGEIP, 1'b0, "hgeip write in VS");
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_CSRRS, CSR_FCSR, 1'b0, "fcsr in VS with vsstatus.FS off");
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_MRET, '0, 1'b0, "MRET in VS");
+
+    // The trap to M keeps the guest state
+    if (csr.virt || csr.priv != PRIV_M) fail("trap from VS did not enter M");
+    expect_csr(CSR_MCAUSE, 64'd2, "mcause of MRET in VS");
+    expect_csr(CSR_MSTATUS, 64'h80_0000_0800 | 64'hA_0000_0000, "MPV and MPP after a trap from VS");
+
+    // VU: supervisor CSRs, SRET, WFI and scounteren
+    csr_write(CSR_HCOUNTEREN, 64'h7);
+    enter_guest(PRIV_U);
+    expect_virtual_op(SYS_CSRRS, CSR_SSTATUS, 1'b1, "sstatus in VU");
+    enter_guest(PRIV_U);
+    expect_virtual_op(SYS_CSRRS, CSR_CYCLE, 1'b1, "cycle in VU without scounteren");
+    enter_guest(PRIV_U);
+    expect_virtual_op(SYS_SRET, '0, 1'b1, "SRET in VU");
+    enter_guest(PRIV_U);
+    expect_virtual_op(SYS_WFI, '0, 1'b1, "WFI in VU");
+    enter_mode(PRIV_U, MSTATUS_MPV | MSTATUS_TW);
+    expect_virtual_op(SYS_WFI, '0, 1'b0, "WFI in VU with TW");
+
+    // VS: VTSR, HFENCE
+    csr_write(CSR_HSTATUS, HSTATUS_VTSR);
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_SRET, '0, 1'b1, "SRET in VS with VTSR");
+    csr_write(CSR_HSTATUS, '0);
+    enter_guest(PRIV_S);
+    expect_virtual_op(SYS_HFENCE_GVMA, '0, 1'b1, "HFENCE.GVMA in VS");
+    enter_mode(PRIV_U, '0);
+    expect_virtual_op(SYS_HFENCE_VVMA, '0, 1'b0, "HFENCE.VVMA in U");
+
+    // ECALL from VS is cause 10
+    enter_guest(PRIV_S);
+    hyp_op(SYS_ECALL, '0, '0, 1'b1, value, illegal, virt_instr);
+    expect_csr(CSR_MCAUSE, 64'd10, "ECALL from VS");
+    csr_write(CSR_HCOUNTEREN, '0);
+    csr_write(CSR_VSSTATUS, '0);
+    flushes.delete();
+  endtask
+
+  task automatic test_hypervisor_traps();
+    gct_tag_t    tag;
+    disp_group_t g;
+    xlen_t       value;
+    bit          illegal;
+    bit          virt_instr;
+    finish_t     f;
+
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_STVEC, S_VECTOR);
+    csr_write(CSR_VSTVEC, VS_VECTOR);
+    csr_write(CSR_MEDELEG, (64'h1 << 22) | (64'h1 << 21) | (64'h1 << 10) | 64'h4);
+    csr_write(CSR_HEDELEG, 64'h4);
+    flushes.delete();
+
+    // ECALL from VS goes to HS with SPV and SPVP
+    enter_guest(PRIV_S);
+    hyp_op(SYS_ECALL, '0, '0, 1'b1, value, illegal, virt_instr);
+    expect_flush(FLUSH_TRAP, S_VECTOR, 1'b0, "ECALL from VS to HS");
+    if (csr.virt || csr.priv != PRIV_S) fail("ECALL from VS did not enter HS");
+    expect_csr(CSR_SCAUSE, 64'd10, "scause of ECALL from VS");
+    expect_csr(CSR_HSTATUS, 64'h2_0000_0000 | HSTATUS_SPV | HSTATUS_SPVP, "hstatus after VS trap");
+
+    // SRET in HS with SPV returns to VS and clears SPV
+    csr_write(CSR_SEPC, RETURN_PC);
+    flushes.delete();
+    hyp_op(SYS_SRET, '0, '0, 1'b1, value, illegal, virt_instr);
+    if (!csr.virt || csr.priv != PRIV_S) fail("SRET with SPV did not enter VS");
+    flushes.delete();
+    if (u_dut.u_csr.spv) fail("SRET did not clear SPV");
+
+    // Illegal instruction in VS goes to VS through hedeleg
+    hyp_op(SYS_CSRRS, CSR_MSTATUS, '0, 1'b1, value, illegal, virt_instr);
+    expect_flush(FLUSH_TRAP, VS_VECTOR, 1'b0, "illegal instruction to VS");
+    if (!csr.virt || csr.priv != PRIV_S) fail("illegal instruction did not stay in VS");
+    hyp_op(SYS_CSRRS, CSR_SCAUSE, '0, 1'b1, value, illegal, virt_instr);
+    if (value != 64'd2) fail($sformatf("vscause %h", value));
+    hyp_op(SYS_CSRRS, CSR_STVAL, '0, 1'b1, value, illegal, virt_instr);
+    if (value != 64'h3000_22F3) fail($sformatf("vstval %h", value));
+    flushes.delete();
+
+    // A guest-page fault from VU to HS with its trap values; SPVP records U
+    to_machine();
+    csr_write(CSR_HSTATUS, HSTATUS_SPVP);
+    enter_guest(PRIV_U);
+    g = group_of(1, BASE_PC + 64'h680);
+    send_group(g, tag);
+    f                    = '0;
+    f.valid              = 1'b1;
+    f.gct                = tag;
+    f.exc.valid          = 1'b1;
+    f.exc.cause          = EXC_LOAD_GUEST_PAGE;
+    f.tval               = 64'h1234_5678;
+    f.htrap.gva          = 1'b1;
+    f.htrap.pte_read     = 1'b1;
+    f.htrap.gpa_shift    = 64'h20_0040;
+    ls_finish[0]         = f;
+    tick(4);
+    expect_flush(FLUSH_TRAP, S_VECTOR, 1'b0, "guest-page fault to HS");
+    expect_csr(CSR_STVAL, 64'h1234_5678, "stval of a guest-page fault");
+    expect_csr(CSR_HTVAL, 64'h20_0040, "htval");
+    expect_csr(CSR_HTINST, 64'h3000, "htinst of a fault on a PTE read");
+    expect_csr(CSR_HSTATUS, 64'h2_0000_0000 | HSTATUS_SPV | 64'h40, "hstatus with GVA, SPVP of U");
+
+    // The same fault to M writes mtval2, mtinst and GVA
+    to_machine();
+    csr_write(CSR_MEDELEG, '0);
+    enter_guest(PRIV_S);
+    send_group(g, tag);
+    f.gct             = tag;
+    f.htrap.pte_read  = 1'b0;
+    ls_finish[1]      = f;
+    tick(4);
+    expect_flush(FLUSH_TRAP, M_VECTOR, 1'b0, "guest-page fault to M");
+    expect_csr(CSR_MTVAL2, 64'h20_0040, "mtval2");
+    expect_csr(CSR_MTINST, 64'h0, "mtinst");
+    expect_csr(CSR_MSTATUS, 64'hC0_0000_0800 | 64'hA_0000_0000, "mstatus with MPV and GVA");
+
+    // MRET with MPP = M and MPV set stays out of V
+    csr_write(CSR_MEPC, RETURN_PC);
+    csr_write(CSR_MSTATUS, MSTATUS_MPV | 64'h1800);
+    flushes.delete();
+    hyp_op(SYS_MRET, '0, '0, 1'b1, value, illegal, virt_instr);
+    if (csr.virt || csr.priv != PRIV_M) fail("MRET with MPP = M entered V=1");
+    csr_write(CSR_MSTATUS, MSTATUS_MPRV | MSTATUS_MPV | 64'h1800);
+    if (csr.ls_virt) fail("MPRV with MPP = M took MPV");
+    csr_write(CSR_MSTATUS, MSTATUS_MPRV | MSTATUS_MPV | MSTATUS_MPP_S);
+    if (!csr.ls_virt || csr.ls_priv != PRIV_S) fail("MPRV with MPV and MPP = S");
+    csr_write(CSR_MSTATUS, '0);
+    csr_write(CSR_HSTATUS, '0);
+    csr_write(CSR_HEDELEG, '0);
+    flushes.delete();
+  endtask
+
+  task automatic test_hypervisor_interrupts();
+    xlen_t value;
+    bit    illegal;
+    bit    virt_instr;
+
+    csr_write(CSR_MTVEC, M_VECTOR);
+    csr_write(CSR_STVEC, S_VECTOR);
+    csr_write(CSR_VSTVEC, VS_VECTOR | 64'h1);
+    csr_write(CSR_HIDELEG, 64'h4);
+    csr_write(CSR_MIE, 64'h4);
+    csr_write(CSR_VSSTATUS, 64'h2);
+    flushes.delete();
+
+    // VSSI delegated to VS with vsstatus.SIE: taken with code 1
+    csr_write(CSR_HVIP, 64'h4);
+    flushes.delete();
+    enter_guest(PRIV_S);
+    tick(4);
+    expect_flush(FLUSH_TRAP, VS_VECTOR + 64'd4, 1'b0, "VSSI taken in VS");
+    if (!csr.virt || csr.priv != PRIV_S) fail("VSSI left VS");
+    hyp_op(SYS_CSRRS, CSR_SCAUSE, '0, 1'b1, value, illegal, virt_instr);
+    if (value != 64'h8000_0000_0000_0001) fail($sformatf("vscause of VSSI %h", value));
+    flushes.delete();
+
+    // Not delegated by hideleg: taken in HS with code 2 whatever sstatus.SIE
+    to_machine();
+    csr_write(CSR_HIDELEG, 64'h0);
+    flushes.delete();
+    enter_guest(PRIV_U);
+    tick(4);
+    expect_flush(FLUSH_TRAP, S_VECTOR, 1'b0, "VSSI taken in HS");
+    if (csr.virt || csr.priv != PRIV_S) fail("VSSI did not enter HS");
+    expect_csr(CSR_SCAUSE, 64'h8000_0000_0000_0002, "scause of VSSI in HS");
+    to_machine();
+    csr_write(CSR_HVIP, 64'h0);
+    csr_write(CSR_MIE, 64'h0);
+    csr_write(CSR_VSSTATUS, 64'h0);
+    flushes.delete();
+  endtask
+
+  task automatic test_hypervisor_fences();
+    gct_tag_t tag;
+    int       guard;
+
+    // A vsatp write from Bare to Sv39 fences every VMID before its refetch
+    completions.delete();
+    send_group(sys_group(SYS_CSRRW, CSR_VSATP, 5, BASE_PC + 64'hB00), tag);
+    wait_head(tag);
+    sys_req.valid    = 1'b1;
+    sys_req.gct      = tag;
+    sys_req.op       = SYS_CSRRW;
+    sys_req.csr      = CSR_VSATP;
+    sys_req.operand  = 64'h8000_0000_0000_1000;
+    sys_req.rs1_zero = 1'b0;
+    sys_req.rs2_zero = 1'b1;
+    @(negedge clk);
+    idle();
+    finish_slot(tag, 0);
+    guard = 0;
+    while (!sfence.valid && guard < 20) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!sfence.valid || sfence.kind != SFENCE_GSTAGE || sfence.has_vmid || sfence.has_addr)
+      fail("vsatp write to Sv39: no G-stage fence of every VMID");
+    tick(3);
+    if (completions.size() != 0) fail("vsatp write completed before the fence was done");
+    sfence_done = 1'b1;
+    tick();
+    sfence_done = 1'b0;
+    tick(4);
+    if (completions.size() != 1) fail("vsatp write did not complete");
+    expect_flush(FLUSH_REFETCH, BASE_PC + 64'hB04, 1'b0, "vsatp write refetch");
+    completions.delete();
+
+    // SFENCE.VMA in VS is a guest fence of the current VMID
+    auto_sfence_done = 1'b1;
+    csr_write(CSR_HGATP, 64'h8001_2000_0000_0000);
+    auto_sfence_done = 1'b0;
+    tick(2);
+    flushes.delete();
+    enter_guest(PRIV_S);
+    send_group(sys_group(SYS_SFENCE_VMA, '0, 0, BASE_PC + 64'hB40), tag);
+    wait_head(tag);
+    sys_req.valid    = 1'b1;
+    sys_req.gct      = tag;
+    sys_req.op       = SYS_SFENCE_VMA;
+    sys_req.rs1_zero = 1'b1;
+    sys_req.rs2_zero = 1'b1;
+    @(negedge clk);
+    idle();
+    finish_slot(tag, 0);
+    guard = 0;
+    while (!sfence.valid && guard < 20) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!sfence.valid || sfence.kind != SFENCE_GUEST || sfence.vmid != 14'h12)
+      fail("SFENCE.VMA in VS: no guest fence of VMID 0x12");
+    sfence_done = 1'b1;
+    tick();
+    sfence_done = 1'b0;
+    tick(4);
+    flushes.delete();
+    completions.delete();
+
+    // HFENCE.GVMA in HS with rs2 names its VMID
+    enter_mode(PRIV_S, '0);
+    send_group(sys_group(SYS_HFENCE_GVMA, '0, 0, BASE_PC + 64'hB80), tag);
+    wait_head(tag);
+    sys_req.valid    = 1'b1;
+    sys_req.gct      = tag;
+    sys_req.op       = SYS_HFENCE_GVMA;
+    sys_req.rs1_zero = 1'b1;
+    sys_req.rs2_zero = 1'b0;
+    sys_req.operand2 = 64'h7;
+    @(negedge clk);
+    idle();
+    finish_slot(tag, 0);
+    guard = 0;
+    while (!sfence.valid && guard < 20) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!sfence.valid || sfence.kind != SFENCE_GSTAGE || !sfence.has_vmid || sfence.vmid != 14'h7)
+      fail("HFENCE.GVMA: no G-stage fence of VMID 7");
+    sfence_done = 1'b1;
+    tick();
+    sfence_done = 1'b0;
+    tick(4);
+    flushes.delete();
+    completions.delete();
+    to_machine();
+    auto_sfence_done = 1'b1;
+    csr_write(CSR_HGATP, '0);
+    csr_write(CSR_VSATP, '0);
+    auto_sfence_done = 1'b0;
+    flushes.delete();
+  endtask
+
   task automatic test_reset_in_traffic();
     gct_tag_t tag;
     send_group(group_of(3, BASE_PC + 64'hC00), tag);
@@ -1300,6 +1723,13 @@ module tb_gct;
     test_interrupt_side_effect();
     test_fflags();
     test_bus_error();
+    auto_sfence_done = 1'b1;
+    test_hypervisor_warl();
+    test_hypervisor_access();
+    test_hypervisor_traps();
+    test_hypervisor_interrupts();
+    auto_sfence_done = 1'b0;
+    test_hypervisor_fences();
     test_reset_in_traffic();
 
     if (errors == 0) $display("TEST PASSED");
