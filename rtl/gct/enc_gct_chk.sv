@@ -32,7 +32,27 @@ module enc_gct_chk
   input  complete_t                  complete,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                       redirect,
-  input  gct_tag_t                   redirect_gct
+  input  gct_tag_t                   redirect_gct,
+
+  // Hypervisor
+  input  priv_e                      priv,
+  input  logic                       virt,
+  input  logic                       refetch_pending,
+  input  logic                       trap,
+  input  trap_target_e               trap_target,
+  input  logic [4:0]                 trap_code,
+  input  logic                       mret,
+  input  logic [1:0]                 mpp,
+  input  logic                       spvp,
+  input  logic                       sys_illegal,
+  input  logic                       sys_virt_instr,
+  input  sys_op_e                    sys_op,
+  input  logic [2:0]                 hcounteren,
+  input  logic [2:0]                 scounteren,
+  // Only the valid, kind and VMID flag of the fence are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sfence_t                    sfence
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Assertions read rst_ni only to disable themselves
@@ -237,6 +257,166 @@ module enc_gct_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) wfi_complete |-> irq_wake)
   else $error("gct: WFI completed with no interrupt pending and enabled");
 
+  // ==========================================================================
+  // HYPERVISOR
+  // ==========================================================================
+  logic  hyp_past_valid_q;
+  logic  past_virt_q;
+  logic  past_spvp_q;
+  logic  past_trap_hs_from_host_q;
+  logic  past_mret_to_m_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hyp_past_valid_q         <= 1'b0;
+      past_virt_q              <= 1'b0;
+      past_spvp_q              <= 1'b0;
+      past_trap_hs_from_host_q <= 1'b0;
+      past_mret_to_m_q         <= 1'b0;
+    end else begin
+      hyp_past_valid_q         <= 1'b1;
+      past_virt_q              <= virt;
+      past_spvp_q              <= spvp;
+      past_trap_hs_from_host_q <= trap && trap_target == TRAP_HS && !virt;
+      past_mret_to_m_q         <= mret && mpp == 2'(PRIV_M);
+    end
+  end
+
+  // V changes only at a trap, whose flush follows at once, or at a return,
+  // whose refetch follows in the next cycle
+  a_virt_at_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hyp_past_valid_q && virt != past_virt_q |-> last_flush || refetch_pending)
+  else $error("gct: V changed without a flush");
+
+  a_virt_not_m :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) virt |-> priv != PRIV_M)
+  else $error("gct: V=1 in M mode");
+
+  a_spvp_from_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hyp_past_valid_q && past_trap_hs_from_host_q |-> spvp == past_spvp_q)
+  else $error("gct: trap into HS from V=0 changed SPVP");
+
+  a_vs_trap_from_guest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trap && trap_target == TRAP_VS |-> virt)
+  else $error("gct: trap to VS from V=0");
+
+  a_m_traps_to_m :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trap && priv == PRIV_M |-> trap_target == TRAP_M)
+  else $error("gct: trap from M delegated");
+
+  a_mret_to_m_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hyp_past_valid_q && past_mret_to_m_q |-> !virt)
+  else $error("gct: MRET with MPP = M entered V=1");
+
+  a_virt_instr_in_guest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sys_valid && sys_virt_instr |-> sys_illegal && virt)
+  else $error("gct: virtual-instruction verdict outside V=1");
+
+  a_guest_fence_vmid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sfence.valid && sfence.kind == SFENCE_GUEST |-> sfence.has_vmid)
+  else $error("gct: guest fence without a VMID");
+
+  // Trap targets from each mode; M, HS and U have no trap to VS, and M none
+  // below itself, which the assertions above hold
+  logic guest_u;
+  logic guest_s;
+  logic host_u;
+  logic host_s;
+
+  assign guest_u = virt && priv == PRIV_U;
+  assign guest_s = virt && priv == PRIV_S;
+  assign host_u  = !virt && priv == PRIV_U;
+  assign host_s  = !virt && priv == PRIV_S;
+
+  c_trap_m_from_m :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_M && priv == PRIV_M);
+  c_trap_m_from_hs :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_M && host_s);
+  c_trap_m_from_u :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_M && host_u);
+  c_trap_m_from_vs :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_M && guest_s);
+  c_trap_m_from_vu :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_M && guest_u);
+  c_trap_hs_from_hs :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_HS && host_s);
+  c_trap_hs_from_u :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_HS && host_u);
+  c_trap_hs_from_vs :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_HS && guest_s);
+  c_trap_hs_from_vu :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_HS && guest_u);
+  c_trap_vs_from_vs :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_VS && guest_s);
+  c_trap_vs_from_vu :
+  cover property (@(posedge clk_i) trap && trap_target == TRAP_VS && guest_u);
+
+  // Virtual-instruction verdicts at the head
+  logic       virtual_csr;
+  logic       counter;
+  logic [1:0] counter_index;
+
+  assign virtual_csr   = sys_valid && sys_virt_instr
+                      && sys_op inside {SYS_CSRRW, SYS_CSRRS, SYS_CSRRC, SYS_CSRRWI, SYS_CSRRSI,
+                                        SYS_CSRRCI};
+  assign counter       = sys_csr inside {CSR_CYCLE, CSR_TIME, CSR_INSTRET};
+  assign counter_index = sys_csr[1:0];
+
+  c_virtual_hcsr_in_vs :
+  cover property (@(posedge clk_i) virtual_csr && guest_s && sys_csr[9:8] == 2'd2);
+  c_virtual_hcsr_in_vu :
+  cover property (@(posedge clk_i) virtual_csr && guest_u && sys_csr[9:8] == 2'd2);
+  c_virtual_scsr_in_vu :
+  cover property (@(posedge clk_i) virtual_csr && guest_u && sys_csr[9:8] == 2'd1);
+  c_virtual_hcounteren :
+  cover property (@(posedge clk_i) virtual_csr && counter && !hcounteren[counter_index]);
+  c_virtual_scounteren :
+  cover property (@(posedge clk_i)
+    virtual_csr && counter && guest_u && hcounteren[counter_index] && !scounteren[counter_index]);
+  c_virtual_satp_vtvm :
+  cover property (@(posedge clk_i) virtual_csr && sys_csr == CSR_SATP);
+  c_virtual_sret_vs :
+  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_SRET && guest_s);
+  c_virtual_sret_vu :
+  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_SRET && guest_u);
+  c_virtual_wfi_vs :
+  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_WFI && guest_s);
+  c_virtual_wfi_vu :
+  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_WFI && guest_u);
+  c_virtual_sfence_vs :
+  cover property (@(posedge clk_i)
+    sys_valid && sys_virt_instr && sys_op == SYS_SFENCE_VMA && guest_s);
+  c_virtual_sfence_vu :
+  cover property (@(posedge clk_i)
+    sys_valid && sys_virt_instr && sys_op == SYS_SFENCE_VMA && guest_u);
+  c_virtual_hfence :
+  cover property (@(posedge clk_i)
+    sys_valid && sys_virt_instr && sys_op inside {SYS_HFENCE_VVMA, SYS_HFENCE_GVMA});
+
+  // VS interrupts taken in VS and VU, with their supervisor codes
+  logic vs_irq;
+
+  assign vs_irq = trap && trap_irq && trap_target == TRAP_VS;
+
+  c_vsei_in_vs :
+  cover property (@(posedge clk_i) vs_irq && guest_s && trap_code == 5'(IRQ_SEI));
+  c_vssi_in_vs :
+  cover property (@(posedge clk_i) vs_irq && guest_s && trap_code == 5'(IRQ_SSI));
+  c_vsti_in_vs :
+  cover property (@(posedge clk_i) vs_irq && guest_s && trap_code == 5'(IRQ_STI));
+  c_vsei_in_vu :
+  cover property (@(posedge clk_i) vs_irq && guest_u && trap_code == 5'(IRQ_SEI));
+  c_vssi_in_vu :
+  cover property (@(posedge clk_i) vs_irq && guest_u && trap_code == 5'(IRQ_SSI));
+  c_vsti_in_vu :
+  cover property (@(posedge clk_i) vs_irq && guest_u && trap_code == 5'(IRQ_STI));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -268,5 +448,20 @@ bind enc_gct enc_gct_chk u_chk (
   .head_done      (head_done),
   .complete       (gct_complete_o),
   .redirect       (redirect),
-  .redirect_gct   (fxu_redirect_i.gct)
+  .redirect_gct   (fxu_redirect_i.gct),
+  .priv           (gct_csr_o.priv),
+  .virt           (gct_csr_o.virt),
+  .refetch_pending(u_head.state_q == HEAD_FLUSH),
+  .trap           (trap),
+  .trap_target    (trap_target),
+  .trap_code      (trap_code),
+  .mret           (mret),
+  .mpp            (u_csr.mpp),
+  .spvp           (u_csr.spvp),
+  .sys_illegal    (gct_fxu_sys_o.illegal),
+  .sys_virt_instr (gct_fxu_sys_o.virt_instr),
+  .sys_op         (fxu_gct_sys_i.op),
+  .hcounteren     (u_csr.hcounteren),
+  .scounteren     (u_csr.scounteren_q),
+  .sfence         (gct_mmu_sfence_o)
 );
