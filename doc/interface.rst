@@ -81,13 +81,10 @@ The interrupt inputs are synchronous to ``clk_i`` and are levels: an input
 must stay high until software clears its source. An interrupt is taken at a
 group boundary, at the earliest two cycles after the input rises, whether
 or not any instruction is in flight, and its epc is the next instruction
-that has not completed. Interrupts that trap to M go first, in the order
-MEI, MSI, MTI, bus error (16), SEI, SSI, STI, and then those delegated to S
-in mideleg, in the order SEI, SSI, STI. An interrupt to M is enabled below M
-or with mstatus.MIE set, one delegated to S in U or in S with mstatus.SIE
-set. WFI completes once any bit of mip is set together with its bit in mie,
-whatever the global enables, and an interrupt taken then names the
-instruction after the WFI.
+that has not completed. Which interrupt is taken, and in which mode, is
+given under Traps and interrupts. WFI completes once any bit of mip is set
+together with its bit in mie, whatever the global enables, and an interrupt
+taken then names the instruction after the WFI.
 
 AXI4 master with ACE
 ~~~~~~~~~~~~~~~~~~~~
@@ -466,10 +463,13 @@ Control and status registers
 ----------------------------
 
 The CSRs follow the RISC-V privileged architecture for machine and
-supervisor mode. The table lists what is implemented, with reset values and
-the fields that are fixed. An access to any other address, a write to a
-read-only CSR, or an access from too low a privilege raises an illegal
-instruction exception.
+supervisor mode and its hypervisor extension. The first table lists the
+machine, supervisor and unprivileged CSRs, with reset values and the fields
+that are fixed, and the second the hypervisor and VS CSRs. Where the
+architecture leaves a field's legal values open, the core keeps the values
+of the reference simulator (Spike with ``rv64gch``). An access to any other
+address raises an illegal instruction exception. Access rules by mode are
+given after the tables.
 
 .. list-table::
    :header-rows: 1
@@ -490,15 +490,18 @@ instruction exception.
    * - 0x100
      - sstatus
      - —
-     - View of mstatus: SIE, SPIE, SPP, FS, SUM, MXR, UXL (2), SD.
+     - View of mstatus: SIE, SPIE, SPP, FS, SUM, MXR, UXL (2), SD. In V=1
+       the address reaches vsstatus.
    * - 0x104, 0x144
      - sie, sip
      - 0
-     - Views of mie/mip through mideleg. sip.SSIP writable when delegated.
+     - Views of mie/mip through the writable bits of mideleg. sip.SSIP
+       writable when delegated. In V=1 the addresses reach vsie and vsip.
    * - 0x105
      - stvec
      - 0
-     - MODE WARL: Direct (0) or Vectored (1). BASE 4-byte aligned.
+     - MODE WARL: Direct (0) or Vectored (1). BASE 4-byte aligned. In V=1
+       the address reaches vstvec.
    * - 0x106, 0x10A
      - scounteren, senvcfg
      - 0
@@ -506,38 +509,53 @@ instruction exception.
    * - 0x140-0x143
      - sscratch, sepc, scause, stval
      - 0
-     - sepc bit 0 reads zero.
+     - sepc bit 0 reads zero. In V=1 the addresses reach vsscratch, vsepc,
+       vscause and vstval.
    * - 0x180
      - satp
      - 0
      - MODE WARL: Bare, Sv39 (8), Sv48 (9); a write with another mode is
-       ignored whole. ASID 16 bits, PPN 44 bits. Illegal in S mode when
-       mstatus.TVM.
+       ignored whole. ASID 16 bits, PPN 44 bits. Illegal in HS mode when
+       mstatus.TVM. In V=1 the address reaches vsatp, a write with another
+       mode is ignored whole there too, and hstatus.VTVM makes the access a
+       virtual instruction.
    * - 0xF11-0xF15
      - mvendorid, marchid, mimpid, mhartid, mconfigptr
      - 0, 0, 0, ``hart_id_i``, 0
      - Read-only.
    * - 0x300
      - mstatus
-     - MPP = M, FS = Off, SXL = UXL = 2
-     - WARL MPP (M, S or U). MPRV, SUM, MXR, TVM, TW, TSR, SIE, MIE, SPIE,
-       MPIE, SPP writable. SD reads FS == Dirty.
+     - MPP = U, FS = Off, SXL = UXL = 2
+     - MPRV, SUM, MXR, TVM, TW, TSR, SIE, MIE, SPIE, MPIE, SPP, GVA (38)
+       and MPV (39) writable. A write of MPP = 2 sets U. SD reads
+       FS == Dirty.
    * - 0x301
      - misa
-     - 0x8000_0000_0014_112D
-     - RV64IMAFDCSU, read-only (writes ignored).
-   * - 0x302, 0x303
-     - medeleg, mideleg
+     - 0x8000_0000_0014_11AD
+     - RV64IMAFDCHSU, read-only (writes ignored).
+   * - 0x302
+     - medeleg
      - 0
-     - medeleg: every synchronous cause but 11; mideleg: SSI, STI, SEI.
-   * - 0x304, 0x344
-     - mie, mip
+     - Writable mask 0xFC_B7FE: causes 1 to 10, 12, 13, 15, 18 to 23.
+       Cause 0 and cause 11 read zero.
+   * - 0x303
+     - mideleg
+     - 0x1444
+     - SSI, STI and SEI writable. VSSI, VSTI, VSEI and SGEI read one.
+   * - 0x304
+     - mie
+     - 0
+     - Writable mask 0x1_1EEE: the six standard enables, VSSIE, VSTIE,
+       VSEIE, SGEIE (12) and bit 16, the bus error enable.
+   * - 0x344
+     - mip
      - 0
      - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP, STIP
        and SSIP read as the written bit ORed with ``irq_s_ext_i``,
-       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. Bit 16 is
-       the bus error interrupt: read-only in mip, set while mbuserr is
-       valid; writable in mie.
+       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. VSSIP is
+       writable and is hvip.VSSIP. VSTIP and VSEIP are read-only copies of
+       hvip. SGEIP reads zero. Bit 16 is the bus error interrupt, set while
+       mbuserr is valid.
    * - 0x305
      - mtvec
      - 0
@@ -550,6 +568,10 @@ instruction exception.
      - mscratch, mepc, mcause, mtval
      - 0
      - mepc bit 0 reads zero.
+   * - 0x34A, 0x34B
+     - mtinst, mtval2
+     - 0
+     - 64 bits, written by every trap into M (see Traps and interrupts).
    * - 0x3A0, 0x3A2
      - pmpcfg0, pmpcfg2
      - 0
@@ -578,13 +600,233 @@ instruction exception.
        WriteBack, bits 47:0 physical address, other bits zero. A write of
        any value clears it (see Error responses).
 
+Hypervisor and VS CSRs
+~~~~~~~~~~~~~~~~~~~~~~
+
+GEILEN is 0 and VMIDs are 14 bits. There is no Sstc, so the VS timer
+interrupt comes from hvip.VSTIP alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 22 54
+
+   * - Address
+     - Name
+     - Reset
+     - Notes
+   * - 0x600
+     - hstatus
+     - VSXL = 2
+     - GVA (6), SPV (7), SPVP (8), HU (9), VTVM (20), VTW (21), VTSR (22)
+       writable. VSXL reads 2, VGEIN and VSBE read zero.
+   * - 0x602
+     - hedeleg
+     - 0
+     - Writable mask 0xC_B1FF: causes 0 to 8, 12, 13, 15, 18, 19.
+   * - 0x603
+     - hideleg
+     - 0
+     - Writable mask 0x444: VSSI, VSTI, VSEI.
+   * - 0x604
+     - hie
+     - 0
+     - View of mie bits VSSIE, VSTIE, VSEIE and SGEIE (mask 0x1444),
+       writable.
+   * - 0x644
+     - hip
+     - 0
+     - View of mip bits VSSIP, VSTIP, VSEIP (SGEIP reads zero). Only VSSIP
+       is writable.
+   * - 0x645
+     - hvip
+     - 0
+     - VSSIP, VSTIP and VSEIP (mask 0x444), writable. VSSIP is the same bit
+       as mip.VSSIP.
+   * - 0x605
+     - htimedelta
+     - 0
+     - 64 bits. In V=1 the ``time`` CSR reads ``time_i`` plus htimedelta,
+       one cycle late.
+   * - 0x606
+     - hcounteren
+     - 0
+     - CY, TM and IR bits.
+   * - 0x607, 0xE12
+     - hgeie, hgeip
+     - 0
+     - Read zero. hgeie writes are ignored, hgeip is read-only.
+   * - 0x60A
+     - henvcfg
+     - 0
+     - Reads zero, writes ignored.
+   * - 0x643, 0x64A
+     - htval, htinst
+     - 0
+     - 64 bits, written by every trap into HS.
+   * - 0x680
+     - hgatp
+     - 0
+     - MODE Bare, Sv39x4 (8), Sv48x4 (9). VMID bits 57:44, PPN bits 43:2,
+       PPN bits 1:0 read zero. A write with another mode keeps the mode and
+       takes VMID and PPN. Illegal in HS mode when mstatus.TVM.
+   * - 0x200
+     - vsstatus
+     - UXL = 2
+     - SIE, SPIE, SPP, FS, SUM, MXR writable; UXL reads 2; SD reads
+       FS == Dirty.
+   * - 0x204, 0x244
+     - vsie, vsip
+     - 0
+     - The VS bits of mie and mip delegated in hideleg, shifted down one
+       place (VSSI at bit 1, VSTI at 5, VSEI at 9). vsie writable where
+       hideleg is set, vsip.SSIP where hideleg.VSSI is set.
+   * - 0x205
+     - vstvec
+     - 0
+     - As stvec.
+   * - 0x240-0x243
+     - vsscratch, vsepc, vscause, vstval
+     - 0
+     - vsepc bit 0 reads zero.
+   * - 0x280
+     - vsatp
+     - 0
+     - As satp, except that a write with another mode keeps the mode and
+       takes ASID and PPN.
+
+Access rules
+~~~~~~~~~~~~
+
+The checks are made in this order, and the first that fails decides:
+
+#. The CSR does not exist, or a read-only CSR (address bits 11:10 = 3) is
+   written: illegal instruction.
+#. The mode is below the CSR's level (address bits 9:8, where HS counts as
+   level 2 and VS as level 1): a virtual-instruction exception from V=1 for
+   a CSR of level 0 to 2, else illegal instruction. So an M-level CSR is
+   illegal from V=1, a hypervisor or VS CSR from VS or VU is a virtual
+   instruction, and a supervisor CSR from VU is a virtual instruction.
+#. ``cycle``, ``time``, ``instret`` below M with the mcounteren bit clear:
+   illegal instruction. In V=1 with the hcounteren bit clear, or in VU with
+   the scounteren bit clear: virtual instruction. In U with the scounteren
+   bit clear: illegal instruction.
+#. ``satp`` in VS with hstatus.VTVM: virtual instruction. ``satp`` and
+   ``hgatp`` in HS with mstatus.TVM: illegal instruction.
+#. ``fflags``, ``frm``, ``fcsr`` with mstatus.FS Off, or in V=1 with
+   vsstatus.FS Off: illegal instruction.
+
+The virtual-instruction exception is cause 22 with the instruction bits in
+the trap value. A write of an FP CSR, and an FP instruction that writes an
+FP register or raises a flag, sets mstatus.FS to Dirty, and in V=1
+vsstatus.FS as well.
+
 A CSR write and every instruction that changes fetch, translation or
-privilege (FENCE.I, SFENCE.VMA, MRET, SRET, a trap) ends with a refetch of
-the next instruction. CSR reads of ``cycle`` and ``instret`` return the
-count before the reading instruction.
+privilege (FENCE.I, SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, MRET, SRET, a
+trap) ends with a refetch of the next instruction, so V and the translation
+context change only between instructions. A write that changes vsatp.MODE
+or hgatp.MODE to or from Bare also removes every guest translation of every
+VMID before the refetch (design review finding H1). CSR reads of ``cycle``
+and ``instret`` return the count before the reading instruction.
 
 The register header ``sw/enc_csr.h`` gives the custom CSRs' addresses and
-fields for software.
+fields, and those of the hypervisor extension, for software.
+
+Traps and interrupts
+--------------------
+
+The hart runs in M, HS, U, VS or VU mode. VS and VU are the supervisor and
+user privileges with V=1. Traps are precise and are taken at instruction
+boundaries.
+
+Exceptions
+~~~~~~~~~~
+
+An exception goes to M, unless the hart is below M and its cause is set in
+medeleg. It then goes to HS, unless V=1 and the cause is also set in
+hedeleg, when it goes to VS. ECALL is cause 8 in U and VU, 9 in HS, 10 in
+VS and 11 in M. Guest-page faults are causes 20 (fetch), 21 (load) and 23
+(store or AMO), also when the fault was met on the G-stage translation of
+a VS-stage PTE address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Written by the trap
+   * - M
+     - mepc, mcause, mtval; mtval2 and mtinst; mstatus.MPP, MPIE, MIE = 0,
+       MPV = V, GVA. V becomes 0.
+   * - HS
+     - sepc, scause, stval; htval and htinst; mstatus.SPP, SPIE, SIE = 0;
+       hstatus.SPV = V, GVA, and from V=1 only hstatus.SPVP = the previous
+       privilege (design review finding H5). V becomes 0.
+   * - VS
+     - vsepc, vscause, vstval; vsstatus.SPP, SPIE, SIE = 0. V stays 1 and
+       no hypervisor CSR is written.
+
+htval and mtval2 hold the guest physical address shifted right by two on a
+guest-page fault and zero on every other trap. htinst and mtinst hold
+0x3000 on a guest-page fault met on a VS-stage PTE read (design review
+finding H3) and zero on every other trap. GVA is set when the trap value is
+a guest virtual address: a fault of a V=1 access, of HLV, HLVX or HSV, and
+a fetch fault or breakpoint in V=1.
+
+Interrupts
+~~~~~~~~~~
+
+mideleg delegates SSI, STI and SEI to HS and always delegates the VS
+interrupts. hideleg then delegates VSSI, VSTI and VSEI to VS. An interrupt
+is ready when its mip and mie bits are set and its target is enabled:
+
+* M: below M, or in M with mstatus.MIE.
+* HS: whenever V=1, in U, or in HS with mstatus.SIE.
+* VS: in VU, or in VS with vsstatus.SIE. Never with V=0.
+
+Interrupts to M are taken first, then those to HS, then those to VS. Within
+a target the order is MEI, MSI, MTI, bus error (16), SEI, SSI, STI, VSEI,
+VSSI, VSTI. A VS interrupt taken in VS is reported with the supervisor code
+(VSEI as 9, VSSI as 1, VSTI as 5), and a vectored vstvec adds four times
+that code. A VS interrupt not delegated in hideleg goes to HS with codes
+10, 2 and 6.
+
+Returns
+~~~~~~~
+
+MRET enters the privilege in MPP and, only when MPP is not M, V = MPV. It
+clears MPV, sets MPP to U and clears MPRV when MPP is not M. SRET from HS or
+M enters the privilege in sstatus.SPP with V = hstatus.SPV, and clears SPV
+and MPRV. SRET from VS works on vsstatus and stays in V=1. MPRV gives loads
+and stores the privilege in MPP, and V = MPV only when MPP is not M.
+
+Instructions that trap by mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Instruction
+     - Illegal instruction (2)
+     - Virtual instruction (22)
+   * - MRET
+     - below M
+     - never
+   * - SRET
+     - U; HS with TSR
+     - VU; VS with VTSR
+   * - WFI
+     - below M with TW; U
+     - VU or VS with VTW, both with TW clear
+   * - SFENCE.VMA
+     - U; HS with TVM
+     - VU; VS with VTVM
+   * - HFENCE.VVMA, HFENCE.GVMA
+     - U; HFENCE.GVMA in HS with TVM
+     - V=1
+   * - HLV, HLVX, HSV
+     - U without hstatus.HU
+     - V=1
 
 Floating point
 --------------
@@ -712,3 +954,27 @@ where the order is free, the testbench must accept either.
        discards any prefetch fill in flight and invalidates the I-cache.
    * - Dispatch resources (GCT, registers, queues)
      - Dispatch stalls whole; a group never dispatches in part.
+   * - CSR write and an HLV, HLVX or HSV in flight
+     - A CSR access runs alone at the head of the completion table. An
+       older HLV has completed with the old hstatus.SPVP, hgatp and vsatp,
+       and a younger one is fetched again after the write's refetch and
+       uses the new values. No access sees part of a write.
+   * - Interrupt of each level arriving in VS or VU
+     - M-level interrupts (MEI, MSI, MTI, bus error) are taken to M. SEI,
+       SSI and STI are taken to HS when mideleg delegates them, whatever
+       mstatus.SIE and vsstatus.SIE say, and to M otherwise. VS-level
+       interrupts delegated in hideleg are taken to VS, in VU always and in
+       VS only with vsstatus.SIE, with codes 9, 1 and 5; those not
+       delegated are taken to HS with codes 10, 2 and 6. An interrupt that
+       waits for its enable is taken at the first instruction boundary
+       after the enabling write's refetch.
+   * - Trap into HS while V=1
+     - V becomes 0 at the trap. hstatus.SPV is set, SPVP takes VS or VU,
+       and GVA says whether stval holds a guest virtual address. Fetch
+       restarts at stvec in HS, and every instruction younger than the
+       trapping one is removed, so nothing after the trap runs with V=1.
+   * - CSR write of vsatp or hgatp that turns translation on or off
+     - Every guest TLB entry and guest or G-stage PTE cache entry of every
+       VMID is removed, and every walk in flight is marked, before the
+       write's instruction completes. The next instruction is fetched with
+       the new translation.
