@@ -86,6 +86,7 @@ module enc_gct
 
   // Serializer in flight
   logic [11:0]                      sys_csr_q;
+  logic                             sys_alias_q;   // supervisor address sent to a VS CSR
   logic [4:0]                       sys_rs1_q;     // register fields of a CSR access,
   logic [4:0]                       sys_rd_q;      // for the tval of an illegal one
   logic [2:0]                       sys_funct3;
@@ -309,6 +310,7 @@ module enc_gct
     .irq_s_soft_i   (irq_s_soft_i),
     .bus_err_i      (dcu_gct_bus_err_i),
     .csr_addr_i     (sys_csr_q),
+    .csr_alias_i    (sys_alias_q),
     .sys_i          (fxu_gct_sys_i),
     .sys_o          (gct_fxu_sys_o),
     .sys_write_o    (sys_write),
@@ -343,18 +345,24 @@ module enc_gct
   // ==========================================================================
   // Only one serializer can be in flight, because the IDU dispatches nothing
   // behind it. Its CSR address is kept from dispatch, so the CSR read in EX
-  // starts from a register rather than from the request.
+  // starts from a register rather than from the request. Whether a
+  // supervisor address reaches a VS CSR is decided there too, because V
+  // changes only at a flush.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sys_csr_q <= '0;
-      sys_rs1_q <= '0;
-      sys_rd_q  <= '0;
+      sys_csr_q   <= '0;
+      sys_alias_q <= 1'b0;
+      sys_rs1_q   <= '0;
+      sys_rd_q    <= '0;
     end else begin
       for (int k = 0; k < SLOTS; k++) begin
         if (dispatch && idu_dispatch_i.uop[k].valid && idu_dispatch_i.uop[k].fu == FU_SYS) begin
-          sys_csr_q <= idu_dispatch_i.uop[k].imm[11:0];
-          sys_rs1_q <= idu_dispatch_i.uop[k].imm[16:12];
-          sys_rd_q  <= idu_dispatch_i.uop[k].dst.idx;
+          sys_csr_q   <= idu_dispatch_i.uop[k].imm[11:0];
+          sys_alias_q <= gct_csr_o.virt && (idu_dispatch_i.uop[k].imm[11:0] inside {
+              CSR_SSTATUS, CSR_SIE, CSR_STVEC, CSR_SSCRATCH, CSR_SEPC, CSR_SCAUSE, CSR_STVAL,
+              CSR_SIP, CSR_SATP});
+          sys_rs1_q   <= idu_dispatch_i.uop[k].imm[16:12];
+          sys_rd_q    <= idu_dispatch_i.uop[k].dst.idx;
         end
       end
     end

@@ -19,6 +19,7 @@ module enc_gct_csr
   // The address comes from the dispatched op; the tag, slot, address and
   // second operand of the request are used by the completion table
   input  logic [11:0]         csr_addr_i,
+  input  logic                csr_alias_i,    // in V=1, a supervisor address of a VS CSR
   /* verilator lint_off UNUSEDSIGNAL */
   input  sys_req_t            sys_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -185,12 +186,10 @@ module enc_gct_csr
   // ==========================================================================
   // ADDRESS
   // ==========================================================================
-  // With V=1 the supervisor addresses reach the VS CSRs. scounteren and
-  // senvcfg are not among them.
-  assign csr_alias = virt && (csr_addr_i inside {CSR_SSTATUS, CSR_SIE, CSR_STVEC, CSR_SSCRATCH,
-                                                 CSR_SEPC, CSR_SCAUSE, CSR_STVAL, CSR_SIP,
-                                                 CSR_SATP});
-  assign csr_addr  = csr_alias ? {csr_addr_i[11:10], 2'b10, csr_addr_i[7:0]} : csr_addr_i;
+  // With V=1 the supervisor addresses reach the VS CSRs, which sit 0x100
+  // above them. scounteren and senvcfg are not among them.
+  assign csr_alias = csr_alias_i;
+  assign csr_addr  = {csr_addr_i[11:10], csr_alias ? 2'b10 : csr_addr_i[9:8], csr_addr_i[7:0]};
 
   // ==========================================================================
   // READ
