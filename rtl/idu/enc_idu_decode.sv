@@ -69,6 +69,7 @@ module enc_idu_decode
   uop_t        op_data;
   logic        dst_enable;
   logic        illegal;
+  logic        virt_instr;
   logic        fp_inst;
   logic        uses_rm;
   logic        cracked;
@@ -82,6 +83,7 @@ module enc_idu_decode
     op_data       = '0;
     dst_enable    = 1'b0;
     illegal       = 1'b0;
+    virt_instr    = 1'b0;
     fp_inst       = 1'b0;
     uses_rm       = 1'b0;
     cracked       = 1'b0;
@@ -448,8 +450,53 @@ module enc_idu_decode
             op_main.src2_valid = 1'b1;
             op_main.src2       = xreg(rs2);
             illegal            = (csr_i.priv == PRIV_U) || (csr_i.tvm && csr_i.priv == PRIV_S);
+          end else if ((funct7 == 7'b0010001 || funct7 == 7'b0110001) && rd == 5'd0) begin
+            op_main.op         = funct7[5] ? SYS_HFENCE_GVMA : SYS_HFENCE_VVMA;
+            op_main.src1_valid = 1'b1;
+            op_main.src1       = xreg(rs1);
+            op_main.src2_valid = 1'b1;
+            op_main.src2       = xreg(rs2);
+            virt_instr         = csr_i.virt;
+            illegal            = !csr_i.virt && ((csr_i.priv == PRIV_U)
+                                 || (funct7[5] && csr_i.tvm && csr_i.priv == PRIV_S));
           end else begin
             illegal = 1'b1;
+          end
+        end else if (funct3 == 3'b100) begin
+          // HLV, HLVX and HSV are plain loads and stores marked in rm
+          op_main.at_head    = 1'b0;
+          serial             = 1'b0;
+          op_main.size       = mem_size_e'(funct7[2:1]);
+          op_main.rm[RM_HYP] = 1'b1;
+          op_main.src1_valid = 1'b1;
+          op_main.src1       = xreg(rs1);
+          virt_instr         = csr_i.virt;
+          illegal            = !csr_i.virt && (csr_i.priv == PRIV_U) && !csr_i.hu;
+          if (funct7[6:3] != 4'b0110) begin
+            illegal = 1'b1;
+          end else if (funct7[0]) begin
+            op_main.fu         = FU_STA;
+            op_main.op         = MEM_STORE;
+            op_data.fu         = FU_STD;
+            op_data.op         = MEM_STORE;
+            op_data.src2_valid = 1'b1;
+            op_data.src2       = xreg(rs2);
+            cracked            = 1'b1;
+            illegal            = illegal || (rd != 5'd0);
+          end else begin
+            op_main.fu          = FU_LD;
+            op_main.op          = MEM_LOAD;
+            op_main.sign        = !rs2[0];
+            op_main.rm[RM_HLVX] = rs2[1];
+            op_main.dst         = xreg(rd);
+            dst_enable          = 1'b1;
+            // HLV.D has no unsigned or HLVX form, HLV.B no HLVX form
+            unique case (rs2)
+              5'b00000: ;
+              5'b00001: illegal = illegal || (funct7[2:1] == 2'b11);
+              5'b00011: illegal = illegal || (funct7[2:1] == 2'b00) || (funct7[2:1] == 2'b11);
+              default:  illegal = 1'b1;
+            endcase
           end
         end else begin
           op_main.imm = {15'b0, rs1, ins[31:20]};
@@ -522,7 +569,8 @@ module enc_idu_decode
   uop_t carrier;
   logic carries_exc;
 
-  assign carries_exc = inst_i.exc.valid || illegal;
+  // A reserved encoding is illegal in every mode, so illegal wins
+  assign carries_exc = inst_i.exc.valid || illegal || virt_instr;
 
   always_comb begin
     carrier             = '0;
@@ -531,7 +579,8 @@ module enc_idu_decode
     carrier.first       = 1'b1;
     carrier.rvc         = inst_i.rvc;
     carrier.exc.valid   = 1'b1;
-    carrier.exc.cause   = inst_i.exc.valid ? inst_i.exc.cause : EXC_ILLEGAL;
+    carrier.exc.cause   = inst_i.exc.valid ? inst_i.exc.cause
+                          : (illegal ? EXC_ILLEGAL : EXC_VIRTUAL_INSTR);
     carrier.exc_tval_hi = inst_i.exc.valid && inst_i.exc_tval_hi;
     carrier.imm         = inst_i.exc.valid ? '0 : inst_i.raw;
   end
