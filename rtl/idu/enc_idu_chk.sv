@@ -65,12 +65,16 @@ module enc_idu_chk
   logic [1:0] queue_branches;
   logic       x0_destination;
   logic       carries_exc;
+  logic       virtual_carrier;
+  logic       bad_hyp_mark;
   logic       offsets_ordered;
 
   always_comb begin
     queue_branches  = '0;
     x0_destination  = 1'b0;
     carries_exc     = 1'b0;
+    virtual_carrier = 1'b0;
+    bad_hyp_mark    = 1'b0;
     offsets_ordered = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       if (group.uop[s].valid) begin
@@ -82,6 +86,17 @@ module enc_idu_chk
         end
         if (group.uop[s].exc.valid) begin
           carries_exc = 1'b1;
+        end
+        if (group.uop[s].exc.valid && group.uop[s].exc.cause == EXC_VIRTUAL_INSTR) begin
+          virtual_carrier = 1'b1;
+        end
+        // HLVX implies HLV, and only plain loads and STAs carry the marks
+        if ((group.uop[s].fu == FU_LD || group.uop[s].fu == FU_STA)
+            && (group.uop[s].rm[RM_HLVX] || group.uop[s].rm[RM_HYP])
+            && (!group.uop[s].rm[RM_HYP] || group.uop[s].rm[2]
+                || (group.uop[s].rm[RM_HLVX] && group.uop[s].fu != FU_LD)
+                || !(group.uop[s].op inside {op_t'(MEM_LOAD), op_t'(MEM_STORE)}))) begin
+          bad_hyp_mark = 1'b1;
         end
         if (s > 0 && group.uop[s].pc_offset < group.uop[s-1].pc_offset) begin
           offsets_ordered = 1'b0;
@@ -162,6 +177,12 @@ module enc_idu_chk
   a_exception_alone :
   assert property (group.valid && carries_exc |-> group_insts == '0)
   else note_failure("a_exception_alone");
+  a_virtual_instr_in_v :
+  assert property (group.valid && virtual_carrier |-> gct_csr_i.virt)
+  else note_failure("a_virtual_instr_in_v");
+  a_hyp_marks :
+  assert property (group.valid |-> !bad_hyp_mark)
+  else note_failure("a_hyp_marks");
   a_offsets_ordered :
   assert property (group.valid |-> offsets_ordered)
   else note_failure("a_offsets_ordered");

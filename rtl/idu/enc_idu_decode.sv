@@ -436,20 +436,34 @@ module enc_idu_decode
             op_main.op = SYS_EBREAK;
           end else if (ins == 32'h1020_0073) begin
             op_main.op = SYS_SRET;
-            illegal    = (csr_i.priv == PRIV_U) || (csr_i.tsr && csr_i.priv == PRIV_S);
+            if (csr_i.virt) begin
+              virt_instr = (csr_i.priv == PRIV_U) || csr_i.vtsr;
+            end else begin
+              illegal = (csr_i.priv == PRIV_U) || (csr_i.tsr && csr_i.priv == PRIV_S);
+            end
           end else if (ins == 32'h3020_0073) begin
             op_main.op = SYS_MRET;
             illegal    = (csr_i.priv != PRIV_M);
           end else if (ins == 32'h1050_0073) begin
             op_main.op = SYS_WFI;
-            illegal    = (csr_i.priv != PRIV_M) && (csr_i.tw || csr_i.priv == PRIV_U);
+            if (csr_i.tw) begin
+              illegal = (csr_i.priv != PRIV_M);
+            end else if (csr_i.virt) begin
+              virt_instr = (csr_i.priv == PRIV_U) || csr_i.vtw;
+            end else begin
+              illegal = (csr_i.priv == PRIV_U);
+            end
           end else if (funct7 == 7'b0001001 && rd == 5'd0) begin
             op_main.op         = SYS_SFENCE_VMA;
             op_main.src1_valid = 1'b1;
             op_main.src1       = xreg(rs1);
             op_main.src2_valid = 1'b1;
             op_main.src2       = xreg(rs2);
-            illegal            = (csr_i.priv == PRIV_U) || (csr_i.tvm && csr_i.priv == PRIV_S);
+            if (csr_i.virt) begin
+              virt_instr = (csr_i.priv == PRIV_U) || csr_i.vtvm;
+            end else begin
+              illegal = (csr_i.priv == PRIV_U) || (csr_i.tvm && csr_i.priv == PRIV_S);
+            end
           end else if ((funct7 == 7'b0010001 || funct7 == 7'b0110001) && rd == 5'd0) begin
             op_main.op         = funct7[5] ? SYS_HFENCE_GVMA : SYS_HFENCE_VVMA;
             op_main.src1_valid = 1'b1;
@@ -549,7 +563,8 @@ module enc_idu_decode
                     || ((funct3 == 3'b111) && (csr_i.frm > 3'b100)))) begin
       illegal = 1'b1;
     end
-    if (fp_inst && csr_i.fs == 2'b00) begin
+    // In V=1 the FP state must be on in both mstatus and vsstatus
+    if (fp_inst && (csr_i.fs == 2'b00 || (csr_i.virt && csr_i.vs_fs == 2'b00))) begin
       illegal = 1'b1;
     end
     if (inst_i.rvc && inst_i.rvc_illegal) begin

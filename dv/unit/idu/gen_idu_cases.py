@@ -17,25 +17,45 @@ DIV = {n: i for i, n in enumerate("DIV DIVU REM REMU DIVW DIVUW REMW REMUW".spli
 MEM = {n: i for i, n in enumerate(
     "LOAD STORE LR SC AMOSWAP AMOADD AMOXOR AMOAND AMOOR AMOMIN AMOMAX AMOMINU AMOMAXU".split())}
 SYS = {n: i for i, n in enumerate(
-    "CSRRW CSRRS CSRRC CSRRWI CSRRSI CSRRCI ECALL EBREAK MRET SRET WFI FENCE FENCE_I SFENCE_VMA".split())}
+    ("CSRRW CSRRS CSRRC CSRRWI CSRRSI CSRRCI ECALL EBREAK MRET SRET WFI FENCE FENCE_I SFENCE_VMA "
+     "HFENCE_VVMA HFENCE_GVMA").split())}
 FP = {n: i for i, n in enumerate(
     ("FADD FSUB FMUL FMADD FMSUB FNMSUB FNMADD FDIV FSQRT FSGNJ FSGNJN FSGNJX FMIN FMAX "
      "FEQ FLT FLE FCLASS FMV_X_F FMV_F_X FCVT_F_F FCVT_W_F FCVT_WU_F FCVT_L_F FCVT_LU_F "
      "FCVT_F_W FCVT_F_WU FCVT_F_L FCVT_F_LU").split())}
 BRK = dict(NONE=0, COND=1, JAL=2, CALL=3, RET=4, JALR=5)
 EXC_ILLEGAL = 2
+EXC_VIRTUAL_INSTR = 22
+RM_HYP = 1
+RM_HLVX = 2
 SIZE = dict(B=0, H=1, W=2, D=3)
 RM = dict(rne=0, rtz=1, rdn=2, rup=3, rmm=4, dyn=7)
 CSRS = [0x001, 0x002, 0x003, 0x100, 0x105, 0x140, 0x180, 0x300, 0x305, 0x341,
         0x342, 0x7C0, 0xB00, 0xC00, 0xF14]
 
-# Machine state of each run: priv, fs, tvm, tw, tsr
+# Machine state of each run
+FIELDS = "priv fs tvm tw tsr virt vs_fs hu vtvm vtw vtsr".split()
+
+
+def state(priv, fs=1, tvm=0, tw=0, tsr=0, virt=0, vs_fs=0, hu=0, vtvm=0, vtw=0, vtsr=0):
+    return dict(priv=priv, fs=fs, tvm=tvm, tw=tw, tsr=tsr, virt=virt, vs_fs=vs_fs, hu=hu,
+                vtvm=vtvm, vtw=vtw, vtsr=vtsr)
+
+
 RUNS = {
-    0: (3, 1, 0, 0, 0),   # machine mode, FP on
-    1: (3, 0, 0, 0, 0),   # FP off
-    2: (1, 1, 1, 1, 1),   # supervisor with TVM, TW, TSR
-    3: (1, 1, 0, 0, 0),   # supervisor
-    4: (0, 1, 0, 0, 0),   # user
+    0: state(3),                                    # machine mode, FP on
+    1: state(3, fs=0),                              # FP off
+    2: state(1, tvm=1, tw=1, tsr=1),                # HS with TVM, TW, TSR
+    3: state(1),                                    # HS
+    4: state(0),                                    # U
+    5: state(0, hu=1),                              # U with hstatus.HU
+    6: state(1, tvm=1, tsr=1, virt=1, vs_fs=1),     # VS: mstatus TVM and TSR do not apply
+    7: state(1, virt=1, vs_fs=1, vtvm=1, vtw=1, vtsr=1),  # VS with VTVM, VTW, VTSR
+    8: state(0, virt=1, vs_fs=1, hu=1),             # VU
+    9: state(0, tw=1, virt=1, vs_fs=1),             # VU with TW
+    10: state(1, tw=1, virt=1, vs_fs=1, vtw=1),     # VS with TW and VTW
+    11: state(1, virt=1, vs_fs=0),                  # VS, vsstatus.FS off
+    12: state(1, fs=0, virt=1, vs_fs=1),            # VS, mstatus.FS off
 }
 RUN_BASE = 0x8000_0000
 RUN_STRIDE = 0x0010_0000
@@ -57,8 +77,9 @@ def uop(fu, op, size=0, sign=0, rm=0, s1=None, s2=None, s3=None, d=None,
 
 class Case:
     def __init__(self, text, uops, kind="NONE", serial=0, alone=0, fp=False,
-                 word=None, length=None):
+                 word=None, length=None, trap=0):
         self.text = text
+        self.trap = trap
         self.uops = uops
         self.kind = BRK[kind]
         self.serial = serial
@@ -68,8 +89,17 @@ class Case:
         self.length = length
 
 
-def illegal(text, word, length=4):
-    return Case(text, [uop("NONE", 0, imm=word, exc=1)], alone=1, word=word, length=length)
+def illegal(text, word, length=4, cause=EXC_ILLEGAL):
+    return Case(text, [uop("NONE", 0, imm=word, exc=cause)], alone=1, word=word, length=length)
+
+
+def virtual(text, word):
+    return illegal(text, word, cause=EXC_VIRTUAL_INSTR)
+
+
+def trapped(cause, text, word, case):
+    """The case itself, or its exception carrier when cause is not zero."""
+    return case if cause == 0 else illegal(text, word, cause=cause)
 
 
 def sx(value, bits):
@@ -190,27 +220,83 @@ def system_forms(rng):
     return cases
 
 
-def privileged_forms(rng, priv, tvm, tw, tsr):
+def privileged_forms(rng, st):
     """Instructions whose legality depends on the privilege state."""
+    priv, virt = st["priv"], st["virt"]
+    ill, vi = EXC_ILLEGAL, EXC_VIRTUAL_INSTR
+    mret = ill if priv != 3 else 0
+    if virt:
+        sret = vi if priv == 0 or st["vtsr"] else 0
+        sfence = vi if priv == 0 or st["vtvm"] else 0
+    else:
+        sret = ill if priv == 0 or (st["tsr"] and priv == 1) else 0
+        sfence = ill if priv == 0 or (st["tvm"] and priv == 1) else 0
+    if st["tw"]:
+        wfi = ill if priv != 3 else 0
+    elif virt:
+        wfi = vi if priv == 0 or st["vtw"] else 0
+    else:
+        wfi = ill if priv == 0 else 0
     cases = []
-    checks = [("mret", "MRET", priv != 3),
-              ("sret", "SRET", priv == 0 or (tsr and priv == 1)),
-              ("wfi", "WFI", priv != 3 and (tw or priv == 0))]
-    words = {"mret": 0x30200073, "sret": 0x10200073, "wfi": 0x10500073}
-    for name, op, bad in checks:
-        if bad:
-            cases.append(illegal(name, words[name]))
-        else:
-            cases.append(Case(name, [uop("SYS", SYS[op], at_head=1)], serial=1))
+    for name, op, cause in [("mret", "MRET", mret), ("sret", "SRET", sret), ("wfi", "WFI", wfi)]:
+        word = {"mret": 0x30200073, "sret": 0x10200073, "wfi": 0x10500073}[name]
+        cases.append(trapped(cause, name, word,
+                             Case(name, [uop("SYS", SYS[op], at_head=1)], serial=1)))
     rs1, rs2 = rng.randrange(32), rng.randrange(32)
     word = (0b0001001 << 25) | (rs2 << 20) | (rs1 << 15) | 0x73
-    if priv == 0 or (tvm and priv == 1):
-        cases.append(illegal(f"sfence.vma x{rs1}, x{rs2}", word))
-    else:
-        cases.append(Case(f"sfence.vma x{rs1}, x{rs2}",
-                          [uop("SYS", SYS["SFENCE_VMA"], s1=x(rs1), s2=x(rs2), at_head=1)],
-                          serial=1))
+    text = f"sfence.vma x{rs1}, x{rs2}"
+    cases.append(trapped(sfence, text, word,
+                         Case(text, [uop("SYS", SYS["SFENCE_VMA"], s1=x(rs1), s2=x(rs2), at_head=1)],
+                              serial=1)))
     return cases
+
+
+def hypervisor_forms(rng, st):
+    """HLV, HLVX, HSV and HFENCE, with the trap each mode gives them."""
+    r = lambda: rng.randrange(32)
+    priv, virt = st["priv"], st["virt"]
+    if virt:
+        mem = EXC_VIRTUAL_INSTR
+    else:
+        mem = EXC_ILLEGAL if priv == 0 and not st["hu"] else 0
+    cases = []
+    loads = [("hlv.b", "B", 1, 0), ("hlv.bu", "B", 0, 0), ("hlv.h", "H", 1, 0),
+             ("hlv.hu", "H", 0, 0), ("hlv.w", "W", 1, 0), ("hlv.wu", "W", 0, 0),
+             ("hlv.d", "D", 1, 0), ("hlvx.hu", "H", 0, 1), ("hlvx.wu", "W", 0, 1)]
+    for name, size, sign, hlvx in loads:
+        rd, rs1 = r(), r()
+        rm = RM_HYP | (RM_HLVX if hlvx else 0)
+        text = f"{name} x{rd}, (x{rs1})"
+        cases.append(Case(text, [uop("LD", MEM["LOAD"], size=SIZE[size], sign=sign, rm=rm,
+                                     s1=x(rs1), d=x(rd))], trap=mem))
+    for name, size in [("hsv.b", "B"), ("hsv.h", "H"), ("hsv.w", "W"), ("hsv.d", "D")]:
+        rs2, rs1 = r(), r()
+        text = f"{name} x{rs2}, (x{rs1})"
+        cases.append(Case(text, [uop("STA", MEM["STORE"], size=SIZE[size], rm=RM_HYP, s1=x(rs1)),
+                                 uop("STD", MEM["STORE"], size=SIZE[size], s2=x(rs2))], trap=mem))
+    for name, op in [("hfence.vvma", "HFENCE_VVMA"), ("hfence.gvma", "HFENCE_GVMA")]:
+        if virt:
+            cause = EXC_VIRTUAL_INSTR
+        elif priv == 0 or (op == "HFENCE_GVMA" and priv == 1 and st["tvm"]):
+            cause = EXC_ILLEGAL
+        else:
+            cause = 0
+        rs1, rs2 = r(), r()
+        text = f"{name} x{rs1}, x{rs2}"
+        cases.append(Case(text, [uop("SYS", SYS[op], s1=x(rs1), s2=x(rs2), at_head=1)],
+                          serial=1, trap=cause))
+    return cases
+
+
+def hypervisor_reserved():
+    """Encodings next to the hypervisor forms that no instruction uses."""
+    rows = [
+        ("hlv.d with rs2 00001", 0x6C1140F3), ("hlvx.bu (rs2 00011)", 0x603140F3),
+        ("hlvx.du (rs2 00011)", 0x6C3140F3), ("hlv.w with rs2 00010", 0x682140F3),
+        ("hsv.b with rd", 0x622340F3), ("system funct3 100 funct7 0111000", 0x700140F3),
+        ("hfence.vvma with rd", 0x228380F3), ("hfence.gvma with rd", 0x62A480F3),
+    ]
+    return [illegal(text, word) for text, word in rows]
 
 
 def fp_forms(rng):
@@ -426,7 +512,7 @@ def assemble(cases, assembler, objcopy):
         obj = pathlib.Path(tmp, "cases.o")
         binary = pathlib.Path(tmp, "cases.bin")
         src.write_text("\n".join(lines) + "\n")
-        subprocess.run([assembler, "-march=rv64gc", "-mno-relax", "-o", str(obj), str(src)],
+        subprocess.run([assembler, "-march=rv64gc_h", "-mno-relax", "-o", str(obj), str(src)],
                        check=True)
         subprocess.run([objcopy, "-O", "binary", "-j", ".text", str(obj), str(binary)], check=True)
         data = binary.read_bytes()
@@ -462,7 +548,7 @@ def uop_fields(u, first):
         "1", f"{u['fu']:x}", f"{u['op']:02x}", f"{u['size']:x}", f"{u['sign']:x}", f"{u['rm']:x}",
         reg_field(u["s1"]), reg_field(u["s2"]), reg_field(u["s3"]),
         reg_field(dst) if dst_valid else "0 00", f"{u['imm']:08x}", f"{u['at_head']:x}",
-        f"{u['exc']:x}", f"{EXC_ILLEGAL if u['exc'] else 0:x}", f"{first:x}"])
+        f"{int(u['exc'] != 0):x}", f"{u['exc']:x}", f"{first:x}"])
 
 
 def case_line(run, case):
@@ -490,26 +576,32 @@ def main():
     full = []
     for _ in range(args.repeat):
         full += base_forms(rng) + system_forms(rng) + fp_forms(rng) + compressed_forms(rng)
-    full += reserved_encodings() + privileged_forms(rng, 3, 0, 0, 0)
+    full += reserved_encodings() + hypervisor_reserved()
+    full += privileged_forms(rng, RUNS[0]) + hypervisor_forms(rng, RUNS[0])
     runs[0] = full
 
     # FP state off: every FP form and FP CSR access is illegal
-    fp_off = []
-    for case in fp_forms(rng) + compressed_forms(rng) + system_forms(rng) + base_forms(rng):
-        fp_off.append(case)
-    runs[1] = fp_off
-    for run in (2, 3, 4):
-        priv, _, tvm, tw, tsr = RUNS[run]
-        runs[run] = privileged_forms(rng, priv, tvm, tw, tsr) + base_forms(rng)[:6]
+    runs[1] = fp_forms(rng) + compressed_forms(rng) + system_forms(rng) + base_forms(rng)
+    for run in (2, 3, 4, 5, 7, 9, 10):
+        runs[run] = (privileged_forms(rng, RUNS[run]) + hypervisor_forms(rng, RUNS[run])
+                     + base_forms(rng)[:6])
+    for run in (6, 8):
+        runs[run] = (privileged_forms(rng, RUNS[run]) + hypervisor_forms(rng, RUNS[run])
+                     + system_forms(rng) + fp_forms(rng) + compressed_forms(rng))
+    for run in (11, 12):
+        runs[run] = fp_forms(rng) + compressed_forms(rng) + system_forms(rng) + base_forms(rng)[:6]
 
     lines = []
-    for run, cases in runs.items():
+    for run, cases in sorted(runs.items()):
         assemble(cases, assembler, objcopy)
-        priv, fs, tvm, tw, tsr = RUNS[run]
-        if not fs:
-            cases[:] = [illegal(c.text, c.word, c.length) if c.fp else c for c in cases]
+        st = RUNS[run]
+        fp_on = st["fs"] and (st["vs_fs"] or not st["virt"])
+        cases[:] = [illegal(c.text, c.word, c.length) if c.fp and not fp_on
+                    else illegal(c.text, c.word, c.length, c.trap) if c.trap else c
+                    for c in cases]
         base = RUN_BASE + run * RUN_STRIDE
-        lines.append(f"R {run:x} {priv:x} {fs:x} {tvm:x} {tw:x} {tsr:x} {base:016x} {len(cases):x}")
+        fields = " ".join(f"{st[name]:x}" for name in FIELDS)
+        lines.append(f"R {run:x} {fields} {base:016x} {len(cases):x}")
         lines += [case_line(run, case) for case in cases]
     # Memory outside the images reads as c.nop at every halfword
     nop = uop("ALU", ALU["ADD"], s1=x(0), d=x(0))

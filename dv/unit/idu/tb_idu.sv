@@ -107,6 +107,12 @@ module tb_idu;
     int unsigned     tvm;
     int unsigned     tw;
     int unsigned     tsr;
+    int unsigned     virt;
+    int unsigned     vs_fs;
+    int unsigned     hu;
+    int unsigned     vtvm;
+    int unsigned     vtw;
+    int unsigned     vtsr;
     longint unsigned base;
     int unsigned     first_case;
     int unsigned     count;
@@ -198,16 +204,22 @@ module tb_idu;
       void'($fgets(line, file));
       if (line.len() < 2) continue;
       split_hex(line.substr(2, line.len() - 1), values, text);
-      if (line[0] == "R" && values.size() == 8) begin
+      if (line[0] == "R" && values.size() == 14) begin
         run_t run;
         run.priv = values[1];
         run.fs = values[2];
         run.tvm = values[3];
         run.tw = values[4];
         run.tsr = values[5];
-        run.base = values[6];
+        run.virt = values[6];
+        run.vs_fs = values[7];
+        run.hu = values[8];
+        run.vtvm = values[9];
+        run.vtw = values[10];
+        run.vtsr = values[11];
+        run.base = values[12];
         run.first_case = cases.size();
-        run.count = values[7];
+        run.count = values[13];
         runs.push_back(run);
       end else if ((line[0] == "C" || line[0] == "F") && values.size() == 44) begin
         case_t item;
@@ -795,6 +807,12 @@ module tb_idu;
     csr_base.tvm  = r.tvm[0];
     csr_base.tw   = r.tw[0];
     csr_base.tsr  = r.tsr[0];
+    csr_base.virt  = r.virt[0];
+    csr_base.vs_fs = 2'(r.vs_fs);
+    csr_base.hu    = r.hu[0];
+    csr_base.vtvm  = r.vtvm[0];
+    csr_base.vtw   = r.vtw[0];
+    csr_base.vtsr  = r.vtsr[0];
   endfunction
 
   // Every case of every run, in image order, twice: the second pass finds
