@@ -8,7 +8,7 @@ module enc_lsu
 
   // BROADCASTS
   // verilator lint_off UNUSEDSIGNAL
-  // CSR state serves translation, not built yet
+  // Only the load-store mode and hstatus.SPVP are read
   input  csr_state_t                        gct_csr_i,
   // verilator lint_on UNUSEDSIGNAL
   input  gct_tag_t                          gct_head_i,
@@ -130,6 +130,15 @@ module enc_lsu
   );
 
   // ==========================================================================
+  // ACCESS CONTEXT
+  // ==========================================================================
+  acc_ctx_t ls_ctx;
+  acc_ctx_t hyp_ctx;
+
+  assign ls_ctx  = '{virt: gct_csr_i.ls_virt, priv: gct_csr_i.ls_priv, hlvx: 1'b0};
+  assign hyp_ctx = '{virt: 1'b1, priv: gct_csr_i.spvp ? PRIV_S : PRIV_U, hlvx: 1'b0};
+
+  // ==========================================================================
   // PIPES
   // ==========================================================================
   ls_op_t     [NUM_LS_PIPES-1:0]                 lq_recycle_op;
@@ -194,6 +203,8 @@ module enc_lsu
       .issue_i          (isu_ls_issue_i[p]),
       .kill_i           (isu_ls_kill_i[p]),
       .base_i           (fxu_lsu_base_i[p]),
+      .ls_ctx_i         (ls_ctx),
+      .hyp_ctx_i        (hyp_ctx),
       .recycle_op_i     (pipe_op[p]),
       .recycle_vaddr_i  (pipe_vaddr[p]),
       .recycle_hash_i   (pipe_hash[p]),

@@ -18,6 +18,8 @@ module enc_lsu_chk
   input  logic     [NUM_LS_PIPES-1:0]       lsu_isu_reject_o,
   input  wb_t      [NUM_LS_PIPES-1:0]       lsu_wb_o,
   input  finish_t  [NUM_LS_PIPES-1:0]       lsu_gct_finish_o,
+  input  csr_state_t                        gct_csr_i,
+  input  tlb_req_t  [NUM_LS_PIPES-1:0]      lsu_mmu_req_o,
   input  tlb_resp_t [NUM_LS_PIPES-1:0]      mmu_lsu_resp_i,
   input  dc_tag_a2_t    [NUM_LS_PIPES-1:0]  lsu_dcu_tag_o,
   input  dc_miss_req_t  [NUM_LS_PIPES-1:0]  lsu_dcu_miss_o,
@@ -74,6 +76,12 @@ module enc_lsu_chk
   // ==========================================================================
   // PIPES
   // ==========================================================================
+  logic flush_last_q;
+
+  always_ff @(posedge clk_i) begin
+    flush_last_q <= gct_flush_i.valid;
+  end
+
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
     // The ISU leaves the port free in the cycle after a recycle announcement
     a_recycle_slot_free :
@@ -92,6 +100,27 @@ module enc_lsu_chk
       || $past(
         lsu_isu_recycle_o[p].valid && !lsu_isu_recycle_o[p].dst_valid, 4
     ));
+
+    // Every access translates in the load-store mode or as an HLV at SPVP,
+    // and only loads check HLVX. The mode may change with a flush, beside
+    // the last A0 of the ops it kills.
+    logic ctx_ok;
+    logic mode_settled;
+
+    assign ctx_ok = ((lsu_mmu_req_o[p].ctx.virt == gct_csr_i.ls_virt)
+                     && (lsu_mmu_req_o[p].ctx.priv == gct_csr_i.ls_priv)
+                     && !lsu_mmu_req_o[p].ctx.hlvx)
+                    || (lsu_mmu_req_o[p].ctx.virt
+                        && (lsu_mmu_req_o[p].ctx.priv == (gct_csr_i.spvp ? PRIV_S : PRIV_U)));
+    assign mode_settled = !gct_flush_i.valid && !flush_last_q;
+
+    a_mmu_ctx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_mmu_req_o[p].valid && mode_settled |-> ctx_ok);
+
+    a_hlvx_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lsu_mmu_req_o[p].valid && lsu_mmu_req_o[p].ctx.hlvx |-> !lsu_mmu_req_o[p].store);
 
     a_miss_line_aligned :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

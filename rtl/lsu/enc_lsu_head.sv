@@ -373,6 +373,7 @@ module enc_lsu_head
     recycle_op_o.pdst      = entry_q.pdst;
     recycle_op_o.lq_id     = entry_q.lq_id;
     recycle_op_o.sq_id     = entry_q.sq_id;
+    recycle_op_o.ctx       = entry_q.ctx;
   end
 
   assign recycle_vaddr_o = entry_q.vaddr;

@@ -74,6 +74,7 @@ module enc_lsu_lq
   byte_mask_t [LQ_DEPTH-1:0]        mask_q;
   logic [LQ_DEPTH-1:0][SETPRED_HASH_W-1:0] hash_q;
   logic [LQ_DEPTH-1:0][PPN_W-1:0]   ppn_q;
+  acc_ctx_t [LQ_DEPTH-1:0]          ctx_q;
   lq_vec_t                          addr_valid_q;
   lq_vec_t                          ppn_valid_q;
   lq_vec_t                          exposed_q;     // address recorded and not since rejected
@@ -196,6 +197,7 @@ module enc_lsu_lq
       end
       if (page_i[p].valid) begin
         ppn_q[page_i[p].idx] <= page_i[p].ppn;
+        ctx_q[page_i[p].idx] <= page_i[p].ctx;
       end
       if (outcome_i[p].valid) begin
         mshr_q[outcome_i[p].idx]  <= outcome_i[p].mshr;
@@ -460,6 +462,7 @@ module enc_lsu_lq
       recycle_op_o[p].lq_id      = entry.lq_id;
       recycle_op_o[p].sq_id      = entry.sq_id;
       recycle_op_o[p].fill_err   = fill_err_q[a0_q[p].idx];
+      recycle_op_o[p].ctx        = ctx_q[a0_q[p].idx];
       recycle_vaddr_o[p]         = vaddr_q[a0_q[p].idx];
       recycle_hash_o[p]          = hash_q[a0_q[p].idx];
     end
@@ -582,6 +585,7 @@ module enc_lsu_lq
     head_entry_o.sq_id     = info_q[head_idx].sq_id;
     head_entry_o.vaddr     = vaddr_q[head_idx];
     head_entry_o.paddr     = {ppn_q[head_idx], vaddr_q[head_idx][OFFSET_W-1:0]};
+    head_entry_o.ctx       = ctx_q[head_idx];
   end
 
 endmodule

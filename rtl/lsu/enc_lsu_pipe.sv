@@ -17,6 +17,8 @@ module enc_lsu_pipe
   // verilator lint_on UNUSEDSIGNAL
   input  logic                    kill_i,
   input  xlen_t                   base_i,
+  input  acc_ctx_t                ls_ctx_i,
+  input  acc_ctx_t                hyp_ctx_i,
 
   // RECYCLED LOAD IN A0
   input  ls_op_t                  recycle_op_i,
@@ -123,6 +125,8 @@ module enc_lsu_pipe
     .issue_i         (issue_i),
     .kill_i          (kill_i),
     .base_i          (base_i),
+    .ls_ctx_i        (ls_ctx_i),
+    .hyp_ctx_i       (hyp_ctx_i),
     .recycle_op_i    (recycle_op_i),
     .recycle_vaddr_i (recycle_vaddr_i),
     .recycle_hash_i  (recycle_hash_i),

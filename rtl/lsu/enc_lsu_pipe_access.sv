@@ -226,6 +226,7 @@ module enc_lsu_pipe_access
     lq_page_o.valid     = a2_live && !a2_op_q.result && a2_op_q.load && !a2_op_q.walk && !a2_misaligned_q;
     lq_page_o.idx       = a2_op_q.lq_id.idx;
     lq_page_o.ppn       = a2_ppn;
+    lq_page_o.ctx       = a2_op_q.ctx;
 
     sq_page_o           = '0;
     sq_page_o.valid     = a2_live && !a2_op_q.result && !a2_op_q.load;
@@ -238,6 +239,7 @@ module enc_lsu_pipe_access
     sq_page_o.fault     = !a2_sta_ok;
     sq_page_o.head_op   = a2_head_op;
     sq_page_o.vpn       = a2_vaddr_q[VADDR_W-1:OFFSET_W];
+    sq_page_o.ctx       = a2_op_q.ctx;
   end
 
   // Younger loads that read the bytes this store writes

@@ -14,6 +14,8 @@ module enc_lsu_pipe_addr
   // verilator lint_on UNUSEDSIGNAL
   input  logic                      kill_i,
   input  xlen_t                     base_i,
+  input  acc_ctx_t                  ls_ctx_i,
+  input  acc_ctx_t                  hyp_ctx_i,
 
   // RECYCLED LOAD IN A0
   input  ls_op_t                    recycle_op_i,
@@ -75,6 +77,7 @@ module enc_lsu_pipe_addr
     rf_op.sq_id     = issue_i.rop.sq_id;
     rf_op.fill_err  = 1'b0;
     rf_op.result    = 1'b0;
+    rf_op.ctx       = access_ctx(issue_i.rop.uop.rm, ls_ctx_i, hyp_ctx_i);
   end
 
   // ==========================================================================
@@ -129,6 +132,7 @@ module enc_lsu_pipe_addr
     mmu_req_o.store = !a0_op.load;
     mmu_req_o.exec  = 1'b0;
     mmu_req_o.size  = a0_op.size;
+    mmu_req_o.ctx   = a0_op.ctx;
 
     dcu_req_o           = '0;
     dcu_req_o.valid     = a0_op.valid && !a0_op.result && !a0_misaligned;

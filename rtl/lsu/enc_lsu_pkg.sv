@@ -63,6 +63,7 @@ package enc_lsu_pkg;
     logic              walk;        // PTE read of a table walker
     logic              walk_id;
     logic              result;      // result of a head op, makes no access
+    acc_ctx_t          ctx;         // translation context, kept to the finish
   } ls_op_t;
 
   // Kill of a pipe op by a flush or an older redirect
@@ -122,6 +123,7 @@ package enc_lsu_pkg;
     logic                  fault;       // access faulted, forwards nothing
     logic                  head_op;     // SC, AMO or I/O store, performed at the GCT head
     logic [VADDR_W-1:OFFSET_W] vpn;     // virtual page, kept for a head op's fault
+    acc_ctx_t              ctx;
   } page_rec_t;
 
   // Load outcome at the end of A3
@@ -207,11 +209,21 @@ package enc_lsu_pkg;
     vaddr_t            vaddr;
     paddr_t            paddr;
     xlen_t             data;        // store data, right-aligned
+    acc_ctx_t          ctx;
   } head_entry_t;
 
   // ==========================================================================
   // HELPERS
   // ==========================================================================
+  // HLV, HLVX and HSV translate as V=1 at hstatus.SPVP, every other access
+  // in the load-store mode
+  function automatic acc_ctx_t access_ctx(logic [2:0] rm, acc_ctx_t ls_ctx, acc_ctx_t hyp_ctx);
+    acc_ctx_t ctx;
+    ctx      = rm[RM_HYP] ? hyp_ctx : ls_ctx;
+    ctx.hlvx = rm[RM_HYP] && rm[RM_HLVX];
+    return ctx;
+  endfunction
+
   function automatic byte_mask_t size_mask(mem_size_e size, logic [2:0] offset);
     byte_mask_t base;
     case (size)

@@ -96,6 +96,7 @@ module enc_lsu_sq
   logic                               head_vpn_valid_q;
   logic [LSQ_IDX_W-1:0]               head_vpn_idx_q;
   logic [VADDR_W-1:OFFSET_W]          head_vpn_q;     // virtual page of the one head op
+  acc_ctx_t                           head_ctx_q;
   logic [NUM_LS_PIPES-1:0]            head_lost_q;
 
   // ==========================================================================
@@ -240,8 +241,8 @@ module enc_lsu_sq
   assign noaddr_idx = first_from(noaddr_vec, head_q.idx);
 
   // Head-op page
-  // Only the fault of a head op needs its virtual address, so one register
-  // holds the page for the single head op allowed in the queue. An STA that
+  // Only the fault of a head op needs its virtual address and context, so
+  // one register holds them for the single head op allowed in the queue. An STA that
   // finds it held by another live entry, or that has an older store without
   // its page, is not recorded as a head op and is refetched at the head
   // instead. The second rule keeps a younger head op from taking the
@@ -252,6 +253,7 @@ module enc_lsu_sq
   logic [NUM_LS_PIPES-1:0] head_grant;
   logic [LSQ_IDX_W-1:0]    head_grant_idx;
   logic [VADDR_W-1:OFFSET_W] head_grant_vpn;
+  acc_ctx_t                head_grant_ctx;
 
   assign head_vpn_held = head_vpn_valid_q && live[head_vpn_idx_q];
   assign pageless_pos  = queue_pos(noaddr_idx, head_q.idx);
@@ -259,6 +261,7 @@ module enc_lsu_sq
   always_comb begin
     head_grant_idx = head_vpn_idx_q;
     head_grant_vpn = head_vpn_q;
+    head_grant_ctx = head_ctx_q;
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       logic older_pageless;
       older_pageless = (|noaddr_vec) && (pageless_pos < queue_pos(page_i[p].idx, head_q.idx));
@@ -275,6 +278,7 @@ module enc_lsu_sq
       if (head_grant[p]) begin
         head_grant_idx = page_i[p].idx;
         head_grant_vpn = page_i[p].vpn;
+        head_grant_ctx = page_i[p].ctx;
       end
     end
   end
@@ -298,6 +302,7 @@ module enc_lsu_sq
   always_ff @(posedge clk_i) begin
     if (|head_grant) begin
       head_vpn_q <= head_grant_vpn;
+      head_ctx_q <= head_grant_ctx;
     end
   end
 
@@ -560,6 +565,7 @@ module enc_lsu_sq
     head_entry_o.vaddr     = {head_vpn_q, offset_q[head_idx]};
     head_entry_o.paddr     = {ppn_q[head_idx], offset_q[head_idx]};
     head_entry_o.data      = data_q[head_idx];
+    head_entry_o.ctx       = head_ctx_q;
   end
 
   assign drained_o = (commit_count == '0);
