@@ -162,6 +162,7 @@ module enc_lsu_pipe
   logic             a2_done;
   reject_e          a2_reason;
   exc_t             a2_exc;
+  hyp_trap_t        a2_htrap;
   logic             a2_load_ok;
   logic             a2_own_req;
 
@@ -199,6 +200,7 @@ module enc_lsu_pipe
     .a2_done_o        (a2_done),
     .a2_reason_o      (a2_reason),
     .a2_exc_o         (a2_exc),
+    .a2_htrap_o       (a2_htrap),
     .a2_load_ok_o     (a2_load_ok),
     .a2_own_req_o     (a2_own_req)
   );
@@ -217,6 +219,7 @@ module enc_lsu_pipe
     .a2_done_i           (a2_done),
     .a2_reason_i         (a2_reason),
     .a2_exc_i            (a2_exc),
+    .a2_htrap_i          (a2_htrap),
     .a2_load_ok_i        (a2_load_ok),
     .a2_own_req_i        (a2_own_req),
     .dcu_resp_i          (dcu_resp_i),

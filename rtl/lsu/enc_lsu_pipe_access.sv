@@ -55,6 +55,7 @@ module enc_lsu_pipe_access
   output logic                      a2_done_o,
   output reject_e                   a2_reason_o,
   output exc_t                      a2_exc_o,
+  output hyp_trap_t                 a2_htrap_o,
   output logic                      a2_load_ok_o,
   output logic                      a2_own_req_o
 );
@@ -121,6 +122,7 @@ module enc_lsu_pipe_access
   logic       a2_done;
   reject_e    a2_reason;
   exc_t       a2_exc;
+  logic       a2_guest_page;
   logic       a2_sta_ok;
   logic       a2_load_ok;
   logic       a2_own_req;
@@ -133,13 +135,14 @@ module enc_lsu_pipe_access
   // unit performs them, and an I/O access that shares its group is replayed
   // alone by a scalar flush before anything is sent.
   always_comb begin
-    a2_done    = 1'b1;
-    a2_reason  = REJ_NONE;
-    a2_exc     = '0;
-    a2_sta_ok  = 1'b0;
-    a2_load_ok = 1'b0;
-    a2_own_req = 1'b0;
-    a2_head_op = 1'b0;
+    a2_done       = 1'b1;
+    a2_reason     = REJ_NONE;
+    a2_exc        = '0;
+    a2_guest_page = 1'b0;
+    a2_sta_ok     = 1'b0;
+    a2_load_ok    = 1'b0;
+    a2_own_req    = 1'b0;
+    a2_head_op    = 1'b0;
 
     if (a2_op_q.walk) begin
       if (dcu_resp_i.bank_conflict) begin
@@ -160,7 +163,8 @@ module enc_lsu_pipe_access
       end else if (a2_op_q.fill_err) begin
         a2_exc = '{valid: 1'b1, cause: EXC_LOAD_ACCESS};
       end else if (mmu_resp_i.exc.valid) begin
-        a2_exc = mmu_resp_i.exc;
+        a2_exc        = mmu_resp_i.exc;
+        a2_guest_page = (mmu_resp_i.exc.cause == EXC_LOAD_GUEST_PAGE);
       end else if (mmu_resp_i.miss) begin
         a2_done   = 1'b0;
         a2_reason = REJ_TLB_MISS;
@@ -196,7 +200,8 @@ module enc_lsu_pipe_access
       if (a2_misaligned_q) begin
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_MISALIGNED};
       end else if (mmu_resp_i.exc.valid) begin
-        a2_exc = mmu_resp_i.exc;
+        a2_exc        = mmu_resp_i.exc;
+        a2_guest_page = (mmu_resp_i.exc.cause == EXC_STORE_GUEST_PAGE);
       end else if (mmu_resp_i.miss && sta_retry_room_i) begin
         a2_done   = 1'b0;
         a2_reason = REJ_TLB_MISS;
@@ -218,6 +223,13 @@ module enc_lsu_pipe_access
                        && ((dcu_resp_i.state == MESI_M) || (dcu_resp_i.state == MESI_E)));
       end
     end
+  end
+
+  // Trap values of a guest-page fault. GVA is added in A3 from the context.
+  always_comb begin
+    a2_htrap_o           = '0;
+    a2_htrap_o.pte_read  = a2_guest_page && mmu_resp_i.htrap.pte_read;
+    a2_htrap_o.gpa_shift = a2_guest_page ? mmu_resp_i.htrap.gpa_shift : '0;
   end
 
   // Page records at the end of A2

@@ -15,6 +15,7 @@ module enc_lsu_pipe_result
   input  logic                      a2_done_i,
   input  reject_e                   a2_reason_i,
   input  exc_t                      a2_exc_i,
+  input  hyp_trap_t                 a2_htrap_i,
   input  logic                      a2_load_ok_i,
   input  logic                      a2_own_req_i,
   // verilator lint_off UNUSEDSIGNAL
@@ -66,6 +67,7 @@ module enc_lsu_pipe_result
   logic                      a3_done_q;
   reject_e                   a3_reason_q;
   exc_t                      a3_exc_q;
+  hyp_trap_t                 a3_htrap_q;
   logic                      a3_load_ok_q;
   logic                      a3_own_req_q;
   byte_mask_t                a3_fwd_hit_q;
@@ -102,6 +104,7 @@ module enc_lsu_pipe_result
       a3_done_q       <= a2_done_i;
       a3_reason_q     <= a2_reason_i;
       a3_exc_q        <= a2_exc_i;
+      a3_htrap_q      <= a2_htrap_i;
       a3_load_ok_q    <= a2_load_ok_i;
       a3_own_req_q    <= a2_own_req_i;
       a3_fwd_hit_q    <= fwd_i.hit;
@@ -216,6 +219,8 @@ module enc_lsu_pipe_result
   assign a3_own_group_flush = a3_sta_own_group || a3_load_own_group;
 
   // Write back, finish and reject
+  logic a3_trap;
+
   always_comb begin
     wb_o       = '0;
     wb_o.valid = a3_live && a3_op_q.dst_valid
@@ -236,6 +241,15 @@ module enc_lsu_pipe_result
       finish_o.exc = '{valid: 1'b1, cause: EXC_FLUSH_ORDER};
     end
     finish_o.tval = finish_o.exc.valid ? a3_vaddr_q : '0;
+
+    // Every fault reported here has the virtual address as its trap value,
+    // so GVA follows the context. The two flush causes are not traps.
+    a3_trap = finish_o.exc.valid
+              && !(finish_o.exc.cause inside {EXC_FLUSH_ORDER, EXC_FLUSH_SCALAR});
+    if (a3_trap) begin
+      finish_o.htrap     = a3_htrap_q;
+      finish_o.htrap.gva = a3_op_q.ctx.virt;
+    end
   end
 
   assign reject_o = a3_live && a3_op_q.load && !a3_op_q.walk && !a3_done_q;

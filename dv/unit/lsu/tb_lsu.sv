@@ -18,6 +18,15 @@ module tb_lsu #(
   localparam longint unsigned IO_WINDOW = 64'h0000_0000_0800_0000;
   // Store data delay that sets when the sta_load_race loads are recycled
   localparam int unsigned RACE_DATA_DELAY = 8;
+  // Hypervisor accesses, and the page on which a V=1 access takes a
+  // guest-page fault in the Bare-mode MMU
+  localparam longint unsigned HYP_WINDOW = WINDOW + 64'h2_0000;
+  localparam longint unsigned GUEST_FAULT_PAGE = WINDOW + 64'h3_0000;
+
+  // Guest physical address the MMU reports for a guest-page fault
+  function automatic xlen_t guest_gpa(xlen_t vaddr);
+    return 64'h0000_0100_0000_0000 | vaddr;
+  endfunction
 
   initial begin
     clk = 1'b0;
@@ -317,6 +326,19 @@ module tb_lsu #(
         mmu_resp[p].io        <= (mmu_a1_q[p].vaddr[PADDR_W-1:0] < IO_LIMIT);
         mmu_resp[p].exc.valid <= mmu_a1_q[p].valid && (|mmu_a1_q[p].vaddr[63:PADDR_W]);
         mmu_resp[p].exc.cause <= mmu_a1_q[p].store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+        if (mmu_a1_q[p].valid && mmu_a1_q[p].ctx.virt
+            && (mmu_a1_q[p].vaddr[63:12] == GUEST_FAULT_PAGE[63:12])) begin
+          mmu_resp[p].exc.valid       <= 1'b1;
+          mmu_resp[p].exc.cause       <= mmu_a1_q[p].store ? EXC_STORE_GUEST_PAGE
+                                                           : EXC_LOAD_GUEST_PAGE;
+          // GVA is the LSU's to set; the MMU answer leaves it at random
+          mmu_resp[p].htrap.gva       <= 1'($urandom);
+          mmu_resp[p].htrap.pte_read  <= mmu_a1_q[p].vaddr[3];
+          mmu_resp[p].htrap.gpa_shift <= guest_gpa(mmu_a1_q[p].vaddr) >> 2;
+        end else if (mmu_a1_q[p].valid) begin
+          // Trap values are only read with a guest-page fault
+          mmu_resp[p].htrap <= 66'({$urandom, $urandom, $urandom});
+        end
       end
     end
   end
@@ -383,6 +405,9 @@ module tb_lsu #(
     exc_cause_e      expect_cause;
     int              imm;
     mem_op_e         op;             // MEM_LOAD or MEM_STORE, or an LR, SC or AMO
+    bit              hyp;            // HLV or HSV
+    bit              hlvx;
+    hyp_trap_t       expect_htrap;   // with expect_exc
   } instr_t;
 
   instr_t prog[$];
@@ -458,6 +483,12 @@ module tb_lsu #(
   longint unsigned race_line[$];      // lines the sta_load_race test installs
   bit          race_bin[12];          // relative A1 timings seen, see race_cover
   bit          reject_race_bin[4];    // reject_race timings seen, see race_cover
+  csr_state_t  mode_at[int];          // mode set once the program reaches the index
+  acc_ctx_t    ctx_at[longint unsigned];  // context expected at the MMU port by address
+  bit          ctx_seen[longint unsigned];
+  int          last_kill_cycle;
+  bit          htrap_expected[int];
+  bit          htrap_ok[int];
 
   // Pipeline state of the testbench's own stages
   group_c      dispatched_g;          // on idu_dispatch in the current cycle
@@ -491,6 +522,19 @@ module tb_lsu #(
     in.expect_cause = EXC_LOAD_ACCESS;
     in.imm        = int'($urandom % 128) - 64;
     in.op         = (kind == KIND_STORE) ? MEM_STORE : MEM_LOAD;
+    in.hyp        = 1'b0;
+    in.hlvx       = 1'b0;
+    in.expect_htrap = '0;
+    return in;
+  endfunction
+
+  // HLV, HLVX or HSV
+  function automatic instr_t hyp_instr(kind_e kind, longint unsigned addr, int unsigned size,
+                                       bit hlvx);
+    instr_t in;
+    in      = mem_instr(kind, addr, size);
+    in.hyp  = 1'b1;
+    in.hlvx = hlvx;
     return in;
   endfunction
 
@@ -586,6 +630,17 @@ module tb_lsu #(
       void'(io_sent.pop_front());
       io_checked++;
     end
+  endfunction
+
+  // Loads and STAs carry the HLV, HLVX and HSV marks, the STD does not
+  function automatic logic [2:0] hyp_marks(uop_c u);
+    logic [2:0] rm;
+    rm = '0;
+    if ((u.fu == FU_LD) || (u.fu == FU_STA)) begin
+      rm[RM_HYP]  = prog[u.instr].hyp;
+      rm[RM_HLVX] = prog[u.instr].hlvx;
+    end
+    return rm;
   endfunction
 
   function automatic bit writes_rd(uop_c u);
@@ -687,7 +742,26 @@ module tb_lsu #(
     // ------------------------------------------------------------------
     // Outputs of the cycle that ends
     // ------------------------------------------------------------------
+    // An op that a flush or redirect kills in A0 still asks the MMU, with
+    // the stale base the testbench leaves on its port, so those cycles are
+    // not checked
+    if (gct_flush.valid || fxu_redirect.valid) begin
+      last_kill_cycle = cycle;
+    end
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      if (mmu_req[p].valid && (cycle - last_kill_cycle > 1)) begin
+        acc_ctx_t expected;
+        expected = '{virt: gct_csr.ls_virt, priv: gct_csr.ls_priv, hlvx: 1'b0};
+        if (ctx_at.exists(mmu_req[p].vaddr)) begin
+          expected                   = ctx_at[mmu_req[p].vaddr];
+          ctx_seen[mmu_req[p].vaddr] = 1'b1;
+        end
+        if (mmu_req[p].ctx != expected) begin
+          fail($sformatf("pipe %0d sent %h with context V %0d priv %0d hlvx %0d, expected %0d %0d %0d",
+                         p, mmu_req[p].vaddr, mmu_req[p].ctx.virt, mmu_req[p].ctx.priv,
+                         mmu_req[p].ctx.hlvx, expected.virt, expected.priv, expected.hlvx));
+        end
+      end
       if (reject[p]) begin
         reject_count[a3_reason[p]]++;
         if (by_preg.exists(preg_key(a3_is_fp[p], a3_pdst[p]))) begin
@@ -728,7 +802,18 @@ module tb_lsu #(
                                finish[p].exc.cause, prog[u.instr].expect_cause));
               end
               exc_instr[u.instr] = 1'b1;
+              if (finish[p].htrap != prog[u.instr].expect_htrap) begin
+                fail($sformatf("instruction %0d trap values %0d %0d %h, expected %0d %0d %h",
+                               u.instr, finish[p].htrap.gva, finish[p].htrap.pte_read,
+                               finish[p].htrap.gpa_shift, prog[u.instr].expect_htrap.gva,
+                               prog[u.instr].expect_htrap.pte_read,
+                               prog[u.instr].expect_htrap.gpa_shift));
+              end else if (htrap_expected.exists(u.instr)) begin
+                htrap_ok[u.instr] = 1'b1;
+              end
             end
+          end else if (finish[p].htrap != '0) begin
+            fail($sformatf("instruction %0d finished without a trap but with trap values", u.instr));
           end
           if ((u.fu == FU_STA) && is_atomic(u.instr) && !finish[p].exc.valid) begin
             if (!wb[p].valid || (wb[p].preg != u.pdst) || wb[p].is_fp) begin
@@ -984,6 +1069,7 @@ module tb_lsu #(
         r.uop[s].uop.op        = op_t'(prog[op.instr].op);
         r.uop[s].uop.size      = mem_size_e'(prog[op.instr].size);
         r.uop[s].uop.sign      = prog[op.instr].sign;
+        r.uop[s].uop.rm        = hyp_marks(op);
         r.uop[s].uop.dst_valid = writes_rd(op);
         r.uop[s].uop.dst.is_fp = prog[op.instr].is_fp && (op.fu == FU_LD);
         r.uop[s].uop.pc_offset = 4'((op.instr - renaming.first_instr) * 2);
@@ -1073,6 +1159,7 @@ module tb_lsu #(
         is.rop.uop.op        = op_t'(prog[pick.instr].op);
         is.rop.uop.size      = mem_size_e'(prog[pick.instr].size);
         is.rop.uop.sign      = prog[pick.instr].sign;
+        is.rop.uop.rm        = hyp_marks(pick);
         is.rop.uop.dst_valid = writes_rd(pick);
         is.rop.uop.dst.is_fp = prog[pick.instr].is_fp && (pick.fu == FU_LD);
         is.rop.uop.imm       = 32'(prog[pick.instr].imm);
@@ -1301,10 +1388,97 @@ module tb_lsu #(
     prog.push_back(barrier_branch());
   endtask
 
+  // HLV, HLVX and HSV beside ordinary accesses, first in HS with SPVP set,
+  // then in M with MPRV and MPV at MPP U and SPVP clear. Each access has an
+  // address of its own, so the MMU port check knows its context. The faults
+  // check the trap values on the finish bus, the I/O ones those of the
+  // accesses made at the head.
+  function automatic void expect_ctx(instr_t in, csr_state_t mode);
+    acc_ctx_t ctx;
+    if (in.hyp) begin
+      ctx = '{virt: 1'b1, priv: mode.spvp ? PRIV_S : PRIV_U, hlvx: in.hlvx};
+    end else begin
+      ctx = '{virt: mode.ls_virt, priv: mode.ls_priv, hlvx: 1'b0};
+    end
+    ctx_at[in.addr] = ctx;
+  endfunction
+
+  function automatic void push_hyp(instr_t in, csr_state_t mode, exc_cause_e cause = EXC_LOAD_ACCESS,
+                                   bit faults = 1'b0);
+    in.expect_exc   = faults;
+    in.expect_cause = cause;
+    if (faults) begin
+      in.expect_htrap.gva = in.hyp || mode.ls_virt;
+      if (cause inside {EXC_LOAD_GUEST_PAGE, EXC_STORE_GUEST_PAGE}) begin
+        in.expect_htrap.pte_read  = in.addr[3];
+        in.expect_htrap.gpa_shift = guest_gpa(in.addr) >> 2;
+      end
+      htrap_expected[prog.size()] = 1'b1;
+    end
+    // A misaligned access asks the MMU nothing
+    if ((in.addr & ((64'd1 << in.size) - 1)) == 0) begin
+      expect_ctx(in, mode);
+    end
+    prog.push_back(in);
+  endfunction
+
+  task automatic build_hypervisor();
+    csr_state_t      hs;
+    csr_state_t      mprv;
+    csr_state_t      machine;
+    longint unsigned h;
+    longint unsigned g;
+    longint unsigned far;
+    h   = HYP_WINDOW;
+    g   = GUEST_FAULT_PAGE;
+    far = 64'h0001_0000_8000_0000;
+
+    hs         = '0;
+    hs.priv    = PRIV_S;
+    hs.ls_priv = PRIV_S;
+    hs.spvp    = 1'b1;
+    mprv         = '0;
+    mprv.priv    = PRIV_M;
+    mprv.ls_priv = PRIV_U;
+    mprv.ls_virt = 1'b1;
+    machine         = '0;
+    machine.priv    = PRIV_M;
+    machine.ls_priv = PRIV_M;
+
+    prog.push_back(barrier_branch());
+    mode_at[prog.size()] = hs;
+    push_hyp(hyp_instr(KIND_LOAD, h, 3, 1'b0), hs);
+    push_hyp(hyp_instr(KIND_LOAD, h + 8'h10, 2, 1'b1), hs);
+    push_hyp(hyp_instr(KIND_STORE, h + 8'h20, 2, 1'b0), hs);
+    push_hyp(mem_instr(KIND_LOAD, h + 8'h30, 3), hs);
+    push_hyp(mem_instr(KIND_STORE, h + 8'h40, 3), hs);
+    push_hyp(hyp_instr(KIND_LOAD, h + 8'h20, 2, 1'b0), hs);
+    push_hyp(hyp_instr(KIND_LOAD, g + 8'h48, 2, 1'b0), hs, EXC_LOAD_GUEST_PAGE, 1'b1);
+    push_hyp(hyp_instr(KIND_STORE, g + 8'h80, 3, 1'b0), hs, EXC_STORE_GUEST_PAGE, 1'b1);
+    push_hyp(mem_instr(KIND_LOAD, g + 8'h88, 3), hs);
+    push_hyp(hyp_instr(KIND_LOAD, h + 8'h51, 1, 1'b0), hs, EXC_LOAD_MISALIGNED, 1'b1);
+    push_hyp(hyp_instr(KIND_STORE, far + 8'h40, 2, 1'b0), hs, EXC_STORE_ACCESS, 1'b1);
+    push_hyp(mem_instr(KIND_LOAD, far + 8'h80, 3), hs, EXC_LOAD_ACCESS, 1'b1);
+    push_hyp(hyp_instr(KIND_LOAD, IO_WINDOW + 8'h40, 2, 1'b0), hs);
+    push_hyp(hyp_instr(KIND_STORE, IO_ERROR_BASE + 8'h40, 2, 1'b0), hs, EXC_STORE_ACCESS, 1'b1);
+    prog.push_back(barrier_branch());
+    mode_at[prog.size()] = mprv;
+    push_hyp(mem_instr(KIND_LOAD, g + 8'h90, 3), mprv, EXC_LOAD_GUEST_PAGE, 1'b1);
+    push_hyp(mem_instr(KIND_STORE, g + 8'h98, 3), mprv, EXC_STORE_GUEST_PAGE, 1'b1);
+    push_hyp(hyp_instr(KIND_LOAD, h + 8'h60, 1, 1'b1), mprv);
+    push_hyp(mem_instr(KIND_STORE, h + 8'h70, 3), mprv);
+    push_hyp(hyp_instr(KIND_LOAD, h + 8'h78, 3, 1'b0), mprv);
+    push_hyp(mem_instr(KIND_STORE, h + 8'h83, 2), mprv, EXC_STORE_MISALIGNED, 1'b1);
+    push_hyp(mem_instr(KIND_LOAD, IO_ERROR_BASE + 8'h80, 3), mprv, EXC_LOAD_ACCESS, 1'b1);
+    prog.push_back(barrier_branch());
+    mode_at[prog.size()] = machine;
+  endtask
+
   task automatic build_directed(string name);
     instr_t in;
     case (name)
       "disjoint": build_disjoint();
+      "hypervisor": build_hypervisor();
       // I/O loads and stores of every size among cacheable ones, with
       // interrupts at random wherever the GCT may take them
       "io": begin
@@ -1550,6 +1724,10 @@ module tb_lsu #(
 
   // Stimulus the directed tests add while running
   task automatic directed_actions();
+    // A mode change follows a barrier, as a refetch would
+    if (mode_at.exists(committed_instr())) begin
+      gct_csr <= mode_at[committed_instr()];
+    end
 `ifndef LSU_REAL_DCU
     case (test_name)
       "setpred_miss": begin
@@ -1638,6 +1816,7 @@ module tb_lsu #(
       "random": begin
         build_disjoint();
         build_trap_clear();
+        build_hypervisor();
         build_random(count, 1);
         random_stream = 1'b1;
       end
@@ -1679,6 +1858,7 @@ module tb_lsu #(
     dispatched_stores_now = 0;
     review4_done          = 1'b0;
     review4_at            = -1;
+    last_kill_cycle       = -2;
     clear_inflight();
 
     rst_n = 1'b0;
@@ -1820,11 +2000,25 @@ module tb_lsu #(
       end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
       "exceptions":   ok &= (exc_instr.size() == 6);
+      "hypervisor":   ok &= (model.loads_checked > 0);
       "atomics":      ok &= (model.atomics_checked == 17) && (model.loads_checked == 14);
       "io":           ok &= (io_checked > 100) && (interrupts > 5) && (io_sent.size() == 0);
       "reset":        ok &= (resets == 1) && (model.loads_checked > 0);
       default:        ok &= (model.loads_checked > 0);
     endcase
+    // Every access of the hypervisor program reached the MMU with its
+    // context, and every fault of it finished with its trap values
+    foreach (ctx_at[a]) begin
+      if (!ctx_seen.exists(a)) begin
+        $display("tb: ERROR no MMU request seen for %h", a);
+        ok = 1'b0;
+      end
+    end
+    ok &= (htrap_ok.size() == htrap_expected.size());
+    if (ctx_at.size() > 0) begin
+      $display("tb: contexts checked at %0d addresses, trap values of %0d of %0d faults",
+               ctx_seen.size(), htrap_ok.size(), htrap_expected.size());
+    end
     $display("tb: test %s, %0d instructions, %0d loads checked, %0d stores drained",
              test_name, prog.size(), model.loads_checked, model.stores_drained);
     $display("tb: rejects set %0d miss %0d bank %0d data %0d address %0d",
