@@ -474,7 +474,7 @@ module tb_idu;
                            || refused_granule.exists((pc + 2) & ~64'h3));
       fault_key      = fault_chunk.exists(pc & ~64'hF) ? (pc & ~64'hF)
                      : refused_granule.exists(pc & ~64'h3) ? (pc & ~64'h3)
-                     : fault_chunk.exists((pc & ~64'hF) + 16) ? (pc & ~64'hF) + 16
+                     : (pc[3:0] == 4'hE && fault_chunk.exists((pc & ~64'hF) + 16)) ? (pc & ~64'hF) + 16
                      : (pc + 2) & ~64'h3;
       if (fetch_fault || straddle_fault) begin
         main_uop           = '0;
