@@ -908,7 +908,9 @@ module tb_idu;
           fault_chunk[starts[i] & ~64'hF] = $urandom_range(0, 1) ? EXC_INSTR_PAGE : EXC_INSTR_ACCESS;
         end
         if ($urandom_range(0, 149) == 0) begin
-          refused_granule[(starts[i] + ($urandom_range(0, 1) ? 2 : 0)) & ~64'h3] = 1'b1;
+          // On a halfword of the instruction, so none lies past the image
+          refused_granule[(starts[i] + ((item.length == 4 && $urandom_range(0, 1)) ? 2 : 0))
+                          & ~64'h3] = 1'b1;
         end
       end
 
