@@ -76,8 +76,8 @@ Ports
      - Use
    * - ``gct_csr_i``
      - in
-     - privilege, FS, TVM, TW, TSR for illegal-instruction checks, and
-       ``scalar_mode``
+     - privilege, V, FS and vsstatus.FS, TVM, TW, TSR, hstatus HU, VTVM, VTW
+       and VTSR for the decode traps, frm, and ``scalar_mode``
    * - ``gct_flush_i``, ``fxu_redirect_i``
      - in
      - either one clears the whole unit in the cycle it is seen. Only
@@ -195,19 +195,97 @@ these.
        ``at_head``
    * - LR
      - one ``FU_LD`` micro-op with ``MEM_LR``, ``at_head``
+   * - HLV, HLVX
+     - a load (``FU_LD``, ``MEM_LOAD``, size from funct7 bits 2:1, ``sign``
+       unless rs2 bit 0 is set, immediate zero) with ``rm[RM_HYP]``, and
+       ``rm[RM_HLVX]`` for HLVX
+   * - HSV
+     - STA with ``rm[RM_HYP]`` and immediate zero, then STD with rs2, as a
+       store
+   * - HFENCE.VVMA, HFENCE.GVMA
+     - ``FU_SYS`` serializers ``SYS_HFENCE_VVMA`` and ``SYS_HFENCE_GVMA``,
+       src1 the address and src2 the ASID or VMID register, like SFENCE.VMA
    * - exception carrier
      - ``FU_NONE``, no sources or destination, ``exc`` set. ``imm`` holds
-       the instruction bits for an illegal instruction (the 16-bit parcel
-       for RVC) and zero for a fetch fault
+       the instruction bits for an illegal instruction or a
+       virtual-instruction exception (the 16-bit parcel for RVC) and zero
+       for a fetch fault
+
+The hypervisor instructions use opcode SYSTEM. HLV, HLVX and HSV have
+funct3 100, funct7 0110 followed by the size and a store bit, and rs2
+00000 (signed), 00001 (unsigned) or 00011 (HLVX) for the loads. HLV.D has
+no unsigned form, and only the halfword and word loads have an HLVX form.
+HSV needs rd zero. HFENCE.VVMA (funct7 0010001) and HFENCE.GVMA (0110001)
+have funct3 000 and rd zero. Every other encoding in this space is
+reserved.
 
 These conditions make an instruction illegal beside reserved encodings:
 
 * any F or D instruction, FP load or store, or access to fflags, frm or
-  fcsr while ``fs`` is 0
+  fcsr while ``fs`` is 0, or with V=1 while ``vs_fs`` is 0
 * rounding mode 5 or 6 in an instruction that rounds, and mode 7 (dynamic)
   while frm holds 5, 6 or 7
-* MRET below M, SRET in U or in S with TSR, SFENCE.VMA in U or in S with TVM,
-  WFI in U, or in S with TW
+
+The privileged instructions trap by mode as below, from ``gct_csr``'s
+``priv`` and ``virt``. An empty cell means the instruction goes on. A
+reserved encoding is an illegal instruction in every mode, and it wins over
+a virtual-instruction exception.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - M
+     - HS
+     - U
+     - VS
+     - VU
+   * - MRET
+     -
+     - illegal
+     - illegal
+     - illegal
+     - illegal
+   * - SRET
+     -
+     - illegal with TSR
+     - illegal
+     - virtual with VTSR
+     - virtual
+   * - SFENCE.VMA
+     -
+     - illegal with TVM
+     - illegal
+     - virtual with VTVM
+     - virtual
+   * - WFI
+     -
+     - illegal with TW
+     - illegal
+     - illegal with TW, else virtual with VTW
+     - illegal with TW, else virtual
+   * - HLV, HLVX, HSV
+     -
+     -
+     - illegal unless HU
+     - virtual
+     - virtual
+   * - HFENCE.VVMA
+     -
+     -
+     - illegal
+     - virtual
+     - virtual
+   * - HFENCE.GVMA
+     -
+     - illegal with TVM
+     - illegal
+     - virtual
+     - virtual
+
+Illegal means cause 2 and virtual means cause 22 (virtual instruction),
+both with the instruction bits as ``tval``. TSR and TVM have no effect in
+VS or VU, which the hstatus bits VTSR and VTVM replace there.
 
 The frm compared here is ``gct_csr.frm`` at decode. Every write of frm or
 fcsr is a serializer that ends with a refetch, so each instruction younger
@@ -285,8 +363,9 @@ Every rule below applies to both sources:
 * the group ends after an instruction predicted taken
 * at most one conditional branch or JALR (the branch that owns a
   branch-queue entry, described in ``br``)
-* a serializer (CSR access, FENCE, FENCE.I, SFENCE.VMA, ECALL, EBREAK, MRET,
-  SRET, WFI), LR, SC, an AMO or an exception carrier is alone
+* a serializer (CSR access, FENCE, FENCE.I, SFENCE.VMA, HFENCE.VVMA,
+  HFENCE.GVMA, ECALL, EBREAK, MRET, SRET, WFI), LR, SC, an AMO or an
+  exception carrier is alone
 * one instruction per group while ``scalar_mode`` is set or the scalar count
   is not zero
 
@@ -358,6 +437,12 @@ register, so the last of these has more room than the unit's constraints
 give it. The period synthesis reaches with a fast build grew from 2,228 ps to
 2,580 ps: the clock is met by sizing, with less to spare than before.
 
+The hypervisor decode and its mode checks added about 400 cells and no
+flop. In ``make synth-unit UNIT=idu`` the unit went from 33,866 to 34,273
+cells and met the clock with 327 ps to spare, against 341 ps before. The
+longest path moved from the CSR inputs through decode into the G2 register
+to the fetch port through extraction into the buffer.
+
 In the synthesis of the whole core (``make synth``) the unit missed the clock
 by 372 ps on the path from the head pointer through the three extraction
 steps into the buffer count. In the first build with the steering copy and
@@ -381,11 +466,14 @@ flushes and mispredicts it raises. A scoreboard follows the path the front
 end must take and checks every dispatched micro-op against a case file.
 
 The case file ``dv/tests/cases/idu/idu_decode_cases.txt`` is written by
-``dv/unit/idu/gen_idu_cases.py``. The generator assembles every RV64GC and
-RV64C mnemonic form with random operands using the RISC-V cross assembler
-(``-march=rv64gc``) and writes the expected micro-ops from the mnemonic and
-its operands. Reserved encodings are written as words from the encoding
-tables. Regenerate it with ``python3 dv/unit/idu/gen_idu_cases.py``.
+``dv/unit/idu/gen_idu_cases.py``. The generator assembles every RV64GC,
+RV64C and hypervisor mnemonic form with random operands using the RISC-V
+cross assembler (``-march=rv64gc_h``) and writes the expected micro-ops
+from the mnemonic and its operands. Reserved encodings are written as words
+from the encoding tables. The generator works out the trap that each
+machine state gives a privileged instruction from the rules above, apart
+from the RTL. Regenerate the file with
+``python3 dv/unit/idu/gen_idu_cases.py``.
 
 .. list-table::
    :header-rows: 1
@@ -393,9 +481,12 @@ tables. Regenerate it with ``python3 dv/unit/idu/gen_idu_cases.py``.
    * - Part
      - What it checks
    * - decode runs
-     - 1,040 cases in five machine states (M with FP on, FP off, S with and
-       without TVM, TW and TSR, U), each image run twice so JALs are seen
-       both missed and predicted. Every case must be dispatched and match
+     - 1,786 cases in thirteen machine states, each image run twice so JALs
+       are seen both missed and predicted. Every case must be dispatched and
+       match. The states are M with FP on and off, HS with and without TVM,
+       TW and TSR, U with and without HU, VS plain, VS with TVM and TSR set
+       (which do not apply), VS with VTVM, VTW and VTSR, VS with TW and VTW,
+       VS with one of the two FS fields off, VU, and VU with TW
    * - random programs
      - 40 programs of 160 instructions drawn from the cases, with correct,
        wrong and stale predictions (also on the second halfword of an
@@ -418,7 +509,10 @@ tables. Regenerate it with ``python3 dv/unit/idu/gen_idu_cases.py``.
 
 The bound checker asserts the group shape, the resource check, the wait
 behind a serializer, the scalar window and that G1 takes every instruction
-the rules allow. Its failures are counted into the testbench's verdict.
+the rules allow. It also asserts that a virtual-instruction carrier is
+dispatched only with V=1, and that the ``RM_HYP`` and ``RM_HLVX`` marks sit
+only on plain loads and STAs, HLVX only on loads and always with
+``RM_HYP``. Its failures are counted into the testbench's verdict.
 
 ``make test-units`` runs it with the other unit tests (result in
 ``build/results/tb_idu.res``). The testbench also builds in Verilator with
@@ -430,14 +524,16 @@ the rules allow. Its failures are counted into the testbench's verdict.
    * - Result
      - Value
    * - decode cases dispatched and matched
-     - 1,040 of 1,040
+     - 1,786 of 1,786
    * - instructions checked, seed 1
-     - about 10,000
-   * - seeds 1 to 40
+     - about 12,500
+   * - seeds 1 to 200
      - all pass
    * - line coverage of the unit's RTL, seeds 1 to 4
-     - every line of the unit's RTL (the checker misses only its
-       failure branches)
+     - every line except the redirect of a conditional branch on
+       ``meta.sdt_taken``, which the testbench never sets, and the default
+       of the CSR funct3 case, which funct3 100 no longer reaches (the
+       checker misses only its failure branches)
    * - redirect to first dispatch
      - 4 cycles (cycle 5), 5 cycles from branch resolution against the
        specification's limit of 10

@@ -384,7 +384,7 @@ Exceptions
      - load address misaligned, ``tval`` = address
    * - store, SC or AMO misaligned
      - store address misaligned
-   * - PMP or range fault from ``mmu_lsu_resp``
+   * - page, guest-page, PMP or range fault from ``mmu_lsu_resp``
      - the MMU's cause
    * - LR to the I/O region
      - load access fault
@@ -401,7 +401,80 @@ Exceptions
 The PTE reads of the MMU's walkers run through LS1 in ``enc_lsu_walk``, and
 STAs that missed the DTLB are sent again through LS1 from
 ``enc_lsu_sta_retry``, one entry per pipe, as the MMU specification
-describes. ``gct_csr`` is not used.
+describes.
+
+Access context
+--------------
+
+Every load and STA carries its translation context (``acc_ctx_t``) from RF
+to its finish, and each MMU request sends it in ``tlb_req_t.ctx``. The pipe
+chooses it in RF from the micro-op's ``rm`` marks and ``gct_csr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - ``virt``
+     - ``priv``
+     - ``hlvx``
+   * - HLV, HSV (``rm[RM_HYP]``)
+     - 1
+     - S when ``gct_csr.spvp`` is set, else U
+     - 0
+   * - HLVX (``rm[RM_HYP]`` and ``rm[RM_HLVX]``)
+     - 1
+     - as for HLV
+     - 1
+   * - every other load, STA, LR, SC and AMO
+     - ``gct_csr.ls_virt``
+     - ``gct_csr.ls_priv``
+     - 0
+
+The GCT works out ``ls_virt`` and ``ls_priv`` (MPRV, with MPV only when MPP
+is not M). Because ``gct_csr`` changes only at a refetch, the context of an
+op never changes once it has passed RF, and we keep it wherever the op can
+be sent to the MMU or can fault again:
+
+* in ``ls_op_t`` from A0 to A3, and so in the STA retry entry, which holds
+  the whole op
+* in the LQ, one context per entry, written with the page record at the end
+  of A2. A recycled load and an LR or I/O load taken by the head unit read
+  it there.
+* in the SQ's head-op page register, beside the virtual page. Only a head
+  op can fault after A3, and a store that drains is not translated again.
+* in the head unit's entry, which returns it with the result op through
+  pipe 0
+
+Apart from the context, HLV, HLVX and HSV are plain ``MEM_LOAD`` and
+``MEM_STORE`` ops. They forward, take part in the ordering searches, are
+rejected and recycled like any load or store, and one to the I/O region is
+performed at the head.
+
+Every fault that the LSU finishes has the virtual address as ``tval``, so
+the finish also carries ``finish_t.htrap``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value on a finish with a fault
+   * - ``gva``
+     - ``ctx.virt``, for misaligned, access, page and guest-page faults
+       alike, head ops included
+   * - ``pte_read``, ``gpa_shift``
+     - from ``tlb_resp_t.htrap`` for a load or store guest-page fault (cause
+       21 or 23), else zero
+
+The field is zero on a finish without a fault and with ``EXC_FLUSH_ORDER``
+or ``EXC_FLUSH_SCALAR``. The MMU's ``gva`` is ignored.
+
+The context costs one mux in RF and four bits in the ops of every stage,
+the retry entries, the LQ and the SQ. A2 passes the guest-page values
+through an AND into A3 flops, and GVA is formed from the context after the
+exception select in A3. None of this is on the load-to-use path. In
+``make synth-unit UNIT=lsu`` the unit grew from 54,251 to 54,627 cells and
+from 8,173 to 8,415 flops, and met the 2.5 ns clock with 311 ps to spare,
+against 300 ps before.
 
 Verification
 ------------
@@ -450,8 +523,8 @@ such flush is never followed by ``ATOM_CLEAR``. Assertions of
      - Covers
    * - ``tb_lsu``
      - the six pairs of ``tb_lsu_disjoint``, an LR, a trap and an AMO to
-       the LR's line, then 3,000 random loads, stores and branches in a
-       256-byte window
+       the LR's line, the hypervisor program below, then 3,000 random
+       loads, stores and branches in a 256-byte window
    * - ``tb_lsu_alias``
      - the window on 12 pages of the same sets: evictions, snoops
    * - ``tb_lsu_reset``
@@ -519,6 +592,20 @@ that the livelock described under rejects does not stop them. Each
 project Makefile runs it, and ``tb_lsu`` also builds with Verilator
 (``--binary --timing --assert``).
 
+The hypervisor program (``+TEST=hypervisor`` alone, or at the start of
+``tb_lsu``) runs HLV, HLVX and HSV beside ordinary loads and stores, first
+in HS with SPVP set, then in M with MPRV and MPV at MPP U and SPVP clear.
+It includes a read-back of an HSV by an HLV, an I/O HLV and ten faults:
+guest-page faults of HLV, HSV and ordinary V=1 accesses, misaligned HLV
+and V=1 store, access faults above the Bare range, and I/O errors at the
+head through both queues. The Bare-mode MMU of the testbench answers a
+V=1 access to one page with a guest-page fault, whose ``pte_read`` and
+guest physical address it derives from the address, and leaves its
+``gva`` and every other answer's trap values at random. Every MMU request
+outside a flush or redirect must carry the context its op was built with,
+every expected fault must finish with the expected ``htrap``, and every
+other finish with zero.
+
 Results: every test passes on seed 1, and the random tests also pass on
 seeds 1 to 12 (``tb_lsu``), 1 to 18 (``tb_lsu_alias``), 1 to 6
 (``tb_lsu_reset``), 1 to 4 (``tb_lsu_pingpong``) and 1 to 4
@@ -531,8 +618,9 @@ rejects (``tb_lsu_review10``), the early ownership request
 load-load search (``tb_lsu_load_order``), the byte compare of the STA
 search (``tb_lsu_disjoint`` and ``tb_lsu``, mutant M07), and the
 reservation clear after a trap, the SC's address check and the signed and
-unsigned AMO compares (``tb_lsu_atomics``), and the side effect raised before a head request
-can be accepted (``tb_lsu_io``). Verilator's line coverage of
+unsigned AMO compares (``tb_lsu_atomics``), the side effect raised before a head request
+can be accepted (``tb_lsu_io``), and the context of recycled loads, of both
+head entries and GVA (``tb_lsu``). Verilator's line coverage of
 ``rtl/lsu`` over the seventeen tests that use the behavioural D-cache, on
 seed 1, is 97.7% (907 of 928 lines). The lines not reached are the
 TLB-miss paths and the load's MMU fault, which Bare mode never takes, the
@@ -594,6 +682,9 @@ Known weaknesses:
   scalar, against 476 and 442 in the build before the register, which
   reported the physical address.
 * An SC or AMO is checked by PMP for write permission only.
+* No unit test sends an HLV or HSV through the STA retry entry, because
+  the testbench's Bare-mode MMU never misses. The entry keeps the whole
+  op, context included.
 * LR, SC and AMOs run in ``tb_lsu_atomics`` only, not in the random
   streams, and the D-cache's side of them only in the top-level ``amo``
   program.
