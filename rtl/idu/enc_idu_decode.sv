@@ -584,7 +584,6 @@ module enc_idu_decode
   uop_t carrier;
   logic carries_exc;
 
-  // A reserved encoding is illegal in every mode, so illegal wins
   assign carries_exc = inst_i.exc.valid || illegal || virt_instr;
 
   always_comb begin
@@ -594,6 +593,8 @@ module enc_idu_decode
     carrier.first       = 1'b1;
     carrier.rvc         = inst_i.rvc;
     carrier.exc.valid   = 1'b1;
+    // A reserved encoding is illegal in every mode, so illegal wins over
+    // a virtual-instruction exception
     carrier.exc.cause   = inst_i.exc.valid ? inst_i.exc.cause
                           : (illegal ? EXC_ILLEGAL : EXC_VIRTUAL_INSTR);
     carrier.exc_tval_hi = inst_i.exc.valid && inst_i.exc_tval_hi;
