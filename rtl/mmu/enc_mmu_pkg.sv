@@ -109,12 +109,15 @@ package enc_mmu_pkg;
     logic d;
   } gperm_t;
 
-  // 4 KiB entry in a DTLB array, whose valid and global bits are flops
+  // 4 KiB entry in a DTLB array, whose valid, global, guest and piece bits
+  // are flops. Host entries hold VMID 0.
   typedef struct packed {
     logic [DTLB_TAG_W-1:0] tag;
+    vmid_t                 vmid;
     asid_t                 asid;
     ppn_t                  ppn;
     perm_t                 perm;
+    gperm_t                gperm;
   } dtlb_entry_t;
 
   // 4 KiB entry in the L2 TLB array
@@ -125,16 +128,20 @@ package enc_mmu_pkg;
     perm_t               perm;
   } l2_entry_t;
 
-  // Superpage entry, a piece being 1 GiB of a 512 GiB page
+  // Superpage entry. A piece is smaller than its VS-stage or host leaf, for
+  // example 1 GiB of a 512 GiB page.
   typedef struct packed {
-    logic  valid;
-    logic  g;
-    logic  piece;
-    logic  giga;   // 1 GiB, else 2 MiB
-    vpn_t  vpn;
-    asid_t asid;
-    ppn_t  ppn;
-    perm_t perm;
+    logic   valid;
+    logic   g;
+    logic   guest;
+    logic   piece;
+    logic   giga;   // 1 GiB, else 2 MiB
+    vpn_t   vpn;
+    vmid_t  vmid;   // zero in host entries
+    asid_t  asid;
+    ppn_t   ppn;
+    perm_t  perm;
+    gperm_t gperm;
   } stlb_entry_t;
 
   // Non-leaf PTE pointing to the table at level-1 for every address under vpn
