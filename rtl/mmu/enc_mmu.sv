@@ -1,4 +1,4 @@
-// Memory management unit: DTLBs, L2 TLB, page walks, SFENCE.VMA and PMP.
+// Memory management unit: DTLBs, L2 TLB, page walks, fences and PMP.
 module enc_mmu
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -134,7 +134,7 @@ module enc_mmu
   end
 
   // ==========================================================================
-  // SFENCE.VMA
+  // FENCES
   // ==========================================================================
   fence_op_t                  fence;
   logic                       fence_busy;
@@ -165,13 +165,54 @@ module enc_mmu
   // ==========================================================================
   // MISSES, WALKS AND THE FILL STAGE
   // ==========================================================================
-  logic    [NUM_LS_PIPES-1:0] ls_miss;
-  vpn_t    [NUM_LS_PIPES-1:0] ls_miss_vpn;
-  logic                       fill_valid;
-  result_e                    fill_result;
-  leaf_t                      fill_leaf;
-  logic    [   NUM_SLOTS-1:0] fill_slots;
-  vaddr_t                     fill_vaddr;
+  logic      [NUM_LS_PIPES-1:0] ls_miss;
+  miss_req_t [NUM_LS_PIPES-1:0] ls_miss_req;
+  logic                         fill_valid;
+  result_e                      fill_result;
+  leaf_t                        fill_leaf;
+  gfault_t                      fill_gfault;
+  logic      [   NUM_SLOTS-1:0] fill_slots;
+  vaddr_t                       fill_vaddr;
+
+`ifdef ENC_MMU_NESTED_WALK
+  enc_mmu_miss u_miss (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .gct_csr_i           (gct_csr_i),
+    .fence_i             (fence),
+    .fence_busy_i        (fence_busy),
+    .fence_kill_i        (gct_mmu_sfence_i.valid),
+    .l2_sweep_read_i     (l2_sweep_read),
+    .l2_sweep_set_i      (l2_sweep_set),
+    .walkers_idle_o      (walkers_idle),
+    .ls_miss_i           (ls_miss),
+    .ls_miss_req_i       (ls_miss_req),
+    .ifu_mmu_itlb_req_i  (ifu_mmu_itlb_req_i),
+    .pmp_cfg_i           (pmp_cfg_q),
+    .pmp_addr_i          (pmp_addr_q),
+    .pmp_ignore_i        (pmp_ignore),
+    .mmu_lsu_walk_req_o  (mmu_lsu_walk_req_o),
+    .lsu_mmu_walk_ready_i(lsu_mmu_walk_ready_i),
+    .lsu_mmu_walk_resp_i (lsu_mmu_walk_resp_i),
+    .fill_valid_o        (fill_valid),
+    .fill_result_o       (fill_result),
+    .fill_leaf_o         (fill_leaf),
+    .fill_gfault_o       (fill_gfault),
+    .fill_slots_o        (fill_slots),
+    .fill_vaddr_o        (fill_vaddr)
+  );
+`else
+  // The single-stage walk side takes the page number alone and finds no
+  // guest-page faults.
+  vpn_t [NUM_LS_PIPES-1:0] ls_miss_vpn;
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      ls_miss_vpn[p] = ls_miss_req[p].vpn;
+    end
+  end
+
+  assign fill_gfault = '0;
 
   enc_mmu_miss u_miss (
     .clk_i               (clk_i),
@@ -198,6 +239,7 @@ module enc_mmu
     .fill_slots_o        (fill_slots),
     .fill_vaddr_o        (fill_vaddr)
   );
+`endif
 
   logic fill_ls;
   logic fill_ls_leaf;
@@ -221,24 +263,50 @@ module enc_mmu
   assign mmu_lsu_fill_o = fill_ls || fence_done_q;
 
   // ==========================================================================
+  // TRANSLATION CONTEXT
+  // ==========================================================================
+  // A V=1 access always takes both stages, either of which may be Bare. A
+  // host access is translated below M when satp is on.
+  tlb_req_t [NUM_LS_PIPES-1:0] a1_req_q;
+  tctx_t    [NUM_LS_PIPES-1:0] a1_ctx;
+  vpn_t     [NUM_LS_PIPES-1:0] a1_vpn;
+  logic                        host_on;
+  logic                        vs_on;
+  logic                        g_on;
+
+  assign host_on = (gct_csr_i.satp_mode != SATP_MODE_BARE);
+  assign vs_on   = (gct_csr_i.vsatp_mode != SATP_MODE_BARE);
+  assign g_on    = (gct_csr_i.hgatp_mode != SATP_MODE_BARE);
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      a1_vpn[p] = a1_req_q[p].vaddr[12+:VPN_W];
+      a1_ctx[p] = '{kind: KIND_HOST, vmid: '0, asid: gct_csr_i.satp_asid};
+      if (a1_req_q[p].ctx.virt) begin
+        a1_ctx[p] = '{kind: KIND_GUEST, vmid: gct_csr_i.hgatp_vmid, asid: gct_csr_i.vsatp_asid};
+      end
+    end
+  end
+
+  // ==========================================================================
   // DTLBS
   // ==========================================================================
-  tlb_req_t [NUM_LS_PIPES-1:0]                 a1_req_q;
-  logic     [NUM_LS_PIPES-1:0]                 a0_valid;
-  logic     [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set;
-  vpn_t     [NUM_LS_PIPES-1:0]                 a1_vpn;
-  logic     [NUM_LS_PIPES-1:0]                 dtlb_hit;
-  ppn_t     [NUM_LS_PIPES-1:0]                 dtlb_ppn;
-  perm_t    [NUM_LS_PIPES-1:0]                 dtlb_perm;
-  logic     [NUM_LS_PIPES-1:0]                 stlb_hit;
-  ppn_t     [NUM_LS_PIPES-1:0]                 stlb_ppn;
-  perm_t    [NUM_LS_PIPES-1:0]                 stlb_perm;
+  logic   [NUM_LS_PIPES-1:0]                 a0_valid;
+  logic   [NUM_LS_PIPES-1:0][DTLB_SET_W-1:0] a0_set;
+  logic   [NUM_LS_PIPES-1:0]                 a1_drop;
+  logic   [NUM_LS_PIPES-1:0]                 dtlb_hit;
+  ppn_t   [NUM_LS_PIPES-1:0]                 dtlb_ppn;
+  perm_t  [NUM_LS_PIPES-1:0]                 dtlb_perm;
+  gperm_t [NUM_LS_PIPES-1:0]                 dtlb_gperm;
+  logic   [NUM_LS_PIPES-1:0]                 stlb_hit;
+  ppn_t   [NUM_LS_PIPES-1:0]                 stlb_ppn;
+  perm_t  [NUM_LS_PIPES-1:0]                 stlb_perm;
+  gperm_t [NUM_LS_PIPES-1:0]                 stlb_gperm;
 
   always_comb begin
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
       a0_valid[p] = lsu_mmu_req_i[p].valid;
       a0_set[p]   = lsu_mmu_req_i[p].vaddr[12+:DTLB_SET_W];
-      a1_vpn[p]   = a1_req_q[p].vaddr[PADDR_W-1:12];
     end
   end
 
@@ -248,10 +316,12 @@ module enc_mmu
     .a0_valid_i  (a0_valid),
     .a0_set_i    (a0_set),
     .a1_vpn_i    (a1_vpn),
-    .a1_asid_i   (gct_csr_i.satp_asid),
+    .a1_ctx_i    (a1_ctx),
     .a1_hit_o    (dtlb_hit),
     .a1_ppn_o    (dtlb_ppn),
     .a1_perm_o   (dtlb_perm),
+    .a1_gperm_o  (dtlb_gperm),
+    .a1_drop_i   (a1_drop & dtlb_hit),
     .fill_valid_i(fill_ls_leaf && (fill_leaf.size == PAGE_4K)),
     .fill_leaf_i (fill_leaf),
     .fence_i     (fence),
@@ -263,10 +333,12 @@ module enc_mmu
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .a1_vpn_i    (a1_vpn),
-    .a1_asid_i   (gct_csr_i.satp_asid),
+    .a1_ctx_i    (a1_ctx),
     .a1_hit_o    (stlb_hit),
     .a1_ppn_o    (stlb_ppn),
     .a1_perm_o   (stlb_perm),
+    .a1_gperm_o  (stlb_gperm),
+    .a1_drop_i   (a1_drop & ~dtlb_hit),
     .fill_valid_i(fill_ls_leaf && (fill_leaf.size != PAGE_4K)),
     .fill_leaf_i (fill_leaf),
     .fence_i     (fence)
@@ -276,16 +348,22 @@ module enc_mmu
   // FAULT RECORDS
   // ==========================================================================
   // A walk that ends in a fault fills nothing, so the fault waits here for
-  // the recycled access.
+  // the recycled access. Host records hold VMID 0, like host entries.
   typedef struct packed {
-    logic valid;
-    logic access;
-    vpn_t vpn;
-    asid_t asid;
+    logic    valid;
+    result_e result;
+    logic    guest;
+    vmid_t   vmid;
+    asid_t   asid;
+    vpn_t    vpn;
+    gfault_t gfault;
   } record_t;
 
   record_t [NUM_RECORDS-1:0] record_q;
   logic                      record_next_q;
+  logic                      fill_guest;
+
+  assign fill_guest = (fill_leaf.kind == KIND_GUEST);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,9 +374,12 @@ module enc_mmu
     end else if (fill_ls && (fill_result != RESULT_LEAF)) begin
       record_q[record_next_q] <= '{
           valid: 1'b1,
-          access : (fill_result == RESULT_ACCESS_FAULT),
+          result: fill_result,
+          guest: fill_guest,
+          vmid: fill_guest ? fill_leaf.vmid : '0,
+          asid: fill_leaf.asid,
           vpn: fill_leaf.vpn,
-          asid: fill_leaf.asid
+          gfault: fill_gfault
       };
       record_next_q <= !record_next_q;
     end
@@ -307,27 +388,27 @@ module enc_mmu
   // ==========================================================================
   // LOAD PIPES
   // ==========================================================================
-  logic ls_translated;
-  logic sv48;
-
-  assign ls_translated = (gct_csr_i.satp_mode != SATP_MODE_BARE) && (gct_csr_i.ls_priv != PRIV_M);
-  assign sv48          = (gct_csr_i.satp_mode == SATP_MODE_SV48);
-
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
     typedef struct packed {
       logic      valid;
       logic      miss;
+      logic      refused;  // G-stage bits of a hit entry refused the access
+      vpn_t      vpn;
+      tctx_t     ctx;
+      priv_e     priv;
+      logic      hlvx;
       paddr_t    paddr;
       exc_t      exc;
+      gfault_t   gfault;
       logic      store;
       mem_size_e size;
-      priv_e     priv;
     } a2_state_t;
 
     a2_state_t a1_next;
     a2_state_t a2_q;
     logic      a1_record_hit;
-    logic      a1_record_access;
+    result_e   a1_record_result;
+    gfault_t   a1_record_gfault;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -339,48 +420,119 @@ module enc_mmu
 
     always_comb begin
       a1_record_hit    = 1'b0;
-      a1_record_access = 1'b0;
+      a1_record_result = RESULT_PAGE_FAULT;
+      a1_record_gfault = '0;
       for (int r = 0; r < NUM_RECORDS; r++) begin
         if (record_q[r].valid && (record_q[r].vpn == a1_vpn[p])
-            && (record_q[r].asid == gct_csr_i.satp_asid)) begin
+            && (record_q[r].guest == (a1_ctx[p].kind == KIND_GUEST))
+            && (record_q[r].vmid == a1_ctx[p].vmid) && (record_q[r].asid == a1_ctx[p].asid)) begin
           a1_record_hit    = 1'b1;
-          a1_record_access = record_q[r].access;
+          a1_record_result = record_q[r].result;
+          a1_record_gfault = record_q[r].gfault;
         end
       end
     end
 
-    // A1: translation and leaf checks in priority order
+    // A1: translation and leaf checks in priority order. The VS-stage or
+    // host bits fault at once. A refusal by the G-stage bits of a hit is
+    // sent to the walk side as a miss, whose walk finds the guest physical
+    // address for the guest-page fault.
     always_comb begin
-      logic  hit;
-      ppn_t  ppn;
-      perm_t perm;
-      hit               = dtlb_hit[p] || stlb_hit[p];
-      ppn               = dtlb_hit[p] ? dtlb_ppn[p] : stlb_ppn[p];
-      perm              = dtlb_hit[p] ? dtlb_perm[p] : stlb_perm[p];
+      acc_ctx_t  ctx;
+      priv_e     priv;
+      logic      store;
+      logic      hit;
+      ppn_t      ppn;
+      perm_t     perm;
+      gperm_t    gperm;
+      logic      translated;
+      logic      identity;
+      logic      sv48;
+      logic      vs_allow;
+      logic      g_allow;
+      logic      misfit;
+      exc_cause_e page_cause;
+      exc_cause_e access_cause;
+      exc_cause_e guest_cause;
 
-      a1_next           = '0;
-      a1_next.valid     = a1_req_q[p].valid;
-      a1_next.store     = a1_req_q[p].store;
-      a1_next.size      = a1_req_q[p].size;
-      a1_next.priv      = gct_csr_i.ls_priv;
-      a1_next.paddr     = a1_req_q[p].vaddr[PADDR_W-1:0];
-      a1_next.exc.cause = a1_req_q[p].store ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
-      if (!ls_translated) begin
+      ctx          = a1_req_q[p].ctx;
+      store        = a1_req_q[p].store;
+      // A host access is always an ordinary one, at the load-store privilege
+      priv         = ctx.virt ? ctx.priv : gct_csr_i.ls_priv;
+      hit          = dtlb_hit[p] || stlb_hit[p];
+      ppn          = dtlb_hit[p] ? dtlb_ppn[p] : stlb_ppn[p];
+      perm         = dtlb_hit[p] ? dtlb_perm[p] : stlb_perm[p];
+      gperm        = dtlb_hit[p] ? dtlb_gperm[p] : stlb_gperm[p];
+      page_cause   = store ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+      access_cause = store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+      guest_cause  = store ? EXC_STORE_GUEST_PAGE : EXC_LOAD_GUEST_PAGE;
+
+      // Mode of this access
+      if (ctx.virt) begin
+        translated = vs_on;
+        identity   = !vs_on && !g_on;
+        sv48       = (gct_csr_i.vsatp_mode == SATP_MODE_SV48);
+      end else begin
+        translated = host_on && (priv != PRIV_M);
+        identity   = !translated;
+        sv48       = (gct_csr_i.satp_mode == SATP_MODE_SV48);
+      end
+
+      // A guest physical address under vsatp Bare must fit the G stage
+      misfit = (gct_csr_i.hgatp_mode == HGATP_MODE_SV39X4) ? (|a1_req_q[p].vaddr[63:41])
+                                                           : (|a1_req_q[p].vaddr[63:50]);
+
+      // VS-stage or host bits, then G-stage bits
+      if (ctx.hlvx) begin
+        vs_allow = perm.x && ((priv == PRIV_U) ? perm.u : (!perm.u || gct_csr_i.vs_sum));
+        g_allow  = gperm.x;
+      end else if (ctx.virt) begin
+        vs_allow = leaf_allows(perm, store, priv, gct_csr_i.vs_sum,
+                               gct_csr_i.vs_mxr || gct_csr_i.mxr);
+        g_allow  = store ? (gperm.w && gperm.d) : (gperm.r || (gperm.x && gct_csr_i.mxr));
+      end else begin
+        vs_allow = leaf_allows(perm, store, priv, gct_csr_i.sum, gct_csr_i.mxr);
+        g_allow  = 1'b1;
+      end
+
+      a1_next         = '0;
+      a1_next.valid   = a1_req_q[p].valid;
+      a1_next.store   = store;
+      a1_next.size    = a1_req_q[p].size;
+      a1_next.vpn     = a1_vpn[p];
+      a1_next.ctx     = a1_ctx[p];
+      a1_next.priv    = priv;
+      a1_next.hlvx    = ctx.hlvx;
+      a1_next.paddr   = a1_req_q[p].vaddr[PADDR_W-1:0];
+      a1_next.exc.cause = page_cause;
+      a1_drop[p]      = 1'b0;
+      if (identity) begin
         a1_next.exc.valid = |a1_req_q[p].vaddr[VADDR_W-1:PADDR_W];
-        a1_next.exc.cause = a1_req_q[p].store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
-      end else if (!canonical(a1_req_q[p].vaddr, sv48)) begin
+        a1_next.exc.cause = access_cause;
+      end else if (translated && !canonical(a1_req_q[p].vaddr, sv48)) begin
         a1_next.exc.valid = 1'b1;
+      end else if (!translated && misfit) begin
+        a1_next.exc.valid        = 1'b1;
+        a1_next.exc.cause        = guest_cause;
+        a1_next.gfault.gpa_shift = a1_req_q[p].vaddr >> 2;
       end else if (a1_record_hit) begin
         a1_next.exc.valid = 1'b1;
-        if (a1_record_access) begin
-          a1_next.exc.cause = a1_req_q[p].store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+        if (a1_record_result == RESULT_ACCESS_FAULT) begin
+          a1_next.exc.cause = access_cause;
+        end else if (a1_record_result == RESULT_GUEST_PAGE_FAULT) begin
+          a1_next.exc.cause = guest_cause;
+          a1_next.gfault    = a1_record_gfault;
         end
       end else if (fence_busy || !hit) begin
         a1_next.miss = 1'b1;
+      end else if (!vs_allow) begin
+        a1_next.exc.valid = 1'b1;
+      end else if (!g_allow) begin
+        a1_next.miss    = 1'b1;
+        a1_next.refused = 1'b1;
+        a1_drop[p]      = a1_req_q[p].valid;
       end else begin
         a1_next.paddr = {ppn, a1_req_q[p].vaddr[11:0]};
-        a1_next.exc.valid =
-            !leaf_allows(perm, a1_req_q[p].store, gct_csr_i.ls_priv, gct_csr_i.sum, gct_csr_i.mxr);
       end
       a1_next.exc.valid = a1_next.exc.valid && a1_req_q[p].valid;
       a1_next.miss      = a1_next.miss && a1_req_q[p].valid;
@@ -423,14 +575,23 @@ module enc_mmu
       mmu_lsu_resp_o[p].paddr = a2_q.paddr;
       mmu_lsu_resp_o[p].io    = (a2_q.paddr < IO_LIMIT);
       mmu_lsu_resp_o[p].exc   = a2_q.exc;
+      mmu_lsu_resp_o[p].htrap.pte_read  = a2_q.gfault.pte_read;
+      mmu_lsu_resp_o[p].htrap.gpa_shift = a2_q.gfault.gpa_shift;
       if (a2_q.valid && !a2_q.exc.valid && !a2_q.miss && pmp_fault) begin
         mmu_lsu_resp_o[p].exc.valid = 1'b1;
         mmu_lsu_resp_o[p].exc.cause = a2_q.store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
       end
     end
 
-    assign ls_miss[p]     = a2_q.valid && a2_q.miss;
-    assign ls_miss_vpn[p] = a2_q.paddr[PADDR_W-1:12];
+    always_comb begin
+      ls_miss[p]                    = a2_q.valid && a2_q.miss;
+      ls_miss_req[p].vpn            = a2_q.vpn;
+      ls_miss_req[p].ctx            = a2_q.ctx;
+      ls_miss_req[p].priv           = a2_q.priv;
+      ls_miss_req[p].store          = a2_q.store;
+      ls_miss_req[p].hlvx           = a2_q.hlvx;
+      ls_miss_req[p].gstage_refused = a2_q.refused;
+    end
   end
 
   // ==========================================================================
@@ -462,20 +623,32 @@ module enc_mmu
   end
 
   always_comb begin
-    mmu_ifu_itlb_fill_o = '0;
-    mmu_ifu_itlb_fill_o.valid = fill_valid && fill_slots[SLOT_FETCH];
-    mmu_ifu_itlb_fill_o.vaddr = fill_vaddr;
-    mmu_ifu_itlb_fill_o.ppn = fill_leaf.ppn;
-    mmu_ifu_itlb_fill_o.size = fill_leaf.size;
-    mmu_ifu_itlb_fill_o.r = fill_leaf.perm.r;
-    mmu_ifu_itlb_fill_o.w = fill_leaf.perm.w;
-    mmu_ifu_itlb_fill_o.x = fill_leaf.perm.x;
-    mmu_ifu_itlb_fill_o.u = fill_leaf.perm.u;
-    mmu_ifu_itlb_fill_o.g = fill_leaf.g;
-    mmu_ifu_itlb_fill_o.asid = fill_leaf.asid;
-    mmu_ifu_itlb_fill_o.exc.valid = fill_result != RESULT_LEAF;
-    mmu_ifu_itlb_fill_o.exc.cause = (fill_result == RESULT_ACCESS_FAULT) ? EXC_INSTR_ACCESS
-                                                                          : EXC_INSTR_PAGE;
+    logic fault;
+    fault                             = (fill_result != RESULT_LEAF);
+    mmu_ifu_itlb_fill_o               = '0;
+    mmu_ifu_itlb_fill_o.valid         = fill_valid && fill_slots[SLOT_FETCH];
+    mmu_ifu_itlb_fill_o.vaddr         = fill_vaddr;
+    mmu_ifu_itlb_fill_o.ppn           = fill_leaf.ppn;
+    mmu_ifu_itlb_fill_o.size          = fill_leaf.size;
+    mmu_ifu_itlb_fill_o.r             = fill_leaf.perm.r;
+    mmu_ifu_itlb_fill_o.w             = fill_leaf.perm.w;
+    mmu_ifu_itlb_fill_o.x             = fill_leaf.perm.x;
+    mmu_ifu_itlb_fill_o.u             = fill_leaf.perm.u;
+    mmu_ifu_itlb_fill_o.g             = fill_leaf.g;
+    mmu_ifu_itlb_fill_o.asid          = fill_leaf.asid;
+    mmu_ifu_itlb_fill_o.virt          = fill_guest;
+    mmu_ifu_itlb_fill_o.vmid          = fill_guest ? fill_leaf.vmid : '0;
+    mmu_ifu_itlb_fill_o.piece         = fill_leaf.piece || (fill_leaf.size == PAGE_512G);
+    mmu_ifu_itlb_fill_o.exc.valid     = fault;
+    mmu_ifu_itlb_fill_o.exc.cause     = EXC_INSTR_PAGE;
+    mmu_ifu_itlb_fill_o.htrap.gva     = fault && fill_guest;
+    if (fill_result == RESULT_ACCESS_FAULT) begin
+      mmu_ifu_itlb_fill_o.exc.cause = EXC_INSTR_ACCESS;
+    end else if (fill_result == RESULT_GUEST_PAGE_FAULT) begin
+      mmu_ifu_itlb_fill_o.exc.cause       = EXC_INSTR_GUEST_PAGE;
+      mmu_ifu_itlb_fill_o.htrap.pte_read  = fill_gfault.pte_read;
+      mmu_ifu_itlb_fill_o.htrap.gpa_shift = fill_gfault.gpa_shift;
+    end
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// SFENCE.VMA sequencer for the clears, the set reads of the array TLBs and the drain.
+// Fence sequencer for the clears, the set reads of the array TLBs and the drain.
 module enc_mmu_fence
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -33,13 +33,26 @@ module enc_mmu_fence
   logic                        first_q;
   logic         [L2_SET_W-1:0] set_q;
 
+  sfence_t                     request;
   logic                        sweep_all;
+  logic                        sweep_none;
   logic                        last_read;
 
-  // An ASID fence without an address reads every set, and one with an
-  // address reads its own set once. A full fence reads nothing.
-  assign sweep_all = request_q.has_asid && !request_q.has_addr;
-  assign last_read = !sweep_all || (set_q == L2_SET_W'(L2_SETS - 1));
+  // A G-stage fence drops the whole VMID, so its address is not looked up
+  always_comb begin
+    request = gct_mmu_sfence_i;
+    if (gct_mmu_sfence_i.kind == SFENCE_GSTAGE) begin
+      request.has_addr = 1'b0;
+    end
+  end
+
+  // A fence with an address reads its own set once. Every set is read when
+  // the fence names an ASID or a VMID without an address, because neither
+  // is held in flops. A host fence naming nothing reads no set.
+  assign sweep_none = (request_q.kind == SFENCE_HOST) && !request_q.has_addr
+                      && !request_q.has_asid;
+  assign sweep_all  = !request_q.has_addr && !sweep_none;
+  assign last_read  = !sweep_all || (set_q == L2_SET_W'(L2_SETS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,7 +66,7 @@ module enc_mmu_fence
         FENCE_IDLE: begin
           if (gct_mmu_sfence_i.valid) begin
             state_q   <= FENCE_SWEEP;
-            request_q <= gct_mmu_sfence_i;
+            request_q <= request;
             first_q   <= 1'b1;
             set_q     <= '0;
           end
@@ -79,15 +92,18 @@ module enc_mmu_fence
   // ==========================================================================
   logic sweeping;
 
-  assign sweeping = (state_q == FENCE_SWEEP) && (request_q.has_addr || request_q.has_asid);
+  assign sweeping = (state_q == FENCE_SWEEP) && !sweep_none;
 
   always_comb begin
     fence_o          = '0;
     fence_o.start    = first_q;
+    fence_o.kind     = request_q.kind;
     fence_o.has_addr = request_q.has_addr;
     fence_o.has_asid = request_q.has_asid;
-    fence_o.vpn      = request_q.vaddr[PADDR_W-1:12];
+    fence_o.has_vmid = request_q.has_vmid || (request_q.kind == SFENCE_GUEST);
+    fence_o.vpn      = request_q.vaddr[12+:VPN_W];
     fence_o.asid     = request_q.asid;
+    fence_o.vmid     = request_q.vmid;
   end
 
   assign busy_o      = gct_mmu_sfence_i.valid || (state_q != FENCE_IDLE);
