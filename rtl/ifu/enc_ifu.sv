@@ -198,6 +198,7 @@ module enc_ifu
   logic             f0_page_fault;
   logic             f0_no_exec;
   exc_cause_e       f0_cause;
+  hyp_trap_t        f0_htrap;
   logic             prefetch_turn;
   vaddr_t           prefetch_lookup;
   vaddr_t           lookup_pc;
@@ -219,6 +220,7 @@ module enc_ifu
     .fault_o             (f0_page_fault),
     .no_exec_o           (f0_no_exec),
     .cause_o             (f0_cause),
+    .htrap_o             (f0_htrap),
     .want_i              (f0_want),
     .clear_i             (restart),
     .ifu_mmu_itlb_req_o  (ifu_mmu_itlb_req_o),
@@ -498,7 +500,33 @@ module enc_ifu
 
   assign ifu_idu_fetch_valid_o = out_valid_q && !redirect_valid;
 
-  // Fetch guest-page faults are not made yet
-  assign ifu_gct_fetch_htrap_o = '0;
+  // ==========================================================================
+  // TRAP VALUES OF THE FETCH FAULT
+  // ==========================================================================
+  // The trap values follow the chunk through F1 and F2 as the fault does.
+  // A delivered fault stops fetch until the next redirect, so the register
+  // always holds those of the oldest fetch fault in the IDU.
+  hyp_trap_t f1_htrap_q;
+  hyp_trap_t f2_htrap_q;
+  hyp_trap_t fetch_htrap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (f0_issue) begin
+      f1_htrap_q <= f0_htrap;
+    end
+    if (f1_move) begin
+      f2_htrap_q <= f1_htrap_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_htrap_q <= '0;
+    end else if (fault_deliver) begin
+      fetch_htrap_q <= f2_htrap_q;
+    end
+  end
+
+  assign ifu_gct_fetch_htrap_o = fetch_htrap_q;
 
 endmodule

@@ -63,7 +63,9 @@ module enc_ifu_chk
   input logic    [FETCH_GRANULES-1:0]   mmu_ifu_pmp_fault_i,
   input sfence_t                        mmu_ifu_sfence_i,
   input iline_resp_t                    dcu_ifu_iline_i,
-  input ic_tag_write_t                  fill_tag_write
+  input ic_tag_write_t                  fill_tag_write,
+  input hyp_trap_t                      f2_htrap_q,
+  input hyp_trap_t                      ifu_gct_fetch_htrap_o
 );
 
   default clocking cb @(posedge clk_i);
@@ -125,6 +127,17 @@ module enc_ifu_chk
 
   a_stopped_quiet :
   assert property (stop_q && !restart |-> !f0_issue && !deliver);
+
+  // Nothing follows a fetch fault until a redirect, so the trap values
+  // given to the GCT are those of the oldest fetch fault
+  a_fault_stops :
+  assert property (fault_deliver && !restart |=> stop_q);
+
+  a_fetch_htrap_held :
+  assert property (!fault_deliver |=> $stable(ifu_gct_fetch_htrap_o));
+
+  a_fetch_htrap_taken :
+  assert property (fault_deliver |=> (ifu_gct_fetch_htrap_o == $past(f2_htrap_q)));
 
   a_window_bound :
   assert property (window_count <= (WINDOW_PTR_W + 1)'(WINDOW_DEPTH));
@@ -293,6 +306,9 @@ module enc_ifu_chk
   cover property (dcu_ifu_iline_i.valid && kill_now[dcu_ifu_iline_i.buf_id]);
   c_fault :
   cover property (fault_deliver);
+  c_guest_fault :
+  cover property (ifu_idu_fetch_valid_o && ifu_idu_fetch_o.exc.valid
+                  && (ifu_idu_fetch_o.exc.cause == EXC_INSTR_GUEST_PAGE));
   c_pmp_cut :
   cover property (ifu_idu_fetch_valid_o && ifu_idu_fetch_o.pmp_cut);
   c_both_busy :

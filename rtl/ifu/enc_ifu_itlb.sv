@@ -1,4 +1,4 @@
-// ITLB of 32 fully associative 4 KiB, 2 MiB and 1 GiB entries, looked up in F0.
+// ITLB of 32 fully associative 4 KiB, 2 MiB and 1 GiB host and guest entries, looked up in F0.
 module enc_ifu_itlb
   import enc_pkg::*;
 (
@@ -6,7 +6,7 @@ module enc_ifu_itlb
   input logic rst_ni,
 
   // verilator lint_off UNUSEDSIGNAL
-  // Only privilege and satp are read
+  // Only the mode and the translation registers are read
   input csr_state_t gct_csr_i,
   // verilator lint_on UNUSEDSIGNAL
 
@@ -18,13 +18,14 @@ module enc_ifu_itlb
   output logic                   fault_o,
   output logic                   no_exec_o,    // the fault is X or U of a hit leaf
   output exc_cause_e             cause_o,
+  output hyp_trap_t              htrap_o,      // with the fault
 
   // MISS AND FILL
   input  logic       want_i,               // F0 would issue this address
   input  logic       clear_i,              // restart forgets the recorded fault
   output itlb_req_t  ifu_mmu_itlb_req_o,
   // verilator lint_off UNUSEDSIGNAL
-  // Fetch needs only X and U of a leaf
+  // Fetch needs only X and U of a leaf, and takes GVA from its own mode
   input  itlb_fill_t mmu_ifu_itlb_fill_i,
   // verilator lint_on UNUSEDSIGNAL
   input  sfence_t    mmu_ifu_sfence_i
@@ -32,15 +33,19 @@ module enc_ifu_itlb
 
   localparam int unsigned ENTRIES = 32;
   localparam int unsigned IDX_W = 5;
-  localparam int unsigned VPN_W = PPN_W;
+  localparam int unsigned VPN_W = 38;  // VA bits 49:12
   localparam int unsigned PART_W = 9;
 
+  // A guest entry is held only when its G stage allows execution, because
+  // a fetch walk answers a G-stage refusal with a guest-page fault.
   typedef struct packed {
     logic              valid;
     logic              g;
-    logic              piece;  // 1 GiB of a 512 GiB page
+    logic              guest;
+    logic              piece;  // smaller than its VS-stage or host leaf
     page_size_e        size;
     logic [VPN_W-1:0]  vpn;
+    logic [VMID_W-1:0] vmid;   // zero in host entries
     logic [ASID_W-1:0] asid;
     logic [PPN_W-1:0]  ppn;
     logic              x;
@@ -52,10 +57,7 @@ module enc_ifu_itlb
 
   // verilator lint_off UNUSEDSIGNAL
   // Each size compares its own part of the page number
-  function automatic logic page_match(entry_t e, logic [VPN_W-1:0] vpn, logic fence_piece);
-    if (fence_piece) begin
-      return e.vpn[VPN_W-1:3*PART_W] == vpn[VPN_W-1:3*PART_W];
-    end
+  function automatic logic page_match(entry_t e, logic [VPN_W-1:0] vpn);
     case (e.size)
       PAGE_4K: return e.vpn == vpn;
       PAGE_2M: return e.vpn[VPN_W-1:PART_W] == vpn[VPN_W-1:PART_W];
@@ -65,9 +67,45 @@ module enc_ifu_itlb
   // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
+  // FETCH CONTEXT
+  // ==========================================================================
+  // A V=1 fetch always takes both stages, and the ITLB serves it unless
+  // both are Bare.
+  logic              virt;
+  logic              vs_on;
+  logic              g_on;
+  logic              paged;
+  logic              sv48;
+  logic              misfit;
+  logic [VMID_W-1:0] ctx_vmid;
+  logic [ASID_W-1:0] ctx_asid;
+
+  assign virt  = gct_csr_i.virt;
+  assign vs_on = (gct_csr_i.vsatp_mode != SATP_MODE_BARE);
+  assign g_on  = (gct_csr_i.hgatp_mode != SATP_MODE_BARE);
+
+  always_comb begin
+    if (virt) begin
+      translate_o = vs_on || g_on;
+      paged       = vs_on;
+      sv48        = (gct_csr_i.vsatp_mode == SATP_MODE_SV48);
+      ctx_vmid    = gct_csr_i.hgatp_vmid;
+      ctx_asid    = gct_csr_i.vsatp_asid;
+    end else begin
+      translate_o = (gct_csr_i.satp_mode != SATP_MODE_BARE) && (gct_csr_i.priv != PRIV_M);
+      paged       = translate_o;
+      sv48        = (gct_csr_i.satp_mode == SATP_MODE_SV48);
+      ctx_vmid    = '0;
+      ctx_asid    = gct_csr_i.satp_asid;
+    end
+  end
+
+  // A guest physical address under vsatp Bare must fit the G stage
+  assign misfit = (gct_csr_i.hgatp_mode == HGATP_MODE_SV39X4) ? (|pc_i[63:41]) : (|pc_i[63:50]);
+
+  // ==========================================================================
   // LOOKUP
   // ==========================================================================
-  logic               sv48;
   logic               canonical;
   logic   [VPN_W-1:0] vpn;
   logic               hit;
@@ -76,9 +114,7 @@ module enc_ifu_itlb
   entry_t             hit_entry;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign translate_o = (gct_csr_i.satp_mode != SATP_MODE_BARE) && (gct_csr_i.priv != PRIV_M);
-  assign sv48 = (gct_csr_i.satp_mode == SATP_MODE_SV48);
-  assign vpn = pc_i[PADDR_W-1:12];
+  assign vpn = pc_i[12+:VPN_W];
   assign canonical   = sv48 ? ((pc_i[63:47] == '0) || (pc_i[63:47] == '1))
                             : ((pc_i[63:38] == '0) || (pc_i[63:38] == '1));
 
@@ -87,9 +123,10 @@ module enc_ifu_itlb
     hit       = 1'b0;
     hit_entry = entry_q[0];
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (entry_q[i].valid && page_match(
-              entry_q[i], vpn, 1'b0
-          ) && (entry_q[i].g || (entry_q[i].asid == gct_csr_i.satp_asid))) begin
+      if (entry_q[i].valid && (entry_q[i].guest == virt) && (entry_q[i].vmid == ctx_vmid)
+          && page_match(
+              entry_q[i], vpn
+          ) && (entry_q[i].g || (entry_q[i].asid == ctx_asid))) begin
         hit       = 1'b1;
         hit_entry = entry_q[i];
       end
@@ -100,25 +137,37 @@ module enc_ifu_itlb
   // the fetch that asked for it.
   logic                    record_valid_q;
   logic       [ VPN_W-1:0] record_vpn_q;
+  logic                    record_guest_q;
+  logic       [VMID_W-1:0] record_vmid_q;
   logic       [ASID_W-1:0] record_asid_q;
   exc_cause_e              record_cause_q;
+  logic                    record_pte_read_q;
+  xlen_t                   record_gpa_shift_q;
   logic                    record_hit;
 
-  assign record_hit = record_valid_q && (record_vpn_q == vpn)
-                      && (record_asid_q == gct_csr_i.satp_asid);
+  assign record_hit = record_valid_q && (record_vpn_q == vpn) && (record_guest_q == virt)
+                      && (record_vmid_q == ctx_vmid) && (record_asid_q == ctx_asid);
 
   always_comb begin
-    known_o   = 1'b1;
-    fault_o   = 1'b0;
-    no_exec_o = 1'b0;
-    cause_o = EXC_INSTR_PAGE;
-    ppn_o   = vpn;
+    known_o       = 1'b1;
+    fault_o       = 1'b0;
+    no_exec_o     = 1'b0;
+    cause_o       = EXC_INSTR_PAGE;
+    htrap_o       = '0;
+    htrap_o.gva   = virt;
+    ppn_o         = vpn[PPN_W-1:0];
     if (translate_o) begin
-      if (!canonical) begin
+      if (paged && !canonical) begin
         fault_o = 1'b1;
+      end else if (!paged && misfit) begin
+        fault_o           = 1'b1;
+        cause_o           = EXC_INSTR_GUEST_PAGE;
+        htrap_o.gpa_shift = pc_i >> 2;
       end else if (record_hit) begin
-        fault_o = 1'b1;
-        cause_o = record_cause_q;
+        fault_o           = 1'b1;
+        cause_o           = record_cause_q;
+        htrap_o.pte_read  = record_pte_read_q;
+        htrap_o.gpa_shift = record_gpa_shift_q;
       end else if (hit) begin
         // S mode never runs code from a user page
         no_exec_o = !hit_entry.x || ((gct_csr_i.priv == PRIV_U) ? !hit_entry.u : hit_entry.u);
@@ -161,15 +210,25 @@ module enc_ifu_itlb
     end
   end
 
+  // A piece entry goes with every fence of its kind that has an address,
+  // because the address fenced can lie in another part of its leaf.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       logic page;
       logic space;
-      page = !mmu_ifu_sfence_i.has_addr ||
-          page_match(entry_q[i], mmu_ifu_sfence_i.vaddr[PADDR_W-1:12], entry_q[i].piece);
+      logic vmid_match;
+      page = !mmu_ifu_sfence_i.has_addr || entry_q[i].piece
+             || page_match(entry_q[i], mmu_ifu_sfence_i.vaddr[12+:VPN_W]);
       space = !mmu_ifu_sfence_i.has_asid
               || ((entry_q[i].asid == mmu_ifu_sfence_i.asid) && !entry_q[i].g);
-      fence_clear[i] = mmu_ifu_sfence_i.valid && page && space;
+      vmid_match = (entry_q[i].vmid == mmu_ifu_sfence_i.vmid);
+      unique case (mmu_ifu_sfence_i.kind)
+        SFENCE_HOST:  fence_clear[i] = !entry_q[i].guest && page && space;
+        SFENCE_GUEST: fence_clear[i] = entry_q[i].guest && vmid_match && page && space;
+        default:
+        fence_clear[i] = entry_q[i].guest && (!mmu_ifu_sfence_i.has_vmid || vmid_match);
+      endcase
+      fence_clear[i] = fence_clear[i] && mmu_ifu_sfence_i.valid;
     end
   end
 
@@ -187,9 +246,11 @@ module enc_ifu_itlb
         entry_q[fill_idx] <= '{
             valid: 1'b1,
             g: mmu_ifu_itlb_fill_i.g,
-            piece: (mmu_ifu_itlb_fill_i.size == PAGE_512G),
+            guest: mmu_ifu_itlb_fill_i.virt,
+            piece: mmu_ifu_itlb_fill_i.piece || (mmu_ifu_itlb_fill_i.size == PAGE_512G),
             size: mmu_ifu_itlb_fill_i.size,
-            vpn: mmu_ifu_itlb_fill_i.vaddr[PADDR_W-1:12],
+            vpn: mmu_ifu_itlb_fill_i.vaddr[12+:VPN_W],
+            vmid: mmu_ifu_itlb_fill_i.virt ? mmu_ifu_itlb_fill_i.vmid : '0,
             asid: mmu_ifu_itlb_fill_i.asid,
             ppn: mmu_ifu_itlb_fill_i.ppn,
             x: mmu_ifu_itlb_fill_i.x,
@@ -204,15 +265,23 @@ module enc_ifu_itlb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_valid_q <= 1'b0;
-      record_vpn_q   <= '0;
-      record_asid_q  <= '0;
-      record_cause_q <= EXC_INSTR_PAGE;
+      record_valid_q     <= 1'b0;
+      record_vpn_q       <= '0;
+      record_guest_q     <= 1'b0;
+      record_vmid_q      <= '0;
+      record_asid_q      <= '0;
+      record_cause_q     <= EXC_INSTR_PAGE;
+      record_pte_read_q  <= 1'b0;
+      record_gpa_shift_q <= '0;
     end else if (mmu_ifu_itlb_fill_i.valid && mmu_ifu_itlb_fill_i.exc.valid) begin
-      record_valid_q <= 1'b1;
-      record_vpn_q   <= mmu_ifu_itlb_fill_i.vaddr[PADDR_W-1:12];
-      record_asid_q  <= mmu_ifu_itlb_fill_i.asid;
-      record_cause_q <= mmu_ifu_itlb_fill_i.exc.cause;
+      record_valid_q     <= 1'b1;
+      record_vpn_q       <= mmu_ifu_itlb_fill_i.vaddr[12+:VPN_W];
+      record_guest_q     <= mmu_ifu_itlb_fill_i.virt;
+      record_vmid_q      <= mmu_ifu_itlb_fill_i.virt ? mmu_ifu_itlb_fill_i.vmid : '0;
+      record_asid_q      <= mmu_ifu_itlb_fill_i.asid;
+      record_cause_q     <= mmu_ifu_itlb_fill_i.exc.cause;
+      record_pte_read_q  <= mmu_ifu_itlb_fill_i.htrap.pte_read;
+      record_gpa_shift_q <= mmu_ifu_itlb_fill_i.htrap.gpa_shift;
     end else if (clear_i || mmu_ifu_sfence_i.valid) begin
       record_valid_q <= 1'b0;
     end
