@@ -1,0 +1,1 @@
+dv/unit/ifu/tb_ifu_itlb_guest.sv
