@@ -450,6 +450,112 @@ the effective privilege that ``mstatus.MPRV`` and ``MPP`` give. ASIDs are
 * Faulting walks are not cached. A fault raised by a walk is reported with
   the virtual address in ``mtval`` or ``stval``.
 
+Two-stage translation
+---------------------
+
+With the hypervisor extension an access of V=1 (VS or VU mode, an HLV, HLVX
+or HSV, or an M-mode access with MPRV and MPV set and MPP not M) is
+translated by the VS stage (``vsatp``) and the G stage (``hgatp``). Either
+stage may be Bare. VMIDs are 14 bits. The TLBs hold combined entries from a
+guest virtual page to a physical page, and such an access that hits takes
+the cycles of a host access.
+
+Cached entries
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Tag
+     - Carries
+   * - host
+     - VPN, ASID (``satp``), global
+     - PPN, R W X U D
+   * - guest
+     - VPN, VMID (``hgatp``), ASID (``vsatp``), global
+     - PPN, VS-stage R W X U D, G-stage R W X D, piece
+
+The page size of a guest entry is the smaller of its two leaves. An entry
+smaller than its VS-stage leaf, or a 1 GiB piece of a 512 GiB page, is a
+piece. No entry holds a guest physical address. A guest entry made with
+``vsatp`` Bare has VS-stage bits that allow every access, and one made with
+``hgatp`` Bare has every G-stage bit set.
+
+Fault priority
+~~~~~~~~~~~~~~
+
+A V=1 access raises the first fault of this list. Guest-page faults take
+cause 20 (fetch), 21 (load, HLV, HLVX) or 23 (store, AMO, HSV), and report
+the guest physical address shifted right by two in ``htval`` or
+``mtval2``.
+
+#. ``vsatp`` on and the address not canonical for its mode: page fault.
+#. ``vsatp`` Bare, ``hgatp`` on, and the address past the G-stage width
+   (any of bits 63:41 set under Sv39x4, 63:50 under Sv48x4): guest-page
+   fault.
+#. Both stages Bare and any of bits 63:48 set: access fault.
+#. A fault of the walk, in the order the walk meets it. A VS-stage PTE
+   address that the G stage refuses gives a guest-page fault with 0x3000 in
+   ``htinst`` or ``mtinst``.
+#. The VS-stage leaf refuses the access: page fault. SUM is
+   ``vsstatus.SUM``, and a load may use X when ``vsstatus.MXR`` or
+   ``mstatus.MXR`` is set. HLVX needs X in place of R.
+#. The G-stage leaf refuses the access: guest-page fault. G-stage accesses
+   are U-mode accesses, so the leaf needs U and A. A load needs R, or X with
+   ``mstatus.MXR``, HLVX and fetch need X, and a store needs W and D.
+#. PMP refuses the access at its privilege: access fault.
+
+Fences
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Entries removed
+   * - SFENCE.VMA in HS or M
+     - host entries, by ASID and address as without the extension
+   * - SFENCE.VMA in VS, HFENCE.VVMA
+     - guest entries of the current VMID, by ASID (of ``vsatp``) and
+       address
+   * - HFENCE.GVMA
+     - every guest entry of the VMID in rs2, or of every VMID when rs2 is
+       x0, and the cached G-stage translations of that VMID. An address in
+       rs1 is not looked up.
+   * - a write that changes ``vsatp.MODE`` or ``hgatp.MODE`` to or from
+       Bare
+     - the same as HFENCE.GVMA of every VMID, with no instruction needed
+
+A fence with an address also removes every piece of its own kind (host or
+guest), whatever the address of the piece. The core may remove more than a
+fence names. HFENCE.GVMA, and a fence with an ASID or VMID but no address,
+take about 130 cycles.
+
+Where two-stage requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - A fence and a nested walk in flight
+     - The fence marks the walk discarded, also in its G-stage part, so the
+       walk fills no TLB and its fault is not kept. The fence's done waits
+       for the walk's outstanding PTE read. The access that missed asks again
+       after the fence and walks the tables as they are then.
+   * - An HLV and an ordinary load to the same page
+     - Each is looked up with its own context, and both may hit in the
+       same cycle. In HS mode the ordinary load finds host entries and the
+       HLV guest entries of the current VMID, so neither uses the other's
+       translation. The HLV checks the VS-stage U bit at the privilege in
+       ``hstatus.SPVP``. In M mode the ordinary load is not translated.
+   * - An access whose guest entry the G stage refuses
+     - The entry is dropped and the access walks again. The walk gives the
+       guest-page fault, or a new entry when the G-stage PTE has changed.
+
 Reset
 -----
 

@@ -68,6 +68,18 @@ next redirect. PMP is judged per 4-byte granule. A packet whose first
 granule is refused faults, and a packet with a refused later granule ends
 before it with ``pmp_cut`` set, so that the faulting packet follows it. A decode redirect with ``stop`` set also stops fetch.
 
+A fault of a V=1 fetch also has trap values for the hypervisor
+(``hyp_trap_t``). They follow the chunk from the ITLB lookup in F0 through
+F1 and F2 beside its fault, and when F2 delivers a fault they are written
+into a register that drives ``ifu_gct_fetch_htrap_o``. ``gva`` is the V of
+the fetch for every fetch fault, and ``pte_read`` and ``gpa_shift`` are
+those of an instruction guest-page fault and zero otherwise. Nothing is
+delivered after a fault until a redirect, because F2 clears F1 and itself
+and F0 is stopped. The register therefore always holds the values of the
+oldest fetch fault the IDU has, which is the only one that can reach the
+GCT head. ``enc_ifu_chk`` checks that a delivered fault stops fetch and
+that the register changes only when a fault is delivered.
+
 I-cache
 -------
 
@@ -320,6 +332,9 @@ Ports
    * - ``bpu_ifu_prefetch_i``
      - in
      - prefetch hint, a virtual address valid for one cycle
+   * - ``ifu_gct_fetch_htrap_o``
+     - out
+     - trap values of the fetch fault last delivered, from a flop
 
 
 Modules

@@ -101,12 +101,12 @@ filled the DTLB.
 
 ``mmu_lsu_fill`` is high for one cycle whenever a request from a load-pipe
 slot ends, whether it filled a DTLB or ended in a fault, and once after
-every SFENCE.VMA. Every load rejected for a TLB miss recycles on it. The
+every fence. Every load rejected for a TLB miss recycles on it. The
 DTLB arrays are written at the end of that cycle, so the recycled load,
 which reaches A1 at least four cycles later, finds the entry. A fault
 result is written into one of two fault records, and the recycled load then
-takes the fault. The records are cleared by ``gct_flush`` and by
-SFENCE.VMA.
+takes the fault. The records are cleared by ``gct_flush`` and by every
+fence.
 
 Misses and the L2 TLB
 ---------------------
@@ -270,6 +270,7 @@ mode being U, so the IFU's checks pass.
    * - ``exc``
      - instruction page fault or access fault from the walk; nothing is
        installed then
+
 The ITLB keeps the fault of a failed fill in one record, which answers the
 next lookup of that page with the fault. A restart of fetch or a fence
 clears the record. ``mmu_ifu_sfence`` removes ITLB entries by the rules of
@@ -287,18 +288,190 @@ whose second half lies in the refused granule takes the fault too, with
 the granule's address as the trap value, as the privileged specification
 gives it for an instruction that straddles into a faulting access.
 
-SFENCE.VMA
-----------
+Guest lookups
+-------------
 
-``gct_mmu_sfence`` is valid for one cycle with the operands of the
-instruction. The GCT sends it once the SQ is empty, and waits for
+With the hypervisor extension an access of V=1 is translated by the VS
+stage (``vsatp``) and then by the G stage (``hgatp``). The TLBs hold
+combined entries, which map a guest virtual page straight to a physical
+page, so a guest access that hits takes the same cycles as a host access.
+The load-to-use latency stays at 4 cycles in VS and VU mode. No entry holds
+a guest physical address.
+
+Each load-pipe request carries its context in ``lsu_mmu_req.ctx``: ``virt``,
+the privilege the access is checked at and ``hlvx``. An ordinary access has
+the load-store V and privilege, and an HLV, HLVX or HSV has V=1 and the
+privilege in ``hstatus.SPVP``. The lookup turns the context into a tag:
+
+.. list-table:: Lookup context (``tctx_t``)
+   :header-rows: 1
+
+   * - Access
+     - Kind
+     - VMID
+     - ASID
+   * - ``virt`` clear
+     - host
+     - 0
+     - ``satp.ASID``
+   * - ``virt`` set
+     - guest
+     - ``hgatp.VMID``
+     - ``vsatp.ASID``
+
+An entry hits when it is valid, its kind equals the lookup's, its VMID and
+page number match, and it is global or its ASID matches. Host entries are
+written with VMID 0, so the tag, VMID and ASID of a DTLB way form one compare
+of about 62 bits, a balanced tree as deep as the host compare was. A host
+access takes its privilege from ``gct_csr.ls_priv``, which equals the
+context's for every ordinary access.
+
+Entries
+~~~~~~~
+
+.. list-table:: Entry formats
+   :header-rows: 1
+
+   * - Structure
+     - In the array
+     - In flops
+   * - DTLB
+     - tag (VPN above the 5 set bits), VMID, ASID, PPN, R W X U D, G-stage
+       R W X D
+     - valid, global, guest, piece
+   * - Superpage DTLB
+     -
+     - valid, global, guest, piece, 1 GiB or 2 MiB, VPN, VMID, ASID, PPN,
+       R W X U D, G-stage R W X D
+   * - ITLB
+     -
+     - valid, global, guest, piece, size, VPN, VMID, ASID, PPN, X, U
+
+A VPN holds ``VPN_W`` bits from VA bit 12 up, 38 with the hypervisor
+extension, because a guest address under ``vsatp`` Bare and Sv48x4 has 50
+bits. The G-stage bits of a host entry are zero and are not read.
+
+The page size of a combined entry is the smaller of its two leaves. A leaf
+of 4 KiB fills the DTLB of both pipes, a larger one the superpage DTLB, and
+a 512 GiB leaf is held as the 1 GiB piece touched. The piece bit comes from
+the walk's leaf and marks an entry that is smaller than its VS-stage or host
+leaf.
+
+The ITLB keeps no G-stage bits. A fetch walk checks the G-stage X and U bits
+itself and answers a refusal with an instruction guest-page fault, so every
+guest entry in the ITLB allows execution in the G stage.
+
+Modes
+~~~~~
+
+A host access is translated as before. A V=1 access always takes both
+stages, either of which may be Bare:
+
+.. list-table:: Guest access by mode
+   :header-rows: 1
+
+   * - ``vsatp``
+     - ``hgatp``
+     - Lookup
+   * - Bare
+     - Bare
+     - none, the physical address is the address, and an address with any
+       of bits 63:48 set takes an access fault
+   * - Bare
+     - Sv39x4, Sv48x4
+     - the address is a guest physical address and must have bits 63:41
+       (Sv39x4) or 63:50 (Sv48x4) clear. Otherwise it takes a guest-page
+       fault at once, with the address shifted right by two as
+       ``gpa_shift``
+   * - Sv39, Sv48
+     - any
+     - the address must be canonical for the ``vsatp`` mode, as on the host
+
+Checks on a hit
+~~~~~~~~~~~~~~~
+
+A hit is checked in this order:
+
+#. The VS-stage bits (host bits for a host entry) by the host rules, at the
+   context's privilege. For V=1 SUM is ``vsstatus.SUM``, and a load may use
+   X when ``vsstatus.MXR`` or ``mstatus.MXR`` is set. HLVX needs X in place
+   of R. A refusal is a page fault at once.
+#. The G-stage bits of a guest entry. A load needs R, or X with
+   ``mstatus.MXR``. HLVX needs X, and a store needs W and D.
+
+A refusal by the G-stage bits is answered with ``miss``. The miss request
+has ``gstage_refused`` set, so the walk side skips L2 TLB hits and walks,
+and its walk returns the guest-page fault with the guest physical address.
+The refused entry is invalidated a cycle after the lookup. A walk that finds
+the G-stage PTE changed fills a new entry, and the old one would otherwise
+stay beside it and refuse again.
+
+.. list-table:: Miss request per load pipe (``miss_req_t``), from A2
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``vpn``
+     - VA bits from 12 up
+   * - ``ctx``
+     - the lookup context
+   * - ``priv``, ``store``, ``hlvx``
+     - the access
+   * - ``gstage_refused``
+     - a guest entry hit and its G-stage bits refused the access
+
+Fault records
+~~~~~~~~~~~~~
+
+Each of the two fault records keeps the walk's result (page, access or
+guest-page fault), kind, VMID, ASID, VPN and the ``gfault_t`` of a
+guest-page fault. A record matches an access by the same rule as an entry,
+without the global bit. A guest-page fault is answered with cause 21 for a
+load and 23 for a store, and ``mmu_lsu_resp.htrap`` carries ``pte_read`` and
+``gpa_shift``. The LSU fills ``gva``. The guest-page fault found at once
+under ``vsatp`` Bare has ``pte_read`` clear.
+
+Fetch
+~~~~~
+
+The ITLB is looked up with the fetch context. Fetch is translated when V=0
+with ``satp`` on below M, and when V=1 unless both stages are Bare. The
+guest physical address check under ``vsatp`` Bare is made in F0 as for
+loads, with cause 20. A fill carries ``virt``, ``vmid``, ``piece`` and, with
+a guest-page fault, ``htrap``. The ITLB's fault record keeps the trap values
+with the cause, and the IFU passes them to the GCT with the fault (see the
+IFU note).
+
+Fences
+------
+
+``gct_mmu_sfence`` is valid for one cycle with the fence's kind and
+operands. The GCT sends it once the SQ is empty, and waits for
 ``mmu_gct_sfence_done``, which is high for one cycle.
 
-.. list-table:: Entries removed
+.. list-table:: Fence kinds
+   :header-rows: 1
+
+   * - Kind
+     - Sent for
+     - Entries removed
+   * - ``SFENCE_HOST``
+     - SFENCE.VMA in HS or M
+     - host entries, by the forms below
+   * - ``SFENCE_GUEST``
+     - SFENCE.VMA in VS, HFENCE.VVMA
+     - guest entries of ``vmid``, by the forms below
+   * - ``SFENCE_GSTAGE``
+     - HFENCE.GVMA, and a write that changes ``vsatp.MODE`` or
+       ``hgatp.MODE`` to or from Bare
+     - every guest entry of ``vmid`` with ``has_vmid``, else of every VMID.
+       The address is not looked up.
+
+.. list-table:: Forms of a host or guest fence
    :header-rows: 1
 
    * - Form
-     - TLB entries removed
+     - Entries of the kind removed
    * - no address, no ASID
      - all
    * - no address, ASID
@@ -309,26 +482,35 @@ instruction. The GCT sends it once the SQ is empty, and waits for
      - entries whose page holds the address, of that ASID, without the
        global bit
 
-An entry marked as a piece of a 512 GiB page holds the address when VA bits
-47:39 match, so one fence removes every piece of the page. Every form
-empties the PTE cache and both fault records.
+A fence with an address also removes every piece entry of its kind,
+whatever its address, ASID or VMID, because a piece can sit in another set
+than the address fenced. The piece bits are flops, so this takes no set
+read. A G-stage fence of every VMID reaches the MMU for a write of
+``vsatp`` or ``hgatp`` to or from Bare, which takes effect without a fence
+in the architecture. Every fence clears both fault records and the ITLB's
+record.
 
 The fence runs in this order:
 
-#. In the cycle after the request the flop TLBs are cleared in one step,
-   ``mmu_ifu_sfence`` passes the request to the ITLB, and every L2 TLB
+#. In the cycle after the request the superpage DTLB and ITLB entries are
+   cleared by the rules above, ``mmu_ifu_sfence`` passes the request to the
+   ITLB (with ``has_addr`` clear for a G-stage fence), and every L2 TLB
    lookup and walk in flight is marked discarded, together with its fills.
-#. A fence with no address and no ASID clears every DTLB and L2 TLB valid
-   bit in that cycle. A fence with an address reads its one DTLB set and its
-   one L2 TLB set and clears the matching ways a cycle later. A fence with
-   an ASID and no address sweeps the 128 L2 TLB sets and the 32 DTLB sets,
-   one set of each a cycle.
+   In the same cycle the DTLB clears, from its flops, every host entry for
+   a host fence naming neither address nor ASID, every guest entry for a
+   G-stage fence of every VMID, and the piece entries of the kind for a
+   fence with an address.
+#. A host or guest fence with an address reads its one DTLB set and its one
+   L2 TLB set and clears the matching ways a cycle later. Every other fence
+   but a host fence naming nothing sweeps the 128 L2 TLB sets and the 32
+   DTLB sets, one set of each a cycle, because ASIDs and VMIDs are held in
+   the arrays.
 #. The fence waits until no walk has a PTE read outstanding, then raises
    ``mmu_gct_sfence_done``, and ``mmu_lsu_fill`` a cycle later.
 
 With no PTE read outstanding, done comes 2 cycles after the request for a
-fence without an ASID or with an address, and 129 cycles after it for an
-ASID fence without an address.
+host fence naming nothing and for a host or guest fence with an address,
+and 129 cycles after it for every other fence.
 
 From the request until done, no L2 TLB lookup and no walk starts, and load
 pipe requests are answered with ``miss``. This closes the window of review
@@ -426,8 +608,9 @@ Ports
      - Timing and meaning
    * - ``gct_csr_i``
      - in
-     - privilege, effective load-store privilege, ``satp``, SUM, MXR;
-       read in A1 and at slot capture
+     - privilege and V, effective load-store privilege, ``satp``, ``vsatp``,
+       ``hgatp``, SUM, MXR and their VS copies; read in A1 and at slot
+       capture
    * - ``gct_flush_i``
      - in
      - clears the fault records; walks and lookups go on
@@ -436,8 +619,8 @@ Ports
      - PMP register write at the end of the cycle, read combinational
    * - ``gct_mmu_sfence_i``
      - in
-     - one-cycle fence request with ``has_addr``, ``has_asid``, ``vaddr``,
-       ``asid``
+     - one-cycle fence request with ``kind``, ``has_addr``, ``has_asid``,
+       ``has_vmid``, ``vaddr``, ``asid``, ``vmid``
    * - ``mmu_gct_sfence_done_o``
      - out
      - one cycle, when the fence has ended
@@ -446,10 +629,12 @@ Ports
      - the request, one cycle after it arrived, for the ITLB
    * - ``lsu_mmu_req_i[p]``
      - in
-     - A0: ``valid``, ``vaddr``, ``store`` (store, SC or AMO), ``size``
+     - A0: ``valid``, ``vaddr``, ``store`` (store, SC or AMO), ``size``,
+       ``ctx``
    * - ``mmu_lsu_resp_o[p]``
      - out
-     - A2, as in the table above
+     - A2, as in the table above, and ``htrap`` (``pte_read``,
+       ``gpa_shift``) with a guest-page fault
    * - ``mmu_lsu_fill_o``
      - out
      - one cycle, a load-pipe request ended or a fence ended
@@ -506,9 +691,24 @@ access and ITLB fill with a reference walk of the same tables.
      - the same with the LSU's behavioural D-cache, which refuses misses,
        rejects for bank conflicts and ends some fills in a bus error, so
        walks end in access faults
+   * - ``tb_mmu_piece``
+     - a 512 GiB Sv48 host page held as two 1 GiB pieces, neither at the
+       page's base, and an SFENCE.VMA at the base, after which both pieces
+       miss
+   * - ``tb_mmu_guest``
+     - guest lookups with the walk side's fills driven by the testbench:
+       kinds, VMIDs and ASIDs, the VS-stage bits before the G-stage bits,
+       SUM and MXR of both levels, HLVX, G-stage D on a store, the refused
+       entry dropped, guest-page fault records and their trap values, the
+       guest physical address width under ``vsatp`` Bare, both stages Bare,
+       guest pieces, the three fence kinds and a guest ITLB fill
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
+   * - ``tb_ifu_itlb_guest``
+     - guest ITLB lookups: kinds, VMIDs and ASIDs, the guest physical
+       address width, the guest-page fault record with its trap values, and
+       the three fence kinds with host and guest pieces
    * - ``tb_ifu``
      - a page whose chunks have refused granules from byte 8: the packet is
        cut before the granule and the fetch from it faults
@@ -520,7 +720,11 @@ error. ``tb_mmu`` and ``tb_mmu_lsu_err`` also pass on seeds 2 and 3.
 ``enc_mmu_chk`` checks that every request is answered in A2, that an M-mode
 access never misses, that a miss carries no fault, that a PTE read stays on
 the port until taken and is doubleword aligned, that done is one cycle long
-and that no ITLB fill follows a fence request. The LSU's checkers of the
+and that no ITLB fill follows a fence request. It keeps the kind and VMID
+of every DTLB and superpage DTLB entry from the fills and checks that a hit
+never crosses kinds or VMIDs, and that only a guest access is refused by
+the G stage. It covers a G-stage refusal on a hit, each fence kind and a
+piece entry cleared by a fence. The LSU's checkers of the
 PTE reads and STA retries check that a claimed LS1 slot is announced in the
 next cycle, that a PTE read has the slot before an STA retry, and that an
 STA is held only where its A2 found room.
