@@ -173,10 +173,11 @@ module enc_mmu_chk
         lsu_mmu_req_i[p].valid, 2
     ));
 
-    // An M-mode access is never translated, so it never misses
+    // An M-mode access is never translated, so it never misses. An HLV or
+    // HSV from M mode is a V=1 access and may.
     a_machine_no_miss :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_mmu_req_i[p].valid && (gct_csr_i.ls_priv == PRIV_M)
+      lsu_mmu_req_i[p].valid && !lsu_mmu_req_i[p].ctx.virt && (gct_csr_i.ls_priv == PRIV_M)
       ##1 (gct_csr_i.ls_priv == PRIV_M) |=> !mmu_lsu_resp_o[p].miss);
 
     a_miss_without_fault :
