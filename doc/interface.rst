@@ -478,9 +478,9 @@ Cached entries
 
 The page size of a guest entry is the smaller of its two leaves. An entry
 smaller than its VS-stage leaf, or a 1 GiB piece of a 512 GiB page, is a
-piece. No entry holds a guest physical address. A guest entry made with
-``vsatp`` Bare has VS-stage bits that allow every access, and one made with
-``hgatp`` Bare has every G-stage bit set.
+piece. No entry holds a guest physical address. The VS-stage bits are not
+checked while ``vsatp`` is Bare, and an entry made with ``hgatp`` Bare has
+every G-stage bit set.
 
 Fault priority
 ~~~~~~~~~~~~~~

@@ -395,7 +395,8 @@ A hit is checked in this order:
 #. The VS-stage bits (host bits for a host entry) by the host rules, at the
    context's privilege. For V=1 SUM is ``vsstatus.SUM``, and a load may use
    X when ``vsstatus.MXR`` or ``mstatus.MXR`` is set. HLVX needs X in place
-   of R. A refusal is a page fault at once.
+   of R. A refusal is a page fault at once. Under ``vsatp`` Bare there is no VS
+   stage and these bits are not checked, so one entry serves VS and VU.
 #. The G-stage bits of a guest entry. A load needs R, or X with
    ``mstatus.MXR``. HLVX needs X, and a store needs W and D.
 

@@ -169,8 +169,10 @@ module enc_ifu_itlb
         htrap_o.pte_read  = record_pte_read_q;
         htrap_o.gpa_shift = record_gpa_shift_q;
       end else if (hit) begin
-        // S mode never runs code from a user page
-        no_exec_o = !hit_entry.x || ((gct_csr_i.priv == PRIV_U) ? !hit_entry.u : hit_entry.u);
+        // S mode never runs code from a user page. Under vsatp Bare there is
+        // no VS stage, and one entry serves VS and VU.
+        no_exec_o = paged
+                    && (!hit_entry.x || ((gct_csr_i.priv == PRIV_U) ? !hit_entry.u : hit_entry.u));
         fault_o   = no_exec_o;
         case (hit_entry.size)
           PAGE_4K: ppn_o = hit_entry.ppn;

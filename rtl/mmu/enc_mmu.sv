@@ -482,18 +482,28 @@ module enc_mmu
       misfit = (gct_csr_i.hgatp_mode == HGATP_MODE_SV39X4) ? (|a1_req_q[p].vaddr[63:41])
                                                            : (|a1_req_q[p].vaddr[63:50]);
 
-      // VS-stage or host bits, then G-stage bits
-      if (ctx.hlvx) begin
+      // VS-stage or host bits. Under vsatp Bare there is no VS stage, and one
+      // entry serves VS and VU.
+      if (ctx.virt && !vs_on) begin
+        vs_allow = 1'b1;
+      end else if (ctx.hlvx) begin
         vs_allow = perm.x && ((priv == PRIV_U) ? perm.u : (!perm.u || gct_csr_i.vs_sum));
-        g_allow  = gperm.x;
       end else if (ctx.virt) begin
-        vs_allow = leaf_allows(perm, store, priv, gct_csr_i.vs_sum,
-                               gct_csr_i.vs_mxr || gct_csr_i.mxr);
-        g_allow  = store ? (gperm.w && gperm.d) : (gperm.r || (gperm.x && gct_csr_i.mxr));
+        vs_allow =
+            leaf_allows(perm, store, priv, gct_csr_i.vs_sum, gct_csr_i.vs_mxr || gct_csr_i.mxr);
       end else begin
         vs_allow = leaf_allows(perm, store, priv, gct_csr_i.sum, gct_csr_i.mxr);
-        g_allow  = 1'b1;
       end
+
+      // G-stage bits of a guest entry
+      if (ctx.hlvx) begin
+        g_allow = gperm.x;
+      end else if (store) begin
+        g_allow = gperm.w && gperm.d;
+      end else begin
+        g_allow = gperm.r || (gperm.x && gct_csr_i.mxr);
+      end
+      g_allow = g_allow || !ctx.virt;
 
       a1_next         = '0;
       a1_next.valid   = a1_req_q[p].valid;

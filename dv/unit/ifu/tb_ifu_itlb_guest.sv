@@ -172,6 +172,9 @@ module tb_ifu_itlb_guest;
                  "guest physical address past Sv48x4");
     give(64'h0003_ff00_0000_1000, 64'h8300_1000, PAGE_4K, 1, 5, 2, 0, 0);
     expect_lookup(64'h0003_ff00_0000_1010, 1, 0, 64'h83001, "50-bit guest address");
+    csr.priv = PRIV_U;
+    expect_lookup(64'h0003_ff00_0000_1010, 1, 0, 64'h83001, "no VS stage, from VU");
+    csr.priv = PRIV_S;
 
     // Both stages Bare: no translation
     csr.hgatp_mode = 4'd0;

@@ -386,6 +386,12 @@ module tb_mmu_guest;
     expect_access("a 50-bit guest address hits", 64'h0003_ff00_0000_0018, 1'b0, HIT,
                   64'h8700_0018);
 
+    // Without a VS stage one entry serves VS and VU, whatever its U bit
+    expect_access("no VS stage, from VS", 64'h0003_ff00_0000_0020, 1'b1, HIT, 64'h8700_0020);
+    as_guest(PRIV_U);
+    expect_access("no VS stage, from VU", 64'h0003_ff00_0000_0028, 1'b1, HIT, 64'h8700_0028);
+    as_guest(PRIV_S);
+
     // Both stages Bare: the identity with the 48-bit rule
     gct_csr.hgatp_mode = SATP_MODE_BARE;
     expect_access("both Bare", 64'h0000_1234_5678_9000, 1'b0, HIT, 64'h0000_1234_5678_9000);
