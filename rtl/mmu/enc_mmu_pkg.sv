@@ -36,7 +36,7 @@ package enc_mmu_pkg;
   // ==========================================================================
   // SIZES
   // ==========================================================================
-  localparam int unsigned VPN_W = 36;  // VA bits 47:12
+  localparam int unsigned VPN_W = 38;  // VA bits 49:12
   localparam int unsigned PTE_PPN_W = 44;
   localparam int unsigned LEVEL_W = 2;
   localparam int unsigned VPN_PART_W = 9;
@@ -117,14 +117,6 @@ package enc_mmu_pkg;
     perm_t                 perm;
   } dtlb_entry_t;
 
-  // 4 KiB entry in the L2 TLB array
-  typedef struct packed {
-    logic [L2_TAG_W-1:0] tag;
-    asid_t               asid;
-    ppn_t                ppn;
-    perm_t               perm;
-  } l2_entry_t;
-
   // Superpage entry, a piece being 1 GiB of a 512 GiB page
   typedef struct packed {
     logic  valid;
@@ -136,16 +128,6 @@ package enc_mmu_pkg;
     ppn_t  ppn;
     perm_t perm;
   } stlb_entry_t;
-
-  // Non-leaf PTE pointing to the table at level-1 for every address under vpn
-  typedef struct packed {
-    logic               valid;
-    logic               g;
-    logic [LEVEL_W-1:0] level;
-    vpn_t               vpn;
-    asid_t              asid;
-    ppn_t               ppn;
-  } ptec_entry_t;
 
   // Translation found by the L2 TLB or a walk. A guest leaf is combined:
   // its size is the smaller of the two stages' leaves, and piece is set when
@@ -187,27 +169,85 @@ package enc_mmu_pkg;
   } gfault_t;
 
   // ==========================================================================
-  // WALKS AND FENCES
+  // WALK SIDE
   // ==========================================================================
+  // Mode of one stage. For the G stage Sv39 and Sv48 stand for Sv39x4 and
+  // Sv48x4, whose root tables are 16 KiB with an 11-bit index.
+  typedef enum logic [1:0] {
+    STAGE_BARE,
+    STAGE_SV39,
+    STAGE_SV48
+  } stage_mode_e;
+
+  // Access whose leaves a guest walk checks
+  typedef struct packed {
+    priv_e priv;
+    logic  store;
+    logic  exec;
+    logic  hlvx;
+    logic  sum;     // vsstatus.SUM
+    logic  vs_mxr;  // vsstatus.MXR or mstatus.MXR
+    logic  mxr;     // mstatus.MXR
+  } walk_check_t;
+
+  // What a miss must match to join a walk in progress
+  typedef struct packed {
+    vpn_t        vpn;
+    tctx_t       ctx;
+    walk_check_t check;
+    logic        refused;
+  } walk_key_t;
+
   // Walk start at the root or at the table the PTE cache found
   typedef struct packed {
     logic                 valid;
-    vpn_t                 vpn;
-    asid_t                asid;
+    walk_key_t            key;
+    stage_mode_e          s1_mode;    // satp or vsatp
+    stage_mode_e          g_mode;     // hgatp, guest walks
+    logic [PTE_PPN_W-1:0] g_root;
     logic [LEVEL_W-1:0]   level;
-    logic [PTE_PPN_W-1:0] table_ppn;
+    logic [PTE_PPN_W-1:0] table_ppn;  // guest physical in a guest walk
     logic                 g;
   } walk_start_t;
 
+  // PTE cache lookup and write. A VS-stage entry holds the guest physical
+  // page of its next table, a G-stage entry is keyed by guest physical page.
   typedef struct packed {
-    logic               valid;
-    logic [LEVEL_W-1:0] level;
-    vpn_t               vpn;
-    asid_t              asid;
-    ppn_t               ppn;
-    logic               g;
+    logic                 hit;
+    logic [LEVEL_W-1:0]   level;
+    logic [PTE_PPN_W-1:0] table_ppn;
+    logic                 g;
+  } ptec_hit_t;
+
+  typedef struct packed {
+    logic                 valid;
+    tkind_e               kind;
+    vmid_t                vmid;
+    asid_t                asid;
+    logic                 g;
+    logic [LEVEL_W-1:0]   level;
+    vpn_t                 vpn;
+    logic [PTE_PPN_W-1:0] ppn;
   } ptec_write_t;
 
+  // A walker's G-stage lookup of a guest physical page, answered in M1
+  typedef struct packed {
+    logic  valid;
+    vpn_t  vpn;
+    vmid_t vmid;
+  } glookup_req_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      l2_hit;
+    ppn_t      ppn;
+    perm_t     perm;
+    ptec_hit_t ptec;
+  } glookup_resp_t;
+
+  // ==========================================================================
+  // FENCES
+  // ==========================================================================
   // Fence as the TLBs see it
   typedef struct packed {
     logic         start;     // first cycle, flop TLBs and full clears

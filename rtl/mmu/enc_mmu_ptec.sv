@@ -1,4 +1,4 @@
-// PTE cache of 16 non-leaf PTEs that let a walk skip the levels above them.
+// PTE cache of 16 S-, VS- and G-stage non-leaf PTEs that let a walk skip the levels above them.
 module enc_mmu_ptec
   import enc_pkg::*;
   import enc_mmu_pkg::*;
@@ -7,20 +7,34 @@ module enc_mmu_ptec
   input logic rst_ni,
 
   // LOOKUP IN M1
-  input  vpn_t        vpn_i,
-  input  asid_t       asid_i,
-  output logic        hit_o,
-  output ptec_entry_t entry_o,
+  input  vpn_t      vpn_i,
+  input  tctx_t     ctx_i,
+  output ptec_hit_t hit_o,
 
   // WRITES FROM THE WALKERS, LOWER WALKER FIRST
   input ptec_write_t [NUM_WALKERS-1:0] write_i,
 
-  // EVERY FENCE EMPTIES THE CACHE
-  input logic clear_i
+  // FENCE
+  // verilator lint_off UNUSEDSIGNAL
+  // Every fence empties its whole kind or VMID
+  input fence_op_t fence_i
+  // verilator lint_on UNUSEDSIGNAL
 );
 
-  ptec_entry_t [ PTEC_SIZE-1:0] entry_q;
-  logic        [PTEC_IDX_W-1:0] victim_q;
+  // Points to the table at level-1 for every address under vpn
+  typedef struct packed {
+    logic                 valid;
+    tkind_e               kind;
+    vmid_t                vmid;
+    asid_t                asid;
+    logic                 g;
+    logic [LEVEL_W-1:0]   level;
+    vpn_t                 vpn;
+    logic [PTE_PPN_W-1:0] ppn;
+  } entry_t;
+
+  entry_t [ PTEC_SIZE-1:0] entry_q;
+  logic   [PTEC_IDX_W-1:0] victim_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // Each level compares its own prefix
@@ -41,21 +55,46 @@ module enc_mmu_ptec
 
   always_comb begin
     for (int i = 0; i < PTEC_SIZE; i++) begin
-      match[i] = entry_q[i].valid && prefix_match(entry_q[i].level, entry_q[i].vpn, vpn_i) &&
-          (entry_q[i].g || (entry_q[i].asid == asid_i));
+      match[i] = entry_q[i].valid && (entry_q[i].kind == ctx_i.kind) &&
+          prefix_match(entry_q[i].level, entry_q[i].vpn, vpn_i) &&
+          ((ctx_i.kind == KIND_HOST) || (entry_q[i].vmid == ctx_i.vmid)) &&
+          ((ctx_i.kind == KIND_GSTAGE) || entry_q[i].g || (entry_q[i].asid == ctx_i.asid));
     end
   end
 
   always_comb begin
-    hit_o   = 1'b0;
-    entry_o = '0;
+    hit_o = '0;
     for (int level = 3; level >= 1; level--) begin
       for (int i = PTEC_SIZE - 1; i >= 0; i--) begin
         if (match[i] && (entry_q[i].level == LEVEL_W'(level))) begin
-          hit_o   = 1'b1;
-          entry_o = entry_q[i];
+          hit_o.hit       = 1'b1;
+          hit_o.level     = entry_q[i].level;
+          hit_o.table_ppn = entry_q[i].ppn;
+          hit_o.g         = entry_q[i].g;
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // FENCE
+  // ==========================================================================
+  // A host fence takes the S-stage entries, a guest fence the VS-stage
+  // entries of its VMID, and a G-stage fence the VS- and G-stage entries of
+  // its VMID or of every VMID.
+  logic [PTEC_SIZE-1:0] fence_clear;
+
+  always_comb begin
+    for (int i = 0; i < PTEC_SIZE; i++) begin
+      unique case (fence_i.kind)
+        SFENCE_HOST: fence_clear[i] = (entry_q[i].kind == KIND_HOST);
+        SFENCE_GUEST:
+        fence_clear[i] = (entry_q[i].kind == KIND_GUEST) && (entry_q[i].vmid == fence_i.vmid);
+        default:
+        fence_clear[i] = (entry_q[i].kind != KIND_HOST)
+                         && (!fence_i.has_vmid || (entry_q[i].vmid == fence_i.vmid));
+      endcase
+      fence_clear[i] = fence_clear[i] && fence_i.start;
     end
   end
 
@@ -86,21 +125,26 @@ module enc_mmu_ptec
     end
   end
 
+  // Walks in flight are killed with the fence, so no write follows its start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q  <= '0;
       victim_q <= '0;
-    end else if (clear_i) begin
+    end else if (|fence_clear) begin
       for (int i = 0; i < PTEC_SIZE; i++) begin
-        entry_q[i].valid <= 1'b0;
+        if (fence_clear[i]) begin
+          entry_q[i].valid <= 1'b0;
+        end
       end
     end else if (write.valid) begin
       entry_q[write_idx] <= '{
           valid: 1'b1,
-          g: write.g,
+          kind: write.kind,
+          vmid: (write.kind == KIND_HOST) ? vmid_t'(0) : write.vmid,
+          asid: (write.kind == KIND_GSTAGE) ? asid_t'(0) : write.asid,
+          g: write.g && (write.kind != KIND_GSTAGE),
           level: write.level,
           vpn: write.vpn,
-          asid: write.asid,
           ppn: write.ppn
       };
       if (all_valid) begin
