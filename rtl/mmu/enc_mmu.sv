@@ -184,7 +184,20 @@ module enc_mmu
     .l2_sweep_set_i      (l2_sweep_set),
     .walkers_idle_o      (walkers_idle),
     .ls_miss_i           (ls_miss),
-    .ls_miss_vpn_i       (ls_miss_vpn),
+    .ls_miss_req_i       ({
+      miss_req_t'{
+        vpn: ls_miss_vpn[1],
+        ctx: '{kind: KIND_HOST, vmid: vmid_t'(0), asid: gct_csr_i.satp_asid},
+        priv: gct_csr_i.ls_priv,
+        default: '0
+      },
+      miss_req_t'{
+        vpn: ls_miss_vpn[0],
+        ctx: '{kind: KIND_HOST, vmid: vmid_t'(0), asid: gct_csr_i.satp_asid},
+        priv: gct_csr_i.ls_priv,
+        default: '0
+      }
+    }),
     .ifu_mmu_itlb_req_i  (ifu_mmu_itlb_req_i),
     .pmp_cfg_i           (pmp_cfg_q),
     .pmp_addr_i          (pmp_addr_q),
@@ -195,6 +208,7 @@ module enc_mmu
     .fill_valid_o        (fill_valid),
     .fill_result_o       (fill_result),
     .fill_leaf_o         (fill_leaf),
+    .fill_gfault_o       (),
     .fill_slots_o        (fill_slots),
     .fill_vaddr_o        (fill_vaddr)
   );
