@@ -1,0 +1,1 @@
+dv/unit/mmu/tb_mmu_nested.sv
