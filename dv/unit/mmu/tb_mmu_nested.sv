@@ -226,8 +226,10 @@ module tb_mmu_nested;
     bit  mxr;
   } ref_ctx_t;
 
-  function automatic bit reserved_bits(longint unsigned pte);
-    return (pte >> 54) != 0;
+  // Reserved bits, V clear, or W without R
+  function automatic bit bad_pte(longint unsigned pte);
+    return ((pte >> 54) != 0) || ((pte & PTE_V) == 0)
+        || (((pte & PTE_R) == 0) && ((pte & PTE_W) != 0));
   endfunction
 
   function automatic longint unsigned pte_ppn(longint unsigned pte);
@@ -267,7 +269,7 @@ module tb_mmu_nested;
       r.reads++;
       r.gpa = gpa;
       r.pte_read = pte_read;
-      if (reserved_bits(pte) || ((pte & PTE_V) == 0) || (((pte & PTE_R) == 0) && ((pte & PTE_W) != 0))) begin
+      if (bad_pte(pte)) begin
         r.result = REF_GPF;
         return 0;
       end
@@ -335,7 +337,7 @@ module tb_mmu_nested;
         end
         pte = read_mem(pa);
         r.reads++;
-        if (reserved_bits(pte) || ((pte & PTE_V) == 0) || (((pte & PTE_R) == 0) && ((pte & PTE_W) != 0))) begin
+        if (bad_pte(pte)) begin
           r.result = REF_PF;
           return r;
         end
@@ -393,6 +395,7 @@ module tb_mmu_nested;
   // ==========================================================================
   ref_ctx_t ctx;
   leaf_t    case_leaf;    // fill of the last case
+  int       miss_cycles;  // from the miss to its fill
   gfault_t  case_gfault;
 
   task automatic reset_dut();
@@ -448,6 +451,7 @@ module tb_mmu_nested;
       @(negedge clk);
       cycles++;
     end
+    miss_cycles = cycles + 1;
     result = fill_result;
     leaf = fill_leaf;
     gfault = fill_gfault;
@@ -475,9 +479,9 @@ module tb_mmu_nested;
     miss(c, va, KIND_GUEST, refused, result, leaf, gfault, walk_reads);
     case_leaf   = leaf;
     case_gfault = gfault;
-    $display("tb: %s: result %0d, ppn %h, size %0d, piece %0d, gpa %h, pte_read %0d, %0d reads",
-             name, result, leaf.ppn, leaf.size, leaf.piece, gfault.gpa_shift << 2,
-             gfault.pte_read, walk_reads);
+    $display({"tb: %s: result %0d, ppn %h, size %0d, piece %0d, gpa %h, pte_read %0d, ",
+              "%0d reads, %0d cycles"}, name, result, leaf.ppn, leaf.size, leaf.piece,
+             gfault.gpa_shift << 2, gfault.pte_read, walk_reads, miss_cycles);
     check(leaf.vpn == VPN_W'(va >> 12), {name, ": vpn"});
     check(leaf.kind == KIND_GUEST, {name, ": kind"});
     unique case (want.result)
