@@ -208,6 +208,242 @@ The global bit of the entry is set when any PTE on the path has G set. A
 marked as a piece. A leaf with D clear is entered, and a store through it
 takes a page fault. The hardware never writes A or D.
 
+Nested walks
+------------
+
+A miss whose context has kind guest is walked in both stages by one
+walker. The walker reads the VS-stage tables of ``vsatp`` at guest physical
+addresses and translates each of those addresses in the G stage of
+``hgatp`` before it reads the PTE. After the VS-stage leaf it translates
+the final guest physical address the same way. Every read of either stage
+goes out on ``mmu_lsu_walk_req`` one at a time, is PMP-checked as an S-mode
+read and is read through LS1 as for a host walk. The slot records
+``vsatp``, ``hgatp``, ``vsstatus.SUM`` and both MXR bits when it takes the
+miss, so a walk started later uses the registers its context was built
+from.
+
+For each G-stage translation the walker asks for a lookup of the guest
+physical page with kind G-stage and its VMID. The lookup uses the M0 and M1
+stages of the miss slots, with the walkers ahead of every slot and taking
+turns between themselves, so a walker waits at most one cycle for the
+other and never for a slot. In M1 the L2 TLB gives a G-stage entry, which
+translates the page at once. Otherwise the PTE cache gives the deepest
+G-stage table it holds for the page, or the walk starts at the root of
+``hgatp``. The root of Sv39x4 and Sv48x4 is 16 KiB with an 11-bit index
+(guest physical bits 40:30 and 49:39), and the two low bits of the root's
+page number are ignored. A walk never waits on the other walk or on a
+slot, while a slot may wait for the walkers' lookups.
+
+The walker caches what it reads:
+
+* every non-leaf PTE of the S, VS or G stage goes into the PTE cache,
+  tagged with its kind and VMID (a VS-stage entry holds the guest physical
+  page of the next table);
+* every G-stage leaf goes into the L2 TLB as a G-stage entry for the 4 KiB
+  guest physical page touched;
+* the combined leaf goes into the L2 TLB when it is 4 KiB, and into the
+  DTLBs or the ITLB through the fill stage.
+
+Combined leaves
+~~~~~~~~~~~~~~~
+
+The fill leaf of a guest walk has kind guest, the VMID and the ASID of the
+miss, and the physical page of the 4 KiB page touched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``size``
+     - the smaller of the VS-stage and G-stage leaves (4 KiB after a G-stage
+       L2 TLB hit); under ``hgatp`` Bare the VS-stage leaf, under ``vsatp``
+       Bare the G-stage leaf
+   * - ``piece``
+     - set when ``size`` is smaller than the VS-stage leaf
+   * - ``perm``
+     - R, W, X, U and D of the VS-stage leaf. Under ``vsatp`` Bare R, W, X
+       and D are set and U is set for a U-mode access only, so the lookup
+       must not check these bits while ``vsatp`` is Bare
+   * - ``gperm``
+     - R, W, X and D of the G-stage leaf, all set under ``hgatp`` Bare
+   * - ``g``
+     - any G bit on the VS-stage path
+
+A G-stage superpage under a 4 KiB guest page is entered as the 4 KiB piece
+touched, and a 2 MiB guest page over 4 KiB G-stage pages as the 4 KiB
+piece touched with ``piece`` set.
+
+Checks and faults
+~~~~~~~~~~~~~~~~~
+
+A guest walk checks both leaves for the access that started it, so that a
+miss refused by a hit entry's G-stage bits ends in the guest-page fault
+instead of a fill that is refused again. For the same reason a guest miss
+joins only a walk of the same page, context and access, and a miss with
+``gstage_refused`` set takes no L2 TLB hit, neither for its combined entry
+nor for the G-stage entry of its final address.
+
+The VS-stage leaf is checked first, by the privilege rules of the hit
+checks below with ``vsstatus.SUM`` and the MXR bit of either status
+register. HLVX needs X. A G-stage leaf is checked as a U-mode access and
+needs U and A, and:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - G-stage leaf needs
+   * - VS-stage PTE read
+     - R (MXR does not apply)
+   * - load
+     - R, or X with ``mstatus.MXR``
+   * - store or AMO
+     - R, W and D
+   * - fetch, HLVX
+     - X
+
+.. list-table:: Results of a guest walk
+   :header-rows: 1
+
+   * - Found
+     - Result
+   * - VS-stage PTE not valid, W without R, bits 63:54 set, non-leaf at
+       level 0 or with D, A or U, misaligned leaf, A clear, or the leaf
+       refuses the access
+     - ``RESULT_PAGE_FAULT``
+   * - the same in a G-stage PTE, a G-stage leaf without U, or a guest
+       physical address with bits above 40 (Sv39x4) or 49 (Sv48x4) set
+     - ``RESULT_GUEST_PAGE_FAULT``
+   * - PMP refusal or ``err`` on a read of either stage, a PTE address or
+       leaf page above 48 bits, or under ``hgatp`` Bare a guest physical
+       address above 48 bits
+     - ``RESULT_ACCESS_FAULT``
+
+With a guest-page fault ``fill_gfault_o.gpa_shift`` holds the guest
+physical address shifted right by two, and ``pte_read`` is set when the
+address was that of a VS-stage PTE (review finding H3). For a VS-stage PTE
+the address is exact. For the final address bits 9:0 are zero, because the
+walk has only the page, and the unit that keeps the virtual address puts
+its bits 11:2 there. A guest fetch under ``vsatp`` Bare with any of bits
+63:50 set is answered by the fetch slot with a guest-page fault without a
+walk. The load pipes must answer that case themselves, because a virtual
+page number holds bits 49:12 only.
+
+Latency
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - G-stage lookup, request to answer
+     - 2, and 1 more when the other walker's lookup goes first
+   * - PTE read of either stage, request to the next request
+     - R + 2
+   * - from the L2 TLB miss (M1) to the first request
+     - 1
+
+A walk of N reads and k lookups ends with the fill N x (R + 2) + 2k + 4
+cycles after the A2 of the miss, when it never waits for the port. With
+empty caches a guest walk makes these reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Guest mode under G-stage mode
+     - Reads
+     - Lookups
+     - Cycles with R = 3
+   * - Sv39 under Sv39x4
+     - 15
+     - 4
+     - 87
+   * - Sv48 under Sv48x4
+     - 24
+     - 5
+     - 134
+   * - Bare under Sv39x4 or Sv48x4
+     - 3 or 4
+     - 1
+     - 21 or 26
+   * - Sv39 or Sv48 under Bare
+     - 3 or 4
+     - 0
+     - 19 or 24
+
+The caches cut most of this. When the VS-stage tables of a guest sit in
+one 2 MiB guest physical region, the PTE cache holds the G-stage table of
+that region after the first walk, and each later table page costs one
+G-stage read until its own G-stage entry is in the L2 TLB.
+
+L2 TLB and PTE cache tags
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every L2 TLB entry keeps its kind, valid, global and piece bits in flops and
+its tag, VMID, ASID, page, ``perm`` and ``gperm`` in the array. A lookup
+compares the kind first, then the VMID for guest and G-stage entries and
+the ASID for host and guest entries unless the entry is global. A G-stage
+entry has no ASID and no global bit, so a guest virtual lookup never hits
+one and a guest physical lookup never hits anything else. The PTE cache
+compares kind, VMID and ASID the same way, with the deepest match first.
+
+Every fence kills both walks, including a walk in its G-stage part, so no
+result of a fenced walk fills anything. The L2 TLB keeps the VMID in the
+array, so the clears it makes in the fence's first cycle cover every VMID.
+
+.. list-table:: Fences on the walk side
+   :header-rows: 1
+
+   * - Fence
+     - L2 TLB
+     - PTE cache
+   * - host, no address or ASID
+     - every host entry, first cycle
+     - S-stage entries
+   * - host with an address or ASID
+     - the sweep as before, and host piece entries in the first cycle
+     - S-stage entries
+   * - guest, no address or ASID
+     - guest entries of every VMID, first cycle
+     - VS-stage entries of its VMID
+   * - guest with an address or ASID
+     - the sweep by VMID, ASID and address, and guest piece entries of every
+       VMID in the first cycle
+     - VS-stage entries of its VMID
+   * - G-stage, with or without a VMID
+     - guest and G-stage entries of every VMID, first cycle
+     - VS- and G-stage entries of its VMID, or of every VMID
+
+A G-stage fence therefore needs no sweep of the L2 TLB, and the GCT's fence
+of every VMID after a change of ``vsatp.MODE`` or ``hgatp.MODE`` to or from
+Bare (review finding H1) empties every guest and G-stage entry at once.
+
+Nested walk checks
+~~~~~~~~~~~~~~~~~~
+
+``enc_mmu_walker_chk`` asserts that within three cycles of any answer, a
+read's or a lookup's, whichever stage the walk is in, the walk is done,
+killed back to idle, or asks for its next read or lookup. It also asserts
+at most 24 reads and 5 lookups a walk, that a lookup is held until granted
+and that a walk starts only in an idle walker. The proof ``mmu_walker``
+proves the bound, the limits and one read in flight on the full walker with
+the PMP check cut free, every PTE value, start and lookup answer free, and
+a lookup answered in the cycle after its grant. It is unbounded (``abc
+pdr``) and takes about 8 s. Each limit is exact: the proof fails with a
+bound of two cycles, 23 reads or 4 lookups.
+
+``tb_mmu_nested`` drives ``enc_mmu_miss`` alone and compares each fill with
+a two-stage walk written from the privileged specification, and with
+addresses worked out by hand. It covers Sv39 under Sv39x4 and Sv48 under
+Sv48x4 with empty caches (15 and 24 reads), an L2 TLB hit, a host lookup of
+the same page that misses the guest entry, a refused miss that walks
+again, a store refused by the G-stage leaf, both kinds of piece, a final
+address past 41 bits, a G-stage fence of every VMID, ``hgatp`` Bare with a
+table past 48 bits, and the guest-page fault on the G-stage translation of
+a level-1 VS-stage PTE address under Sv48x4. It makes 75 checks.
+
 Checks on a hit and fault priority
 ----------------------------------
 
