@@ -450,6 +450,39 @@ the effective privilege that ``mstatus.MPRV`` and ``MPP`` give. ASIDs are
 * Faulting walks are not cached. A fault raised by a walk is reported with
   the virtual address in ``mtval`` or ``stval``.
 
+Two-stage translation
+---------------------
+
+Nested walks
+~~~~~~~~~~~~
+
+A guest TLB miss is walked through both stages by one of the two walkers,
+with at most 24 PTE reads (Sv48 under Sv48x4) and 5 G-stage lookups of the
+L2 TLB. The walkers take the lookup stage ahead of the three miss slots
+(fetch, LS0, LS1) and take turns when both ask.
+
+When both walkers are on nested walks and all three slots wait, the
+testbench sees this:
+
+* Each walk goes on at its own pace. Within three cycles of each PTE answer
+  or lookup answer the walker asks for its next read or lookup, or ends. A
+  lookup waits at most one cycle for the other walker's, and a PTE read
+  waits on ``mmu_lsu_walk_req`` at most until one read of the other walker
+  has been taken.
+* A slot whose miss found both walkers busy waits until either walk ends
+  and then looks up the L2 TLB again, in the cycles the walkers leave free.
+  A miss of the same page, context and access joins the walk in flight
+  instead of waiting.
+* A load-pipe miss that finds its slot taken is not queued. Its load
+  recycles at every ``mmu_lsu_fill`` and misses again until it gets the
+  slot. Loads and stores that hit the DTLBs are answered as usual.
+* A finished walk takes the fill stage ahead of every other result, so the
+  walkers always drain and the waiting slot gets a walker after the
+  shorter of the two walks.
+* A fence kills both walks, including a walk in its G-stage part, and
+  empties every slot. No result of either walk fills a TLB, and every
+  waiting load recycles once the fence is done and walks again.
+
 Reset
 -----
 
