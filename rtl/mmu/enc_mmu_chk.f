@@ -1,2 +1,3 @@
 rtl/mmu/enc_mmu_chk.sv
 rtl/mmu/enc_mmu_walker_chk.sv
+rtl/mmu/enc_mmu_l2tlb_chk.sv
