@@ -575,7 +575,8 @@ module tb_mmu_nested;
     check((result == RESULT_LEAF) && (walk_reads == 0) && (leaf.ppn == 36'h0_8300_7),
           "second miss hits the guest entry");
 
-    // The same page as a host lookup must not hit the guest entry
+    // The same page and ASID as a host lookup must not hit the guest entry
+    csr.satp_asid = csr.vsatp_asid;
     csr.satp_mode = SATP_MODE_SV39;
     csr.satp_ppn  = SATP_PPN_W'(64'h8700_0000 >> 12);
     miss(ctx, va, KIND_HOST, 1'b0, result, leaf, gfault, walk_reads);
