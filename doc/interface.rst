@@ -477,8 +477,8 @@ testbench sees this:
   recycles at every ``mmu_lsu_fill`` and misses again until it gets the
   slot. Loads and stores that hit the DTLBs are answered as usual.
 * A finished walk takes the fill stage ahead of every other result, so the
-  walkers always drain and the waiting slot gets a walker after the
-  shorter of the two walks.
+  walkers always drain and the waiting slot gets a walker as soon as the
+  first of the two walks ends.
 * A fence kills both walks, including a walk in its G-stage part, and
   empties every slot. No result of either walk fills a TLB, and every
   waiting load recycles once the fence is done and walks again.
