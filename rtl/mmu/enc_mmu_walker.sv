@@ -116,12 +116,12 @@ module enc_mmu_walker
     return {table_ppn, vpn_part(vpn, level), 3'b000};
   endfunction
 
-  // The root of Sv39x4 and Sv48x4 has 2048 PTEs, and the two low bits of its
-  // page number are ignored.
   function automatic logic [LEVEL_W-1:0] groot_level(stage_mode_e mode);
     return (mode == STAGE_SV48) ? LEVEL_W'(3) : LEVEL_W'(2);
   endfunction
 
+  // The root of Sv39x4 and Sv48x4 has 2048 PTEs, and the two low bits of its
+  // page number are ignored.
   function automatic addr_t gpte_addr(page_t table_ppn, addr_t gpa, logic [LEVEL_W-1:0] level,
                                       logic root);
     logic [VPN_PART_W+1:0] index;
@@ -181,7 +181,7 @@ module enc_mmu_walker
   // ==========================================================================
   // verilator lint_off UNUSEDSIGNAL
   // Each check reads the fields of its own stage
-  // VS stage at the access's privilege; fetch ignores SUM
+  // VS stage at the access's privilege, SUM not applying to fetch
   function automatic logic vs_allows(perm_t perm, walk_check_t check);
     logic mode_ok;
     logic kind_ok;
@@ -245,9 +245,9 @@ module enc_mmu_walker
     endcase
   end
 
-  // Combined leaf of the VS leaf found and the G-stage page that maps it
   // verilator lint_off UNUSEDSIGNAL
   // Fault checks have already refused pages past the physical range
+  // Combined leaf of the VS leaf found and the G-stage page that maps it
   function automatic leaf_t combined_leaf(walk_key_t key, logic vs_leaf,
                                           logic [LEVEL_W-1:0] vs_level, perm_t vs_perm, logic g,
                                           page_t page, logic [LEVEL_W-1:0] glevel, perm_t gperm);
@@ -269,6 +269,23 @@ module enc_mmu_walker
       leaf.perm = '{r: 1'b1, w: 1'b1, x: 1'b1, u: (key.check.priv == PRIV_U), d: 1'b1};
       leaf.size = page_size_e'(glevel);
     end
+    return leaf;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The access checks and the range bits are not part of a host leaf
+  function automatic leaf_t host_leaf(walk_key_t key, page_t ppn, logic [LEVEL_W-1:0] level,
+                                      perm_t perm, logic g);
+    leaf_t leaf;
+    leaf      = '0;
+    leaf.vpn  = key.vpn;
+    leaf.kind = KIND_HOST;
+    leaf.asid = key.ctx.asid;
+    leaf.ppn  = ppn[PPN_W-1:0];
+    leaf.size = page_size_e'(level);
+    leaf.perm = perm;
+    leaf.g    = g;
     return leaf;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -298,22 +315,6 @@ module enc_mmu_walker
   logic                gfill_valid;
   leaf_t               gfill_leaf;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The access checks and the range bits are not part of a host leaf
-  function automatic leaf_t host_leaf(walk_key_t key, page_t ppn, logic [LEVEL_W-1:0] level,
-                                      perm_t perm, logic g);
-    leaf_t leaf;
-    leaf      = '0;
-    leaf.vpn  = key.vpn;
-    leaf.kind = KIND_HOST;
-    leaf.asid = key.ctx.asid;
-    leaf.ppn  = ppn[PPN_W-1:0];
-    leaf.size = page_size_e'(level);
-    leaf.perm = perm;
-    leaf.g    = g;
-    return leaf;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     page_t page;
