@@ -438,11 +438,13 @@ bound of two cycles, 23 reads or 4 lookups.
 a two-stage walk written from the privileged specification, and with
 addresses worked out by hand. It covers Sv39 under Sv39x4 and Sv48 under
 Sv48x4 with empty caches (15 and 24 reads), an L2 TLB hit, a host lookup of
-the same page that misses the guest entry, a refused miss that walks
-again, a store refused by the G-stage leaf, both kinds of piece, a final
-address past 41 bits, a G-stage fence of every VMID, ``hgatp`` Bare with a
-table past 48 bits, and the guest-page fault on the G-stage translation of
-a level-1 VS-stage PTE address under Sv48x4. It makes 75 checks.
+the same page and ASID that misses the guest entry, a refused miss that
+walks again, a store refused by the G-stage leaf, both kinds of piece, a
+final address past 41 bits, a guest fetch, two nested walks at once, a
+G-stage fence of every VMID, ``hgatp`` Bare with a table past 48 bits, a
+guest fetch past 50 bits under ``vsatp`` Bare, and the guest-page fault on
+the G-stage translation of a level-1 VS-stage PTE address under Sv48x4. It
+makes 108 checks.
 
 Checks on a hit and fault priority
 ----------------------------------

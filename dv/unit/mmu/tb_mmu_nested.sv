@@ -320,7 +320,7 @@ module tb_mmu_nested;
     vs_level = 4;
     r.perm = {4'b1110, 1'b1};
     r.perm[1] = c.user;
-    gpa = va & ((64'd1 << 50) - 1);
+    gpa = va;
     if (c.vs_mode != 0) begin
       int levels;
       longint unsigned table_gpa;
@@ -467,21 +467,9 @@ module tb_mmu_nested;
     end
   endfunction
 
-  // Compares a fill with the reference, and the read count when asked
-  task automatic run_case(string name, ref_ctx_t c, longint unsigned va, int want_reads,
-                          bit refused = 1'b0);
-    ref_t want;
-    result_e result;
-    leaf_t leaf;
-    gfault_t gfault;
-    int walk_reads;
-    want = ref_translate(c, va);
-    miss(c, va, KIND_GUEST, refused, result, leaf, gfault, walk_reads);
-    case_leaf   = leaf;
-    case_gfault = gfault;
-    $display({"tb: %s: result %0d, ppn %h, size %0d, piece %0d, gpa %h, pte_read %0d, ",
-              "%0d reads, %0d cycles"}, name, result, leaf.ppn, leaf.size, leaf.piece,
-             gfault.gpa_shift << 2, gfault.pte_read, walk_reads, miss_cycles);
+  // A fill against the reference result
+  function automatic void compare(string name, ref_t want, longint unsigned va, result_e result,
+                                  leaf_t leaf, gfault_t gfault);
     check(leaf.vpn == VPN_W'(va >> 12), {name, ": vpn"});
     check(leaf.kind == KIND_GUEST, {name, ": kind"});
     unique case (want.result)
@@ -503,11 +491,87 @@ module tb_mmu_nested;
         check(gfault.pte_read == want.pte_read, {name, ": PTE read"});
       end
     endcase
+  endfunction
+
+  // Compares a fill with the reference, and the read count when asked
+  task automatic run_case(string name, ref_ctx_t c, longint unsigned va, int want_reads,
+                          bit refused = 1'b0);
+    ref_t want;
+    result_e result;
+    leaf_t leaf;
+    gfault_t gfault;
+    int walk_reads;
+    want = ref_translate(c, va);
+    miss(c, va, KIND_GUEST, refused, result, leaf, gfault, walk_reads);
+    case_leaf   = leaf;
+    case_gfault = gfault;
+    $write("tb: %s: result %0d, ppn %h, size %0d, piece %0d, ", name, result, leaf.ppn, leaf.size,
+           leaf.piece);
+    $display("gpa %h, pte_read %0d, %0d reads, %0d cycles", gfault.gpa_shift << 2,
+             gfault.pte_read, walk_reads, miss_cycles);
+    compare(name, want, va, result, leaf, gfault);
     if (want_reads >= 0) begin
       check(walk_reads == want_reads, $sformatf("%s: %0d reads, %0d expected", name, walk_reads,
                                                 want_reads));
       check(want.reads == want_reads, $sformatf("%s: reference made %0d reads", name, want.reads));
     end
+  endtask
+
+  // A guest fetch miss; waits for its fill
+  task automatic fetch_case(string name, ref_ctx_t c, longint unsigned va);
+    ref_t want;
+    int cycles;
+    want = ref_translate(c, va);
+    @(negedge clk);
+    itlb_req = '{valid: 1'b1, vaddr: va};
+    cycles = 0;
+    while (!(fill_valid && fill_slots[SLOT_FETCH]) && (cycles < 2000)) begin
+      @(negedge clk);
+      cycles++;
+    end
+    itlb_req = '0;
+    $display("tb: %s: result %0d, ppn %h, gpa %h", name, fill_result, fill_leaf.ppn,
+             fill_gfault.gpa_shift << 2);
+    check(fill_vaddr == va, {name, ": fetch address"});
+    compare(name, want, va, fill_result, fill_leaf, fill_gfault);
+    case_gfault = fill_gfault;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Misses on both load pipes in one cycle, each walked by its own walker
+  task automatic pair_case(string name, ref_ctx_t c, longint unsigned va0, longint unsigned va1);
+    ref_t want[2];
+    logic [1:0] seen;
+    int cycles;
+    want[0] = ref_translate(c, va0);
+    want[1] = ref_translate(c, va1);
+    @(negedge clk);
+    ls_miss = 2'b11;
+    ls_req = '0;
+    for (int p = 0; p < 2; p++) begin
+      ls_req[p].vpn = VPN_W'(((p == 0) ? va0 : va1) >> 12);
+      ls_req[p].ctx = '{kind: KIND_GUEST, vmid: csr.hgatp_vmid, asid: csr.vsatp_asid};
+      ls_req[p].priv = c.user ? PRIV_U : PRIV_S;
+      ls_req[p].store = c.store;
+    end
+    @(negedge clk);
+    ls_miss = '0;
+    seen = '0;
+    cycles = 0;
+    while ((seen != 2'b11) && (cycles < 4000)) begin
+      for (int p = 0; p < 2; p++) begin
+        if (fill_valid && fill_slots[SLOT_LS0+p]) begin
+          seen[p] = 1'b1;
+          compare($sformatf("%s, pipe %0d", name, p), want[p], (p == 0) ? va0 : va1, fill_result,
+                  fill_leaf, fill_gfault);
+        end
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    check(seen == 2'b11, {name, ": both fills"});
+    $display("tb: %s: both fills after %0d cycles", name, cycles);
+    repeat (4) @(negedge clk);
   endtask
 
   // Fence as the fence sequencer presents it: kill, then its first cycle
@@ -617,6 +681,12 @@ module tb_mmu_nested;
     run_case("guest physical address past Sv39x4", ctx, va, -1);
     check(case_gfault.gpa_shift == (64'd1 << 39), "Sv39x4 width: htval worked out by hand");
 
+    // Guest fetch of the first page, then two walks at once
+    reset_dut();
+    fetch_case("guest fetch, Sv39 under Sv39x4", ctx, 64'h0000_0020_1020_3000);
+    reset_dut();
+    pair_case("two nested walks", ctx, 64'h0000_0020_1020_3000, 64'h0000_0020_1060_3000);
+
     // G-STAGE FENCE OF EVERY VMID
     reset_dut();
     va = 64'h0000_0020_1020_3000;
@@ -630,6 +700,14 @@ module tb_mmu_nested;
     ctx = '{vs_mode: 39, g_mode: 0, vs_root: 64'h1_0000_0000_0000, g_root: 0, default: 0};
     set_csr(ctx, 14'h2a5, 16'h0033);
     run_case("hgatp Bare, table past 48 bits", ctx, va, -1);
+
+    // Guest fetch under vsatp Bare with bit 50 set: guest-page fault, no walk
+    reset_dut();
+    ctx = '{vs_mode: 0, g_mode: 39, vs_root: 0, g_root: groot, default: 0};
+    set_csr(ctx, 14'h2a5, 16'h0033);
+    walk_reads = reads;
+    fetch_case("guest fetch past 50 bits under vsatp Bare", ctx, 64'h0004_0000_0000_1000);
+    check(reads == walk_reads, "wide guest fetch makes no read");
 
     // SV48 UNDER SV48X4
     reset_dut();
