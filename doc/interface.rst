@@ -81,13 +81,10 @@ The interrupt inputs are synchronous to ``clk_i`` and are levels: an input
 must stay high until software clears its source. An interrupt is taken at a
 group boundary, at the earliest two cycles after the input rises, whether
 or not any instruction is in flight, and its epc is the next instruction
-that has not completed. Interrupts that trap to M go first, in the order
-MEI, MSI, MTI, bus error (16), SEI, SSI, STI, and then those delegated to S
-in mideleg, in the order SEI, SSI, STI. An interrupt to M is enabled below M
-or with mstatus.MIE set, one delegated to S in U or in S with mstatus.SIE
-set. WFI completes once any bit of mip is set together with its bit in mie,
-whatever the global enables, and an interrupt taken then names the
-instruction after the WFI.
+that has not completed. Which interrupt is taken, and in which mode, is
+given under Traps and interrupts. WFI completes once any bit of mip is set
+together with its bit in mie, whatever the global enables, and an interrupt
+taken then names the instruction after the WFI.
 
 AXI4 master with ACE
 ~~~~~~~~~~~~~~~~~~~~
@@ -450,6 +447,142 @@ the effective privilege that ``mstatus.MPRV`` and ``MPP`` give. ASIDs are
 * Faulting walks are not cached. A fault raised by a walk is reported with
   the virtual address in ``mtval`` or ``stval``.
 
+Two-stage translation
+---------------------
+
+With the hypervisor extension an access of V=1 (VS or VU mode, an HLV, HLVX
+or HSV, or an M-mode access with MPRV and MPV set and MPP not M) is
+translated by the VS stage (``vsatp``) and the G stage (``hgatp``). Either
+stage may be Bare. VMIDs are 14 bits. The TLBs hold combined entries from a
+guest virtual page to a physical page, and such an access that hits takes
+the cycles of a host access.
+
+Cached entries
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Tag
+     - Carries
+   * - host
+     - VPN, ASID (``satp``), global
+     - PPN, R W X U D
+   * - guest
+     - VPN, VMID (``hgatp``), ASID (``vsatp``), global
+     - PPN, VS-stage R W X U D, G-stage R W X D, piece
+
+The page size of a guest entry is the smaller of its two leaves. An entry
+smaller than its VS-stage leaf, or a 1 GiB piece of a 512 GiB page, is a
+piece. No entry holds a guest physical address. The VS-stage bits are not
+checked while ``vsatp`` is Bare, and an entry made with ``hgatp`` Bare has
+every G-stage bit set.
+
+Fault priority
+~~~~~~~~~~~~~~
+
+A V=1 access raises the first fault of this list. Guest-page faults take
+cause 20 (fetch), 21 (load, HLV, HLVX) or 23 (store, AMO, HSV), and report
+the guest physical address shifted right by two in ``htval`` or
+``mtval2``.
+
+#. ``vsatp`` on and the address not canonical for its mode: page fault.
+#. ``vsatp`` Bare, ``hgatp`` on, and the address past the G-stage width
+   (any of bits 63:41 set under Sv39x4, 63:50 under Sv48x4): guest-page
+   fault.
+#. Both stages Bare and any of bits 63:48 set: access fault.
+#. A fault of the walk, in the order the walk meets it. A VS-stage PTE
+   address that the G stage refuses gives a guest-page fault with 0x3000 in
+   ``htinst`` or ``mtinst``.
+#. The VS-stage leaf refuses the access: page fault. SUM is
+   ``vsstatus.SUM``, and a load may use X when ``vsstatus.MXR`` or
+   ``mstatus.MXR`` is set. HLVX needs X in place of R.
+#. The G-stage leaf refuses the access: guest-page fault. G-stage accesses
+   are U-mode accesses, so the leaf needs U and A. A load needs R, or X with
+   ``mstatus.MXR``, HLVX and fetch need X, and a store needs W and D.
+#. PMP refuses the access at its privilege: access fault.
+
+Fences
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Entries removed
+   * - SFENCE.VMA in HS or M
+     - host entries, by ASID and address as without the extension
+   * - SFENCE.VMA in VS, HFENCE.VVMA
+     - guest entries of the current VMID, by ASID (of ``vsatp``) and
+       address
+   * - HFENCE.GVMA
+     - every guest entry of the VMID in rs2, or of every VMID when rs2 is
+       x0, and the cached G-stage translations of that VMID. An address in
+       rs1 is not looked up.
+   * - a write that changes ``vsatp.MODE`` or ``hgatp.MODE`` to or from
+       Bare
+     - the same as HFENCE.GVMA of every VMID, with no instruction needed
+
+A fence with an address also removes every piece of its own kind (host or
+guest), whatever the address of the piece. The core may remove more than a
+fence names. HFENCE.GVMA, and a fence with an ASID or VMID but no address,
+take about 130 cycles.
+
+Where two-stage requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - A fence and a nested walk in flight
+     - The fence marks the walk discarded, also in its G-stage part, so the
+       walk fills no TLB and its fault is not kept. The fence's done waits
+       for the walk's outstanding PTE read. The access that missed asks again
+       after the fence and walks the tables as they are then.
+   * - An HLV and an ordinary load to the same page
+     - Each is looked up with its own context, and both may hit in the
+       same cycle. In HS mode the ordinary load finds host entries and the
+       HLV guest entries of the current VMID, so neither uses the other's
+       translation. The HLV checks the VS-stage U bit at the privilege in
+       ``hstatus.SPVP``. In M mode the ordinary load is not translated.
+   * - An access whose guest entry the G stage refuses
+     - The entry is dropped and the access walks again. The walk gives the
+       guest-page fault, or a new entry when the G-stage PTE has changed.
+
+Nested walks
+~~~~~~~~~~~~
+
+A guest TLB miss is walked through both stages by one of the two walkers,
+with at most 24 PTE reads (Sv48 under Sv48x4) and 5 G-stage lookups of the
+L2 TLB. The walkers take the lookup stage ahead of the three miss slots
+(fetch, LS0, LS1) and take turns when both ask.
+
+When both walkers are on nested walks and all three slots wait, the
+testbench sees this:
+
+* Each walk goes on at its own pace. Within three cycles of each PTE answer
+  or lookup answer the walker asks for its next read or lookup, or ends. A
+  lookup waits at most one cycle for the other walker's, and a PTE read
+  waits on ``mmu_lsu_walk_req`` at most until one read of the other walker
+  has been taken.
+* A slot whose miss found both walkers busy waits until either walk ends
+  and then looks up the L2 TLB again, in the cycles the walkers leave free.
+  A miss of the same page, context and access joins the walk in flight
+  instead of waiting.
+* A load-pipe miss that finds its slot taken is not queued. Its load
+  recycles at every ``mmu_lsu_fill`` and misses again until it gets the
+  slot. Loads and stores that hit the DTLBs are answered as usual.
+* A finished walk takes the fill stage ahead of every other result, so the
+  walkers always drain and the waiting slot gets a walker as soon as the
+  first of the two walks ends.
+* A fence kills both walks, including a walk in its G-stage part, and
+  empties every slot. No result of either walk fills a TLB, and every
+  waiting load recycles once the fence is done and walks again.
+
 Reset
 -----
 
@@ -466,10 +599,13 @@ Control and status registers
 ----------------------------
 
 The CSRs follow the RISC-V privileged architecture for machine and
-supervisor mode. The table lists what is implemented, with reset values and
-the fields that are fixed. An access to any other address, a write to a
-read-only CSR, or an access from too low a privilege raises an illegal
-instruction exception.
+supervisor mode and its hypervisor extension. The first table lists the
+machine, supervisor and unprivileged CSRs, with reset values and the fields
+that are fixed, and the second the hypervisor and VS CSRs. Where the
+architecture leaves a field's legal values open, the core keeps the values
+of the reference simulator (Spike with ``rv64gch``). An access to any other
+address raises an illegal instruction exception. Access rules by mode are
+given after the tables.
 
 .. list-table::
    :header-rows: 1
@@ -490,15 +626,18 @@ instruction exception.
    * - 0x100
      - sstatus
      - —
-     - View of mstatus: SIE, SPIE, SPP, FS, SUM, MXR, UXL (2), SD.
+     - View of mstatus: SIE, SPIE, SPP, FS, SUM, MXR, UXL (2), SD. In V=1
+       the address reaches vsstatus.
    * - 0x104, 0x144
      - sie, sip
      - 0
-     - Views of mie/mip through mideleg. sip.SSIP writable when delegated.
+     - Views of mie/mip through the writable bits of mideleg. sip.SSIP
+       writable when delegated. In V=1 the addresses reach vsie and vsip.
    * - 0x105
      - stvec
      - 0
-     - MODE WARL: Direct (0) or Vectored (1). BASE 4-byte aligned.
+     - MODE WARL: Direct (0) or Vectored (1). BASE 4-byte aligned. In V=1
+       the address reaches vstvec.
    * - 0x106, 0x10A
      - scounteren, senvcfg
      - 0
@@ -506,38 +645,53 @@ instruction exception.
    * - 0x140-0x143
      - sscratch, sepc, scause, stval
      - 0
-     - sepc bit 0 reads zero.
+     - sepc bit 0 reads zero. In V=1 the addresses reach vsscratch, vsepc,
+       vscause and vstval.
    * - 0x180
      - satp
      - 0
      - MODE WARL: Bare, Sv39 (8), Sv48 (9); a write with another mode is
-       ignored whole. ASID 16 bits, PPN 44 bits. Illegal in S mode when
-       mstatus.TVM.
+       ignored whole. ASID 16 bits, PPN 44 bits. Illegal in HS mode when
+       mstatus.TVM. In V=1 the address reaches vsatp, a write with another
+       mode is ignored whole there too, and hstatus.VTVM makes the access a
+       virtual instruction.
    * - 0xF11-0xF15
      - mvendorid, marchid, mimpid, mhartid, mconfigptr
      - 0, 0, 0, ``hart_id_i``, 0
      - Read-only.
    * - 0x300
      - mstatus
-     - MPP = M, FS = Off, SXL = UXL = 2
-     - WARL MPP (M, S or U). MPRV, SUM, MXR, TVM, TW, TSR, SIE, MIE, SPIE,
-       MPIE, SPP writable. SD reads FS == Dirty.
+     - MPP = U, FS = Off, SXL = UXL = 2
+     - MPRV, SUM, MXR, TVM, TW, TSR, SIE, MIE, SPIE, MPIE, SPP, GVA (38)
+       and MPV (39) writable. A write of MPP = 2 sets U. SD reads
+       FS == Dirty.
    * - 0x301
      - misa
-     - 0x8000_0000_0014_112D
-     - RV64IMAFDCSU, read-only (writes ignored).
-   * - 0x302, 0x303
-     - medeleg, mideleg
+     - 0x8000_0000_0014_11AD
+     - RV64IMAFDCHSU, read-only (writes ignored).
+   * - 0x302
+     - medeleg
      - 0
-     - medeleg: every synchronous cause but 11; mideleg: SSI, STI, SEI.
-   * - 0x304, 0x344
-     - mie, mip
+     - Writable mask 0xFC_B7FE: causes 1 to 10, 12, 13, 15, 18 to 23.
+       Cause 0 and cause 11 read zero.
+   * - 0x303
+     - mideleg
+     - 0x1444
+     - SSI, STI and SEI writable. VSSI, VSTI, VSEI and SGEI read one.
+   * - 0x304
+     - mie
+     - 0
+     - Writable mask 0x1_1EEE: the six standard enables, VSSIE, VSTIE,
+       VSEIE, SGEIE (12) and bit 16, the bus error enable.
+   * - 0x344
+     - mip
      - 0
      - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP, STIP
        and SSIP read as the written bit ORed with ``irq_s_ext_i``,
-       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. Bit 16 is
-       the bus error interrupt: read-only in mip, set while mbuserr is
-       valid; writable in mie.
+       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. VSSIP is
+       writable and is hvip.VSSIP. VSTIP and VSEIP are read-only copies of
+       hvip. SGEIP reads zero. Bit 16 is the bus error interrupt, set while
+       mbuserr is valid.
    * - 0x305
      - mtvec
      - 0
@@ -550,6 +704,10 @@ instruction exception.
      - mscratch, mepc, mcause, mtval
      - 0
      - mepc bit 0 reads zero.
+   * - 0x34A, 0x34B
+     - mtinst, mtval2
+     - 0
+     - 64 bits, written by every trap into M (see Traps and interrupts).
    * - 0x3A0, 0x3A2
      - pmpcfg0, pmpcfg2
      - 0
@@ -578,13 +736,233 @@ instruction exception.
        WriteBack, bits 47:0 physical address, other bits zero. A write of
        any value clears it (see Error responses).
 
+Hypervisor and VS CSRs
+~~~~~~~~~~~~~~~~~~~~~~
+
+GEILEN is 0 and VMIDs are 14 bits. There is no Sstc, so the VS timer
+interrupt comes from hvip.VSTIP alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 22 54
+
+   * - Address
+     - Name
+     - Reset
+     - Notes
+   * - 0x600
+     - hstatus
+     - VSXL = 2
+     - GVA (6), SPV (7), SPVP (8), HU (9), VTVM (20), VTW (21), VTSR (22)
+       writable. VSXL reads 2, VGEIN and VSBE read zero.
+   * - 0x602
+     - hedeleg
+     - 0
+     - Writable mask 0xC_B1FF: causes 0 to 8, 12, 13, 15, 18, 19.
+   * - 0x603
+     - hideleg
+     - 0
+     - Writable mask 0x444: VSSI, VSTI, VSEI.
+   * - 0x604
+     - hie
+     - 0
+     - View of mie bits VSSIE, VSTIE, VSEIE and SGEIE (mask 0x1444),
+       writable.
+   * - 0x644
+     - hip
+     - 0
+     - View of mip bits VSSIP, VSTIP, VSEIP (SGEIP reads zero). Only VSSIP
+       is writable.
+   * - 0x645
+     - hvip
+     - 0
+     - VSSIP, VSTIP and VSEIP (mask 0x444), writable. VSSIP is the same bit
+       as mip.VSSIP.
+   * - 0x605
+     - htimedelta
+     - 0
+     - 64 bits. In V=1 the ``time`` CSR reads ``time_i`` plus htimedelta,
+       one cycle late.
+   * - 0x606
+     - hcounteren
+     - 0
+     - CY, TM and IR bits.
+   * - 0x607, 0xE12
+     - hgeie, hgeip
+     - 0
+     - Read zero. hgeie writes are ignored, hgeip is read-only.
+   * - 0x60A
+     - henvcfg
+     - 0
+     - Reads zero, writes ignored.
+   * - 0x643, 0x64A
+     - htval, htinst
+     - 0
+     - 64 bits, written by every trap into HS.
+   * - 0x680
+     - hgatp
+     - 0
+     - MODE Bare, Sv39x4 (8), Sv48x4 (9). VMID bits 57:44, PPN bits 43:2,
+       PPN bits 1:0 read zero. A write with another mode keeps the mode and
+       takes VMID and PPN. Illegal in HS mode when mstatus.TVM.
+   * - 0x200
+     - vsstatus
+     - UXL = 2
+     - SIE, SPIE, SPP, FS, SUM, MXR writable; UXL reads 2; SD reads
+       FS == Dirty.
+   * - 0x204, 0x244
+     - vsie, vsip
+     - 0
+     - The VS bits of mie and mip delegated in hideleg, shifted down one
+       place (VSSI at bit 1, VSTI at 5, VSEI at 9). vsie writable where
+       hideleg is set, vsip.SSIP where hideleg.VSSI is set.
+   * - 0x205
+     - vstvec
+     - 0
+     - As stvec.
+   * - 0x240-0x243
+     - vsscratch, vsepc, vscause, vstval
+     - 0
+     - vsepc bit 0 reads zero.
+   * - 0x280
+     - vsatp
+     - 0
+     - As satp, except that a write with another mode keeps the mode and
+       takes ASID and PPN.
+
+Access rules
+~~~~~~~~~~~~
+
+The checks are made in this order, and the first that fails decides:
+
+#. The CSR does not exist, or a read-only CSR (address bits 11:10 = 3) is
+   written: illegal instruction.
+#. The mode is below the CSR's level (address bits 9:8, where HS counts as
+   level 2 and VS as level 1): a virtual-instruction exception from V=1 for
+   a CSR of level 0 to 2, else illegal instruction. So an M-level CSR is
+   illegal from V=1, a hypervisor or VS CSR from VS or VU is a virtual
+   instruction, and a supervisor CSR from VU is a virtual instruction.
+#. ``cycle``, ``time``, ``instret`` below M with the mcounteren bit clear:
+   illegal instruction. In V=1 with the hcounteren bit clear, or in VU with
+   the scounteren bit clear: virtual instruction. In U with the scounteren
+   bit clear: illegal instruction.
+#. ``satp`` in VS with hstatus.VTVM: virtual instruction. ``satp`` and
+   ``hgatp`` in HS with mstatus.TVM: illegal instruction.
+#. ``fflags``, ``frm``, ``fcsr`` with mstatus.FS Off, or in V=1 with
+   vsstatus.FS Off: illegal instruction.
+
+The virtual-instruction exception is cause 22 with the instruction bits in
+the trap value. A write of an FP CSR, and an FP instruction that writes an
+FP register or raises a flag, sets mstatus.FS to Dirty, and in V=1
+vsstatus.FS as well.
+
 A CSR write and every instruction that changes fetch, translation or
-privilege (FENCE.I, SFENCE.VMA, MRET, SRET, a trap) ends with a refetch of
-the next instruction. CSR reads of ``cycle`` and ``instret`` return the
-count before the reading instruction.
+privilege (FENCE.I, SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, MRET, SRET, a
+trap) ends with a refetch of the next instruction, so V and the translation
+context change only between instructions. A write that changes vsatp.MODE
+or hgatp.MODE to or from Bare also removes every guest translation of every
+VMID before the refetch (design review finding H1). CSR reads of ``cycle``
+and ``instret`` return the count before the reading instruction.
 
 The register header ``sw/enc_csr.h`` gives the custom CSRs' addresses and
-fields for software.
+fields, and those of the hypervisor extension, for software.
+
+Traps and interrupts
+--------------------
+
+The hart runs in M, HS, U, VS or VU mode. VS and VU are the supervisor and
+user privileges with V=1. Traps are precise and are taken at instruction
+boundaries.
+
+Exceptions
+~~~~~~~~~~
+
+An exception goes to M, unless the hart is below M and its cause is set in
+medeleg. It then goes to HS, unless V=1 and the cause is also set in
+hedeleg, when it goes to VS. ECALL is cause 8 in U and VU, 9 in HS, 10 in
+VS and 11 in M. Guest-page faults are causes 20 (fetch), 21 (load) and 23
+(store or AMO), also when the fault was met on the G-stage translation of
+a VS-stage PTE address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Written by the trap
+   * - M
+     - mepc, mcause, mtval; mtval2 and mtinst; mstatus.MPP, MPIE, MIE = 0,
+       MPV = V, GVA. V becomes 0.
+   * - HS
+     - sepc, scause, stval; htval and htinst; mstatus.SPP, SPIE, SIE = 0;
+       hstatus.SPV = V, GVA, and from V=1 only hstatus.SPVP = the previous
+       privilege (design review finding H5). V becomes 0.
+   * - VS
+     - vsepc, vscause, vstval; vsstatus.SPP, SPIE, SIE = 0. V stays 1 and
+       no hypervisor CSR is written.
+
+htval and mtval2 hold the guest physical address shifted right by two on a
+guest-page fault and zero on every other trap. htinst and mtinst hold
+0x3000 on a guest-page fault met on a VS-stage PTE read (design review
+finding H3) and zero on every other trap. GVA is set when the trap value is
+a guest virtual address: a fault of a V=1 access, of HLV, HLVX or HSV, and
+a fetch fault or breakpoint in V=1.
+
+Interrupts
+~~~~~~~~~~
+
+mideleg delegates SSI, STI and SEI to HS and always delegates the VS
+interrupts. hideleg then delegates VSSI, VSTI and VSEI to VS. An interrupt
+is ready when its mip and mie bits are set and its target is enabled:
+
+* M: below M, or in M with mstatus.MIE.
+* HS: whenever V=1, in U, or in HS with mstatus.SIE.
+* VS: in VU, or in VS with vsstatus.SIE. Never with V=0.
+
+Interrupts to M are taken first, then those to HS, then those to VS. Within
+a target the order is MEI, MSI, MTI, bus error (16), SEI, SSI, STI, VSEI,
+VSSI, VSTI. A VS interrupt taken in VS is reported with the supervisor code
+(VSEI as 9, VSSI as 1, VSTI as 5), and a vectored vstvec adds four times
+that code. A VS interrupt not delegated in hideleg goes to HS with codes
+10, 2 and 6.
+
+Returns
+~~~~~~~
+
+MRET enters the privilege in MPP and, only when MPP is not M, V = MPV. It
+clears MPV, sets MPP to U and clears MPRV when MPP is not M. SRET from HS or
+M enters the privilege in sstatus.SPP with V = hstatus.SPV, and clears SPV
+and MPRV. SRET from VS works on vsstatus and stays in V=1. MPRV gives loads
+and stores the privilege in MPP, and V = MPV only when MPP is not M.
+
+Instructions that trap by mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Instruction
+     - Illegal instruction (2)
+     - Virtual instruction (22)
+   * - MRET
+     - below M
+     - never
+   * - SRET
+     - U; HS with TSR
+     - VU; VS with VTSR
+   * - WFI
+     - below M with TW; U
+     - VU or VS with VTW, both with TW clear
+   * - SFENCE.VMA
+     - U; HS with TVM
+     - VU; VS with VTVM
+   * - HFENCE.VVMA, HFENCE.GVMA
+     - U; HFENCE.GVMA in HS with TVM
+     - V=1
+   * - HLV, HLVX, HSV
+     - U without hstatus.HU
+     - V=1
 
 Floating point
 --------------
@@ -712,3 +1090,27 @@ where the order is free, the testbench must accept either.
        discards any prefetch fill in flight and invalidates the I-cache.
    * - Dispatch resources (GCT, registers, queues)
      - Dispatch stalls whole; a group never dispatches in part.
+   * - CSR write and an HLV, HLVX or HSV in flight
+     - A CSR access runs alone at the head of the completion table. An
+       older HLV has completed with the old hstatus.SPVP, hgatp and vsatp,
+       and a younger one is fetched again after the write's refetch and
+       uses the new values. No access sees part of a write.
+   * - Interrupt of each level arriving in VS or VU
+     - M-level interrupts (MEI, MSI, MTI, bus error) are taken to M. SEI,
+       SSI and STI are taken to HS when mideleg delegates them, whatever
+       mstatus.SIE and vsstatus.SIE say, and to M otherwise. VS-level
+       interrupts delegated in hideleg are taken to VS, in VU always and in
+       VS only with vsstatus.SIE, with codes 9, 1 and 5; those not
+       delegated are taken to HS with codes 10, 2 and 6. An interrupt that
+       waits for its enable is taken at the first instruction boundary
+       after the enabling write's refetch.
+   * - Trap into HS while V=1
+     - V becomes 0 at the trap. hstatus.SPV is set, SPVP takes VS or VU,
+       and GVA says whether stval holds a guest virtual address. Fetch
+       restarts at stvec in HS, and every instruction younger than the
+       trapping one is removed, so nothing after the trap runs with V=1.
+   * - CSR write of vsatp or hgatp that turns translation on or off
+     - Every guest TLB entry and guest or G-stage PTE cache entry of every
+       VMID is removed, and every walk in flight is marked, before the
+       write's instruction completes. The next instruction is fetched with
+       the new translation.
