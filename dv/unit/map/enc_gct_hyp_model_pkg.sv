@@ -67,6 +67,10 @@ package enc_gct_hyp_model_pkg;
   localparam xlen_t IRQ_H_BITS = IRQ_VS_BITS | 64'h1000;
   localparam xlen_t MIE_WRITE = 64'h1_0000 | IRQ_M_BITS | IRQ_S_BITS | IRQ_H_BITS;
 
+  localparam xlen_t HGATP_MODE = 64'hF000_0000_0000_0000;
+  localparam xlen_t HGATP_VMID = 64'h03FF_F000_0000_0000;
+  localparam xlen_t HGATP_PPN = 64'h0000_0FFF_FFFF_FFFC;
+
   localparam xlen_t CAUSE_IRQ = 64'h8000_0000_0000_0000;
   localparam xlen_t TVEC_BASE = ~64'h3;
 
@@ -78,6 +82,11 @@ package enc_gct_hyp_model_pkg;
 
   function automatic bit guest_page_fault(int unsigned cause);
     return cause inside {EXC_INSTR_GUEST_PAGE, EXC_LOAD_GUEST_PAGE, EXC_STORE_GUEST_PAGE};
+  endfunction
+
+  // Bare, Sv39 and Sv48, or Sv39x4 and Sv48x4 for hgatp
+  function automatic bit satp_mode_valid(xlen_t value);
+    return value[63:60] inside {SATP_MODE_BARE, SATP_MODE_SV39, SATP_MODE_SV48};
   endfunction
 
   // CSR addresses that exist in this core
@@ -424,19 +433,39 @@ package enc_gct_hyp_model_pkg;
         CSR_MSCRATCH: mscratch = value;
         CSR_SSCRATCH: sscratch = value;
         CSR_VSSCRATCH: vsscratch = value;
-        CSR_SATP: satp = value;
-        CSR_VSATP: vsatp = value;
-        CSR_HGATP: hgatp = value;
+        CSR_SATP: if (satp_mode_valid(value)) satp = value;
+        CSR_VSATP: begin
+          // Through satp a bad mode drops the whole write, through vsatp only the mode
+          if (satp_mode_valid(value)) vsatp = value;
+          else if (address == CSR_VSATP) vsatp = {vsatp[63:60], value[59:0]};
+        end
+        CSR_HGATP: begin
+          mask  = HGATP_VMID | HGATP_PPN | (satp_mode_valid(value) ? HGATP_MODE : '0);
+          hgatp = (hgatp & ~mask) | (value & mask);
+        end
         CSR_MCOUNTEREN: mcounteren = value & 64'h7;
         CSR_SCOUNTEREN: scounteren = value & 64'h7;
         CSR_HCOUNTEREN: hcounteren = value & 64'h7;
         CSR_HTIMEDELTA: htimedelta = value;
-        CSR_FFLAGS, CSR_FRM, CSR_FCSR: begin
-          mstatus[ST_FS+:2] = 2'b11;
-          if (virt) vsstatus[ST_FS+:2] = 2'b11;
-        end
+        CSR_FFLAGS, CSR_FRM, CSR_FCSR: fp_dirty();
         default: ;
       endcase
+    endfunction
+
+    // An FP CSR write, FP register write or flag marks both FS fields in V=1
+    function void fp_dirty();
+      mstatus[ST_FS+:2] = 2'b11;
+      if (virt) vsstatus[ST_FS+:2] = 2'b11;
+    endfunction
+
+    // A change of vsatp.MODE or hgatp.MODE to or from Bare fences every VMID
+    function bit bare_change(logic [11:0] address, xlen_t value);
+      xlen_t old_value;
+      if (address == CSR_VSATP || (address == CSR_SATP && virt)) old_value = vsatp;
+      else if (address == CSR_HGATP) old_value = hgatp;
+      else return 1'b0;
+      if (!satp_mode_valid(value)) return 1'b0;
+      return (old_value[63:60] == SATP_MODE_BARE) != (value[63:60] == SATP_MODE_BARE);
     endfunction
 
     // ------------------------------------------------------------------------

@@ -124,6 +124,7 @@ module tb_gct_hyp;
   // ==========================================================================
   flush_t    flushes[$];
   complete_t completions[$];
+  sfence_t   fences[$];
   vaddr_t    resume_pc;  // pc an interrupt taken now reports
   int     errors;
   int     checks;
@@ -135,6 +136,7 @@ module tb_gct_hyp;
       completions.push_back(complete);
       resume_pc <= complete.start_pc + length_table[complete.gct.idx];
     end
+    if (rst_n && sfence.valid) fences.push_back(sfence);
     if (rst_n && flush.valid) begin
       flushes.push_back(flush);
       resume_pc <= flush.pc;
@@ -361,22 +363,52 @@ module tb_gct_hyp;
           $sformatf("%s: mstatus fields of the CSR state", what));
     check({csr.vs_sum, csr.vs_mxr} == {model.vsstatus[ST_SUM], model.vsstatus[ST_MXR]},
           $sformatf("%s: vsstatus fields of the CSR state", what));
+    check({csr.vsatp_mode, csr.vsatp_asid, csr.vsatp_ppn} == model.vsatp,
+          $sformatf("%s: vsatp of the CSR state", what));
+    check({csr.hgatp_mode, csr.hgatp_vmid, csr.hgatp_ppn} ==
+          {model.hgatp[63:60], model.hgatp[57:44], model.hgatp[43:0]},
+          $sformatf("%s: hgatp of the CSR state", what));
   endtask
 
   // ==========================================================================
   // CSR ACCESS
   // ==========================================================================
+  // A CSR write ends with a refetch, after the fence of a mode change to or from Bare
+  task automatic expect_write_end(vaddr_t next_pc, bit fence, string what);
+    flush_t f;
+    checks++;
+    if (flushes.size() != 1) begin
+      fail($sformatf("%s: %0d flushes after the write, expected one refetch", what,
+                     flushes.size()));
+    end else begin
+      f = flushes[0];
+      if (f.kind != FLUSH_REFETCH || f.pc != next_pc)
+        fail($sformatf("%s: flush %s to %h after the write", what, f.kind.name(), f.pc));
+    end
+    flushes.delete();
+    checks++;
+    if (fences.size() != int'(fence)) begin
+      fail($sformatf("%s: %0d fences, expected %0d", what, fences.size(), fence));
+    end else if (fence && (fences[0].kind != SFENCE_GSTAGE || fences[0].has_vmid)) begin
+      fail($sformatf("%s: fence %s has_vmid %0d, expected a G-stage fence of every VMID", what,
+                     fences[0].kind.name(), fences[0].has_vmid));
+    end
+    fences.delete();
+  endtask
+
   // Setup write in M, mirrored in the model
   task automatic m_write(logic [11:0] address, xlen_t value);
     xlen_t old;
     bit    illegal;
     bit    virt_instr;
+    bit    fence;
     if (model.priv != PRIV_M) fail($sformatf("setup write of csr %03h outside M", address));
     system_op(SYS_CSRRW, address, value, 6, old, illegal, virt_instr, BASE_PC);
     check(!illegal, $sformatf("write of csr %03h in M illegal", address));
+    fence = model.bare_change(address, value);
     model.write_csr(address, value);
     settle();
-    flushes.delete();
+    expect_write_end(BASE_PC + 64'd4, fence, $sformatf("write of csr %03h in M", address));
   endtask
 
   // Read in the current mode, checked against the model where it holds the value
@@ -837,9 +869,11 @@ module tb_gct_hyp;
       expected = model.read_csr(address, mask);
       check((value & mask) == (expected & mask),
             $sformatf("%s: value %h, expected %h", what, value, expected));
-      if (write && address inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR}) model.write_csr(address, '0);
+      if (write && address inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR}) model.fp_dirty();
       settle();
       flushes.delete();
+      check(fences.size() == 0, $sformatf("%s: fence after a write of the same value", what));
+      fences.delete();
       ecall_to_machine(what);
     end
   endtask
@@ -1051,15 +1085,19 @@ module tb_gct_hyp;
     check_mode(what);
   endtask
 
+  // Write in HS or VS, mirrored in the model
   task automatic hs_write(logic [11:0] address, xlen_t value, string what);
     xlen_t old;
     bit    illegal;
     bit    virt_instr;
+    bit    fence;
     system_op(SYS_CSRRW, address, value, 6, old, illegal, virt_instr, BASE_PC + 64'h1C0);
-    check(!illegal, $sformatf("%s: write of csr %03h in HS illegal", what, address));
+    check(!illegal, $sformatf("%s: write of csr %03h in %s illegal", what, address,
+                              mode_name(model.priv, model.virt)));
+    fence = model.bare_change(address, value);
     model.write_csr(address, value);
     settle();
-    flushes.delete();
+    expect_write_end(BASE_PC + 64'h1C4, fence, what);
   endtask
 
   task automatic test_spvp();
@@ -1182,6 +1220,178 @@ module tb_gct_hyp;
   endtask
 
   // ==========================================================================
+  // FENCES
+  // ==========================================================================
+  // One fence op at the head with random operands, checked against the kinds
+  // of fence the mode and op call for
+  task automatic fence_case(sys_op_e op, string what);
+    gct_tag_t     tag;
+    sfence_t      f;
+    sfence_kind_e kind;
+    xlen_t        operand;
+    xlen_t        operand2;
+    bit           rs1_zero;
+    bit           rs2_zero;
+    vaddr_t       pc;
+    pc       = BASE_PC + 64'h240;
+    operand  = random64();
+    operand2 = random64();
+    rs1_zero = 1'($urandom);
+    rs2_zero = 1'($urandom);
+    what     = $sformatf("%s in %s (rs1 %0s, rs2 %0s)", what, mode_name(model.priv, model.virt),
+                         rs1_zero ? "x0" : "set", rs2_zero ? "x0" : "set");
+    if (op == SYS_HFENCE_GVMA) kind = SFENCE_GSTAGE;
+    else if (op == SYS_HFENCE_VVMA || model.virt) kind = SFENCE_GUEST;
+    else kind = SFENCE_HOST;
+
+    send_group(sys_group(op, '0, 0, pc), tag);
+    wait_head(tag);
+    sys_req.valid    = 1'b1;
+    sys_req.gct      = tag;
+    sys_req.op       = op;
+    sys_req.operand  = operand;
+    sys_req.operand2 = operand2;
+    sys_req.rs1_zero = rs1_zero;
+    sys_req.rs2_zero = rs2_zero;
+    #1;
+    check(!sys_resp.illegal, $sformatf("%s: illegal", what));
+    @(negedge clk);
+    idle();
+    fx_finish[0]       = '0;
+    fx_finish[0].valid = 1'b1;
+    fx_finish[0].gct   = tag;
+    tick(4);
+    settle();
+
+    checks++;
+    if (fences.size() != 1) begin
+      fail($sformatf("%s: %0d fences, expected one", what, fences.size()));
+    end else begin
+      f = fences[0];
+      if (f.kind != kind) fail($sformatf("%s: fence %s, expected %s", what, f.kind.name(),
+                                         kind.name()));
+      else if (kind == SFENCE_GSTAGE) begin
+        if (f.has_vmid != !rs2_zero || (!rs2_zero && f.vmid != operand2[VMID_W-1:0]))
+          fail($sformatf("%s: has_vmid %0d vmid %h", what, f.has_vmid, f.vmid));
+      end else begin
+        if (f.has_addr != !rs1_zero || (!rs1_zero && f.vaddr != operand))
+          fail($sformatf("%s: has_addr %0d vaddr %h", what, f.has_addr, f.vaddr));
+        if (f.has_asid != !rs2_zero || (!rs2_zero && f.asid != operand2[ASID_W-1:0]))
+          fail($sformatf("%s: has_asid %0d asid %h", what, f.has_asid, f.asid));
+        if (kind == SFENCE_GUEST && f.vmid != model.hgatp[57:44])
+          fail($sformatf("%s: vmid %h, expected hgatp.VMID %h", what, f.vmid,
+                         model.hgatp[57:44]));
+      end
+    end
+    fences.delete();
+    expect_write_end(pc + 64'd4, 1'b0, what);
+  endtask
+
+  task automatic test_fences();
+    xlen_t hgatp_value;
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_TVM, 1'b0));
+    m_write(CSR_HSTATUS, with_bit(model.hstatus, HST_VTVM, 1'b0));
+
+    // Changes of MODE to or from Bare, and writes that keep it
+    hgatp_value = {SATP_MODE_SV39, 2'b00, 14'h1A5, 44'h000_0012_3400};
+    m_write(CSR_HGATP, hgatp_value);
+    m_write(CSR_HGATP, {SATP_MODE_SV48, hgatp_value[59:0]});
+    m_write(CSR_HGATP, {4'd5, 2'b00, 14'h2C3, 44'h000_0045_6700});
+    m_write(CSR_VSATP, {SATP_MODE_SV39, 16'h0042, 44'h000_0008_8000});
+    m_write(CSR_VSATP, {SATP_MODE_SV48, 16'h0043, 44'h000_0008_8000});
+    m_write(CSR_VSATP, {4'd5, 16'h0044, 44'h000_0009_9000});
+    check_csr(CSR_VSATP, "vsatp after a write with a bad mode");
+    m_write(CSR_VSATP, '0);
+    m_write(CSR_VSATP, {SATP_MODE_SV39, 16'h0045, 44'h000_0007_7000});
+    check_csr(CSR_HGATP, "hgatp after a write with a bad mode");
+    check_csr(CSR_VSATP, "vsatp");
+    check_mode("hgatp and vsatp");
+
+    // A guest writes vsatp through satp, where a bad mode drops the write
+    enter_mode(PRIV_S, 1'b1, "satp in VS");
+    hs_write(CSR_SATP, '0, "satp in VS");
+    check_csr(CSR_SATP, "satp in VS");
+    ecall_to_machine("satp in VS");
+    check_csr(CSR_VSATP, "vsatp written as satp in VS");
+    enter_mode(PRIV_S, 1'b1, "satp in VS");
+    hs_write(CSR_SATP, {4'd5, 16'h0046, 44'h000_0001_1000}, "satp with a bad mode in VS");
+    hs_write(CSR_SATP, {SATP_MODE_SV48, 16'h0047, 44'h000_0006_6000}, "satp in VS");
+    ecall_to_machine("satp in VS");
+    check_csr(CSR_VSATP, "vsatp written as satp in VS");
+
+    // Fence ops of each mode
+    for (int i = 0; i < 8; i++) begin
+      fence_case(SYS_SFENCE_VMA, "SFENCE.VMA");
+      fence_case(SYS_HFENCE_VVMA, "HFENCE.VVMA");
+      fence_case(SYS_HFENCE_GVMA, "HFENCE.GVMA");
+      enter_mode(PRIV_S, 1'b0, "fences in HS");
+      fence_case(SYS_SFENCE_VMA, "SFENCE.VMA");
+      fence_case(SYS_HFENCE_VVMA, "HFENCE.VVMA");
+      fence_case(SYS_HFENCE_GVMA, "HFENCE.GVMA");
+      ecall_to_machine("fences in HS");
+      enter_mode(PRIV_S, 1'b1, "fences in VS");
+      fence_case(SYS_SFENCE_VMA, "SFENCE.VMA");
+      ecall_to_machine("fences in VS");
+    end
+
+    m_write(CSR_VSATP, '0);
+    m_write(CSR_HGATP, '0);
+    check_mode("translation off");
+  endtask
+
+  // ==========================================================================
+  // FP STATE
+  // ==========================================================================
+  // An FP register write or a flag at completion marks FS dirty, in V=1 both fields
+  task automatic fp_case(priv_e priv, bit virt, bit fp_dst, string what);
+    gct_tag_t    tag;
+    disp_group_t g;
+    xlen_t       status;
+    xlen_t       value;
+    bit          illegal;
+    bit          virt_instr;
+    what = $sformatf("%s in %s", what, mode_name(priv, virt));
+    status = model.mstatus;
+    status[ST_FS+:2] = 2'b01;
+    m_write(CSR_MSTATUS, status);
+    status = model.vsstatus;
+    status[ST_FS+:2] = 2'b01;
+    m_write(CSR_VSSTATUS, status);
+    enter_mode(priv, virt, what);
+
+    g = single_group(FU_FMISC, BASE_PC + 64'h280);
+    g.uop[0].dst.is_fp = fp_dst;
+    send_group(g, tag);
+    fp_finish        = '0;
+    fp_finish.valid  = 1'b1;
+    fp_finish.gct    = tag;
+    fp_finish.fflags = fp_dst ? 5'h00 : 5'h01;
+    tick(5);
+    model.fp_dirty();
+    ecall_to_machine(what);
+
+    system_op(SYS_CSRRS, CSR_MSTATUS, '0, 0, value, illegal, virt_instr, BASE_PC);
+    check({value[63], value[ST_FS+:2]} == {model.mstatus[ST_FS+:2] == 2'b11, model.mstatus[ST_FS+:2]},
+          $sformatf("%s: mstatus %h, expected FS %0d", what, value, model.mstatus[ST_FS+:2]));
+    system_op(SYS_CSRRS, CSR_VSSTATUS, '0, 0, value, illegal, virt_instr, BASE_PC);
+    check({value[63], value[ST_FS+:2]} ==
+          {model.vsstatus[ST_FS+:2] == 2'b11, model.vsstatus[ST_FS+:2]},
+          $sformatf("%s: vsstatus %h, expected FS %0d", what, value, model.vsstatus[ST_FS+:2]));
+    flushes.delete();
+  endtask
+
+  task automatic test_fp_dirty();
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    m_write(CSR_MEDELEG, '0);
+    for (int m = 0; m < 5; m++) begin
+      fp_case(privs[m], virts[m], 1'b1, "FP register write");
+      fp_case(privs[m], virts[m], 1'b0, "FP flag");
+    end
+  endtask
+
+  // ==========================================================================
   // WARL FIELDS
   // ==========================================================================
   task automatic test_warl();
@@ -1283,6 +1493,11 @@ module tb_gct_hyp;
 
     test_wfi();
     group_done("WFI");
+
+    test_fences();
+    group_done("fences");
+    test_fp_dirty();
+    group_done("FP state");
 
     test_csr_classes();
     group_done("CSR address classes");
