@@ -153,7 +153,7 @@ module tb_gct_hyp;
   int group_errors;
 
   task automatic group_done(string name);
-    $display("%-22s %6d checks, %6d failed", name, checks - group_checks, errors - group_errors);
+    $display("%s: %0d checks, %0d failed", name, checks - group_checks, errors - group_errors);
     group_checks = checks;
     group_errors = errors;
   endtask
@@ -727,16 +727,30 @@ module tb_gct_hyp;
     model.irq_s_timer = irq_s_timer;
   endtask
 
-  task automatic interrupt_case(xlen_t sources, priv_e priv, bit virt, xlen_t mideleg_value,
-                                xlen_t hideleg_value, xlen_t mie_value, bit m_enable,
-                                bit s_enable, bit vs_enable);
-    string       what;
-    xlen_t       status;
+  // Each trap can enable the next, so the chain is followed to its end
+  task automatic follow_interrupts(vaddr_t epc, string what);
     level_e      level;
     int unsigned code;
     vaddr_t      vector;
-    vaddr_t      epc;
     int          taken;
+    taken = 0;
+    while (taken < 4 && model.select_interrupt(level, code)) begin
+      vector = model.take_interrupt(level, code, epc);
+      expect_flush(FLUSH_TRAP, vector, $sformatf("%s: interrupt %0d to %s", what, code,
+                                                 level.name()));
+      epc = vector;
+      taken++;
+    end
+    tick(20);
+    expect_no_flush($sformatf("%s: after %0d interrupts", what, taken));
+    check_mode(what);
+  endtask
+
+  task automatic interrupt_case(xlen_t sources, priv_e priv, bit virt, xlen_t mideleg_value,
+                                xlen_t hideleg_value, xlen_t mie_value, bit m_enable,
+                                bit s_enable, bit vs_enable);
+    string what;
+    xlen_t status;
     what = $sformatf("sources %h in %s, mideleg %h, hideleg %h, mie %h, enables %0d%0d%0d",
                      sources, mode_name(priv, virt), mideleg_value, hideleg_value, mie_value,
                      m_enable, s_enable, vs_enable);
@@ -761,20 +775,8 @@ module tb_gct_hyp;
     tick(3);
     expect_no_flush($sformatf("%s: interrupt in M with MIE clear", what));
 
-    // Each trap can enable the next, so follow the chain to its end
     mret_to(priv, virt, what);
-    epc   = RETURN_PC;
-    taken = 0;
-    while (taken < 4 && model.select_interrupt(level, code)) begin
-      vector = model.take_interrupt(level, code, epc);
-      expect_flush(FLUSH_TRAP, vector, $sformatf("%s: interrupt %0d to %s", what, code,
-                                                 level.name()));
-      epc = vector;
-      taken++;
-    end
-    tick(20);
-    expect_no_flush($sformatf("%s: after %0d interrupts", what, taken));
-    check_mode(what);
+    follow_interrupts(RETURN_PC, what);
 
     ecall_to_machine(what);
     check_csr(CSR_MIP, what);
@@ -1137,6 +1139,108 @@ module tb_gct_hyp;
   endtask
 
   // ==========================================================================
+  // INTERRUPTS ENABLED BY A WRITE OR A RETURN
+  // ==========================================================================
+  // A write that enables a pending interrupt lets it in after the write's refetch
+  task automatic write_and_follow(logic [11:0] address, xlen_t value, string what);
+    xlen_t       old;
+    bit          illegal;
+    bit          virt_instr;
+    vaddr_t      pc;
+    flush_t      f;
+    bit          found;
+    level_e      level;
+    int unsigned code;
+    pc = BASE_PC + 64'h2C0;
+    system_op(SYS_CSRRW, address, value, 6, old, illegal, virt_instr, pc);
+    check(!illegal, $sformatf("%s: write of csr %03h illegal", what, address));
+    model.write_csr(address, value);
+
+    // The refetch may give way to the trap, which restarts at the same pc
+    next_flush(f, found);
+    if (found && !(f.kind == FLUSH_REFETCH && f.pc == pc + 64'd4)) flushes.push_front(f);
+    check(found && (f.kind == FLUSH_REFETCH || model.select_interrupt(level, code)),
+          $sformatf("%s: no refetch after the write", what));
+    follow_interrupts(pc + 64'd4, what);
+  endtask
+
+  task automatic sret_and_follow(string what);
+    xlen_t  value;
+    bit     illegal;
+    bit     virt_instr;
+    vaddr_t target;
+    system_op(SYS_SRET, '0, '0, 0, value, illegal, virt_instr, BASE_PC + 64'h300);
+    check(!illegal, $sformatf("%s: SRET illegal", what));
+    target = model.sret();
+    expect_flush(FLUSH_XRET, target, $sformatf("%s: SRET", what));
+    follow_interrupts(target, what);
+  endtask
+
+  // Setup in M for one case, entry to the mode, and nothing taken on the way
+  task automatic enable_setup(xlen_t hideleg_value, xlen_t mie_value, xlen_t hvip_value,
+                              bit s_enable, bit vs_enable, priv_e priv, bit virt, string what);
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_MIDELEG, '0);
+    m_write(CSR_HIDELEG, hideleg_value);
+    m_write(CSR_MIE, mie_value);
+    m_write(CSR_HVIP, hvip_value);
+    m_write(CSR_VSSTATUS, with_bit(model.vsstatus, ST_SIE, vs_enable));
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_SIE, s_enable));
+    mret_to(priv, virt, what);
+    follow_interrupts(RETURN_PC, $sformatf("%s: entry", what));
+  endtask
+
+  task automatic enable_done(string what);
+    ecall_to_machine(what);
+    m_write(CSR_HVIP, '0);
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    check_trap_state(what);
+  endtask
+
+  task automatic test_enable_by_write();
+    string what;
+    m_write(CSR_VSTVEC, VS_VECTOR | 64'h1);
+
+    what = "VS sets sstatus.SIE with VSSI pending";
+    enable_setup(IRQ_VS_BITS, BIT << IRQ_VSSI, BIT << IRQ_VSSI, 1'b0, 1'b0, PRIV_S, 1'b1, what);
+    write_and_follow(CSR_SSTATUS, with_bit(model.vsstatus, ST_SIE, 1'b1), what);
+    enable_done(what);
+
+    what = "VS sets sie.STIE with VSTI pending";
+    enable_setup(IRQ_VS_BITS, '0, BIT << IRQ_VSTI, 1'b0, 1'b1, PRIV_S, 1'b1, what);
+    write_and_follow(CSR_SIE, BIT << IRQ_STI, what);
+    enable_done(what);
+
+    what = "VS sets sip.SSIP";
+    enable_setup(IRQ_VS_BITS, BIT << IRQ_VSSI, '0, 1'b0, 1'b1, PRIV_S, 1'b1, what);
+    write_and_follow(CSR_SIP, BIT << IRQ_SSI, what);
+    enable_done(what);
+
+    what = "HS raises hvip.VSTIP, then SRET to VS";
+    m_write(CSR_HSTATUS, with_bit(model.hstatus, HST_SPV, 1'b1));
+    m_write(CSR_SEPC, 64'h8000_5300);
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_SPP, 1'b1));
+    enable_setup(IRQ_VS_BITS, BIT << IRQ_VSTI, '0, 1'b0, 1'b1, PRIV_S, 1'b0, what);
+    write_and_follow(CSR_HVIP, BIT << IRQ_VSTI, what);
+    sret_and_follow(what);
+    enable_done(what);
+
+    what = "HS clears hideleg with VSEI pending";
+    enable_setup(IRQ_VS_BITS, BIT << IRQ_VSEI, BIT << IRQ_VSEI, 1'b1, 1'b1, PRIV_S, 1'b0, what);
+    write_and_follow(CSR_HIDELEG, '0, what);
+    enable_done(what);
+
+    what = "HS sets hie.VSSIE with VSSI pending and not delegated";
+    enable_setup('0, '0, BIT << IRQ_VSSI, 1'b0, 1'b1, PRIV_U, 1'b1, what);
+    ecall_to_machine(what);
+    enable_setup('0, '0, BIT << IRQ_VSSI, 1'b1, 1'b1, PRIV_S, 1'b0, what);
+    write_and_follow(CSR_HIE, BIT << IRQ_VSSI, what);
+    enable_done(what);
+
+    m_write(CSR_VSTVEC, VS_VECTOR);
+  endtask
+
+  // ==========================================================================
   // WFI
   // ==========================================================================
   // WFI in VS waits for mip and mie, then the interrupts the model enables follow it
@@ -1146,11 +1250,8 @@ module tb_gct_hyp;
     xlen_t       status;
     level_e      level;
     int unsigned code;
-    vaddr_t      vector;
-    vaddr_t      epc;
     vaddr_t      pc;
     bit          woken;
-    int          taken;
     pc = BASE_PC + 64'h200;
 
     m_write(CSR_MEDELEG, '0);
@@ -1186,18 +1287,7 @@ module tb_gct_hyp;
     tick(8);
     check(completions.size() == int'(woken || model.wfi_wakes()),
           $sformatf("%s: %0d completions after the lines", what, completions.size()));
-    epc   = pc + 64'd4;
-    taken = 0;
-    while (taken < 4 && model.select_interrupt(level, code)) begin
-      vector = model.take_interrupt(level, code, epc);
-      expect_flush(FLUSH_TRAP, vector, $sformatf("%s: interrupt %0d to %s", what, code,
-                                                 level.name()));
-      epc = vector;
-      taken++;
-    end
-    tick(10);
-    expect_no_flush($sformatf("%s: after %0d interrupts", what, taken));
-    check_mode(what);
+    follow_interrupts(pc + 64'd4, what);
 
     ecall_to_machine(what);
     set_lines('0);
@@ -1493,6 +1583,8 @@ module tb_gct_hyp;
 
     test_wfi();
     group_done("WFI");
+    test_enable_by_write();
+    group_done("enables written");
 
     test_fences();
     group_done("fences");
