@@ -650,6 +650,11 @@ module tb_gct_hyp;
     m_write(CSR_MEDELEG, medeleg_value);
     m_write(CSR_HEDELEG, hedeleg_value);
     scramble_stacks();
+
+    // Exceptions ignore the vectored mode
+    m_write(CSR_MTVEC, M_VECTOR | 64'($urandom_range(0, 1)));
+    m_write(CSR_STVEC, S_VECTOR | 64'($urandom_range(0, 1)));
+    m_write(CSR_VSTVEC, VS_VECTOR | 64'($urandom_range(0, 1)));
     enter_mode(priv, virt, what);
     raise_exception(cause, FAULT_PC + 64'(4 * $urandom_range(0, 60)), what);
     msi_to_machine(what);
@@ -702,6 +707,189 @@ module tb_gct_hyp;
       end while (!cause_occurs(cause, privs[m], virts[m]));
       exception_case(cause, privs[m], virts[m], random64(), random64());
     end
+  endtask
+
+  // ==========================================================================
+  // EXCEPTION RECORD AND ROUTING OF CSR VERDICTS
+  // ==========================================================================
+  function automatic finish_t load_fault(gct_tag_t tag, exc_cause_e cause, xlen_t tval,
+                                         hyp_trap_t htrap);
+    finish_t f;
+    f           = '0;
+    f.valid     = 1'b1;
+    f.gct       = tag;
+    f.exc.valid = 1'b1;
+    f.exc.cause = cause;
+    f.tval      = tval;
+    f.htrap     = htrap;
+    return f;
+  endfunction
+
+  function automatic hyp_trap_t random_htrap();
+    return '{gva: 1'b1, pte_read: 1'($urandom), gpa_shift: random64() & 64'h0000_FFFF_FFFF_FFFF};
+  endfunction
+
+  // Two one-load groups fault in either order, or only the younger one does;
+  // the trap takes the values of the oldest fault
+  task automatic record_case(int order, string what);
+    gct_tag_t  tags[2];
+    finish_t   older;
+    finish_t   younger;
+    hyp_trap_t htraps[2];
+    xlen_t     tvals[2];
+    level_e    level;
+    vaddr_t    vector;
+    vaddr_t    pcs[2];
+    what = $sformatf("%s in %s", what, mode_name(model.priv, model.virt));
+    pcs[0] = BASE_PC + 64'h340;
+    pcs[1] = BASE_PC + 64'h344;
+    foreach (htraps[i]) begin
+      htraps[i] = random_htrap();
+      tvals[i]  = random64();
+    end
+    send_group(single_group(FU_LD, pcs[0]), tags[0]);
+    send_group(single_group(FU_STA, pcs[1]), tags[1]);
+    older   = load_fault(tags[0], EXC_LOAD_GUEST_PAGE, tvals[0], htraps[0]);
+    younger = load_fault(tags[1], EXC_STORE_GUEST_PAGE, tvals[1], htraps[1]);
+    case (order)
+      0: begin
+        ls_finish[1] = younger;
+        tick();
+        ls_finish[0] = older;
+        tick(4);
+      end
+      1: begin
+        ls_finish[0] = younger;
+        ls_finish[1] = older;
+        tick(4);
+      end
+      2: begin
+        ls_finish[0] = older;
+        tick();
+        ls_finish[1] = younger;
+        tick(4);
+      end
+      default: begin
+        ls_finish[1] = younger;
+        tick();
+        older.exc    = '0;
+        ls_finish[0] = older;
+        tick(4);
+      end
+    endcase
+    if (order == 3) begin
+      vector = model.take_exception(EXC_STORE_GUEST_PAGE, pcs[1], tvals[1], 1'b1,
+                                    htraps[1].gpa_shift, htraps[1].pte_read, level);
+    end else begin
+      vector = model.take_exception(EXC_LOAD_GUEST_PAGE, pcs[0], tvals[0], 1'b1,
+                                    htraps[0].gpa_shift, htraps[0].pte_read, level);
+    end
+    expect_flush(FLUSH_TRAP, vector, what);
+    tick(2);
+    check_mode(what);
+    msi_to_machine(what);
+    check_trap_state(what);
+  endtask
+
+  // A guest fault in a larger group is replayed alone and keeps its own values
+  task automatic scalar_case(string what);
+    gct_tag_t    tag;
+    disp_group_t g;
+    hyp_trap_t   htrap;
+    xlen_t       tval;
+    level_e      level;
+    vaddr_t      vector;
+    vaddr_t      pc;
+    pc    = BASE_PC + 64'h380;
+    htrap = random_htrap();
+    tval  = random64();
+    g     = single_group(FU_ALU, pc);
+    g.length        = 4'd12;
+    g.uop[1]        = alu(8, 4);
+    g.uop[1].fu     = FU_LD;
+    g.uop[2]        = alu(9, 8);
+    send_group(g, tag);
+    ls_finish[0] = load_fault(tag, EXC_LOAD_GUEST_PAGE, random64(), random_htrap());
+    ls_finish[0].slot = 2'd1;
+    tick(4);
+    expect_flush(FLUSH_SCALAR, pc, $sformatf("%s: scalar flush", what));
+
+    send_group(single_group(FU_ALU, pc), tag);
+    fx_finish[0]       = '0;
+    fx_finish[0].valid = 1'b1;
+    fx_finish[0].gct   = tag;
+    tick(3);
+    send_group(single_group(FU_LD, pc + 64'd4), tag);
+    ls_finish[1] = load_fault(tag, EXC_LOAD_GUEST_PAGE, tval, htrap);
+    tick(4);
+    vector = model.take_exception(EXC_LOAD_GUEST_PAGE, pc + 64'd4, tval, 1'b1, htrap.gpa_shift,
+                                  htrap.pte_read, level);
+    expect_flush(FLUSH_TRAP, vector, what);
+    tick(2);
+    check_mode(what);
+    msi_to_machine(what);
+    check_trap_state(what);
+  endtask
+
+  task automatic test_exception_record();
+    priv_e privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
+    bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    for (int m = 0; m < 5; m++) begin
+      for (int order = 0; order < 4; order++) begin
+        m_write(CSR_MEDELEG, random64());
+        m_write(CSR_HEDELEG, random64());
+        enter_mode(privs[m], virts[m], "exception record");
+        record_case(order, $sformatf("fault order %0d", order));
+      end
+      m_write(CSR_MEDELEG, random64());
+      m_write(CSR_HEDELEG, random64());
+      enter_mode(privs[m], virts[m], "scalar replay");
+      scalar_case("guest fault in a group of three");
+    end
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_HEDELEG, '0);
+  endtask
+
+  // Illegal and virtual CSR verdicts at the head follow medeleg and hedeleg
+  task automatic test_csr_routing();
+    xlen_t       value;
+    bit          illegal;
+    bit          virt_instr;
+    level_e      level;
+    vaddr_t      vector;
+    vaddr_t      pc;
+    logic [11:0] addresses[3] = '{CSR_MSTATUS, CSR_HSTATUS, CSR_SSTATUS};
+    priv_e       privs[2] = '{PRIV_S, PRIV_U};
+    string       what;
+    pc = BASE_PC + 64'h3C0;
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    for (int m = 0; m < 2; m++) begin
+      foreach (addresses[a]) begin
+        for (int combo = 0; combo < 8; combo++) begin
+          what = $sformatf("csr %03h from %s, medeleg 2/22 %0d%0d, hedeleg 2 %0d", addresses[a],
+                           mode_name(privs[m], 1'b1), combo[0], combo[1], combo[2]);
+          m_write(CSR_MEDELEG, with_bit(with_bit(random64(), EXC_ILLEGAL, combo[0]),
+                                        EXC_VIRTUAL_INSTR, combo[1]));
+          m_write(CSR_HEDELEG, with_bit(random64(), EXC_ILLEGAL, combo[2]));
+          enter_mode(privs[m], 1'b1, what);
+          if (model.csr_access(addresses[a], 1'b0) == ACCESS_OK) begin
+            msi_to_machine(what);
+            continue;
+          end
+          system_op(SYS_CSRRS, addresses[a], '0, 0, value, illegal, virt_instr, pc);
+          vector = model.take_exception(virt_instr ? EXC_VIRTUAL_INSTR : EXC_ILLEGAL, pc,
+                                        csrrs_bits(addresses[a], 0), 1'b0, '0, 1'b0, level);
+          expect_flush(FLUSH_TRAP, vector, what);
+          tick(2);
+          check_mode(what);
+          msi_to_machine(what);
+          check_trap_state(what);
+        end
+      end
+    end
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_HEDELEG, '0);
   endtask
 
   // ==========================================================================
@@ -1575,6 +1763,10 @@ module tb_gct_hyp;
     group_done("exception matrix");
     test_exception_random();
     group_done("random exceptions");
+    test_exception_record();
+    group_done("exception record");
+    test_csr_routing();
+    group_done("CSR verdict routing");
 
     test_interrupt_matrix();
     group_done("interrupt matrix");
