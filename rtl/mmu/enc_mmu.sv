@@ -174,7 +174,6 @@ module enc_mmu
   logic      [   NUM_SLOTS-1:0] fill_slots;
   vaddr_t                       fill_vaddr;
 
-`ifdef ENC_MMU_NESTED_WALK
   enc_mmu_miss u_miss (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -201,59 +200,6 @@ module enc_mmu
     .fill_slots_o        (fill_slots),
     .fill_vaddr_o        (fill_vaddr)
   );
-`else
-  // The single-stage walk side takes the page number alone and finds no
-  // guest-page faults.
-  vpn_t [NUM_LS_PIPES-1:0] ls_miss_vpn;
-
-  always_comb begin
-    for (int p = 0; p < NUM_LS_PIPES; p++) begin
-      ls_miss_vpn[p] = ls_miss_req[p].vpn;
-    end
-  end
-
-  assign fill_gfault = '0;
-
-  enc_mmu_miss u_miss (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .gct_csr_i           (gct_csr_i),
-    .fence_i             (fence),
-    .fence_busy_i        (fence_busy),
-    .fence_kill_i        (gct_mmu_sfence_i.valid),
-    .l2_sweep_read_i     (l2_sweep_read),
-    .l2_sweep_set_i      (l2_sweep_set),
-    .walkers_idle_o      (walkers_idle),
-    .ls_miss_i           (ls_miss),
-    .ls_miss_req_i       ({
-      miss_req_t'{
-        vpn: ls_miss_vpn[1],
-        ctx: '{kind: KIND_HOST, vmid: vmid_t'(0), asid: gct_csr_i.satp_asid},
-        priv: gct_csr_i.ls_priv,
-        default: '0
-      },
-      miss_req_t'{
-        vpn: ls_miss_vpn[0],
-        ctx: '{kind: KIND_HOST, vmid: vmid_t'(0), asid: gct_csr_i.satp_asid},
-        priv: gct_csr_i.ls_priv,
-        default: '0
-      }
-    }),
-    .ifu_mmu_itlb_req_i  (ifu_mmu_itlb_req_i),
-    .pmp_cfg_i           (pmp_cfg_q),
-    .pmp_addr_i          (pmp_addr_q),
-    .pmp_ignore_i        (pmp_ignore),
-    .mmu_lsu_walk_req_o  (mmu_lsu_walk_req_o),
-    .lsu_mmu_walk_ready_i(lsu_mmu_walk_ready_i),
-    .lsu_mmu_walk_resp_i (lsu_mmu_walk_resp_i),
-    .fill_valid_o        (fill_valid),
-    .fill_result_o       (fill_result),
-    .fill_leaf_o         (fill_leaf),
-    .fill_gfault_o       (),
-    .fill_slots_o        (fill_slots),
-    .fill_vaddr_o        (fill_vaddr)
-  );
-`endif
 
   logic fill_ls;
   logic fill_ls_leaf;
