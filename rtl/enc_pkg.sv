@@ -384,7 +384,7 @@ package enc_pkg;
   } mem_op_e;
 
   // Loads and STAs carry the hypervisor access marks in uop.rm
-  localparam int unsigned RM_HYP = 0;   // HLV, HLVX or HSV: V=1 at hstatus.SPVP
+  localparam int unsigned RM_HYP = 0;  // HLV, HLVX or HSV: V=1 at hstatus.SPVP
   localparam int unsigned RM_HLVX = 1;  // HLVX: execute permission in place of read
 
   typedef enum logic [OP_W-1:0] {
