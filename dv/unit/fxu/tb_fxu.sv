@@ -258,13 +258,15 @@ module tb_fxu;
   // ==========================================================================
   // GCT RESPONDER FOR SYSTEM OPS
   // ==========================================================================
-  // CSR addresses with bit 11 set are refused as illegal
+  // CSR addresses with bit 11 set are refused, as a virtual instruction when
+  // bit 10 is set too and as illegal otherwise
   xlen_t responder_csr [CSR_ENTRIES];
   int    sys_requests;
 
   always_comb begin
     gct_fxu_sys.rdata   = responder_csr[fxu_gct_sys.csr[3:0]];
     gct_fxu_sys.illegal = fxu_gct_sys.valid && fxu_gct_sys.csr[11];
+    gct_fxu_sys.virt_instr = fxu_gct_sys.csr[10];
   end
 
   always @(posedge clk) begin
@@ -584,7 +586,7 @@ module tb_fxu;
         operand  = imm_form ? xlen_t'(issue.rop.uop.imm[16:12]) : a;
         no_write = imm_form ? (issue.rop.uop.imm[16:12] == 0) : !issue.rop.uop.src1_valid;
         if (issue.rop.uop.imm[11]) begin
-          e.exc = '{valid: 1'b1, cause: EXC_ILLEGAL};
+          e.exc = '{valid: 1'b1, cause: issue.rop.uop.imm[10] ? EXC_VIRTUAL_INSTR : EXC_ILLEGAL};
         end else begin
           e.data  = model_csr[index];
           e.write = issue.rop.uop.dst_valid;
@@ -1523,7 +1525,8 @@ module tb_fxu;
       sys_op_e        op;
       logic    [31:0] imm;
       op = sys_op_e'($urandom_range(0, 5));
-      imm = {15'b0, 5'($urandom_range(0, 3)), ($urandom_range(0, 5) == 0), 7'b0, 4'($urandom)};
+      imm = {15'b0, 5'($urandom_range(0, 3)), ($urandom_range(0, 5) == 0), 1'($urandom_range(0, 1)), 6'b0,
+             4'($urandom)};
       issue = make_op(FU_SYS, op, $urandom_range(0, 3) != 0, random_source(), 1'b0, '0, imm, 1'b1,
                       alloc_preg());
       expect_op(issue, 1'b1);
