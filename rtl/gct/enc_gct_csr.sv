@@ -274,11 +274,18 @@ module enc_gct_csr
     endcase
   end
 
+  // Enable bit of cycle, time or instret; index 3 is never a counter here
+  function automatic logic counter_enable(logic [2:0] enables, logic [1:0] index);
+    logic [3:0] bits;
+    bits = {1'b0, enables};
+    return bits[index];
+  endfunction
+
   assign counter       = csr_addr_i inside {CSR_CYCLE, CSR_TIME, CSR_INSTRET};
   assign counter_index = csr_addr_i[1:0];
-  assign counter_m_ok  = (priv == PRIV_M) || mcounteren_q[counter_index];
-  assign counter_h_ok  = !virt || hcounteren[counter_index];
-  assign counter_s_ok  = (priv != PRIV_U) || scounteren_q[counter_index];
+  assign counter_m_ok  = (priv == PRIV_M) || counter_enable(mcounteren_q, counter_index);
+  assign counter_h_ok  = !virt || counter_enable(hcounteren, counter_index);
+  assign counter_s_ok  = (priv != PRIV_U) || counter_enable(scounteren_q, counter_index);
   assign fp_off        = (fs == 2'b00) || (virt && vs_fs == 2'b00);
 
   always_comb begin

@@ -101,7 +101,10 @@ module enc_gct_exc
       report[r].slot  = finish_i[b].slot;
       report[r].cause = finish_i[b].exc.cause;
       report[r].tval  = finish_i[b].tval;
-      report[r].htrap = finish_i[b].htrap;
+      // Only loads and stores carry guest trap values
+      if (r < NUM_LS_PIPES) begin
+        report[r].htrap = finish_i[b].htrap;
+      end
     end
   end
 

@@ -96,7 +96,7 @@ module enc_gct_head
   complete_t                        complete_d;
   flush_t                           flush_q;
   flush_t                           flush_d;
-  sfence_t                          sfence_q;
+  logic                             sfence_valid_q;
   logic                             sfence_start;
 
   // Head view
@@ -463,7 +463,7 @@ module enc_gct_head
       next_kind_q   <= FLUSH_REFETCH;
       complete_q    <= '0;
       flush_q       <= '0;
-      sfence_q      <= '0;
+      sfence_valid_q <= 1'b0;
       // Every way to enable an interrupt completes a serializer first, which
       // sets the resume pc, so its reset value is never used
       resume_pc_q    <= '0;
@@ -495,8 +495,7 @@ module enc_gct_head
         fence_done_q <= 1'b1;
       end
 
-      sfence_q       <= sfence_info_q;
-      sfence_q.valid <= sfence_start;
+      sfence_valid_q <= sfence_start;
     end
   end
 
@@ -519,7 +518,12 @@ module enc_gct_head
   assign retire_fp_dirty_o = retire_fp_dirty;
   assign complete_o        = complete_q;
   assign flush_o           = flush_q;
-  assign sfence_o          = sfence_q;
-  assign fence_i_o         = (state_q == HEAD_FENCE_I);
+  // The fence fields stay in sfence_info_q from the op's EX until after its
+  // request, because no other serializer can be in flight
+  always_comb begin
+    sfence_o       = sfence_info_q;
+    sfence_o.valid = sfence_valid_q;
+  end
+  assign fence_i_o = (state_q == HEAD_FENCE_I);
 
 endmodule
