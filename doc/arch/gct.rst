@@ -13,8 +13,9 @@ in ``enc_gct_head``, the exception record in ``enc_gct_exc`` and the CSR
 file in ``enc_gct_csr``. ``enc_gct`` forms the input events and connects
 them. The CSR file keeps the privilege, the mstatus fields and the FP CSRs
 in ``enc_gct_csr_status``, the pending bits, the bus error record, the
-interrupt select and the trap targets in ``enc_gct_csr_irq``, and the cycle
-and instret counters in ``enc_gct_csr_counter``.
+interrupt select and the trap targets in ``enc_gct_csr_irq``, the cycle
+and instret counters in ``enc_gct_csr_counter``, and the hypervisor and VS
+CSRs in ``enc_gct_hcsr``.
 
 Entry
 -----
@@ -175,8 +176,10 @@ A trap writes mepc with the faulting instruction's PC (group start plus the
 slot's offset), mcause with the cause and mtval with the recorded tval.
 When the hart is below M and the cause is delegated in medeleg (or mideleg
 for an interrupt), sepc, scause, stval and the S fields of mstatus are
-written instead and the target is stvec. The target is the vector base, plus
-four times the cause for an interrupt in vectored mode.
+written instead and the target is stvec. With V=1 a cause also delegated
+in hedeleg (or hideleg) goes to VS, which writes vsepc, vscause, vstval and
+vsstatus and vectors through vstvec. The target is the vector base, plus
+four times the reported cause for an interrupt in vectored mode.
 
 Serializers
 -----------
@@ -267,9 +270,10 @@ mideleg or the privilege by one cycle. That is never seen, because those
 change only at a serializer, which holds interrupts off until its refetch,
 or at a trap or return, whose flush blocks the next cycle.
 
-Interrupts that trap to M go before those delegated to S. Each group is in
-the order of the privileged architecture, and the bus error interrupt comes
-after the standard machine interrupts:
+Interrupts that trap to M go before those to HS, and those before VS.
+mideleg's VS bits read one, so a VS interrupt never traps to M. Each group
+is in the order of the privileged architecture, and the bus error interrupt
+comes after the standard machine interrupts:
 
 .. list-table::
    :header-rows: 1
@@ -282,10 +286,15 @@ after the standard machine interrupts:
      - MEI, MSI, MTI, bus error, SEI, SSI, STI
      - 11, 3, 7, 16, 9, 1, 5
      - M, when not delegated in mideleg, below M or with MIE set
-   * - 8 to 10
-     - SEI, SSI, STI
+   * - 8 to 13
+     - SEI, SSI, STI, VSEI, VSSI, VSTI
+     - 9, 1, 5, 10, 2, 6
+     - HS, when delegated in mideleg and not in hideleg, with V=1, in U or
+       in HS with SIE set
+   * - 14 to 16
+     - VSEI, VSSI, VSTI
      - 9, 1, 5
-     - S, when delegated, in U or in S with SIE set
+     - VS, when delegated in hideleg, in VU or in VS with vsstatus.SIE set
 
 An interrupt is ready when its mip and mie bits are both set and its target
 is enabled. WFI at the head completes once any mip bit is set together with
@@ -338,7 +347,7 @@ CSR file
      - CY, TM and IR bits
    * - senvcfg, menvcfg
      - 0x10A, 0x30A
-     - FIOM only
+     - read zero, as in the reference simulator
    * - sscratch, mscratch
      - 0x140, 0x340
      - 64 bits
@@ -360,20 +369,21 @@ CSR file
      - ``hart_id_i``
    * - mstatus
      - 0x300
-     - SIE, MIE, SPIE, MPIE, SPP, MPP, FS, MPRV, SUM, MXR, TVM, TW, TSR;
-       UXL and SXL read 2; an MPP write of 2 is ignored
+     - SIE, MIE, SPIE, MPIE, SPP, MPP, FS, MPRV, SUM, MXR, TVM, TW, TSR,
+       GVA, MPV; UXL and SXL read 2; an MPP write of 2 sets U
    * - misa
      - 0x301
-     - reads RV64IMAFDCSU (0x8000_0000_0014_112D); writes are ignored
+     - reads RV64IMAFDCHSU (0x8000_0000_0014_11AD); writes are ignored
    * - medeleg
      - 0x302
-     - writable mask 0xB3FF
+     - writable mask 0xFC_B7FE
    * - mideleg
      - 0x303
-     - SSI, STI and SEI
+     - SSI, STI and SEI writable, VS bits and SGEI read one
    * - mie
      - 0x304
-     - the six standard enables and bit 16, the bus error enable
+     - the six standard enables, the VS enables, SGEIE and bit 16, the bus
+       error enable
    * - mip
      - 0x344
      - MEIP, MTIP and MSIP from the inputs; SEIP, STIP and SSIP read as the
@@ -398,15 +408,57 @@ CSR file
      - bit 63 valid, bit 62 WriteBack, bits 47:0 physical address; a write
        of any value clears it
 
-An access is illegal when the CSR does not exist, the privilege is below the
-address's level, a read-only CSR is written, or one of the rules above
-applies. MRET is illegal below M, SRET in U and in S with TSR, WFI in U and
-below M with TW, and SFENCE.VMA in U and in S with TVM. After reset the hart
-is in M mode with every listed field zero, satp Bare and the counters at
-zero. Fetch starts at the boot address without help from the GCT.
+The hypervisor and VS CSRs and the access rules, with the
+virtual-instruction cases, are listed in the interface specification. After
+reset the hart is in M mode with V=0, every listed field zero, satp, vsatp
+and hgatp Bare and the counters at zero. Fetch starts at the boot address
+without help from the GCT.
 
 ``gct_csr`` is built straight from these registers, with the load and
-store privilege taken from MPP when MPRV is set.
+store privilege taken from MPP when MPRV is set, and the load and store V
+from MPV when MPRV is set and MPP is not M (design review finding H5).
+
+Hypervisor extension
+--------------------
+
+The hart runs in M, HS, U, VS or VU. ``enc_gct_csr_status`` keeps the
+privilege with V, mstatus.MPV and GVA, and vsstatus. ``enc_gct_hcsr`` keeps
+hstatus, hedeleg, hideleg, hcounteren, htimedelta, htval, htinst, hgatp,
+the VS CSRs, mtval2 and mtinst, and writes its share of every trap. hie,
+hip, hvip, vsie and vsip are views of mie and mip, whose VS bits and hvip
+sit in ``enc_gct_csr_irq``. hgeie, hgeip and henvcfg read zero. The masks
+and access rules are those of the interface specification, which follow
+the reference simulator.
+
+We keep the new logic off the completion and flush paths:
+
+* Whether a supervisor CSR address reaches its VS CSR is decided at
+  dispatch and kept beside the CSR address, because V changes only at a
+  flush. The CSR read in EX selects bits 9:8 with it.
+* The exception target (M, HS or VS) is formed from registers, as before,
+  and the interrupt target is registered with the selected interrupt, so a
+  trap still only selects between two prepared vectors.
+* ``time`` in V=1 reads ``time_i`` plus htimedelta from a register, one
+  cycle behind the input, to keep the 64-bit add off the CSR read.
+* The guest trap values of a load or store fault (GVA, the PTE-read flag and
+  the guest physical address) travel in the exception record with the
+  cause. A fetch guest-page fault takes them from ``ifu_gct_fetch_htrap``
+  at the trap, and a fetch fault or breakpoint in V=1 sets GVA.
+
+A CSR access gets its illegal or virtual-instruction verdict at the head,
+in the checks' order given in the interface specification. MRET, SRET, WFI,
+SFENCE.VMA and the HFENCE ops are checked by mode as well, although the
+decoder traps them first. If the check here finds one, its trap value is
+the fixed encoding with zero register fields.
+
+SFENCE.VMA in V=1 and HFENCE.VVMA send ``SFENCE_GUEST`` with hgatp.VMID,
+HFENCE.GVMA sends ``SFENCE_GSTAGE`` with the VMID of rs2 when rs2 is not
+x0, and SFENCE.VMA in HS or M stays ``SFENCE_HOST``. Each runs at the head
+as SFENCE.VMA does: it waits for ``lsu_gct_sq_empty``, sends one request,
+waits for ``mmu_gct_sfence_done`` and completes with a refetch. A CSR write
+that takes vsatp.MODE or hgatp.MODE to or from Bare is found in its EX and
+kept with the serializer. At the head it sends ``SFENCE_GSTAGE`` without a
+VMID and waits for done before it completes (design review finding H1).
 
 Checker
 -------
@@ -419,6 +471,16 @@ held until done, and that a system op only comes with a group in flight and
 names the CSR address kept at dispatch. For interrupts it checks that none
 is taken in the cycle after a flush or over a serializer at the head, and
 that WFI completes only with an interrupt pending and enabled.
+
+For the hypervisor it checks that V changes only at a trap, whose flush
+follows at once, or at a return, whose refetch follows in the next cycle,
+and that V=1 never holds in M. A trap into HS from V=0 must keep SPVP, no
+trap from V=0 may go to VS, no trap from M may go below M, and MRET with
+MPP = M must leave V at 0. A virtual-instruction verdict must come with an
+illegal one and V=1, and a guest fence must carry a VMID. Cover points
+count every trap target from each mode that can reach it (eleven pairs),
+each virtual-instruction case decided here, and each VS interrupt taken in
+VS and in VU.
 
 Every mispredict tag must have its index inside the table, and a mispredict
 that the table takes must name a group in flight. The age compare alone
@@ -500,6 +562,31 @@ architecture. It models the FXU's PC table from ``map_rename``.
        a write, a report in the cycle of the read survives, mideleg bit 16
        stays zero, mbuserr illegal in S
 
+   * - hypervisor CSR masks and views
+     - hstatus, hedeleg, hideleg, hie, hvip, hip, vsip, mip, hgatp and vsatp
+       with modes not built, vsstatus, vstvec, vsepc, henvcfg, mtinst,
+       mstatus with MPV and GVA, MPP of 2
+   * - VS and VU accesses
+     - sstatus and sscratch reach the VS CSRs; virtual instruction for
+       hstatus, vsstatus, cycle without hcounteren or scounteren, SRET in
+       VU and with VTSR, WFI in VU, HFENCE in VS; illegal for mstatus, an
+       hgeip write, fcsr with vsstatus.FS off, MRET, WFI with TW, HFENCE in
+       U; ECALL from VS is cause 10
+   * - hypervisor trap routing
+     - ECALL from VS to HS with SPV and SPVP, SRET back to VS clearing SPV,
+       illegal instruction to VS through hedeleg, a guest-page fault from
+       VU to HS with htval, htinst 0x3000, GVA and SPVP of U, and to M with
+       mtval2, mtinst and GVA; MRET with MPP = M and MPV set stays out of
+       V; MPRV takes MPV only below M
+   * - VS interrupts
+     - VSSI delegated in hideleg taken in VS at vstvec plus 4 with code 1;
+       not delegated, taken in HS from VU with code 2
+   * - guest and G-stage fences
+     - a vsatp write from Bare to Sv39 sends an ``SFENCE_GSTAGE`` of every
+       VMID and completes only after done; SFENCE.VMA in VS sends
+       ``SFENCE_GUEST`` with hgatp.VMID; HFENCE.GVMA with rs2 sends
+       ``SFENCE_GSTAGE`` with that VMID
+
 ``tb_gct`` passes in the simulator. The top-level programs
 ``priv_delegation``, ``mstatus_traps`` and ``irq_wfi`` run the same rules
 against Spike in both dispatch modes. They reach interrupts only through
@@ -523,6 +610,32 @@ From the whole-core run of ``make synth`` at the ASAP7 slow corner:
    * - map, isu and gct share of standard-cell area
      - 26.0% (the limit is 20%)
 
+The unit alone, synthesized with the port budget of the unit constraints
+(``make synth-unit UNIT=gct``), gives these figures. The whole-core run
+prunes inputs that other units hold constant, so it counts fewer registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Before the hypervisor extension
+     - With it
+   * - Registers
+     - 4,100
+     - 5,107 (the plan's budget is 5,200)
+   * - Slack at 2.5 ns, by the estimate of the layout
+     - +295 ps
+     - +298 ps
+
+The new registers are the hypervisor and VS CSRs with mtval2 and mtinst
+(about 800 bits), the guest time register (64), and the guest trap values
+in the exception record and the two load-store report registers (3 x 66).
+To stay inside the budget the fence request is sent from the fields kept at
+the op's EX with only its valid registered again, which took out about 100
+flops, and the FP finish report stages no guest trap values. The slowest
+path of the unit still runs from the head pointer through the trap decision
+into the trap CSRs.
+
 Reading the start PC from the FXU's table took 1,536 flops out, and taking
 each exception report once took out the registered FX reports and the
 registered system-op and dispatch reports.
@@ -540,7 +653,6 @@ path only, which lies in the D-cache, so this page gives no path of the unit.
 Limits
 ------
 
-* Only the FIOM bit of menvcfg and senvcfg is held.
 * The hpm counters do not exist, and their addresses are illegal.
 * The D-cache does not drive ``dcu_gct_bus_err`` yet, so the bus error
   record is shown only in ``tb_gct``.
