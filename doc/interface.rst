@@ -486,7 +486,8 @@ given after the tables.
    * - 0xC00, 0xC01, 0xC02
      - cycle, time, instret
      - —
-     - Read-only shadows; lower modes need mcounteren/scounteren bits.
+     - Read-only shadows; lower modes need their mcounteren, hcounteren
+       and scounteren bits (see Access rules).
    * - 0x100
      - sstatus
      - —
@@ -563,7 +564,8 @@ given after the tables.
    * - 0x306, 0x30A, 0x320
      - mcounteren, menvcfg, mcountinhibit
      - 0
-     - mcounteren CY, TM, IR writable; menvcfg and mcountinhibit read zero.
+     - mcounteren CY, TM, IR writable; mcountinhibit CY and IR writable;
+       menvcfg reads zero.
    * - 0x340-0x343
      - mscratch, mepc, mcause, mtval
      - 0
