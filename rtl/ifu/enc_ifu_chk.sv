@@ -65,7 +65,11 @@ module enc_ifu_chk
   input iline_resp_t                    dcu_ifu_iline_i,
   input ic_tag_write_t                  fill_tag_write,
   input hyp_trap_t                      f2_htrap_q,
-  input hyp_trap_t                      ifu_gct_fetch_htrap_o
+  input hyp_trap_t                      ifu_gct_fetch_htrap_o,
+  input csr_state_t                     gct_csr_i,
+  input logic                           itlb_hit,
+  input logic                           itlb_hit_guest,
+  input logic          [    VMID_W-1:0] itlb_hit_vmid
 );
 
   default clocking cb @(posedge clk_i);
@@ -135,6 +139,13 @@ module enc_ifu_chk
 
   a_fetch_htrap_held :
   assert property (!fault_deliver |=> $stable(ifu_gct_fetch_htrap_o));
+
+  // A fetch never hits an entry of the other kind or of another VMID
+  a_itlb_hit_same_kind :
+  assert property (itlb_hit |-> (itlb_hit_guest == gct_csr_i.virt));
+
+  a_itlb_hit_same_vmid :
+  assert property (itlb_hit && gct_csr_i.virt |-> (itlb_hit_vmid == gct_csr_i.hgatp_vmid));
 
   a_fetch_htrap_taken :
   assert property (fault_deliver |=> (ifu_gct_fetch_htrap_o == $past(f2_htrap_q)));
@@ -327,5 +338,8 @@ bind enc_ifu enc_ifu_chk u_chk (
   .out_q          (u_f2.out_q),
   .f2_filled_q    (u_f2.f2_filled_q),
   .miss_drop      (u_f2.miss_drop),
-  .miss_busy_hit  (u_f2.miss_busy_hit)
+  .miss_busy_hit  (u_f2.miss_busy_hit),
+  .itlb_hit       (u_itlb.hit),
+  .itlb_hit_guest (u_itlb.hit_entry.guest),
+  .itlb_hit_vmid  (u_itlb.hit_entry.vmid)
 );
