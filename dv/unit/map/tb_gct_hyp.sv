@@ -363,6 +363,10 @@ module tb_gct_hyp;
           $sformatf("%s: mstatus fields of the CSR state", what));
     check({csr.vs_sum, csr.vs_mxr} == {model.vsstatus[ST_SUM], model.vsstatus[ST_MXR]},
           $sformatf("%s: vsstatus fields of the CSR state", what));
+    check({csr.fs, csr.vs_fs} == {model.mstatus[ST_FS+:2], model.vsstatus[ST_FS+:2]},
+          $sformatf("%s: FS fields of the CSR state", what));
+    check({csr.satp_mode, csr.satp_asid, csr.satp_ppn} == model.satp,
+          $sformatf("%s: satp of the CSR state", what));
     check({csr.vsatp_mode, csr.vsatp_asid, csr.vsatp_ppn} == model.vsatp,
           $sformatf("%s: vsatp of the CSR state", what));
     check({csr.hgatp_mode, csr.hgatp_vmid, csr.hgatp_ppn} ==
@@ -1648,6 +1652,7 @@ module tb_gct_hyp;
     tick(5);
     model.fp_dirty();
     ecall_to_machine(what);
+    check_mode(what);
 
     system_op(SYS_CSRRS, CSR_MSTATUS, '0, 0, value, illegal, virt_instr, BASE_PC);
     check({value[63], value[ST_FS+:2]} == {model.mstatus[ST_FS+:2] == 2'b11, model.mstatus[ST_FS+:2]},
