@@ -1675,6 +1675,53 @@ module tb_gct_hyp;
   endtask
 
   // ==========================================================================
+  // RESET VALUES
+  // ==========================================================================
+  task automatic test_reset_values();
+    logic [11:0] addresses[$] = '{
+      CSR_MSTATUS, CSR_MEDELEG, CSR_MIDELEG, CSR_MIE, CSR_MIP, CSR_MTVAL2, CSR_MTINST,
+      CSR_HSTATUS, CSR_HEDELEG, CSR_HIDELEG, CSR_HIE, CSR_HIP, CSR_HVIP, CSR_HTVAL, CSR_HTINST,
+      CSR_HGATP, CSR_HTIMEDELTA, CSR_HCOUNTEREN, CSR_HGEIE, CSR_HGEIP,
+      CSR_VSSTATUS, CSR_VSIE, CSR_VSIP, CSR_VSTVEC, CSR_VSSCRATCH, CSR_VSEPC, CSR_VSCAUSE,
+      CSR_VSTVAL, CSR_VSATP
+    };
+    foreach (addresses[i]) check_csr(addresses[i], "reset value");
+  endtask
+
+  // An interrupt over groups in flight in V=1 reports the oldest one
+  task automatic test_interrupt_in_flight();
+    gct_tag_t tags[2];
+    xlen_t    lines[3] = '{BIT << IRQ_SEI, BIT << IRQ_MEI, BIT << IRQ_STI};
+    priv_e    privs[2] = '{PRIV_S, PRIV_U};
+    string    what;
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_MIDELEG, IRQ_S_BITS);
+    m_write(CSR_HIDELEG, IRQ_VS_BITS);
+    m_write(CSR_MIE, IRQ_M_BITS | IRQ_S_BITS);
+    for (int m = 0; m < 2; m++) begin
+      foreach (lines[l]) begin
+        what = $sformatf("lines %h over two groups in %s", lines[l], mode_name(privs[m], 1'b1));
+        enter_mode(privs[m], 1'b1, what);
+        send_group(single_group(FU_LD, BASE_PC + 64'h400), tags[0]);
+        send_group(single_group(FU_ALU, BASE_PC + 64'h404), tags[1]);
+        fx_finish[0]       = '0;
+        fx_finish[0].valid = 1'b1;
+        fx_finish[0].gct   = tags[1];
+        set_lines(lines[l]);
+        tick(2);
+        follow_interrupts(BASE_PC + 64'h400, what);
+        ecall_to_machine(what);
+        set_lines('0);
+        tick(3);
+        check_trap_state(what);
+      end
+    end
+    m_write(CSR_MIDELEG, '0);
+    m_write(CSR_HIDELEG, '0);
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+  endtask
+
+  // ==========================================================================
   // WARL FIELDS
   // ==========================================================================
   task automatic test_warl();
@@ -1749,6 +1796,8 @@ module tb_gct_hyp;
     rst_n = 1'b1;
     tick(2);
     check_mode("reset");
+    test_reset_values();
+    group_done("reset values");
 
     m_write(CSR_MTVEC, M_VECTOR);
     m_write(CSR_STVEC, S_VECTOR);
@@ -1782,6 +1831,8 @@ module tb_gct_hyp;
     group_done("WFI");
     test_enable_by_write();
     group_done("enables written");
+    test_interrupt_in_flight();
+    group_done("interrupts in flight");
 
     test_fences();
     group_done("fences");
