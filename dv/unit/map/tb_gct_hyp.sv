@@ -680,6 +680,8 @@ module tb_gct_hyp;
       bit          hedeleg_bit;
     } exc_case_t;
     exc_case_t cases[$];
+    xlen_t     medeleg_value;
+    xlen_t     hedeleg_value;
     priv_e     privs[5] = '{PRIV_M, PRIV_S, PRIV_U, PRIV_S, PRIV_U};
     bit        virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
     for (int unsigned cause = 0; cause < 24; cause++) begin
@@ -692,9 +694,11 @@ module tb_gct_hyp;
     $display("exception matrix: %0d cases", cases.size());
     m_write(CSR_MIE, BIT << IRQ_MSI);
     foreach (cases[i]) begin
-      exception_case(cases[i].cause, cases[i].priv, cases[i].virt,
-                     with_bit(cases[i].medeleg_bit ? ALL_ONES : '0, cases[i].cause, cases[i].medeleg_bit),
-                     with_bit(cases[i].hedeleg_bit ? ALL_ONES : '0, cases[i].cause, cases[i].hedeleg_bit));
+      medeleg_value = with_bit(cases[i].medeleg_bit ? ALL_ONES : '0, cases[i].cause,
+                               cases[i].medeleg_bit);
+      hedeleg_value = with_bit(cases[i].hedeleg_bit ? ALL_ONES : '0, cases[i].cause,
+                               cases[i].hedeleg_bit);
+      exception_case(cases[i].cause, cases[i].priv, cases[i].virt, medeleg_value, hedeleg_value);
     end
   endtask
 
@@ -733,9 +737,9 @@ module tb_gct_hyp;
     return '{gva: 1'b1, pte_read: 1'($urandom), gpa_shift: random64() & 64'h0000_FFFF_FFFF_FFFF};
   endfunction
 
-  // Two one-load groups fault in either order, or only the younger one does;
-  // the trap takes the values of the oldest fault
-  task automatic record_case(int order, string what);
+  // Two one-load groups fault in either order, or only the younger one does.
+  // The trap takes the values of the oldest fault.
+  task automatic record_case(int arrival, string what);
     gct_tag_t  tags[2];
     finish_t   older;
     finish_t   younger;
@@ -755,7 +759,7 @@ module tb_gct_hyp;
     send_group(single_group(FU_STA, pcs[1]), tags[1]);
     older   = load_fault(tags[0], EXC_LOAD_GUEST_PAGE, tvals[0], htraps[0]);
     younger = load_fault(tags[1], EXC_STORE_GUEST_PAGE, tvals[1], htraps[1]);
-    case (order)
+    case (arrival)
       0: begin
         ls_finish[1] = younger;
         tick();
@@ -781,7 +785,7 @@ module tb_gct_hyp;
         tick(4);
       end
     endcase
-    if (order == 3) begin
+    if (arrival == 3) begin
       vector = model.take_exception(EXC_STORE_GUEST_PAGE, pcs[1], tvals[1], 1'b1,
                                     htraps[1].gpa_shift, htraps[1].pte_read, level);
     end else begin
@@ -840,11 +844,11 @@ module tb_gct_hyp;
     bit    virts[5] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
     m_write(CSR_MIE, BIT << IRQ_MSI);
     for (int m = 0; m < 5; m++) begin
-      for (int order = 0; order < 4; order++) begin
+      for (int arrival = 0; arrival < 4; arrival++) begin
         m_write(CSR_MEDELEG, random64());
         m_write(CSR_HEDELEG, random64());
         enter_mode(privs[m], virts[m], "exception record");
-        record_case(order, $sformatf("fault order %0d", order));
+        record_case(arrival, $sformatf("fault order %0d", arrival));
       end
       m_write(CSR_MEDELEG, random64());
       m_write(CSR_HEDELEG, random64());
@@ -1111,7 +1115,9 @@ module tb_gct_hyp;
     m_write(CSR_SCOUNTEREN, 64'h7);
     m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_FS, 1'b1));
     m_write(CSR_VSSTATUS, with_bit(model.vsstatus, ST_FS, 1'b1));
-    for (int m = 0; m < 5; m++) foreach (addresses[i]) csr_both(privs[m], virts[m], addresses[i], "class");
+    for (int m = 0; m < 5; m++) begin
+      foreach (addresses[i]) csr_both(privs[m], virts[m], addresses[i], "class");
+    end
   endtask
 
   // satp and hgatp under TVM and VTVM
@@ -1655,7 +1661,8 @@ module tb_gct_hyp;
     check_mode(what);
 
     system_op(SYS_CSRRS, CSR_MSTATUS, '0, 0, value, illegal, virt_instr, BASE_PC);
-    check({value[63], value[ST_FS+:2]} == {model.mstatus[ST_FS+:2] == 2'b11, model.mstatus[ST_FS+:2]},
+    check({value[63], value[ST_FS+:2]} ==
+          {model.mstatus[ST_FS+:2] == 2'b11, model.mstatus[ST_FS+:2]},
           $sformatf("%s: mstatus %h, expected FS %0d", what, value, model.mstatus[ST_FS+:2]));
     system_op(SYS_CSRRS, CSR_VSSTATUS, '0, 0, value, illegal, virt_instr, BASE_PC);
     check({value[63], value[ST_FS+:2]} ==
