@@ -737,7 +737,7 @@ module tb_gct_hyp;
     return '{gva: 1'b1, pte_read: 1'($urandom), gpa_shift: random64() & 64'h0000_FFFF_FFFF_FFFF};
   endfunction
 
-  // Two one-load groups fault in either order, or only the younger one does.
+  // Two one-access groups fault in either order, or only the younger one does.
   // The trap takes the values of the oldest fault.
   task automatic record_case(int arrival, string what);
     gct_tag_t  tags[2];
