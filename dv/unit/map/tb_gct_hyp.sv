@@ -549,7 +549,7 @@ module tb_gct_hyp;
   endfunction
 
   // Raises the cause at pc and checks the trap's flush and mode
-  task automatic raise_exception(int unsigned cause, vaddr_t pc, string what);
+  task automatic raise_exception(int unsigned cause, vaddr_t pc, string what, bit follow = 1'b0);
     gct_tag_t    tag;
     disp_group_t g;
     finish_t     f;
@@ -620,8 +620,12 @@ module tb_gct_hyp;
 
     vector = model.take_exception(cause, pc, tval, gva, gpa_shift, pte_read, level);
     expect_flush(FLUSH_TRAP, vector, $sformatf("%s: trap to %s", what, level.name()));
-    tick(2);
-    check_mode($sformatf("%s: after the trap", what));
+    if (follow) begin
+      follow_interrupts(vector, what);
+    end else begin
+      tick(2);
+      check_mode($sformatf("%s: after the trap", what));
+    end
   endtask
 
   // Random interrupt stacks and previous-mode bits ahead of a trap
@@ -1439,6 +1443,140 @@ module tb_gct_hyp;
   endtask
 
   // ==========================================================================
+  // RANDOM WALK
+  // ==========================================================================
+  // Traps, returns, enable writes and interrupt lines in random order across
+  // the five modes, without going back to M between them
+  function automatic xlen_t random_status(logic [11:0] address);
+    xlen_t value;
+    case (model.target(address))
+      CSR_MSTATUS: begin
+        value              = model.mstatus;
+        value[ST_SIE]      = 1'($urandom);
+        value[ST_SPIE]     = 1'($urandom);
+        value[ST_SPP]      = 1'($urandom);
+        value[ST_MPIE]     = 1'($urandom);
+        value[ST_MIE]      = ($urandom_range(0, 3) == 0);
+        value[ST_MPV]      = 1'($urandom);
+        value[ST_MPP+:2]   = ($urandom_range(0, 2) == 0) ? PRIV_M : 2'($urandom_range(0, 1));
+      end
+      CSR_SSTATUS: begin
+        value              = model.mstatus;
+        value[ST_SIE]      = 1'($urandom);
+        value[ST_SPIE]     = 1'($urandom);
+        value[ST_SPP]      = 1'($urandom);
+      end
+      CSR_VSSTATUS: begin
+        value              = model.vsstatus;
+        value[ST_SIE]      = 1'($urandom);
+        value[ST_SPIE]     = 1'($urandom);
+        value[ST_SPP]      = 1'($urandom);
+      end
+      CSR_HSTATUS: begin
+        value              = model.hstatus;
+        value[HST_SPV]     = 1'($urandom);
+        value[HST_SPVP]    = 1'($urandom);
+        value[HST_HU]      = 1'($urandom);
+      end
+      CSR_MIE: value = random64() | (BIT << IRQ_MSI);
+      CSR_MTVEC: value = M_VECTOR | 64'($urandom_range(0, 1));
+      CSR_STVEC: value = (model.virt ? VS_VECTOR : S_VECTOR) | 64'($urandom_range(0, 1));
+      CSR_VSTVEC: value = VS_VECTOR | 64'($urandom_range(0, 1));
+      default: value = random64();
+    endcase
+    return value;
+  endfunction
+
+  task automatic walk_step(int step);
+    logic [11:0] m_csrs[$] = '{
+      CSR_MSTATUS, CSR_MEDELEG, CSR_HEDELEG, CSR_MIDELEG, CSR_HIDELEG, CSR_MIE, CSR_HVIP,
+      CSR_HSTATUS, CSR_VSSTATUS, CSR_MTVEC, CSR_STVEC, CSR_VSTVEC
+    };
+    logic [11:0] hs_csrs[$] = '{
+      CSR_SSTATUS, CSR_SIE, CSR_SIP, CSR_HSTATUS, CSR_HEDELEG, CSR_HIDELEG, CSR_HIE, CSR_HVIP,
+      CSR_HIP, CSR_VSSTATUS, CSR_VSIE, CSR_VSIP, CSR_STVEC, CSR_VSTVEC
+    };
+    logic [11:0] vs_csrs[$] = '{CSR_SSTATUS, CSR_SIE, CSR_SIP, CSR_STVEC};
+    logic [11:0] address;
+    xlen_t       value;
+    xlen_t       lines;
+    int unsigned cause;
+    int          action;
+    string       what;
+    vaddr_t      epc;
+    xlen_t       status;
+    bit          illegal;
+    bit          virt_instr;
+
+    action = $urandom_range(0, 9);
+    what   = $sformatf("walk step %0d in %s", step, mode_name(model.priv, model.virt));
+    if (action < 3) begin
+      do cause = $urandom_range(0, 23);
+      while (!cause_occurs(cause, model.priv, model.virt));
+      raise_exception(cause, FAULT_PC + 64'(4 * $urandom_range(0, 60)),
+                      $sformatf("%s: cause %0d", what, cause), 1'b1);
+    end else if (action < 5) begin
+      if (model.priv == PRIV_M && $urandom_range(0, 1) == 0) begin
+        status = random_status(CSR_MSTATUS);
+        status[ST_MIE] = model.mstatus[ST_MIE];
+        write_and_follow(CSR_MSTATUS, status, $sformatf("%s: mstatus", what));
+        system_op(SYS_MRET, '0, '0, 0, value, illegal, virt_instr, BASE_PC + 64'h480);
+        check(!illegal, $sformatf("%s: MRET illegal", what));
+        epc = model.mret();
+        expect_flush(FLUSH_XRET, epc, $sformatf("%s: MRET", what));
+        follow_interrupts(epc, $sformatf("%s: MRET", what));
+      end else if (model.priv != PRIV_U) begin
+        sret_and_follow($sformatf("%s: SRET", what));
+      end
+    end else if (action < 8) begin
+      if (model.priv == PRIV_M) address = m_csrs[$urandom_range(0, m_csrs.size() - 1)];
+      else if (model.priv == PRIV_S && !model.virt)
+        address = hs_csrs[$urandom_range(0, hs_csrs.size() - 1)];
+      else if (model.priv == PRIV_S) address = vs_csrs[$urandom_range(0, vs_csrs.size() - 1)];
+      else return;
+      write_and_follow(address, random_status(address),
+                       $sformatf("%s: write of csr %03h", what, address));
+    end else begin
+      lines = random64() & (IRQ_M_BITS | IRQ_S_BITS) & ~(BIT << IRQ_MSI);
+      set_lines(lines);
+      tick();
+      follow_interrupts(resume_pc, $sformatf("%s: lines %h", what, lines));
+    end
+  endtask
+
+  task automatic test_random_walk();
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    for (int step = 0; step < 4 * RANDOM_CASES; step++) begin
+      walk_step(step);
+      if (step % 25 == 24) begin
+        set_lines('0);
+        tick(3);
+        follow_interrupts(resume_pc, "walk: lines down");
+        msi_to_machine("walk");
+        check_trap_state($sformatf("walk step %0d", step));
+        check_csr(CSR_MIP, "walk");
+        check_csr(CSR_MIE, "walk");
+        check_csr(CSR_MIDELEG, "walk");
+        check_csr(CSR_HIDELEG, "walk");
+        check_csr(CSR_HVIP, "walk");
+      end
+    end
+    set_lines('0);
+    tick(3);
+    follow_interrupts(resume_pc, "walk: lines down");
+    msi_to_machine("walk end");
+    m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_MIE, 1'b0));
+    m_write(CSR_HVIP, '0);
+    m_write(CSR_MEDELEG, '0);
+    m_write(CSR_HEDELEG, '0);
+    m_write(CSR_MIDELEG, '0);
+    m_write(CSR_HIDELEG, '0);
+    m_write(CSR_MTVEC, M_VECTOR);
+    m_write(CSR_STVEC, S_VECTOR);
+    m_write(CSR_VSTVEC, VS_VECTOR);
+  endtask
+
+  // ==========================================================================
   // WFI
   // ==========================================================================
   // WFI in VS waits for mip and mie, then the interrupts the model enables follow it
@@ -1840,6 +1978,8 @@ module tb_gct_hyp;
     group_done("enables written");
     test_interrupt_in_flight();
     group_done("interrupts in flight");
+    test_random_walk();
+    group_done("random walk");
 
     test_fences();
     group_done("fences");
