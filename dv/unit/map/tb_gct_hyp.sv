@@ -1566,6 +1566,8 @@ module tb_gct_hyp;
     follow_interrupts(resume_pc, "walk: lines down");
     msi_to_machine("walk end");
     m_write(CSR_MSTATUS, with_bit(model.mstatus, ST_MIE, 1'b0));
+    m_write(CSR_MIE, BIT << IRQ_MSI);
+    m_write(CSR_MIP, '0);
     m_write(CSR_HVIP, '0);
     m_write(CSR_MEDELEG, '0);
     m_write(CSR_HEDELEG, '0);
