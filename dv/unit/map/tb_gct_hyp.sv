@@ -890,6 +890,8 @@ module tb_gct_hyp;
             continue;
           end
           system_op(SYS_CSRRS, addresses[a], '0, 0, value, illegal, virt_instr, pc);
+          check(illegal && virt_instr == (model.csr_access(addresses[a], 1'b0) == ACCESS_VIRTUAL),
+                $sformatf("%s: verdict illegal %0d virtual %0d", what, illegal, virt_instr));
           vector = model.take_exception(virt_instr ? EXC_VIRTUAL_INSTR : EXC_ILLEGAL, pc,
                                         csrrs_bits(addresses[a], 0), 1'b0, '0, 1'b0, level);
           expect_flush(FLUSH_TRAP, vector, what);
