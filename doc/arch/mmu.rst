@@ -434,6 +434,16 @@ a lookup answered in the cycle after its grant. It is unbounded (``abc
 pdr``) and takes about 8 s. Each limit is exact: the proof fails with a
 bound of two cycles, 23 reads or 4 lookups.
 
+``enc_mmu_l2tlb_chk`` keeps the kind and VMID of every L2 TLB fill and
+asserts that a hit has the kind of its lookup, and its VMID unless the
+lookup is a host one. The proof ``mmu_l2tlb`` proves the same on the full
+L2 TLB for one set chosen freely at reset, whose array words are kept by a
+stand-in RAM while every other set reads free data. Fills, lookups, fences
+and sweeps are free. Invariants in the harness tie the set's flops, array
+words and M1 samples to the harness's record, and k-induction (``smtbmc``
+with yices, depth 4) proves it in about 25 s. With the kind or the VMID
+compare taken out of the lookup it finds a hit three cycles after reset.
+
 ``tb_mmu_nested`` drives ``enc_mmu_miss`` alone and compares each fill with
 a two-stage walk written from the privileged specification, and with
 addresses worked out by hand. It covers Sv39 under Sv39x4 and Sv48 under
@@ -444,7 +454,14 @@ final address past 41 bits, a guest fetch, two nested walks at once, a
 G-stage fence of every VMID, ``hgatp`` Bare with a table past 48 bits, a
 guest fetch past 50 bits under ``vsatp`` Bare, and the guest-page fault on
 the G-stage translation of a level-1 VS-stage PTE address under Sv48x4. It
-makes 108 checks.
+makes 108 checks, and passes in the simulator and in the Verilator build.
+
+With the nested walks ``make synth-unit UNIT=mmu`` gives 58,475 cells,
+9,057 of them flops, and an area of 12,455 square microns, and meets
+2.5 ns by the layout estimate with 322 ps to spare. The kind and piece bits
+of the L2 TLB add 1,536 flops, and the slots' roots and the walkers' guest
+state most of the rest. The longest path still runs from the PMP registers
+through a walker's PTE read check to ``mmu_lsu_walk_req``.
 
 Checks on a hit and fault priority
 ----------------------------------
