@@ -442,7 +442,8 @@ stand-in RAM while every other set reads free data. Fills, lookups, fences
 and sweeps are free. Invariants in the harness tie the set's flops, array
 words and M1 samples to the harness's record, and k-induction (``smtbmc``
 with yices, depth 4) proves it in about 25 s. With the kind or the VMID
-compare taken out of the lookup it finds a hit three cycles after reset.
+compare taken out of the lookup it finds a hit of the wrong kind or VMID
+at step 3.
 
 ``tb_mmu_nested`` drives ``enc_mmu_miss`` alone and compares each fill with
 a two-stage walk written from the privileged specification, and with
