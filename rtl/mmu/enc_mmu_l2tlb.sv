@@ -54,7 +54,15 @@ module enc_mmu_l2tlb
   logic     [L2_WAY_W-1:0]               fill_way;
   entry_t                                fill_entry;
 
-  assign fill_set = fill_leaf_i.vpn[L2_SET_W-1:0];
+  vpn_t fill_vpn;
+  // verilator lint_off UNUSEDSIGNAL
+  // The set bits chose the row in M0
+  vpn_t m1_vpn;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign fill_vpn = compare_vpn(fill_leaf_i.kind, fill_leaf_i.vpn);
+  assign m1_vpn   = compare_vpn(m1_ctx_i.kind, m1_vpn_i);
+  assign fill_set = fill_vpn[L2_SET_W-1:0];
 
   // First invalid way, else the set's round-robin counter
   always_comb begin
@@ -68,7 +76,7 @@ module enc_mmu_l2tlb
 
   always_comb begin
     fill_entry       = '0;
-    fill_entry.tag   = fill_leaf_i.vpn[VPN_W-1:L2_SET_W];
+    fill_entry.tag   = fill_vpn[VPN_W-1:L2_SET_W];
     fill_entry.vmid  = (fill_leaf_i.kind == KIND_HOST) ? vmid_t'(0) : fill_leaf_i.vmid;
     fill_entry.asid  = (fill_leaf_i.kind == KIND_GSTAGE) ? asid_t'(0) : fill_leaf_i.asid;
     fill_entry.ppn   = fill_leaf_i.ppn;
@@ -135,7 +143,7 @@ module enc_mmu_l2tlb
   always_comb begin
     for (int w = 0; w < L2_WAYS; w++) begin
       way_hit[w] = m1_valid_q[w] && (m1_kind_q[w] == m1_ctx_i.kind)
-                   && (row[w].tag == m1_vpn_i[VPN_W-1:L2_SET_W])
+                   && (row[w].tag == m1_vpn[VPN_W-1:L2_SET_W])
                    && ((m1_ctx_i.kind == KIND_HOST) || (row[w].vmid == m1_ctx_i.vmid))
                    && ((m1_ctx_i.kind == KIND_GSTAGE) || m1_global_q[w]
                        || (row[w].asid == m1_ctx_i.asid));
@@ -181,10 +189,18 @@ module enc_mmu_l2tlb
     end
   end
 
+  fence_op_t sweep_fence;
+
+  always_comb begin
+    sweep_fence     = fence_i;
+    sweep_fence.vpn = compare_vpn((fence_i.kind == SFENCE_HOST) ? KIND_HOST : KIND_GUEST,
+                                  fence_i.vpn);
+  end
+
   always_comb begin
     for (int w = 0; w < L2_WAYS; w++) begin
       sweep_clear[w] = sweep_cmp_q && fence_hits(
-        fence_i,
+        sweep_fence,
         m1_kind_q[w],
         {row[w].tag, sweep_set_q},
         row[w].vmid,

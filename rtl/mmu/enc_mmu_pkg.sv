@@ -210,6 +210,17 @@ package enc_mmu_pkg;
     logic                 g;
   } walk_start_t;
 
+  // A host address is canonical, so its VA bits 49:48 repeat bit 47 and are
+  // left out of host compares in the L2 TLB and PTE cache.
+  function automatic vpn_t compare_vpn(tkind_e kind, vpn_t vpn);
+    vpn_t value;
+    value = vpn;
+    if (kind == KIND_HOST) begin
+      value[VPN_W-1:VPN_W-2] = 2'b00;
+    end
+    return value;
+  endfunction
+
   // PTE cache lookup and write. A VS-stage entry holds the guest physical
   // page of its next table, a G-stage entry is keyed by guest physical page.
   typedef struct packed {

@@ -52,11 +52,14 @@ module enc_mmu_ptec
   // ==========================================================================
   // The deepest table wins, then the lowest entry
   logic [PTEC_SIZE-1:0] match;
+  vpn_t                 lookup_vpn;
+
+  assign lookup_vpn = compare_vpn(ctx_i.kind, vpn_i);
 
   always_comb begin
     for (int i = 0; i < PTEC_SIZE; i++) begin
       match[i] = entry_q[i].valid && (entry_q[i].kind == ctx_i.kind) &&
-          prefix_match(entry_q[i].level, entry_q[i].vpn, vpn_i) &&
+          prefix_match(entry_q[i].level, entry_q[i].vpn, lookup_vpn) &&
           ((ctx_i.kind == KIND_HOST) || (entry_q[i].vmid == ctx_i.vmid)) &&
           ((ctx_i.kind == KIND_GSTAGE) || entry_q[i].g || (entry_q[i].asid == ctx_i.asid));
     end
@@ -144,7 +147,7 @@ module enc_mmu_ptec
           asid: (write.kind == KIND_GSTAGE) ? asid_t'(0) : write.asid,
           g: write.g && (write.kind != KIND_GSTAGE),
           level: write.level,
-          vpn: write.vpn,
+          vpn: compare_vpn(write.kind, write.vpn),
           ppn: write.ppn
       };
       if (all_valid) begin
