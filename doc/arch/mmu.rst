@@ -460,12 +460,13 @@ guest fetch past 50 bits under ``vsatp`` Bare, and the guest-page fault on
 the G-stage translation of a level-1 VS-stage PTE address under Sv48x4. It
 makes 108 checks, and passes in the simulator and in the Verilator build.
 
-With the nested walks ``make synth-unit UNIT=mmu`` gives 58,475 cells,
-9,057 of them flops, and an area of 12,455 square microns, and meets
-2.5 ns by the layout estimate with 322 ps to spare. The kind and piece bits
+With the nested walks ``make synth-unit UNIT=mmu`` gives 58,292 cells,
+9,057 of them flops, and an area of 12,463 square microns, and meets
+2.5 ns by the layout estimate with 267 ps to spare. The kind and piece bits
 of the L2 TLB add 1,536 flops, and the slots' roots and the walkers' guest
-state most of the rest. The longest path still runs from the PMP registers
-through a walker's PTE read check to ``mmu_lsu_walk_req``.
+state most of the rest. The longest path runs from a walker's registered
+PTE address and the PMP registers through the PMP check to
+``mmu_lsu_walk_req``.
 
 Checks on a hit and fault priority
 ----------------------------------
