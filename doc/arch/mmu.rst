@@ -238,9 +238,9 @@ The walker caches what it reads:
 
 * every non-leaf PTE of the S, VS or G stage goes into the PTE cache,
   tagged with its kind and VMID (a VS-stage entry holds the guest physical
-  page of the next table);
+  page of the next table),
 * every G-stage leaf goes into the L2 TLB as a G-stage entry for the 4 KiB
-  guest physical page touched;
+  guest physical page touched,
 * the combined leaf goes into the L2 TLB when it is 4 KiB, and into the
   DTLBs or the ITLB through the fill stage.
 
@@ -256,9 +256,9 @@ miss, and the physical page of the 4 KiB page touched.
    * - Field
      - Value
    * - ``size``
-     - the smaller of the VS-stage and G-stage leaves (4 KiB after a G-stage
-       L2 TLB hit); under ``hgatp`` Bare the VS-stage leaf, under ``vsatp``
-       Bare the G-stage leaf
+     - the smaller of the VS-stage and G-stage leaves, and 4 KiB after a
+       G-stage L2 TLB hit. Under ``hgatp`` Bare the VS-stage leaf, under
+       ``vsatp`` Bare the G-stage leaf
    * - ``piece``
      - set when ``size`` is smaller than the VS-stage leaf
    * - ``perm``
