@@ -238,9 +238,9 @@ The walker caches what it reads:
 
 * every non-leaf PTE of the S, VS or G stage goes into the PTE cache,
   tagged with its kind and VMID (a VS-stage entry holds the guest physical
-  page of the next table);
+  page of the next table),
 * every G-stage leaf goes into the L2 TLB as a G-stage entry for the 4 KiB
-  guest physical page touched;
+  guest physical page touched,
 * the combined leaf goes into the L2 TLB when it is 4 KiB, and into the
   DTLBs or the ITLB through the fill stage.
 
@@ -256,9 +256,9 @@ miss, and the physical page of the 4 KiB page touched.
    * - Field
      - Value
    * - ``size``
-     - the smaller of the VS-stage and G-stage leaves (4 KiB after a G-stage
-       L2 TLB hit); under ``hgatp`` Bare the VS-stage leaf, under ``vsatp``
-       Bare the G-stage leaf
+     - the smaller of the VS-stage and G-stage leaves, and 4 KiB after a
+       G-stage L2 TLB hit. Under ``hgatp`` Bare the VS-stage leaf, under
+       ``vsatp`` Bare the G-stage leaf
    * - ``piece``
      - set when ``size`` is smaller than the VS-stage leaf
    * - ``perm``
@@ -384,7 +384,10 @@ L2 TLB and PTE cache tags
 Every L2 TLB entry keeps its kind, valid, global and piece bits in flops and
 its tag, VMID, ASID, page, ``perm`` and ``gperm`` in the array. A lookup
 compares the kind first, then the VMID for guest and G-stage entries and
-the ASID for host and guest entries unless the entry is global. A G-stage
+the ASID for host and guest entries unless the entry is global. Host
+compares leave out VA bits 49:48, which repeat bit 47 in a canonical
+address, so a host page has one entry whether its miss or fence carried
+those bits or zeros. A G-stage
 entry has no ASID and no global bit, so a guest virtual lookup never hits
 one and a guest physical lookup never hits anything else. The PTE cache
 compares kind, VMID and ASID the same way, with the deepest match first.
@@ -434,6 +437,17 @@ a lookup answered in the cycle after its grant. It is unbounded (``abc
 pdr``) and takes about 8 s. Each limit is exact: the proof fails with a
 bound of two cycles, 23 reads or 4 lookups.
 
+``enc_mmu_l2tlb_chk`` keeps the kind and VMID of every L2 TLB fill and
+asserts that a hit has the kind of its lookup, and its VMID unless the
+lookup is a host one. The proof ``mmu_l2tlb`` proves the same on the full
+L2 TLB for one set chosen freely at reset, whose array words are kept by a
+stand-in RAM while every other set reads free data. Fills, lookups, fences
+and sweeps are free. Invariants in the harness tie the set's flops, array
+words and M1 samples to the harness's record, and k-induction (``smtbmc``
+with yices, depth 4) proves it in about 25 s. With the kind or the VMID
+compare taken out of the lookup it finds a hit of the wrong kind or VMID
+at step 3.
+
 ``tb_mmu_nested`` drives ``enc_mmu_miss`` alone and compares each fill with
 a two-stage walk written from the privileged specification, and with
 addresses worked out by hand. It covers Sv39 under Sv39x4 and Sv48 under
@@ -444,7 +458,15 @@ final address past 41 bits, a guest fetch, two nested walks at once, a
 G-stage fence of every VMID, ``hgatp`` Bare with a table past 48 bits, a
 guest fetch past 50 bits under ``vsatp`` Bare, and the guest-page fault on
 the G-stage translation of a level-1 VS-stage PTE address under Sv48x4. It
-makes 108 checks.
+makes 108 checks, and passes in the simulator and in the Verilator build.
+
+With the nested walks ``make synth-unit UNIT=mmu`` gives 58,292 cells,
+9,057 of them flops, and an area of 12,463 square microns, and meets
+2.5 ns by the layout estimate with 267 ps to spare. The kind and piece bits
+of the L2 TLB add 1,536 flops, and the slots' roots and the walkers' guest
+state most of the rest. The longest path runs from a walker's registered
+PTE address and the PMP registers through the PMP check to
+``mmu_lsu_walk_req``.
 
 Checks on a hit and fault priority
 ----------------------------------
