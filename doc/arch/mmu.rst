@@ -731,17 +731,19 @@ next cycle, that a PTE read has the slot before an STA retry, and that an
 STA is held only where its A2 found room.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
-with 500 ps on each side of its ports. It gives 46,828 cells, 6,612 of them
-flops, and an area of 10,639 square microns, and meets 2.5 ns by the
-layout estimate with 59 ps to spare. The longest path runs from a walker's
-level through the PTE address and its PMP check to
-``mmu_lsu_walk_req``. The A2 PMP check into ``mmu_lsu_resp`` has 76 ps to
-spare, the combinational fetch check 96 ps, and the longest path between
-flops (the M1 lookup into a walker's start) 224 ps.
+with 500 ps on each side of its ports. With the guest lookups it gives
+49,004 cells, 6,989 of them flops, and an area of 10,950 square microns,
+and meets 2.5 ns by the layout estimate with 266 ps to spare. The same run
+on the tree before the hypervisor extension gave 47,403 cells and 6,629
+flops. The longest path runs from a walker's level through the PTE address
+and its PMP check to ``mmu_lsu_walk_req``. The A2 PMP check into
+``mmu_lsu_resp`` has 77 ps to spare, and the A1 lookup and leaf checks into
+the A2 registers at least 101 ps.
 
-``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
-meets 2.5 ns with 124 ps to spare. Its longest path runs from the restart
-address through the ITLB CAM to ``ifu_mmu_itlb_req``.
+``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 33,050 cells, 6,616
+of them flops (29,424 and 5,792 before the extension), and meets 2.5 ns
+with 340 ps to spare. Its longest path runs from the restart address
+through the ITLB CAM to ``ifu_mmu_itlb_req``.
 
 With the start code that runs programs in S and U mode, the top-level
 programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
