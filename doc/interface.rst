@@ -527,8 +527,8 @@ Fences
        Bare
      - the same as HFENCE.GVMA of every VMID, with no instruction needed
 
-A fence with an address also removes every piece of its own kind (host or
-guest), whatever the address of the piece. The core may remove more than a
+A fence with an address also removes every piece that its kind, ASID and
+VMID name, whatever the address of the piece. The core may remove more than a
 fence names. HFENCE.GVMA, and a fence with an ASID or VMID but no address,
 take about 130 cycles.
 

@@ -483,10 +483,11 @@ operands. The GCT sends it once the SQ is empty, and waits for
      - entries whose page holds the address, of that ASID, without the
        global bit
 
-A fence with an address also removes every piece entry of its kind,
-whatever its address, ASID or VMID, because a piece can sit in another set
-than the address fenced. The piece bits are flops, so this takes no set
-read. A G-stage fence of every VMID reaches the MMU for a write of
+A fence with an address also removes every piece entry that its kind,
+ASID and VMID name, whatever the piece's address, because a piece can sit
+in another set than the address fenced. The DTLB holds ASIDs and VMIDs in
+its arrays, so it removes every piece entry of the fence's kind from its
+flops in the first cycle and needs no set read. A G-stage fence of every VMID reaches the MMU for a write of
 ``vsatp`` or ``hgatp`` to or from Bare, which takes effect without a fence
 in the architecture. Every fence clears both fault records and the ITLB's
 record.
