@@ -233,6 +233,252 @@ module tb_mmu_guest;
   endtask
 
   // ==========================================================================
+  // RANDOM LOOKUPS AGAINST A MODEL OF THE ENTRIES
+  // ==========================================================================
+  // The model keeps every entry that may still be cached, by the fence
+  // rules of the specification. A miss is always allowed, since an entry
+  // may have been replaced. A hit or a refusal must be the outcome of one of
+  // the model's entries that matches the access.
+  typedef struct {
+    bit              live;
+    bit              guest;
+    int              vmid;
+    int              asid;
+    bit              g;
+    bit              piece;
+    page_size_e      size;
+    longint unsigned va;
+    longint unsigned pa;
+    perm_t           perm;
+    gperm_t          gperm;
+  } model_entry_t;
+
+  model_entry_t    model[$];
+  longint unsigned req_va;
+  longint unsigned next_pa;
+  int              random_hits;
+  int              random_refusals;
+  int              random_faults;
+
+  function automatic longint unsigned page_bytes(page_size_e size);
+    unique case (size)
+      PAGE_4K: return 64'h1000;
+      PAGE_2M: return 64'h20_0000;
+      default: return 64'h4000_0000;
+    endcase
+  endfunction
+
+  function automatic bit holds(model_entry_t e, longint unsigned va);
+    return (va & ~(page_bytes(e.size) - 1)) == e.va;
+  endfunction
+
+  function automatic longint unsigned random_va();
+    longint unsigned va;
+    va = 64'h4000_0000 + 64'($urandom % 4) * 64'h20_0000 + 64'($urandom % 16) * 64'h1000
+         + 64'($urandom % 512) * 8;
+    if ($urandom % 8 == 0) begin
+      va = va + 64'h4000_0000;
+    end
+    return va;
+  endfunction
+
+  // Outcome of an access through one entry, from the specification's rules
+  function automatic outcome_e entry_outcome(model_entry_t e, bit store, output longint unsigned pa);
+    bit vs_ok;
+    bit g_ok;
+    bit mxr;
+    bit sum;
+    pa = e.pa | (req_va & (page_bytes(e.size) - 1));
+    if (ctx.virt) begin
+      sum = gct_csr.vs_sum;
+      mxr = gct_csr.vs_mxr || gct_csr.mxr;
+    end else begin
+      sum = gct_csr.sum;
+      mxr = gct_csr.mxr;
+    end
+    if (ctx.virt && (gct_csr.vsatp_mode == SATP_MODE_BARE)) begin
+      vs_ok = 1'b1;
+    end else begin
+      vs_ok = (ctx.priv == PRIV_U) ? e.perm.u : (!e.perm.u || sum);
+      if (ctx.hlvx) begin
+        vs_ok = vs_ok && e.perm.x;
+      end else if (store) begin
+        vs_ok = vs_ok && e.perm.w && e.perm.d;
+      end else begin
+        vs_ok = vs_ok && (e.perm.r || (mxr && e.perm.x));
+      end
+    end
+    g_ok = 1'b1;
+    if (ctx.virt) begin
+      if (ctx.hlvx) begin
+        g_ok = e.gperm.x;
+      end else if (store) begin
+        g_ok = e.gperm.w && e.gperm.d;
+      end else begin
+        g_ok = e.gperm.r || (gct_csr.mxr && e.gperm.x);
+      end
+    end
+    if (!vs_ok) begin
+      return FAULT;
+    end
+    return g_ok ? HIT : REFUSED;
+  endfunction
+
+  function automatic bit entry_matches(model_entry_t e, longint unsigned va);
+    int asid;
+    asid = ctx.virt ? int'(gct_csr.vsatp_asid) : int'(gct_csr.satp_asid);
+    return e.live && (e.guest == ctx.virt) && (!e.guest || (e.vmid == int'(gct_csr.hgatp_vmid)))
+           && (e.g || (e.asid == asid)) && holds(e, va);
+  endfunction
+
+  task automatic random_fill();
+    model_entry_t e;
+    e.live  = 1'b1;
+    e.guest = $urandom % 2;
+    e.vmid  = e.guest ? 7 + ($urandom % 2) : 0;
+    e.asid  = e.guest ? 2 + ($urandom % 2) : (($urandom % 2) ? 1 : 4);
+    e.g     = ($urandom % 6 == 0);
+    e.piece = ($urandom % 3 == 0);
+    e.size  = page_size_e'($urandom % 3);
+    e.va    = random_va() & ~(page_bytes(e.size) - 1);
+    e.pa    = next_pa;
+    next_pa = next_pa + 64'h4000_0000;
+    e.perm  = perm_t'($urandom);
+    e.perm.r = e.perm.r || e.perm.w;
+    e.gperm = e.guest ? gperm_t'($urandom) : '0;
+    model.push_back(e);
+
+    fill_leaf       = '0;
+    fill_leaf.vpn   = vpn_t'(e.va >> 12);
+    fill_leaf.kind  = e.guest ? KIND_GUEST : KIND_HOST;
+    fill_leaf.vmid  = vmid_t'(e.vmid);
+    fill_leaf.asid  = asid_t'(e.asid);
+    fill_leaf.ppn   = ppn_t'(e.pa >> 12);
+    fill_leaf.size  = e.size;
+    fill_leaf.perm  = e.perm;
+    fill_leaf.gperm = e.gperm;
+    fill_leaf.g     = e.g;
+    fill_leaf.piece = e.piece;
+    fill_result     = RESULT_LEAF;
+    fill_gfault     = '0;
+    put_fill(NUM_SLOTS'(1) << SLOT_LS0);
+  endtask
+
+  task automatic random_fence();
+    sfence_kind_e    kind;
+    bit              has_addr;
+    bit              has_asid;
+    bit              has_vmid;
+    longint unsigned va;
+    int              asid;
+    int              vmid;
+    kind     = sfence_kind_e'($urandom % 3);
+    has_addr = $urandom % 2;
+    has_asid = $urandom % 2;
+    has_vmid = (kind == SFENCE_GUEST) || ($urandom % 2);
+    va       = random_va();
+    vmid     = 7 + ($urandom % 2);
+    if (kind == SFENCE_HOST) begin
+      asid = ($urandom % 2) ? 1 : 4;
+    end else begin
+      asid = 2 + ($urandom % 2);
+    end
+    fence(kind, has_addr, va, has_asid, asid, has_vmid, vmid);
+    foreach (model[i]) begin
+      bit page;
+      bit space;
+      bit gone;
+      page  = !has_addr || holds(model[i], va) || model[i].piece;
+      space = !has_asid || ((model[i].asid == asid) && !model[i].g);
+      unique case (kind)
+        SFENCE_HOST:  gone = !model[i].guest && page && space;
+        SFENCE_GUEST: gone = model[i].guest && (model[i].vmid == vmid) && page && space;
+        default:      gone = model[i].guest && (!has_vmid || (model[i].vmid == vmid));
+      endcase
+      if (gone) begin
+        model[i].live = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic random_lookup();
+    tlb_resp_t       answer;
+    miss_req_t       miss;
+    bit              store;
+    bit              found;
+    longint unsigned pa;
+    outcome_e        got;
+    gct_csr.vsatp_mode = ($urandom % 8 == 0) ? SATP_MODE_BARE : SATP_MODE_SV39;
+    gct_csr.hgatp_vmid = VMID_W'(7 + ($urandom % 2));
+    gct_csr.vsatp_asid = ASID_W'(2 + ($urandom % 2));
+    gct_csr.satp_asid  = ASID_W'(($urandom % 2) ? 1 : 4);
+    gct_csr.sum        = $urandom % 2;
+    gct_csr.mxr        = $urandom % 2;
+    gct_csr.vs_sum     = $urandom % 2;
+    gct_csr.vs_mxr     = $urandom % 2;
+    if ($urandom % 2) begin
+      as_guest(($urandom % 2) ? PRIV_S : PRIV_U, ($urandom % 6 == 0));
+    end else begin
+      as_host(($urandom % 2) ? PRIV_S : PRIV_U);
+    end
+    store  = !ctx.hlvx && ($urandom % 3 == 0);
+    req_va = random_va();
+    lookup(req_va, store, answer, miss);
+    checks++;
+    if (answer.miss && !miss.gstage_refused) begin
+      return;
+    end
+    if (answer.miss) begin
+      got = REFUSED;
+      random_refusals++;
+    end else if (answer.exc.valid) begin
+      got = FAULT;
+      random_faults++;
+    end else begin
+      got = HIT;
+      random_hits++;
+    end
+    found = 1'b0;
+    foreach (model[i]) begin
+      if (entry_matches(model[i], req_va) && (entry_outcome(model[i], store, pa) == got)
+          && ((got != HIT) || (answer.paddr == 48'(pa)))
+          && ((got != FAULT) || (answer.exc.cause == (store ? EXC_STORE_PAGE : EXC_LOAD_PAGE)))) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      errors++;
+      $error("random %s va %016h virt %0d priv %0d hlvx %0d: %s pa %012h cause %0d, no cached entry gives it",
+             store ? "store" : "load", req_va, ctx.virt, ctx.priv, ctx.hlvx, got.name(),
+             answer.paddr, answer.exc.cause);
+    end
+  endtask
+
+  task automatic random_phase(int steps);
+    fence(SFENCE_HOST, 1'b0, 0, 1'b0, 0, 1'b0, 0);
+    fence(SFENCE_GSTAGE, 1'b0, 0, 1'b0, 0, 1'b0, 0);
+    model.delete();
+    next_pa         = 64'h0000_0010_0000_0000;
+    random_hits     = 0;
+    random_refusals = 0;
+    random_faults   = 0;
+    gct_csr.hgatp_mode = HGATP_MODE_SV39X4;
+    for (int k = 0; k < steps; k++) begin
+      int pick;
+      pick = $urandom % 100;
+      if (pick < 25) begin
+        random_fill();
+      end else if (pick < 32) begin
+        random_fence();
+      end else begin
+        random_lookup();
+      end
+    end
+    $display("tb: random lookups gave %0d hits, %0d refusals, %0d faults", random_hits,
+             random_refusals, random_faults);
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   localparam longint unsigned VA_HOST = 64'h0000_0000_4000_1000;
@@ -496,6 +742,8 @@ module tb_mmu_guest;
     release dut.fill_leaf;
     release dut.fill_gfault;
     release dut.fill_slots;
+
+    random_phase(3000);
 
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
