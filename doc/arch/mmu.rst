@@ -703,7 +703,11 @@ access and ITLB fill with a reference walk of the same tables.
        SUM and MXR of both levels, HLVX, G-stage D on a store, the refused
        entry dropped, guest-page fault records and their trap values, the
        guest physical address width under ``vsatp`` Bare, both stages Bare,
-       guest pieces, the three fence kinds and a guest ITLB fill
+       guest pieces, the three fence kinds and a guest ITLB fill. A random
+       phase of 3,000 fills, fences and lookups in both kinds, two VMIDs
+       and two ASIDs of each kind then checks every hit, fault and refusal
+       against a model of the entries that may still be cached, which
+       removes by the fence rules, pieces included
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
