@@ -715,6 +715,12 @@ access and ITLB fill with a reference walk of the same tables.
      - guest ITLB lookups: kinds, VMIDs and ASIDs, the guest physical
        address width, the guest-page fault record with its trap values, and
        the three fence kinds with host and guest pieces
+   * - ``tb_ifu_fetch_htrap``
+     - the IFU with a guest code page: fetch runs into a page whose walk
+       ends in a guest-page fault, then to a guest physical address too
+       wide for Sv39x4, then to a host non-canonical address. Each fault
+       packet must come with its trap values on ``ifu_gct_fetch_htrap``,
+       and nothing may follow it
    * - ``tb_ifu``
      - a page whose chunks have refused granules from byte 8: the packet is
        cut before the granule and the fetch from it faults

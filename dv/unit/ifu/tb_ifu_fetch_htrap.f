@@ -1,0 +1,1 @@
+dv/unit/ifu/tb_ifu_fetch_htrap.sv
