@@ -743,10 +743,11 @@ operands. The GCT sends it once the SQ is empty, and waits for
      - entries whose page holds the address, of that ASID, without the
        global bit
 
-A fence with an address also removes every piece entry of its kind,
-whatever its address, ASID or VMID, because a piece can sit in another set
-than the address fenced. The piece bits are flops, so this takes no set
-read. A G-stage fence of every VMID reaches the MMU for a write of
+A fence with an address also removes every piece entry that its kind,
+ASID and VMID name, whatever the piece's address, because a piece can sit
+in another set than the address fenced. The DTLB holds ASIDs and VMIDs in
+its arrays, so it removes every piece entry of the fence's kind from its
+flops in the first cycle and needs no set read. A G-stage fence of every VMID reaches the MMU for a write of
 ``vsatp`` or ``hgatp`` to or from Bare, which takes effect without a fence
 in the architecture. Every fence clears both fault records and the ITLB's
 record.
@@ -962,7 +963,11 @@ access and ITLB fill with a reference walk of the same tables.
        SUM and MXR of both levels, HLVX, G-stage D on a store, the refused
        entry dropped, guest-page fault records and their trap values, the
        guest physical address width under ``vsatp`` Bare, both stages Bare,
-       guest pieces, the three fence kinds and a guest ITLB fill
+       guest pieces, the three fence kinds and a guest ITLB fill. A random
+       phase of 3,000 fills, fences and lookups in both kinds, two VMIDs
+       and two ASIDs of each kind then checks every hit, fault and refusal
+       against a model of the entries that may still be cached, which
+       removes by the fence rules, pieces included
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
@@ -970,6 +975,12 @@ access and ITLB fill with a reference walk of the same tables.
      - guest ITLB lookups: kinds, VMIDs and ASIDs, the guest physical
        address width, the guest-page fault record with its trap values, and
        the three fence kinds with host and guest pieces
+   * - ``tb_ifu_fetch_htrap``
+     - the IFU with a guest code page: fetch runs into a page whose walk
+       ends in a guest-page fault, then to a guest physical address too
+       wide for Sv39x4, then to a host non-canonical address. Each fault
+       packet must come with its trap values on ``ifu_gct_fetch_htrap``,
+       and nothing may follow it
    * - ``tb_ifu``
      - a page whose chunks have refused granules from byte 8: the packet is
        cut before the granule and the fetch from it faults
@@ -991,17 +1002,19 @@ next cycle, that a PTE read has the slot before an STA retry, and that an
 STA is held only where its A2 found room.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
-with 500 ps on each side of its ports. It gives 46,828 cells, 6,612 of them
-flops, and an area of 10,639 square microns, and meets 2.5 ns by the
-layout estimate with 59 ps to spare. The longest path runs from a walker's
-level through the PTE address and its PMP check to
-``mmu_lsu_walk_req``. The A2 PMP check into ``mmu_lsu_resp`` has 76 ps to
-spare, the combinational fetch check 96 ps, and the longest path between
-flops (the M1 lookup into a walker's start) 224 ps.
+with 500 ps on each side of its ports. With the guest lookups it gives
+49,004 cells, 6,989 of them flops, and an area of 10,950 square microns,
+and meets 2.5 ns by the layout estimate with 266 ps to spare. The same run
+on the tree before the hypervisor extension gave 47,403 cells and 6,629
+flops. The longest path runs from a walker's level through the PTE address
+and its PMP check to ``mmu_lsu_walk_req``. The A2 PMP check into
+``mmu_lsu_resp`` has 77 ps to spare, and the A1 lookup and leaf checks into
+the A2 registers at least 101 ps.
 
-``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
-meets 2.5 ns with 124 ps to spare. Its longest path runs from the restart
-address through the ITLB CAM to ``ifu_mmu_itlb_req``.
+``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 33,050 cells, 6,616
+of them flops (29,424 and 5,792 before the extension), and meets 2.5 ns
+with 340 ps to spare. Its longest path runs from the restart address
+through the ITLB CAM to ``ifu_mmu_itlb_req``.
 
 With the start code that runs programs in S and U mode, the top-level
 programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
