@@ -462,6 +462,7 @@ module tb_mmu;
     req[pipe].vaddr <= vaddr;
     req[pipe].store <= store;
     req[pipe].size  <= mem_size_e'(size);
+    req[pipe].ctx   <= '{virt: 1'b0, priv: gct_csr.ls_priv, hlvx: 1'b0};
     @(posedge clk);
     req[pipe] <= '0;
     @(posedge clk);

@@ -309,6 +309,7 @@ module tb_mmu_lsu #(
       req[pipe].valid <= 1'b1;
       req[pipe].vaddr <= va;
       req[pipe].size  <= SIZE_D;
+      req[pipe].ctx   <= '{virt: 1'b0, priv: gct_csr.ls_priv, hlvx: 1'b0};
       @(posedge clk);
       req[pipe] <= '0;
       @(posedge clk);

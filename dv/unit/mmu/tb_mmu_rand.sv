@@ -492,6 +492,7 @@ module tb_mmu_rand;
           req[p].vaddr <= op.vaddr;
           req[p].store <= op.store;
           req[p].size  <= op.size;
+          req[p].ctx   <= '{virt: 1'b0, priv: gct_csr.ls_priv, hlvx: 1'b0};
         end
       end
       count = waiting[0].size() + waiting[1].size();
