@@ -58,6 +58,7 @@ UNIT_TESTS  := $(basename $(notdir $(UNIT_TB_F)))
 DEPS_tb_lsu_dcu := lsu mmu dcu
 DEPS_tb_mmu_lsu := lsu mmu dcu
 DEPS_tb_mmu_lsu_err := lsu mmu
+DEPS_tb_mmu_lsu_ctx := lsu
 DEPS_tb_gct     := gct
 
 unit_dir  = $(patsubst dv/unit/%/,%,$(dir $(filter %/$(1).f,$(UNIT_TB_F))))

@@ -24,6 +24,8 @@ package lsu_model_pkg;
       errors          = 0;
       reserved        = 1'b0;
       atomics_checked = 0;
+      contexts_checked = 0;
+      hyp_contexts_checked = 0;
     endfunction
 
     static function byte unsigned backing(longint unsigned addr);
@@ -192,6 +194,68 @@ package lsu_model_pkg;
         return 0;
       end
       return 1;
+    endfunction
+
+    // ACCESS CONTEXT
+    // An ordinary load or store translates in the load-store mode of the CSR
+    // state, and an HLV, HLVX or HSV as V=1 at hstatus.SPVP. Ops that share
+    // an address may carry other marks, so every context expected for an
+    // address since the last change of the CSR state is allowed there.
+    enc_pkg::acc_ctx_t contexts [longint unsigned][$];
+    int unsigned       contexts_checked;
+    int unsigned       hyp_contexts_checked;
+
+    static function enc_pkg::acc_ctx_t access_context(enc_pkg::csr_state_t csr, logic [2:0] rm,
+                                                      bit is_load);
+      enc_pkg::acc_ctx_t ctx;
+      if (rm[enc_pkg::RM_HYP]) begin
+        ctx.virt = 1'b1;
+        ctx.priv = csr.spvp ? enc_pkg::PRIV_S : enc_pkg::PRIV_U;
+        ctx.hlvx = is_load && rm[enc_pkg::RM_HLVX];
+      end else begin
+        ctx.virt = csr.ls_virt;
+        ctx.priv = csr.ls_priv;
+        ctx.hlvx = 1'b0;
+      end
+      return ctx;
+    endfunction
+
+    function void expect_context(longint unsigned addr, enc_pkg::acc_ctx_t ctx);
+      foreach (contexts[addr][i]) begin
+        if (contexts[addr][i] == ctx) begin
+          return;
+        end
+      end
+      contexts[addr].push_back(ctx);
+    endfunction
+
+    function void forget_contexts();
+      contexts.delete();
+    endfunction
+
+    // The context of a request to the MMU
+    function bit check_context(enc_pkg::tlb_req_t req);
+      if (!contexts.exists(64'(req.vaddr))) begin
+        errors++;
+        $error("model: %s of %0h sent to the MMU with no op at that address",
+               req.store ? "store" : "load", req.vaddr);
+        return 0;
+      end
+      contexts_checked++;
+      foreach (contexts[64'(req.vaddr)][i]) begin
+        if (contexts[64'(req.vaddr)][i] == req.ctx) begin
+          if (req.ctx.virt) begin
+            hyp_contexts_checked++;
+          end
+          return 1;
+        end
+      end
+      errors++;
+      $error("model: %s of %0h sent to the MMU with virt %0d priv %0d hlvx %0d, expected virt %0d priv %0d hlvx %0d",
+             req.store ? "store" : "load", req.vaddr, req.ctx.virt, req.ctx.priv, req.ctx.hlvx,
+             contexts[64'(req.vaddr)][0].virt, contexts[64'(req.vaddr)][0].priv,
+             contexts[64'(req.vaddr)][0].hlvx);
+      return 0;
     endfunction
 
     // After a reset the committed stores not yet drained are gone
