@@ -1,0 +1,697 @@
+// Directed testbench of two-stage translation in the MMU, checked against its transaction-level model.
+module tb_mmu_hyp;
+
+  import enc_pkg::*;
+  import enc_mmu_model_pkg::*;
+
+  localparam longint unsigned G_POOL    = 64'h0000_5000_0000;
+  localparam longint unsigned VS_POOL   = 64'h0000_5800_0000;
+  localparam longint unsigned HOST_POOL = 64'h0000_6000_0000;
+
+  // ==========================================================================
+  // CLOCK AND RESET
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+  int   errors;
+  int   checks;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  initial begin
+    #20000000;
+    $display("tb_mmu_hyp: watchdog");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  csr_state_t                     gct_csr;
+  flush_t                         gct_flush;
+  csr_bus_t                       csr_bus;
+  xlen_t                          csr_rdata;
+  sfence_t                        sfence;
+  logic                           sfence_done;
+  sfence_t                        ifu_sfence;
+  tlb_req_t  [NUM_LS_PIPES-1:0]   req;
+  tlb_resp_t [NUM_LS_PIPES-1:0]   resp;
+  logic                           fill;
+  walk_req_t                      walk_req;
+  logic                           walk_ready;
+  walk_resp_t                     walk_resp;
+  itlb_req_t                      itlb_req;
+  itlb_fill_t                     itlb_fill;
+  pmp_req_t                       fetch_pmp;
+  logic [FETCH_GRANULES-1:0]      fetch_fault;
+
+  enc_mmu dut (
+    .clk_i                  (clk),
+    .rst_ni                 (rst_n),
+    .gct_csr_i              (gct_csr),
+    .gct_flush_i            (gct_flush),
+    .gct_mmu_csr_i          (csr_bus),
+    .mmu_gct_csr_rdata_o    (csr_rdata),
+    .gct_mmu_sfence_i       (sfence),
+    .mmu_gct_sfence_done_o  (sfence_done),
+    .mmu_ifu_sfence_o       (ifu_sfence),
+    .lsu_mmu_req_i          (req),
+    .mmu_lsu_resp_o         (resp),
+    .mmu_lsu_fill_o         (fill),
+    .mmu_lsu_walk_req_o     (walk_req),
+    .lsu_mmu_walk_ready_i   (walk_ready),
+    .lsu_mmu_walk_resp_i    (walk_resp),
+    .ifu_mmu_itlb_req_i     (itlb_req),
+    .mmu_ifu_itlb_fill_o    (itlb_fill),
+    .ifu_mmu_pmp_i          (fetch_pmp),
+    .mmu_ifu_pmp_fault_o    (fetch_fault)
+  );
+
+  // ==========================================================================
+  // TABLES
+  // ==========================================================================
+  enc_mmu_model model;
+
+  longint unsigned g_next;
+  longint unsigned vs_next;
+  longint unsigned host_next;
+
+  function automatic longint unsigned level_mask(int level);
+    return (64'd1 << (12 + 9 * level)) - 1;
+  endfunction
+
+  function automatic longint unsigned leaf_of(longint unsigned target, longint unsigned flags);
+    return ((target >> 12) << PTE_PPN_LSB) | flags;
+  endfunction
+
+  function automatic longint unsigned new_page(ref longint unsigned next, input longint unsigned align);
+    longint unsigned base;
+    base = (next + align - 1) & ~(align - 1);
+    next = base + 64'h1000;
+    return base;
+  endfunction
+
+  // PTE address for addr at level, making tables as needed. The root of a
+  // G-stage table has 2048 entries. VS tables lie at guest physical
+  // addresses that the G stage under g_root maps one to one.
+  function automatic longint unsigned entry_of(bit gstage, longint unsigned root, int top,
+                                               longint unsigned addr, int level,
+                                               longint unsigned g_root, int g_levels);
+    longint unsigned table_base;
+    longint unsigned entry;
+    longint unsigned pte;
+    table_base = root;
+    for (int l = top; l > level; l--) begin
+      entry = table_base + (((addr >> (12 + 9 * l)) & ((gstage && (l == top)) ? 64'h7FF : 64'h1FF)) << 3);
+      pte = model.read(entry);
+      if (pte == 0) begin
+        if (gstage) begin
+          pte = leaf_of(new_page(g_next, 64'h1000), PTE_V);
+        end else if ((root >= VS_POOL) && (root < HOST_POOL)) begin
+          longint unsigned page;
+          page = new_page(vs_next, 64'h1000);
+          pte = leaf_of(page, PTE_V);
+          if (g_levels != 0) begin
+            map(1'b1, g_root, g_levels - 1, page, 0, leaf_of(page, PTE_V | PTE_U | PTE_A | PTE_R), 0, 0);
+          end
+        end else begin
+          pte = leaf_of(new_page(host_next, 64'h1000), PTE_V);
+        end
+        model.write(entry, pte);
+      end
+      table_base = ((pte >> PTE_PPN_LSB) & ((64'd1 << PTE_PPN_BITS) - 1)) << 12;
+    end
+    return table_base + (((addr >> (12 + 9 * level)) & ((gstage && (level == top)) ? 64'h7FF : 64'h1FF)) << 3);
+  endfunction
+
+  function automatic void map(bit gstage, longint unsigned root, int top, longint unsigned addr,
+                              int level, longint unsigned leaf, longint unsigned g_root,
+                              int g_levels);
+    model.write(entry_of(gstage, root, top, addr, level, g_root, g_levels), leaf);
+  endfunction
+
+  // ==========================================================================
+  // WALK MEMORY
+  // ==========================================================================
+  int              read_latency;
+  int              walk_reads;
+  bit              pending_valid [2];
+  int              pending_due [2];
+  longint unsigned pending_addr [2];
+
+  always @(posedge clk) begin
+    bit sent;
+    sent = 1'b0;
+    walk_resp <= '0;
+    if (!rst_n) begin
+      pending_valid[0] = 1'b0;
+      pending_valid[1] = 1'b0;
+    end else begin
+      for (int id = 0; id < 2; id++) begin
+        if (pending_valid[id] && (cycle >= pending_due[id]) && !sent) begin
+          sent = 1'b1;
+          walk_resp.valid <= 1'b1;
+          walk_resp.id    <= 1'(id);
+          walk_resp.err   <= model.bus_error.exists(pending_addr[id]);
+          walk_resp.data  <= model.read(pending_addr[id]);
+          pending_valid[id] = 1'b0;
+        end
+      end
+      if (walk_req.valid && walk_ready) begin
+        if (pending_valid[walk_req.id]) begin
+          errors++;
+          $display("MISMATCH walker %0d sent a second read", walk_req.id);
+        end
+        pending_valid[walk_req.id] = 1'b1;
+        pending_addr[walk_req.id]  = 64'(walk_req.paddr) & ~64'h7;
+        pending_due[walk_req.id]   = cycle + read_latency;
+        walk_reads++;
+      end
+    end
+    walk_ready <= 1'b1;
+  end
+
+  // ==========================================================================
+  // DRIVERS
+  // ==========================================================================
+  task automatic csr_write(int csr, longint unsigned value);
+    @(posedge clk);
+    csr_bus.we    <= 1'b1;
+    csr_bus.addr  <= 12'(csr);
+    csr_bus.wdata <= value;
+    @(posedge clk);
+    csr_bus.we    <= 1'b0;
+  endtask
+
+  function automatic context_t state_of(acc_ctx_t ctx);
+    context_t state;
+    state.priv        = int'(ctx.priv);
+    state.virt        = ctx.virt;
+    state.hlvx        = ctx.hlvx;
+    state.sum         = gct_csr.sum;
+    state.mxr         = gct_csr.mxr;
+    state.satp_mode   = int'(gct_csr.satp_mode);
+    state.root_ppn    = longint'(gct_csr.satp_ppn);
+    state.vs_sum      = gct_csr.vs_sum;
+    state.vs_mxr      = gct_csr.vs_mxr;
+    state.vsatp_mode  = int'(gct_csr.vsatp_mode);
+    state.vs_root_ppn = longint'(gct_csr.vsatp_ppn);
+    state.hgatp_mode  = int'(gct_csr.hgatp_mode);
+    state.g_root_ppn  = longint'(gct_csr.hgatp_ppn);
+    return state;
+  endfunction
+
+  function automatic acc_ctx_t guest(priv_e priv, bit hlvx = 1'b0);
+    acc_ctx_t ctx;
+    ctx.virt = 1'b1;
+    ctx.priv = priv;
+    ctx.hlvx = hlvx;
+    return ctx;
+  endfunction
+
+  task automatic lookup(int pipe, longint unsigned va, bit store, acc_ctx_t ctx,
+                        output tlb_resp_t answer);
+    @(posedge clk);
+    req[pipe].valid <= 1'b1;
+    req[pipe].vaddr <= va;
+    req[pipe].store <= store;
+    req[pipe].size  <= SIZE_D;
+    req[pipe].ctx   <= ctx;
+    @(posedge clk);
+    req[pipe] <= '0;
+    @(posedge clk);
+    @(negedge clk);
+    answer = resp[pipe];
+  endtask
+
+  task automatic wait_fill();
+    int waited;
+    waited = 0;
+    while (!fill && (waited < 5000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!fill) begin
+      errors++;
+      $display("MISMATCH no mmu_lsu_fill after a miss");
+    end
+  endtask
+
+  // An access recycled on each fill until it is answered, checked against
+  // the model. first_miss gives the miss bit of its first answer.
+  int last_reads;
+  bit first_miss;
+
+  task automatic xaccess(string what, int pipe, longint unsigned va, bit store, acc_ctx_t ctx);
+    tlb_resp_t    answer;
+    translation_t wanted;
+    int           tries;
+    int           cause;
+    bit           ok;
+    walk_reads = 0;
+    lookup(pipe, va, store, ctx, answer);
+    first_miss = answer.miss;
+    tries = 0;
+    while (answer.miss && (tries < 8)) begin
+      tries++;
+      wait_fill();
+      lookup(pipe, va, store, ctx, answer);
+    end
+    last_reads = walk_reads;
+    wanted = model.translate(va, store ? ACCESS_STORE : ACCESS_LOAD, state_of(ctx));
+    checks++;
+    if (wanted.kind == RESULT_OK) begin
+      ok = !answer.miss && !answer.exc.valid && (64'(answer.paddr) == wanted.paddr);
+    end else begin
+      cause = enc_mmu_model::exception_cause(store ? ACCESS_STORE : ACCESS_LOAD, wanted.kind);
+      ok = !answer.miss && answer.exc.valid && (int'(answer.exc.cause) == cause)
+           && (answer.htrap.gva == ctx.virt);
+      if (wanted.kind == RESULT_GUEST_PAGE_FAULT) begin
+        ok &= (64'(answer.htrap.gpa_shift) == (wanted.gpa >> 2))
+              && (answer.htrap.pte_read == wanted.pte_read);
+      end
+    end
+    if (!ok) begin
+      errors++;
+      $display("MISMATCH %s: %s %016h virt %0d priv %0d hlvx %0d: miss %0d exc %0d cause %0d paddr %012h gpa>>2 %0h pte_read %0d, expected kind %0d cause %0d paddr %012h gpa>>2 %0h pte_read %0d",
+               what, store ? "store" : "load", va, ctx.virt, ctx.priv, ctx.hlvx, answer.miss,
+               answer.exc.valid, answer.exc.cause, answer.paddr, answer.htrap.gpa_shift,
+               answer.htrap.pte_read, wanted.kind,
+               enc_mmu_model::exception_cause(store ? ACCESS_STORE : ACCESS_LOAD, wanted.kind),
+               wanted.paddr, wanted.gpa >> 2, wanted.pte_read);
+    end
+  endtask
+
+  task automatic expect_true(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("MISMATCH %s", what);
+    end
+  endtask
+
+  task automatic fence(sfence_kind_e kind, bit has_addr, longint unsigned va, bit has_asid,
+                       int asid, bit has_vmid, int vmid);
+    sfence_t f;
+    int      waited;
+    f = '0;
+    f.valid    = 1'b1;
+    f.kind     = kind;
+    f.has_addr = has_addr;
+    f.vaddr    = va;
+    f.has_asid = has_asid;
+    f.asid     = ASID_W'(asid);
+    f.has_vmid = has_vmid;
+    f.vmid     = VMID_W'(vmid);
+    @(posedge clk);
+    sfence <= f;
+    @(posedge clk);
+    sfence <= '0;
+    waited = 0;
+    @(negedge clk);
+    while (!sfence_done && (waited < 5000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(sfence_done, "fence done");
+    model.fence(f);
+  endtask
+
+  // The fill for a fetch, judged as the IFU judges it
+  task automatic fetch(string what, longint unsigned va);
+    translation_t wanted;
+    acc_ctx_t     ctx;
+    int           waited;
+    int           got;
+    int           want;
+    longint unsigned mask;
+    @(posedge clk);
+    itlb_req.valid <= 1'b1;
+    itlb_req.vaddr <= va;
+    waited = 0;
+    @(negedge clk);
+    while (!itlb_fill.valid && (waited < 5000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    ctx = '{virt: gct_csr.virt, priv: gct_csr.priv, hlvx: 1'b0};
+    wanted = model.translate(va, ACCESS_FETCH, state_of(ctx), 1'b0);
+    want = (wanted.kind == RESULT_OK) ? 0 : enc_mmu_model::exception_cause(ACCESS_FETCH, wanted.kind);
+    if (itlb_fill.exc.valid) begin
+      got = int'(itlb_fill.exc.cause);
+    end else if (!(gct_csr.virt && (gct_csr.vsatp_mode == SATP_MODE_BARE))
+                 && (!itlb_fill.x || ((gct_csr.priv == PRIV_U) != itlb_fill.u))) begin
+      got = 12;
+    end else begin
+      got = 0;
+    end
+    mask = (itlb_fill.size == PAGE_4K) ? 64'hFFF : (itlb_fill.size == PAGE_2M) ? 64'h1F_FFFF
+           : 64'h3FFF_FFFF;
+    checks++;
+    if (!itlb_fill.valid || (got != want)
+        || ((want == 0) && (((64'(itlb_fill.ppn) << 12) & ~mask | (va & mask)) != wanted.paddr))) begin
+      errors++;
+      $display("MISMATCH %s: fetch %016h: fill %0d cause %0d ppn %09h, expected cause %0d paddr %012h",
+               what, va, itlb_fill.valid, got, itlb_fill.ppn, want, wanted.paddr);
+    end
+    @(posedge clk);
+    itlb_req <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic set_guest(int vsatp_mode, longint unsigned vs_root, int asid, int hgatp_mode,
+                           longint unsigned g_root, int vmid);
+    @(posedge clk);
+    gct_csr.vsatp_mode <= 4'(vsatp_mode);
+    gct_csr.vsatp_ppn  <= SATP_PPN_W'(vs_root >> 12);
+    gct_csr.vsatp_asid <= ASID_W'(asid);
+    gct_csr.hgatp_mode <= 4'(hgatp_mode);
+    gct_csr.hgatp_ppn  <= SATP_PPN_W'(g_root >> 12);
+    gct_csr.hgatp_vmid <= VMID_W'(vmid);
+    @(posedge clk);
+    gct_flush.valid <= 1'b1;
+    gct_flush.kind  <= FLUSH_REFETCH;
+    @(posedge clk);
+    gct_flush <= '0;
+  endtask
+
+  // ==========================================================================
+  // CASES
+  // ==========================================================================
+  longint unsigned g_root;
+  longint unsigned g_root_b;
+  longint unsigned vs_root;
+
+  function automatic void new_guest_tables(int g_levels);
+    model.clear();
+    g_next  = G_POOL;
+    vs_next = VS_POOL;
+    g_root  = new_page(g_next, 64'h4000);
+    g_next  = g_root + 64'h4000;
+    g_root_b = g_next;
+    g_next  = g_root_b + 64'h4000;
+    vs_root = new_page(vs_next, 64'h1000);
+    map(1'b1, g_root, g_levels - 1, vs_root, 0, leaf_of(vs_root, PTE_V | PTE_U | PTE_A | PTE_R), 0, 0);
+  endfunction
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    model.reset_tlbs();
+    repeat (2) @(posedge clk);
+    csr_write(CSR_PMPADDR0, 64'h003F_FFFF_FFFF_FFFF);
+    csr_write(CSR_PMPCFG0, 64'h1F);
+  endtask
+
+  localparam longint unsigned URWX = PTE_V | PTE_U | PTE_A | PTE_D | PTE_R | PTE_W | PTE_X;
+  localparam longint unsigned SRWX = PTE_V | PTE_A | PTE_D | PTE_R | PTE_W | PTE_X;
+
+  task automatic basic_cases();
+    longint unsigned entry;
+
+    // Sv39 under Sv39x4: a cold walk, then a hit
+    new_guest_tables(3);
+    map(1'b0, vs_root, 2, 64'h4000_1000, 0, leaf_of(64'h1_0000_1000, SRWX), g_root, 3);
+    map(1'b1, g_root, 2, 64'h1_0000_1000, 0, leaf_of(64'h9000_1000, URWX), 0, 0);
+    set_guest(int'(SATP_MODE_SV39), vs_root, 1, int'(HGATP_MODE_SV39X4), g_root, 1);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    xaccess("Sv39 under Sv39x4", 0, 64'h4000_1008, 1'b0, guest(PRIV_S));
+    expect_true(last_reads <= 15, $sformatf("Sv39 under Sv39x4 took %0d PTE reads", last_reads));
+    xaccess("guest hit", 1, 64'h4000_1010, 1'b1, guest(PRIV_S));
+    expect_true(!first_miss, "guest store to a filled page missed");
+
+    // VS-stage refusal on a hit is a page fault at once
+    xaccess("VS-stage U refusal", 0, 64'h4000_1010, 1'b0, guest(PRIV_U));
+    expect_true(!first_miss, "VS-stage refusal on a hit went to the walker");
+
+    // G-stage refusal on a hit goes through the walker to a guest-page fault
+    map(1'b0, vs_root, 2, 64'h4000_2000, 0, leaf_of(64'h1_0000_2000, SRWX), g_root, 3);
+    map(1'b1, g_root, 2, 64'h1_0000_2000, 0, leaf_of(64'h9000_2000, PTE_V | PTE_U | PTE_A | PTE_R), 0, 0);
+    xaccess("load of a read-only G-stage page", 0, 64'h4000_2000, 1'b0, guest(PRIV_S));
+    xaccess("store to a read-only G-stage page", 0, 64'h4000_2008, 1'b1, guest(PRIV_S));
+    expect_true(first_miss, "G-stage refusal on a hit answered without the walker");
+    xaccess("store again", 1, 64'h4000_2010, 1'b1, guest(PRIV_S));
+
+    // H3: the level-1 VS PTE address has no G-stage leaf
+    entry = entry_of(1'b0, vs_root, 2, 64'h20_4000_0000, 1, g_root, 3);
+    model.write(entry_of(1'b0, vs_root, 2, 64'h20_4000_0000, 2, g_root, 3),
+                leaf_of(64'h5F00_0000, PTE_V));
+    xaccess("H3 load", 0, 64'h20_4000_0000, 1'b0, guest(PRIV_S));
+    xaccess("H3 store", 1, 64'h20_4000_0100, 1'b1, guest(PRIV_U));
+    expect_true(entry != 0, "H3 tables");
+
+    // HLVX and MXR of each stage
+    map(1'b0, vs_root, 2, 64'h4000_3000, 0, leaf_of(64'h1_0000_3000, PTE_V | PTE_A | PTE_X), g_root, 3);
+    map(1'b1, g_root, 2, 64'h1_0000_3000, 0, leaf_of(64'h9000_3000, PTE_V | PTE_U | PTE_A | PTE_X), 0, 0);
+    map(1'b0, vs_root, 2, 64'h4000_4000, 0, leaf_of(64'h1_0000_4000, PTE_V | PTE_A | PTE_R | PTE_X), g_root, 3);
+    map(1'b1, g_root, 2, 64'h1_0000_4000, 0, leaf_of(64'h9000_4000, PTE_V | PTE_U | PTE_A | PTE_R), 0, 0);
+    xaccess("HLVX of execute-only pages", 0, 64'h4000_3000, 1'b0, guest(PRIV_S, 1'b1));
+    xaccess("load of execute-only pages", 1, 64'h4000_3000, 1'b0, guest(PRIV_S));
+    gct_csr.vs_mxr = 1'b1;
+    xaccess("load with vsstatus.MXR", 1, 64'h4000_3000, 1'b0, guest(PRIV_S));
+    gct_csr.mxr = 1'b1;
+    xaccess("load with both MXR", 0, 64'h4000_3008, 1'b0, guest(PRIV_S));
+    gct_csr.vs_mxr = 1'b0;
+    xaccess("load with mstatus.MXR", 1, 64'h4000_3010, 1'b0, guest(PRIV_S));
+    gct_csr.mxr = 1'b0;
+    xaccess("HLVX of a G-stage read-only page", 0, 64'h4000_4000, 1'b0, guest(PRIV_S, 1'b1));
+    xaccess("load of a G-stage read-only page", 1, 64'h4000_4000, 1'b0, guest(PRIV_S));
+
+    // SUM of the VS stage only
+    map(1'b0, vs_root, 2, 64'h4000_5000, 0, leaf_of(64'h1_0000_1000, URWX), g_root, 3);
+    gct_csr.sum = 1'b1;
+    xaccess("U page from VS without vsstatus.SUM", 0, 64'h4000_5000, 1'b0, guest(PRIV_S));
+    gct_csr.sum = 1'b0;
+    gct_csr.vs_sum = 1'b1;
+    xaccess("U page from VS with vsstatus.SUM", 1, 64'h4000_5000, 1'b0, guest(PRIV_S));
+    gct_csr.vs_sum = 1'b0;
+    xaccess("U page from VU", 0, 64'h4000_5008, 1'b1, guest(PRIV_U));
+
+    // Guest physical address past Sv39x4 under vsatp Bare
+    set_guest(int'(SATP_MODE_BARE), vs_root, 1, int'(HGATP_MODE_SV39X4), g_root, 1);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    xaccess("gpa past 41 bits", 0, 64'h200_0000_0000, 1'b0, guest(PRIV_S));
+    xaccess("gpa in a G-stage page", 1, 64'h1_0000_1040, 1'b0, guest(PRIV_S));
+    set_guest(int'(SATP_MODE_BARE), vs_root, 1, int'(SATP_MODE_BARE), g_root, 1);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    xaccess("Bare under Bare", 0, 64'h1_0000_1040, 1'b0, guest(PRIV_U));
+    xaccess("Bare under Bare past 48 bits", 0, 64'h1_0000_0000_1040, 1'b1, guest(PRIV_S));
+  endtask
+
+  // Sv48 under Sv48x4 with every cache cold: at most 24 reads
+  task automatic deep_walk();
+    new_guest_tables(4);
+    map(1'b0, vs_root, 3, 64'h7F_4000_6000, 0, leaf_of(64'h2_0000_6000, SRWX), g_root, 4);
+    map(1'b1, g_root, 3, 64'h2_0000_6000, 0, leaf_of(64'h9100_6000, URWX), 0, 0);
+    set_guest(int'(SATP_MODE_SV48), vs_root, 3, int'(HGATP_MODE_SV48X4), g_root, 2);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    xaccess("Sv48 under Sv48x4", 0, 64'h7F_4000_6008, 1'b0, guest(PRIV_S));
+    $display("tb_mmu_hyp: a cold Sv48 walk under Sv48x4 took %0d PTE reads", last_reads);
+    expect_true(last_reads <= 24, $sformatf("Sv48 under Sv48x4 took %0d PTE reads", last_reads));
+    expect_true(last_reads >= 8, $sformatf("Sv48 under Sv48x4 took only %0d PTE reads", last_reads));
+    gct_csr.virt = 1'b1;
+    fetch("guest fetch", 64'h7F_4000_6100);
+    gct_csr.virt = 1'b0;
+  endtask
+
+  // H1: an entry made under vsatp Bare must not hit once the VS stage is on
+  task automatic bare_switch();
+    new_guest_tables(3);
+    map(1'b1, g_root, 2, 64'h8020_0000, 0, leaf_of(64'h9200_0000, URWX), 0, 0);
+    map(1'b0, vs_root, 2, 64'h8020_0000, 0, leaf_of(64'h1_0000_7000, URWX), g_root, 3);
+    map(1'b1, g_root, 2, 64'h1_0000_7000, 0, leaf_of(64'h9300_7000, URWX), 0, 0);
+    set_guest(int'(SATP_MODE_BARE), vs_root, 0, int'(HGATP_MODE_SV39X4), g_root, 4);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    gct_csr.virt = 1'b1;
+    gct_csr.priv = PRIV_U;
+    xaccess("H1 under vsatp Bare", 0, 64'h8020_0000, 1'b0, guest(PRIV_U));
+    fetch("H1 fetch under vsatp Bare", 64'h8020_0040);
+    set_guest(int'(SATP_MODE_SV39), vs_root, 0, int'(HGATP_MODE_SV39X4), g_root, 4);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    model.bare_switch();
+    xaccess("H1 after vsatp Sv39", 0, 64'h8020_0000, 1'b0, guest(PRIV_U));
+    fetch("H1 fetch after vsatp Sv39", 64'h8020_0040);
+    gct_csr.virt = 1'b0;
+    gct_csr.priv = PRIV_S;
+  endtask
+
+  // H2: pieces of a 2 MiB VS leaf over 4 KiB G-stage pages
+  task automatic pieces();
+    longint unsigned entry;
+    new_guest_tables(3);
+    entry = entry_of(1'b0, vs_root, 2, 64'h4000_0000, 1, g_root, 3);
+    model.write(entry, leaf_of(64'h1_0020_0000, SRWX));
+    for (int k = 0; k < 512; k += 1) begin
+      map(1'b1, g_root, 2, 64'h1_0020_0000 + 64'h1000 * k, 0, leaf_of(64'h9400_0000 + 64'h1000 * k, URWX), 0, 0);
+      map(1'b1, g_root, 2, 64'h1_0040_0000 + 64'h1000 * k, 0, leaf_of(64'h9500_0000 + 64'h1000 * k, URWX), 0, 0);
+    end
+    set_guest(int'(SATP_MODE_SV39), vs_root, 5, int'(HGATP_MODE_SV39X4), g_root, 5);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    xaccess("H2 piece 0x5000", 0, 64'h4000_5000, 1'b0, guest(PRIV_S));
+    xaccess("H2 piece 0x12_3000", 1, 64'h4012_3000, 1'b0, guest(PRIV_S));
+    xaccess("H2 piece 0x0", 0, 64'h4000_0000, 1'b0, guest(PRIV_S));
+    begin
+      scope_t scope;
+      scope.kind = SCOPE_VS;
+      scope.vmid = 5;
+      scope.asid = 5;
+      scope.is_global = 1'b0;
+      scope.leaf = 1'b1;
+      scope.va_base = 64'h4000_0000;
+      scope.va_size = 64'h20_0000;
+      model.change(entry, leaf_of(64'h1_0040_0000, SRWX), scope);
+    end
+    fence(SFENCE_GUEST, 1, 64'h4000_0000, 1, 5, 1, 5);
+    xaccess("H2 piece 0x5000 after the fence", 0, 64'h4000_5000, 1'b0, guest(PRIV_S));
+    xaccess("H2 piece 0x12_3000 after the fence", 1, 64'h4012_3000, 1'b0, guest(PRIV_S));
+  endtask
+
+  // One guest virtual page under two VMIDs, switched without a fence
+  task automatic two_vmids();
+    new_guest_tables(3);
+    map(1'b0, vs_root, 2, 64'h4000_8000, 0, leaf_of(64'h1_0000_8000, SRWX), g_root, 3);
+    map(1'b1, g_root, 2, 64'h1_0000_8000, 0, leaf_of(64'h9600_8000, URWX), 0, 0);
+    map(1'b1, g_root_b, 2, vs_root, 0, leaf_of(vs_root, PTE_V | PTE_U | PTE_A | PTE_R), 0, 0);
+    for (int l = 0; l < 3; l++) begin
+      longint unsigned table_page;
+      table_page = VS_POOL + 64'h1000 * l;
+      map(1'b1, g_root_b, 2, table_page, 0, leaf_of(table_page, PTE_V | PTE_U | PTE_A | PTE_R), 0, 0);
+    end
+    map(1'b1, g_root_b, 2, 64'h1_0000_8000, 0, leaf_of(64'h9700_8000, URWX), 0, 0);
+    set_guest(int'(SATP_MODE_SV39), vs_root, 1, int'(HGATP_MODE_SV39X4), g_root, 6);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    xaccess("VMID 6", 0, 64'h4000_8000, 1'b0, guest(PRIV_S));
+    set_guest(int'(SATP_MODE_SV39), vs_root, 1, int'(HGATP_MODE_SV39X4), g_root_b, 7);
+    xaccess("VMID 7", 0, 64'h4000_8000, 1'b0, guest(PRIV_S));
+    xaccess("VMID 7 other pipe", 1, 64'h4000_8008, 1'b0, guest(PRIV_S));
+    set_guest(int'(SATP_MODE_SV39), vs_root, 1, int'(HGATP_MODE_SV39X4), g_root, 6);
+    xaccess("VMID 6 again", 1, 64'h4000_8000, 1'b0, guest(PRIV_S));
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 1, 7);
+    xaccess("VMID 6 after a fence of VMID 7", 0, 64'h4000_8000, 1'b0, guest(PRIV_S));
+  endtask
+
+  // A fence, or a reset, after each read of a nested walk, with the leaf of
+  // the stage it orders changed before it
+  int unsigned fences_in_walk;
+
+  task automatic fence_in_walk(int kind, int at_read);
+    longint unsigned vs_entry;
+    longint unsigned g_entry;
+    scope_t          scope;
+    tlb_resp_t       answer;
+    new_guest_tables(3);
+    vs_entry = entry_of(1'b0, vs_root, 2, 64'h4000_9000, 0, g_root, 3);
+    model.write(vs_entry, leaf_of(64'h1_0000_9000, SRWX));
+    g_entry = entry_of(1'b1, g_root, 2, 64'h1_0000_9000, 0, 0, 0);
+    model.write(g_entry, leaf_of(64'h9800_9000, URWX));
+    map(1'b1, g_root, 2, 64'h1_0000_A000, 0, leaf_of(64'h9900_A000, URWX), 0, 0);
+    set_guest(int'(SATP_MODE_SV39), vs_root, 2, int'(HGATP_MODE_SV39X4), g_root, 9);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    read_latency = 12;
+    walk_reads = 0;
+    fork
+      lookup(0, 64'h4000_9000, 1'b0, guest(PRIV_S), answer);
+      begin
+        for (int waited = 0; (walk_reads < at_read) && (waited < 2000); waited++) begin
+          @(negedge clk);
+        end
+        if (walk_reads == at_read) begin
+          fences_in_walk++;
+        end
+        scope.asid = 2;
+        scope.vmid = 9;
+        scope.is_global = 1'b0;
+        scope.leaf = 1'b1;
+        case (kind)
+          0: begin
+            scope.kind = SCOPE_VS;
+            scope.va_base = 64'h4000_9000;
+            scope.va_size = 64'h1000;
+            model.change(vs_entry, leaf_of(64'h1_0000_A000, SRWX), scope);
+            fence(SFENCE_GUEST, 1, 64'h4000_9000, 1, 2, 1, 9);
+          end
+          1: begin
+            scope.kind = SCOPE_GSTAGE;
+            scope.va_base = 64'h1_0000_9000;
+            scope.va_size = 64'h1000;
+            model.change(g_entry, leaf_of(64'h9A00_9000, URWX), scope);
+            fence(SFENCE_GSTAGE, 1, 64'h1_0000_9000, 0, 0, 1, 9);
+          end
+          2: fence(SFENCE_HOST, 0, 0, 0, 0, 0, 0);
+          default: begin
+            reset_dut();
+          end
+        endcase
+      end
+    join
+    if (fill) begin
+      @(negedge clk);
+    end
+    repeat (40) @(posedge clk);
+    read_latency = 3;
+    xaccess($sformatf("after a fence of kind %0d at read %0d", kind, at_read), 0, 64'h4000_9000,
+            1'b0, guest(PRIV_S));
+  endtask
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  initial begin
+    model = new();
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    fences_in_walk = 0;
+    read_latency = 3;
+    walk_reads = 0;
+    rst_n = 1'b0;
+    gct_csr = '0;
+    gct_csr.priv = PRIV_S;
+    gct_csr.ls_priv = PRIV_S;
+    gct_csr.spvp = 1'b1;
+    gct_flush = '0;
+    csr_bus = '0;
+    sfence = '0;
+    req = '0;
+    itlb_req = '0;
+    fetch_pmp = '0;
+    host_next = HOST_POOL;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    csr_write(CSR_PMPADDR0, 64'h003F_FFFF_FFFF_FFFF);
+    csr_write(CSR_PMPCFG0, 64'h1F);
+
+    basic_cases();
+    deep_walk();
+    bare_switch();
+    pieces();
+    two_vmids();
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int at_read = 1; at_read <= 15; at_read++) begin
+        fence_in_walk(kind, at_read);
+      end
+    end
+    expect_true(fences_in_walk > 40, $sformatf("only %0d fences met their read", fences_in_walk));
+
+    $display("tb_mmu_hyp: %0d checks, %0d errors, %0d fences or resets at a chosen read of a nested walk",
+             checks, errors, fences_in_walk);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
