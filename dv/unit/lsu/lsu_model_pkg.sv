@@ -18,6 +18,16 @@ package lsu_model_pkg;
     int unsigned     stores_drained;
     int unsigned     errors;
 
+    // LR reservation and atomics
+    bit              reserved;
+    longint unsigned reserved_addr;
+    int unsigned     atomics_checked;
+
+    // Contexts expected at each address
+    enc_pkg::acc_ctx_t contexts [longint unsigned][$];
+    int unsigned       contexts_checked;
+    int unsigned       hyp_contexts_checked;
+
     function new();
       loads_checked   = 0;
       stores_drained  = 0;
@@ -126,10 +136,6 @@ package lsu_model_pkg;
 
     // LR RESERVATION AND ATOMICS
     // One reservation on the LR's address; an SC and a trap clear it.
-    bit              reserved;
-    longint unsigned reserved_addr;
-    int unsigned     atomics_checked;
-
     function void reserve(longint unsigned addr);
       reserved      = 1'b1;
       reserved_addr = addr;
@@ -201,10 +207,6 @@ package lsu_model_pkg;
     // state, and an HLV, HLVX or HSV as V=1 at hstatus.SPVP. Ops that share
     // an address may carry other marks, so every context expected for an
     // address since the last change of the CSR state is allowed there.
-    enc_pkg::acc_ctx_t contexts [longint unsigned][$];
-    int unsigned       contexts_checked;
-    int unsigned       hyp_contexts_checked;
-
     static function enc_pkg::acc_ctx_t access_context(enc_pkg::csr_state_t csr, logic [2:0] rm,
                                                       bit is_load);
       enc_pkg::acc_ctx_t ctx;

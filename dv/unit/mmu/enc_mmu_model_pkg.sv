@@ -151,6 +151,15 @@ package enc_mmu_model_pkg;
       return (access == ACCESS_LOAD) ? 5 : (access == ACCESS_STORE) ? 7 : 1;
     endfunction
 
+    // htval and htinst, or mtval2 and mtinst, of the trap a result raises
+    static function longint unsigned htval(translation_t t);
+      return (t.kind == RESULT_GUEST_PAGE_FAULT) ? (t.gpa >> 2) : 64'h0;
+    endfunction
+
+    static function int unsigned htinst(translation_t t);
+      return ((t.kind == RESULT_GUEST_PAGE_FAULT) && t.pte_read) ? int'(TINST_PTE_READ) : 0;
+    endfunction
+
     // Level of the entry a TLB may hold for a translation: the smaller leaf
     static function int entry_level(translation_t t);
       return (t.g_level < t.level) ? t.g_level : t.level;

@@ -276,8 +276,8 @@ module tb_mmu_hyp;
       ok = !answer.miss && answer.exc.valid && (int'(answer.exc.cause) == cause)
            && (answer.htrap.gva == ctx.virt);
       if (wanted.kind == RESULT_GUEST_PAGE_FAULT) begin
-        ok &= (64'(answer.htrap.gpa_shift) == (wanted.gpa >> 2))
-              && (answer.htrap.pte_read == wanted.pte_read);
+        ok &= (64'(answer.htrap.gpa_shift) == enc_mmu_model::htval(wanted))
+              && (answer.htrap.pte_read == (enc_mmu_model::htinst(wanted) == int'(TINST_PTE_READ)));
       end
     end
     if (!ok) begin
@@ -584,18 +584,21 @@ module tb_mmu_hyp;
   // the stage it orders changed before it
   int unsigned fences_in_walk;
 
-  task automatic fence_in_walk(int kind, int at_read);
+  task automatic fence_in_walk(int kind, int at_read, bit sv48);
+    int levels;
     longint unsigned vs_entry;
     longint unsigned g_entry;
     scope_t          scope;
     tlb_resp_t       answer;
-    new_guest_tables(3);
-    vs_entry = entry_of(1'b0, vs_root, 2, 64'h4000_9000, 0, g_root, 3);
+    levels = sv48 ? 4 : 3;
+    new_guest_tables(levels);
+    vs_entry = entry_of(1'b0, vs_root, levels - 1, 64'h4000_9000, 0, g_root, levels);
     model.write(vs_entry, leaf_of(64'h1_0000_9000, SRWX));
-    g_entry = entry_of(1'b1, g_root, 2, 64'h1_0000_9000, 0, 0, 0);
+    g_entry = entry_of(1'b1, g_root, levels - 1, 64'h1_0000_9000, 0, 0, 0);
     model.write(g_entry, leaf_of(64'h9800_9000, URWX));
-    map(1'b1, g_root, 2, 64'h1_0000_A000, 0, leaf_of(64'h9900_A000, URWX), 0, 0);
-    set_guest(int'(SATP_MODE_SV39), vs_root, 2, int'(HGATP_MODE_SV39X4), g_root, 9);
+    map(1'b1, g_root, levels - 1, 64'h1_0000_A000, 0, leaf_of(64'h9900_A000, URWX), 0, 0);
+    set_guest(sv48 ? int'(SATP_MODE_SV48) : int'(SATP_MODE_SV39), vs_root, 2,
+              sv48 ? int'(HGATP_MODE_SV48X4) : int'(HGATP_MODE_SV39X4), g_root, 9);
     fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
     read_latency = 12;
     walk_reads = 0;
@@ -639,7 +642,8 @@ module tb_mmu_hyp;
     end
     repeat (40) @(posedge clk);
     read_latency = 3;
-    xaccess($sformatf("after a fence of kind %0d at read %0d", kind, at_read), 0, 64'h4000_9000,
+    xaccess($sformatf("after a fence of kind %0d at read %0d of an Sv%0d walk", kind, at_read,
+                      sv48 ? 48 : 39), 0, 64'h4000_9000,
             1'b0, guest(PRIV_S));
   endtask
 
@@ -679,10 +683,13 @@ module tb_mmu_hyp;
     two_vmids();
     for (int kind = 0; kind < 4; kind++) begin
       for (int at_read = 1; at_read <= 15; at_read++) begin
-        fence_in_walk(kind, at_read);
+        fence_in_walk(kind, at_read, 1'b0);
+      end
+      for (int at_read = 1; at_read <= 24; at_read++) begin
+        fence_in_walk(kind, at_read, 1'b1);
       end
     end
-    expect_true(fences_in_walk > 40, $sformatf("only %0d fences met their read", fences_in_walk));
+    expect_true(fences_in_walk > 100, $sformatf("only %0d fences met their read", fences_in_walk));
 
     $display("tb_mmu_hyp: %0d checks, %0d errors, %0d fences or resets at a chosen read of a nested walk",
              checks, errors, fences_in_walk);

@@ -646,8 +646,8 @@ module tb_mmu_hyp_rand;
     ok = resp[pipe].exc.valid && (int'(resp[pipe].exc.cause) == cause)
          && (resp[pipe].htrap.gva == op.ctx.virt);
     if (wanted.kind == RESULT_GUEST_PAGE_FAULT) begin
-      ok &= (64'(resp[pipe].htrap.gpa_shift) == (wanted.gpa >> 2))
-            && (resp[pipe].htrap.pte_read == wanted.pte_read);
+      ok &= (64'(resp[pipe].htrap.gpa_shift) == enc_mmu_model::htval(wanted))
+            && (resp[pipe].htrap.pte_read == (enc_mmu_model::htinst(wanted) == int'(TINST_PTE_READ)));
     end else begin
       ok &= (resp[pipe].htrap.gpa_shift == '0) && !resp[pipe].htrap.pte_read;
     end
@@ -656,8 +656,7 @@ module tb_mmu_hyp_rand;
       $display("MISMATCH cycle %0d pipe %0d %s: fault %0d cause %0d gva %0d gpa>>2 %0h pte_read %0d, expected cause %0d gpa>>2 %0h pte_read %0d",
                cycle, pipe, describe(op), resp[pipe].exc.valid, resp[pipe].exc.cause,
                resp[pipe].htrap.gva, resp[pipe].htrap.gpa_shift, resp[pipe].htrap.pte_read,
-               cause, (wanted.kind == RESULT_GUEST_PAGE_FAULT) ? (wanted.gpa >> 2) : 0,
-               wanted.pte_read);
+               cause, enc_mmu_model::htval(wanted), wanted.pte_read);
     end
   endfunction
 
@@ -777,6 +776,8 @@ module tb_mmu_hyp_rand;
     int              got_cause;
     bit              leaf_checked;
     bit              ok;
+    int              fill_level;
+    int              want_level;
     ctx = '{virt: gct_csr.virt, priv: gct_csr.priv, hlvx: 1'b0};
     wanted = model.translate(itlb_vaddr, ACCESS_FETCH, state_of(ctx), 1'b0);
     if (!model.settled()) begin
@@ -806,26 +807,32 @@ module tb_mmu_hyp_rand;
     endcase
     paddr = ((64'(itlb_fill.ppn) << 12) & ~mask) | (itlb_vaddr & mask);
     ok = (itlb_fill.vaddr == itlb_vaddr) && (got_cause == want_cause);
+    // The entry is the smaller leaf, a 512 GiB one as its 1 GiB piece, and
+    // is marked as a piece where it is smaller than the VS-stage or host leaf
+    fill_level = (itlb_fill.size == PAGE_4K) ? 0 : (itlb_fill.size == PAGE_2M) ? 1 : 2;
+    want_level = enc_mmu_model::entry_level(wanted);
     if (ok && (want_cause == 0)) begin
-      ok = (paddr == wanted.paddr) && (mask <= level_mask(enc_mmu_model::entry_level(wanted)))
+      ok = (paddr == wanted.paddr)
+           && ((want_level >= int'(NO_LEAF)) || (fill_level == ((want_level > 2) ? 2 : want_level)))
+           && (!leaf_checked || (itlb_fill.piece == (fill_level < wanted.level)))
            && (itlb_fill.virt == ctx.virt)
            && (!ctx.virt || (int'(itlb_fill.vmid) == guests[active].vmid))
            && (itlb_fill.asid == (ctx.virt ? gct_csr.vsatp_asid : gct_csr.satp_asid));
     end else if (ok && itlb_fill.exc.valid) begin
       ok = (itlb_fill.htrap.gva == ctx.virt);
       if (wanted.kind == RESULT_GUEST_PAGE_FAULT) begin
-        ok &= (64'(itlb_fill.htrap.gpa_shift) == (wanted.gpa >> 2))
-              && (itlb_fill.htrap.pte_read == wanted.pte_read);
+        ok &= (64'(itlb_fill.htrap.gpa_shift) == enc_mmu_model::htval(wanted))
+              && (itlb_fill.htrap.pte_read == (enc_mmu_model::htinst(wanted) == int'(TINST_PTE_READ)));
       end
     end
     if (!ok) begin
       errors++;
-      $display("MISMATCH cycle %0d fetch %016h virt %0d priv %0d: fill for %016h cause %0d (exc %0d x %0d u %0d) paddr %012h size %0d virt %0d vmid %0d gpa>>2 %0h pte_read %0d, expected cause %0d paddr %012h level %0d gpa>>2 %0h",
+      $display("MISMATCH cycle %0d fetch %016h virt %0d priv %0d: fill for %016h cause %0d (exc %0d x %0d u %0d) paddr %012h size %0d piece %0d virt %0d vmid %0d gpa>>2 %0h pte_read %0d, expected cause %0d paddr %012h level %0d of leaf level %0d gpa>>2 %0h",
                cycle, itlb_vaddr, ctx.virt, ctx.priv, itlb_fill.vaddr, got_cause,
                itlb_fill.exc.valid, itlb_fill.x, itlb_fill.u, paddr, itlb_fill.size,
-               itlb_fill.virt, itlb_fill.vmid, itlb_fill.htrap.gpa_shift,
-               itlb_fill.htrap.pte_read, want_cause, wanted.paddr,
-               enc_mmu_model::entry_level(wanted), wanted.gpa >> 2);
+               itlb_fill.piece, itlb_fill.virt, itlb_fill.vmid, itlb_fill.htrap.gpa_shift,
+               itlb_fill.htrap.pte_read, want_cause, wanted.paddr, want_level, wanted.level,
+               wanted.gpa >> 2);
     end
   endfunction
 
