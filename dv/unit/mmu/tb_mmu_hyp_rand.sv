@@ -285,14 +285,15 @@ module tb_mmu_hyp_rand;
   endfunction
 
   // A VS table page gets its own 4 KiB G-stage leaf, readable unless it is
-  // one of the pages meant to fault, or lies in one 2 MiB leaf
+  // one of the pages meant to fault, or lies in one 2 MiB leaf. The root
+  // never faults, or no walk of that guest would get further.
   function automatic void map_table_page(int g, longint unsigned base);
     longint unsigned leaf;
     if ((guests[g].hgatp_mode == int'(SATP_MODE_BARE)) || guests[g].tables_in_superpage) begin
       return;
     end
     leaf = PTE_V | PTE_U | PTE_A | PTE_R | ((base >> 12) << PTE_PPN_LSB);
-    case ($urandom_range(0, 15))
+    case ((base == VS_POOL + g * VS_SPAN) ? 4 : $urandom_range(0, 31))
       0: leaf &= ~PTE_U;
       1: leaf = (leaf & ~PTE_R) | PTE_X;
       2: leaf &= ~PTE_A;
@@ -1006,9 +1007,9 @@ module tb_mmu_hyp_rand;
         gct_csr.ls_virt <= 1'b1;
       end
     endcase
-    gct_csr.sum    <= $urandom_range(0, 1);
+    gct_csr.sum    <= $urandom_range(0, 3) != 0;
     gct_csr.mxr    <= $urandom_range(0, 3) == 0;
-    gct_csr.vs_sum <= $urandom_range(0, 1);
+    gct_csr.vs_sum <= $urandom_range(0, 3) != 0;
     gct_csr.vs_mxr <= $urandom_range(0, 3) == 0;
     gct_csr.spvp   <= $urandom_range(0, 1);
     refetch();
