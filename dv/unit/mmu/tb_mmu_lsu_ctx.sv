@@ -1,4 +1,4 @@
-// LSU random test with HLV, HLVX and HSV marks and changing modes, checking the context of every MMU request.
+// LSU random test with hypervisor marks that checks the context of every MMU request.
 module tb_mmu_lsu_ctx;
 
   import enc_pkg::*;
