@@ -358,10 +358,16 @@ module tb_mmu_hyp;
            : 64'h3FFF_FFFF;
     checks++;
     if (!itlb_fill.valid || (got != want)
-        || ((want == 0) && (((64'(itlb_fill.ppn) << 12) & ~mask | (va & mask)) != wanted.paddr))) begin
+        || ((want == 0) && (((64'(itlb_fill.ppn) << 12) & ~mask | (va & mask)) != wanted.paddr))
+        || (itlb_fill.exc.valid && (itlb_fill.htrap.gva != ctx.virt))
+        || ((wanted.kind == RESULT_GUEST_PAGE_FAULT)
+            && ((64'(itlb_fill.htrap.gpa_shift) != enc_mmu_model::htval(wanted))
+                || (itlb_fill.htrap.pte_read != wanted.pte_read)))) begin
       errors++;
-      $display("MISMATCH %s: fetch %016h: fill %0d cause %0d ppn %09h, expected cause %0d paddr %012h",
-               what, va, itlb_fill.valid, got, itlb_fill.ppn, want, wanted.paddr);
+      $display("MISMATCH %s: fetch %016h: fill %0d cause %0d ppn %09h gva %0d gpa>>2 %0h pte_read %0d, expected cause %0d paddr %012h gpa>>2 %0h",
+               what, va, itlb_fill.valid, got, itlb_fill.ppn, itlb_fill.htrap.gva,
+               itlb_fill.htrap.gpa_shift, itlb_fill.htrap.pte_read, want, wanted.paddr,
+               enc_mmu_model::htval(wanted));
     end
     @(posedge clk);
     itlb_req <= '0;
@@ -466,6 +472,17 @@ module tb_mmu_hyp;
     gct_csr.mxr = 1'b0;
     xaccess("HLVX of a G-stage read-only page", 0, 64'h4000_4000, 1'b0, guest(PRIV_S, 1'b1));
     xaccess("load of a G-stage read-only page", 1, 64'h4000_4000, 1'b0, guest(PRIV_S));
+
+    // Fetch needs X in both stages, the VS stage checked first
+    map(1'b0, vs_root, 2, 64'h4000_B000, 0, leaf_of(64'h1_0000_4000, PTE_V | PTE_A | PTE_R), g_root, 3);
+    gct_csr.virt = 1'b1;
+    fetch("fetch of execute-only pages", 64'h4000_3040);
+    fetch("fetch of a G-stage read-only page", 64'h4000_4040);
+    fetch("fetch refused by both stages", 64'h4000_B040);
+    gct_csr.priv = PRIV_U;
+    fetch("fetch of an S page from VU", 64'h4000_3080);
+    gct_csr.priv = PRIV_S;
+    gct_csr.virt = 1'b0;
 
     // SUM of the VS stage only
     map(1'b0, vs_root, 2, 64'h4000_5000, 0, leaf_of(64'h1_0000_1000, URWX), g_root, 3);
