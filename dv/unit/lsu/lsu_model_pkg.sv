@@ -223,6 +223,10 @@ package lsu_model_pkg;
     endfunction
 
     function void expect_context(longint unsigned addr, enc_pkg::acc_ctx_t ctx);
+      if (!contexts.exists(addr)) begin
+        contexts[addr].push_back(ctx);
+        return;
+      end
       foreach (contexts[addr][i]) begin
         if (contexts[addr][i] == ctx) begin
           return;
