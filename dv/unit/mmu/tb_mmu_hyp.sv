@@ -281,8 +281,8 @@ module tb_mmu_hyp;
     end
     if (!ok) begin
       errors++;
-      $display("MISMATCH %s: %s %016h virt %0d priv %0d hlvx %0d: miss %0d exc %0d cause %0d paddr %012h gpa>>2 %0h pte_read %0d, expected kind %0d cause %0d paddr %012h gpa>>2 %0h pte_read %0d",
-               what, store ? "store" : "load", va, ctx.virt, ctx.priv, ctx.hlvx, answer.miss,
+      $display("MISMATCH cycle %0d %s: %s %016h virt %0d priv %0d hlvx %0d: miss %0d exc %0d cause %0d paddr %012h gpa>>2 %0h pte_read %0d, expected kind %0d cause %0d paddr %012h gpa>>2 %0h pte_read %0d",
+               cycle, what, store ? "store" : "load", va, ctx.virt, ctx.priv, ctx.hlvx, answer.miss,
                answer.exc.valid, answer.exc.cause, answer.paddr, answer.htrap.gpa_shift,
                answer.htrap.pte_read, wanted.kind,
                enc_mmu_model::exception_cause(store ? ACCESS_STORE : ACCESS_LOAD, wanted.kind),
@@ -372,8 +372,8 @@ module tb_mmu_hyp;
             && (!gpa_matches(64'(itlb_fill.htrap.gpa_shift), wanted)
                 || (itlb_fill.htrap.pte_read != wanted.pte_read)))) begin
       errors++;
-      $display("MISMATCH %s: fetch %016h: fill %0d cause %0d ppn %09h gva %0d gpa>>2 %0h pte_read %0d, expected cause %0d paddr %012h gpa>>2 %0h",
-               what, va, itlb_fill.valid, got, itlb_fill.ppn, itlb_fill.htrap.gva,
+      $display("MISMATCH cycle %0d %s: fetch %016h: fill %0d cause %0d ppn %09h gva %0d gpa>>2 %0h pte_read %0d, expected cause %0d paddr %012h gpa>>2 %0h",
+               cycle, what, va, itlb_fill.valid, got, itlb_fill.ppn, itlb_fill.htrap.gva,
                itlb_fill.htrap.gpa_shift, itlb_fill.htrap.pte_read, want, wanted.paddr,
                enc_mmu_model::htval(wanted));
     end
@@ -519,6 +519,11 @@ module tb_mmu_hyp;
     fetch("fetch of execute-only pages", 64'h4000_3040);
     fetch("fetch of a G-stage read-only page", 64'h4000_4040);
     fetch("fetch refused by both stages", 64'h4000_B040);
+    map(1'b0, vs_root, 2, 64'h4000_D000, 0, leaf_of(64'h1_0000_D000, SRWX), g_root, 3);
+    map(1'b1, g_root, 2, 64'h1_0000_D000, 0, leaf_of(64'h9000_D000, PTE_V | PTE_U | PTE_A | PTE_R), 0, 0);
+    xaccess("load of a G-stage read-only page before a fetch", 0, 64'h4000_D000, 1'b0,
+            guest(PRIV_S));
+    fetch("fetch of a G-stage read-only page after a load", 64'h4000_D100);
     gct_csr.priv = PRIV_U;
     refetch();
     fetch("fetch of an S page from VU", 64'h4000_3080);
