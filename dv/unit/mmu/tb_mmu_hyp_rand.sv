@@ -879,7 +879,7 @@ module tb_mmu_hyp_rand;
   // The IFU asks for fills only where fetch is translated
   function automatic bit fetch_translated();
     if (gct_csr.virt) begin
-      return 1'b1;
+      return (gct_csr.vsatp_mode != SATP_MODE_BARE) || (gct_csr.hgatp_mode != SATP_MODE_BARE);
     end
     return (gct_csr.priv != PRIV_M) && (gct_csr.satp_mode != SATP_MODE_BARE);
   endfunction
