@@ -316,7 +316,7 @@ package enc_mmu_model_pkg;
     // G stage
     // ------------------------------------------------------------------------
     // Guest physical to physical address. G-stage accesses are U-mode
-    // accesses of the original kind; the read of a VS-stage PTE needs R and
+    // accesses of the original kind. The read of a VS-stage PTE needs R and
     // takes no MXR, and mstatus.MXR widens the rest.
     function translation_t gstage(longint unsigned gpa, access_kind_e access, context_t state,
                                   bit pte_address);
@@ -400,7 +400,7 @@ package enc_mmu_model_pkg;
     // Two-stage translation
     // ------------------------------------------------------------------------
     // Each VS-stage PTE address goes through the G stage as a read before it
-    // is read; the final guest physical address goes through it as the
+    // is read, and the final guest physical address goes through it as the
     // access itself. A fault keeps the cause of the original access. With
     // check_vs the VS-stage leaf permissions are checked, else only the walk.
     function translation_t guest_translate(longint unsigned gva, access_kind_e access,
@@ -492,7 +492,8 @@ package enc_mmu_model_pkg;
     endfunction
 
     // Whether a fence orders a write of this scope. A fence with an address
-    // orders only a leaf that maps it; one with an ASID leaves global leaves.
+    // orders only a leaf that maps it, and one with an ASID leaves global
+    // leaves alone.
     // HFENCE.GVMA orders both stages of its VMID whatever address it names.
     static function bit fence_orders(sfence_t f, scope_t scope);
       bit page;

@@ -137,7 +137,7 @@ module tb_mmu_hyp_rand;
     return (64'd1 << (12 + 9 * level)) - 1;
   endfunction
 
-  // Index of an address at a level; the G-stage root takes two more bits
+  // Index of an address at a level. The G-stage root takes two more bits.
   function automatic longint unsigned index_of(longint unsigned addr, int level, bit wide);
     return (addr >> (12 + 9 * level)) & (wide ? 64'h7FF : 64'h1FF);
   endfunction
@@ -154,8 +154,7 @@ module tb_mmu_hyp_rand;
     return (host_mode == int'(SATP_MODE_SV48)) ? 3 : 2;
   endfunction
 
-  // Address of the PTE for addr at level below root, making pointer tables
-  // with new_table on the way; 0 where a leaf is in the way
+  // Table pools
   typedef enum int {
     TABLES_HOST,
     TABLES_G0,
@@ -186,6 +185,8 @@ module tb_mmu_hyp_rand;
     return base;
   endfunction
 
+  // Address of the PTE for addr at level below root, making pointer tables
+  // on the way with make. It is 0 where a leaf is in the way.
   function automatic longint unsigned entry_address(tables_e which, longint unsigned root, int top,
                                                     longint unsigned addr, int level,
                                                     bit make);
@@ -1160,7 +1161,7 @@ module tb_mmu_hyp_rand;
     fence(random_fence(scope, vaddr));
   endtask
 
-  // Reset while a walk is reading; everything cached and in flight is lost.
+  // Reset while a walk is reading, which loses everything cached and in flight.
   // Nothing is sent until the PMP is set again and the L2 TLB rows are
   // clear, as fetch waits for them after a reset.
   int unsigned resets;
