@@ -99,22 +99,22 @@
   la t0, next;                     \
   srli t0, t0, 2;                  \
   ori t0, t0, PTE_V;               \
-  la t1, table;                    \
-  sd t0, 8 * (index)(t1)
+  la t1, table + 8 * (index);      \
+  sd t0, 0(t1)
 
 #define H_LEAF(table, index, target, flags) \
   li t0, target;                            \
   srli t0, t0, 2;                           \
   ori t0, t0, flags;                        \
-  la t1, table;                             \
-  sd t0, 8 * (index)(t1)
+  la t1, table + 8 * (index);               \
+  sd t0, 0(t1)
 
 #define H_LEAF_AT(table, index, label, flags) \
   la t0, label;                               \
   srli t0, t0, 2;                             \
   ori t0, t0, flags;                          \
-  la t1, table;                               \
-  sd t0, 8 * (index)(t1)
+  la t1, table + 8 * (index);                 \
+  sd t0, 0(t1)
 
 // vsatp and hgatp. Use t0 and t1.
 #define H_ATP_VALUE(mode, id, root)                     \
