@@ -9,11 +9,13 @@ import shlex
 import subprocess
 import sys
 
+from spike_trace import RUN_MODES
+
 MODES = {"grouped": 0, "scalar": 1}
 
 # Privilege and translation modes. Each but M runs its own image from a
 # folder of that name, written with its trace by spike_trace.py.
-PRIVILEGE_MODES = ("m", "s_bare", "s_sv39", "s_sv48", "u_bare", "u_sv39", "u_sv48")
+PRIVILEGE_MODES = tuple(RUN_MODES)
 
 
 def flatten(lists, out_path):

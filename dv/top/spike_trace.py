@@ -22,10 +22,12 @@ VOLATILE_CSRS.update(range(0xB00, 0xB20))
 VOLATILE_CSRS.update(range(0xC00, 0xC20))
 
 # Run modes: the value start-up code reads from enc_run_mode (drop bit,
-# target privilege, satp MODE), one image and trace per mode
-RUN_DROP = 0x100
+# guest bit, target privilege, satp or vsatp MODE, hgatp MODE), one image
+# and trace per mode
+RUN_DROP, RUN_VIRT = 0x100, 0x200
 PRIV_U, PRIV_S = 0, 1
 SATP_BARE, SATP_SV39, SATP_SV48 = 0, 8, 9
+HGATP_BARE, HGATP_SV39X4, HGATP_SV48X4 = 0, 8, 9
 RUN_MODES = {
     "m": 0,
     "s_bare": RUN_DROP | PRIV_S,
@@ -35,6 +37,14 @@ RUN_MODES = {
     "u_sv39": RUN_DROP | PRIV_U | (SATP_SV39 << 60),
     "u_sv48": RUN_DROP | PRIV_U | (SATP_SV48 << 60),
 }
+
+# Guest modes, named guest_vsatp_hgatp (vs_sv39_sv48x4)
+for guest, privilege in (("vs", PRIV_S), ("vu", PRIV_U)):
+    for vs_name, vs_mode in (("bare", SATP_BARE), ("sv39", SATP_SV39), ("sv48", SATP_SV48)):
+        for g_name, g_mode in (("bare", HGATP_BARE), ("sv39x4", HGATP_SV39X4),
+                               ("sv48x4", HGATP_SV48X4)):
+            RUN_MODES[f"{guest}_{vs_name}_{g_name}"] = (RUN_DROP | RUN_VIRT | privilege
+                                                        | (vs_mode << 60) | (g_mode << 56))
 
 COMMIT_LINE = re.compile(r"core\s+\d+:\s+(\d)\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)")
 
@@ -219,7 +229,7 @@ def main():
     parser.add_argument("--nm", default="riscv64-unknown-elf-nm")
     parser.add_argument("--max-instructions", type=int, default=20_000_000)
     parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--mode", choices=sorted(RUN_MODES), default="m",
+    parser.add_argument("--mode", choices=list(RUN_MODES), default="m",
                         help="privilege and translation mode of the run")
     parser.add_argument("--image", help="ELF image to write for the mode, run in place of elf")
     args = parser.parse_args()

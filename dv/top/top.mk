@@ -33,16 +33,24 @@ DV_PROGRAMS   := $(DV_KERNELS) $(DV_ISA) $(DV_SYSTEM) \
 # Every program above runs in M mode. The matrix programs also run in S and
 # U mode with each translation. The vm_ programs and the page-table random
 # programs edit page tables, so they run in S mode with Sv39 and Sv48, and
-# the m_ programs set up translation themselves and run in M mode only.
-# PMP does not bind M mode, so pmp_prefetch runs in S mode with Sv39 and in
-# U mode without translation, and in the other lower modes in dv-test-long.
-# dv-test-long runs every other program in every mode.
-DV_PRIVILEGES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
+# the m_ and h_ programs set up their modes themselves and run in M mode
+# only. PMP does not bind M mode, so pmp_prefetch runs in S mode with Sv39
+# and in U mode without translation, and in the other lower modes in
+# dv-test-long. The guest modes (VS or VU, then vsatp, then hgatp) run a
+# few matrix programs each, and the kernels and gen_int_1 run in four of
+# them. dv-test-long runs every other program in every mode.
+DV_HOST_MODES := s_bare s_sv39 s_sv48 u_bare u_sv39 u_sv48
+DV_GUEST_MODES := $(foreach guest,vs vu,$(foreach stage,bare sv39 sv48, \
+                    $(addprefix $(guest)_$(stage)_,bare sv39x4 sv48x4)))
+DV_PRIVILEGES := $(DV_HOST_MODES) $(DV_GUEST_MODES)
 DV_TRANSLATED := s_sv39 s_sv48
 DV_MATRIX     ?= sort trap exception_slots bus_error pmp_granule gen_int_1 gen_irqd_5
+DV_GUEST_MATRIX ?= trap exception_slots gen_irqd_5
+DV_GUEST_KERNELS ?= $(DV_KERNELS) gen_int_1
+DV_GUEST_KERNEL_MODES ?= vs_sv39_sv39x4 vs_sv48_sv39x4 vu_bare_sv48x4 vu_sv48_sv48x4
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
 DV_PMP_MODES  := s_sv39 u_bare
-DV_ANY_MODE    = $(filter-out m_% gen_irq_% gen_irqd_%,$(DV_PROGRAMS)) $(DV_PMP_FETCH)
+DV_ANY_MODE    = $(filter-out m_% h_% gen_irq_% gen_irqd_%,$(DV_PROGRAMS)) $(DV_PMP_FETCH)
 DV_VM_SEEDS   ?= 1 2
 DV_VM_GEN     := $(addprefix gen_vm_,$(DV_VM_SEEDS))
 DV_VM_GEN_LONG := $(addprefix gen_vm_,$(DV_LONG_SEEDS))
@@ -108,7 +116,9 @@ $(foreach mode,$(DV_PRIVILEGES),$(eval $(call DV_MODE_RULE,$(mode))))
 
 dv_mode_images = $(foreach mode,$(2),$(foreach name,$(1),$(DV_PROG)/$(mode)/$(name).elf \
                    $(DV_PROG)/$(mode)/$(name).trace))
-DV_MODE_IMAGES = $(call dv_mode_images,$(DV_MATRIX),$(DV_PRIVILEGES)) \
+DV_MODE_IMAGES = $(call dv_mode_images,$(DV_MATRIX),$(DV_HOST_MODES)) \
+                 $(call dv_mode_images,$(DV_GUEST_MATRIX),$(DV_GUEST_MODES)) \
+                 $(call dv_mode_images,$(DV_GUEST_KERNELS),$(DV_GUEST_KERNEL_MODES)) \
                  $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
                  $(call dv_mode_images,$(DV_VM_GEN),$(DV_TRANSLATED)) \
                  $(call dv_mode_images,$(DV_PMP_FETCH),$(DV_PMP_MODES))
@@ -189,8 +199,12 @@ dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
 
 # Runs in the lower modes
 DV_PMP_RUN   = $(DV_RUN) --tag .pmp --privileges $(call dv_list,$(DV_PMP_MODES)) $(DV_PMP_FETCH)
-DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
-                 $(DV_MATRIX) \
+DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_HOST_MODES)) \
+                 $(DV_MATRIX); \
+               $(DV_RUN) --tag .guest $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_GUEST_MODES)) \
+                 $(DV_GUEST_MATRIX); \
+               $(DV_RUN) --tag .guest_kernels --privileges $(call dv_list,$(DV_GUEST_KERNEL_MODES)) \
+                 $(DV_GUEST_KERNELS) \
                $(if $(DV_VM),; $(DV_RUN) --tag .vm $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_TRANSLATED)) \
                  $(DV_VM)) \
                $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN)) \

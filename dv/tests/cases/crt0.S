@@ -216,6 +216,9 @@ enc_drop:
   csrw mcounteren, t0
   csrw scounteren, t0
 
+  andi t0, s10, ENC_RUN_VIRT
+  bnez t0, enc_drop_guest
+
   # Target privilege
   andi t1, s10, ENC_RUN_PRIV_MASK
   slli t0, t1, 11
@@ -231,9 +234,8 @@ enc_drop:
   # machine handler.
   call enc_supervisor_vector
   csrw stvec, t0
-  la t0, enc_trap_entry
-  la t1, enc_default_trap_entry
-  bne t0, t1, 3f
+  call enc_default_handler
+  bnez t0, 3f
   li t0, ENC_MEDELEG
   csrw medeleg, t0
 3:
@@ -246,10 +248,11 @@ enc_drop:
   csrw satp, a0
   sfence.vma
 4:
-
-  # Known register state, then the drop
   la t0, enc_sync
   csrw mepc, t0
+
+  # Known register state, then the drop
+enc_enter:
   .irp n, 1,2,3,4,5,6,7,8,9,10,11,12,13,14,15,16,17,18,19,20,21,22,23,24,25,26,27,28,29,30,31
   li x\n, 0
   .endr
@@ -257,6 +260,83 @@ enc_drop:
   fmv.d.x f\n, x0
   .endr
   mret
+
+  # Guest runs
+  # Both HS and VS take traps at the supervisor vector. VS mode is entered
+  # by MRET with MPV, and VU mode by MRET to HS and SRET with SPV there.
+enc_drop_guest:
+  li t0, MSTATUS_MPP_S
+  csrs mstatus, t0
+  li t0, 7
+  csrw hcounteren, t0
+  li t0, MSTATUS_FS_INITIAL
+  andi t1, s10, ENC_RUN_PRIV_MASK
+  bnez t1, 5f
+  # The guest handler reads the instruction of a VU trap
+  li t1, MSTATUS_SUM
+  or t0, t0, t1
+5:
+  csrw vsstatus, t0
+
+  # Guest delegation
+  call enc_supervisor_vector
+  csrw stvec, t0
+  csrw vstvec, t0
+  call enc_default_handler
+  bnez t0, 6f
+  li t0, ENC_MEDELEG | ENC_MEDELEG_HS
+  csrw medeleg, t0
+  li t0, ENC_HEDELEG
+  csrw hedeleg, t0
+6:
+
+  # G stage, then the VS stage in guest physical memory, which the G stage
+  # maps one to one
+  srli a0, s10, ENC_RUN_HGATP_SHIFT
+  andi a0, a0, 0xf
+  beqz a0, 7f
+  call enc_build_gstage
+  csrw hgatp, a0
+7:
+  srli a0, s10, ENC_RUN_SATP_SHIFT
+  beqz a0, 8f
+  andi a1, s10, ENC_RUN_PRIV_MASK
+  call enc_build_tables
+  csrw vsatp, a0
+8:
+  .option push
+  .option arch, +h
+  hfence.gvma
+  hfence.vvma
+  .option pop
+
+  # Entry
+  la t0, enc_sync
+  andi t1, s10, ENC_RUN_PRIV_MASK
+  beqz t1, 9f
+  csrw mepc, t0
+  li t0, MSTATUS_MPV
+  csrs mstatus, t0
+  j enc_enter
+9:
+  csrw sepc, t0
+  li t0, MSTATUS_SPP
+  csrc sstatus, t0
+  li t0, HSTATUS_SPV
+  csrs hstatus, t0
+  la t0, enc_guest_entry
+  csrw mepc, t0
+  j enc_enter
+
+enc_guest_entry:
+  sret
+
+  # Nonzero in t0 when the program brings its own machine handler
+enc_default_handler:
+  la t0, enc_trap_entry
+  la t1, enc_default_trap_entry
+  sub t0, t0, t1
+  ret
 
   # Page tables
   # In a0 the satp mode, in a1 the target privilege. Returns satp in a0. Both
@@ -369,9 +449,95 @@ enc_build_tables:
   or a0, t0, t1
   ret
 
+  # G-stage tables
+  # In a0 the hgatp mode. Returns hgatp in a0. Guest physical addresses map
+  # one to one with the layout of the VS tables: 1 GiB leaves below
+  # 0x8000_0000 and above 0xBFFF_FFFF, 2 MiB leaves between, and the image
+  # region in 4 KiB pages under Sv39x4 or one 2 MiB leaf under Sv48x4.
+  # Sv48x4 puts its 16 KiB root above the table of 1 GiB entries, which is
+  # itself the Sv39x4 root. G-stage accesses are user accesses, so every
+  # leaf has U.
+  .globl enc_build_gstage
+enc_build_gstage:
+  mv t6, a0
+  li t5, PTE_LEAF | PTE_U
+  li t4, 0x80000000
+  la t0, enc_gt_root
+  li t1, HGATP_MODE_SV39X4
+  beq t6, t1, 1f
+  la t0, enc_gt_giga
+1:
+
+  # 1 GiB table
+  sd t5, 0(t0)
+  li t2, 0x40000000 >> 2
+  or t2, t2, t5
+  sd t2, 8(t0)
+  li t2, 0xc0000000 >> 2
+  or t2, t2, t5
+  sd t2, 24(t0)
+  la t2, enc_gt_mega
+  srli t2, t2, 2
+  ori t2, t2, PTE_V
+  sd t2, 16(t0)
+
+  # 2 MiB table
+  la t0, enc_gt_mega
+  li t2, 512
+  srli t3, t4, 2
+  li a2, 0x200000 >> 2
+  or t3, t3, t5
+2:
+  sd t3, 0(t0)
+  add t3, t3, a2
+  addi t0, t0, 8
+  addi t2, t2, -1
+  bnez t2, 2b
+
+  # Image region in 4 KiB pages for Sv39x4
+  li t0, HGATP_MODE_SV39X4
+  bne t6, t0, 4f
+  la t2, enc_gt_image
+  srli t3, t2, 2
+  ori t3, t3, PTE_V
+  la t1, enc_gt_mega
+  sd t3, 0(t1)
+  srli t3, t4, 2
+  or t3, t3, t5
+  li t1, 512
+  li a2, 0x1000 >> 2
+3:
+  sd t3, 0(t2)
+  add t3, t3, a2
+  addi t2, t2, 8
+  addi t1, t1, -1
+  bnez t1, 3b
+  j 5f
+
+  # Sv48x4 root
+4:
+  la t0, enc_gt_root
+  la t2, enc_gt_giga
+  srli t2, t2, 2
+  ori t2, t2, PTE_V
+  sd t2, 0(t0)
+
+  # hgatp
+5:
+  la t0, enc_gt_root
+  srli t0, t0, 12
+  li t1, ENC_RUN_VMID
+  slli t1, t1, HGATP_VMID_SHIFT
+  or t0, t0, t1
+  slli t1, t6, ENC_RUN_SATP_SHIFT
+  or a0, t0, t1
+  ret
+
   # Default supervisor handler
-  # The same as the machine one. An environment call from U or S reports
-  # cause 11, the value programs see in M-mode runs.
+  # The same as the machine one. An environment call from U, S or VS
+  # reports cause 11, the value programs see in M-mode runs. In guest runs
+  # HS and VS share it, and HS reads the instruction at a guest address,
+  # which the tables map one to one.
   .align 2
   .globl enc_supervisor_trap
 enc_supervisor_trap:
@@ -386,7 +552,7 @@ enc_supervisor_trap:
   csrw sepc, t5
   csrr t6, scause
   addi t5, t6, -8
-  sltiu t5, t5, 2
+  sltiu t5, t5, 3
   beqz t5, 2f
   li t6, 11
 2:
@@ -426,3 +592,16 @@ enc_pt_super:
   .skip 4096
 enc_pt_spare:
   .skip 4096 * ENC_SPARE_PAGES
+
+  # G-stage tables of the guest runs, outside the supervisor pages
+  .section .enc_gtables, "aw", @nobits
+  .align 14
+  .globl enc_gt_root, enc_gt_giga, enc_gt_mega, enc_gt_image
+enc_gt_root:
+  .skip 4 * 4096
+enc_gt_giga:
+  .skip 4096
+enc_gt_mega:
+  .skip 4096
+enc_gt_image:
+  .skip 4096

@@ -43,6 +43,7 @@ SECTIONS
   } > ram
   .enc_tables ALIGN(4096) (NOLOAD) : { *(.enc_tables) } > ram
   enc_boot_end = .;
+  .enc_gtables ALIGN(16384) (NOLOAD) : { *(.enc_gtables) } > ram
   ASSERT(enc_boot_end - enc_boot_base <= 16 * 4096,
          "the supervisor region outgrows its mapped pages")
 }
