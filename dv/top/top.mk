@@ -77,7 +77,7 @@ $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_SYSTEM))): $(DV_PROG)/%.elf: \
 	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
 
 $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_DIRECTED))): $(DV_PROG)/%.elf: \
-    $(DV_CASES)/directed/%.S $(DV_DEPS) | $(DV_PROG)
+    $(DV_CASES)/directed/%.S $(wildcard $(DV_CASES)/directed/*.h) $(DV_DEPS) | $(DV_PROG)
 	$(DV_CC) $(DV_CFLAGS) $(DV_CRT0) $< -o $@
 
 $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_MEASURE))): $(DV_PROG)/%.elf: \

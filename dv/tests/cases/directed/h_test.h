@@ -70,9 +70,10 @@
   csrw mepc, t0;                    \
   mret
 
-// Leave HS (or M) by SRET for a privilege and V at a label
-#define HS_ENTER(spp, spv, label) \
-  li t0, MSTATUS_SPP;             \
+// Leave HS (or M) by SRET for a privilege and V at a label. SPIE is
+// cleared so that HS keeps SIE off through the traps that follow.
+#define HS_ENTER(spp, spv, label)     \
+  li t0, MSTATUS_SPP | MSTATUS_SPIE;  \
   csrc sstatus, t0;               \
   li t0, spp << 8;                \
   csrs sstatus, t0;               \
