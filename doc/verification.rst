@@ -9,7 +9,7 @@ from Spike, never from the design.
 
 Spike comes from the PyPI package ``spike``, which installs the binary as
 ``riscv/data/bin/spike`` inside the package. It runs with
-``--isa=rv64gc_zicntr`` (the core has the ``cycle``, ``time`` and
+``--isa=rv64gch_zicntr`` (the core has the ``cycle``, ``time`` and
 ``instret`` CSRs) and with 1 MiB of memory at 0x4000_0000 for the I/O
 programs and 256 MiB at 0x8000_0000. Spike builds its device tree
 with ``dtc``, so the Debian package ``device-tree-compiler`` must be
@@ -327,6 +327,13 @@ The programs in ``dv/tests/cases/directed/`` are assembled without RVC, so
 their group boundaries follow from the code: a group ends after a taken
 jump and holds at most three micro-ops, a store taking two.
 
+The ``h_`` programs start in M and enter HS, U, VS and VU themselves,
+with ``hgatp`` Bare unless noted. Their handlers in M, HS and VS
+(``directed/h_test.h``) read every trap register of their level, so the
+comparison checks ``stval``, ``htval``, ``htinst``, ``hstatus`` and the
+others at each trap. A handler resumes after the trapping instruction, and
+after an environment call it stays in its own mode.
+
 .. list-table:: Directed programs
    :header-rows: 1
 
@@ -495,6 +502,52 @@ jump and holds at most three micro-ops, a store taking two.
        (access faults), and an AMO to a page on the slave-error range of
        memory (an access fault from its ownership fill), four rounds, each
        ``stval`` read and compared. Runs with ``+L2_ERRORS``
+   * - ``h_trap_return``
+     - Traps and returns through the five modes: VS traps kept in M with
+       MPV, an MRET with MPV and MPP = M that stays in M, loads under MPRV
+       with MPV and MPP = M, S and then MPV clear through a G stage that
+       maps guest physical 0x8040_0000 onto the image (zero, the image
+       word, zero), HS to VS by SRET with SPV, VS to VU by SRET in VS,
+       traps delegated by ``hedeleg`` to VS and kept in HS, SPVP set by a
+       trap from VS, cleared by one from VU and kept by traps from HS and
+       U, GVA on a breakpoint in VU, VU entered by MRET with MPV, and VS
+       entered by SRET from M
+   * - ``h_vs_csr``
+     - Different values in every VS register and its HS counterpart, read
+       through the supervisor addresses in VS (Sv39, one to one) and
+       written there, then read back in HS through the VS addresses; a
+       VSSI raised through ``sip`` in VS; ``hgeie``, ``hgeip`` and
+       ``hstatus.VGEIN`` read zero
+   * - ``h_hlv``
+     - HLV, HLVX and HSV of every width from HS with SPVP set and clear
+       over VS pages that are supervisor, user, execute-only and read-only:
+       SUM, MXR of both levels, HLVX needing execute, and the page faults
+       with their guest virtual ``stval``; the same from U with
+       ``hstatus.HU`` and illegal without it. Then design review finding
+       H5: a trap from VU and then one from VS, whose handler reads the
+       trapping instruction at ``sepc`` with HLVX.HU
+   * - ``h_virtual``
+     - Every virtual-instruction case of VS (hypervisor and VS CSRs,
+       HLV, HLVX, HSV, both HFENCEs, counters closed by ``hcounteren``,
+       SRET with VTSR, WFI with VTW, SFENCE.VMA and ``satp`` with VTVM)
+       and of VU (design review finding H4: SRET, SFENCE.VMA, WFI,
+       supervisor, hypervisor and VS CSRs, counters closed by
+       ``scounteren`` or ``hcounteren``), against the cases that stay
+       illegal (M-level CSRs, MRET, WFI with TW, counters closed by
+       ``mcounteren``, FP with either FS off, hypervisor instructions from
+       U without HU, HFENCE.GVMA, ``hgatp`` and ``satp`` in HS with TVM).
+       Each trap's ``stval`` is read and compared
+   * - ``h_vs_irq``
+     - VS-level interrupts raised through ``hvip``: VSSI taken in VS when
+       the guest sets SIE, with the supervisor code; VSEI, VSSI and VSTI
+       at once, taken in that order; VSTI and VSEI taken in VU whatever
+       the guest's SIE; VSSI kept in HS by ``hideleg``, taken from VS and
+       VU with code 2 and in HS only with SIE
+   * - ``h_wfi``
+     - WFI in VS with VTW (virtual instruction) and without it, where it
+       wakes on a VSSI that the guest's SIE masks; WFI in VU with VTW
+       clear and set (virtual instruction); WFI in HS with VTW, which
+       wakes on a VSSI kept in HS; WFI with TW in VS and VU (illegal)
 
 Random programs
 ~~~~~~~~~~~~~~~
@@ -724,7 +777,9 @@ which a supervisor interrupt is taken at all. ``gen_irqd_5`` is also a
 matrix program, so it runs in the six lower modes, among them ``s_sv39``
 and ``u_sv39``: there the delegated interrupts must reach the supervisor
 handler through ``stvec``, and the machine ones must take S and U mode to
-the machine handler.
+the machine handler. It also runs in the 18 guest modes, where
+``hideleg`` is clear, so the delegated interrupts must reach HS through
+``stvec`` from VS and VU whatever the guest's SIE.
 
 At the end of the run the testbench prints the number of lines raised,
 raised on a scalar flush, and taken within 16 cycles of a scalar flush,
@@ -744,7 +799,7 @@ fails the test when a group of more than one instruction completes after
 Privilege and translation modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A program runs in one of seven modes, chosen by the doubleword
+A program runs in one of 25 modes, chosen by the doubleword
 ``enc_run_mode`` in its image. ``spike_trace.py --mode`` writes a copy of
 the image with the value set and the reference trace of that copy, so the
 core and Spike run the same image and no plusarg is needed. The copies lie
@@ -765,6 +820,14 @@ in ``build/dv/prog/<mode>/``.
    * - ``u_bare``, ``u_sv39``, ``u_sv48``
      - 0x100 with ``satp.MODE`` 0, 8 or 9 in bits 63:60
      - U mode
+   * - ``vs_<vsatp>_<hgatp>``, such as ``vs_sv39_sv48x4``
+     - 0x301 with ``vsatp.MODE`` 0, 8 or 9 in bits 63:60 and
+       ``hgatp.MODE`` 0, 8 or 9 in bits 59:56
+     - VS mode, with ``vsatp`` Bare, Sv39 or Sv48 under ``hgatp`` Bare,
+       Sv39x4 or Sv48x4
+   * - ``vu_<vsatp>_<hgatp>``
+     - 0x300 with the same fields
+     - VU mode, under the same nine pairs
 
 In M mode the start-up code does what it always did, at the same
 addresses. In the other modes it sets PMP entry 15 to pass everything and
@@ -809,14 +872,40 @@ Every leaf has A and D set, is readable, writable and executable, and
 carries U in user runs. Eight spare table pages (``enc_pt_spare``) are
 left for programs that edit tables in S mode.
 
+In the guest modes the start-up code builds the VS tables above in guest
+physical memory, which the G stage maps one to one, and the G-stage tables
+in their own section after the supervisor pages (``enc_gt_root``, 16 KiB
+and aligned to it, ``enc_gt_giga``, ``enc_gt_mega`` and
+``enc_gt_image``). The G stage mirrors the layout of the VS tables: 1 GiB
+leaves outside 0x8000_0000 to 0xBFFF_FFFF, 2 MiB leaves inside it, and the
+image region as 4 KiB leaves under Sv39x4 or one 2 MiB leaf under Sv48x4.
+Every G-stage leaf carries U, A and D. Sv48x4 puts its root above the table
+of 1 GiB entries. The pairs therefore give every mix of page sizes, such as
+a 2 MiB guest page held as 4 KiB pieces in ``vs_sv48_sv39x4``. ``vsatp``
+takes ASID 1 and ``hgatp`` VMID 1.
+
+A guest run delegates the exceptions of the host runs with ``medeleg`` and
+sends them on to VS with ``hedeleg`` (bits 1 to 8, 12, 13 and 15). The
+environment call from VS, the guest-page faults and the virtual
+instruction go to HS. HS and VS share the supervisor handler, which reports
+environment calls from VS as cause 11 too. It runs at ``stvec`` in HS with
+``satp`` Bare and at ``vstvec`` in VS, and reads the trapping instruction
+at its guest virtual address, which is the same address in every table.
+VU runs set ``vsstatus.SUM``. ``hcounteren`` opens the counters, and
+``vsstatus.FS`` starts Initial like ``mstatus.FS``. VS is entered by MRET
+with MPV, and VU by MRET to HS and SRET with SPV.
+
 Run names add the mode between program and dispatch mode
 (``top.sort.u_sv39.grouped``); M-mode runs keep their names. CI runs
 ``sort``, ``trap``, ``exception_slots``, ``bus_error``, ``pmp_granule``,
-``gen_int_1`` and ``gen_irqd_5`` in all seven modes, the ``vm_`` directed programs and
+``gen_int_1`` and ``gen_irqd_5`` in M and the six S and U modes, ``trap``,
+``exception_slots`` and ``gen_irqd_5`` in all 18 guest modes, the four
+kernels and ``gen_int_1`` in ``vs_sv39_sv39x4``, ``vs_sv48_sv39x4``,
+``vu_bare_sv48x4`` and ``vu_sv48_sv48x4``, the ``vm_`` directed programs and
 ``gen_vm_1`` and ``gen_vm_2`` in ``s_sv39`` and ``s_sv48``,
 ``pmp_prefetch`` in ``s_sv39`` and ``u_bare``,
 and every other program in M mode. ``make dv-test-long`` runs every
-program but the ``m_`` ones in every mode. PMP does not bind M mode
+program but the ``m_`` and ``h_`` ones in every mode. PMP does not bind M mode
 without a locked entry, so ``pmp_prefetch`` runs only in the lower modes,
 and ``make dv-pmp`` runs it alone in its two. A program that reads M-mode CSRs (``csr``,
 ``trap``) takes illegal-instruction traps in S and U mode on both sides,
