@@ -3,12 +3,7 @@
 
 #include "enc_test.h"
 
-#define MSTATUS_MPP_S      0x800
-#define MSTATUS_GVA        (1 << 38)
-#define MSTATUS_MPV        (1 << 39)
 #define HSTATUS_GVA        0x40
-#define HSTATUS_SPV        0x80
-#define HSTATUS_SPVP       0x100
 #define HSTATUS_HU         0x200
 #define HSTATUS_TRAP_BITS  (HSTATUS_GVA | HSTATUS_SPV | HSTATUS_SPVP)
 
