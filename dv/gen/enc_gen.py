@@ -65,6 +65,10 @@ class Stream:
         """Lines for the data section."""
         return []
 
+    def text(self):
+        """Lines for the text section after main, such as handlers."""
+        return []
+
 
 class DependencyChain(Stream):
     """Each op reads the result of the one before it."""
@@ -701,6 +705,409 @@ sret
             self.fence(vaddr, [self.rng.choice([1, 2, 3])])
 
 
+# Hypervisor CSRs the CSR stream writes, with the mask of bits it changes.
+# vsatp, hgatp, henvcfg, htinst, mtinst, htval and mtval2 are only read,
+# because a write would change the translation of HLV or is WARL where the
+# reference keeps more than the core. hstatus changes only in the bits that
+# act in V=1 or on HLV (GVA, SPVP, HU, VTVM, VTW, VTSR).
+HYP_WRITTEN = {
+    "hedeleg": None, "hideleg": None, "hvip": None, "hcounteren": None,
+    "htimedelta": None, "hgeie": None, "hstatus": 0x700340,
+    "vsstatus": ~0x2, "vsie": None, "vstvec": None, "vsscratch": None, "vsepc": None,
+    "vscause": None, "vstval": None, "vsip": None,
+}
+HYP_READ = ["vsatp", "hgatp", "henvcfg", "htinst", "htval", "mtinst", "mtval2", "hgeip",
+            "hie", "hip"]
+HLV_LOADS = [("hlv.b", 1), ("hlv.bu", 1), ("hlv.h", 2), ("hlv.hu", 2), ("hlv.w", 4),
+             ("hlv.wu", 4), ("hlv.d", 8)]
+HLVX_LOADS = [("hlvx.hu", 2), ("hlvx.wu", 4)]
+HSV_STORES = [("hsv.b", 1), ("hsv.h", 2), ("hsv.w", 4), ("hsv.d", 8)]
+
+# PMP entry 15 as in the lower-mode runs, so that HLV and HSV of M-mode runs
+# pass the PMP check of their V=1 privilege
+HYP_MACHINE_INIT = """  .globl enc_machine_init
+enc_machine_init:
+  li t0, -1
+  csrw pmpaddr15, t0
+  li t0, 0x1f << 56
+  csrw pmpcfg2, t0
+  ret"""
+
+
+class HypervisorCsrStream(Stream):
+    """Writes and reads of the hypervisor and VS CSRs.
+
+    The program runs unchanged in every mode: M and HS reach these CSRs, a
+    guest raises a virtual-instruction exception and U an illegal
+    instruction, which the handlers step over. No write changes what HS or
+    M code does, and no VS interrupt can be taken, because hie stays zero.
+    """
+
+    weight = 2
+
+    def generate(self):
+        p = self.program
+        if self.rng.random() < 0.25:
+            name = self.rng.choice(HYP_READ)
+            p.emit(f"csrr {self.register()}, {name}")
+            return
+        name = self.rng.choice(sorted(HYP_WRITTEN))
+        mask = HYP_WRITTEN[name]
+        value = self.register()
+        if mask is not None:
+            masked = self.register()
+            while masked == value:
+                masked = self.register()
+            p.emit(f"li {masked}, {mask:#x}")
+            p.emit(f"and {masked}, {masked}, {value}")
+            value = masked
+        operation = self.rng.choice(["csrw", "csrs", "csrc"] if mask is None else ["csrs", "csrc"])
+        p.emit(f"{operation} {name}, {value}")
+        p.emit(f"csrr {self.register()}, {name}")
+        p.emit(f"mv {self.register()}, t6")
+
+
+class HypervisorTrapStream(Stream):
+    """HLV, HLVX and HSV on the alias window, misaligned ones among them, and
+    hypervisor fences. They run in M, in HS and, with hstatus.HU, in U. A
+    guest gets a virtual-instruction exception and U without HU an illegal
+    instruction. The handler's cause in t6 is copied after each."""
+
+    weight = 2
+
+    def generate(self):
+        p = self.program
+        address = self.register()
+        choice = self.rng.randrange(6)
+        if choice < 4:
+            table = [HLV_LOADS, HLV_LOADS, HLVX_LOADS, HSV_STORES][choice]
+            name, size = self.rng.choice(table)
+            offset = self.rng.randrange(0, WINDOW_BYTES, size)
+            if size > 1 and self.rng.random() < 0.15:
+                offset = min(offset + self.rng.randrange(1, size), WINDOW_BYTES - size)
+            p.emit(f"addi {address}, s0, {offset}")
+            target = self.register()
+            p.emit(f"{name} {target}, ({address})")
+        elif choice == 4:
+            p.emit(f"hfence.vvma {self.register()}, {self.register()}")
+        else:
+            p.emit(f"hfence.gvma {self.rng.choice(['zero', self.register()])}, "
+                   f"{self.rng.choice(['zero', self.register()])}")
+        p.emit(f"mv {self.register()}, t6")
+
+
+# Two-stage windows of the guest page-table stream. The G stage maps guest
+# physical 0x1_0000_0000 in 4 KiB pages (arena pages 0 to 15, then the two
+# VS tables of the fault window) and 0x1_0020_0000 with one 2 MiB leaf on
+# the image region. Guest virtual windows, each onto the arena:
+#   0x1_0000_0000  VS 4 KiB pages over G 4 KiB pages, the VS tables included
+#   0x1_0020_0000  one VS 2 MiB page over G 4 KiB pages
+#   0x1_0040_0000  VS 4 KiB pages over the G 2 MiB leaf
+#   0x1_4000_0000  one VS 1 GiB page over a G 1 GiB leaf on the image region
+#   0x1_8000_0000  VS tables in G pages 16 and 17, which the stream can take away
+HVM_GPA = 0x1_0000_0000
+HVM_GPA_SUPER = 0x1_0020_0000
+HVM_WINDOW_4K = 0x1_0000_0000
+HVM_WINDOW_OVER_4K = 0x1_0020_0000
+HVM_WINDOW_OVER_2M = 0x1_0040_0000
+HVM_WINDOW_1G = 0x1_4000_0000
+HVM_WINDOW_TABLES = 0x1_8000_0000
+HVM_TABLE_PAGES = (16, 17)
+HVM_ASID = 1               # the ASID of the start-up code's vsatp
+G_LEAF_ALL = 0xDF          # V, R, W, X, U, A and D
+HVM_WINDOWS = ["4k", "over_4k", "over_2m", "1g", "tables"]
+
+HVM_MACHINE_INIT = """  .globl enc_machine_init
+enc_machine_init:
+  # G stage: slot 4 of the 1 GiB table of either root, slot 5 a 1 GiB leaf
+  la t0, hvm_gmega
+  srli t0, t0, 2
+  ori t0, t0, 1
+  li t1, (0x80000000 >> 2) | 0xdf
+  la t2, enc_gt_root
+  sd t0, 32(t2)
+  sd t1, 40(t2)
+  la t2, enc_gt_giga
+  sd t0, 32(t2)
+  sd t1, 40(t2)
+  la t2, hvm_gmega
+  la t0, hvm_gpage
+  srli t0, t0, 2
+  ori t0, t0, 1
+  sd t0, 0(t2)
+  li t1, (0x80000000 >> 2) | 0xdf
+  sd t1, 8(t2)
+  la t0, hvm_gpage
+  la t1, hvm_arena
+  srli t1, t1, 2
+  ori t1, t1, 0xdf
+  li t2, 18
+  li t3, 1024
+1:
+  sd t1, 0(t0)
+  add t1, t1, t3
+  addi t0, t0, 8
+  addi t2, t2, -1
+  bnez t2, 1b
+
+  # VS stage: slot 4 a 2 MiB table, slot 5 a 1 GiB leaf, slot 6 the tables
+  # in G pages 16 and 17
+  la t2, enc_pt_giga
+  la t0, hvm_vmega
+  srli t0, t0, 2
+  ori t0, t0, 1
+  sd t0, 32(t2)
+  li t0, (0x140000000 >> 2) | 0xcf
+  sd t0, 40(t2)
+  li t0, ((0x100000000 + 16 * 4096) >> 2) | 1
+  sd t0, 48(t2)
+  la t2, hvm_vmega
+  la t0, hvm_vpage
+  srli t0, t0, 2
+  ori t0, t0, 1
+  sd t0, 0(t2)
+  li t0, (0x100000000 >> 2) | 0xcf
+  sd t0, 8(t2)
+  la t0, hvm_vpage + 4096
+  srli t0, t0, 2
+  ori t0, t0, 1
+  sd t0, 16(t2)
+  li t0, ((0x100000000 + 17 * 4096) >> 2) | 1
+  la t2, hvm_table
+  sd t0, 0(t2)
+
+  # 4 KiB VS leaves: over G 4 KiB pages (18, the tables included), over the
+  # G 2 MiB leaf (16), and in the fault window's own table (16)
+  la t0, hvm_vpage
+  la t2, hvm_table + 4096
+  li t1, (0x100000000 >> 2) | 0xcf
+  li t3, 1024
+  li t4, 18
+2:
+  sd t1, 0(t0)
+  sd t1, 0(t2)
+  add t1, t1, t3
+  addi t0, t0, 8
+  addi t2, t2, 8
+  addi t4, t4, -1
+  bnez t4, 2b
+  la t0, hvm_vpage + 4096
+  la t1, hvm_arena
+  li t2, 0x80000000
+  sub t1, t1, t2
+  li t2, 0x100200000
+  add t1, t1, t2
+  srli t1, t1, 2
+  ori t1, t1, 0xcf
+  li t4, 16
+3:
+  sd t1, 0(t0)
+  add t1, t1, t3
+  addi t0, t0, 8
+  addi t4, t4, -1
+  bnez t4, 3b
+  ret"""
+
+
+class GuestPageTableStream(PageTableStream):
+    """Loads and stores through two-stage windows, run in VS mode with vsatp
+    Sv39 or Sv48 under hgatp Sv39x4 or Sv48x4.
+
+    VS leaves lose A, D, W, R or V or gain U, each change followed by a
+    guest fence that covers it, and the guest handler of the page-table
+    stream repairs them. G leaves lose W, R, X, U, A, D or V, or become
+    read-only or execute-only, and HFENCE.GVMA follows. From VS the fence is
+    a virtual-instruction exception, and the HS handler fences every VMID
+    for the guest. A guest-page fault, also one met on a VS table of the
+    fault window, is repaired by the HS handler, which gives the G leaf at
+    htval every permission, fences and returns to the access.
+    """
+
+    weight = 8
+
+    def prologue(self):
+        return ["la tp, vm_save", "la t0, vm_trap", "csrw stvec, t0"]
+
+    def data(self):
+        lines = ["  .align 12", "hvm_arena:"]
+        for _ in range(VM_ARENA_PAGES):
+            for _ in range(VM_ARENA_BYTES // 8):
+                lines.append(f"  .dword {self.rng.getrandbits(64):#x}")
+            lines.append("  .align 12")
+        lines += ["hvm_table:", "  .skip 2 * 4096", "hvm_gmega:", "  .skip 4096",
+                  "hvm_gpage:", "  .skip 4096", "hvm_vmega:", "  .skip 4096",
+                  "hvm_vpage:", "  .skip 2 * 4096",
+                  "  .align 3", "vm_save:", "  .dword 0, 0, 0, 0", "hvm_hs_save:",
+                  "  .dword 0",
+                  "  .globl enc_va_windows", "enc_va_windows:",
+                  f"  .dword {HVM_WINDOW_4K:#x}, {18 * 4096:#x}, hvm_arena",
+                  f"  .dword {HVM_WINDOW_OVER_4K:#x}, {18 * 4096:#x}, hvm_arena",
+                  f"  .dword {HVM_WINDOW_OVER_2M:#x}, {VM_ARENA_PAGES * 4096:#x}, hvm_arena",
+                  f"  .dword {HVM_WINDOW_1G:#x}, 0x40000000, {VM_IMAGE:#x}",
+                  f"  .dword {HVM_WINDOW_TABLES:#x}, {VM_ARENA_PAGES * 4096:#x}, hvm_arena",
+                  "  .dword 0, 0, 0"]
+        return lines
+
+    def text(self):
+        handler = """  .globl enc_supervisor_vector
+enc_supervisor_vector:
+  la t0, hvm_hs_trap
+  ret
+
+  # HS handler
+  .align 2
+hvm_hs_trap:
+  csrw sscratch, t0
+  la t5, hvm_hs_save
+  sd t1, 0(t5)
+  csrr t6, scause
+  addi t0, t6, -22
+  beqz t0, 4f
+  addi t0, t6, -20
+  bltz t0, 5f
+  addi t0, t6, -23
+  bgtz t0, 5f
+
+  # Guest-page fault: repair the G leaf of the guest physical page. htinst
+  # is read only for the commit comparison.
+  csrr t0, htinst
+  csrr t5, htval
+  srli t5, t5, 10
+  li t0, 0x100000
+  sub t5, t5, t0
+  sltiu t0, t5, 18
+  beqz t0, 1f
+  slli t5, t5, 3
+  la t0, hvm_gpage
+  add t5, t5, t0
+  j 2f
+1:
+  addi t5, t5, -512
+  sltiu t0, t5, 512
+  beqz t0, 5f
+  la t5, hvm_gmega + 8
+2:
+  ld t0, 0(t5)
+  ori t0, t0, 0xdf
+  sd t0, 0(t5)
+  hfence.gvma
+  j 7f
+
+  # Virtual instruction: fence for the guest and step over it
+4:
+  hfence.gvma
+5:
+  csrr t5, sepc
+  lhu t0, 0(t5)
+  andi t0, t0, 3
+  addi t0, t0, -3
+  bnez t0, 6f
+  addi t5, t5, 2
+6:
+  addi t5, t5, 2
+  csrw sepc, t5
+  addi t0, t6, -8
+  sltiu t0, t0, 3
+  beqz t0, 7f
+  li t6, 11
+7:
+  la t5, hvm_hs_save
+  ld t1, 0(t5)
+  csrr t0, sscratch
+  sret"""
+        return [HVM_MACHINE_INIT, handler]
+
+    def access(self, window=None, page=None):
+        p = self.program
+        base, scratch = self.pair()
+        value = self.register()
+        window = window or self.rng.choice(HVM_WINDOWS)
+        store = self.rng.random() < 0.5
+        name, size = self.rng.choice(STORES if store else LOADS)
+        if page is None:
+            page = self.rng.randrange(VM_ARENA_PAGES)
+        offset = self.rng.randrange(0, VM_ARENA_BYTES, size)
+        if window == "1g":
+            p.emit(f"la {base}, hvm_arena + {page * 4096 + offset}")
+            p.emit(f"li {scratch}, {HVM_WINDOW_1G - VM_IMAGE:#x}")
+            p.emit(f"add {base}, {base}, {scratch}")
+        else:
+            start = {"4k": HVM_WINDOW_4K, "over_4k": HVM_WINDOW_OVER_4K,
+                     "over_2m": HVM_WINDOW_OVER_2M, "tables": HVM_WINDOW_TABLES}[window]
+            p.emit(f"li {base}, {start + page * 4096 + offset:#x}")
+        p.emit(f"{name} {value}, 0({base})")
+
+    def change_gstage(self):
+        """A G leaf loses permissions, then the guest's HFENCE.GVMA."""
+        p = self.program
+        entry, value = self.pair()
+        choice = self.rng.random()
+        if choice < 0.3:
+            page = self.rng.choice(HVM_TABLE_PAGES)
+            window = "tables"
+        elif choice < 0.8:
+            page = self.rng.randrange(VM_ARENA_PAGES)
+            window = self.rng.choice(["4k", "over_4k"])
+        else:
+            page = None
+            window = "over_2m"
+        edits = ["andi {0}, {0}, -5", "andi {0}, {0}, -3", "andi {0}, {0}, -9",
+                 "andi {0}, {0}, -17", "andi {0}, {0}, -65", "andi {0}, {0}, -129",
+                 "andi {0}, {0}, -2", "andi {0}, {0}, -133", "andi {0}, {0}, -7"]
+        address = "hvm_gmega + 8" if page is None else f"hvm_gpage + {8 * page}"
+        p.emit(f"la {entry}, {address}")
+        p.emit(f"ld {value}, 0({entry})")
+        p.emit(self.rng.choice(edits).format(value))
+        p.emit(f"sd {value}, 0({entry})")
+        rs1 = self.rng.choice(["zero", entry])
+        p.emit(f"hfence.gvma {rs1}, {self.rng.choice(['zero', value])}")
+        if self.rng.random() < 0.7:
+            access_page = self.rng.randrange(VM_ARENA_PAGES) if page is None or page >= 16 \
+                else page
+            self.access(window, access_page)
+
+    def change_vs(self):
+        """A VS leaf changes as in the one-stage stream, then a guest fence."""
+        p = self.program
+        entry, value = self.pair()
+        leaf = self.rng.choice(["4k", "over_4k", "over_2m", "1g", "tables"])
+        page = self.rng.randrange(VM_ARENA_PAGES)
+        address = {"4k": f"hvm_vpage + {8 * page}", "over_4k": "hvm_vmega + 8",
+                   "over_2m": f"hvm_vpage + {4096 + 8 * page}", "1g": "enc_pt_giga + 40",
+                   "tables": f"hvm_table + {4096 + 8 * page}"}[leaf]
+        start = {"4k": HVM_WINDOW_4K, "over_4k": HVM_WINDOW_OVER_4K,
+                 "over_2m": HVM_WINDOW_OVER_2M, "1g": HVM_WINDOW_1G,
+                 "tables": HVM_WINDOW_TABLES}[leaf]
+        if leaf in ("over_4k", "1g"):
+            vaddr = start + self.rng.randrange(1 << (21 if leaf == "over_4k" else 30))
+        else:
+            vaddr = start + page * 4096 + self.rng.randrange(4096)
+        edits = ["andi {0}, {0}, -65", "andi {0}, {0}, -129", "andi {0}, {0}, -5",
+                 "andi {0}, {0}, -2", "andi {0}, {0}, -7", "ori {0}, {0}, 16"]
+        p.emit(f"la {entry}, {address}")
+        p.emit(f"ld {value}, 0({entry})")
+        p.emit(self.rng.choice(edits).format(value))
+        p.emit(f"sd {value}, 0({entry})")
+        self.fence(vaddr, [HVM_ASID])
+        if self.rng.random() < 0.7:
+            self.access(leaf, page)
+
+    def generate(self):
+        p = self.program
+        kind = self.rng.random()
+        if kind < 0.4:
+            self.access()
+        elif kind < 0.65:
+            self.change_gstage()
+        elif kind < 0.9:
+            self.change_vs()
+        else:
+            bit = self.rng.choice(["0x40000", "0x80000"])
+            value = self.register()
+            p.emit(f"li {value}, {bit}")
+            p.emit(f"{self.rng.choice(['csrs', 'csrc'])} sstatus, {value}")
+
+
 STREAMS = [DependencyChain, AliasStream, BranchStream, LoopStream, CsrStream, FpStream,
            TrapStream]
 
@@ -711,6 +1118,10 @@ PROFILES = {
     "atomic": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream, AmoStream,
                LrScStream, FenceStream, IoStream],
     "vm": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream, PageTableStream],
+    "hyp": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream,
+            HypervisorCsrStream, HypervisorTrapStream],
+    "hvm": [DependencyChain, AliasStream, BranchStream, LoopStream, TrapStream,
+            HypervisorTrapStream, GuestPageTableStream],
 }
 
 
@@ -803,6 +1214,8 @@ def generate(seed, length, profile="full", irq=False, delegate=False):
     weights = [kind.weight for kind in PROFILES[profile]]
     p = program
     p.lines.append('#include "enc_test.h"')
+    if profile in ("hyp", "hvm"):
+        p.lines.append("  .option arch, +h")
     p.lines.append("  .text")
     p.lines.append("  .globl main")
     p.label("main")
@@ -828,9 +1241,20 @@ def generate(seed, length, profile="full", irq=False, delegate=False):
         p.lines.append(IRQ_VECTOR.format(enables=IRQ_ENABLES,
                                          delegated=IRQ_DELEGATED if delegate else 0,
                                          status=IRQ_STATUS))
-    if profile == "vm":
+    if profile in ("vm", "hvm"):
         for line in PageTableStream.handler():
             p.lines.append(line if line.endswith(":") else f"  {line}")
+    extra = [HYP_MACHINE_INIT] if profile == "hyp" else []
+    for stream in streams:
+        for block in stream.text():
+            if block not in extra:
+                extra.append(block)
+    if extra:
+        p.lines.append("  .text")
+        p.lines.append("  .option push")
+        p.lines.append("  .option norvc")
+        p.lines.extend(extra)
+        p.lines.append("  .option pop")
     p.lines.append("  .data")
     p.lines.append("  .align 8")
     p.label("alias_window")
