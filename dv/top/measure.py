@@ -170,6 +170,9 @@ def main():
     parser.add_argument("--mode", default="grouped")
     parser.add_argument("--load-to-use-in", action="append", default=[],
                         help="privilege and translation mode of extra load-to-use runs")
+    parser.add_argument("--guest-beside", action="append", default=[],
+                        help="GUEST=HOST: load-to-use of a guest mode beside that of a host mode, "
+                             "both also given to --load-to-use-in")
     parser.add_argument("--stack-in", action="append", default=[],
                         help="privilege and translation mode of extra kernel runs")
     args = parser.parse_args()
@@ -248,11 +251,30 @@ def main():
     if rows:
         print(f"Load-to-use table (target {LOAD_TO_USE_TARGET} cycles over the loads not "
               f"rejected):")
-        print("  source mode    loads  mean worst | all loads  mean worst | rejects")
+        width = max(len(row[1]) for row in rows) + 1
+        print(f"  source {'mode'.ljust(width)}loads  mean worst | all loads  mean worst | rejects")
         for label, privilege, clean_count, clean_mean, clean_worst, count, mean, worst, \
                 total, reasons in rows:
-            print(f"  {label:<6} {privilege:<7}{clean_count:>5} {clean_mean:>5.2f} "
+            print(f"  {label:<6} {privilege:<{width}}{clean_count:>5} {clean_mean:>5.2f} "
                   f"{clean_worst:>5} | {count:>9} {mean:>5.2f} {worst:>5} | {total} ({reasons})")
+
+    # Guest figures beside the host ones of the same translation. The target
+    # holds for the guest alone, and the host figure is given for comparison.
+    by_mode = {(row[0], row[1]): row for row in rows}
+    for pair in args.guest_beside:
+        guest, _, host = pair.partition("=")
+        for label in ("cache", "SQ"):
+            guest_row = by_mode.get((label, guest))
+            host_row = by_mode.get((label, host))
+            if guest_row is None:
+                print(f"Load-to-use from the {label} in {guest} beside {host}: guest not measured")
+                missing.append(f"{label} {guest}")
+                continue
+            beside = "host not measured" if host_row is None else \
+                f"{host_row[3]:.2f} in {host} (worst {host_row[4]})"
+            print(f"Load-to-use from the {label} in {guest}: {guest_row[3]:.2f} cycles (worst "
+                  f"{guest_row[4]}) against {LOAD_TO_USE_TARGET}, "
+                  f"{verdict(guest_row[3] <= LOAD_TO_USE_TARGET)}, beside {beside}")
 
     # First correct-path dispatch, from the EX cycle of a mispredicted branch of
     # the random-direction loop to the dispatch of the group at its target

@@ -223,24 +223,28 @@ dv-test-long: dv-programs-long
 	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN_LONG))
 
 # Target figures from grouped-dispatch runs of the kernels and measurement programs
-# Load-to-use is measured again with Sv39 and Sv48 translation in S mode, and
-# the kernels run again in S mode with Sv39 for their CPI stacks. The SQ
-# figure takes the loads of ltu_sq from main to its end mark, so that the
+# Load-to-use is measured again with Sv39 and Sv48 translation in S mode and
+# in VS mode with Sv39 under Sv39x4, where it is reported beside S mode with
+# Sv39. The kernels run again in S mode with Sv39 for their CPI stacks. The
+# SQ figure takes the loads of ltu_sq from main to its end mark, so that the
 # start code's loads stay out of it.
 DV_LTU        := ltu_cache ltu_sq
+DV_LTU_GUEST  := vs_sv39_sv39x4
+DV_LTU_MODES  := $(DV_TRANSLATED) $(DV_LTU_GUEST)
 DV_STACK_MODES := s_sv39
 DV_LTU_WINDOW := --plusargs "ltu_sq=+PIPE_WINDOW=ltu_sq_chase:main:enc_mark_ltu_sq_end"
 
 dv-measure: $(call dv_images,$(DV_KERNELS) $(DV_MEASURE)) \
-    $(call dv_mode_images,$(DV_LTU),$(DV_TRANSLATED)) \
+    $(call dv_mode_images,$(DV_LTU),$(DV_LTU_MODES)) \
     $(call dv_mode_images,$(DV_KERNELS),$(DV_STACK_MODES))
 	-$(DV_RUN) --tag .measure --modes grouped $(DV_LTU_WINDOW) $(DV_KERNELS) $(DV_MEASURE)
-	-$(DV_RUN) --tag .measure --modes grouped --privileges $(call dv_list,$(DV_TRANSLATED)) \
+	-$(DV_RUN) --tag .measure --modes grouped --privileges $(call dv_list,$(DV_LTU_MODES)) \
 	  $(DV_LTU_WINDOW) $(DV_LTU)
 	-$(DV_RUN) --tag .measure --modes grouped --privileges $(call dv_list,$(DV_STACK_MODES)) \
 	  $(DV_KERNELS)
 	$(DV_PYTHON) dv/top/measure.py --logs $(DV_LOGS) \
-	  $(addprefix --load-to-use-in ,$(DV_TRANSLATED)) $(addprefix --stack-in ,$(DV_STACK_MODES))
+	  $(addprefix --load-to-use-in ,$(DV_LTU_MODES)) --guest-beside $(DV_LTU_GUEST)=s_sv39 \
+	  $(addprefix --stack-in ,$(DV_STACK_MODES))
 
 dv-reset: SEED = $(DV_SIM_SEED)
 dv-reset: $(call dv_images,sort memcpy gen_int_1)
