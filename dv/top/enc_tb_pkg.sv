@@ -169,6 +169,7 @@ package enc_tb_pkg;
   } store_kind_e;
 
   localparam int FLAG_SKIP_VALUE = 1;
+  localparam longint unsigned RUN_VIRT = 'h200;  // guest bit of enc_run_mode
 
   // An I/O write seen on the port
   typedef struct {
@@ -272,6 +273,11 @@ package enc_tb_pkg;
       end
       $fclose(fd);
       sync_pc = symbol("enc_sync");
+      // Guest runs start at the guest entry, whose first trap shows V set
+      if (symbol("enc_guest_sync") != '1 && symbol("enc_run_mode") != '1
+          && (mem_read_dword(symbol("enc_run_mode")) & RUN_VIRT) != 0) begin
+        sync_pc = symbol("enc_guest_sync");
+      end
       tohost  = symbol("tohost");
       irq_vector   = symbol("enc_irq_vector");
       irq_end      = symbol("enc_irq_end");

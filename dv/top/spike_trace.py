@@ -235,7 +235,9 @@ def main():
     args = parser.parse_args()
 
     symbols = elf_symbols(args.elf, args.nm)
-    for name in ("enc_sync", "tohost"):
+    # Guest runs are compared from the guest entry, which shows V set
+    sync = "enc_guest_sync" if RUN_MODES[args.mode] & RUN_VIRT else "enc_sync"
+    for name in (sync, "tohost"):
         if name not in symbols:
             sys.exit(f"spike_trace: {args.elf} has no symbol {name}")
     if args.mode != "m" or args.image:
@@ -256,7 +258,7 @@ def main():
         command, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True, bufsize=1 << 20
     )
     with open(args.trace, "w") as out:
-        count, exit_value = convert(process.stderr, symbols["enc_sync"], symbols["tohost"], out,
+        count, exit_value = convert(process.stderr, symbols[sync], symbols["tohost"], out,
                                     va_windows(args.elf, symbols))
 
     # Spike polls tohost only now and then, so it runs on after the write
@@ -268,10 +270,10 @@ def main():
         process.kill()
         sys.exit(f"spike_trace: {args.elf} timed out")
     if exit_value is None:
-        sys.exit(f"spike_trace: {args.elf} never wrote tohost ({count} commits after enc_sync)")
+        sys.exit(f"spike_trace: {args.elf} never wrote tohost ({count} commits after {sync})")
     if exit_value != 1 or status != 0:
         sys.exit(f"spike_trace: {args.elf} failed on the reference (tohost {exit_value:#x}, status {status})")
-    print(f"spike_trace: {count} commits from enc_sync to the tohost write")
+    print(f"spike_trace: {count} commits from {sync} to the tohost write")
 
 
 if __name__ == "__main__":

@@ -282,6 +282,8 @@ enc_drop_guest:
   call enc_supervisor_vector
   csrw stvec, t0
   csrw vstvec, t0
+  li t0, 1 << 22
+  csrw medeleg, t0
   call enc_default_handler
   bnez t0, 6f
   li t0, ENC_MEDELEG | ENC_MEDELEG_HS
@@ -311,7 +313,7 @@ enc_drop_guest:
   .option pop
 
   # Entry
-  la t0, enc_sync
+  la t0, enc_guest_sync
   andi t1, s10, ENC_RUN_PRIV_MASK
   beqz t1, 9f
   csrw mepc, t0
@@ -592,6 +594,21 @@ enc_pt_super:
   .skip 4096
 enc_pt_spare:
   .skip 4096 * ENC_SPARE_PAGES
+
+  # Guest entry
+  # Comparison starts here in guest runs, at an instruction that commits.
+  # The hstatus read is a virtual instruction in VS and VU, which HS takes,
+  # while it would be a legal read or an illegal instruction in HS and U,
+  # so the trace shows that V is set. Programs with their own machine
+  # handler still have it sent to HS.
+  .section .enc_guest, "ax", @progbits
+  .globl enc_guest_sync
+enc_guest_sync:
+  li t6, 0
+  csrr zero, hstatus
+  li t5, 0
+  li t6, 0
+  j enc_sync
 
   # G-stage tables of the guest runs, outside the supervisor pages
   .section .enc_gtables, "aw", @nobits

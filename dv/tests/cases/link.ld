@@ -36,8 +36,11 @@ SECTIONS
   __stack_top = .;
   _end = .;
 
+  /* Guest entry, on the image's own pages */
+  .enc_guest __stack_top : { *(.enc_guest) } > ram
+
   /* Supervisor code and page tables of the lower-mode runs */
-  .enc_boot ALIGN(__stack_top, 0x200000) : {
+  .enc_boot ALIGN(0x200000) : {
     enc_boot_base = .;
     *(.enc_boot)
   } > ram
