@@ -83,6 +83,23 @@ round:
   li t0, 2
   bne s5, t0, round
 
+  # HSV from M meets the same G-stage leaves
+  csrw medeleg, zero
+  mv s10, s9
+  H_CLEAR
+  li a1, VA(0)
+  H_TRY(hsv.d a1, (a1))
+  H_EXPECT(REC_CAUSE, CAUSE_STORE_GUEST, 64)
+  H_EXPECT(REC_TVAL, VA(0), 65)
+  H_EXPECT(REC_GPA, GPA(0) >> 2, 66)
+  H_EXPECT(REC_INST, 0, 67)
+  H_EXPECT(REC_STATUS, 1, 68)
+  H_CLEAR
+  li a1, VA(1) + 24
+  H_TRY(hsv.w a1, (a1))
+  H_EXPECT(REC_CAUSE, CAUSE_STORE_GUEST, 69)
+  H_CLEAR
+
   # Page 0 writable after a fence by its guest physical address
   H_LEAF_AT(h_gpage, 0, h_pages, H_G_LEAF)
   li t0, GPA(0) >> 2
