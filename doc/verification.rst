@@ -511,7 +511,8 @@ after an environment call it stays in its own mode.
        traps delegated by ``hedeleg`` to VS and kept in HS, SPVP set by a
        trap from VS, cleared by one from VU and kept by traps from HS and
        U, GVA on a breakpoint in VU, VU entered by MRET with MPV, and VS
-       entered by SRET from M
+       entered by SRET from M. HFENCE.GVMA runs for every VMID and for
+       VMID 1
    * - ``h_vs_csr``
      - Different values in every VS register and its HS counterpart, read
        through the supervisor addresses in VS (Sv39, one to one) and
@@ -540,8 +541,8 @@ after an environment call it stays in its own mode.
    * - ``h_vs_irq``
      - VS-level interrupts raised through ``hvip``: VSSI taken in VS when
        the guest sets SIE, with the supervisor code; VSEI, VSSI and VSTI
-       at once, taken in that order; VSTI and VSEI taken in VU whatever
-       the guest's SIE; VSSI kept in HS by ``hideleg``, taken from VS and
+       at once, taken in that order; VSTI, VSSI and VSEI taken in VU
+       whatever the guest's SIE; VSSI kept in HS by ``hideleg``, taken from VS and
        VU with code 2 and in HS only with SIE
    * - ``h_wfi``
      - WFI in VS with VTW (virtual instruction) and without it, where it
@@ -894,6 +895,14 @@ at its guest virtual address, which is the same address in every table.
 VU runs set ``vsstatus.SUM``. ``hcounteren`` opens the counters, and
 ``vsstatus.FS`` starts Initial like ``mstatus.FS``. VS is entered by MRET
 with MPV, and VU by MRET to HS and SRET with SPV.
+
+Both enter at ``enc_guest_sync``, a few instructions placed right above
+the stack, on the image's own pages, which jump to ``enc_sync``. Guest runs
+are compared from there on both sides, so the trace starts with a read of
+``hstatus`` that must trap to HS as a virtual instruction. The handlers
+would otherwise hide whether V is set at all, since HS and VS share them
+and the environment call from VS is reported as cause 11. The virtual
+instruction goes to HS even in programs with their own machine handler.
 
 Run names add the mode between program and dispatch mode
 (``top.sort.u_sv39.grouped``); M-mode runs keep their names. CI runs

@@ -67,7 +67,8 @@ main:
   ENC_CHECK(a2, 0x5a5a0f0f12345678, 7)
   ENC_CHECK(a3, 0, 8)
   csrw hgatp, zero
-  hfence.gvma
+  li t0, ENC_RUN_VMID
+  hfence.gvma zero, t0
 
   # Delegation to HS and on to VS
   li t0, (1 << CAUSE_ILLEGAL) | (1 << CAUSE_BREAKPOINT) | (1 << CAUSE_ECALL_U) | (1 << CAUSE_ECALL_VS)

@@ -73,7 +73,20 @@ main:
   ENC_CHECK(t6, CAUSE_ECALL_U, 8)
   csrw hvip, zero
 
-  # VSEI raised while in VU, with the enable set by the guest
+  # VSSI taken in VU
+  li t0, HIP_VSSIP
+  csrw hvip, t0
+  li t0, 0x2
+  csrw vsie, t0
+  li t6, 0
+  HS_ENTER(0, 1, 20f)
+20:
+  CHECK_IRQ(1, 20b, 20)
+  ecall
+  ENC_CHECK(t6, CAUSE_ECALL_U, 21)
+  csrw hvip, zero
+
+  # VSEI pending through VS and VU, taken in VU once vsie enables it
   li t0, HIP_VSEIP
   csrw hvip, t0
   csrw vsie, zero
