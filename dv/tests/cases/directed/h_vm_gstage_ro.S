@@ -158,3 +158,9 @@ guest_write:
   .align 3
 records:
   .skip RECORD * 5
+
+  # The reference logs the guest store by its virtual address
+  .globl enc_va_windows
+enc_va_windows:
+  .dword H_VA_PAGES, 0x4000, h_pages
+  .dword 0, 0, 0
