@@ -36,13 +36,17 @@ SECTIONS
   __stack_top = .;
   _end = .;
 
+  /* Guest entry, on the image's own pages */
+  .enc_guest __stack_top : { *(.enc_guest) } > ram
+
   /* Supervisor code and page tables of the lower-mode runs */
-  .enc_boot ALIGN(__stack_top, 0x200000) : {
+  .enc_boot ALIGN(0x200000) : {
     enc_boot_base = .;
     *(.enc_boot)
   } > ram
   .enc_tables ALIGN(4096) (NOLOAD) : { *(.enc_tables) } > ram
   enc_boot_end = .;
+  .enc_gtables ALIGN(16384) (NOLOAD) : { *(.enc_gtables) } > ram
   ASSERT(enc_boot_end - enc_boot_base <= 16 * 4096,
          "the supervisor region outgrows its mapped pages")
 }
