@@ -914,7 +914,12 @@ kernels and ``gen_int_1`` in ``vs_sv39_sv39x4``, ``vs_sv48_sv39x4``,
 ``gen_vm_1`` and ``gen_vm_2`` in ``s_sv39`` and ``s_sv48``,
 ``pmp_prefetch`` in ``s_sv39`` and ``u_bare``,
 and every other program in M mode. ``make dv-test-long`` runs every
-program but the ``m_`` and ``h_`` ones in every mode. PMP does not bind M mode
+program but the ``m_`` and ``h_`` ones in every mode, except that
+``frm_reserved``, ``irq_wfi``, ``mstatus_traps`` and ``priv_delegation``
+stay out of the guest modes and ``pmp_prefetch`` runs in the VU ones only.
+The first four switch modes by their own MRET and SRET flows, which fail
+on Spike itself in a guest, and the machine handler of ``pmp_prefetch``
+knows the environment calls of S and U only. PMP does not bind M mode
 without a locked entry, so ``pmp_prefetch`` runs only in the lower modes,
 and ``make dv-pmp`` runs it alone in its two. A program that reads M-mode CSRs (``csr``,
 ``trap``) takes illegal-instruction traps in S and U mode on both sides,

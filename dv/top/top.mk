@@ -51,6 +51,13 @@ DV_GUEST_KERNEL_MODES ?= vs_sv39_sv39x4 vs_sv48_sv39x4 vu_bare_sv48x4 vu_sv48_sv
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
 DV_PMP_MODES  := s_sv39 u_bare
 DV_ANY_MODE    = $(filter-out m_% h_% gen_irq_% gen_irqd_%,$(DV_PROGRAMS)) $(DV_PMP_FETCH)
+
+# Programs that switch modes by their own MRET and SRET flows fail on Spike
+# itself in every guest mode, and pmp_prefetch's machine handler knows the
+# environment calls of S and U only, so it runs in the VU modes alone.
+DV_HOST_ONLY  := frm_reserved irq_wfi mstatus_traps priv_delegation
+DV_ANY_GUEST   = $(filter-out $(DV_HOST_ONLY) $(DV_PMP_FETCH),$(DV_ANY_MODE))
+DV_VU_MODES    = $(filter vu_%,$(DV_GUEST_MODES))
 DV_VM_SEEDS   ?= 1 2
 DV_VM_GEN     := $(addprefix gen_vm_,$(DV_VM_SEEDS))
 DV_VM_GEN_LONG := $(addprefix gen_vm_,$(DV_LONG_SEEDS))
@@ -193,7 +200,9 @@ $(patsubst %,$(DV_PROG)/gen_atom_%.elf,$(DV_ATOM_SEEDS)): $(DV_PROG)/gen_atom_%.
 dv-programs: $(call dv_images,$(DV_PROGRAMS)) $(DV_MODE_IMAGES)
 
 dv-programs-long: $(call dv_images,$(DV_GEN_LONG)) \
-    $(call dv_mode_images,$(DV_ANY_MODE),$(DV_PRIVILEGES)) \
+    $(call dv_mode_images,$(DV_ANY_MODE),$(DV_HOST_MODES)) \
+    $(call dv_mode_images,$(DV_ANY_GUEST),$(DV_GUEST_MODES)) \
+    $(call dv_mode_images,$(DV_PMP_FETCH),$(DV_VU_MODES)) \
     $(call dv_mode_images,$(DV_VM),$(DV_TRANSLATED)) \
     $(call dv_mode_images,$(DV_VM_GEN_LONG),$(DV_TRANSLATED))
 
@@ -217,8 +226,11 @@ dv-test: dv-programs
 
 dv-test-long: dv-programs-long
 	-$(DV_RUN) --tag .long $(DV_GEN_LONG)
-	-$(DV_RUN) --tag .long_modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_PRIVILEGES)) \
+	-$(DV_RUN) --tag .long_modes $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_HOST_MODES)) \
 	  $(DV_ANY_MODE)
+	-$(DV_RUN) --tag .long_guest $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_GUEST_MODES)) \
+	  $(DV_ANY_GUEST)
+	-$(DV_RUN) --tag .long_guest_pmp --privileges $(call dv_list,$(DV_VU_MODES)) $(DV_PMP_FETCH)
 	$(if $(DV_VM),-$(DV_RUN) --tag .long_vm $(DV_PLUSARGS) --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM))
 	$(if $(DV_VM_GEN_LONG),$(DV_RUN) --tag .long_vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN_LONG))
 
