@@ -101,12 +101,12 @@ filled the DTLB.
 
 ``mmu_lsu_fill`` is high for one cycle whenever a request from a load-pipe
 slot ends, whether it filled a DTLB or ended in a fault, and once after
-every SFENCE.VMA. Every load rejected for a TLB miss recycles on it. The
+every fence. Every load rejected for a TLB miss recycles on it. The
 DTLB arrays are written at the end of that cycle, so the recycled load,
 which reaches A1 at least four cycles later, finds the entry. A fault
 result is written into one of two fault records, and the recycled load then
-takes the fault. The records are cleared by ``gct_flush`` and by
-SFENCE.VMA.
+takes the fault. The records are cleared by ``gct_flush`` and by every
+fence.
 
 Misses and the L2 TLB
 ---------------------
@@ -208,6 +208,244 @@ The global bit of the entry is set when any PTE on the path has G set. A
 marked as a piece. A leaf with D clear is entered, and a store through it
 takes a page fault. The hardware never writes A or D.
 
+Nested walks
+------------
+
+A miss whose context has kind guest is walked in both stages by one
+walker. The walker reads the VS-stage tables of ``vsatp`` at guest physical
+addresses and translates each of those addresses in the G stage of
+``hgatp`` before it reads the PTE. After the VS-stage leaf it translates
+the final guest physical address the same way. Every read of either stage
+goes out on ``mmu_lsu_walk_req`` one at a time, is PMP-checked as an S-mode
+read and is read through LS1 as for a host walk. The slot records
+``vsatp``, ``hgatp``, ``vsstatus.SUM`` and both MXR bits when it takes the
+miss, so a walk started later uses the registers its context was built
+from.
+
+For each G-stage translation the walker asks for a lookup of the guest
+physical page with kind G-stage and its VMID. The lookup uses the M0 and M1
+stages of the miss slots, with the walkers ahead of every slot and taking
+turns between themselves, so a walker waits at most one cycle for the
+other and never for a slot. In M1 the L2 TLB gives a G-stage entry, which
+translates the page at once. Otherwise the PTE cache gives the deepest
+G-stage table it holds for the page, or the walk starts at the root of
+``hgatp``. The root of Sv39x4 and Sv48x4 is 16 KiB with an 11-bit index
+(guest physical bits 40:30 and 49:39), and the two low bits of the root's
+page number are ignored. A walk never waits on the other walk or on a
+slot, while a slot may wait for the walkers' lookups.
+
+The walker caches what it reads:
+
+* every non-leaf PTE of the S, VS or G stage goes into the PTE cache,
+  tagged with its kind and VMID (a VS-stage entry holds the guest physical
+  page of the next table);
+* every G-stage leaf goes into the L2 TLB as a G-stage entry for the 4 KiB
+  guest physical page touched;
+* the combined leaf goes into the L2 TLB when it is 4 KiB, and into the
+  DTLBs or the ITLB through the fill stage.
+
+Combined leaves
+~~~~~~~~~~~~~~~
+
+The fill leaf of a guest walk has kind guest, the VMID and the ASID of the
+miss, and the physical page of the 4 KiB page touched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``size``
+     - the smaller of the VS-stage and G-stage leaves (4 KiB after a G-stage
+       L2 TLB hit); under ``hgatp`` Bare the VS-stage leaf, under ``vsatp``
+       Bare the G-stage leaf
+   * - ``piece``
+     - set when ``size`` is smaller than the VS-stage leaf
+   * - ``perm``
+     - R, W, X, U and D of the VS-stage leaf. Under ``vsatp`` Bare R, W, X
+       and D are set and U is set for a U-mode access only, so the lookup
+       must not check these bits while ``vsatp`` is Bare
+   * - ``gperm``
+     - R, W, X and D of the G-stage leaf, all set under ``hgatp`` Bare
+   * - ``g``
+     - any G bit on the VS-stage path
+
+A G-stage superpage under a 4 KiB guest page is entered as the 4 KiB piece
+touched, and a 2 MiB guest page over 4 KiB G-stage pages as the 4 KiB
+piece touched with ``piece`` set.
+
+Checks and faults
+~~~~~~~~~~~~~~~~~
+
+A guest walk checks both leaves for the access that started it, so that a
+miss refused by a hit entry's G-stage bits ends in the guest-page fault
+instead of a fill that is refused again. For the same reason a guest miss
+joins only a walk of the same page, context and access, and a miss with
+``gstage_refused`` set takes no L2 TLB hit, neither for its combined entry
+nor for the G-stage entry of its final address.
+
+The VS-stage leaf is checked first, by the privilege rules of the hit
+checks below with ``vsstatus.SUM`` and the MXR bit of either status
+register. HLVX needs X. A G-stage leaf is checked as a U-mode access and
+needs U and A, and:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - G-stage leaf needs
+   * - VS-stage PTE read
+     - R (MXR does not apply)
+   * - load
+     - R, or X with ``mstatus.MXR``
+   * - store or AMO
+     - R, W and D
+   * - fetch, HLVX
+     - X
+
+.. list-table:: Results of a guest walk
+   :header-rows: 1
+
+   * - Found
+     - Result
+   * - VS-stage PTE not valid, W without R, bits 63:54 set, non-leaf at
+       level 0 or with D, A or U, misaligned leaf, A clear, or the leaf
+       refuses the access
+     - ``RESULT_PAGE_FAULT``
+   * - the same in a G-stage PTE, a G-stage leaf without U, or a guest
+       physical address with bits above 40 (Sv39x4) or 49 (Sv48x4) set
+     - ``RESULT_GUEST_PAGE_FAULT``
+   * - PMP refusal or ``err`` on a read of either stage, a PTE address or
+       leaf page above 48 bits, or under ``hgatp`` Bare a guest physical
+       address above 48 bits
+     - ``RESULT_ACCESS_FAULT``
+
+With a guest-page fault ``fill_gfault_o.gpa_shift`` holds the guest
+physical address shifted right by two, and ``pte_read`` is set when the
+address was that of a VS-stage PTE (review finding H3). For a VS-stage PTE
+the address is exact. For the final address bits 9:0 are zero, because the
+walk has only the page, and the unit that keeps the virtual address puts
+its bits 11:2 there. A guest fetch under ``vsatp`` Bare with any of bits
+63:50 set is answered by the fetch slot with a guest-page fault without a
+walk. The load pipes must answer that case themselves, because a virtual
+page number holds bits 49:12 only.
+
+Latency
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - G-stage lookup, request to answer
+     - 2, and 1 more when the other walker's lookup goes first
+   * - PTE read of either stage, request to the next request
+     - R + 2
+   * - from the L2 TLB miss (M1) to the first request
+     - 1
+
+A walk of N reads and k lookups ends with the fill N x (R + 2) + 2k + 4
+cycles after the A2 of the miss, when it never waits for the port. With
+empty caches a guest walk makes these reads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Guest mode under G-stage mode
+     - Reads
+     - Lookups
+     - Cycles with R = 3
+   * - Sv39 under Sv39x4
+     - 15
+     - 4
+     - 87
+   * - Sv48 under Sv48x4
+     - 24
+     - 5
+     - 134
+   * - Bare under Sv39x4 or Sv48x4
+     - 3 or 4
+     - 1
+     - 21 or 26
+   * - Sv39 or Sv48 under Bare
+     - 3 or 4
+     - 0
+     - 19 or 24
+
+The caches cut most of this. When the VS-stage tables of a guest sit in
+one 2 MiB guest physical region, the PTE cache holds the G-stage table of
+that region after the first walk, and each later table page costs one
+G-stage read until its own G-stage entry is in the L2 TLB.
+
+L2 TLB and PTE cache tags
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every L2 TLB entry keeps its kind, valid, global and piece bits in flops and
+its tag, VMID, ASID, page, ``perm`` and ``gperm`` in the array. A lookup
+compares the kind first, then the VMID for guest and G-stage entries and
+the ASID for host and guest entries unless the entry is global. A G-stage
+entry has no ASID and no global bit, so a guest virtual lookup never hits
+one and a guest physical lookup never hits anything else. The PTE cache
+compares kind, VMID and ASID the same way, with the deepest match first.
+
+Every fence kills both walks, including a walk in its G-stage part, so no
+result of a fenced walk fills anything. The L2 TLB keeps the VMID in the
+array, so the clears it makes in the fence's first cycle cover every VMID.
+
+.. list-table:: Fences on the walk side
+   :header-rows: 1
+
+   * - Fence
+     - L2 TLB
+     - PTE cache
+   * - host, no address or ASID
+     - every host entry, first cycle
+     - S-stage entries
+   * - host with an address or ASID
+     - the sweep as before, and host piece entries in the first cycle
+     - S-stage entries
+   * - guest, no address or ASID
+     - guest entries of every VMID, first cycle
+     - VS-stage entries of its VMID
+   * - guest with an address or ASID
+     - the sweep by VMID, ASID and address, and guest piece entries of every
+       VMID in the first cycle
+     - VS-stage entries of its VMID
+   * - G-stage, with or without a VMID
+     - guest and G-stage entries of every VMID, first cycle
+     - VS- and G-stage entries of its VMID, or of every VMID
+
+A G-stage fence therefore needs no sweep of the L2 TLB, and the GCT's fence
+of every VMID after a change of ``vsatp.MODE`` or ``hgatp.MODE`` to or from
+Bare (review finding H1) empties every guest and G-stage entry at once.
+
+Nested walk checks
+~~~~~~~~~~~~~~~~~~
+
+``enc_mmu_walker_chk`` asserts that within three cycles of any answer, a
+read's or a lookup's, whichever stage the walk is in, the walk is done,
+killed back to idle, or asks for its next read or lookup. It also asserts
+at most 24 reads and 5 lookups a walk, that a lookup is held until granted
+and that a walk starts only in an idle walker. The proof ``mmu_walker``
+proves the bound, the limits and one read in flight on the full walker with
+the PMP check cut free, every PTE value, start and lookup answer free, and
+a lookup answered in the cycle after its grant. It is unbounded (``abc
+pdr``) and takes about 8 s. Each limit is exact: the proof fails with a
+bound of two cycles, 23 reads or 4 lookups.
+
+``tb_mmu_nested`` drives ``enc_mmu_miss`` alone and compares each fill with
+a two-stage walk written from the privileged specification, and with
+addresses worked out by hand. It covers Sv39 under Sv39x4 and Sv48 under
+Sv48x4 with empty caches (15 and 24 reads), an L2 TLB hit, a host lookup of
+the same page and ASID that misses the guest entry, a refused miss that
+walks again, a store refused by the G-stage leaf, both kinds of piece, a
+final address past 41 bits, a guest fetch, two nested walks at once, a
+G-stage fence of every VMID, ``hgatp`` Bare with a table past 48 bits, a
+guest fetch past 50 bits under ``vsatp`` Bare, and the guest-page fault on
+the G-stage translation of a level-1 VS-stage PTE address under Sv48x4. It
+makes 108 checks.
+
 Checks on a hit and fault priority
 ----------------------------------
 
@@ -270,6 +508,7 @@ mode being U, so the IFU's checks pass.
    * - ``exc``
      - instruction page fault or access fault from the walk; nothing is
        installed then
+
 The ITLB keeps the fault of a failed fill in one record, which answers the
 next lookup of that page with the fault. A restart of fetch or a fence
 clears the record. ``mmu_ifu_sfence`` removes ITLB entries by the rules of
@@ -287,18 +526,191 @@ whose second half lies in the refused granule takes the fault too, with
 the granule's address as the trap value, as the privileged specification
 gives it for an instruction that straddles into a faulting access.
 
-SFENCE.VMA
-----------
+Guest lookups
+-------------
 
-``gct_mmu_sfence`` is valid for one cycle with the operands of the
-instruction. The GCT sends it once the SQ is empty, and waits for
+With the hypervisor extension an access of V=1 is translated by the VS
+stage (``vsatp``) and then by the G stage (``hgatp``). The TLBs hold
+combined entries, which map a guest virtual page straight to a physical
+page, so a guest access that hits takes the same cycles as a host access.
+The load-to-use latency stays at 4 cycles in VS and VU mode. No entry holds
+a guest physical address.
+
+Each load-pipe request carries its context in ``lsu_mmu_req.ctx``: ``virt``,
+the privilege the access is checked at and ``hlvx``. An ordinary access has
+the load-store V and privilege, and an HLV, HLVX or HSV has V=1 and the
+privilege in ``hstatus.SPVP``. The lookup turns the context into a tag:
+
+.. list-table:: Lookup context (``tctx_t``)
+   :header-rows: 1
+
+   * - Access
+     - Kind
+     - VMID
+     - ASID
+   * - ``virt`` clear
+     - host
+     - 0
+     - ``satp.ASID``
+   * - ``virt`` set
+     - guest
+     - ``hgatp.VMID``
+     - ``vsatp.ASID``
+
+An entry hits when it is valid, its kind equals the lookup's, its VMID and
+page number match, and it is global or its ASID matches. Host entries are
+written with VMID 0, so the tag, VMID and ASID of a DTLB way form one compare
+of about 62 bits, a balanced tree as deep as the host compare was. A host
+access takes its privilege from ``gct_csr.ls_priv``, which equals the
+context's for every ordinary access.
+
+Entries
+~~~~~~~
+
+.. list-table:: Entry formats
+   :header-rows: 1
+
+   * - Structure
+     - In the array
+     - In flops
+   * - DTLB
+     - tag (VPN above the 5 set bits), VMID, ASID, PPN, R W X U D, G-stage
+       R W X D
+     - valid, global, guest, piece
+   * - Superpage DTLB
+     -
+     - valid, global, guest, piece, 1 GiB or 2 MiB, VPN, VMID, ASID, PPN,
+       R W X U D, G-stage R W X D
+   * - ITLB
+     -
+     - valid, global, guest, piece, size, VPN, VMID, ASID, PPN, X, U
+
+A VPN holds ``VPN_W`` bits from VA bit 12 up, 38 with the hypervisor
+extension, because a guest address under ``vsatp`` Bare and Sv48x4 has 50
+bits. The G-stage bits of a host entry are zero and are not read.
+
+The page size of a combined entry is the smaller of its two leaves. A leaf
+of 4 KiB fills the DTLB of both pipes, a larger one the superpage DTLB, and
+a 512 GiB leaf is held as the 1 GiB piece touched. The piece bit comes from
+the walk's leaf and marks an entry that is smaller than its VS-stage or host
+leaf.
+
+The ITLB keeps no G-stage bits. A fetch walk checks the G-stage X and U bits
+itself and answers a refusal with an instruction guest-page fault, so every
+guest entry in the ITLB allows execution in the G stage.
+
+Modes
+~~~~~
+
+A host access is translated as before. A V=1 access always takes both
+stages, either of which may be Bare:
+
+.. list-table:: Guest access by mode
+   :header-rows: 1
+
+   * - ``vsatp``
+     - ``hgatp``
+     - Lookup
+   * - Bare
+     - Bare
+     - none, the physical address is the address, and an address with any
+       of bits 63:48 set takes an access fault
+   * - Bare
+     - Sv39x4, Sv48x4
+     - the address is a guest physical address and must have bits 63:41
+       (Sv39x4) or 63:50 (Sv48x4) clear. Otherwise it takes a guest-page
+       fault at once, with the address shifted right by two as
+       ``gpa_shift``
+   * - Sv39, Sv48
+     - any
+     - the address must be canonical for the ``vsatp`` mode, as on the host
+
+Checks on a hit
+~~~~~~~~~~~~~~~
+
+A hit is checked in this order:
+
+#. The VS-stage bits (host bits for a host entry) by the host rules, at the
+   context's privilege. For V=1 SUM is ``vsstatus.SUM``, and a load may use
+   X when ``vsstatus.MXR`` or ``mstatus.MXR`` is set. HLVX needs X in place
+   of R. A refusal is a page fault at once. Under ``vsatp`` Bare there is no VS
+   stage and these bits are not checked, so one entry serves VS and VU.
+#. The G-stage bits of a guest entry. A load needs R, or X with
+   ``mstatus.MXR``. HLVX needs X, and a store needs W and D.
+
+A refusal by the G-stage bits is answered with ``miss``. The miss request
+has ``gstage_refused`` set, so the walk side skips L2 TLB hits and walks,
+and its walk returns the guest-page fault with the guest physical address.
+The refused entry is invalidated a cycle after the lookup. A walk that finds
+the G-stage PTE changed fills a new entry, and the old one would otherwise
+stay beside it and refuse again.
+
+.. list-table:: Miss request per load pipe (``miss_req_t``), from A2
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``vpn``
+     - VA bits from 12 up
+   * - ``ctx``
+     - the lookup context
+   * - ``priv``, ``store``, ``hlvx``
+     - the access
+   * - ``gstage_refused``
+     - a guest entry hit and its G-stage bits refused the access
+
+Fault records
+~~~~~~~~~~~~~
+
+Each of the two fault records keeps the walk's result (page, access or
+guest-page fault), kind, VMID, ASID, VPN and the ``gfault_t`` of a
+guest-page fault. A record matches an access by the same rule as an entry,
+without the global bit. A guest-page fault is answered with cause 21 for a
+load and 23 for a store, and ``mmu_lsu_resp.htrap`` carries ``pte_read`` and
+``gpa_shift``. The LSU fills ``gva``. The guest-page fault found at once
+under ``vsatp`` Bare has ``pte_read`` clear.
+
+Fetch
+~~~~~
+
+The ITLB is looked up with the fetch context. Fetch is translated when V=0
+with ``satp`` on below M, and when V=1 unless both stages are Bare. The
+guest physical address check under ``vsatp`` Bare is made in F0 as for
+loads, with cause 20. A fill carries ``virt``, ``vmid``, ``piece`` and, with
+a guest-page fault, ``htrap``. The ITLB's fault record keeps the trap values
+with the cause, and the IFU passes them to the GCT with the fault (see the
+IFU note).
+
+Fences
+------
+
+``gct_mmu_sfence`` is valid for one cycle with the fence's kind and
+operands. The GCT sends it once the SQ is empty, and waits for
 ``mmu_gct_sfence_done``, which is high for one cycle.
 
-.. list-table:: Entries removed
+.. list-table:: Fence kinds
+   :header-rows: 1
+
+   * - Kind
+     - Sent for
+     - Entries removed
+   * - ``SFENCE_HOST``
+     - SFENCE.VMA in HS or M
+     - host entries, by the forms below
+   * - ``SFENCE_GUEST``
+     - SFENCE.VMA in VS, HFENCE.VVMA
+     - guest entries of ``vmid``, by the forms below
+   * - ``SFENCE_GSTAGE``
+     - HFENCE.GVMA, and a write that changes ``vsatp.MODE`` or
+       ``hgatp.MODE`` to or from Bare
+     - every guest entry of ``vmid`` with ``has_vmid``, else of every VMID.
+       The address is not looked up.
+
+.. list-table:: Forms of a host or guest fence
    :header-rows: 1
 
    * - Form
-     - TLB entries removed
+     - Entries of the kind removed
    * - no address, no ASID
      - all
    * - no address, ASID
@@ -309,26 +721,35 @@ instruction. The GCT sends it once the SQ is empty, and waits for
      - entries whose page holds the address, of that ASID, without the
        global bit
 
-An entry marked as a piece of a 512 GiB page holds the address when VA bits
-47:39 match, so one fence removes every piece of the page. Every form
-empties the PTE cache and both fault records.
+A fence with an address also removes every piece entry of its kind,
+whatever its address, ASID or VMID, because a piece can sit in another set
+than the address fenced. The piece bits are flops, so this takes no set
+read. A G-stage fence of every VMID reaches the MMU for a write of
+``vsatp`` or ``hgatp`` to or from Bare, which takes effect without a fence
+in the architecture. Every fence clears both fault records and the ITLB's
+record.
 
 The fence runs in this order:
 
-#. In the cycle after the request the flop TLBs are cleared in one step,
-   ``mmu_ifu_sfence`` passes the request to the ITLB, and every L2 TLB
+#. In the cycle after the request the superpage DTLB and ITLB entries are
+   cleared by the rules above, ``mmu_ifu_sfence`` passes the request to the
+   ITLB (with ``has_addr`` clear for a G-stage fence), and every L2 TLB
    lookup and walk in flight is marked discarded, together with its fills.
-#. A fence with no address and no ASID clears every DTLB and L2 TLB valid
-   bit in that cycle. A fence with an address reads its one DTLB set and its
-   one L2 TLB set and clears the matching ways a cycle later. A fence with
-   an ASID and no address sweeps the 128 L2 TLB sets and the 32 DTLB sets,
-   one set of each a cycle.
+   In the same cycle the DTLB clears, from its flops, every host entry for
+   a host fence naming neither address nor ASID, every guest entry for a
+   G-stage fence of every VMID, and the piece entries of the kind for a
+   fence with an address.
+#. A host or guest fence with an address reads its one DTLB set and its one
+   L2 TLB set and clears the matching ways a cycle later. Every other fence
+   but a host fence naming nothing sweeps the 128 L2 TLB sets and the 32
+   DTLB sets, one set of each a cycle, because ASIDs and VMIDs are held in
+   the arrays.
 #. The fence waits until no walk has a PTE read outstanding, then raises
    ``mmu_gct_sfence_done``, and ``mmu_lsu_fill`` a cycle later.
 
 With no PTE read outstanding, done comes 2 cycles after the request for a
-fence without an ASID or with an address, and 129 cycles after it for an
-ASID fence without an address.
+host fence naming nothing and for a host or guest fence with an address,
+and 129 cycles after it for every other fence.
 
 From the request until done, no L2 TLB lookup and no walk starts, and load
 pipe requests are answered with ``miss``. This closes the window of review
@@ -426,8 +847,9 @@ Ports
      - Timing and meaning
    * - ``gct_csr_i``
      - in
-     - privilege, effective load-store privilege, ``satp``, SUM, MXR;
-       read in A1 and at slot capture
+     - privilege and V, effective load-store privilege, ``satp``, ``vsatp``,
+       ``hgatp``, SUM, MXR and their VS copies; read in A1 and at slot
+       capture
    * - ``gct_flush_i``
      - in
      - clears the fault records; walks and lookups go on
@@ -436,8 +858,8 @@ Ports
      - PMP register write at the end of the cycle, read combinational
    * - ``gct_mmu_sfence_i``
      - in
-     - one-cycle fence request with ``has_addr``, ``has_asid``, ``vaddr``,
-       ``asid``
+     - one-cycle fence request with ``kind``, ``has_addr``, ``has_asid``,
+       ``has_vmid``, ``vaddr``, ``asid``, ``vmid``
    * - ``mmu_gct_sfence_done_o``
      - out
      - one cycle, when the fence has ended
@@ -446,10 +868,12 @@ Ports
      - the request, one cycle after it arrived, for the ITLB
    * - ``lsu_mmu_req_i[p]``
      - in
-     - A0: ``valid``, ``vaddr``, ``store`` (store, SC or AMO), ``size``
+     - A0: ``valid``, ``vaddr``, ``store`` (store, SC or AMO), ``size``,
+       ``ctx``
    * - ``mmu_lsu_resp_o[p]``
      - out
-     - A2, as in the table above
+     - A2, as in the table above, and ``htrap`` (``pte_read``,
+       ``gpa_shift``) with a guest-page fault
    * - ``mmu_lsu_fill_o``
      - out
      - one cycle, a load-pipe request ended or a fence ended
@@ -506,9 +930,24 @@ access and ITLB fill with a reference walk of the same tables.
      - the same with the LSU's behavioural D-cache, which refuses misses,
        rejects for bank conflicts and ends some fills in a bus error, so
        walks end in access faults
+   * - ``tb_mmu_piece``
+     - a 512 GiB Sv48 host page held as two 1 GiB pieces, neither at the
+       page's base, and an SFENCE.VMA at the base, after which both pieces
+       miss
+   * - ``tb_mmu_guest``
+     - guest lookups with the walk side's fills driven by the testbench:
+       kinds, VMIDs and ASIDs, the VS-stage bits before the G-stage bits,
+       SUM and MXR of both levels, HLVX, G-stage D on a store, the refused
+       entry dropped, guest-page fault records and their trap values, the
+       guest physical address width under ``vsatp`` Bare, both stages Bare,
+       guest pieces, the three fence kinds and a guest ITLB fill
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
+   * - ``tb_ifu_itlb_guest``
+     - guest ITLB lookups: kinds, VMIDs and ASIDs, the guest physical
+       address width, the guest-page fault record with its trap values, and
+       the three fence kinds with host and guest pieces
    * - ``tb_ifu``
      - a page whose chunks have refused granules from byte 8: the packet is
        cut before the granule and the fetch from it faults
@@ -520,7 +959,11 @@ error. ``tb_mmu`` and ``tb_mmu_lsu_err`` also pass on seeds 2 and 3.
 ``enc_mmu_chk`` checks that every request is answered in A2, that an M-mode
 access never misses, that a miss carries no fault, that a PTE read stays on
 the port until taken and is doubleword aligned, that done is one cycle long
-and that no ITLB fill follows a fence request. The LSU's checkers of the
+and that no ITLB fill follows a fence request. It keeps the kind and VMID
+of every DTLB and superpage DTLB entry from the fills and checks that a hit
+never crosses kinds or VMIDs, and that only a guest access is refused by
+the G stage. It covers a G-stage refusal on a hit, each fence kind and a
+piece entry cleared by a fence. The LSU's checkers of the
 PTE reads and STA retries check that a claimed LS1 slot is announced in the
 next cycle, that a PTE read has the slot before an STA retry, and that an
 STA is held only where its A2 found room.
