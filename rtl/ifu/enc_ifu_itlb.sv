@@ -168,6 +168,10 @@ module enc_ifu_itlb
         cause_o           = record_cause_q;
         htrap_o.pte_read  = record_pte_read_q;
         htrap_o.gpa_shift = record_gpa_shift_q;
+        // A walk keeps only the page of a final guest physical address
+        if (!record_pte_read_q) begin
+          htrap_o.gpa_shift[9:0] = pc_i[11:2];
+        end
       end else if (hit) begin
         // S mode never runs code from a user page. Under vsatp Bare there is
         // no VS stage, and one entry serves VS and VU.

@@ -492,6 +492,11 @@ module enc_mmu
         end else if (a1_record_result == RESULT_GUEST_PAGE_FAULT) begin
           a1_next.exc.cause = guest_cause;
           a1_next.gfault    = a1_record_gfault;
+          // A walk keeps only the page of a final guest physical address,
+          // whose offset is that of the access.
+          if (!a1_record_gfault.pte_read) begin
+            a1_next.gfault.gpa_shift[9:0] = a1_req_q[p].vaddr[11:2];
+          end
         end
       end else if (fence_busy || !hit) begin
         a1_next.miss = 1'b1;
