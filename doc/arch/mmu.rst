@@ -689,7 +689,13 @@ Fault records
 Each of the two fault records keeps the walk's result (page, access or
 guest-page fault), kind, VMID, ASID, VPN and the ``gfault_t`` of a
 guest-page fault. A record matches an access by the same rule as an entry,
-without the global bit. A guest-page fault is answered with cause 21 for a
+without the global bit. A guest walk checks both leaves for the access that
+started it, so a guest record also keeps the walk's ``walk_check_t``
+(privilege, store, HLVX, ``vsstatus.SUM`` and both MXR bits) and answers
+only an access whose check is the same. Any other access of the page misses
+and walks for its own verdict, because a store's or an HLVX's fault says
+nothing about a load of the same page. A host walk checks no leaf for the
+access, so a host record answers every access of its page. A guest-page fault is answered with cause 21 for a
 load and 23 for a store, and ``mmu_lsu_resp.htrap`` carries ``pte_read`` and
 ``gpa_shift``. A fault on the final guest physical address takes bits 9:0
 of ``gpa_shift`` from VA bits 11:2 of the access it answers. The LSU fills ``gva``. The guest-page fault found at once
@@ -965,7 +971,8 @@ access and ITLB fill with a reference walk of the same tables.
      - guest lookups with the walk side's fills driven by the testbench:
        kinds, VMIDs and ASIDs, the VS-stage bits before the G-stage bits,
        SUM and MXR of both levels, HLVX, G-stage D on a store, the refused
-       entry dropped, guest-page fault records and their trap values, the
+       entry dropped, guest-page fault records, their trap values and the
+       access each one answers, the
        guest physical address width under ``vsatp`` Bare, both stages Bare,
        guest pieces, the three fence kinds and a guest ITLB fill. A random
        phase of 3,000 fills, fences and lookups in both kinds, two VMIDs

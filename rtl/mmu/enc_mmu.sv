@@ -171,6 +171,7 @@ module enc_mmu
   result_e                      fill_result;
   leaf_t                        fill_leaf;
   gfault_t                      fill_gfault;
+  walk_check_t                  fill_check;
   logic      [   NUM_SLOTS-1:0] fill_slots;
   vaddr_t                       fill_vaddr;
 
@@ -197,6 +198,7 @@ module enc_mmu
     .fill_result_o       (fill_result),
     .fill_leaf_o         (fill_leaf),
     .fill_gfault_o       (fill_gfault),
+    .fill_check_o        (fill_check),
     .fill_slots_o        (fill_slots),
     .fill_vaddr_o        (fill_vaddr)
   );
@@ -308,15 +310,18 @@ module enc_mmu
   // FAULT RECORDS
   // ==========================================================================
   // A walk that ends in a fault fills nothing, so the fault waits here for
-  // the recycled access. Host records hold VMID 0, like host entries.
+  // the recycled access. Host records hold VMID 0, like host entries. A
+  // guest walk checks both leaves for the access that started it, so a
+  // guest record answers only an access with the same check.
   typedef struct packed {
-    logic    valid;
-    result_e result;
-    logic    guest;
-    vmid_t   vmid;
-    asid_t   asid;
-    vpn_t    vpn;
-    gfault_t gfault;
+    logic        valid;
+    result_e     result;
+    logic        guest;
+    vmid_t       vmid;
+    asid_t       asid;
+    vpn_t        vpn;
+    walk_check_t check;
+    gfault_t     gfault;
   } record_t;
 
   record_t [NUM_RECORDS-1:0] record_q;
@@ -339,6 +344,7 @@ module enc_mmu
           vmid: fill_guest ? fill_leaf.vmid : '0,
           asid: fill_leaf.asid,
           vpn: fill_leaf.vpn,
+          check: fill_check,
           gfault: fill_gfault
       };
       record_next_q <= !record_next_q;
@@ -366,6 +372,7 @@ module enc_mmu
 
     a2_state_t a1_next;
     a2_state_t a2_q;
+    walk_check_t a1_check;
     logic      a1_record_hit;
     result_e   a1_record_result;
     gfault_t   a1_record_gfault;
@@ -378,6 +385,19 @@ module enc_mmu
       end
     end
 
+    // Check of a guest access as its walk would make it
+    always_comb begin
+      a1_check = '{
+          priv: a1_req_q[p].ctx.priv,
+          store: a1_req_q[p].store,
+          exec: 1'b0,
+          hlvx: a1_req_q[p].ctx.hlvx,
+          sum: gct_csr_i.vs_sum,
+          vs_mxr: gct_csr_i.vs_mxr || gct_csr_i.mxr,
+          mxr: gct_csr_i.mxr
+      };
+    end
+
     always_comb begin
       a1_record_hit    = 1'b0;
       a1_record_result = RESULT_PAGE_FAULT;
@@ -385,7 +405,8 @@ module enc_mmu
       for (int r = 0; r < NUM_RECORDS; r++) begin
         if (record_q[r].valid && (record_q[r].vpn == a1_vpn[p])
             && (record_q[r].guest == (a1_ctx[p].kind == KIND_GUEST))
-            && (record_q[r].vmid == a1_ctx[p].vmid) && (record_q[r].asid == a1_ctx[p].asid)) begin
+            && (record_q[r].vmid == a1_ctx[p].vmid) && (record_q[r].asid == a1_ctx[p].asid)
+            && (!record_q[r].guest || (record_q[r].check == a1_check))) begin
           a1_record_hit    = 1'b1;
           a1_record_result = record_q[r].result;
           a1_record_gfault = record_q[r].gfault;

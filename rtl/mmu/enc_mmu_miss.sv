@@ -39,6 +39,7 @@ module enc_mmu_miss
   output result_e                 fill_result_o,
   output leaf_t                   fill_leaf_o,
   output gfault_t                 fill_gfault_o,
+  output walk_check_t             fill_check_o,
   output logic    [NUM_SLOTS-1:0] fill_slots_o,
   output vaddr_t                  fill_vaddr_o
 );
@@ -248,6 +249,7 @@ module enc_mmu_miss
   logic    [NUM_SLOTS-1:0] fill_slots_q;
   vaddr_t                  fill_vaddr_q;
   gfault_t                 fill_gfault_q;
+  walk_check_t             fill_check_q;
 
   // L2 TLB fills: a finished walk's 4 KiB leaf, else a walker's G-stage leaf
   logic                    walk_fill;
@@ -450,6 +452,7 @@ module enc_mmu_miss
   result_e                 fill_result;
   leaf_t                   fill_leaf;
   gfault_t                 fill_gfault;
+  walk_check_t             fill_check;
   logic    [NUM_SLOTS-1:0] fill_slots;
   logic                    fill_from_walk;
 
@@ -458,6 +461,7 @@ module enc_mmu_miss
     fill_result    = RESULT_LEAF;
     fill_leaf      = l2_leaf;
     fill_gfault    = '0;
+    fill_check     = m1_slot.key.check;
     fill_slots     = '0;
     fill_from_walk = 1'b0;
     walker_take    = '0;
@@ -470,6 +474,7 @@ module enc_mmu_miss
             fill_result    = walker_result[w];
             fill_leaf      = walker_leaf[w];
             fill_gfault    = walker_gfault[w];
+            fill_check     = walker_key[w].check;
             fill_from_walk = 1'b1;
             walker_take    = '0;
             walker_take[w] = 1'b1;
@@ -483,6 +488,7 @@ module enc_mmu_miss
         fill_result            = fetch_result_q;
         fill_leaf              = fetch_leaf_q;
         fill_gfault            = fetch_gfault_q;
+        fill_check             = slot_q[SLOT_FETCH].key.check;
         fill_slots[SLOT_FETCH] = 1'b1;
       end else if (m1_slot_live && l2_use) begin
         fill_load             = 1'b1;
@@ -498,6 +504,7 @@ module enc_mmu_miss
       fill_result_q    <= RESULT_LEAF;
       fill_leaf_q      <= '0;
       fill_gfault_q    <= '0;
+      fill_check_q     <= '0;
       fill_slots_q     <= '0;
       fill_from_walk_q <= 1'b0;
       fill_vaddr_q     <= '0;
@@ -507,6 +514,7 @@ module enc_mmu_miss
         fill_result_q    <= fill_result;
         fill_leaf_q      <= fill_leaf;
         fill_gfault_q    <= fill_gfault;
+        fill_check_q     <= fill_check;
         fill_slots_q     <= fill_slots;
         fill_from_walk_q <= fill_from_walk;
         fill_vaddr_q     <= fill_slots[SLOT_FETCH] ? fetch_vaddr_q : '0;
@@ -518,6 +526,7 @@ module enc_mmu_miss
   assign fill_result_o = fill_result_q;
   assign fill_leaf_o   = fill_leaf_q;
   assign fill_gfault_o = fill_gfault_q;
+  assign fill_check_o  = fill_check_q;
   assign fill_slots_o  = fill_valid_q ? fill_slots_q : '0;
   assign fill_vaddr_o  = fill_vaddr_q;
 

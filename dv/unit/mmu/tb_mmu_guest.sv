@@ -83,6 +83,7 @@ module tb_mmu_guest;
   leaf_t   fill_leaf;
   result_e fill_result;
   gfault_t fill_gfault;
+  walk_check_t fill_check;
   logic [NUM_SLOTS-1:0] fill_slots;
 
   // The walk side's fill stage is driven for one cycle
@@ -93,6 +94,7 @@ module tb_mmu_guest;
     force dut.fill_result = fill_result;
     force dut.fill_leaf   = fill_leaf;
     force dut.fill_gfault = fill_gfault;
+    force dut.fill_check  = fill_check;
     force dut.fill_slots  = fill_slots;
     force dut.fill_vaddr  = vaddr_t'(fill_leaf.vpn) << 12;
     @(posedge clk);
@@ -100,6 +102,7 @@ module tb_mmu_guest;
     release dut.fill_result;
     release dut.fill_leaf;
     release dut.fill_gfault;
+    release dut.fill_check;
     release dut.fill_slots;
     release dut.fill_vaddr;
   endtask
@@ -118,6 +121,7 @@ module tb_mmu_guest;
     fill_leaf.piece = piece;
     fill_result     = RESULT_LEAF;
     fill_gfault     = '0;
+    fill_check      = '0;
     put_fill(NUM_SLOTS'(1) << SLOT_LS0);
   endtask
 
@@ -187,6 +191,19 @@ module tb_mmu_guest;
              answer.exc.valid, answer.exc.cause, answer.htrap.pte_read, answer.htrap.gpa_shift);
     end
   endtask
+
+  // Check a walk makes for a load-pipe access under the current status bits
+  function automatic walk_check_t guest_check(priv_e priv, bit store, bit hlvx);
+    return '{
+        priv: priv,
+        store: store,
+        exec: 1'b0,
+        hlvx: hlvx,
+        sum: gct_csr.vs_sum,
+        vs_mxr: gct_csr.vs_mxr || gct_csr.mxr,
+        mxr: gct_csr.mxr
+    };
+  endfunction
 
   task automatic as_host(priv_e priv);
     ctx                 = '{virt: 1'b0, priv: priv, hlvx: 1'b0};
@@ -361,6 +378,7 @@ module tb_mmu_guest;
     fill_leaf.piece = e.piece;
     fill_result     = RESULT_LEAF;
     fill_gfault     = '0;
+    fill_check      = '0;
     put_fill(NUM_SLOTS'(1) << SLOT_LS0);
   endtask
 
@@ -599,7 +617,8 @@ module tb_mmu_guest;
     expect_access("store with G-stage D clear", VA_OTHER + 64'h3000, 1'b1, REFUSED);
     settle();
 
-    // Fault records give the walk's guest-page fault with its trap values
+    // Fault records give the walk's guest-page fault with its trap values,
+    // each to the access its walk checked
     fill_leaf      = '0;
     fill_leaf.vpn  = vpn_t'(64'h0000_0000_5000_0000 >> 12);
     fill_leaf.kind = KIND_GUEST;
@@ -607,11 +626,27 @@ module tb_mmu_guest;
     fill_leaf.asid = asid_t'(GUEST_ASID);
     fill_result    = RESULT_GUEST_PAGE_FAULT;
     fill_gfault    = '{pte_read: 1'b1, gpa_shift: 64'h0000_0000_2004_0000};
+    fill_check     = guest_check(PRIV_S, 1'b0, 1'b0);
     put_fill(NUM_SLOTS'(1) << SLOT_LS0);
     expect_htrap("guest-page fault on a load", 64'h0000_0000_5000_0008, 1'b0,
                  EXC_LOAD_GUEST_PAGE, 1'b1, 64'h0000_0000_2004_0000);
+    expect_access("a load's record is not a store's", 64'h0000_0000_5000_0010, 1'b1, MISS);
+    as_guest(PRIV_S, 1'b1);
+    expect_access("a load's record is not an HLVX's", 64'h0000_0000_5000_0010, 1'b0, MISS);
+    as_guest(PRIV_U);
+    expect_access("an S-mode record is not a U-mode one", 64'h0000_0000_5000_0010, 1'b0, MISS);
+    as_guest(PRIV_S);
+    fill_check = guest_check(PRIV_S, 1'b1, 1'b0);
+    put_fill(NUM_SLOTS'(1) << SLOT_LS0);
     expect_htrap("guest-page fault on a store", 64'h0000_0000_5000_0010, 1'b1,
                  EXC_STORE_GUEST_PAGE, 1'b1, 64'h0000_0000_2004_0000);
+
+    // A fault on the final address takes its offset from the access
+    fill_leaf.vpn = vpn_t'(64'h0000_0000_5000_1000 >> 12);
+    fill_gfault   = '{pte_read: 1'b0, gpa_shift: 64'h0000_0000_2004_0400};
+    put_fill(NUM_SLOTS'(1) << SLOT_LS0);
+    expect_htrap("final-address fault keeps the offset", 64'h0000_0000_5000_1ff8, 1'b1,
+                 EXC_STORE_GUEST_PAGE, 1'b0, 64'h0000_0000_2004_07fe);
     as_host(PRIV_S);
     expect_access("the guest record is not the host's", 64'h0000_0000_5000_0008, 1'b0, MISS);
     as_guest(PRIV_S);
