@@ -552,6 +552,10 @@ Where two-stage requests meet
    * - An access whose guest entry the G stage refuses
      - The entry is dropped and the access walks again. The walk gives the
        guest-page fault, or a new entry when the G-stage PTE has changed.
+   * - A guest fetch from a page that a load or store has cached
+     - The fetch uses the cached translation only when the G stage allows
+       execution. Otherwise it walks and takes the instruction guest-page
+       fault.
    * - A load after a store, HSV or HLVX to the same guest page faulted
      - The load gets its own verdict. A kept guest fault answers only an
        access of the same kind, privilege, SUM and MXR, and any other access

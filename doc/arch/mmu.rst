@@ -282,7 +282,8 @@ miss refused by a hit entry's G-stage bits ends in the guest-page fault
 instead of a fill that is refused again. For the same reason a guest miss
 joins only a walk of the same page, context and access, and a miss with
 ``gstage_refused`` set takes no L2 TLB hit, neither for its combined entry
-nor for the G-stage entry of its final address.
+nor for the G-stage entry of its final address. The fetch slot sets it
+itself when its L2 TLB hit is a guest entry without G-stage X.
 
 The VS-stage leaf is checked first, by the privilege rules of the hit
 checks below with ``vsstatus.SUM`` and the MXR bit of either status
@@ -621,7 +622,10 @@ leaf.
 
 The ITLB keeps no G-stage bits. A fetch walk checks the G-stage X and U bits
 itself and answers a refusal with an instruction guest-page fault, so every
-guest entry in the ITLB allows execution in the G stage.
+guest entry in the ITLB allows execution in the G stage. An L2 TLB entry may
+have been made by a load or store, so an L2 TLB hit of the fetch slot on a
+guest entry with G-stage X clear is not used. The slot walks as a refused
+miss (``gstage_refused`` set), and the walk returns the guest-page fault.
 
 Modes
 ~~~~~

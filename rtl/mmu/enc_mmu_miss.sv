@@ -197,6 +197,8 @@ module enc_mmu_miss
   logic                       m1_slot_live;
   logic                       l2_hit;
   logic                       l2_use;
+  logic                       l2_fetch_refused;
+  logic                       m1_refused;
   leaf_t                      l2_leaf;
   ptec_hit_t                  ptec_hit;
   vpn_t                       m1_vpn;
@@ -239,8 +241,13 @@ module enc_mmu_miss
   assign m1_live      = m1_valid_q && !fence_busy_i;
   assign m1_slot_live = m1_live && !m1_walker_valid_q;
 
-  // A miss refused by a hit entry's G-stage bits takes no L2 TLB hit
-  assign l2_use       = l2_hit && !m1_slot.key.refused;
+  // A miss refused by a hit entry's G-stage bits takes no L2 TLB hit. The
+  // ITLB keeps no G-stage bits, so the fetch slot refuses a guest entry
+  // without G-stage X here and walks for the guest-page fault.
+  assign l2_fetch_refused = l2_hit && (m1_slot_q == $clog2(NUM_SLOTS)'(SLOT_FETCH))
+                            && (m1_slot.key.ctx.kind == KIND_GUEST) && !l2_leaf.gperm.x;
+  assign m1_refused       = m1_slot.key.refused || l2_fetch_refused;
+  assign l2_use           = l2_hit && !m1_refused;
 
   leaf_t                   fill_leaf_q;
   result_e                 fill_result_q;
@@ -318,7 +325,7 @@ module enc_mmu_miss
           && (walker_key[w].ctx == m1_slot.key.ctx)
           && ((m1_slot.key.ctx.kind == KIND_HOST)
               || ((walker_key[w].check == m1_slot.key.check)
-                  && (walker_key[w].refused == m1_slot.key.refused)))) begin
+                  && (walker_key[w].refused == m1_refused)))) begin
         join_hit    = 1'b1;
         join_walker = w[0];
       end
@@ -333,6 +340,7 @@ module enc_mmu_miss
     start         = '0;
     start.valid   = m1_slot_live && !l2_use && !join_hit && free_hit;
     start.key     = m1_slot.key;
+    start.key.refused = m1_refused;
     start.s1_mode = m1_slot.s1_mode;
     start.g_mode  = m1_slot.g_mode;
     start.g_root  = m1_slot.g_root;
@@ -631,6 +639,7 @@ module enc_mmu_miss
       end
 
       if (m1_slot_live && !l2_use) begin
+        slot_q[m1_slot_q].key.refused <= m1_refused;
         if (join_hit) begin
           slot_q[m1_slot_q].state  <= SLOT_WALK;
           slot_q[m1_slot_q].walker <= join_walker;
