@@ -471,6 +471,13 @@ state most of the rest. The longest path runs from a walker's registered
 PTE address and the PMP registers through the PMP check to
 ``mmu_lsu_walk_req``.
 
+Keeping the walk's check in each fault record and refusing a fetch slot's
+L2 TLB hit without G-stage X cost 25 flops. With the lookup side merged
+the MMU gives 66,609 cells, 10,331 of them flops, and 13,712 square
+microns, and meets 2.5 ns with 313 ps to spare (66,813 cells, 10,306 flops
+and 303 ps without these changes). The IFU gives 32,850 cells and 356 ps
+to spare.
+
 Checks on a hit and fault priority
 ----------------------------------
 
