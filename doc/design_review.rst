@@ -7,7 +7,8 @@ reported faults they could show. A second reading of the plan against the
 requirements added the cases R1 to R6, and the design of the translation
 path added R7 to R9. The prefetch, divider, trap-value and read-channel
 changes were read by the engineers who wrote their tests and proofs from
-the notes alone, which added R10 to R13. Each row gives the failing case, its
+the notes alone, which added R10 to R13. The hypervisor extension had a
+review of its own (H1 to H5). Each row gives the failing case, its
 severity, what we changed, and the test or run that covers it. A row whose
 test comes with a later feature says so.
 
@@ -261,9 +262,11 @@ Second reading
        24 or more while the live range wraps, and moves its tail out of
        the table.
      - low
-     - None: the FXU names only tags of groups in flight, and the proof of
-       the completion table assumes it. The table does not check it.
-     - Proof ``gct`` (found there); listed as a weakness
+     - None in the table: the FXU names only tags of groups in flight, and
+       the proof of the completion table assumes it. The table's checker
+       asserts in every simulation that a mispredict tag names an entry
+       inside the table.
+     - Proof ``gct`` (found there); assertion ``a_redirect_in_table``
    * - R13
      - Two I/O stores, or an I/O store and an SC or AMO, are in the SQ
        together. Both fault on the bus, and the second needs its virtual
@@ -275,3 +278,75 @@ Second reading
      - ``tb_lsu``, whose completion-table model refetches on this cause,
        top-level ``io``, ``gen_atom_N``, ``vm_io_fault`` and
        ``vm_atomic_fault``
+
+Hypervisor extension
+--------------------
+
+The plan's section on the hypervisor extension was read by one reviewer
+who had no part in it, with the requirements and the whole plan. Every
+finding gives an architectural result different from the reference
+simulator, so all five are high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - In VS mode with ``vsatp`` Bare under Sv39x4 a load fills a guest
+       entry with ASID 0. The guest writes ``vsatp`` Sv39 with ASID 0 and
+       no fence, which takes effect at once, and the next load hits the old
+       entry. Fetch does the same through the ITLB.
+     - high
+     - A write that changes ``vsatp.MODE`` or ``hgatp.MODE`` to or from
+       Bare is sent to the MMU as a G-stage fence of every VMID, which
+       clears every guest entry of the TLBs and the PTE cache and marks
+       the walks in flight.
+     - ``tb_gct_hyp`` (the fence sent), ``tb_mmu_hyp`` (Bare switches),
+       top-level ``h_vm_bare_switch``
+   * - H2
+     - A 2 MiB guest leaf over 4 KiB G-stage pages fills 4 KiB entries in
+       other DTLB sets than the leaf's base. An address fence at the base
+       looks up one set, and a later load uses the old translation. The
+       finding named the 1 GiB pieces of a 512 GiB Sv48 host page as well.
+     - high
+     - A piece bit in flops beside each entry's valid bit, and every fence
+       with an address also clears the piece entries of its kind. The host
+       case did not fail on version 1.0, whose superpage DTLB and ITLB
+       already compared pieces on VA bits 47:39; its test passes before
+       and after.
+     - ``tb_mmu_piece``, ``tb_mmu_guest``, ``tb_mmu_hyp``, top-level
+       ``h_vm_fence_piece``
+   * - H3
+     - A guest load misses and the G-stage translation of its level-1 PTE
+       address finds no valid leaf. The trap to HS needs the pseudoinstruction
+       of a 64-bit read in ``htinst``, not zero.
+     - high
+     - The walk's fault record keeps whether the fault was met on a
+       VS-stage PTE address, and the GCT writes 0x3000 to ``htinst`` or
+       ``mtinst``.
+     - ``tb_mmu_nested``, ``tb_gct_hyp``, top-level ``h_vm_pte_fault``
+   * - H4
+     - ``csrr a0, sstatus`` in VU reaches the VS CSRs, and the U-mode rule
+       raises an illegal instruction, which ``hedeleg`` can send to the
+       guest kernel. SRET, SFENCE.VMA, WFI with TW clear and a counter
+       blocked by ``scounteren`` or ``hcounteren`` fail the same way.
+     - high
+     - These cases in VU raise the virtual-instruction exception. Only
+       M-level CSRs, and WFI with TW set, stay illegal.
+     - ``tb_idu`` (SRET, SFENCE.VMA, WFI), ``tb_gct_hyp`` (CSRs and
+       counters), top-level ``h_virtual``
+   * - H5
+     - (a) A trap into HS from VS leaves ``hstatus.SPVP`` at 0 from an
+       earlier trap from VU, so the handler's HLVX.HU of the instruction at
+       ``sepc`` runs as VU and faults on a supervisor page. (b) M code with
+       MPRV, MPV and MPP M translates through ``vsatp`` and ``hgatp``, and
+       MRET enters V=1 in M mode.
+     - high
+     - A trap into HS from V=1 sets SPVP to the previous privilege and one
+       from V=0 leaves it. MRET and MPRV use MPV only when MPP is not M.
+     - ``tb_gct_hyp``, top-level ``h_trap_return`` and ``h_hlv``
