@@ -238,9 +238,9 @@ The walker caches what it reads:
 
 * every non-leaf PTE of the S, VS or G stage goes into the PTE cache,
   tagged with its kind and VMID (a VS-stage entry holds the guest physical
-  page of the next table);
+  page of the next table),
 * every G-stage leaf goes into the L2 TLB as a G-stage entry for the 4 KiB
-  guest physical page touched;
+  guest physical page touched,
 * the combined leaf goes into the L2 TLB when it is 4 KiB, and into the
   DTLBs or the ITLB through the fill stage.
 
@@ -256,9 +256,9 @@ miss, and the physical page of the 4 KiB page touched.
    * - Field
      - Value
    * - ``size``
-     - the smaller of the VS-stage and G-stage leaves (4 KiB after a G-stage
-       L2 TLB hit); under ``hgatp`` Bare the VS-stage leaf, under ``vsatp``
-       Bare the G-stage leaf
+     - the smaller of the VS-stage and G-stage leaves, and 4 KiB after a
+       G-stage L2 TLB hit. Under ``hgatp`` Bare the VS-stage leaf, under
+       ``vsatp`` Bare the G-stage leaf
    * - ``piece``
      - set when ``size`` is smaller than the VS-stage leaf
    * - ``perm``
@@ -384,7 +384,10 @@ L2 TLB and PTE cache tags
 Every L2 TLB entry keeps its kind, valid, global and piece bits in flops and
 its tag, VMID, ASID, page, ``perm`` and ``gperm`` in the array. A lookup
 compares the kind first, then the VMID for guest and G-stage entries and
-the ASID for host and guest entries unless the entry is global. A G-stage
+the ASID for host and guest entries unless the entry is global. Host
+compares leave out VA bits 49:48, which repeat bit 47 in a canonical
+address, so a host page has one entry whether its miss or fence carried
+those bits or zeros. A G-stage
 entry has no ASID and no global bit, so a guest virtual lookup never hits
 one and a guest physical lookup never hits anything else. The PTE cache
 compares kind, VMID and ASID the same way, with the deepest match first.
@@ -434,6 +437,17 @@ a lookup answered in the cycle after its grant. It is unbounded (``abc
 pdr``) and takes about 8 s. Each limit is exact: the proof fails with a
 bound of two cycles, 23 reads or 4 lookups.
 
+``enc_mmu_l2tlb_chk`` keeps the kind and VMID of every L2 TLB fill and
+asserts that a hit has the kind of its lookup, and its VMID unless the
+lookup is a host one. The proof ``mmu_l2tlb`` proves the same on the full
+L2 TLB for one set chosen freely at reset, whose array words are kept by a
+stand-in RAM while every other set reads free data. Fills, lookups, fences
+and sweeps are free. Invariants in the harness tie the set's flops, array
+words and M1 samples to the harness's record, and k-induction (``smtbmc``
+with yices, depth 4) proves it in about 25 s. With the kind or the VMID
+compare taken out of the lookup it finds a hit of the wrong kind or VMID
+at step 3.
+
 ``tb_mmu_nested`` drives ``enc_mmu_miss`` alone and compares each fill with
 a two-stage walk written from the privileged specification, and with
 addresses worked out by hand. It covers Sv39 under Sv39x4 and Sv48 under
@@ -444,7 +458,15 @@ final address past 41 bits, a guest fetch, two nested walks at once, a
 G-stage fence of every VMID, ``hgatp`` Bare with a table past 48 bits, a
 guest fetch past 50 bits under ``vsatp`` Bare, and the guest-page fault on
 the G-stage translation of a level-1 VS-stage PTE address under Sv48x4. It
-makes 108 checks.
+makes 108 checks, and passes in the simulator and in the Verilator build.
+
+With the nested walks ``make synth-unit UNIT=mmu`` gives 58,292 cells,
+9,057 of them flops, and an area of 12,463 square microns, and meets
+2.5 ns by the layout estimate with 267 ps to spare. The kind and piece bits
+of the L2 TLB add 1,536 flops, and the slots' roots and the walkers' guest
+state most of the rest. The longest path runs from a walker's registered
+PTE address and the PMP registers through the PMP check to
+``mmu_lsu_walk_req``.
 
 Checks on a hit and fault priority
 ----------------------------------
@@ -721,10 +743,11 @@ operands. The GCT sends it once the SQ is empty, and waits for
      - entries whose page holds the address, of that ASID, without the
        global bit
 
-A fence with an address also removes every piece entry of its kind,
-whatever its address, ASID or VMID, because a piece can sit in another set
-than the address fenced. The piece bits are flops, so this takes no set
-read. A G-stage fence of every VMID reaches the MMU for a write of
+A fence with an address also removes every piece entry that its kind,
+ASID and VMID name, whatever the piece's address, because a piece can sit
+in another set than the address fenced. The DTLB holds ASIDs and VMIDs in
+its arrays, so it removes every piece entry of the fence's kind from its
+flops in the first cycle and needs no set read. A G-stage fence of every VMID reaches the MMU for a write of
 ``vsatp`` or ``hgatp`` to or from Bare, which takes effect without a fence
 in the architecture. Every fence clears both fault records and the ITLB's
 record.
@@ -940,7 +963,11 @@ access and ITLB fill with a reference walk of the same tables.
        SUM and MXR of both levels, HLVX, G-stage D on a store, the refused
        entry dropped, guest-page fault records and their trap values, the
        guest physical address width under ``vsatp`` Bare, both stages Bare,
-       guest pieces, the three fence kinds and a guest ITLB fill
+       guest pieces, the three fence kinds and a guest ITLB fill. A random
+       phase of 3,000 fills, fences and lookups in both kinds, two VMIDs
+       and two ASIDs of each kind then checks every hit, fault and refusal
+       against a model of the entries that may still be cached, which
+       removes by the fence rules, pieces included
    * - ``tb_ifu_itlb``
      - ITLB lookups in every mode, X and U checks, superpages, the fault
        record, every fence form, pieces of a 512 GiB page and replacement
@@ -948,6 +975,12 @@ access and ITLB fill with a reference walk of the same tables.
      - guest ITLB lookups: kinds, VMIDs and ASIDs, the guest physical
        address width, the guest-page fault record with its trap values, and
        the three fence kinds with host and guest pieces
+   * - ``tb_ifu_fetch_htrap``
+     - the IFU with a guest code page: fetch runs into a page whose walk
+       ends in a guest-page fault, then to a guest physical address too
+       wide for Sv39x4, then to a host non-canonical address. Each fault
+       packet must come with its trap values on ``ifu_gct_fetch_htrap``,
+       and nothing may follow it
    * - ``tb_ifu``
      - a page whose chunks have refused granules from byte 8: the packet is
        cut before the granule and the fetch from it faults
@@ -969,17 +1002,19 @@ next cycle, that a PTE read has the slot before an STA retry, and that an
 STA is held only where its A2 found room.
 
 ``make synth-unit UNIT=mmu`` synthesizes the MMU alone at the slow corner
-with 500 ps on each side of its ports. It gives 46,828 cells, 6,612 of them
-flops, and an area of 10,639 square microns, and meets 2.5 ns by the
-layout estimate with 59 ps to spare. The longest path runs from a walker's
-level through the PTE address and its PMP check to
-``mmu_lsu_walk_req``. The A2 PMP check into ``mmu_lsu_resp`` has 76 ps to
-spare, the combinational fetch check 96 ps, and the longest path between
-flops (the M1 lookup into a walker's start) 224 ps.
+with 500 ps on each side of its ports. With the guest lookups it gives
+49,004 cells, 6,989 of them flops, and an area of 10,950 square microns,
+and meets 2.5 ns by the layout estimate with 266 ps to spare. The same run
+on the tree before the hypervisor extension gave 47,403 cells and 6,629
+flops. The longest path runs from a walker's level through the PTE address
+and its PMP check to ``mmu_lsu_walk_req``. The A2 PMP check into
+``mmu_lsu_resp`` has 77 ps to spare, and the A1 lookup and leaf checks into
+the A2 registers at least 101 ps.
 
-``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 26,758 cells and
-meets 2.5 ns with 124 ps to spare. Its longest path runs from the restart
-address through the ITLB CAM to ``ifu_mmu_itlb_req``.
+``make synth-unit UNIT=ifu`` gives the IFU with its ITLB 33,050 cells, 6,616
+of them flops (29,424 and 5,792 before the extension), and meets 2.5 ns
+with 340 ps to spare. Its longest path runs from the restart address
+through the ITLB CAM to ``ifu_mmu_itlb_req``.
 
 With the start code that runs programs in S and U mode, the top-level
 programs ``sort``, ``loadstore``, ``trap``, ``exception_slots``,
