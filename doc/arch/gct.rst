@@ -587,7 +587,11 @@ architecture. It models the FXU's PC table from ``map_rename``.
        ``SFENCE_GUEST`` with hgatp.VMID; HFENCE.GVMA with rs2 sends
        ``SFENCE_GSTAGE`` with that VMID
 
-``tb_gct`` passes in the simulator. The top-level programs
+``tb_gct`` passes in the simulator. With the reference simulator running
+the hypervisor extension, every top-level program passes in M mode in both
+dispatch modes (146 runs), and so do the runs in S and U mode with each
+translation (124 runs). Programs in VS and VU mode need the decoder, LSU and
+MMU sides of the extension and have not been run against the GCT yet. The top-level programs
 ``priv_delegation``, ``mstatus_traps`` and ``irq_wfi`` run the same rules
 against Spike in both dispatch modes. They reach interrupts only through
 software writes of mip, which Spike models, so no external input is
