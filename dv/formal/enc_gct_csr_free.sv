@@ -1,6 +1,7 @@
 // CSR file cut free for the completion table proofs: every output is a free input of the harness.
 module enc_gct_csr
   import enc_pkg::*;
+  import enc_gct_pkg::*;
 (
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic                clk_i,
@@ -15,9 +16,11 @@ module enc_gct_csr
   input  logic                irq_s_soft_i,
   input  bus_err_t            bus_err_i,
   input  logic [11:0]         csr_addr_i,
+  input  logic                csr_alias_i,
   input  sys_req_t            sys_i,
   output sys_resp_t           sys_o,
   output logic                sys_write_o,
+  output logic                gstage_fence_o,
   output csr_bus_t            mmu_csr_o,
   input  xlen_t               mmu_rdata_i,
   input  logic                trap_i,
@@ -25,7 +28,9 @@ module enc_gct_csr
   input  logic [4:0]          trap_code_i,
   input  vaddr_t              trap_epc_i,
   input  xlen_t               trap_tval_i,
-  input  logic [3:0]          exc_code_i,
+  input  hyp_trap_t           trap_htrap_i,
+  input  logic [4:0]          exc_code_i,
+  output trap_target_e        trap_target_o,
   output vaddr_t              exc_pc_o,
   output vaddr_t              irq_pc_o,
   input  logic                mret_i,
@@ -44,6 +49,8 @@ module enc_gct_csr
 
   assign sys_o       = enc_gct_formal.csr_sys_i;
   assign sys_write_o = enc_gct_formal.csr_write_i;
+  assign gstage_fence_o = enc_gct_formal.csr_gstage_fence_i;
+  assign trap_target_o = enc_gct_formal.csr_trap_target_i;
   assign mmu_csr_o   = enc_gct_formal.csr_mmu_i;
   assign exc_pc_o    = enc_gct_formal.csr_exc_pc_i;
   assign irq_pc_o    = enc_gct_formal.csr_irq_pc_i;

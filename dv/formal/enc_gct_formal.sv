@@ -27,8 +27,11 @@ module enc_gct_formal
   input logic                        mmu_gct_sfence_done_i,
   input logic                        ifu_gct_fence_i_done_i,
   input bus_err_t                    dcu_gct_bus_err_i,
+  input hyp_trap_t                   ifu_gct_fetch_htrap_i,
   input sys_resp_t                   csr_sys_i,        // outputs of the CSR file
   input logic                        csr_write_i,
+  input logic                        csr_gstage_fence_i,
+  input trap_target_e                csr_trap_target_i,
   input csr_bus_t                    csr_mmu_i,
   input vaddr_t                      csr_exc_pc_i,
   input vaddr_t                      csr_irq_pc_i,
@@ -97,6 +100,7 @@ module enc_gct_formal
     .gct_ifu_fence_i_o      (fence_i),
     .ifu_gct_fence_i_done_i (ifu_gct_fence_i_done_i),
     .dcu_gct_bus_err_i      (dcu_gct_bus_err_i),
+    .ifu_gct_fetch_htrap_i  (ifu_gct_fetch_htrap_i),
     .gct_complete_o         (complete),
     .gct_flush_o            (flush),
     .gct_csr_o              (csr)
