@@ -321,17 +321,17 @@ needs U and A, and:
        address above 48 bits
      - ``RESULT_ACCESS_FAULT``
 
-With a guest-page fault ``fill_gfault_o.gpa_shift`` holds the guest
-physical address shifted right by two, and ``pte_read`` is set when the
-address was that of a VS-stage PTE (review finding H3). For a VS-stage PTE
-the address is exact. For the final address bits 9:0 are zero, because the
-walk has only the page. The offset of the final address is that of the
-virtual address, under a VS-stage leaf and under ``vsatp`` Bare alike, so
-the fault record puts VA bits 11:2 there in A1 and the ITLB puts bits 11:2
-of the fetch address there when its record answers. A guest fetch under ``vsatp`` Bare with any of bits
-63:50 set is answered by the fetch slot with a guest-page fault without a
-walk. The load pipes must answer that case themselves, because a virtual
-page number holds bits 49:12 only.
+With a guest-page fault ``fill_gfault_o.gpa_shift`` holds the guest physical
+address shifted right by two, and ``pte_read`` is set when the address was
+that of a VS-stage PTE (review finding H3). For a VS-stage PTE the address
+is exact. For the final address bits 9:0 are zero, because the walk has only
+the page. The offset of the final address is that of the virtual address,
+under a VS-stage leaf and under ``vsatp`` Bare alike, so the fault record
+puts VA bits 11:2 there in A1 and the ITLB puts bits 11:2 of the fetch
+address there when its record answers. A guest fetch under ``vsatp`` Bare
+with any of bits 63:50 set is answered by the fetch slot with a guest-page
+fault without a walk. The load pipes must answer that case themselves,
+because a virtual page number holds bits 49:12 only.
 
 Latency
 ~~~~~~~
@@ -706,11 +706,11 @@ started it, so a guest record also keeps the walk's ``walk_check_t``
 only an access whose check is the same. Any other access of the page misses
 and walks for its own verdict, because a store's or an HLVX's fault says
 nothing about a load of the same page. A host walk checks no leaf for the
-access, so a host record answers every access of its page. A guest-page fault is answered with cause 21 for a
-load and 23 for a store, and ``mmu_lsu_resp.htrap`` carries ``pte_read`` and
-``gpa_shift``. A fault on the final guest physical address takes bits 9:0
-of ``gpa_shift`` from VA bits 11:2 of the access it answers. The LSU fills ``gva``. The guest-page fault found at once
-under ``vsatp`` Bare has ``pte_read`` clear.
+access, so a host record answers every access of its page. A guest-page
+fault is answered with cause 21 for a load and 23 for a store, and
+``mmu_lsu_resp.htrap`` carries ``pte_read`` and ``gpa_shift``. The LSU fills
+``gva``. The guest-page fault found at once under ``vsatp`` Bare has
+``pte_read`` clear.
 
 Fetch
 ~~~~~
@@ -721,8 +721,7 @@ guest physical address check under ``vsatp`` Bare is made in F0 as for
 loads, with cause 20. A fill carries ``virt``, ``vmid``, ``piece`` and, with
 a guest-page fault, ``htrap``. The ITLB's fault record keeps the trap values
 with the cause, and the IFU passes them to the GCT with the fault (see the
-IFU note). For a fault on the final guest physical address the record
-answers with bits 11:2 of the fetch address in bits 9:0 of ``gpa_shift``.
+IFU note).
 
 Fences
 ------
