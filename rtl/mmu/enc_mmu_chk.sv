@@ -208,6 +208,12 @@ module enc_mmu_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     gct_mmu_sfence_i.valid |=> !mmu_ifu_itlb_fill_o.valid);
 
+  // The ITLB keeps no G-stage bits, so a guest fill must allow execution
+  a_guest_itlb_fill_exec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mmu_ifu_itlb_fill_o.valid && !mmu_ifu_itlb_fill_o.exc.valid && mmu_ifu_itlb_fill_o.virt
+    |-> fill_leaf.gperm.x);
+
 endmodule
 
 bind enc_mmu enc_mmu_chk u_chk (
