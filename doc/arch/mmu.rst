@@ -1016,7 +1016,8 @@ the port until taken and is doubleword aligned, that done is one cycle long
 and that no ITLB fill follows a fence request. It keeps the kind and VMID
 of every DTLB and superpage DTLB entry from the fills and checks that a hit
 never crosses kinds or VMIDs, and that only a guest access is refused by
-the G stage. It covers a G-stage refusal on a hit, each fence kind and a
+the G stage. It also asserts that every guest ITLB fill without a fault
+has G-stage X. It covers a G-stage refusal on a hit, each fence kind and a
 piece entry cleared by a fence. The LSU's checkers of the
 PTE reads and STA retries check that a claimed LS1 slot is announced in the
 next cycle, that a PTE read has the slot before an STA retry, and that an
