@@ -1177,6 +1177,19 @@ branch removes it from both counts.
      - ``vm_mispredict_fault`` (a page fault of the load in slot 0)
    * - Prefetch refused by PMP (``c_prefetch_pmp`` of the IFU checker)
      - ``pmp_prefetch`` in ``s_sv39`` and ``u_bare``
+   * - Traps into M, HS and VS from each mode (``c_trap_*`` of the GCT
+       checker)
+     - ``h_trap_return``, the guest runs of the matrix programs
+   * - Virtual-instruction causes (``c_virtual_*``)
+     - ``h_virtual``, ``h_wfi``
+   * - VS-level interrupts in VS and VU (``c_vsei_in_vs`` to
+       ``c_vsti_in_vu``)
+     - ``h_vs_irq``, ``h_wfi``
+   * - Guest and G-stage fences (``c_fence_guest``, ``c_fence_gstage_all``,
+       ``c_fence_gstage_vmid`` of the MMU checker)
+     - ``h_trap_return``, ``h_virtual``, ``h_hlv``, the guest start-up code
+   * - Guest TLB hit (``c_guest_hit``)
+     - the guest runs
 
 ``pmp_prefetch`` refuses two kinds of candidate. The miss of the cold line
 below the region names the region's first line as its next line, and the
