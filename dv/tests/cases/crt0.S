@@ -282,7 +282,7 @@ enc_drop_guest:
   call enc_supervisor_vector
   csrw stvec, t0
   csrw vstvec, t0
-  li t0, 1 << 22
+  li t0, ENC_MEDELEG_VIRT
   csrw medeleg, t0
   call enc_default_handler
   bnez t0, 6f

@@ -47,9 +47,11 @@
 
 // Exceptions the supervisor handler takes in S and U runs. Guest runs also
 // send the environment call from VS, the guest-page faults and the virtual
-// instruction to HS, and the rest on to VS.
+// instruction to HS, and the rest on to VS. The virtual instruction goes to
+// HS in every guest run, also with the program's own machine handler.
 #define ENC_MEDELEG        0xb3fe
 #define ENC_MEDELEG_HS     0xf00400
+#define ENC_MEDELEG_VIRT   0x400000
 #define ENC_HEDELEG        0xb1fe
 
 // Timer compare register of hart 0 in the reference's CLINT
