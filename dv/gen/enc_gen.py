@@ -1241,18 +1241,25 @@ def generate(seed, length, profile="full", irq=False, delegate=False):
         p.lines.append(IRQ_VECTOR.format(enables=IRQ_ENABLES,
                                          delegated=IRQ_DELEGATED if delegate else 0,
                                          status=IRQ_STATUS))
-    if profile in ("vm", "hvm"):
+    if profile == "vm":
         for line in PageTableStream.handler():
             p.lines.append(line if line.endswith(":") else f"  {line}")
     extra = [HYP_MACHINE_INIT] if profile == "hyp" else []
+    if profile == "hvm":
+        extra.append("\n".join(line if line.endswith(":") else f"  {line}"
+                                for line in PageTableStream.handler()))
     for stream in streams:
         for block in stream.text():
             if block not in extra:
                 extra.append(block)
     if extra:
-        p.lines.append("  .text")
+        # The handlers sit in a section of their own without relaxation,
+        # because relaxing main moves the code after it off the alignment
+        # that a trap vector needs.
+        p.lines.append('  .section .text.enc_handlers, "ax", @progbits')
         p.lines.append("  .option push")
         p.lines.append("  .option norvc")
+        p.lines.append("  .option norelax")
         p.lines.extend(extra)
         p.lines.append("  .option pop")
     p.lines.append("  .data")
