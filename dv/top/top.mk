@@ -195,6 +195,34 @@ $(patsubst %,$(DV_PROG)/gen_atom_%.elf,$(DV_ATOM_SEEDS)): $(DV_PROG)/gen_atom_%.
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile atomic --length $(DV_INT_LENGTH) \
 	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
+# Random programs of the hypervisor streams. The hyp profile (hypervisor and
+# VS CSRs, HLV, HLVX, HSV and HFENCE) runs in M mode and in host and guest
+# modes, where the same ops become illegal or virtual instructions. The hvm
+# profile writes two-stage tables and runs in the guest modes with both
+# stages on, and the page-table random programs run in guest modes too.
+DV_HYP_SEEDS  ?= 1 2
+DV_HYP        := $(addprefix gen_hyp_,$(DV_HYP_SEEDS))
+DV_HYP_MODES  := s_sv39 u_bare vs_bare_bare vs_sv39_bare vs_sv48_bare vu_bare_bare vu_sv39_bare \
+                 vu_sv48_bare
+DV_PROGRAMS   += $(DV_HYP)
+DV_HVM_SEEDS  ?= 1 2
+DV_HVM        := $(addprefix gen_hvm_,$(DV_HVM_SEEDS))
+DV_HVM_MODES  := vs_sv39_sv39x4 vs_sv48_sv48x4 vs_sv39_sv48x4 vs_sv48_sv39x4
+DV_VM_GUEST_MODES := vs_sv39_bare vs_sv48_bare vs_sv39_sv39x4 vs_sv48_sv48x4
+DV_MODE_IMAGES += $(call dv_mode_images,$(DV_HYP),$(DV_HYP_MODES)) \
+                  $(call dv_mode_images,$(DV_HVM),$(DV_HVM_MODES)) \
+                  $(call dv_mode_images,$(DV_VM_GEN),$(DV_VM_GUEST_MODES))
+
+$(patsubst %,$(DV_PROG)/gen_hyp_%.elf,$(DV_HYP_SEEDS)): $(DV_PROG)/gen_hyp_%.elf: \
+    dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile hyp --length $(DV_INT_LENGTH) \
+	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
+$(patsubst %,$(DV_PROG)/gen_hvm_%.elf,$(DV_HVM_SEEDS)): $(DV_PROG)/gen_hvm_%.elf: \
+    dv/gen/enc_gen.py $(DV_DEPS) | $(DV_PROG)
+	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile hvm --length 1500 \
+	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
+
 .PHONY: dv-programs dv-programs-long dv-test dv-test-long dv-measure dv-reset dv-all
 
 dv-programs: $(call dv_images,$(DV_PROGRAMS)) $(DV_MODE_IMAGES)
@@ -218,6 +246,9 @@ DV_MODE_RUNS = $(DV_RUN) --tag .modes $(DV_PLUSARGS) --privileges $(call dv_list
                  $(DV_VM)) \
                $(if $(DV_VM_GEN),; $(DV_RUN) --tag .vm_gen --privileges $(call dv_list,$(DV_TRANSLATED)) $(DV_VM_GEN)) \
                $(if $(DV_PMP_FETCH),; $(DV_PMP_RUN))
+DV_MODE_RUNS += ; $(DV_RUN) --tag .hyp --privileges $(call dv_list,$(DV_HYP_MODES)) $(DV_HYP); \
+                $(DV_RUN) --tag .hvm --privileges $(call dv_list,$(DV_HVM_MODES)) $(DV_HVM); \
+                $(DV_RUN) --tag .vm_guest --privileges $(call dv_list,$(DV_VM_GUEST_MODES)) $(DV_VM_GEN)
 
 # Every program in grouped and scalar dispatch, the matrix in every mode
 dv-test: dv-programs
