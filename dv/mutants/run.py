@@ -47,12 +47,15 @@ def run_test(copy, test, sim, timeout):
     kind, _, name = test.partition(":")
     log = os.path.join(copy, "mutant.log")
     if kind == "unit":
-        benches = glob.glob(f"dv/unit/*/tb_{name}.f")
-        lists = ["rtl/common/enc_common.f", f"rtl/{name}/enc_{name}.f",
-                 f"rtl/{name}/enc_{name}_chk.f"] + benches[:1]
+        # unit:NAME runs tb_NAME on unit NAME, unit:NAME/BENCH runs tb_BENCH on it
+        unit, _, bench = name.partition("/")
+        bench = bench or unit
+        benches = glob.glob(f"dv/unit/*/tb_{bench}.f")
+        lists = ["rtl/common/enc_common.f", f"rtl/{unit}/enc_{unit}.f",
+                 f"rtl/{unit}/enc_{unit}_chk.f"] + benches[:1]
         flatten([item for item in lists if os.path.exists(os.path.join(copy, item))],
                 os.path.join(copy, "mutant.f"))
-        command = shlex.split(sim) + ["-f", "mutant.f", "--top", f"tb_{name}", "--seed", "1"]
+        command = shlex.split(sim) + ["-f", "mutant.f", "--top", f"tb_{bench}", "--seed", "1"]
     else:
         command = [sys.executable, "dv/top/run_suite.py", "--sim", sim,
                    "--filelist", "rtl/enc_core.f", "--filelist", "rtl/enc_core_chk_all.f",
@@ -139,7 +142,8 @@ def main():
     tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         clean = {test: pool.submit(run_test,
-                                   make_copy(os.path.join(args.work, "base_" + test.replace(":", "_")),
+                                   make_copy(os.path.join(args.work, "base_" + test.replace(":", "_")
+                                                          .replace("/", "_")),
                                              args.programs),
                                    test, args.sim, args.timeout)
                  for test in tests}
