@@ -1409,16 +1409,25 @@ such a net take different values at two of its readers in one trace.
      - unbounded, 35 to 46 s
      - ``enc_dcu_chk`` (``mshr_lines_differ``, ``mshr_one_read``,
        ``mshr_one_fill``)
-   * - Page table walker (``enc_mmu_walker``): no read is asked for while
-       one is in flight, and within three cycles of an answer the walk is
-       done, killed back to idle or asks for its next read. Three is the
-       exact bound: the same proof with two fails on a next-level PTE that
-       PMP refuses
+   * - Page table walker (``enc_mmu_walker``), with the nested walk of the
+       two stages: no read is asked for while one is in flight, within
+       three cycles of a PTE answer or an L2 TLB lookup answer the walk is
+       done, killed back to idle or asks for its next read or lookup, and a
+       walk makes at most 24 reads and 5 lookups, whichever stage it is in.
+       Each bound is exact: the proof fails with two cycles, 23 reads or 4
+       lookups
      - Full size. The PMP check is cut free. Every granted read, including
        one granted in the cycle of a kill, is answered once, after the
-       cycle of its grant. Starts, kills, grants and takes are free
-     - unbounded, about 2 s
+       cycle of its grant, and every granted lookup is answered in the next
+       cycle. Starts, kills, grants, lookup answers and takes are free
+     - unbounded (``abc pdr``), about 8 s
      - ``enc_mmu_walker_chk``
+   * - L2 TLB (``enc_mmu_l2tlb``): a hit has the kind (host, guest or
+       G-stage) and, for guest and G-stage entries, the VMID of its lookup.
+       With either compare taken out the proof finds a counterexample
+     - Full size, with the arrays' read data and every request free
+     - k-induction of depth 4, about 25 s
+     - ``enc_mmu_l2tlb_chk``
    * - SDT update queue (``enc_bpu_sdt``): the queue never holds two
        updates
      - Full size, with the RAM wrapper's read data free. The harness gives
@@ -1451,8 +1460,9 @@ such a net take different values at two of its readers in one trace.
        time
      - ``enc_map_chk`` (``a_owners``, ``a_complete_held``)
 
-In the continuous-integration run held to two cores, ``make formal`` with
-two jobs passed all nine proofs in 8 min 19 s. By the processor time that
+In the continuous-integration run of version 1.0 held to two cores,
+``make formal`` with two jobs passed all nine proofs of that version in
+8 min 19 s. By the processor time that
 the proof tool reports, the fetch target queue's proof took 280 s, the
 completion table's 220 s, the store queue order's 215 s, the mapper's
 175 s and every other proof 30 s or less. On a loaded machine the fetch
