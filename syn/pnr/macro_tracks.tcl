@@ -26,6 +26,33 @@ proc track_shift {coordinate origin pitch} {
 lassign [track_origin_pitch [[$block findTrackGrid [$tech findLayer M5]] getGridX]] x_origin x_pitch
 lassign [track_origin_pitch [[$block findTrackGrid [$tech findLayer M4]] getGridY]] y_origin y_pitch
 
+# Core supply straps on M5
+#
+# The platform's core grid lays its M5 straps in VDD and VSS pairs, 0.12 um
+# wide and 0.072 um apart, every 5.4 um from 0.3 um past the core edge
+# (centre of the first). A pin edge within a micron outside such a pair
+# can't reach M5 beside it, and the router then lands on the pins from
+# above the macro's own M4 straps. That left 676 M4 spacing faults at one
+# L2 TLB column of the MMU, so each pin edge is kept 1 um clear of a pair.
+set dbu             [$block getDbUnitsPerMicron]
+set strap_first     [expr {[[$block getCoreArea] xMin] + round(0.24 * $dbu)}]
+set strap_pitch     [expr {round(5.4 * $dbu)}]
+set strap_span      [expr {round(0.312 * $dbu)}]
+set strap_clearance [expr {round(1.0 * $dbu)}]
+
+# Room between a pin edge at x and the nearest pair on its outer side
+# (side -1 left, 1 right), negative where the pin lies under a pair
+proc strap_room {x side first pitch span} {
+  set offset [expr {($x - $first) % $pitch}]
+  if {$side < 0} {
+    return [expr {$offset - $span}]
+  }
+  if {$offset < $span} {
+    return [expr {-$offset}]
+  }
+  return [expr {$pitch - $offset}]
+}
+
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -47,6 +74,15 @@ foreach inst [$block getInsts] {
   set pin_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
   set shift_x [track_shift $pin_x [expr {$x_origin + $x_pitch / 2}] $x_pitch]
   set shift_y [track_shift $pin_y $y_origin $y_pitch]
+
+  # Away from a strap pair by whole tracks
+  set box [$inst getBBox]
+  set side [expr {$pin_x - [$box xMin] < [$box xMax] - $pin_x ? -1 : 1}]
+  set room [strap_room [expr {$pin_x + $shift_x}] $side $strap_first $strap_pitch $strap_span]
+  if {$room < $strap_clearance} {
+    set tracks [expr {($strap_clearance - $room + $x_pitch - 1) / $x_pitch}]
+    set shift_x [expr {$shift_x - $side * $tracks * $x_pitch}]
+  }
   if {$shift_x == 0 && $shift_y == 0} {
     continue
   }
