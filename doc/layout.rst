@@ -66,6 +66,15 @@ columns whose pins an M5 track crossed. With the move and the shared 4 um
 halo, three violations stayed at one pin of an L2 TLB macro, and with the
 6 um halo none did. The other units still use the placer's positions.
 
+With the hypervisor extension the MMU grew, and the placer put the pin
+edges of two L2 TLB macros 60 nm beside a pair of the core grid's M5
+supply straps (VDD and VSS, 0.12 um wide, every 5.4 um). No M5 track
+beside those pins was free, and the router left 732 violations, 676 of
+them on M4 at that one edge. The script therefore also moves a macro by
+whole M5 tracks, away from its pin edge, until that edge lies at least
+1 um clear of the nearest strap pair outside it. The two macros moved by
+0.96 um, and the MMU then routed without a violation.
+
 .. list-table::
    :header-rows: 1
 
