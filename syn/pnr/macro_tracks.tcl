@@ -53,6 +53,34 @@ proc strap_room {x side first pitch span} {
   return [expr {$pitch - $offset}]
 }
 
+proc whole_tracks {distance pitch} {
+  return [expr {(($distance + $pitch - 1) / $pitch) * $pitch}]
+}
+
+# A moved macro must stay in the core and clear of every other macro
+proc macro_fits {block inst shift_x shift_y} {
+  set box [$inst getBBox]
+  set x_min [expr {[$box xMin] + $shift_x}]
+  set x_max [expr {[$box xMax] + $shift_x}]
+  set y_min [expr {[$box yMin] + $shift_y}]
+  set y_max [expr {[$box yMax] + $shift_y}]
+  set core [$block getCoreArea]
+  if {$x_min < [$core xMin] || $x_max > [$core xMax]} {
+    return 0
+  }
+  foreach other [$block getInsts] {
+    if {$other eq $inst || ![[$other getMaster] isBlock]} {
+      continue
+    }
+    set other_box [$other getBBox]
+    if {$x_min < [$other_box xMax] && $x_max > [$other_box xMin]
+        && $y_min < [$other_box yMax] && $y_max > [$other_box yMin]} {
+      return 0
+    }
+  }
+  return 1
+}
+
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
@@ -75,13 +103,19 @@ foreach inst [$block getInsts] {
   set shift_x [track_shift $pin_x [expr {$x_origin + $x_pitch / 2}] $x_pitch]
   set shift_y [track_shift $pin_y $y_origin $y_pitch]
 
-  # Away from a strap pair by whole tracks
+  # Away from a strap pair by whole tracks, or else across it
   set box [$inst getBBox]
   set side [expr {$pin_x - [$box xMin] < [$box xMax] - $pin_x ? -1 : 1}]
   set room [strap_room [expr {$pin_x + $shift_x}] $side $strap_first $strap_pitch $strap_span]
   if {$room < $strap_clearance} {
-    set tracks [expr {($strap_clearance - $room + $x_pitch - 1) / $x_pitch}]
-    set shift_x [expr {$shift_x - $side * $tracks * $x_pitch}]
+    set away [expr {-$side * [whole_tracks [expr {$strap_clearance - $room}] $x_pitch]}]
+    set across [expr {$side * [whole_tracks [expr {$room + $strap_span + $strap_clearance}] $x_pitch]}]
+    foreach move [list $away $across] {
+      if {[macro_fits $block $inst [expr {$shift_x + $move}] $shift_y]} {
+        set shift_x [expr {$shift_x + $move}]
+        break
+      }
+    }
   }
   if {$shift_x == 0 && $shift_y == 0} {
     continue
