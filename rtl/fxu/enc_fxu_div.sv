@@ -76,11 +76,9 @@ module enc_fxu_div
   ));
 
   logic word_op;
-  logic signed_op;
   logic rem_op;
 
   assign word_op = is_word(op_q);
-  assign signed_op = is_signed(op_q);
   assign rem_op    = (op_q == DIV_REM) || (op_q == DIV_REMU) || (op_q == DIV_REMW) || (op_q == DIV_REMUW);
 
   function automatic logic is_word(div_op_e op);
@@ -134,6 +132,8 @@ module enc_fxu_div
   // Word forms are extended to 64 bits first, so one datapath serves both
   xlen_t   dividend_q;  // as given, returned by the shortcuts
   xlen_t   divisor_q;  // as given, then normalized in NORM
+  logic    dividend_negative_q;
+  logic    divisor_negative_q;
 
   div_op_e start_op;
   xlen_t   start_a;
@@ -213,10 +213,10 @@ module enc_fxu_div
   partial_t first_sum;
   partial_t first_carry;
 
-  assign dividend_magnitude = (signed_op && dividend_q[XLEN-1]) ?
-      prefix_sum(~dividend_q, '0, 1'b1) : dividend_q;
-  assign divisor_magnitude = (signed_op && divisor_q[XLEN-1]) ?
-      prefix_sum(~divisor_q, '0, 1'b1) : divisor_q;
+  // The signs are taken at the start, so that the negate selects in NORM
+  // come straight from a register and not through the op decode.
+  assign dividend_magnitude = dividend_negative_q ? prefix_sum(~dividend_q, '0, 1'b1) : dividend_q;
+  assign divisor_magnitude = divisor_negative_q ? prefix_sum(~divisor_q, '0, 1'b1) : divisor_q;
 
   assign dividend_zeros = leading_zeros(dividend_magnitude);
   assign divisor_zeros = leading_zeros(divisor_magnitude);
@@ -435,11 +435,13 @@ module enc_fxu_div
         if (start_i) begin
           dividend_q <= start_a;
           divisor_q  <= start_b;
+          dividend_negative_q <= is_signed(start_op) && start_a[XLEN-1];
+          divisor_negative_q <= is_signed(start_op) && start_b[XLEN-1];
         end
       end
       DIV_NORM: begin
-        negative_quotient_q <= signed_op && (dividend_q[XLEN-1] ^ divisor_q[XLEN-1]);
-        negative_remainder_q <= signed_op && dividend_q[XLEN-1];
+        negative_quotient_q <= dividend_negative_q ^ divisor_negative_q;
+        negative_remainder_q <= dividend_negative_q;
         divide_by_zero_q <= divide_by_zero;
         shortcut_q <= shortcut;
         divisor_q <= divisor_normalized;
