@@ -72,8 +72,10 @@ supply straps (VDD and VSS, 0.12 um wide, every 5.4 um). No M5 track
 beside those pins was free, and the router left 732 violations, 676 of
 them on M4 at that one edge. The script therefore also moves a macro by
 whole M5 tracks, away from its pin edge, until that edge lies at least
-1 um clear of the nearest strap pair outside it. The two macros moved by
-0.96 um, and the MMU then routed without a violation.
+1 um clear of the nearest strap pair outside it. Where that move would
+overlap another macro, the macro moves across the pair instead, so that
+its pin edge lies 1 um past it. In the first placement the two macros
+moved by 0.96 um, and the MMU then routed without a violation.
 
 .. list-table::
    :header-rows: 1
@@ -293,6 +295,113 @@ Each unit is laid out whole and at full size, also those past 40,000 cells
 beside simulation and synthesis runs, with the flow on two cores each.
 Every unit in the table passes. A hold slack under the repair margin of
 20 ps, as at BC on most units, is still met.
+
+Version 1.1
+~~~~~~~~~~~
+
+For version 1.1 we laid out again, with ``make pnr UNIT=<name>`` and the
+settings above, the units whose RTL changed with the hypervisor extension
+and the FXU. The RTL column names the commit each unit was laid out from.
+The GCT, IDU, IFU and LSU are unchanged from there to the release. The
+FXU row predates the divider's sign registers (0aaa844), which synthesis
+needed, and the MMU row is its third run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Cell area
+     - Macros
+     - Die
+     - Setup WC / BC
+     - Hold WC / BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Time
+   * - enc_gct
+     - cc00ec4
+     - 29,765
+     - 3,983
+     - none
+     - 9,391
+     - 307.7 / 1,049.1
+     - 22.2 / 18.7
+     - 0
+     - 0
+     - proved
+     - 10.0 min
+   * - enc_idu
+     - cc00ec4
+     - 40,187
+     - 5,168
+     - none
+     - 12,281
+     - 239.4 / 992.5
+     - 23.1 / 20.2
+     - 0
+     - 0
+     - proved
+     - 7.1 min
+   * - enc_ifu
+     - cc00ec4
+     - 51,911
+     - 6,004
+     - 12 (12,680)
+     - 45,505
+     - 218.5 / 780.2
+     - 14.8 / 19.8
+     - 0
+     - 0
+     - proved
+     - 11.0 min
+   * - enc_lsu
+     - cc00ec4
+     - 67,263
+     - 8,434
+     - none
+     - 19,803
+     - 198.8 / 763.2
+     - 27.1 / 19.1
+     - 0
+     - 0
+     - proved
+     - 13.5 min
+   * - enc_mmu
+     - aa9c227
+     - 85,905
+     - 10,862
+     - 16 (4,120)
+     - 35,835
+     - 83.9 / 718.1
+     - 35.1 / 19.7
+     - 0
+     - 0
+     - proved
+     - 18.1 min
+   * - enc_fxu
+     - cc00ec4
+     - 119,070
+     - 15,430
+     - none
+     - 35,978
+     - 412.2 / 857.9
+     - 36.6 / 19.7
+     - 0
+     - 0
+     - proved
+     - 23.0 min
+
+The first MMU run, on the RTL before the last merge, ended at extraction
+with the 732 router violations at one L2 TLB macro edge described under
+Settings. The second, with the macros moved clear of the straps, passed
+with 59.6 ps of setup slack at WC. On the merged RTL the placer put one
+L2 TLB macro 0.6 um beside a D-TLB macro, and moving it away from the
+straps overlapped the two, so detailed placement stopped. The script now
+moves such a macro across the strap pair instead, and the third run
+passed. Every unit in the table passes.
 
 Known limits
 ------------

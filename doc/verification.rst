@@ -1772,6 +1772,33 @@ allows. Inside the netlist the register files and RAM words hold X until
 they are written, and the D-cache tag RAMs are cleared by the reset walk,
 as a probe of one tag word and two register-file flops showed.
 
+Version 1.1
+~~~~~~~~~~~
+
+The netlist of ``make synth`` on the RTL of version 1.1, with the
+hypervisor extension, has 565,237 cells, 80,926 of them registers.
+``make gate`` ran both checks one after the other, each time below
+including the simulator's compile of the netlist.
+
+.. list-table:: Gate-level runs of version 1.1 (``make gate``)
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - ``gate-reset``
+     - passed: no control output unknown in the 3,000 cycles after reset,
+       no L2 error
+     - 30 s
+   * - ``gate-sim``, ``memcpy``
+     - passed: ``tohost`` read back as 1 at cycle 12,806 after reset, the
+       63,028 bytes of memory equal to Spike's, of which Spike stored
+       8,208, and no control output unknown in 14,307 cycles
+     - 105 s
+
+``memcpy`` runs in M mode and never sets V, so these runs show that the
+hypervisor registers leave reset known but do not exercise a guest.
+
 Running
 -------
 
