@@ -303,7 +303,7 @@ For version 1.1 we laid out again, with ``make pnr UNIT=<name>`` and the
 settings above, the units whose RTL changed with the hypervisor extension
 and the FXU. The RTL column names the commit each unit was laid out from.
 The GCT, IDU, IFU and LSU are unchanged from there to the release. The
-FXU row predates the divider's sign registers (0aaa844), which synthesis
+FXU was laid out with the divider's sign registers, which synthesis
 needed, and the MMU row is its third run.
 
 .. list-table::
@@ -382,17 +382,17 @@ needed, and the MMU row is its third run.
      - proved
      - 18.1 min
    * - enc_fxu
-     - cc00ec4
-     - 119,070
-     - 15,430
+     - 0aaa844
+     - 118,655
+     - 15,457
      - none
-     - 35,978
-     - 412.2 / 857.9
-     - 36.6 / 19.7
+     - 36,149
+     - 420.8 / 845.9
+     - 44.7 / 19.2
      - 0
      - 0
      - proved
-     - 23.0 min
+     - 17.3 min
 
 The first MMU run, on the RTL before the last merge, ended at extraction
 with the 732 router violations at one L2 TLB macro edge described under
