@@ -542,8 +542,12 @@ mode being U, so the IFU's checks pass.
        installed then
 
 The ITLB keeps the fault of a failed fill in one record, which answers the
-next lookup of that page with the fault. A restart of fetch or a fence
-clears the record. ``mmu_ifu_sfence`` removes ITLB entries by the rules of
+next lookup of that page at the same privilege with the fault. A guest walk
+checks the VS-stage U bit at the privilege of the fetch that started it, so
+the record also keeps the privilege. A restart of fetch or a fence clears
+the record. A fault that arrives in or after the cycle of a restart, from a
+walk requested before it, is not recorded, because the restart can have
+changed the privilege. The fetch then misses again and walks anew. ``mmu_ifu_sfence`` removes ITLB entries by the rules of
 the next section in the cycle it arrives.
 
 ``mmu_ifu_pmp_fault`` is combinational from ``ifu_mmu_pmp``, which names a
@@ -994,8 +998,9 @@ access and ITLB fill with a reference walk of the same tables.
        record, every fence form, pieces of a 512 GiB page and replacement
    * - ``tb_ifu_itlb_guest``
      - guest ITLB lookups: kinds, VMIDs and ASIDs, the guest physical
-       address width, the guest-page fault record with its trap values, and
-       the three fence kinds with host and guest pieces
+       address width, the guest-page fault record with its trap values, the
+       three fence kinds with host and guest pieces, a VU fault that lands
+       after a restart into VS, and a VS record looked up from VU
    * - ``tb_ifu_fetch_htrap``
      - the IFU with a guest code page: fetch runs into a page whose walk
        ends in a guest-page fault, then to a guest physical address too

@@ -137,6 +137,7 @@ module enc_ifu_itlb
   // the fetch that asked for it.
   logic                    record_valid_q;
   logic       [ VPN_W-1:0] record_vpn_q;
+  priv_e                   record_priv_q;
   logic                    record_guest_q;
   logic       [VMID_W-1:0] record_vmid_q;
   logic       [ASID_W-1:0] record_asid_q;
@@ -146,7 +147,8 @@ module enc_ifu_itlb
   logic                    record_hit;
 
   assign record_hit = record_valid_q && (record_vpn_q == vpn) && (record_guest_q == virt)
-                      && (record_vmid_q == ctx_vmid) && (record_asid_q == ctx_asid);
+                      && (record_vmid_q == ctx_vmid) && (record_asid_q == ctx_asid)
+                      && (record_priv_q == gct_csr_i.priv);
 
   always_comb begin
     known_o       = 1'b1;
@@ -269,19 +271,42 @@ module enc_ifu_itlb
     end
   end
 
+  // A guest walk checks the VS-stage U bit at the privilege it started in.
+  // Its fault is dropped when fetch restarted while it was in flight, because
+  // the restart may have changed the privilege, and the fetch that wants the
+  // page then walks again.
+  logic walk_pending_q;
+  logic walk_stale_q;
+  logic record_take;
+
+  assign record_take = mmu_ifu_itlb_fill_i.valid && mmu_ifu_itlb_fill_i.exc.valid
+                       && !walk_stale_q && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_pending_q <= 1'b0;
+      walk_stale_q   <= 1'b0;
+    end else begin
+      walk_pending_q <= ifu_mmu_itlb_req_o.valid || (walk_pending_q && !mmu_ifu_itlb_fill_i.valid);
+      walk_stale_q   <= !mmu_ifu_itlb_fill_i.valid && (walk_stale_q || (clear_i && walk_pending_q));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_valid_q     <= 1'b0;
       record_vpn_q       <= '0;
+      record_priv_q      <= PRIV_M;
       record_guest_q     <= 1'b0;
       record_vmid_q      <= '0;
       record_asid_q      <= '0;
       record_cause_q     <= EXC_INSTR_PAGE;
       record_pte_read_q  <= 1'b0;
       record_gpa_shift_q <= '0;
-    end else if (mmu_ifu_itlb_fill_i.valid && mmu_ifu_itlb_fill_i.exc.valid) begin
+    end else if (record_take) begin
       record_valid_q     <= 1'b1;
       record_vpn_q       <= mmu_ifu_itlb_fill_i.vaddr[12+:VPN_W];
+      record_priv_q      <= gct_csr_i.priv;
       record_guest_q     <= mmu_ifu_itlb_fill_i.virt;
       record_vmid_q      <= mmu_ifu_itlb_fill_i.virt ? mmu_ifu_itlb_fill_i.vmid : '0;
       record_asid_q      <= mmu_ifu_itlb_fill_i.asid;

@@ -241,6 +241,54 @@ module tb_ifu_itlb_guest;
     csr.virt = 1'b0;
     expect_lookup(64'h0000_0000_1000_0040, 1, 0, 64'h81000, "host page kept by a G-stage fence");
 
+    // A VU walk's fault that lands after a restart into VS is dropped
+    csr.virt       = 1'b1;
+    csr.priv       = PRIV_U;
+    csr.vsatp_asid = 16'd2;
+    expect_lookup(64'h0000_0000_8020_02c0, 0, 0, 0, "VU fetch misses");
+    @(negedge clk);
+    clear    = 1'b1;
+    csr.priv = PRIV_S;
+    @(negedge clk);
+    clear          = 1'b0;
+    fill           = '0;
+    fill.valid     = 1'b1;
+    fill.vaddr     = 64'h0000_0000_8020_02c0;
+    fill.asid      = 16'd2;
+    fill.virt      = 1'b1;
+    fill.vmid      = 14'd9;
+    fill.exc.valid = 1'b1;
+    fill.exc.cause = EXC_INSTR_PAGE;
+    @(negedge clk);
+    fill = '0;
+    expect_lookup(64'h0000_0000_8020_04c8, 0, 0, 0, "VU fault not kept for VS");
+
+    // A record made in VS does not answer VU, even in the restart cycle
+    @(negedge clk);
+    fill           = '0;
+    fill.valid     = 1'b1;
+    fill.vaddr     = 64'h0000_0000_8030_0000;
+    fill.asid      = 16'd2;
+    fill.virt      = 1'b1;
+    fill.vmid      = 14'd9;
+    fill.exc.valid = 1'b1;
+    fill.exc.cause = EXC_INSTR_PAGE;
+    @(negedge clk);
+    fill = '0;
+    expect_fault(64'h0000_0000_8030_0010, EXC_INSTR_PAGE, 0, 64'h4, "VS record answers VS");
+    @(negedge clk);
+    clear    = 1'b1;
+    csr.priv = PRIV_U;
+    pc       = 64'h0000_0000_8030_0010;
+    #1;
+    checks++;
+    if (known) begin
+      errors++;
+      $error("VS record answered a VU fetch");
+    end
+    @(negedge clk);
+    clear = 1'b0;
+
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
