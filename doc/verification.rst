@@ -1180,7 +1180,8 @@ branch removes it from both counts.
    * - Traps into M, HS and VS from each mode (``c_trap_*`` of the GCT
        checker)
      - ``h_trap_return``, the guest runs of the matrix programs
-   * - Virtual-instruction causes (``c_virtual_*``)
+   * - Virtual-instruction causes (``c_virtual_*``, the CSR cases in the GCT
+       checker, SRET, WFI, SFENCE.VMA and HFENCE in the IDU checker)
      - ``h_virtual``, ``h_wfi``
    * - VS-level interrupts in VS and VU (``c_vsei_in_vs`` to
        ``c_vsti_in_vu``)

@@ -381,23 +381,6 @@ module enc_gct_chk
     virtual_csr && counter && guest_u && hcounteren[counter_index] && !scounteren[counter_index]);
   c_virtual_satp_vtvm :
   cover property (@(posedge clk_i) virtual_csr && sys_csr == CSR_SATP);
-  c_virtual_sret_vs :
-  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_SRET && guest_s);
-  c_virtual_sret_vu :
-  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_SRET && guest_u);
-  c_virtual_wfi_vs :
-  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_WFI && guest_s);
-  c_virtual_wfi_vu :
-  cover property (@(posedge clk_i) sys_valid && sys_virt_instr && sys_op == SYS_WFI && guest_u);
-  c_virtual_sfence_vs :
-  cover property (@(posedge clk_i)
-    sys_valid && sys_virt_instr && sys_op == SYS_SFENCE_VMA && guest_s);
-  c_virtual_sfence_vu :
-  cover property (@(posedge clk_i)
-    sys_valid && sys_virt_instr && sys_op == SYS_SFENCE_VMA && guest_u);
-  c_virtual_hfence :
-  cover property (@(posedge clk_i)
-    sys_valid && sys_virt_instr && sys_op inside {SYS_HFENCE_VVMA, SYS_HFENCE_GVMA});
 
   // VS interrupts taken in VS and VU, with their supervisor codes
   logic vs_irq;

@@ -297,6 +297,58 @@ module enc_idu_chk
   c_scalar_group :
   cover property (group.valid && scalar_active);
 
+  // Virtual-instruction exceptions decided at decode, by instruction and mode
+  logic virtual_sret;
+  logic virtual_wfi;
+  logic virtual_sfence;
+  logic virtual_hfence;
+  logic guest_s;
+  logic guest_u;
+
+  always_comb begin
+    virtual_sret   = 1'b0;
+    virtual_wfi    = 1'b0;
+    virtual_sfence = 1'b0;
+    virtual_hfence = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (group.uop[s].valid && group.uop[s].exc.valid
+          && group.uop[s].exc.cause == EXC_VIRTUAL_INSTR) begin
+        if (group.uop[s].imm == 32'h1020_0073) begin
+          virtual_sret = 1'b1;
+        end
+        if (group.uop[s].imm == 32'h1050_0073) begin
+          virtual_wfi = 1'b1;
+        end
+        if (group.uop[s].imm[14:0] == 15'h0073) begin
+          if (group.uop[s].imm[31:25] == 7'b0001001) begin
+            virtual_sfence = 1'b1;
+          end
+          if (group.uop[s].imm[31:25] inside {7'b0010001, 7'b0110001}) begin
+            virtual_hfence = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign guest_s = gct_csr_i.virt && gct_csr_i.priv == PRIV_S;
+  assign guest_u = gct_csr_i.virt && gct_csr_i.priv == PRIV_U;
+
+  c_virtual_sret_vs :
+  cover property (group.valid && virtual_sret && guest_s);
+  c_virtual_sret_vu :
+  cover property (group.valid && virtual_sret && guest_u);
+  c_virtual_wfi_vs :
+  cover property (group.valid && virtual_wfi && guest_s);
+  c_virtual_wfi_vu :
+  cover property (group.valid && virtual_wfi && guest_u);
+  c_virtual_sfence_vs :
+  cover property (group.valid && virtual_sfence && guest_s);
+  c_virtual_sfence_vu :
+  cover property (group.valid && virtual_sfence && guest_u);
+  c_virtual_hfence :
+  cover property (group.valid && virtual_hfence);
+
 endmodule
 
 bind enc_idu enc_idu_chk u_chk (.*);
