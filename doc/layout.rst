@@ -296,13 +296,16 @@ beside simulation and synthesis runs, with the flow on two cores each.
 Every unit in the table passes. A hold slack under the repair margin of
 20 ps, as at BC on most units, is still met.
 
-Version 1.1
-~~~~~~~~~~~
+With the hypervisor extension
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For version 1.1 we laid out again, with ``make pnr UNIT=<name>`` and the
-settings above, the units whose RTL changed with the hypervisor extension
-and the FXU. The RTL column names the commit each unit was laid out from.
-The GCT, IDU, IFU and LSU are unchanged from there to the release. The
+With the hypervisor extension we laid out again, with ``make pnr
+UNIT=<name>`` and the settings above, the units whose RTL changed and the
+FXU. The RTL column names the commit each unit was laid out from. The RTL
+of the GCT, IDU and LSU has not changed since. The MMU (fault records
+matched by access, the page offset of a guest fault, the G-stage check of
+a fetch hit in the L2 TLB) and the IFU's ITLB (fault records kept by
+privilege) changed after their layouts, which have not been run again. The
 FXU was laid out with the divider's sign registers, which synthesis
 needed, and the MMU row is its third run.
 

@@ -1899,15 +1899,16 @@ allows. Inside the netlist the register files and RAM words hold X until
 they are written, and the D-cache tag RAMs are cleared by the reset walk,
 as a probe of one tag word and two register-file flops showed.
 
-Version 1.1
-~~~~~~~~~~~
+With the hypervisor extension
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth`` on the RTL of version 1.1, with the
-hypervisor extension, has 565,237 cells, 80,926 of them registers.
+The netlist of ``make synth`` on the RTL with the hypervisor extension,
+before the last fixes of the MMU and the ITLB, has 565,237 cells, 80,926
+of them registers.
 ``make gate`` ran both checks one after the other, each time below
 including the simulator's compile of the netlist.
 
-.. list-table:: Gate-level runs of version 1.1 (``make gate``)
+.. list-table:: Gate-level runs with the hypervisor extension (``make gate``)
    :header-rows: 1
 
    * - Run
