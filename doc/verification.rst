@@ -1902,11 +1902,10 @@ as a probe of one tag word and two register-file flops showed.
 With the hypervisor extension
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of ``make synth`` on the RTL with the hypervisor extension,
-before the last fixes of the MMU and the ITLB, has 565,237 cells, 80,926
-of them registers.
-``make gate`` ran both checks one after the other, each time below
-including the simulator's compile of the netlist.
+The netlist of ``make synth`` on the RTL with the hypervisor extension has
+559,746 cells, 80,955 of them registers. ``make gate`` ran both checks one
+after the other, each time below including the simulator's compile of the
+netlist.
 
 .. list-table:: Gate-level runs with the hypervisor extension (``make gate``)
    :header-rows: 1
@@ -1917,12 +1916,12 @@ including the simulator's compile of the netlist.
    * - ``gate-reset``
      - passed: no control output unknown in the 3,000 cycles after reset,
        no L2 error
-     - 30 s
+     - 36 s
    * - ``gate-sim``, ``memcpy``
      - passed: ``tohost`` read back as 1 at cycle 12,806 after reset, the
-       63,028 bytes of memory equal to Spike's, of which Spike stored
-       8,208, and no control output unknown in 14,307 cycles
-     - 105 s
+       92,198 bytes of memory compared equal to Spike's, and no control
+       output unknown in 14,307 cycles
+     - 118 s
 
 ``memcpy`` runs in M mode and never sets V, so these runs show that the
 hypervisor registers leave reset known but do not exercise a guest.
