@@ -305,9 +305,10 @@ FXU. The RTL column names the commit each unit was laid out from. The RTL
 of the GCT, IDU and LSU has not changed since. The MMU (fault records
 matched by access, the page offset of a guest fault, the G-stage check of
 a fetch hit in the L2 TLB) and the IFU's ITLB (fault records kept by
-privilege) changed after their layouts, which have not been run again. The
-FXU was laid out with the divider's sign registers, which synthesis
-needed, and the MMU row is its third run.
+privilege) changed after their first layouts. The IFU was laid out again
+on the final RTL (row 698b286). The FXU was laid out with the divider's
+sign registers, which synthesis needed, and the MMU row is its third run,
+on the RTL before its last fixes.
 
 .. list-table::
    :header-rows: 1
@@ -348,6 +349,18 @@ needed, and the MMU row is its third run.
      - 0
      - proved
      - 7.1 min
+   * - enc_ifu
+     - 698b286
+     - 51,932
+     - 6,031
+     - 12 (12,680)
+     - 45,535
+     - 138.9 / 745.8
+     - 31.5 / 20.6
+     - 0
+     - 0
+     - proved
+     - 7.0 min
    * - enc_ifu
      - cc00ec4
      - 51,911
