@@ -312,11 +312,9 @@ on the RTL before its last fixes.
 
 On the final RTL the MMU did not close. Two runs of ``make pnr UNIT=mmu``,
 with placement seeds 1 and 2 (``OR_SEED``), left 18 and 31 violations
-after the five rounds of the detailed route, beside the macros, and
-extraction then refused the layouts for shorts, so neither reached its
-timing report or the equivalence proof. The MMU's standard cells grew
-little with the last fixes, so we take the placement of its sixteen macros
-as the cause, but we have not shown it.
+after the five rounds of the detailed route, and extraction then refused
+the layouts for shorts, so neither reached its timing report or the
+equivalence proof. Where the violations lie was not traced.
 
 .. list-table::
    :header-rows: 1
