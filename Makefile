@@ -141,13 +141,13 @@ synth:
 	$(AREA_SHARE) $(BUILD)/synth/area.rpt | tee $(BUILD)/synth/area_share.txt
 	$(UNIT_SLACK) $(BUILD)/synth/endpoints.rpt | tee $(BUILD)/synth/unit_slack.txt
 
-# One unit alone with the port budget of syn/unit_constraints.sdc, for
+# One unit alone with its port budgets of syn/units, for
 # example make synth-unit UNIT=mmu
 UNIT ?= mmu
 synth-unit:
 	@mkdir -p $(BUILD)/synth_$(UNIT)
 	@printf -- '-f rtl/common/enc_common.f\n-f rtl/$(UNIT)/enc_$(UNIT).f\n' > $(BUILD)/synth_$(UNIT)/files.f
-	$(SYNTH_UNIT_RUN) enc_$(UNIT) $(BUILD)/synth_$(UNIT)/files.f syn/unit_constraints.sdc \
+	$(SYNTH_UNIT_RUN) enc_$(UNIT) $(BUILD)/synth_$(UNIT)/files.f syn/units/$(UNIT).sdc \
 	  $(BUILD)/synth_$(UNIT) 2>&1 | tee $(BUILD)/synth_$(UNIT)/synth.log
 
 -include model/model.mk

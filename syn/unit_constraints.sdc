@@ -14,15 +14,28 @@ create_clock -name clk_ports -period 2500
 set_clock_uncertainty -setup 100 [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold  20  [get_clocks {clk clk_ports}]
 
-# Ports: the other unit takes 20% of the period on each side
+# PORT BUDGETS
+# The output delay of a net's driver and the input delay of its receivers
+# add up to the period less the setup uncertainty, plus 100 ps for the wire
+# between the units, so the two units never spend more than one cycle
+# between them. Nets that need another split, and the ports of the core,
+# are set per unit below this template (syn/units).
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set_input_delay  -max 500 -clock clk_ports $data_inputs
-set_input_delay  -min 50  -clock clk_ports $data_inputs
-set_output_delay -max 500 -clock clk_ports [all_outputs]
-set_output_delay -min 50  -clock clk_ports [all_outputs]
+set_input_delay  -max 1250 -clock clk_ports $data_inputs
+set_output_delay -max 1250 -clock clk_ports [all_outputs]
 
-# The unit's reset comes from the core's synchronizer and is timed like the
-# data inputs, with its recovery and removal checks.
+# A driver holds each output to the clock edge, and a receiver takes each
+# input to change right at the edge. Each side keeps its own hold margin.
+set_input_delay  -min 0 -clock clk_ports $data_inputs
+set_output_delay -min 0 -clock clk_ports [all_outputs]
+
+# The reset comes from the core's synchronizer and is timed like the data
+# inputs, with its recovery and removal checks.
+
+# Each input is driven by the last buffer of the route from the other unit,
+# and each output drives the first segment of that route and its buffer.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 10 [all_outputs]
 
 # Design rules, as for the core
 set_max_transition 320 [current_design]

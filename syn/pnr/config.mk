@@ -8,7 +8,7 @@ export DESIGN_NICKNAME = $(UNIT)
 
 unit_file_lists = $(REPO_DIR)/rtl/common/enc_common.f $(REPO_DIR)/rtl/$(UNIT)/enc_$(UNIT).f
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(unit_file_lists) | grep -v '^\s*\(//\|\#\|$$\)'))
-export SDC_FILE      = $(REPO_DIR)/syn/unit_constraints.sdc
+export SDC_FILE      = $(REPO_DIR)/syn/units/$(UNIT).sdc
 
 # CORNERS
 # Every stage times both corners. The macros come with one library, which
