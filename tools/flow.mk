@@ -33,13 +33,11 @@ EQ_RUN       = eqcheck --config
 # PLACE AND ROUTE
 # The stock OpenROAD flow scripts, with gatesyn for synthesis and laypnr in
 # place of openroad. gatesyn reads the flow's own variables (--orfs) and its
-# netlist goes into the flow as SYNTH_NETLIST_FILES. The virtual clock of the
-# port delays follows the clock tree from the floorplan on, by a hook:
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 on the flow's command line had no effect.
+# netlist goes into the flow as SYNTH_NETLIST_FILES. gatesyn reads the port
+# delays' -reference_pin as the clock at that pin (SDC-002), which is the
+# same before a clock tree exists.
 PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                 OPENROAD_EXE=$(shell command -v laypnr) \
-                 POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr/align_clocks.tcl \
-                 PRE_CTS_TCL=$(CURDIR)/tools/pnr/align_clocks.tcl
+                 OPENROAD_EXE=$(shell command -v laypnr)
 PNR_SYNTH      = YOSYS_EXE=$(shell command -v gatesyn) \
                  SYNTH_GATESYN_STAGES=$(PNR_DIR)/synth/stages run-yosys
 PNR_SYNTH_ARGS = --orfs -o
