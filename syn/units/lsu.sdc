@@ -5,17 +5,19 @@
 create_clock -name clk -period 2500 [get_ports clk_i]
 
 # Ports between units are timed against the registers of the neighbouring
-# unit, which sit on the same clock tree. The virtual clock stands for that
-# tree. Layout gives it the latency of this unit's own tree, so a minimum
-# delay at a port is counted from the same edge as the registers behind it.
-create_clock -name clk_ports -period 2500
+# unit, which sit on a tree like this one, so every port delay counts from
+# the clock at one register of this unit, at each corner on its own. A
+# virtual clock has one latency for both corners, which would cost every
+# output and every path through the unit the difference between the trees
+# of the two corners.
+set reference_pin [lindex [all_registers -clock_pins] 0]
 
 # Setup keeps the margin of the core constraints. Hold compares one edge with
 # itself, so cycle jitter does not enter, and the tree's skew is timed after
 # clock tree synthesis. Its margin is 20 ps. With 100 ps every register that
 # holds its own value through an enable needs padding on its feedback path.
-set_clock_uncertainty -setup 100 [get_clocks {clk clk_ports}]
-set_clock_uncertainty -hold  20  [get_clocks {clk clk_ports}]
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold  20  [get_clocks clk]
 
 # PORT BUDGETS
 # The output delay of a net's driver and the input delay of its receivers
@@ -24,13 +26,13 @@ set_clock_uncertainty -hold  20  [get_clocks {clk clk_ports}]
 # between them. Nets that need another split, and the ports of the core,
 # are set per unit below this template (syn/units).
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set_input_delay  -max 1250 -clock clk_ports $data_inputs
-set_output_delay -max 1250 -clock clk_ports [all_outputs]
+set_input_delay  -max 1250 -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max 1250 -clock clk -reference_pin $reference_pin [all_outputs]
 
 # A driver holds each output to the clock edge, and a receiver takes each
 # input to change right at the edge. Each side keeps its own hold margin.
-set_input_delay  -min 0 -clock clk_ports $data_inputs
-set_output_delay -min 0 -clock clk_ports [all_outputs]
+set_input_delay  -min 0 -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -min 0 -clock clk -reference_pin $reference_pin [all_outputs]
 
 # The reset comes from the core's synchronizer and is timed like the data
 # inputs, with its recovery and removal checks.
@@ -44,23 +46,23 @@ set_load 10 [all_outputs]
 set_max_transition 320 [current_design]
 
 # PORT BUDGETS OF THIS UNIT
-set_input_delay  -max 850 -clock clk_ports [get_ports gct_csr_i]
-set_input_delay  -max 390 -clock clk_ports [get_ports gct_flush_i]
-set_input_delay  -max 320 -clock clk_ports [get_ports fxu_redirect_i]
-set_input_delay  -max 630 -clock clk_ports [get_ports gct_head_i]
-set_output_delay -max 1930 -clock clk_ports [get_ports lsu_idu_lq_free_o]
-set_output_delay -max 1940 -clock clk_ports [get_ports lsu_idu_sq_free_o]
-set_input_delay  -max 600 -clock clk_ports [get_ports fxu_lsu_base_i]
-set_output_delay -max 1610 -clock clk_ports [get_ports lsu_isu_reject_o]
-set_output_delay -max 840 -clock clk_ports [get_ports lsu_mmu_req_o]
-set_input_delay  -max 1180 -clock clk_ports [get_ports mmu_lsu_resp_i]
-set_output_delay -max 730 -clock clk_ports [get_ports lsu_mmu_walk_ready_o]
-set_output_delay -max 1050 -clock clk_ports [get_ports lsu_dcu_req_o]
-set_output_delay -max 1060 -clock clk_ports [get_ports lsu_dcu_tag_o]
-set_input_delay  -max 2090 -clock clk_ports [get_ports dcu_lsu_resp_i]
-set_output_delay -max 1690 -clock clk_ports [get_ports lsu_dcu_miss_o]
-set_input_delay  -max 1570 -clock clk_ports [get_ports dcu_lsu_miss_i]
-set_input_delay  -max 500 -clock clk_ports [get_ports dcu_lsu_event_i]
-set_input_delay  -max 1980 -clock clk_ports [get_ports dcu_lsu_drain_ready_i]
-set_output_delay -max 1610 -clock clk_ports [get_ports lsu_dcu_io_o]
-set_output_delay -max 1660 -clock clk_ports [get_ports lsu_dcu_atomic_o]
+set_input_delay  -max 850 -clock clk -reference_pin $reference_pin [get_ports gct_csr_i]
+set_input_delay  -max 390 -clock clk -reference_pin $reference_pin [get_ports gct_flush_i]
+set_input_delay  -max 320 -clock clk -reference_pin $reference_pin [get_ports fxu_redirect_i]
+set_input_delay  -max 630 -clock clk -reference_pin $reference_pin [get_ports gct_head_i]
+set_output_delay -max 1930 -clock clk -reference_pin $reference_pin [get_ports lsu_idu_lq_free_o]
+set_output_delay -max 1940 -clock clk -reference_pin $reference_pin [get_ports lsu_idu_sq_free_o]
+set_input_delay  -max 600 -clock clk -reference_pin $reference_pin [get_ports fxu_lsu_base_i]
+set_output_delay -max 1610 -clock clk -reference_pin $reference_pin [get_ports lsu_isu_reject_o]
+set_output_delay -max 840 -clock clk -reference_pin $reference_pin [get_ports lsu_mmu_req_o]
+set_input_delay  -max 1180 -clock clk -reference_pin $reference_pin [get_ports mmu_lsu_resp_i]
+set_output_delay -max 730 -clock clk -reference_pin $reference_pin [get_ports lsu_mmu_walk_ready_o]
+set_output_delay -max 1050 -clock clk -reference_pin $reference_pin [get_ports lsu_dcu_req_o]
+set_output_delay -max 1060 -clock clk -reference_pin $reference_pin [get_ports lsu_dcu_tag_o]
+set_input_delay  -max 2090 -clock clk -reference_pin $reference_pin [get_ports dcu_lsu_resp_i]
+set_output_delay -max 1690 -clock clk -reference_pin $reference_pin [get_ports lsu_dcu_miss_o]
+set_input_delay  -max 1570 -clock clk -reference_pin $reference_pin [get_ports dcu_lsu_miss_i]
+set_input_delay  -max 500 -clock clk -reference_pin $reference_pin [get_ports dcu_lsu_event_i]
+set_input_delay  -max 1980 -clock clk -reference_pin $reference_pin [get_ports dcu_lsu_drain_ready_i]
+set_output_delay -max 1610 -clock clk -reference_pin $reference_pin [get_ports lsu_dcu_io_o]
+set_output_delay -max 1660 -clock clk -reference_pin $reference_pin [get_ports lsu_dcu_atomic_o]
