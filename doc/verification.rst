@@ -2420,18 +2420,22 @@ sets the builds and runs at a time (by default ``JOBS``).
 
 A test that fails under Verilator is listed in the report, and its data up
 to the failure is still merged. The target
-is 90% of lines and branches in every unit. ``make coverage`` reports a
-shortfall as missed and does not fail on it, as ``dv-measure`` does with
-the performance targets. It fails when a build fails, when a result file
-or the merged data is missing or cannot be read, when a passing run left
-no data, and on a bad exclusion.
+is 90% of lines and branches in every unit and every cover point hit.
+``make coverage`` fails on a unit below 90% of its lines or of its
+branches and on a cover point that is not hit, unless
+``dv/coverage/known_misses.txt`` lists that miss with its reason, as the
+known issues of the README do. It also fails on an entry of that file
+whose miss is met, so a stale entry is noticed, when a build fails, when a
+result file or the merged data is missing or cannot be read, when a
+passing run left no data, and on a bad exclusion. Today the file lists no
+miss.
 
-The report ends with the line ``Cover points: N of M hit`` and the names
+The report gives the line ``Cover points: N of M hit`` and the names
 of the points not hit. The points are the labelled cover properties of
 the checkers in ``rtl/enc_core_chk_all.f`` and of the monitors in
 ``dv/top/tb_enc_core.f``, which the report finds in the sources, and the
-log points. A point that is present but not hit is listed and does not
-fail, like a coverage shortfall. A cover property missing from the data,
+log points. A point that is present but not hit fails the report
+unless it is a listed known miss. A cover property missing from the data,
 or a log point that no merged log printed, fails the report with its
 name, because its check could not run (a renamed property, or a checker
 dropped from the build, for example).

@@ -98,7 +98,8 @@ cov-report:
 	  $$(cat $(COV_DIR)/top_data.txt)
 	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_DIR)/merged.dat
 	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat \
-	  --exclusions dv/coverage/exclusions.txt $(if $(COV_UNITS),--units $(COV_DIR)/unit) \
+	  --exclusions dv/coverage/exclusions.txt --known-misses dv/coverage/known_misses.txt \
+	  $(if $(COV_UNITS),--units $(COV_DIR)/unit) \
 	  --covers rtl/enc_core_chk_all.f --covers dv/top/tb_enc_core.f $(COV_RUN_ARGS) \
 	  --out $(COV_DIR)/report.txt
 

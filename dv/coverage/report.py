@@ -86,6 +86,25 @@ def read_exclusions(path):
     return entries
 
 
+def read_known_misses(path):
+    """Entries 'UNIT line|branch REASON' or 'cover "NAME" REASON', each a
+    miss of the target that the known issues list."""
+    misses = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = (re.match(r'^(cover)\s+"([^"]+)"\s*(.*)$', line)
+                     or re.match(r"^(\w+)\s+(line|branch)\s*(.*)$", line))
+            if not match:
+                sys.exit(f"report: unparsed known miss on line {number} of {path}")
+            if not match.group(3).strip():
+                sys.exit(f"report: known miss on line {number} of {path} has no reason")
+            misses[(match.group(1), match.group(2))] = match.group(3)
+    return misses
+
+
 def excluded(entries, kind, path, numbers):
     for entry in entries:
         if kind in entry["kinds"] and entry["file"] == path and entry["lines"] & set(numbers):
@@ -265,6 +284,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", help="merged coverage data")
     parser.add_argument("--exclusions")
+    parser.add_argument("--known-misses", help="misses of the target listed as known issues")
     parser.add_argument("--units", help="folder of the unit result files, if the units ran")
     parser.add_argument("--top", action="append", default=[], help="a top-level result file")
     parser.add_argument("--without-data", action="append", default=[],
@@ -282,14 +302,15 @@ def main():
         with open(args.list_data, "w") as handle:
             handle.writelines(entry["data"] + "\n" for entry in runs if entry["data"])
         return
-    for option in ("data", "exclusions", "out"):
+    for option in ("data", "exclusions", "known_misses", "out"):
         if getattr(args, option) is None:
-            parser.error(f"--{option} is needed for the report")
+            parser.error(f"--{option.replace('_', '-')} is needed for the report")
     if not args.covers:
         parser.error("--covers is needed for the report")
 
     points = read_points(args.data)
     entries = read_exclusions(args.exclusions)
+    known = read_known_misses(args.known_misses)
     unit_runs = read_results(args.units) if args.units else None
     expected = read_expected_covers(args.covers)
     merged_runs = [entry for entry in runs if entry["data"]]
@@ -383,6 +404,7 @@ def main():
     report.append("-" * len(header))
     grand = collections.Counter()
     short = []
+    shortfalls = []
     for unit in sorted(totals):
         figure = totals[unit]
         grand.update(figure)
@@ -391,6 +413,10 @@ def main():
         verdict = "met" if line_pct >= TARGET and branch_pct >= TARGET else "missed"
         if verdict == "missed":
             short.append(unit)
+        for kind, figure_pct in (("line", line_pct), ("branch", branch_pct)):
+            if figure_pct < TARGET:
+                noun = "lines" if kind == "line" else "branches"
+                shortfalls.append((unit, kind, f"{unit} {noun} {figure_pct:.1f}%"))
         report.append(f"{unit:8} {figure['line_hit']:>7}/{figure['line']:<7} {line_pct:6.1f} "
                       f"{figure['branch_hit']:>7}/{figure['branch']:<7} {branch_pct:6.1f} "
                       f"{figure['line_excluded'] + figure['branch_excluded']:>9}  {verdict}")
@@ -435,10 +461,25 @@ def main():
         report.append(f"  {name} " + ("ABSENT" if count is None
                                       else f"{count}" + ("" if count else "  NOT HIT")))
     report.append("")
+    # Every miss of the target fails, unless the known issues list it
+    misses = [(key, text) for *key, text in shortfalls]
+    misses += [(("cover", name), f"cover point {name} not hit") for name in not_hit]
+    unlisted = [text for key, text in misses if tuple(key) not in known]
+    listed = [f"{text} ({known[tuple(key)]})" for key, text in misses if tuple(key) in known]
+    stale = [" ".join(key) for key in known if key not in {tuple(k) for k, _ in misses}]
+    report.append("Known misses (dv/coverage/known_misses.txt): "
+                  + ("; ".join(listed) if listed else "none"))
+    failures = []
+    if unlisted:
+        failures.append(f"{len(unlisted)} misses of the target: " + ", ".join(unlisted))
+    if stale:
+        failures.append("known misses that are now met: " + ", ".join(stale))
     if absent:
-        report.append(f"FAILED: {len(absent)} cover points are absent from the data, so their "
-                      f"checks did not run: " + ", ".join(absent))
-        report.append("")
+        failures.append(f"{len(absent)} cover points are absent from the data, so their "
+                        f"checks did not run: " + ", ".join(absent))
+    for failure in failures:
+        report.append("FAILED: " + failure)
+    report.append("")
 
     with open(args.out, "w") as handle:
         handle.write("\n".join(report) + "\n")
@@ -451,7 +492,7 @@ def main():
                     handle.write(f"{path} {kind}: {' '.join(str(item) for item in items)}\n")
     print("\n".join(report))
     print(f"Uncovered lines and branches: {detail}")
-    if absent:
+    if failures:
         sys.exit(1)
 
 
