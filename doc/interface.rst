@@ -81,7 +81,9 @@ The interrupt inputs are synchronous to ``clk_i`` and are levels: an input
 must stay high until software clears its source. An interrupt is taken at a
 group boundary, at the earliest two cycles after the input rises, whether
 or not any instruction is in flight, and its epc is the next instruction
-that has not completed. Which interrupt is taken, and in which mode, is
+that has not completed. A group that holds a serializer or has sent an AMO,
+SC, I/O access or CSR write completes, or takes its exception, before the
+interrupt, and one more group may complete too. Which interrupt is taken, and in which mode, is
 given under Traps and interrupts. WFI completes once any bit of mip is set
 together with its bit in mie, whatever the global enables, and an interrupt
 taken then names the instruction after the WFI.
@@ -113,7 +115,7 @@ AxLOCK (0), AxQOS, AxREGION or AxUSER, and always drives AxBURST = INCR.
    * - ``axi_b*_i`` (valid, id, resp)
      - in
      - 2
-     - Write response. ``bready_o`` is always high once reset is done.
+     - Write response. ``bready_o`` is always high, in reset too.
    * - ``axi_wack_o``
      - out
      - 1
@@ -127,7 +129,7 @@ AxLOCK (0), AxQOS, AxREGION or AxUSER, and always drives AxBURST = INCR.
      - 128
      - Read data. ``rresp[1:0]`` is the AXI response, ``rresp[2]``
        PassDirty, ``rresp[3]`` IsShared. ``rready_o`` comes from a flop and
-       never depends on the R inputs. It is high once reset is done, except
+       never depends on the R inputs. It is high, in reset too, except
        in the four cycles in which the core returns an I-cache line that it
        found in the D-cache, when it is low whatever the ID of the beat.
    * - ``axi_rack_o``
@@ -174,13 +176,14 @@ Requests the core makes
      - 4 beats
      - ARSNOOP 0111, inner
      - 1111
-     - store, SC or AMO to an absent line
+     - store, LR, SC or AMO to an absent line
    * - CleanUnique
      - R 0 to 5
-     - 0 beats
+     - a line (ARLEN 3)
      - ARSNOOP 1011, inner
      - 1111
-     - store to a line held in S (ARLEN 0, one beat whose data is ignored)
+     - store, LR or AMO to a line held in S, answered by one R transfer
+       whose data is ignored
    * - ReadOnce
      - R 6, 7
      - 4 beats
@@ -362,8 +365,8 @@ a line and never completes a store.
      - The store is marked and takes a precise store access fault when its
        group reaches the head.
    * - Ownership for an LR or an AMO
-     - The atomic step ends with ``err`` and the instruction takes a
-       precise store/AMO access fault.
+     - The atomic step ends with ``err``. An LR takes a precise load access
+       fault and an AMO a precise store/AMO access fault.
    * - Ownership for a completed store at the SQ head
      - The store is discarded. The bus error record is written with the
        line address and the bus error interrupt is raised.
@@ -419,7 +422,9 @@ Memory map
 Physical addresses are 48 bits. In Bare mode an address with any bit above
 bit 47 set takes an access fault. PMP applies to every physical access
 including walker reads, and an access is refused when any 4-byte granule it
-touches is refused.
+touches is refused. A load or store is refused unless the lowest-numbered
+entry that matches any of its bytes matches all of them, and fetch judges
+each 4-byte granule alone.
 
 Address translation
 -------------------
@@ -708,7 +713,9 @@ Reset
 -----
 
 While ``rst_ni`` is low every control flop is reset, every AXI and ACE valid
-output is low, ``ace_acready_o`` is low and no transfer is accepted. After
+output is low, ``ace_acready_o`` is low and no transfer is accepted.
+``rready_o`` and ``bready_o`` are high in reset, and the L2, which is reset
+with the core, sends no R or B beat then. After
 release the core walks the I-cache tags, the D-cache tags, the BTB and the
 other predictor tables clear. No AXI request leaves and ``ace_acready_o``
 stays low until the D-cache walk is done (64 cycles), and fetch starts at
@@ -841,7 +848,8 @@ given after the tables.
    * - 0x3B0-0x3BF
      - pmpaddr0 to pmpaddr15
      - 0
-     - Bits 45:0 hold physical address bits 47:2; upper bits read zero.
+     - Bits 53:0 hold physical address bits 55:2 and upper bits read
+       zero. An access uses bits 47:2.
    * - 0xB00, 0xB02
      - mcycle, minstret
      - 0
@@ -1126,7 +1134,9 @@ sees the following.
      - 4
 
 One divide or square root runs at a time, beside the other FP ops. Its
-latency can grow by a cycle or two when the FP write port is busy.
+latency can grow by a cycle or two when the FP write port is busy. A divide
+or square root that depends on the one before issues one cycle after the
+table's latency.
 
 Where requests meet
 -------------------
@@ -1206,7 +1216,8 @@ where the order is free, the testbench must accept either.
        dispatched until they complete. Every aq and rl setting is met this
        way. An SC fails unless it names the exact address of the hart's
        last LR, and a trap or a return between an LR and its SC makes the
-       SC fail.
+       SC fail. LR takes the exceptions of a load and needs read
+       permission. SC and AMOs take those of a store.
    * - FENCE, FENCE.TSO
      - Every predecessor and successor set waits at the head until the SQ
        is empty, and nothing younger is dispatched before it completes.

@@ -263,6 +263,11 @@ An interrupt is held off in these cases:
   serializer's completion and its refetch.
 * A flush left in the cycle before.
 
+When such a hold ends because its group completes, the next group may
+complete as well before the interrupt is taken, so mepc can be the start of
+the group after it. A serializer that takes an exception (EBREAK, for
+example) traps before the interrupt.
+
 The interrupt inputs are registered, and the selected interrupt with its
 target is registered again, so a trap starts no earlier than two cycles
 after an input rises. The second register lags a change of mstatus, mie,

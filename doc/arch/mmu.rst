@@ -973,8 +973,9 @@ of ``pmpaddr``. The lowest-numbered matching entry decides. M mode passes an
 unlocked entry whatever its bits, and a locked entry binds M mode too. A
 granule that no entry matches passes in M mode and fails in S and U modes.
 
-Every granule that an access touches is checked, and the access is refused
-when any one is refused. One check covers the granules of a doubleword or a
+A load or store is refused unless the lowest-numbered entry that matches any
+of its bytes matches all of them. Every granule that an access touches is
+checked, and the access is refused when any one is refused. One check covers the granules of a doubleword or a
 fetch chunk. It compares the address bits above the granule number with
 each entry once and only the granule bits for each granule. A doubleword
 load, store or AMO and every PTE read cover two granules, and smaller
