@@ -311,8 +311,8 @@ module enc_mmu
   // ==========================================================================
   // A walk that ends in a fault fills nothing, so the fault waits here for
   // the recycled access. Host records hold VMID 0, like host entries. A
-  // guest walk checks both leaves for the access that started it, so a
-  // guest record answers only an access with the same check.
+  // walk's fault can depend on the access that started it, so a record
+  // answers only an access with the same check.
   typedef struct packed {
     logic        valid;
     result_e     result;
@@ -385,14 +385,14 @@ module enc_mmu
       end
     end
 
-    // Check of a guest access as its walk would make it
+    // Check of an access as its walk would make it
     always_comb begin
       a1_check = '{
-          priv: a1_req_q[p].ctx.priv,
+          priv: a1_req_q[p].ctx.virt ? a1_req_q[p].ctx.priv : gct_csr_i.ls_priv,
           store: a1_req_q[p].store,
           exec: 1'b0,
           hlvx: a1_req_q[p].ctx.hlvx,
-          sum: gct_csr_i.vs_sum,
+          sum: a1_req_q[p].ctx.virt ? gct_csr_i.vs_sum : gct_csr_i.sum,
           vs_mxr: gct_csr_i.vs_mxr || gct_csr_i.mxr,
           mxr: gct_csr_i.mxr
       };
@@ -406,7 +406,7 @@ module enc_mmu
         if (record_q[r].valid && (record_q[r].vpn == a1_vpn[p])
             && (record_q[r].guest == (a1_ctx[p].kind == KIND_GUEST))
             && (record_q[r].vmid == a1_ctx[p].vmid) && (record_q[r].asid == a1_ctx[p].asid)
-            && (!record_q[r].guest || (record_q[r].check == a1_check))) begin
+            && (record_q[r].check == a1_check)) begin
           a1_record_hit    = 1'b1;
           a1_record_result = record_q[r].result;
           a1_record_gfault = record_q[r].gfault;

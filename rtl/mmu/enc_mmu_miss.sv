@@ -108,7 +108,7 @@ module enc_mmu_miss
         store: store,
         exec: exec,
         hlvx: hlvx,
-        sum: csr.vs_sum,
+        sum: (ctx.kind == KIND_GUEST) ? csr.vs_sum : csr.sum,
         vs_mxr: csr.vs_mxr || csr.mxr,
         mxr: csr.mxr
     };
@@ -305,8 +305,12 @@ module enc_mmu_miss
   );
 
   // A miss joins a walk for the same page and context, else takes the first
-  // idle walker. A guest walk checks both leaves for its access, so a guest
-  // miss joins only a walk of the same access.
+  // idle walker. A walk's fault can depend on the access, because a guest
+  // walk checks both leaves and a host walk checks a leaf whose page is out
+  // of range. A guest miss and a fetch therefore join only a walk of the
+  // same access. A host load or store joins any walk of its page, and when
+  // that walk faults for another access the fault record does not answer
+  // it, so it misses again and walks for itself.
   logic        [NUM_WALKERS-1:0] walker_joinable;
   walk_key_t   [NUM_WALKERS-1:0] walker_key;
   logic                          join_hit;
@@ -314,6 +318,9 @@ module enc_mmu_miss
   logic                          free_hit;
   logic                          free_walker;
   walk_start_t                   start;
+  logic                          m1_host_ls;  // host load or store
+
+  assign m1_host_ls = (int'(m1_slot_q) != SLOT_FETCH) && (m1_slot.key.ctx.kind == KIND_HOST);
 
   always_comb begin
     join_hit    = 1'b0;
@@ -323,7 +330,7 @@ module enc_mmu_miss
     for (int w = NUM_WALKERS - 1; w >= 0; w--) begin
       if (walker_joinable[w] && (walker_key[w].vpn == m1_slot.key.vpn)
           && (walker_key[w].ctx == m1_slot.key.ctx)
-          && ((m1_slot.key.ctx.kind == KIND_HOST)
+          && (m1_host_ls
               || ((walker_key[w].check == m1_slot.key.check)
                   && (walker_key[w].refused == m1_refused)))) begin
         join_hit    = 1'b1;

@@ -186,13 +186,13 @@ package enc_mmu_pkg;
     STAGE_SV48
   } stage_mode_e;
 
-  // Access whose leaves a guest walk checks
+  // Access whose leaves a walk checks
   typedef struct packed {
     priv_e priv;
     logic  store;
     logic  exec;
     logic  hlvx;
-    logic  sum;     // vsstatus.SUM
+    logic  sum;     // vsstatus.SUM of a guest walk, else mstatus.SUM
     logic  vs_mxr;  // vsstatus.MXR or mstatus.MXR
     logic  mxr;     // mstatus.MXR
   } walk_check_t;

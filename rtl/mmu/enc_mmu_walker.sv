@@ -214,6 +214,25 @@ module enc_mmu_walker
     end
     return perm.u && kind_ok;
   endfunction
+
+  // Host leaf at the access's privilege, with mstatus.SUM and MXR
+  function automatic logic host_allows(perm_t perm, walk_check_t check);
+    logic mode_ok;
+    logic kind_ok;
+    if (check.priv == PRIV_U) begin
+      mode_ok = perm.u;
+    end else begin
+      mode_ok = !perm.u || (check.sum && !check.exec);
+    end
+    if (check.exec) begin
+      kind_ok = perm.x;
+    end else if (check.store) begin
+      kind_ok = perm.w && perm.d;
+    end else begin
+      kind_ok = perm.r || (check.mxr && perm.x);
+    end
+    return mode_ok && kind_ok;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
@@ -398,7 +417,11 @@ module enc_mmu_walker
               vs_level_d = level_q;
               vs_perm_d  = pte_perm;
             end else if (|page[PTE_PPN_W-1:PPN_W]) begin
-              result_d = RESULT_ACCESS_FAULT;
+              // A host leaf is otherwise judged from its TLB entry. Out of
+              // range it is judged here, so a refusal stays a page fault.
+              if (guest_q || host_allows(pte_perm, key_q.check)) begin
+                result_d = RESULT_ACCESS_FAULT;
+              end
             end else if (guest_q) begin
               result_d = RESULT_LEAF;
               leaf_d = combined_leaf(key_q, 1'b1, level_q, pte_perm, path_g, page, level_q,

@@ -86,9 +86,9 @@ package enc_mmu_model_pkg;
   // Page tables live in a sparse doubleword memory. A walk reads one PTE a
   // level as the privileged specification gives it. Hardware never sets A or
   // D, so a leaf with A clear, or D clear on a store, is a page fault, and
-  // such a leaf is found by the walk itself. Doublewords marked as bus errors,
-  // PTE reads that PMP refuses and a leaf above the 48-bit physical range end
-  // the walk in an access fault.
+  // such a leaf is found by the walk itself. Doublewords marked as bus errors
+  // and PTE reads that PMP refuses end the walk in an access fault, and so
+  // does a leaf above the 48-bit physical range that allows the access.
   class enc_mmu_model;
     longint unsigned mem [longint unsigned];
     bit              bus_error [longint unsigned];
@@ -189,8 +189,11 @@ package enc_mmu_model_pkg;
     // ------------------------------------------------------------------------
     // Host stage
     // ------------------------------------------------------------------------
-    // Walk without the permission checks, as the ITLB fill reports it
-    function translation_t walk(longint unsigned vaddr, context_t state);
+    // Walk without the permission checks, as the ITLB fill reports it. A leaf
+    // above the physical range is checked for the access, and its refusal
+    // is a page fault ahead of the access fault.
+    function translation_t walk(longint unsigned vaddr, context_t state,
+                                access_kind_e access = ACCESS_FETCH);
       translation_t    result;
       longint unsigned table_base;
       longint unsigned pte_addr;
@@ -243,7 +246,9 @@ package enc_mmu_model_pkg;
         return result;
       end
       if ((ppn >> PPN_W) != 0) begin
-        result.kind = RESULT_ACCESS_FAULT;
+        if (leaf_allows(pte, access, state.priv, state.sum, state.mxr, 1'b0)) begin
+          result.kind = RESULT_ACCESS_FAULT;
+        end
         return result;
       end
       result.kind  = RESULT_OK;
@@ -300,7 +305,7 @@ package enc_mmu_model_pkg;
         return result;
       end
 
-      result = walk(vaddr, state);
+      result = walk(vaddr, state, access);
       if (result.kind != RESULT_OK) begin
         return result;
       end

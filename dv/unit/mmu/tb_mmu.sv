@@ -259,6 +259,7 @@ module tb_mmu;
     int              level;
     longint unsigned pte;
     bit              g;
+    bit              wide;     // leaf page above 48 bits, pa holds its full address
   } xlate_t;
 
   // The walk as the specification states it
@@ -267,6 +268,7 @@ module tb_mmu;
     longint unsigned table_pa;
     x.fault  = 0;
     x.g      = 0;
+    x.wide   = 0;
     table_pa = root;
     for (int level = sv48 ? 3 : 2; level >= 0; level--) begin
       longint unsigned a;
@@ -290,9 +292,8 @@ module tb_mmu;
         low_mask = (64'd1 << (9 * level)) - 1;
         if ((ppn & low_mask) != 0 || !pte[6]) begin
           x.fault = 1;
-        end else if ((ppn >> 36) != 0) begin
-          x.fault = 2;
         end else begin
+          x.wide  = (ppn >> 36) != 0;
           x.level = level;
           x.pa    = ((ppn & ~low_mask) << 12) | (va & ((64'd1 << (12 + 9 * level)) - 1));
         end
@@ -341,6 +342,9 @@ module tb_mmu;
       kind_ok = store ? (x.pte[2] && x.pte[7]) : (x.pte[1] || (gct_csr.mxr && x.pte[3]));
       if (!mode_ok || !kind_ok) begin
         return store ? 15 : 13;
+      end
+      if (x.wide) begin
+        return store ? 7 : 5;
       end
       pa = x.pa;
     end
@@ -607,6 +611,10 @@ module tb_mmu;
     itlb_miss(va, got);
     x = ref_walk(cur_root, cur_sv48, va);
     want_cause = (x.fault == 1) ? 12 : (x.fault == 2) ? 1 : 0;
+    // The fill judges a leaf above 48 bits for the fetch, the IFU any other
+    if ((x.fault == 0) && x.wide) begin
+      want_cause = (x.pte[3] && (x.pte[4] == (gct_csr.priv == PRIV_U))) ? 1 : 12;
+    end
     checks++;
     if (!got.valid || (got.vaddr != va) || (got.exc.valid != (want_cause != 0))
         || (got.exc.valid && (int'(got.exc.cause) != want_cause))
@@ -1057,6 +1065,9 @@ module tb_mmu;
         if (level == 3) begin
           pa = 64'h0;
         end
+        if ($urandom % 8 == 0) begin
+          pa = pa | (64'd1 << 48);
+        end
         flags = PTE_V | (($urandom % 8 == 0) ? 64'h0 : PTE_A) | (($urandom % 4 == 0) ? 64'h0 : PTE_D)
                 | PTE_R | (($urandom % 2) ? PTE_W : 64'h0) | (($urandom % 2) ? PTE_X : 64'h0)
                 | (($urandom % 4 == 0) ? PTE_U : 64'h0) | (($urandom % 4 == 0) ? PTE_G : 64'h0);
@@ -1084,6 +1095,167 @@ module tb_mmu;
           default: xaccess(k % 2, va, $urandom % 2, 3, misses);
         endcase
       end
+    end
+  endtask
+
+  // ==========================================================================
+  // LEAVES ABOVE 48 BITS
+  // ==========================================================================
+  // A leaf whose page lies above the physical range is judged for the access
+  // first, so a refusal is a page fault and only an allowed access takes the
+  // access fault. The causes are the privileged specification's.
+  localparam longint unsigned WIDE_PA = 64'h1_0000_0000_0000;
+
+  task automatic wide_expect(string what, longint unsigned va, bit store, tlb_resp_t answer,
+                             int want);
+    checks++;
+    if (answer.miss || !answer.exc.valid || (int'(answer.exc.cause) != want)) begin
+      errors++;
+      $error("%s: %s va %016h: miss %0d exc %0d cause %0d, expected cause %0d", what,
+             store ? "store" : "load", va, answer.miss, answer.exc.valid, answer.exc.cause, want);
+    end
+  endtask
+
+  task automatic wide_access(string what, int pipe, longint unsigned va, bit store, int want);
+    tlb_resp_t answer;
+    int        tries;
+    lookup(pipe, va, store, 3, answer);
+    tries = 0;
+    while (answer.miss && (tries < 8)) begin
+      tries++;
+      wait_fill();
+      lookup(pipe, va, store, 3, answer);
+    end
+    wide_expect(what, va, store, answer, want);
+  endtask
+
+  // A load and a store of one page missing in the same cycle
+  task automatic wide_pair(string what, longint unsigned va, int want_load, int want_store);
+    tlb_resp_t answer[2];
+    int        tries;
+    fork
+      lookup(0, va, 1'b0, 3, answer[0]);
+      lookup(1, va + 8, 1'b1, 3, answer[1]);
+    join
+    tries = 0;
+    while ((answer[0].miss || answer[1].miss) && (tries < 8)) begin
+      tries++;
+      wait_fill();
+      fork
+        if (answer[0].miss) lookup(0, va, 1'b0, 3, answer[0]);
+        if (answer[1].miss) lookup(1, va + 8, 1'b1, 3, answer[1]);
+      join
+    end
+    wide_expect(what, va, 1'b0, answer[0], want_load);
+    wide_expect(what, va + 8, 1'b1, answer[1], want_store);
+  endtask
+
+  task automatic wide_fetch(string what, longint unsigned va, int want);
+    itlb_fill_t got;
+    itlb_miss(va, got);
+    checks++;
+    if (!got.exc.valid || (int'(got.exc.cause) != want)) begin
+      errors++;
+      $error("%s: fetch va %016h: exc %0d cause %0d, expected cause %0d", what, va, got.exc.valid,
+             got.exc.cause, want);
+    end
+  endtask
+
+  task automatic wide_leaf_tests(bit sv48);
+    longint unsigned root;
+    logic [3:0]      mode;
+    string           name;
+
+    reset_all();
+    walk_latency_min = 2;
+    walk_latency_max = 6;
+    walk_ready_pct   = 100;
+    root     = new_table();
+    cur_root = root;
+    cur_sv48 = sv48;
+    mode     = sv48 ? SATP_MODE_SV48 : SATP_MODE_SV39;
+    name     = sv48 ? "Sv48 wide leaf" : "Sv39 wide leaf";
+
+    map(root, sv48, 64'h4200_0000, WIDE_PA, 0, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D);
+    map(root, sv48, 64'h4200_1000, WIDE_PA, 0, PTE_V | PTE_R | PTE_A | PTE_D);
+    map(root, sv48, 64'h4200_2000, WIDE_PA, 0, PTE_V | PTE_X | PTE_A);
+    map(root, sv48, 64'h4200_3000, WIDE_PA, 0, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A);
+    map(root, sv48, 64'h4200_4000, WIDE_PA, 0, PTE_V | PTE_R | PTE_W | PTE_X | PTE_D);
+    map(root, sv48, 64'h4200_5000, WIDE_PA, 0, PTE_V | PTE_RWXAD | PTE_U);
+    map(root, sv48, 64'h4200_6000, WIDE_PA, 0, PTE_V | PTE_RWXAD);
+    map(root, sv48, 64'h4200_7000, WIDE_PA, 0, PTE_V | PTE_R | PTE_A | PTE_D);
+    map(root, sv48, 64'h4240_0000, WIDE_PA, 1, PTE_V | PTE_R | PTE_A | PTE_D);
+    map(root, sv48, 64'h1_0000_0000, WIDE_PA, 2, PTE_V | PTE_X | PTE_A);
+    if (sv48) begin
+      map(root, sv48, 64'h0100_0000_0000, WIDE_PA, 3, PTE_V | PTE_R | PTE_W | PTE_A);
+    end
+
+    set_satp(mode, root, 5);
+    set_mode(PRIV_S, mode);
+    gct_csr.sum = 1'b0;
+    gct_csr.mxr = 1'b0;
+
+    // Execute refused, read and write allowed
+    wide_fetch(name, 64'h4200_0000, 12);
+    wide_access(name, 0, 64'h4200_0008, 1'b0, 5);
+    wide_access(name, 1, 64'h4200_0010, 1'b1, 7);
+
+    // Write refused
+    wide_access(name, 0, 64'h4200_1000, 1'b1, 15);
+    wide_access(name, 1, 64'h4200_1008, 1'b0, 5);
+    wide_fetch(name, 64'h4200_1000, 12);
+
+    // Read refused without MXR, allowed with it; execute allowed
+    wide_access(name, 0, 64'h4200_2000, 1'b0, 13);
+    wide_access(name, 1, 64'h4200_2000, 1'b1, 15);
+    wide_fetch(name, 64'h4200_2000, 1);
+    gct_csr.mxr = 1'b1;
+    wide_access(name, 0, 64'h4200_2008, 1'b0, 5);
+    gct_csr.mxr = 1'b0;
+    wide_access(name, 1, 64'h4200_2010, 1'b0, 13);
+
+    // D clear on a store, A clear on every access
+    wide_access(name, 0, 64'h4200_3000, 1'b1, 15);
+    wide_access(name, 1, 64'h4200_3008, 1'b0, 5);
+    wide_fetch(name, 64'h4200_3000, 1);
+    wide_access(name, 0, 64'h4200_4000, 1'b0, 13);
+    wide_access(name, 1, 64'h4200_4000, 1'b1, 15);
+    wide_fetch(name, 64'h4200_4000, 12);
+
+    // U page from S, with and without SUM, and from U
+    wide_access(name, 0, 64'h4200_5000, 1'b0, 13);
+    wide_access(name, 1, 64'h4200_5008, 1'b1, 15);
+    wide_fetch(name, 64'h4200_5000, 12);
+    gct_csr.sum = 1'b1;
+    wide_access(name, 0, 64'h4200_5010, 1'b0, 5);
+    wide_access(name, 1, 64'h4200_5018, 1'b1, 7);
+    wide_fetch(name, 64'h4200_5000, 12);
+    gct_csr.sum = 1'b0;
+    set_mode(PRIV_U, mode);
+    wide_access(name, 0, 64'h4200_5020, 1'b0, 5);
+    wide_access(name, 1, 64'h4200_5028, 1'b1, 7);
+    wide_fetch(name, 64'h4200_5000, 1);
+
+    // S page from U
+    wide_access(name, 0, 64'h4200_6000, 1'b0, 13);
+    wide_access(name, 1, 64'h4200_6008, 1'b1, 15);
+    wide_fetch(name, 64'h4200_6000, 12);
+    set_mode(PRIV_S, mode);
+    wide_fetch(name, 64'h4200_6000, 1);
+
+    // A load and a store that miss together get their own verdicts
+    wide_pair(name, 64'h4200_7000, 5, 15);
+
+    // Superpages
+    wide_access(name, 0, 64'h4240_0000, 1'b1, 15);
+    wide_access(name, 1, 64'h4248_0000, 1'b0, 5);
+    wide_fetch(name, 64'h4250_0000, 12);
+    wide_access(name, 0, 64'h1_2000_0000, 1'b0, 13);
+    wide_fetch(name, 64'h1_3000_0000, 1);
+    if (sv48) begin
+      wide_access(name, 0, 64'h0100_0000_1000, 1'b1, 15);
+      wide_access(name, 1, 64'h0100_0000_2000, 1'b0, 5);
+      wide_fetch(name, 64'h0100_0000_3000, 12);
     end
   endtask
 
@@ -1118,6 +1290,8 @@ module tb_mmu;
 
     pmp_tests();
     translation_tests();
+    wide_leaf_tests(1'b0);
+    wide_leaf_tests(1'b1);
 
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin

@@ -936,6 +936,176 @@ module tb_mmu_hyp;
   endtask
 
   // ==========================================================================
+  // LEAVES ABOVE 48 BITS
+  // ==========================================================================
+  // A leaf of the last stage whose page lies above the physical range takes
+  // the access fault only when it allows the access. Each case gives the
+  // cause of the privileged specification, which the model must agree with.
+  localparam longint unsigned WIDE_PA = 64'h1_0000_0000_0000;
+
+  typedef enum int {
+    WIDE_LOAD,
+    WIDE_STORE,
+    WIDE_FETCH
+  } wide_kind_e;
+
+  function automatic acc_ctx_t host_at(priv_e priv);
+    acc_ctx_t ctx;
+    ctx.virt = 1'b0;
+    ctx.priv = priv;
+    ctx.hlvx = 1'b0;
+    return ctx;
+  endfunction
+
+  task automatic wide_case(string what, int pipe, longint unsigned va, wide_kind_e kind,
+                           acc_ctx_t ctx, int want);
+    access_kind_e access;
+    translation_t wanted;
+    access = (kind == WIDE_FETCH) ? ACCESS_FETCH : (kind == WIDE_STORE) ? ACCESS_STORE : ACCESS_LOAD;
+    wanted = model.translate(va, access, state_of(ctx), kind != WIDE_FETCH);
+    expect_true((wanted.kind != RESULT_OK)
+                && (enc_mmu_model::exception_cause(access, wanted.kind) == want),
+                $sformatf("%s: model gives kind %0d for %016h, specification cause %0d", what,
+                          wanted.kind, va, want));
+    if (kind == WIDE_FETCH) begin
+      fetch(what, va);
+    end else begin
+      xaccess(what, pipe, va, kind == WIDE_STORE, ctx);
+    end
+  endtask
+
+  // Host leaves of every level and refusal, Sv39 or Sv48
+  task automatic wide_host(bit sv48);
+    longint unsigned host_root;
+    int              top;
+    string           name;
+    new_guest_tables(3);
+    host_next = HOST_POOL;
+    host_root = new_page(host_next, 64'h1000);
+    top  = sv48 ? 3 : 2;
+    name = sv48 ? "Sv48 leaf above 48 bits" : "Sv39 leaf above 48 bits";
+
+    map(1'b0, host_root, top, 64'h4200_0000, 0, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D), 0, 0);
+    map(1'b0, host_root, top, 64'h4200_1000, 0, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_A | PTE_D), 0, 0);
+    map(1'b0, host_root, top, 64'h4200_2000, 0, leaf_of(WIDE_PA, PTE_V | PTE_X | PTE_A), 0, 0);
+    map(1'b0, host_root, top, 64'h4200_3000, 0, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A), 0, 0);
+    map(1'b0, host_root, top, 64'h4200_4000, 0, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_W | PTE_X | PTE_D), 0, 0);
+    map(1'b0, host_root, top, 64'h4200_5000, 0, leaf_of(WIDE_PA, URWX), 0, 0);
+    map(1'b0, host_root, top, 64'h4200_6000, 0, leaf_of(WIDE_PA, SRWX), 0, 0);
+    map(1'b0, host_root, top, 64'h4240_0000, 1, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_A | PTE_D), 0, 0);
+    map(1'b0, host_root, top, 64'h1_0000_0000, 2, leaf_of(WIDE_PA, PTE_V | PTE_X | PTE_A), 0, 0);
+    if (sv48) begin
+      map(1'b0, host_root, top, 64'h0100_0000_0000, 3, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_W | PTE_A), 0, 0);
+    end
+
+    @(posedge clk);
+    gct_csr.satp_mode <= sv48 ? SATP_MODE_SV48 : SATP_MODE_SV39;
+    gct_csr.satp_asid <= ASID_W'(7);
+    gct_csr.satp_ppn  <= SATP_PPN_W'(host_root >> 12);
+    gct_csr.virt      <= 1'b0;
+    gct_csr.priv      <= PRIV_S;
+    gct_csr.ls_priv   <= PRIV_S;
+    refetch();
+    fence(SFENCE_HOST, 0, 0, 0, 0, 0, 0);
+
+    wide_case({name, ", X clear"}, 0, 64'h4200_0000, WIDE_FETCH, host_at(PRIV_S), 12);
+    wide_case({name, ", X clear"}, 0, 64'h4200_0008, WIDE_LOAD, host_at(PRIV_S), 5);
+    wide_case({name, ", X clear"}, 1, 64'h4200_0010, WIDE_STORE, host_at(PRIV_S), 7);
+    wide_case({name, ", W clear"}, 0, 64'h4200_1000, WIDE_STORE, host_at(PRIV_S), 15);
+    wide_case({name, ", W clear"}, 1, 64'h4200_1008, WIDE_LOAD, host_at(PRIV_S), 5);
+    wide_case({name, ", R clear"}, 0, 64'h4200_2000, WIDE_LOAD, host_at(PRIV_S), 13);
+    wide_case({name, ", R clear"}, 1, 64'h4200_2008, WIDE_STORE, host_at(PRIV_S), 15);
+    wide_case({name, ", R clear"}, 0, 64'h4200_2000, WIDE_FETCH, host_at(PRIV_S), 1);
+    gct_csr.mxr = 1'b1;
+    refetch();
+    wide_case({name, ", R clear, MXR"}, 1, 64'h4200_2010, WIDE_LOAD, host_at(PRIV_S), 5);
+    gct_csr.mxr = 1'b0;
+    refetch();
+    wide_case({name, ", D clear"}, 0, 64'h4200_3000, WIDE_STORE, host_at(PRIV_S), 15);
+    wide_case({name, ", D clear"}, 1, 64'h4200_3008, WIDE_LOAD, host_at(PRIV_S), 5);
+    wide_case({name, ", A clear"}, 0, 64'h4200_4000, WIDE_LOAD, host_at(PRIV_S), 13);
+    wide_case({name, ", A clear"}, 0, 64'h4200_4000, WIDE_FETCH, host_at(PRIV_S), 12);
+    wide_case({name, ", U page from S"}, 0, 64'h4200_5000, WIDE_LOAD, host_at(PRIV_S), 13);
+    wide_case({name, ", U page from S"}, 1, 64'h4200_5008, WIDE_STORE, host_at(PRIV_S), 15);
+    gct_csr.sum = 1'b1;
+    refetch();
+    wide_case({name, ", U page from S, SUM"}, 0, 64'h4200_5010, WIDE_LOAD, host_at(PRIV_S), 5);
+    wide_case({name, ", U page from S, SUM"}, 0, 64'h4200_5000, WIDE_FETCH, host_at(PRIV_S), 12);
+    gct_csr.sum = 1'b0;
+    gct_csr.priv = PRIV_U;
+    gct_csr.ls_priv = PRIV_U;
+    refetch();
+    wide_case({name, ", U page from U"}, 1, 64'h4200_5018, WIDE_STORE, host_at(PRIV_U), 7);
+    wide_case({name, ", U page from U"}, 0, 64'h4200_5000, WIDE_FETCH, host_at(PRIV_U), 1);
+    wide_case({name, ", S page from U"}, 0, 64'h4200_6000, WIDE_LOAD, host_at(PRIV_U), 13);
+    wide_case({name, ", S page from U"}, 0, 64'h4200_6000, WIDE_FETCH, host_at(PRIV_U), 12);
+    gct_csr.priv = PRIV_S;
+    gct_csr.ls_priv = PRIV_S;
+    refetch();
+    wide_case({name, ", 2 MiB, W clear"}, 0, 64'h4248_0000, WIDE_STORE, host_at(PRIV_S), 15);
+    wide_case({name, ", 2 MiB, X clear"}, 0, 64'h4250_0000, WIDE_FETCH, host_at(PRIV_S), 12);
+    wide_case({name, ", 1 GiB, R clear"}, 1, 64'h1_2000_0000, WIDE_LOAD, host_at(PRIV_S), 13);
+    wide_case({name, ", 1 GiB, R clear"}, 0, 64'h1_3000_0000, WIDE_FETCH, host_at(PRIV_S), 1);
+    if (sv48) begin
+      wide_case({name, ", 512 GiB, D clear"}, 0, 64'h0100_0000_1000, WIDE_STORE, host_at(PRIV_S), 15);
+      wide_case({name, ", 512 GiB, D clear"}, 1, 64'h0100_0000_2000, WIDE_LOAD, host_at(PRIV_S), 5);
+    end
+
+    @(posedge clk);
+    gct_csr.satp_mode <= SATP_MODE_BARE;
+    gct_csr.satp_asid <= '0;
+    gct_csr.satp_ppn  <= '0;
+    refetch();
+    fence(SFENCE_HOST, 0, 0, 0, 0, 0, 0);
+  endtask
+
+  // Guest leaves: the VS-stage leaf under hgatp Bare, and the G-stage leaf,
+  // whose refusals are guest-page faults
+  task automatic wide_guest();
+    new_guest_tables(3);
+    map(1'b0, vs_root, 2, 64'h4300_0000, 0, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D), g_root, 0);
+    map(1'b0, vs_root, 2, 64'h4300_1000, 0, leaf_of(WIDE_PA, PTE_V | PTE_R | PTE_A | PTE_D), g_root, 0);
+    map(1'b0, vs_root, 2, 64'h4300_2000, 0, leaf_of(WIDE_PA, PTE_V | PTE_X | PTE_A), g_root, 0);
+    map(1'b0, vs_root, 2, 64'h4300_3000, 0, leaf_of(WIDE_PA, URWX), g_root, 0);
+    set_guest(int'(SATP_MODE_SV39), vs_root, 4, int'(SATP_MODE_BARE), g_root, 2);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    gct_csr.virt = 1'b1;
+    refetch();
+    wide_case("VS leaf above 48 bits, X clear", 0, 64'h4300_0000, WIDE_FETCH, guest(PRIV_S), 12);
+    wide_case("VS leaf above 48 bits, X clear", 0, 64'h4300_0008, WIDE_LOAD, guest(PRIV_S), 5);
+    wide_case("VS leaf above 48 bits, W clear", 1, 64'h4300_1000, WIDE_STORE, guest(PRIV_S), 15);
+    wide_case("VS leaf above 48 bits, R clear", 0, 64'h4300_2000, WIDE_LOAD, guest(PRIV_S), 13);
+    wide_case("VS leaf above 48 bits, R clear", 0, 64'h4300_2000, WIDE_FETCH, guest(PRIV_S), 1);
+    wide_case("VS leaf above 48 bits, U page from VS", 1, 64'h4300_3000, WIDE_STORE, guest(PRIV_S),
+              15);
+    gct_csr.virt = 1'b0;
+    refetch();
+
+    new_guest_tables(3);
+    for (int page = 0; page < 4; page++) begin
+      map(1'b0, vs_root, 2, 64'h4400_0000 + 64'h1000 * page, 0,
+          leaf_of(64'h1_0000_E000 + 64'h1000 * page, SRWX), g_root, 3);
+    end
+    map(1'b1, g_root, 2, 64'h1_0000_E000, 0, leaf_of(WIDE_PA, PTE_V | PTE_U | PTE_R | PTE_A), 0, 0);
+    map(1'b1, g_root, 2, 64'h1_0000_F000, 0, leaf_of(WIDE_PA, PTE_V | PTE_U | PTE_X | PTE_A), 0, 0);
+    map(1'b1, g_root, 2, 64'h1_0001_0000, 0,
+        leaf_of(WIDE_PA, PTE_V | PTE_U | PTE_R | PTE_W | PTE_A), 0, 0);
+    map(1'b1, g_root, 2, 64'h1_0001_1000, 0, leaf_of(WIDE_PA, SRWX), 0, 0);
+    set_guest(int'(SATP_MODE_SV39), vs_root, 4, int'(HGATP_MODE_SV39X4), g_root, 3);
+    fence(SFENCE_GSTAGE, 0, 0, 0, 0, 0, 0);
+    gct_csr.virt = 1'b1;
+    refetch();
+    wide_case("G leaf above 48 bits, X clear", 0, 64'h4400_0000, WIDE_FETCH, guest(PRIV_S), 20);
+    wide_case("G leaf above 48 bits, X clear", 0, 64'h4400_0008, WIDE_LOAD, guest(PRIV_S), 5);
+    wide_case("G leaf above 48 bits, R clear", 1, 64'h4400_1000, WIDE_LOAD, guest(PRIV_S), 21);
+    wide_case("G leaf above 48 bits, R clear", 0, 64'h4400_1000, WIDE_FETCH, guest(PRIV_S), 1);
+    wide_case("G leaf above 48 bits, D clear", 0, 64'h4400_2000, WIDE_STORE, guest(PRIV_S), 23);
+    wide_case("G leaf above 48 bits, U clear", 1, 64'h4400_3000, WIDE_LOAD, guest(PRIV_S), 21);
+    gct_csr.virt = 1'b0;
+    refetch();
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   initial begin
@@ -973,6 +1143,9 @@ module tb_mmu_hyp;
     two_vmids();
     superpage_kinds();
     walks_done_together();
+    wide_host(1'b0);
+    wide_host(1'b1);
+    wide_guest();
     spread_walk(1'b0);
     spread_walk(1'b1);
     for (int kind = 0; kind < FENCE_KINDS; kind++) begin
