@@ -434,8 +434,8 @@ the effective privilege that ``mstatus.MPRV`` and ``MPP`` give. ASIDs are
 * A non-canonical address raises a page fault. Sv39 requires bits 63:39
   equal to bit 38, and Sv48 bits 63:48 equal to bit 47.
 * A PTE with any of bits 63:54 set, and a non-leaf PTE with D, A or U set,
-  raises a page fault. A leaf whose physical page lies above 48 bits raises
-  an access fault.
+  raises a page fault. A leaf that allows the access but whose physical page
+  lies above 48 bits raises an access fault.
 * PTE reads are cached reads of the D-cache. They are checked by PMP as
   S-mode reads, and an error answer or a PMP refusal raises an access fault
   of the access that caused the walk.

@@ -1827,8 +1827,10 @@ translation has testbenches of its own, and all of them are in
    * - ``tb_mmu_hyp``
      - Directed cases on ``enc_mmu`` against the model: cold walks of Sv39
        under Sv39x4 (at most 15 reads) and Sv48 under Sv48x4 (at most 24),
-       a hit, refusals of either stage on a hit, a G-stage leaf above
-       48 bits, a VS-stage PTE address with no G-stage leaf, HLVX and the
+       a hit, refusals of either stage on a hit, leaves above 48 bits
+       (host leaves of every level, a VS-stage leaf under ``hgatp`` Bare
+       and G-stage leaves), each refused or allowed for fetch, load and
+       store, a VS-stage PTE address with no G-stage leaf, HLVX and the
        SUM and MXR bits of each stage, guest fetch that needs X in both
        stages, the guest physical width under ``vsatp`` Bare, both stages
        Bare, ``vsatp`` switched from Bare to Sv39 with no fence, pieces of a

@@ -151,8 +151,12 @@ back to wait for another lookup, so the walkers always drain. The L2 TLB
 hit latency is therefore three cycles from the A2 of the miss to the fill,
 when the slot wins its lookup at once and no walk ends in that cycle.
 
-On an L2 TLB miss the slot joins a walk in flight for the same page and
-ASID. Otherwise it takes a free walker, and with both walkers busy it waits
+On an L2 TLB miss a host load or store slot joins a walk in flight for the
+same page and ASID. A guest slot and the fetch slot join only a walk of the
+same access (the same ``walk_check_t``), because the fault of such a walk
+depends on the access. A load or store that joined a walk which faults for
+another access finds no fault record of its own and misses again.
+Otherwise the slot takes a free walker, and with both walkers busy it waits
 until one ends and looks up the L2 TLB again.
 
 Page walks
@@ -517,8 +521,15 @@ access is under Nested walks (Checks and faults).
    ``mstatus.MXR``. A store needs W and D. Fetch needs X. U mode needs U
    set. S mode may not fetch from a page with U set, and may load or store
    there only with ``mstatus.SUM``.
+#. The leaf allows the access but its page lies above 48 bits: access
+   fault.
 #. PMP refuses any 4-byte granule of the access at the effective
    privilege, or an entry matches the access only in part: access fault.
+
+A host leaf is normally checked from its TLB entry. A leaf whose page lies
+above 48 bits enters no TLB, so the walker checks it against the access
+that started the walk (``walk_check_t``) and ends with the page fault of
+item 4 or the access fault of item 5.
 
 Faults are precise. The LSU reports the virtual address as ``tval``, and
 the GCT writes it into ``mtval`` or ``stval``.
@@ -754,12 +765,13 @@ Each of the two fault records keeps the walk's result (page, access or
 guest-page fault), kind, VMID, ASID, VPN and the ``gfault_t`` of a
 guest-page fault. A record matches an access by the same rule as an entry,
 without the global bit. A guest walk checks both leaves for the access that
-started it, so a guest record also keeps the walk's ``walk_check_t``
-(privilege, store, HLVX, ``vsstatus.SUM`` and both MXR bits) and answers
-only an access whose check is the same. Any other access of the page misses
-and walks for its own verdict, because a store's or an HLVX's fault says
-nothing about a load of the same page. A host walk checks no leaf for the
-access, so a host record answers every access of its page. A guest-page
+started it, and a host walk checks a leaf whose page lies above 48 bits.
+A record therefore also keeps the walk's ``walk_check_t`` (privilege,
+store, HLVX, SUM and both MXR bits) and answers only an access whose check
+is the same. SUM is ``vsstatus.SUM`` in a guest check and ``mstatus.SUM``
+in a host check. Any other access of the page misses and walks for its own
+verdict, because a store's or an HLVX's fault says nothing about a load of
+the same page. A guest-page
 fault is answered with cause 21 for a load and 23 for a store, and
 ``mmu_lsu_resp.htrap`` carries ``pte_read`` and ``gpa_shift``. The LSU fills
 ``gva``. The guest-page fault found at once under ``vsatp`` Bare has
@@ -1072,7 +1084,10 @@ access and ITLB fill with a reference walk of the same tables.
        section Second reading, case R6), both walkers busy with a third
        miss waiting, a join, a fence during a walk and one in the cycle a
        PTE read is taken, a fetch miss during an ASID sweep (case R4 of the
-       same section), and random tables in Sv39 and Sv48. It also checks
+       same section), leaves above 48 bits at every level refused or
+       allowed for fetch, load and store, a load and a store of such a page
+       that miss together, and random tables in Sv39 and Sv48, some of
+       whose leaves lie above 48 bits. It also checks
        the L2 TLB hit latency of 3 cycles and the walk latency model with
        its own read latencies.
    * - ``tb_mmu_lsu``
