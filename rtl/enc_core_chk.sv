@@ -121,6 +121,17 @@ module enc_core_chk
   // ==========================================================================
   // READ BOOKKEEPING
   // ==========================================================================
+  // A dataless read (CleanUnique, MakeUnique, the cache maintenance reads,
+  // DVM and barriers) is answered by one R transfer whatever its ARLEN
+  logic read_dataless;
+
+  always_comb begin
+    case (axi_arsnoop_o)
+      4'b1000, 4'b1001, 4'b1011, 4'b1100, 4'b1101, 4'b1110, 4'b1111: read_dataless = 1'b1;
+      default: read_dataless = axi_arbar_o[0];
+    endcase
+  end
+
   logic [NUM_IDS-1:0] read_open_q;
   logic [7:0]         read_len_q [NUM_IDS];
   logic [7:0]         read_beat_q [NUM_IDS];
@@ -139,7 +150,7 @@ module enc_core_chk
     end else begin
       if (ar_fire) begin
         read_open_q[axi_arid_o] <= 1'b1;
-        read_len_q[axi_arid_o]  <= axi_arlen_o;
+        read_len_q[axi_arid_o]  <= read_dataless ? 8'd0 : axi_arlen_o;
         read_beat_q[axi_arid_o] <= '0;
       end
       if (r_fire) begin

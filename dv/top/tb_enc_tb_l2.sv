@@ -47,6 +47,11 @@ module tb_enc_tb_l2;
   int unsigned           l2_outstanding;
   int unsigned           l2_errors;
 
+  // A dataless read goes to the checker alone and is answered here
+  logic                  direct;
+  logic [3:0]            axi_arsnoop;
+  logic                  direct_rvalid;
+
   initial begin
     clk = 1'b0;
     forever begin
@@ -78,7 +83,7 @@ module tb_enc_tb_l2;
     .axi_bid_o     (axi_bid),
     .axi_bresp_o   (axi_bresp),
     .axi_wack_i    (axi_wack),
-    .axi_arvalid_i (axi_arvalid),
+    .axi_arvalid_i (axi_arvalid && !direct),
     .axi_arready_o (axi_arready),
     .axi_arid_i    (axi_arid),
     .axi_araddr_i  (axi_araddr),
@@ -92,7 +97,7 @@ module tb_enc_tb_l2;
     .axi_rdata_o   (axi_rdata),
     .axi_rresp_o   (axi_rresp),
     .axi_rlast_o   (axi_rlast),
-    .axi_rack_i    (axi_rack),
+    .axi_rack_i    (axi_rack && !direct),
     .ace_acvalid_o (ace_acvalid),
     .ace_acready_i (ace_acready),
     .ace_acaddr_o  (ace_acaddr),
@@ -139,7 +144,7 @@ module tb_enc_tb_l2;
     .axi_bresp_i    (axi_bresp),
     .axi_wack_o     (axi_wack),
     .axi_arvalid_o  (axi_arvalid),
-    .axi_arready_i  (axi_arready),
+    .axi_arready_i  (direct || axi_arready),
     .axi_arid_o     (axi_arid),
     .axi_araddr_o   (axi_araddr),
     .axi_arlen_o    (axi_arlen),
@@ -148,15 +153,15 @@ module tb_enc_tb_l2;
     .axi_arlock_o   (1'b0),
     .axi_arcache_o  (4'd0),
     .axi_arprot_o   (3'd0),
-    .axi_arsnoop_o  (4'd0),
-    .axi_ardomain_o (2'd0),
+    .axi_arsnoop_o  (axi_arsnoop),
+    .axi_ardomain_o (direct ? 2'b01 : 2'd0),
     .axi_arbar_o    (2'd0),
-    .axi_rvalid_i   (axi_rvalid),
+    .axi_rvalid_i   (direct ? direct_rvalid : axi_rvalid),
     .axi_rready_o   (axi_rready),
-    .axi_rid_i      (axi_rid),
-    .axi_rdata_i    (axi_rdata),
-    .axi_rresp_i    (axi_rresp),
-    .axi_rlast_i    (axi_rlast),
+    .axi_rid_i      (direct ? axi_arid : axi_rid),
+    .axi_rdata_i    (direct ? '0 : axi_rdata),
+    .axi_rresp_i    (direct ? 4'd0 : axi_rresp),
+    .axi_rlast_i    (direct || axi_rlast),
     .axi_rack_o     (axi_rack),
     .ace_acvalid_i  (ace_acvalid),
     .ace_acready_o  (ace_acready),
@@ -228,6 +233,9 @@ module tb_enc_tb_l2;
     axi_arid    = '0;
     axi_araddr  = '0;
     axi_arlen   = '0;
+    axi_arsnoop = '0;
+    direct      = 1'b0;
+    direct_rvalid = 1'b0;
   endtask
 
   // One batch: line writes on IDs 0..count-1, then line reads of the same lines
@@ -357,6 +365,34 @@ module tb_enc_tb_l2;
     axi_rack = 1'b0;
   endtask
 
+  // CleanUnique with the ARLEN of a line, answered by one R transfer with
+  // RLAST and OKAY, as ACE answers every dataless read
+  int unsigned dataless_reads;
+
+  task automatic clean_unique(int unsigned id);
+    @(negedge clk);
+    direct      = 1'b1;
+    axi_arvalid = 1'b1;
+    axi_arid    = AXI_ID_W'(id);
+    axi_araddr  = AXI_ADDR_W'(REGION + 64'h40 * id);
+    axi_arlen   = 8'(LINE_BEATS - 1);
+    axi_arsnoop = 4'b1011;
+    @(negedge clk);
+    axi_arvalid   = 1'b0;
+    axi_arsnoop   = '0;
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    direct_rvalid = 1'b1;
+    axi_rready    = 1'b1;
+    @(negedge clk);
+    direct_rvalid = 1'b0;
+    axi_rready    = 1'b0;
+    axi_rack      = 1'b1;
+    @(negedge clk);
+    axi_rack = 1'b0;
+    direct   = 1'b0;
+    dataless_reads++;
+  endtask
+
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
@@ -399,10 +435,16 @@ module tb_enc_tb_l2;
       error_read(64'h2000_0000, 2'b11);
     end
 
+    dataless_reads = 0;
+    repeat (10) @(negedge clk);
+    for (int unsigned id = 0; id < 4; id++) begin
+      clean_unique(id);
+    end
+
     repeat (40) @(negedge clk);
-    $display("SELFTEST reads %0d, error responses %0d, errors %0d, L2 errors %0d", reads_checked,
-             error_responses, errors, l2_errors);
-    if (errors == 0 && l2_errors == 0 && reads_checked > 0) begin
+    $display("SELFTEST reads %0d, error responses %0d, dataless reads %0d, errors %0d, L2 errors %0d",
+             reads_checked, error_responses, dataless_reads, errors, l2_errors);
+    if (errors == 0 && l2_errors == 0 && reads_checked > 0 && dataless_reads == 4) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
