@@ -65,9 +65,16 @@ module enc_bpu_chk
   // ==========================================================================
   // ENTRY SHAPE
   // ==========================================================================
+  // A block in the last page ends at 2^64 and its end wraps to zero, so the
+  // length is taken modulo 2^64. The longest is a 4-byte branch in the last
+  // halfword of a block that starts on its boundary.
+  vaddr_t entry_length;
+
+  assign entry_length = b2_entry.end_pc - b2_entry.start_pc;
+
   a_entry_range :
   assert property (
-    b2_valid_q |-> (b2_entry.end_pc > b2_entry.start_pc)
+    b2_valid_q |-> (entry_length != '0) && (entry_length <= VADDR_W'((1 << BLOCK_OFF_W) + 2))
                    && (b2_entry.taken || (b2_entry.end_pc[BLOCK_OFF_W-1:0] == '0)));
 
   a_taken_length :

@@ -1,0 +1,1 @@
+dv/unit/bpu/tb_bpu_wrap.sv
