@@ -135,6 +135,28 @@ module enc_tb_l2
   int unsigned     race_snoop_period; // constant snoops to the race line, 0 for none
   logic [15:0]     race_kinds;        // snoop types of those, one bit per ACSNOOP code
   bit              coherence_log;     // print every grant, WriteBack and snoop answer
+  longint unsigned read_delay [longint unsigned];   // read latency by line
+  longint unsigned unique_error [longint unsigned]; // SLVERR delay of ownership reads by line
+
+  // Bus order checks, each leaving out the first few requests it judges. A
+  // read of during_line must be accepted while each read of during_open_line
+  // is outstanding. A read of before_line must be accepted ahead of each
+  // request to before_mark_line, and after the one before.
+  bit              during_on;
+  longint unsigned during_line;
+  longint unsigned during_open_line;
+  int unsigned     during_exempt;
+  bit              before_on;
+  longint unsigned before_line;
+  longint unsigned before_mark_line;
+  int unsigned     before_exempt;
+  int unsigned     during_outstanding; // reads of during_open_line accepted, last beat not sent
+  bit              during_seen;
+  int unsigned     during_judged;
+  int unsigned     during_passed;
+  bit              before_seen;
+  int unsigned     before_judged;
+  int unsigned     before_passed;
 
   initial begin
     if (!$value$plusargs("L2_READY_PCT=%d", ready_percent)) begin
@@ -181,12 +203,66 @@ module enc_tb_l2
       race_kinds = SNOOP_ALL & ~(16'd1 << AC_MAKE_INVALID);
     end
 
+    during_judged = 0;
+    during_passed = 0;
+    before_judged = 0;
+    before_passed = 0;
+    parse_line_table("L2_READ_DELAY", read_delay);
+    parse_line_table("L2_UNIQUE_SLVERR", unique_error);
+    during_on = parse_order("L2_READ_DURING", during_line, during_open_line, during_exempt);
+    before_on = parse_order("L2_READ_BEFORE", before_line, before_mark_line, before_exempt);
+
     // Error ranges lie outside the reference simulator's memory map
     if ($test$plusargs("L2_ERRORS")) begin
       error_ranges.push_back('{64'h2000_0000, 64'h2fff_ffff, RESP_DECERR});
       error_ranges.push_back('{64'h9000_0000, 64'h9fff_ffff, RESP_SLVERR});
     end
   end
+
+  // A comma-separated list of LINE@CYCLES, the line in hex
+  function automatic void parse_line_table(string name,
+                                           ref longint unsigned cycles_of [longint unsigned]);
+    string           text;
+    string           item;
+    longint unsigned line;
+    longint unsigned cycles;
+    if (!$value$plusargs({name, "=%s"}, text)) begin
+      return;
+    end
+    text = {text, ","};
+    item = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] != ",") begin
+        item = {item, string'(text[i])};
+      end else if (item.len() != 0) begin
+        if ($sscanf(item, "%h@%d", line, cycles) != 2) begin
+          $fatal(1, "L2: cannot read %s entry %s, expected LINE@CYCLES", name, item);
+        end
+        cycles_of[line_of(line)] = cycles;
+        item = "";
+      end
+    end
+  endfunction
+
+  // FIRST,SECOND[,COUNT], the lines in hex
+  function automatic bit parse_order(string name, output longint unsigned first,
+                                     output longint unsigned second, output int unsigned count);
+    string text;
+    int    fields;
+    first  = 0;
+    second = 0;
+    count  = 0;
+    if (!$value$plusargs({name, "=%s"}, text)) begin
+      return 1'b0;
+    end
+    fields = $sscanf(text, "%h,%h,%d", first, second, count);
+    if (fields < 2) begin
+      $fatal(1, "L2: cannot read %s=%s, expected FIRST,SECOND[,COUNT]", name, text);
+    end
+    first  = line_of(first);
+    second = line_of(second);
+    return 1'b1;
+  endfunction
 
   function automatic logic [1:0] response(longint unsigned address);
     foreach (error_ranges[i]) begin
@@ -392,6 +468,63 @@ module enc_tb_l2
     return 2'b00;
   endfunction
 
+  function automatic longint unsigned read_latency(longint unsigned address);
+    return read_delay.exists(line_of(address)) ? read_delay[line_of(address)]
+                                               : longint'(LATENCY);
+  endfunction
+
+  // Order checks at each accepted request and each last read beat
+  function automatic void order_read(longint unsigned line);
+    if (during_on && line == during_line && during_outstanding != 0) begin
+      during_seen = 1'b1;
+    end
+    if (during_on && line == during_open_line) begin
+      if (during_outstanding == 0) begin
+        during_seen = 1'b0;
+      end
+      during_outstanding++;
+    end
+    if (before_on && line == before_line) begin
+      before_seen = 1'b1;
+    end
+    order_mark(line);
+  endfunction
+
+  function automatic void order_mark(longint unsigned line);
+    if (!before_on || line != before_mark_line) begin
+      return;
+    end
+    before_judged++;
+    if (before_judged > before_exempt) begin
+      if (before_seen) begin
+        before_passed++;
+      end else begin
+        complain($sformatf("request %0d to line %h without a read of line %h ahead of it",
+                           before_judged, before_mark_line, before_line));
+      end
+    end
+    before_seen = 1'b0;
+  endfunction
+
+  function automatic void order_read_done(longint unsigned line);
+    if (!during_on || line != during_open_line || during_outstanding == 0) begin
+      return;
+    end
+    during_outstanding--;
+    if (during_outstanding != 0) begin
+      return;
+    end
+    during_judged++;
+    if (during_judged > during_exempt) begin
+      if (during_seen) begin
+        during_passed++;
+      end else begin
+        complain($sformatf("read %0d of line %h ended with no read of line %h while open",
+                           during_judged, during_open_line, during_line));
+      end
+    end
+  endfunction
+
   function automatic void install(burst_t read);
     longint unsigned line = line_of(read.addr);
     if (coherence_log) begin
@@ -429,6 +562,9 @@ module enc_tb_l2
       rack_lines.delete();
       wack_writes.delete();
       writeback_open.delete();
+      during_outstanding = 0;
+      during_seen   = 1'b0;
+      before_seen   = 1'b0;
       read_busy     <= 1'b0;
       read_beat     <= 0;
       rack_owed     <= 0;
@@ -461,6 +597,12 @@ module enc_tb_l2
         end
         writes.push_back(request);
       end
+      if (axi_arvalid_i && axi_arready_o) begin
+        order_read(line_of(longint'(axi_araddr_i)));
+      end
+      if (axi_awvalid_i && axi_awready_o) begin
+        order_mark(line_of(longint'(axi_awaddr_i)));
+      end
       if (axi_wvalid_i && axi_wready_o) begin
         wbeats.push_back('{axi_wdata_i, axi_wstrb_i, axi_wlast_i});
       end
@@ -472,10 +614,15 @@ module enc_tb_l2
         request.length = int'(axi_arlen_i);
         request.burst  = axi_arburst_i;
         request.resp   = response(longint'(axi_araddr_i));
-        request.due      = cycle + longint'(LATENCY);
+        request.due      = cycle + read_latency(request.addr);
         request.accepted = cycle;
         request.snoop    = axi_arsnoop_i;
         request.grant    = '0;
+        if (unique_error.exists(line_of(request.addr))
+            && axi_arsnoop_i inside {AC_READ_UNIQUE, AR_CLEAN_UNIQUE}) begin
+          request.resp = RESP_SLVERR;
+          request.due  = cycle + unique_error[line_of(request.addr)];
+        end
         reads.push_back(request);
       end
       // A WriteBack waiting on AW: hold it and snoop its line first, with
@@ -519,6 +666,7 @@ module enc_tb_l2
         if (axi_rlast_o) begin
           read_busy <= 1'b0;
           read_open = 1'b0;
+          order_read_done(line_of(read_active.addr));
           rack_lines.push_back(line_of(read_active.addr));
           if (read_active.resp == RESP_OKAY) begin
             install(read_active);
@@ -550,7 +698,8 @@ module enc_tb_l2
           axi_rdata_o  <= read_beat_data(beat_address(read_active.addr, beat,
                                                       read_active.length, read_active.burst));
           axi_rresp_o  <= {read_active.grant, read_active.resp};
-          axi_rlast_o  <= (beat == read_active.length);
+          // CleanUnique is dataless, so ACE answers it with one transfer
+          axi_rlast_o  <= beat == read_active.length || read_active.snoop == AR_CLEAN_UNIQUE;
         end
       end
 
@@ -955,6 +1104,18 @@ module enc_tb_l2
         $display("L2 race agent increments %0d, slowest of its snoops %0d cycles", race_done,
                  race_worst);
       end
+    end
+    if (during_on) begin
+      $display("L2 reads of line %h with a read of line %h while open: %0d of %0d, %0d left out",
+               during_open_line, during_line, during_passed,
+               (during_judged > during_exempt) ? during_judged - during_exempt : 0,
+               (during_judged > during_exempt) ? during_exempt : during_judged);
+    end
+    if (before_on) begin
+      $display("L2 requests to line %h after a read of line %h: %0d of %0d judged, %0d left out",
+               before_mark_line, before_line, before_passed,
+               (before_judged > before_exempt) ? before_judged - before_exempt : 0,
+               (before_judged > before_exempt) ? before_exempt : before_judged);
     end
     $display("L2 reads %0d, mean cycles from AR to first R beat %0d", read_count,
              (read_count == 0) ? 0 : read_wait / read_count);

@@ -6,6 +6,9 @@ module tb_enc_tb_l2;
   localparam int unsigned RESET_ROUND = 120;
   localparam int unsigned MAX_CYCLES  = 200_000;
   localparam longint unsigned REGION  = 64'h8000_0000;
+  localparam logic [3:0] AR_READ_NOT_SHARED_DIRTY = 4'b0011;
+  localparam logic [3:0] AR_READ_UNIQUE           = 4'b0111;
+  localparam logic [3:0] AR_CLEAN_UNIQUE          = 4'b1011;
 
   logic clk;
   logic rst_n;
@@ -30,6 +33,7 @@ module tb_enc_tb_l2;
   logic [AXI_ID_W-1:0]   axi_arid;
   logic [AXI_ADDR_W-1:0] axi_araddr;
   logic [7:0]            axi_arlen;
+  logic [3:0]            axi_arsnoop;
   logic                  axi_rvalid;
   logic                  axi_rready;
   logic [AXI_ID_W-1:0]   axi_rid;
@@ -85,7 +89,7 @@ module tb_enc_tb_l2;
     .axi_arlen_i   (axi_arlen),
     .axi_arsize_i  (3'd4),
     .axi_arburst_i (2'b01),
-    .axi_arsnoop_i (4'd0),
+    .axi_arsnoop_i (axi_arsnoop),
     .axi_rvalid_o  (axi_rvalid),
     .axi_rready_i  (axi_rready),
     .axi_rid_o     (axi_rid),
@@ -148,7 +152,7 @@ module tb_enc_tb_l2;
     .axi_arlock_o   (1'b0),
     .axi_arcache_o  (4'd0),
     .axi_arprot_o   (3'd0),
-    .axi_arsnoop_o  (4'd0),
+    .axi_arsnoop_o  (axi_arsnoop),
     .axi_ardomain_o (2'd0),
     .axi_arbar_o    (2'd0),
     .axi_rvalid_i   (axi_rvalid),
@@ -182,6 +186,7 @@ module tb_enc_tb_l2;
   int unsigned errors;
   int unsigned reads_checked;
   int unsigned error_responses;
+  int unsigned ace_reads;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -228,6 +233,7 @@ module tb_enc_tb_l2;
     axi_arid    = '0;
     axi_araddr  = '0;
     axi_arlen   = '0;
+    axi_arsnoop = '0;
   endtask
 
   // One batch: line writes on IDs 0..count-1, then line reads of the same lines
@@ -357,6 +363,113 @@ module tb_enc_tb_l2;
     axi_rack = 1'b0;
   endtask
 
+  // One line read with an ACE request type, alone on the bus. Returns the
+  // response of the first beat, the beats and the cycles from the address
+  // handshake to the first beat.
+  task automatic ace_read(logic [AXI_ID_W-1:0] id, longint unsigned address, logic [3:0] snoop,
+                          output logic [1:0] resp, output int unsigned beats,
+                          output int unsigned wait_cycles);
+    longint unsigned accepted;
+    @(negedge clk);
+    axi_arvalid = 1'b1;
+    axi_arid    = id;
+    axi_araddr  = AXI_ADDR_W'(address);
+    axi_arlen   = 8'(LINE_BEATS - 1);
+    axi_arsnoop = snoop;
+    do @(posedge clk); while (!axi_arready);
+    accepted = cycle;
+    @(negedge clk);
+    axi_arvalid = 1'b0;
+    axi_arsnoop = '0;
+    beats       = 0;
+    forever begin
+      axi_rready = 1'b1;
+      @(posedge clk);
+      if (axi_rvalid && axi_rready && axi_rid == id) begin
+        if (beats == 0) begin
+          resp        = axi_rresp[1:0];
+          wait_cycles = int'(cycle - accepted);
+        end
+        beats++;
+        if (axi_rlast) begin
+          break;
+        end
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    axi_rready = 1'b0;
+    axi_rack   = 1'b1;
+    @(negedge clk);
+    axi_rack = 1'b0;
+    ace_reads++;
+  endtask
+
+  task automatic expect_read(string what, logic [1:0] resp, int unsigned beats,
+                             logic [1:0] want_resp, int unsigned want_beats);
+    if (resp != want_resp || beats != want_beats) begin
+      fail($sformatf("%s: response %b in %0d beats, expected %b in %0d", what, resp, beats,
+                     want_resp, want_beats));
+    end
+  endtask
+
+  // Per-line latency, ownership errors of chosen lines, CleanUnique in one
+  // transfer and the order checks, with the lines the self-test run names
+  localparam longint unsigned SLOW_LINE   = 64'h8004_0000;
+  localparam longint unsigned ERROR_LINE  = 64'h8004_1000;
+  localparam longint unsigned DURING_LINE = 64'h8004_2000;
+  localparam longint unsigned BEFORE_LINE = 64'h8004_3000;
+  localparam longint unsigned MARK_LINE   = 64'h8004_4000;
+  localparam longint unsigned CLEAN_LINE  = 64'h8004_5000;
+  localparam int unsigned     SLOW_CYCLES  = 150;
+  localparam int unsigned     ERROR_CYCLES = 60;
+
+  task automatic ace_checks();
+    logic [1:0]  resp;
+    int unsigned beats;
+    int unsigned wait_cycles;
+    logic [1:0]  slow_resp;
+    int unsigned slow_beats;
+    int unsigned slow_wait;
+
+    // Slow line, with the DURING line read while it is open
+    fork
+      ace_read(AXI_ID_W'(0), SLOW_LINE, AR_READ_NOT_SHARED_DIRTY, slow_resp, slow_beats,
+               slow_wait);
+      begin
+        repeat (20) @(negedge clk);
+        ace_read(AXI_ID_W'(1), DURING_LINE, AR_READ_NOT_SHARED_DIRTY, resp, beats, wait_cycles);
+        expect_read("read during the slow line", resp, beats, 2'b00, LINE_BEATS);
+        if (wait_cycles >= SLOW_CYCLES) begin
+          fail($sformatf("read of another line took %0d cycles", wait_cycles));
+        end
+      end
+    join
+    expect_read("slow line", slow_resp, slow_beats, 2'b00, LINE_BEATS);
+    if (slow_wait < SLOW_CYCLES) begin
+      fail($sformatf("slow line answered after %0d cycles, set to %0d", slow_wait, SLOW_CYCLES));
+    end
+
+    // Ownership of the error line fails, a shared read of it does not
+    ace_read(AXI_ID_W'(2), ERROR_LINE, AR_READ_UNIQUE, resp, beats, wait_cycles);
+    expect_read("ReadUnique of the error line", resp, beats, 2'b10, LINE_BEATS);
+    if (wait_cycles < ERROR_CYCLES) begin
+      fail($sformatf("ownership error after %0d cycles, set to %0d", wait_cycles, ERROR_CYCLES));
+    end
+    ace_read(AXI_ID_W'(2), ERROR_LINE, AR_CLEAN_UNIQUE, resp, beats, wait_cycles);
+    expect_read("CleanUnique of the error line", resp, beats, 2'b10, 1);
+    ace_read(AXI_ID_W'(3), ERROR_LINE, AR_READ_NOT_SHARED_DIRTY, resp, beats, wait_cycles);
+    expect_read("ReadNotSharedDirty of the error line", resp, beats, 2'b00, LINE_BEATS);
+    ace_read(AXI_ID_W'(3), CLEAN_LINE, AR_CLEAN_UNIQUE, resp, beats, wait_cycles);
+    expect_read("CleanUnique", resp, beats, 2'b00, 1);
+    ace_read(AXI_ID_W'(4), CLEAN_LINE, AR_READ_UNIQUE, resp, beats, wait_cycles);
+    expect_read("ReadUnique", resp, beats, 2'b00, LINE_BEATS);
+
+    // BEFORE line ahead of the mark
+    ace_read(AXI_ID_W'(5), BEFORE_LINE, 4'b0000, resp, beats, wait_cycles);
+    ace_read(AXI_ID_W'(5), MARK_LINE, 4'b0000, resp, beats, wait_cycles);
+  endtask
+
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
@@ -365,6 +478,7 @@ module tb_enc_tb_l2;
     rst_n  = 1'b0;
     cycle  = 0;
     errors = 0;
+    ace_reads = 0;
     enc_tb_pkg::memory.delete();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -394,15 +508,17 @@ module tb_enc_tb_l2;
       batch($urandom_range(1, 8), 1'b1);
     end
 
+    ace_checks();
+
     if ($test$plusargs("L2_ERRORS")) begin
       error_read(64'h9000_0040, 2'b10);
       error_read(64'h2000_0000, 2'b11);
     end
 
     repeat (40) @(negedge clk);
-    $display("SELFTEST reads %0d, error responses %0d, errors %0d, L2 errors %0d", reads_checked,
-             error_responses, errors, l2_errors);
-    if (errors == 0 && l2_errors == 0 && reads_checked > 0) begin
+    $display("SELFTEST reads %0d, ACE reads %0d, error responses %0d, errors %0d, L2 errors %0d",
+             reads_checked, ace_reads, error_responses, errors, l2_errors);
+    if (errors == 0 && l2_errors == 0 && reads_checked > 0 && ace_reads == 9) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

@@ -323,13 +323,15 @@ $(RESULTS)/top_reset.res: $(call dv_images,sort memcpy gen_int_1) FORCE
 FORCE:
 
 # L2 model and boundary checker against a small AXI master, no core needed
+DV_SELFTEST_LINES := +L2_READ_DELAY=80040000@150 +L2_UNIQUE_SLVERR=80041000@60 \
+                     +L2_READ_DURING=80042000,80040000 +L2_READ_BEFORE=80043000,80044000
 .PHONY: dv-selftest dv-verilate
 dv-selftest:
 	mkdir -p $(DV_LOGS)
 	printf '%s\n' rtl/enc_pkg.sv rtl/enc_core_chk.sv > $(DV_LOGS)/selftest.f
 	cat dv/top/tb_enc_tb_l2.f >> $(DV_LOGS)/selftest.f
 	$(SIM_RUN) -f $(DV_LOGS)/selftest.f --top tb_enc_tb_l2 --seed $(DV_SIM_SEED) \
-	  +L2_ERRORS +L2_SNOOP=50 > $(DV_LOGS)/selftest.log 2>&1; \
+	  +L2_ERRORS +L2_SNOOP=50 $(DV_SELFTEST_LINES) > $(DV_LOGS)/selftest.log 2>&1; \
 	  status=$$?; grep -q '^TEST PASSED$$' $(DV_LOGS)/selftest.log && [ $$status -eq 0 ] \
 	  && echo "PASS l2_selftest" || { echo "FAIL l2_selftest"; exit 1; }
 
