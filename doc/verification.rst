@@ -71,7 +71,9 @@ accepted. Each ready it drives, and each response valid it offers, is
 decided at random every cycle, so every channel sees backpressure. Reads of
 different IDs are answered in random order, and responses with the same ID
 keep their order. Bursts are never interleaved. Writes take effect once the
-address and all beats have arrived, before the response. The model counts
+address and all beats have arrived, before the response. CleanUnique carries
+no data, so it is answered by one R transfer with RLAST set, whatever its
+ARLEN, and the core ignores that transfer's data. The model counts
 RACK and WACK against completed reads and write responses and reports an
 acknowledgement that has nothing to acknowledge.
 
@@ -137,6 +139,25 @@ snoops (see Gate-level simulation).
    * - ``+L2_RACE_SNOOP=N``, ``+L2_RACE_KINDS=H``
      - 0, every type but MakeInvalid
      - A snoop to the race line every N cycles, of the types in the mask
+   * - ``+L2_READ_DELAY=LINE@N,...``
+     - none
+     - Reads of each listed line (hex) answered N cycles after the address
+       handshake
+   * - ``+L2_UNIQUE_SLVERR=LINE@N,...``
+     - none
+     - ReadUnique and CleanUnique of each listed line answered with SLVERR
+       N cycles after the address handshake. Other requests to the line are
+       answered as usual
+   * - ``+L2_READ_DURING=A,B[,N]``
+     - off
+     - The run fails when a read of line B ends with no read of line A
+       accepted while it was outstanding. The first N reads of B are not
+       judged
+   * - ``+L2_READ_BEFORE=A,B[,N]``
+     - off
+     - The run fails when a request to line B is accepted with no read of
+       line A accepted since the one before. The first N requests to B are
+       not judged
 
 Without ``+L2_COHERENT`` snoops go to random lines of the window and only
 the PassDirty rule is checked. When the response has PassDirty set, the
@@ -428,11 +449,47 @@ after an environment call it stays in its own mode.
    * - ``coh_clean_shared``
      - 64 rounds of stores to one line under CleanShared every 8 cycles,
        then an eviction and a reload (the third finding)
+   * - ``coh_clean_unique``
+     - A load and then a store to the same line, whose address waits for the
+       load's data, in 32 lines. Run with every ReadNotSharedDirty granted
+       IsShared or PassDirty, so about half of the stores ask for ownership
+       with CleanUnique, which the L2 model answers by one transfer
    * - ``drain_poll``
      - One store to a flag, then 3,000 rounds of eight loads to eight flags
        that each start their own line (all in the flag's bank) with no
        other store, then FENCE and a load of the flag; with the drain bound
        it checks that polling loads do not starve the store
+   * - ``store_error_head``
+     - A store to a line that is not in the D-cache, 30 adds and FENCE, with
+       ``mie`` bit 16 and MIE set. The L2 model answers every ReadUnique of
+       the line with SLVERR 300 cycles after taking it, so the store has
+       completed and waits at the SQ head. The bus error interrupt must be
+       taken within a bound, with ``mbuserr`` holding bit 63 and the line
+       address, and a later load must read the line without the store. The
+       test and its machine handler form one free region. ``mbuserr`` is
+       illegal on Spike, so the handler knows the reference run by that trap
+       and skips the checks there, and a failed check on the core leaves the
+       region at a label the reference never reaches. Runs in M mode and in
+       ``s_sv39``
+   * - ``store_error_fault``
+     - The same store behind six dependent divides, with the SLVERR 3 cycles
+       after the ReadUnique, so it arrives while the store's group waits:
+       a precise store access fault at the store with its address in
+       ``mtval``, and no record in ``mbuserr``. Runs in M mode and in
+       ``s_sv39``
+   * - ``prefetch_target``
+     - A routine at 0x8070_0000 of 40 adds and a jump to 0x8070_1000, where
+       300 adds and a return follow. Four calls train the BTB, then six
+       calls each follow FENCE.I. The L2 model answers the routine's first
+       line after 320 cycles, and each of those six reads must see the
+       ReadOnce of the target line while it is outstanding
+       (``+L2_READ_DURING``)
+   * - ``prefetch_target_hold``
+     - The cached routine holds fetch behind six dependent divides and an
+       I/O store, then runs 140 adds and the jump. Before each of six calls
+       eight lines of the target's set push the target out of the I-cache,
+       and the target line must be read ahead of the I/O store of the call
+       (``+L2_READ_BEFORE``)
    * - ``pmp_granule``
      - Three locked 4-byte PMP entries set in ``enc_machine_init``: a
        doubleword load and store whose second word has no permission, a

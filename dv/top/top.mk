@@ -227,6 +227,20 @@ $(patsubst %,$(DV_PROG)/gen_hvm_%.elf,$(sort $(DV_HVM_SEEDS) $(DV_LONG_SEEDS))):
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile hvm --length 1500 \
 	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
+# Store ownership errors, in M mode and in S mode with Sv39, and bus order
+# around instruction prefetch, each with its L2 settings. The prefetch
+# programs place their routine at 0x8070_0000.
+DV_STORE_ERROR := store_error_head store_error_fault
+DV_PREFETCH_ORDER := prefetch_target prefetch_target_hold
+DV_PLUSARGS   += --plusargs "store_error_head=+L2_UNIQUE_SLVERR=80600000@300 +MAX_CYCLES=100000" \
+                 --plusargs "store_error_fault=+L2_UNIQUE_SLVERR=80610000@3 +MAX_CYCLES=100000" \
+                 --plusargs "prefetch_target=+L2_READ_DELAY=80700000@320 \
+                   +L2_READ_DURING=80701000,80700000,1" \
+                 --plusargs "prefetch_target_hold=+L2_READ_BEFORE=80701000,40000040,1"
+$(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_PREFETCH_ORDER))): \
+    DV_CFLAGS += -Wl,--section-start=.prefetch_far=0x80700000
+DV_MODE_IMAGES += $(call dv_mode_images,$(DV_STORE_ERROR),s_sv39)
+
 .PHONY: dv-programs dv-test dv-measure dv-reset dv-all
 
 dv-programs: $(call dv_images,$(DV_PROGRAMS)) $(DV_MODE_IMAGES)
@@ -256,6 +270,8 @@ DV_MODE_RUNS += ; $(DV_RUN) --tag .hyp $(DV_LOWER_DISPATCH) --privileges $(call 
                   $(DV_HVM); \
                 $(DV_RUN) --tag .vm_guest $(DV_LOWER_DISPATCH) \
                   --privileges $(call dv_list,$(DV_VM_GUEST_MODES)) $(DV_VM_GEN)
+DV_MODE_RUNS  += ; $(DV_RUN) --tag .store_error $(DV_LOWER_DISPATCH) $(DV_PLUSARGS) \
+                   --privileges s_sv39 $(DV_STORE_ERROR)
 
 # Every program in grouped and scalar dispatch, the matrix in every mode
 dv-test: dv-programs
@@ -404,6 +420,11 @@ DV_COH_ARGS     := $(foreach name,$(DV_COH_PROGRAMS), \
                      +L2_RACE_KINDS=100"
 DV_COH_IMAGES    = $(call dv_images,$(DV_COH_PROGRAMS) coh_amo_race coh_sc_race coh_lrsc_snoop \
                      coh_evict coh_clean_shared)
+
+# A store to a line granted shared, answered by one transfer
+DV_COH_RUNS     += coh_clean_unique@clean_unique
+DV_COH_ARGS     += --plusargs "coh_clean_unique@clean_unique=$(DV_COH_QUIET) +L2_GRANT_PCT=100"
+DV_COH_IMAGES   += $(call dv_images,coh_clean_unique)
 
 .PHONY: dv-coherent
 dv-coherent: $(DV_COH_IMAGES)
