@@ -153,11 +153,11 @@ snoops (see Gate-level simulation).
      - The run fails when a read of line B ends with no read of line A
        accepted while it was outstanding. The first N reads of B are not
        judged
-   * - ``+L2_READ_BEFORE=A,B[,N]``
+   * - ``+L2_READ_BEFORE=A,B[,N[,S]]``
      - off
      - The run fails when a request to line B is accepted with no read of
-       line A accepted since the one before. The first N requests to B are
-       not judged
+       line A accepted since the one before and since the last request to
+       line S. The first N requests to B are not judged
 
 Without ``+L2_COHERENT`` snoops go to random lines of the window and only
 the PassDirty rule is checked. When the response has PassDirty set, the
@@ -488,8 +488,8 @@ after an environment call it stays in its own mode.
      - The cached routine holds fetch behind six dependent divides and an
        I/O store, then runs 140 adds and the jump. Before each of six calls
        eight lines of the target's set push the target out of the I-cache,
-       and the target line must be read ahead of the I/O store of the call
-       (``+L2_READ_BEFORE``)
+       and the target line must be read after the last of them and ahead of
+       the I/O store of the call (``+L2_READ_BEFORE``)
    * - ``pmp_granule``
      - Three locked 4-byte PMP entries set in ``enc_machine_init``: a
        doubleword load and store whose second word has no permission, a

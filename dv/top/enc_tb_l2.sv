@@ -141,7 +141,8 @@ module enc_tb_l2
   // Bus order checks, each leaving out the first few requests it judges. A
   // read of during_line must be accepted while each read of during_open_line
   // is outstanding. A read of before_line must be accepted ahead of each
-  // request to before_mark_line, and after the one before.
+  // request to before_mark_line, after the one before and after the last
+  // request to before_start_line.
   bit              during_on;
   longint unsigned during_line;
   longint unsigned during_open_line;
@@ -150,6 +151,10 @@ module enc_tb_l2
   longint unsigned before_line;
   longint unsigned before_mark_line;
   int unsigned     before_exempt;
+  bit              before_start_on;
+  longint unsigned before_start_line;
+  bit              during_start_on;
+  longint unsigned during_start_line;
   int unsigned     during_outstanding; // reads of during_open_line accepted, last beat not sent
   bit              during_seen;
   int unsigned     during_judged;
@@ -209,8 +214,13 @@ module enc_tb_l2
     before_passed = 0;
     parse_line_table("L2_READ_DELAY", read_delay);
     parse_line_table("L2_UNIQUE_SLVERR", unique_error);
-    during_on = parse_order("L2_READ_DURING", during_line, during_open_line, during_exempt);
-    before_on = parse_order("L2_READ_BEFORE", before_line, before_mark_line, before_exempt);
+    during_on = parse_order("L2_READ_DURING", during_line, during_open_line, during_exempt,
+                            during_start_on, during_start_line);
+    before_on = parse_order("L2_READ_BEFORE", before_line, before_mark_line, before_exempt,
+                            before_start_on, before_start_line);
+    if (during_start_on) begin
+      $fatal(1, "L2: +L2_READ_DURING takes no fourth line");
+    end
 
     // Error ranges lie outside the reference simulator's memory map
     if ($test$plusargs("L2_ERRORS")) begin
@@ -244,23 +254,31 @@ module enc_tb_l2
     end
   endfunction
 
-  // FIRST,SECOND[,COUNT], the lines in hex
+  // FIRST,SECOND[,COUNT[,START]], the lines in hex
   function automatic bit parse_order(string name, output longint unsigned first,
-                                     output longint unsigned second, output int unsigned count);
-    string text;
-    int    fields;
-    first  = 0;
-    second = 0;
-    count  = 0;
+                                     output longint unsigned second, output int unsigned count,
+                                     output bit start_on, output longint unsigned start);
+    string           text;
+    int              fields;
+    longint unsigned start_given;
+    first    = 0;
+    second   = 0;
+    count    = 0;
+    start_on = 1'b0;
+    start    = 0;
     if (!$value$plusargs({name, "=%s"}, text)) begin
       return 1'b0;
     end
-    fields = $sscanf(text, "%h,%h,%d", first, second, count);
+    fields = $sscanf(text, "%h,%h,%d,%h", first, second, count, start_given);
     if (fields < 2) begin
-      $fatal(1, "L2: cannot read %s=%s, expected FIRST,SECOND[,COUNT]", name, text);
+      $fatal(1, "L2: cannot read %s=%s, expected FIRST,SECOND[,COUNT[,START]]", name, text);
     end
     first  = line_of(first);
     second = line_of(second);
+    if (fields == 4) begin
+      start_on = 1'b1;
+      start    = line_of(start_given);
+    end
     return 1'b1;
   endfunction
 
@@ -491,6 +509,9 @@ module enc_tb_l2
   endfunction
 
   function automatic void order_mark(longint unsigned line);
+    if (before_start_on && line == before_start_line) begin
+      before_seen = 1'b0;
+    end
     if (!before_on || line != before_mark_line) begin
       return;
     end

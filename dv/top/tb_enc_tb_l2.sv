@@ -421,6 +421,7 @@ module tb_enc_tb_l2;
   localparam longint unsigned BEFORE_LINE = 64'h8004_3000;
   localparam longint unsigned MARK_LINE   = 64'h8004_4000;
   localparam longint unsigned CLEAN_LINE  = 64'h8004_5000;
+  localparam longint unsigned START_LINE  = 64'h8004_6000;
   localparam int unsigned     SLOW_CYCLES  = 150;
   localparam int unsigned     ERROR_CYCLES = 60;
 
@@ -465,7 +466,9 @@ module tb_enc_tb_l2;
     ace_read(AXI_ID_W'(4), CLEAN_LINE, AR_READ_UNIQUE, resp, beats, wait_cycles);
     expect_read("ReadUnique", resp, beats, 2'b00, LINE_BEATS);
 
-    // BEFORE line ahead of the mark
+    // BEFORE line ahead of the mark, read again after the start line
+    ace_read(AXI_ID_W'(5), BEFORE_LINE, 4'b0000, resp, beats, wait_cycles);
+    ace_read(AXI_ID_W'(5), START_LINE, 4'b0000, resp, beats, wait_cycles);
     ace_read(AXI_ID_W'(5), BEFORE_LINE, 4'b0000, resp, beats, wait_cycles);
     ace_read(AXI_ID_W'(5), MARK_LINE, 4'b0000, resp, beats, wait_cycles);
   endtask
@@ -518,7 +521,7 @@ module tb_enc_tb_l2;
     repeat (40) @(negedge clk);
     $display("SELFTEST reads %0d, ACE reads %0d, error responses %0d, errors %0d, L2 errors %0d",
              reads_checked, ace_reads, error_responses, errors, l2_errors);
-    if (errors == 0 && l2_errors == 0 && reads_checked > 0 && ace_reads == 9) begin
+    if (errors == 0 && l2_errors == 0 && reads_checked > 0 && ace_reads == 11) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

@@ -232,11 +232,12 @@ $(patsubst %,$(DV_PROG)/gen_hvm_%.elf,$(sort $(DV_HVM_SEEDS) $(DV_LONG_SEEDS))):
 # programs place their routine at 0x8070_0000.
 DV_STORE_ERROR := store_error_head store_error_fault
 DV_PREFETCH_ORDER := prefetch_target prefetch_target_hold
+DV_HOLD_ORDER := +L2_READ_BEFORE=80701000,40000040,1,80711000
 DV_PLUSARGS   += --plusargs "store_error_head=+L2_UNIQUE_SLVERR=80600000@300 +MAX_CYCLES=100000" \
                  --plusargs "store_error_fault=+L2_UNIQUE_SLVERR=80610000@3 +MAX_CYCLES=100000" \
                  --plusargs "prefetch_target=+L2_READ_DELAY=80700000@320 \
                    +L2_READ_DURING=80701000,80700000,1" \
-                 --plusargs "prefetch_target_hold=+L2_READ_BEFORE=80701000,40000040,1"
+                 --plusargs "prefetch_target_hold=$(DV_HOLD_ORDER)"
 $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_PREFETCH_ORDER))): \
     DV_CFLAGS += -Wl,--section-start=.prefetch_far=0x80700000
 DV_MODE_IMAGES += $(call dv_mode_images,$(DV_STORE_ERROR),s_sv39)
@@ -340,7 +341,7 @@ FORCE:
 
 # L2 model and boundary checker against a small AXI master, no core needed
 DV_SELFTEST_LINES := +L2_READ_DELAY=80040000@150 +L2_UNIQUE_SLVERR=80041000@60 \
-                     +L2_READ_DURING=80042000,80040000 +L2_READ_BEFORE=80043000,80044000
+                     +L2_READ_DURING=80042000,80040000 +L2_READ_BEFORE=80043000,80044000,0,80046000
 .PHONY: dv-selftest dv-verilate
 dv-selftest:
 	mkdir -p $(DV_LOGS)

@@ -9,9 +9,9 @@
   # A cached routine holds fetch behind six dependent divides and an I/O
   # store, then runs 140 adds and jumps to the line 0x1000 on, which eight
   # other lines of its set have pushed out of the I-cache. The predicted
-  # target must be read during the hold, ahead of the I/O store to IO_MARK
-  # that ends it. The first store to IO_MARK, after the training calls,
-  # only marks their end.
+  # target must be read during the hold, after the last of those lines and
+  # ahead of the I/O store to IO_MARK that ends the hold. The first store to
+  # IO_MARK, after the training calls, only marks their end.
   .option norvc
   .text
   .globl main
