@@ -229,28 +229,37 @@ module enc_tb_l2
     end
   end
 
-  // A comma-separated list of LINE@CYCLES, the line in hex
+  // Fields of a comma-separated plusarg value
+  function automatic void split(string text, ref string items [$]);
+    string item = "";
+    items.delete();
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] != ",") begin
+        item = {item, string'(text[i])};
+      end else begin
+        items.push_back(item);
+        item = "";
+      end
+    end
+    items.push_back(item);
+  endfunction
+
+  // A list of LINE@CYCLES, the line in hex
   function automatic void parse_line_table(string name,
                                            ref longint unsigned cycles_of [longint unsigned]);
     string           text;
-    string           item;
+    string           items [$];
     longint unsigned line;
     longint unsigned cycles;
     if (!$value$plusargs({name, "=%s"}, text)) begin
       return;
     end
-    text = {text, ","};
-    item = "";
-    for (int i = 0; i < text.len(); i++) begin
-      if (text[i] != ",") begin
-        item = {item, string'(text[i])};
-      end else if (item.len() != 0) begin
-        if ($sscanf(item, "%h@%d", line, cycles) != 2) begin
-          $fatal(1, "L2: cannot read %s entry %s, expected LINE@CYCLES", name, item);
-        end
-        cycles_of[line_of(line)] = cycles;
-        item = "";
+    split(text, items);
+    foreach (items[i]) begin
+      if ($sscanf(items[i], "%h@%d", line, cycles) != 2) begin
+        $fatal(1, "L2: cannot read %s entry %s, expected LINE@CYCLES", name, items[i]);
       end
+      cycles_of[line_of(line)] = cycles;
     end
   endfunction
 
@@ -258,9 +267,8 @@ module enc_tb_l2
   function automatic bit parse_order(string name, output longint unsigned first,
                                      output longint unsigned second, output int unsigned count,
                                      output bit start_on, output longint unsigned start);
-    string           text;
-    int              fields;
-    longint unsigned start_given;
+    string text;
+    string items [$];
     first    = 0;
     second   = 0;
     count    = 0;
@@ -269,16 +277,17 @@ module enc_tb_l2
     if (!$value$plusargs({name, "=%s"}, text)) begin
       return 1'b0;
     end
-    fields = $sscanf(text, "%h,%h,%d,%h", first, second, count, start_given);
-    if (fields < 2) begin
+    split(text, items);
+    if (items.size() < 2 || items.size() > 4 || $sscanf(items[0], "%h", first) != 1
+        || $sscanf(items[1], "%h", second) != 1
+        || (items.size() > 2 && $sscanf(items[2], "%d", count) != 1)
+        || (items.size() > 3 && $sscanf(items[3], "%h", start) != 1)) begin
       $fatal(1, "L2: cannot read %s=%s, expected FIRST,SECOND[,COUNT[,START]]", name, text);
     end
-    first  = line_of(first);
-    second = line_of(second);
-    if (fields == 4) begin
-      start_on = 1'b1;
-      start    = line_of(start_given);
-    end
+    first    = line_of(first);
+    second   = line_of(second);
+    start    = line_of(start);
+    start_on = items.size() > 3;
     return 1'b1;
   endfunction
 
@@ -691,6 +700,10 @@ module enc_tb_l2
           rack_lines.push_back(line_of(read_active.addr));
           if (read_active.resp == RESP_OKAY) begin
             install(read_active);
+          end else if (coherence_log) begin
+            $display("L2 cycle %0d: read %b of line %h id %0d taken at cycle %0d answered with %b",
+                     cycle, read_active.snoop, line_of(read_active.addr), read_active.id,
+                     read_active.accepted, read_active.resp);
           end
         end else begin
           read_beat <= read_beat + 1;
