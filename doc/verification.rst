@@ -998,6 +998,17 @@ It fails the run when:
 * a line that can be taken has been high for ``+IRQ_TAKE_BOUND`` cycles
   (1,000) without being taken.
 
+A program can also drive the six inputs itself. When its image holds the
+doubleword ``enc_irq_ctl``, each store to it that leaves the store drain sets
+the lines to the stored bits at their ``mip`` positions (bit 9 for
+``irq_s_ext_i``, bit 5 for ``irq_s_timer_i`` and so on). These lines are
+ORed with those of the random driver, which such a program leaves off, and
+reset clears them. Spike sees an ordinary store to memory. A store may take
+up to the drain bound to leave, so the program waits 600 loop rounds after
+each store before it counts on the new level. Spike never sees the lines,
+so the program checks what it reads from ``mip`` or ``sip`` itself and
+branches on it, and a wrong value shows as a mismatch of the control flow.
+
 The programs ``gen_irqd_5`` and ``gen_irqd_6`` are built with
 ``--delegate`` as well, which sets SSI, STI and SEI in ``mideleg``. They run
 with ``+IRQ_DELEGATED=222``. In M mode the testbench then fails a run in

@@ -89,6 +89,8 @@ module tb_enc_core;
 
   logic [IRQ_CAUSES-1:0] irq_line;
   logic [IRQ_CAUSES-1:0] irq_next;
+  logic [IRQ_CAUSES-1:0] irq_program;     // lines the program drives through enc_irq_ctl
+  logic [IRQ_CAUSES-1:0] irq_core;
   logic [IRQ_CAUSES-1:0] irq_enabled;     // mie bits the program sets
   logic [IRQ_CAUSES-1:0] irq_delegated;   // mideleg bits the program sets
   bit                    irq_lower;       // the program runs in S or U mode
@@ -181,12 +183,12 @@ module tb_enc_core;
     .rst_ni         (rst_n),
     .boot_addr_i    (BOOT_ADDR),
     .hart_id_i      ('0),
-    .irq_m_ext_i    (irq_line[CAUSE_MEI]),
-    .irq_s_ext_i    (irq_line[CAUSE_SEI]),
-    .irq_m_timer_i  (irq_line[CAUSE_MTI]),
-    .irq_m_soft_i   (irq_line[CAUSE_MSI]),
-    .irq_s_timer_i  (irq_line[CAUSE_STI]),
-    .irq_s_soft_i   (irq_line[CAUSE_SSI]),
+    .irq_m_ext_i    (irq_core[CAUSE_MEI]),
+    .irq_s_ext_i    (irq_core[CAUSE_SEI]),
+    .irq_m_timer_i  (irq_core[CAUSE_MTI]),
+    .irq_m_soft_i   (irq_core[CAUSE_MSI]),
+    .irq_s_timer_i  (irq_core[CAUSE_STI]),
+    .irq_s_soft_i   (irq_core[CAUSE_SSI]),
     .time_i         (time_count),
     .axi_awvalid_o  (axi_awvalid),
     .axi_awready_i  (axi_awready),
@@ -610,6 +612,28 @@ module tb_enc_core;
       irq_line <= irq_next;
     end
   end
+
+  // Program-driven lines
+  // A drained store to enc_irq_ctl sets the lines to the mip bits it holds.
+  // The drain handshake stands for the write reaching an interrupt
+  // controller, so the program waits out the drain bound before it relies
+  // on the new level.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_program <= '0;
+    end else if (enc_tb_pkg::scoreboard != null && u_core.lsu_dcu_drain.valid
+                 && u_core.dcu_lsu_drain_ready && enc_tb_pkg::symbol("enc_irq_ctl") != '1
+                 && (longint'(u_core.lsu_dcu_drain.paddr) >> 3)
+                    == (enc_tb_pkg::symbol("enc_irq_ctl") >> 3)) begin
+      for (int i = 0; i < IRQ_CAUSES; i++) begin
+        if (u_core.lsu_dcu_drain.mask[i / 8]) begin
+          irq_program[i] <= u_core.lsu_dcu_drain.data[i];
+        end
+      end
+    end
+  end
+
+  assign irq_core = irq_line | irq_program;
 
   final begin
     if (irq_period != 0 || irq_on_scalar) begin
