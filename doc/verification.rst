@@ -701,6 +701,48 @@ after an environment call it stays in its own mode.
      - Design review finding H2: a fence at the base of a 2 MiB guest page
        held as 4 KiB G pieces after pieces 5 and 0x123 were touched, and at
        the base of a 512 GiB Sv48 page, host and guest, after piece 2
+   * - ``fetch_chunk_end``
+     - A routine copied to 0x8070_0000 and run three times, then another
+       version copied over it with loads and stores, FENCE.I, and three more
+       calls. The versions differ at offset 0x1e, the last halfword of the
+       fetch chunk at 0x10, where they hold C.J, a 4-byte ADDI, JAL, RET,
+       JALR, C.JR to a register, C.JR RA, a taken BNE or a taken C.BEQZ.
+       Eight pairs of old and new, so a stale BTB entry at the chunk's last
+       halfword must cost time only
+   * - ``vm_fetch_chunk_alias``
+     - The pairs of ``fetch_chunk_end`` on two code pages with no FENCE.I:
+       both at virtual 0x4000_0000 under ASIDs 1 and 2, with ``satp``
+       switched between calls, then both in one address space 2^37 bytes
+       apart, where the BTB tag holds no higher address bits
+   * - ``irq_mip_latch``
+     - SEI, STI and SSI each raised through ``enc_irq_ctl`` (see
+       Interrupts) with interrupts off and the three delegated. While the
+       line is high, a CSRRC or CSRRS of zero, a CSRRSI of zero or a CSRRCI
+       of an unused bit writes ``mip`` or ``sip``. Once the line is low
+       again, ``mip`` and ``sip`` must read zero, which the program checks
+       itself. A plain read comes first for each line, so the drop of the
+       line is checked too. M mode only
+   * - ``fflags_trim``
+     - ``fflags`` read in each of four rounds of a loop whose closing
+       branch waits on a divide and is first predicted not taken, with an
+       FP op that raises NV, DZ or NX after the branch in its group. The
+       reads, stored to memory, must be zero while the op runs only on the
+       wrong path
+   * - ``vm_fault_wide_leaf``
+     - 4 KiB leaves at virtual 0x4200_0000 whose physical page lies at
+       2^48 and above, MXR clear: a fetch, a store and a load that the
+       leaf refuses take page faults (12, 15, 13) ahead of the access fault
+       of the address, and the accesses the leaves allow take access faults
+       (1, 5, 7). The machine handler checks every cause and ``mtval``
+   * - ``fetch_top_page``
+     - JALR to -2, -4, -16, -32, -34 and -64 in Bare M mode, twice: each
+       takes an instruction access fault with ``mepc`` and ``mtval`` at the
+       target. M mode only
+   * - ``vm_fetch_top_page``
+     - Code at 0xFFFF_FFFF_FFFF_FFC0, mapped through the last slot of every
+       level, that loops three times and returns with a 4-byte RET in the
+       last word or C.JR RA in the last halfword of the address space. Six
+       calls of each, twice, with the leaf moved between them
 
 Beside the programs, the unit test ``tb_gct_hyp`` checks the hypervisor
 side of the completion table alone against a model
@@ -1201,6 +1243,9 @@ These are left out, each for the reason given:
   ``stvec`` and page tables from S. They run in ``s_sv39``, ``s_sv48``
   and the six VS modes with ``vsatp`` Sv39 or Sv48;
 * ``gen_hvm_N`` outside the four VS modes with both stages on;
+* ``fetch_top_page`` and ``irq_mip_latch`` in every lower mode, because
+  the first expects the access fault of Bare M mode at the top of the
+  address space and the second writes ``mideleg`` and ``mip``;
 * ``gen_pipe_N`` in the lower modes, because its data sits at a fixed
   physical address.
 

@@ -49,7 +49,12 @@ DV_GUEST_KERNELS ?= $(DV_KERNELS) gen_int_1
 DV_GUEST_KERNEL_MODES ?= vs_sv39_sv39x4 vs_sv48_sv39x4 vu_bare_sv48x4 vu_sv48_sv48x4
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
 DV_PMP_MODES  := s_sv39 u_bare
-DV_ANY_MODE    = $(filter-out m_% h_%,$(DV_PROGRAMS)) $(DV_PMP_FETCH)
+DV_ANY_MODE    = $(filter-out m_% h_% $(DV_M_ONLY),$(DV_PROGRAMS)) $(DV_PMP_FETCH)
+
+# fetch_top_page expects the access fault of Bare M mode at the top of the
+# address space, and irq_mip_latch writes mideleg and mip, so both run in M
+# mode only.
+DV_M_ONLY     := fetch_top_page irq_mip_latch
 
 # Programs that switch modes by their own MRET and SRET flows fail on Spike
 # itself in every guest mode, and pmp_prefetch's machine handler knows the
@@ -454,7 +459,8 @@ $(RESULTS)/top_pipe.res: $(call dv_images,$(DV_PIPE)) FORCE
 # programs in M mode, then every program in every lower mode it can run in,
 # all in both dispatch modes. Each random profile runs on 64 seeds, in M
 # mode or, for gen_vm and gen_hvm, in the modes of their tables. Left out:
-# - m_ and h_ programs, which set up their own modes, in every lower mode;
+# - m_ and h_ programs, which set up their own modes, and DV_M_ONLY in
+#   every lower mode;
 # - DV_HOST_ONLY in the guest modes, and pmp_prefetch in M and VS (above);
 # - vm_ and gen_vm in U, VU and the modes without satp or vsatp
 #   translation, because they write satp, stvec and page tables from S and
