@@ -1226,7 +1226,7 @@ modes:
 ``make dv-test-long`` runs every program of ``DV_PROGRAMS`` and the
 bypass-matrix programs in M mode, every program in every lower mode it can
 run in, and the random profiles on the seeds of the Random profiles table,
-all in both dispatch modes. ``make -n dv-test-long`` lists 6,122 runs.
+all in both dispatch modes. ``make -n dv-test-long`` lists 6,278 runs.
 These are left out, each for the reason given:
 
 * the ``m_`` and ``h_`` programs in the lower modes, because they set up
