@@ -155,6 +155,8 @@ module enc_ifu
   chunk_t        fetch_chunk;
   logic          fetch_final;
   logic          fetch_past;
+  logic          fetch_tail_q;
+  logic          tail_pending;
   logic          skip_taken;
   logic          f0_issue;
   logic          f0_want;
@@ -167,8 +169,11 @@ module enc_ifu
   assign fetch_entry = window_q[fetch_ptr_q[WINDOW_PTR_W-1:0]];
   assign fetch_known = (fetch_ptr_q != write_ptr_q);
   assign fetch_chunk = fetch_pc_q[VADDR_W-1:CHUNK_OFF_W];
-  assign fetch_final = fetch_known && (fetch_chunk == fetch_entry.end_chunk);
-  assign fetch_past  = fetch_known && (fetch_chunk > fetch_entry.end_chunk);
+  // The fetched bytes can make a taken branch one chunk longer than its
+  // entry says. F2 then resteers to that chunk with its tail pending, and
+  // F0 fetches it as the entry's last chunk instead of skipping it.
+  assign fetch_final = fetch_known && ((fetch_chunk == fetch_entry.end_chunk) || fetch_tail_q);
+  assign fetch_past  = fetch_known && (fetch_chunk > fetch_entry.end_chunk) && !fetch_tail_q;
 
   // Sequential chunks fetched past a taken branch before its entry arrived
   // are already wrong. F2 drops them, and F0 moves on to the target.
@@ -260,6 +265,19 @@ module enc_ifu
       if (fetch_final && fetch_entry.entry.taken) begin
         fetch_pc_q <= fetch_entry.entry.target;
       end
+    end
+  end
+
+  // Branch tail to fetch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_tail_q <= 1'b0;
+    end else if (restart) begin
+      fetch_tail_q <= 1'b0;
+    end else if (resteer) begin
+      fetch_tail_q <= tail_pending;
+    end else if (f0_issue) begin
+      fetch_tail_q <= 1'b0;
     end
   end
 
@@ -488,6 +506,7 @@ module enc_ifu
     .fault_deliver_o  (fault_deliver),
     .expect_pc_o      (expect_pc_q),
     .check_ptr_o      (check_ptr_q),
+    .tail_pending_o   (tail_pending),
     .miss_alloc_o     (miss_alloc),
     .miss_alloc_line_o(miss_alloc_line),
     .miss_alloc_way_o (miss_alloc_way),

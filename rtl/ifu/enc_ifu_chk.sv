@@ -20,6 +20,10 @@ module enc_ifu_chk
   input logic                           miss_alloc,
   input logic                           miss_free,
   input logic                           tail_pending_q,
+  input logic                           resteer,
+  input vaddr_t                         expect_pc_q,
+  input logic                           fetch_tail_q,
+  input logic                           fetch_known,
   input logic                           stop_q,
   input logic                           out_valid_q,
   input fetch_packet_t                  out_q,
@@ -152,6 +156,30 @@ module enc_ifu_chk
 
   a_window_bound :
   assert property (window_count <= (WINDOW_PTR_W + 1)'(WINDOW_DEPTH));
+
+  // F0 starts again at the expected address after a resteer, so the next
+  // chunk F2 takes is the one it waits for. A resteer that F0 undoes, as
+  // in a resteer loop, fails here.
+  logic resteer_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resteer_wait_q <= 1'b0;
+    end else if (restart) begin
+      resteer_wait_q <= 1'b0;
+    end else if (resteer) begin
+      resteer_wait_q <= 1'b1;
+    end else if (f1_move) begin
+      resteer_wait_q <= 1'b0;
+    end
+  end
+
+  a_resteer_progress :
+  assert property (resteer_wait_q && f1_move && !restart
+                   |-> (f1_chunk_q == expect_pc_q[VADDR_W-1:CHUNK_OFF_W]));
+
+  a_tail_entry_known :
+  assert property (fetch_tail_q |-> fetch_known);
 
   // ==========================================================================
   // ARRAYS AND MISSES
@@ -326,6 +354,8 @@ module enc_ifu_chk
   cover property (!miss_free && !miss_idle);
   c_tail :
   cover property (deliver && tail_pending_q);
+  c_tail_resteer :
+  cover property (resteer && tail_pending_q);
   c_fence_wait :
   cover property ((fence_state_q == FENCE_DRAIN) && !miss_idle);
 

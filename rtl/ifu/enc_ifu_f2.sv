@@ -35,6 +35,7 @@ module enc_ifu_f2
   output logic                                       fault_deliver_o,
   output vaddr_t                                     expect_pc_o,
   output logic          [WINDOW_PTR_W:0]             check_ptr_o,
+  output logic                                       tail_pending_o,
   output logic                                       miss_alloc_o,
   output line_t                                      miss_alloc_line_o,
   output logic          [IC_WAY_W-1:0]               miss_alloc_way_o,
@@ -334,6 +335,7 @@ module enc_ifu_f2
   assign fault_deliver_o = fault_deliver;
   assign expect_pc_o     = expect_pc_q;
   assign check_ptr_o     = check_ptr_q;
+  assign tail_pending_o  = tail_pending_q;
   assign miss_alloc_o    = miss_alloc;
   assign miss_wait_o     = miss_wait_q;
   assign demand_wait_o   = demand_wait_q;
