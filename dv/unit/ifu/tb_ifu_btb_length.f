@@ -1,0 +1,1 @@
+dv/unit/ifu/tb_ifu_btb_length.sv
