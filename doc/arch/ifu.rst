@@ -52,14 +52,36 @@ BPU in the same cycle.
 
 A taken entry ends right after its branch, because the BTB keeps the
 branch's length. The IFU still takes the length from the fetched bytes to
-cut the packet, so a stale length only costs a refetch. The packet holding
-the branch's first byte has
+cut the packet. The packet holding the branch's first byte has
 ``pred_taken`` set, ``pred_offset`` at that byte and ``last`` at the end of
 the branch. A 4-byte branch that starts in the last halfword of a chunk
 ends in the next packet, which then holds only its last two bytes. For
 other entries ``last`` follows ``end_pc``. ``pred_kind``, ``pred_target``
 and ``meta`` are copied from the entry in every packet, and ``sdt_taken``
 gets the entry's eight surprise-table bits of the chunk.
+
+The BTB entry and the fetched instruction can disagree, after a store and
+FENCE.I, between address spaces that share a virtual address, or between
+addresses whose BTB tags alias. F2 follows the fetched bytes, and F0
+follows the entry until F2 resteers it, so a disagreement costs at most one
+resteer each time the entry is used:
+
+* The instruction is shorter than the entry says and the entry ends in the
+  next chunk. F2 ends the entry at the instruction and expects the target.
+  F0 has fetched the next chunk, which F2 drops, and F0 restarts at the
+  target.
+* The instruction is a 4-byte one in the last halfword while the entry ends
+  in the same chunk. F2 expects the next chunk for the last two bytes. F0
+  has gone on to the target, so F2 resteers it to the next chunk with the
+  branch's tail pending. F0 then fetches that chunk as the entry's last
+  chunk, where it would otherwise skip it as lying past a taken entry, and
+  goes on to the target.
+
+The IDU gets the prediction on the instruction as fetched. A non-branch
+predicted taken is sent on to the next address by a decode redirect, and a
+branch of another kind or target resolves as a mispredict.
+``enc_ifu_chk`` asserts that the first chunk F2 takes after a resteer is
+the expected one, so a resteer that F0 undoes is caught at once.
 
 A fault (address above 48 bits, below 0x8000_0000, PMP, or a line that came
 back with an error) is delivered as a packet with ``exc`` set to an
@@ -370,6 +392,10 @@ Known limits
 * After a redirect, a taken branch in the first block whose entry comes
   after F0 has passed it also costs a restart.
 * Replacement is round-robin, not LRU.
+* A BTB entry is not dropped when its slot holds a non-branch, and its
+  length is not corrected while a jump of another length there is
+  predicted right. Each use then costs the resteer above, and a decode
+  redirect for a non-branch, until the entry is replaced or trained.
 * PMP checks only the first 16 bytes of a prefetched line, the address put
   on the bus. A line whose later granules are refused can be prefetched,
   as a demand miss on an allowed chunk can fetch them, and fetch checks
@@ -448,3 +474,14 @@ must each be counted under their reason. A prefetch fill that an SFENCE.VMA
 or a FENCE.I overtakes must not be installed, so the same hint must request
 the line again, and the FENCE.I must end before the killed fill's beats
 arrive, which the test delays past the tag walk.
+
+``tb_ifu_btb_length`` plays a BPU with one BTB entry that is taken in the
+last halfword of a chunk (offset 0x0e and 0x1e of a routine), against
+memory that holds another instruction there. The pairs are a 4-byte
+``addi``, ``jal``, ``ret``, ``jalr`` or ``bne`` under the entry of a 2-byte
+``c.j``, ``c.jr`` or ``c.beqz``, and the other way round, plus two entries
+that match. Each routine is called cold and from the cache, and the IDU
+must get the packets of the routine up to the end of the fetched
+instruction, the prediction at its first byte and then the target's chunk,
+within 200 and 20 cycles of the redirect. A matching entry must stream
+those packets in back-to-back cycles.
