@@ -389,7 +389,8 @@ CSR file
      - MEIP, MTIP and MSIP from the inputs; SEIP, STIP and SSIP read as the
        written bit ORed with ``irq_s_ext_i``, ``irq_s_timer_i`` and
        ``irq_s_soft_i``; bit 16 set while mbuserr is valid; SSIP, STIP and
-       SEIP writable
+       SEIP writable, and a CSRRS or CSRRC of mip or sip sets or clears
+       the written bits, never the inputs
    * - mcountinhibit
      - 0x320
      - CY and IR
@@ -557,6 +558,9 @@ architecture. It models the FXU's PC table from ``map_rename``.
    * - FP flags of a trimmed slot, of two slots, and of a trapped group
      - only live completed slots accrue, FS dirty at completion, FCSR
        illegal with FS off
+   * - CSRRS, CSRRC, CSRRSI, CSRRCI and CSRRW of mip and sip with each S
+       input high, then lowered
+     - the read shows the input, and mip keeps only the written bits
    * - bus error reports
      - first record kept, a second dropped, mip bit 16 read-only, clear by
        a write, a report in the cycle of the read survives, mideleg bit 16

@@ -128,9 +128,11 @@ module enc_gct_csr
   logic         inhibit_instret;
   bus_err_t     bus_err;       // mbuserr
   logic [11:0]  irq_pending;
+  logic [11:0]  irq_written;
   logic [IRQ_W-1:0] mip;
   logic [IRQ_W-1:0] sup_delegated;
   xlen_t        rdata;
+  xlen_t        rmw_data;
   logic         exists;
   logic         pmp_csr;
   logic         is_csr_op;
@@ -340,10 +342,20 @@ module enc_gct_csr
     end
   end
 
+  // A set or clear of mip or sip starts from the written S-level bits, so
+  // an interrupt input high at the time is not latched into them
+  always_comb begin
+    case (csr_addr)
+      CSR_MIP: rmw_data = XLEN'(irq_written);
+      CSR_SIP: rmw_data = XLEN'(irq_written & mideleg_q);
+      default: rmw_data = rdata;
+    endcase
+  end
+
   always_comb begin
     case (sys_i.op)
-      SYS_CSRRS, SYS_CSRRSI: wdata = rdata | sys_i.operand;
-      SYS_CSRRC, SYS_CSRRCI: wdata = rdata & ~sys_i.operand;
+      SYS_CSRRS, SYS_CSRRSI: wdata = rmw_data | sys_i.operand;
+      SYS_CSRRC, SYS_CSRRCI: wdata = rmw_data & ~sys_i.operand;
       default:               wdata = sys_i.operand;
     endcase
   end
@@ -525,6 +537,7 @@ module enc_gct_csr
     .exc_pc_o      (exc_pc_o),
     .irq_pc_o      (irq_pc_o),
     .irq_pending_o (irq_pending),
+    .irq_written_o (irq_written),
     .mip_o         (mip),
     .bus_err_o     (bus_err),
     .irq_valid_o   (irq_valid_o),

@@ -43,6 +43,7 @@ module enc_gct_csr_irq
 
   // READ VIEWS
   output logic [11:0]           irq_pending_o,
+  output logic [11:0]           irq_written_o,   // pending bits without the inputs
   output logic [IRQ_BUS_ERR:0]  mip_o,
   output bus_err_t              bus_err_o,       // mbuserr
 
@@ -300,6 +301,7 @@ module enc_gct_csr_irq
   // OUTPUTS
   // ==========================================================================
   assign irq_pending_o = irq_pending;
+  assign irq_written_o = {1'b0, vseip_q, seip_q, 2'b0, vstip_q, stip_q, 2'b0, vssip_q, ssip_q, 1'b0};
   assign mip_o         = mip;
   assign bus_err_o     = bus_err_q;
   assign irq_valid_o   = irq_valid_q;

@@ -254,6 +254,22 @@ package enc_gct_hyp_model_pkg;
       return value | (hvip & IRQ_VS_BITS);
     endfunction
 
+    // A CSRRS or CSRRC starts from the written bits, without the S-level lines
+    function xlen_t set_clear_base(logic [11:0] address);
+      xlen_t value;
+      xlen_t check;
+      bit    lines[3];
+      lines       = '{irq_s_ext, irq_s_soft, irq_s_timer};
+      irq_s_ext   = 1'b0;
+      irq_s_soft  = 1'b0;
+      irq_s_timer = 1'b0;
+      value       = read_csr(address, check);
+      irq_s_ext   = lines[0];
+      irq_s_soft  = lines[1];
+      irq_s_timer = lines[2];
+      return value;
+    endfunction
+
     function xlen_t exception_code_of_ecall();
       if (priv == PRIV_U) return xlen_t'(EXC_ECALL_U);
       if (priv == PRIV_S) return virt ? xlen_t'(EXC_ECALL_VS) : xlen_t'(EXC_ECALL_S);

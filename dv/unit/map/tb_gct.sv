@@ -1017,6 +1017,73 @@ module tb_gct;
     flushes.delete();
   endtask
 
+  // A set or clear of mip or sip takes only the written S-level bits, never
+  // an input that is high at the time
+  task automatic set_clear_case(sys_op_e op, logic [11:0] address, xlen_t operand, bit rs1_zero,
+                                int source, xlen_t read_value, xlen_t left, string what);
+    xlen_t value;
+    bit    illegal;
+    irq_s_ext   = (source == IRQ_SEI);
+    irq_s_timer = (source == IRQ_STI);
+    irq_s_soft  = (source == IRQ_SSI);
+    tick(3);
+    system_op(op, address, operand, rs1_zero, value, illegal);
+    if (illegal) fail($sformatf("%s: illegal", what));
+    if (value !== read_value) fail($sformatf("%s: read %h, expected %h", what, value, read_value));
+    irq_s_ext   = 1'b0;
+    irq_s_timer = 1'b0;
+    irq_s_soft  = 1'b0;
+    tick(3);
+    expect_csr(CSR_MIP, left, $sformatf("%s: mip after the input falls", what));
+  endtask
+
+  task automatic test_mip_set_clear();
+    int          sources[3] = '{IRQ_SEI, IRQ_STI, IRQ_SSI};
+    logic [11:0] addresses[2] = '{CSR_MIP, CSR_SIP};
+    sys_op_e     ops[2] = '{SYS_CSRRS, SYS_CSRRC};
+    xlen_t       pending;
+    string       what;
+    csr_write(CSR_MSTATUS, 64'h0);
+    csr_write(CSR_MIE, 64'h0);
+    csr_write(CSR_MIDELEG, 64'h222);
+
+    // A write of zero through each op, each address and each input
+    foreach (sources[i]) begin
+      pending = 64'h1 << sources[i];
+      foreach (addresses[a]) begin
+        foreach (ops[o]) begin
+          what = $sformatf("%s of csr %03h with zero and input %0d high", ops[o].name(),
+                           addresses[a], sources[i]);
+          set_clear_case(ops[o], addresses[a], 64'h0, 1'b0, sources[i], pending, 64'h0, what);
+        end
+      end
+      set_clear_case(SYS_CSRRW, CSR_MIP, 64'h0, 1'b0, sources[i], pending, 64'h0,
+                     $sformatf("CSRRW of mip with zero and input %0d high", sources[i]));
+    end
+
+    // The immediate forms set and clear SSIP beside a high input
+    set_clear_case(SYS_CSRRSI, CSR_MIP, 64'h2, 1'b0, IRQ_SEI, 64'h200, 64'h2,
+                   "CSRRSI of SSIP with SEI high");
+    set_clear_case(SYS_CSRRCI, CSR_MIP, 64'h2, 1'b0, IRQ_STI, 64'h22, 64'h0,
+                   "CSRRCI of SSIP with STI high");
+    set_clear_case(SYS_CSRRSI, CSR_SIP, 64'h2, 1'b0, IRQ_STI, 64'h20, 64'h2,
+                   "CSRRSI of sip.SSIP with STI high");
+    set_clear_case(SYS_CSRRC, CSR_SIP, 64'h2, 1'b0, IRQ_SEI, 64'h202, 64'h0,
+                   "CSRRC of sip.SSIP with SEI high");
+
+    // A bit software set stays after its own input falls, and clears
+    set_clear_case(SYS_CSRRS, CSR_MIP, 64'h200, 1'b0, IRQ_SEI, 64'h200, 64'h200,
+                   "CSRRS of SEIP with SEI high");
+    set_clear_case(SYS_CSRRS, CSR_MIP, 64'h20, 1'b0, IRQ_SSI, 64'h202, 64'h220,
+                   "CSRRS of STIP with SSI high");
+    set_clear_case(SYS_CSRRC, CSR_MIP, 64'h220, 1'b0, IRQ_STI, 64'h220, 64'h0,
+                   "CSRRC of SEIP and STIP with STI high");
+
+    csr_write(CSR_MIDELEG, 64'h0);
+    flushes.delete();
+    completions.delete();
+  endtask
+
   // WFI waits for mip & mie, completes first, and a taken interrupt follows it
   task automatic test_wfi();
     gct_tag_t tag;
@@ -1718,6 +1785,7 @@ module tb_gct;
     test_translation_state();
     test_interrupt_empty_table();
     test_interrupt_priority();
+    test_mip_set_clear();
     test_wfi();
     test_interrupt_scalar();
     test_interrupt_side_effect();

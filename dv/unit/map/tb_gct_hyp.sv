@@ -1581,6 +1581,95 @@ module tb_gct_hyp;
   endtask
 
   // ==========================================================================
+  // SET AND CLEAR BESIDE THE INPUT LINES
+  // ==========================================================================
+  // A CSRRS or CSRRC of a pending view takes only the written bits, so a
+  // line high at the time is not left behind once it falls. No interrupt is
+  // enabled, so none is taken.
+  task automatic set_clear_step(sys_op_e op, logic [11:0] address, xlen_t lines, string what);
+    xlen_t value;
+    xlen_t expected;
+    xlen_t mask;
+    xlen_t operand;
+    xlen_t written;
+    bit    illegal;
+    bit    virt_instr;
+    int    rs1;
+    what = $sformatf("%s: %s of csr %03h in %s with lines %h", what, op.name(), address,
+                     mode_name(model.priv, model.virt), lines);
+    set_lines(lines);
+    tick(3);
+    if (op inside {SYS_CSRRSI, SYS_CSRRCI}) begin
+      rs1     = $urandom_range(1, 31);
+      operand = xlen_t'(rs1);
+    end else begin
+      rs1     = 6;
+      operand = ($urandom_range(0, 1) == 0) ? '0 : random64();
+    end
+    system_op(op, address, operand, rs1, value, illegal, virt_instr, BASE_PC + 64'h5C0);
+    check(!illegal, $sformatf("%s: illegal", what));
+    expected = model.read_csr(address, mask);
+    check((value & mask) == (expected & mask),
+          $sformatf("%s: read %h, expected %h", what, value, expected));
+    case (op)
+      SYS_CSRRS, SYS_CSRRSI: written = model.set_clear_base(address) | operand;
+      SYS_CSRRC, SYS_CSRRCI: written = model.set_clear_base(address) & ~operand;
+      default:               written = operand;
+    endcase
+    model.write_csr(address, written);
+    settle();
+    flushes.delete();
+    fences.delete();
+    set_lines('0);
+    tick(3);
+    check_csr(model.priv == PRIV_M ? CSR_MIP : CSR_SIP, what);
+    check_csr(CSR_HVIP, what);
+    check_csr(address, what);
+  endtask
+
+  task automatic test_set_clear_lines();
+    logic [11:0] m_views[5] = '{CSR_MIP, CSR_SIP, CSR_HIP, CSR_HVIP, CSR_VSIP};
+    logic [11:0] hs_views[4] = '{CSR_SIP, CSR_HIP, CSR_HVIP, CSR_VSIP};
+    sys_op_e     ops[5] = '{SYS_CSRRS, SYS_CSRRC, SYS_CSRRSI, SYS_CSRRCI, SYS_CSRRW};
+    xlen_t       saved_mie;
+    xlen_t       saved_mideleg;
+    xlen_t       saved_hideleg;
+    xlen_t       lines;
+    ecall_to_machine("set and clear");
+    saved_mie     = model.mie;
+    saved_mideleg = model.mideleg;
+    saved_hideleg = model.hideleg;
+    m_write(CSR_MIE, '0);
+    m_write(CSR_MIDELEG, IRQ_S_BITS);
+    m_write(CSR_HIDELEG, IRQ_VS_BITS);
+    for (int pass = 0; pass < 4; pass++) begin
+      foreach (m_views[a]) begin
+        foreach (ops[o]) begin
+          lines = random64() & IRQ_S_BITS;
+          if (lines == '0) lines = BIT << IRQ_SEI;
+          set_clear_step(ops[o], m_views[a], lines, "set and clear");
+        end
+      end
+    end
+    enter_mode(PRIV_S, 1'b0, "set and clear in HS");
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (hs_views[a]) begin
+        foreach (ops[o]) begin
+          lines = random64() & IRQ_S_BITS;
+          if (lines == '0) lines = BIT << IRQ_STI;
+          set_clear_step(ops[o], hs_views[a], lines, "set and clear");
+        end
+      end
+    end
+    ecall_to_machine("set and clear in HS");
+    m_write(CSR_MIP, '0);
+    m_write(CSR_HVIP, '0);
+    m_write(CSR_MIDELEG, saved_mideleg);
+    m_write(CSR_HIDELEG, saved_hideleg);
+    m_write(CSR_MIE, saved_mie);
+  endtask
+
+  // ==========================================================================
   // WFI
   // ==========================================================================
   // WFI in VS waits for mip and mie, then the interrupts the model enables follow it
@@ -1984,6 +2073,8 @@ module tb_gct_hyp;
     group_done("interrupts in flight");
     test_random_walk();
     group_done("random walk");
+    test_set_clear_lines();
+    group_done("set and clear beside the lines");
 
     test_fences();
     group_done("fences");
