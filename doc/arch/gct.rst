@@ -45,9 +45,9 @@ renamed, which every completion, trap and flush at the head waits for.
    * - renamed
      - 1
      - D3
-   * - accrued FP flags
-     - 5
-     - each finish of a live slot
+   * - accrued FP flags of slot 0, of slots 1 and 2
+     - 5 + 5
+     - each finish of a live slot, mispredict
    * - per slot: live, done
      - 2
      - G2, finish, mispredict
@@ -82,13 +82,18 @@ start PC, ``n_loads`` and ``n_stores`` of its live slots, the branch-queue
 entry, and per slot the fields the mapper and the commit monitor use.
 
 FP flags come with each finish and are ORed into the entry only for a slot
-that is still live after the same cycle's mispredict trim, so an op removed
-by a mispredict or a flush leaves no flag. The entry's flags go into fflags
-at completion, in program order, and mstatus.FS becomes dirty when a live
-slot wrote an FP register or a flag was raised. minstret adds
-the live first micro-ops one cycle later, which keeps the completion
-decision off the counter's add. No CSR read can tell, because a system op
-reaches EX at least three cycles after the group before it completed.
+that is still live after the same cycle's mispredict trim. Slot 0 has a
+flags field of its own and slots 1 and 2 share a second one, which a
+mispredict of a branch in slot 0 or 1 clears. A group holds one branch at
+most and the branch raises no flag, so that field holds exactly the flags
+of the slots a mispredict trims, whether they finished before, with or
+after it. An op removed by a mispredict or a flush leaves no flag. The two
+fields are ORed into fflags at completion, in program order, and mstatus.FS
+becomes dirty when a live slot wrote an FP register or a flag was raised.
+minstret adds the live first micro-ops one cycle later, which keeps the
+completion decision off the counter's add. No CSR read can tell, because a
+system op reaches EX at least three cycles after the group before it
+completed.
 
 A group that receives a mispredict on its own branch in the same cycle
 waits one cycle before it can complete, so that its trimmed live bits are in
@@ -558,6 +563,11 @@ architecture. It models the FXU's PC table from ``map_rename``.
    * - FP flags of a trimmed slot, of two slots, and of a trapped group
      - only live completed slots accrue, FS dirty at completion, FCSR
        illegal with FS off
+   * - FP flags of slots that finish before, with and after the mispredict
+       of a branch in each slot, with no mispredict, and with a flush of
+       the whole group
+     - no flag of a trimmed or flushed slot reaches fflags, the flags of
+       the kept slots do
    * - CSRRS, CSRRC, CSRRSI, CSRRCI and CSRRW of mip and sip with each S
        input high, then lowered
      - the read shows the input, and mip keeps only the written bits

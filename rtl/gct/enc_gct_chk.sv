@@ -33,6 +33,13 @@ module enc_gct_chk
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                       redirect,
   input  gct_tag_t                   redirect_gct,
+  input  logic [SLOT_W-1:0]          redirect_slot,
+  input  logic                       dispatch_branch,
+  input  logic [SLOT_W-1:0]          dispatch_branch_slot,
+  // Only the tag, slot and flags of the finishes are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  finish_t [FINISH_BUSES-1:0] finish,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hypervisor
   input  priv_e                      priv,
@@ -221,6 +228,43 @@ module enc_gct_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_valid |-> !dispatch || !redirect_valid)
   else $error("gct: flush together with a dispatch and a mispredict");
+
+  // ==========================================================================
+  // FP FLAGS OF TRIMMED SLOTS
+  // ==========================================================================
+  // The table keeps the flags of slots 1 and 2 apart and clears them on a
+  // mispredict. That holds only with three slots, a mispredict from the
+  // group's own branch and no flag from the branch.
+  if (SLOTS != 3) begin : g_slots
+    $error("gct: the trimmed flags field assumes three slots a group");
+  end
+
+  logic [GCT_DEPTH-1:0]             branch_valid_q;
+  logic [GCT_DEPTH-1:0][SLOT_W-1:0] branch_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_valid_q <= '0;
+      branch_slot_q  <= '0;
+    end else if (dispatch) begin
+      branch_valid_q[tail_q.idx] <= dispatch_branch;
+      branch_slot_q[tail_q.idx]  <= dispatch_branch_slot;
+    end
+  end
+
+  a_redirect_own_branch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    redirect |-> branch_valid_q[redirect_gct.idx] && branch_slot_q[redirect_gct.idx] == redirect_slot)
+  else $error("gct: mispredict from slot %0d, not the group's branch", redirect_slot);
+
+  for (genvar b = 0; b < FINISH_BUSES; b++) begin : g_branch_flags
+    a_branch_no_flags :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) finish[b].valid && in_flight(
+        finish[b].gct, head_q, tail_q
+    ) && branch_valid_q[finish[b].gct.idx] &&
+        finish[b].slot == branch_slot_q[finish[b].gct.idx] |-> finish[b].fflags == '0)
+    else $error("gct: the branch of a group raised FP flags");
+  end
 
   // ==========================================================================
   // SERIALIZERS
@@ -443,6 +487,10 @@ bind enc_gct enc_gct_chk u_chk (
   .complete       (gct_complete_o),
   .redirect       (redirect),
   .redirect_gct   (fxu_redirect_i.gct),
+  .redirect_slot  (fxu_redirect_i.slot),
+  .dispatch_branch(idu_dispatch_i.br.valid),
+  .dispatch_branch_slot(idu_dispatch_i.br.slot),
+  .finish         (finish),
   .priv           (gct_csr_o.priv),
   .virt           (gct_csr_o.virt),
   .refetch_pending(u_head.state_q == HEAD_FLUSH),

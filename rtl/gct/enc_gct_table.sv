@@ -52,11 +52,13 @@ module enc_gct_table
   logic [GCT_DEPTH-1:0][SLOTS-1:0]  live_q;
   logic [GCT_DEPTH-1:0][SLOTS-1:0]  done_q;
   logic [GCT_DEPTH-1:0]             renamed_q;
-  logic [GCT_DEPTH-1:0][4:0]        fflags_q;
+  logic [GCT_DEPTH-1:0][4:0]        fflags_q;        // slot 0
+  logic [GCT_DEPTH-1:0][4:0]        trim_fflags_q;   // slots a mispredict can trim
   logic [GCT_DEPTH-1:0][SLOTS-1:0]  live_d;
   logic [GCT_DEPTH-1:0][SLOTS-1:0]  done_d;
   logic [GCT_DEPTH-1:0]             renamed_d;
   logic [GCT_DEPTH-1:0][4:0]        fflags_d;
+  logic [GCT_DEPTH-1:0][4:0]        trim_fflags_d;
   gct_tag_t                         head_q;
   gct_tag_t                         tail_q;
   gct_tag_t                         head_d;
@@ -73,14 +75,14 @@ module enc_gct_table
     head_live_o    = live_q[0];
     head_done_o    = done_q[0];
     head_renamed_o = renamed_q[0];
-    head_fflags_o  = fflags_q[0];
+    head_fflags_o  = fflags_q[0] | trim_fflags_q[0];
     for (int e = 1; e < GCT_DEPTH; e++) begin
       if (head_q.idx == GCT_IDX_W'(e)) begin
         head_entry_o   = entry_q[e];
         head_live_o    = live_q[e];
         head_done_o    = done_q[e];
         head_renamed_o = renamed_q[e];
-        head_fflags_o  = fflags_q[e];
+        head_fflags_o  = fflags_q[e] | trim_fflags_q[e];
       end
     end
   end
@@ -89,10 +91,11 @@ module enc_gct_table
   // TABLE UPDATE
   // ==========================================================================
   always_comb begin
-    live_d    = live_q;
-    done_d    = done_q;
-    renamed_d = renamed_q;
-    fflags_d  = fflags_q;
+    live_d        = live_q;
+    done_d        = done_q;
+    renamed_d     = renamed_q;
+    fflags_d      = fflags_q;
+    trim_fflags_d = trim_fflags_q;
 
     // Finishes
     for (int b = 0; b < FINISH_BUSES; b++) begin
@@ -131,9 +134,15 @@ module enc_gct_table
           live_d[redirect_gct_i.idx][k] = 1'b0;
         end
       end
+      if (redirect_slot_i < SLOT_W'(SLOTS - 1)) begin
+        trim_fflags_d[redirect_gct_i.idx] = '0;
+      end
     end
 
-    // Flags accrue only from slots still live after this cycle's trim
+    // Flags accrue only from slots still live after this cycle's trim.
+    // Slots 1 and 2 keep theirs apart for a mispredict to clear. A group
+    // holds one branch at most and the branch raises no flag, so with three
+    // slots that field holds exactly the flags of the slots a trim removes.
     for (int b = 0; b < FINISH_BUSES; b++) begin
       for (int e = 0; e < GCT_DEPTH; e++) begin
         for (int k = 0; k < SLOTS; k++) begin
@@ -141,7 +150,11 @@ module enc_gct_table
               && finish_i[b].slot == SLOT_W'(k) && in_flight(
                   finish_i[b].gct, head_q, tail_q
               ) && live_d[e][k]) begin
-            fflags_d[e] = fflags_d[e] | finish_i[b].fflags;
+            if (k == 0) begin
+              fflags_d[e] = fflags_d[e] | finish_i[b].fflags;
+            end else begin
+              trim_fflags_d[e] = trim_fflags_d[e] | finish_i[b].fflags;
+            end
           end
         end
       end
@@ -149,8 +162,9 @@ module enc_gct_table
 
     // Allocation; ops without execution and exception finish at dispatch
     if (dispatch_i) begin
-      renamed_d[tail_q.idx] = 1'b0;
-      fflags_d[tail_q.idx]  = '0;
+      renamed_d[tail_q.idx]     = 1'b0;
+      fflags_d[tail_q.idx]      = '0;
+      trim_fflags_d[tail_q.idx] = '0;
       for (int k = 0; k < SLOTS; k++) begin
         live_d[tail_q.idx][k] = dispatch_group_i.uop[k].valid;
         done_d[tail_q.idx][k] = !dispatch_group_i.uop[k].valid
@@ -180,21 +194,23 @@ module enc_gct_table
   // ==========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q    <= '0;
-      done_q    <= '0;
-      renamed_q <= '0;
-      fflags_q  <= '0;
-      head_q    <= '0;
-      tail_q    <= '0;
-      free_q    <= GCT_IDX_W'(GCT_DEPTH);
-      empty_q   <= 1'b1;
+      live_q        <= '0;
+      done_q        <= '0;
+      renamed_q     <= '0;
+      fflags_q      <= '0;
+      trim_fflags_q <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+      free_q        <= GCT_IDX_W'(GCT_DEPTH);
+      empty_q       <= 1'b1;
     end else begin
-      live_q    <= live_d;
-      done_q    <= done_d;
-      renamed_q <= renamed_d;
-      fflags_q  <= fflags_d;
-      head_q    <= head_d;
-      tail_q    <= tail_d;
+      live_q        <= live_d;
+      done_q        <= done_d;
+      renamed_q     <= renamed_d;
+      fflags_q      <= fflags_d;
+      trim_fflags_q <= trim_fflags_d;
+      head_q        <= head_d;
+      tail_q        <= tail_d;
 
       // Free entries and empty, as the IDU sees them next cycle
       if (tail_d.wrap == head_d.wrap) begin

@@ -1269,6 +1269,93 @@ module tb_gct;
     completions.delete();
   endtask
 
+  // Flags of the slots a mispredict trims never reach fflags, whether they
+  // finish before, with or after the trim. An older group holds completion
+  // until every finish is in. when[k] is the cycle of slot k's finish
+  // against the branch's, which carries the mispredict.
+  task automatic flag_finish(gct_tag_t tag, int slot, logic [4:0] flags);
+    fp_finish        = '0;
+    fp_finish.valid  = 1'b1;
+    fp_finish.gct    = tag;
+    fp_finish.slot   = SLOT_W'(slot);
+    fp_finish.fflags = flags;
+  endtask
+
+  task automatic trim_flags_case(int branch_slot, bit mispredict, bit flush_all, int when[3],
+                                 logic [4:0] flags[3], xlen_t expected, string what);
+    gct_tag_t    older;
+    gct_tag_t    tag;
+    disp_group_t g;
+    csr_write(CSR_FFLAGS, 64'h0);
+    flushes.delete();
+    send_group(group_of(1, BASE_PC + 64'h1B00), older);
+    g = group_of(3, BASE_PC + 64'h1B10);
+    for (int k = 0; k < 3; k++) g.uop[k].fu = (k == branch_slot) ? FU_BR : FU_FMISC;
+    g.br.valid = 1'b1;
+    g.br.slot  = SLOT_W'(branch_slot);
+    send_group(g, tag);
+    for (int c = -3; c <= 3; c++) begin
+      for (int k = 0; k < 3; k++) begin
+        if (k != branch_slot && when[k] == c) flag_finish(tag, k, flags[k]);
+      end
+      if (c == 0) begin
+        finish_slot(tag, branch_slot);
+        if (mispredict) begin
+          redirect.valid = 1'b1;
+          redirect.gct   = tag;
+          redirect.slot  = SLOT_W'(branch_slot);
+        end
+      end
+      tick();
+    end
+    finish_slot(older, 0, EXC_LOAD_ACCESS, flush_all, '0, 2);
+    tick(6);
+    expect_csr(CSR_FFLAGS, expected, what);
+    flushes.delete();
+    completions.delete();
+  endtask
+
+  task automatic test_trimmed_flags();
+    logic [4:0] flags[3];
+    csr_write(CSR_MSTATUS, 64'h2000);
+
+    // Branch in slot 0, slots 1 and 2 trimmed
+    flags = '{5'h00, 5'h10, 5'h08};
+    trim_flags_case(0, 1'b1, 1'b0, '{0, -2, -1}, flags, 64'h0, "both finish before the trim");
+    trim_flags_case(0, 1'b1, 1'b0, '{0, -1, -2}, flags, 64'h0, "both before, slot 2 first");
+    trim_flags_case(0, 1'b1, 1'b0, '{0, -1, 0}, flags, 64'h0, "one before, one with the trim");
+    trim_flags_case(0, 1'b1, 1'b0, '{0, 0, 2}, flags, 64'h0, "one with the trim, one after");
+    trim_flags_case(0, 1'b1, 1'b0, '{0, 1, 2}, flags, 64'h0, "both after the trim");
+    trim_flags_case(0, 1'b1, 1'b0, '{0, 2, -3}, flags, 64'h0, "one before, one after");
+    trim_flags_case(0, 1'b0, 1'b0, '{0, -1, 1}, flags, 64'h18, "no mispredict keeps both");
+
+    // Branch in slot 1: slot 0 stays, slot 2 is trimmed
+    flags = '{5'h01, 5'h00, 5'h10};
+    trim_flags_case(1, 1'b1, 1'b0, '{-2, 0, -1}, flags, 64'h01, "slot 2 before the trim");
+    trim_flags_case(1, 1'b1, 1'b0, '{1, 0, -1}, flags, 64'h01, "slot 0 after, slot 2 before");
+    trim_flags_case(1, 1'b1, 1'b0, '{0, 0, 1}, flags, 64'h01, "slot 0 with, slot 2 after");
+
+    // Branch in slot 2 trims nothing
+    flags = '{5'h04, 5'h02, 5'h00};
+    trim_flags_case(2, 1'b1, 1'b0, '{-2, -1, 0}, flags, 64'h06, "last-slot branch, before");
+    trim_flags_case(2, 1'b1, 1'b0, '{1, 2, 0}, flags, 64'h06, "last-slot branch, after");
+
+    // The older group traps and the whole branch group is flushed
+    flags = '{5'h00, 5'h10, 5'h08};
+    trim_flags_case(0, 1'b1, 1'b1, '{0, -2, -1}, flags, 64'h0, "trim, then a flush");
+    trim_flags_case(0, 1'b0, 1'b1, '{0, -2, 1}, flags, 64'h0, "flush with no trim");
+    flags = '{5'h01, 5'h00, 5'h04};
+    trim_flags_case(1, 1'b0, 1'b1, '{-1, 0, -2}, flags, 64'h0, "flush of kept slots");
+
+    // A group in a flushed group's entry starts with no flag
+    trim_flags_case(2, 1'b0, 1'b0, '{-1, -2, 0}, '{5'h00, 5'h00, 5'h00}, 64'h0,
+                    "entries reused after the flush");
+
+    csr_write(CSR_MSTATUS, 64'h0);
+    flushes.delete();
+    completions.delete();
+  endtask
+
   task automatic test_bus_error();
     xlen_t value;
     bit    illegal;
@@ -1790,6 +1877,7 @@ module tb_gct;
     test_interrupt_scalar();
     test_interrupt_side_effect();
     test_fflags();
+    test_trimmed_flags();
     test_bus_error();
     auto_sfence_done = 1'b1;
     test_hypervisor_warl();
