@@ -71,7 +71,9 @@ accepted. Each ready it drives, and each response valid it offers, is
 decided at random every cycle, so every channel sees backpressure. Reads of
 different IDs are answered in random order, and responses with the same ID
 keep their order. Bursts are never interleaved. Writes take effect once the
-address and all beats have arrived, before the response. The model counts
+address and all beats have arrived, before the response. CleanUnique carries
+no data, so it is answered by one R transfer with RLAST set, whatever its
+ARLEN, and the core ignores that transfer's data. The model counts
 RACK and WACK against completed reads and write responses and reports an
 acknowledgement that has nothing to acknowledge.
 
@@ -137,6 +139,25 @@ snoops (see Gate-level simulation).
    * - ``+L2_RACE_SNOOP=N``, ``+L2_RACE_KINDS=H``
      - 0, every type but MakeInvalid
      - A snoop to the race line every N cycles, of the types in the mask
+   * - ``+L2_READ_DELAY=LINE@N,...``
+     - none
+     - Reads of each listed line (hex) answered N cycles after the address
+       handshake
+   * - ``+L2_UNIQUE_SLVERR=LINE@N,...``
+     - none
+     - ReadUnique and CleanUnique of each listed line answered with SLVERR
+       N cycles after the address handshake. Other requests to the line are
+       answered as usual
+   * - ``+L2_READ_DURING=A,B[,N]``
+     - off
+     - The run fails when a read of line B ends with no read of line A
+       accepted while it was outstanding. The first N reads of B are not
+       judged
+   * - ``+L2_READ_BEFORE=A,B[,N[,S]]``
+     - off
+     - The run fails when a request to line B is accepted with no read of
+       line A accepted since the one before and since the last request to
+       line S. The first N requests to B are not judged
 
 Without ``+L2_COHERENT`` snoops go to random lines of the window and only
 the PassDirty rule is checked. When the response has PassDirty set, the
@@ -428,11 +449,47 @@ after an environment call it stays in its own mode.
    * - ``coh_clean_shared``
      - 64 rounds of stores to one line under CleanShared every 8 cycles,
        then an eviction and a reload (the third finding)
+   * - ``coh_clean_unique``
+     - A load and then a store to the same line, whose address waits for the
+       load's data, in 32 lines. Run with every ReadNotSharedDirty granted
+       IsShared or PassDirty, so about half of the stores ask for ownership
+       with CleanUnique, which the L2 model answers by one transfer
    * - ``drain_poll``
      - One store to a flag, then 3,000 rounds of eight loads to eight flags
        that each start their own line (all in the flag's bank) with no
        other store, then FENCE and a load of the flag; with the drain bound
        it checks that polling loads do not starve the store
+   * - ``store_error_head``
+     - A store to a line that is not in the D-cache, 30 adds and FENCE, with
+       ``mie`` bit 16 and MIE set. The L2 model answers every ReadUnique of
+       the line with SLVERR 300 cycles after taking it, so the store has
+       completed and waits at the SQ head. The bus error interrupt must be
+       taken within a bound, with ``mbuserr`` holding bit 63 and the line
+       address, and a later load must read the line without the store. The
+       test and its machine handler form one free region. ``mbuserr`` is
+       illegal on Spike, so the handler knows the reference run by that trap
+       and skips the checks there, and a failed check on the core leaves the
+       region at a label the reference never reaches. Runs in M mode and in
+       ``s_sv39``
+   * - ``store_error_fault``
+     - The same store behind six dependent divides, with the SLVERR 3 cycles
+       after the ReadUnique, so it arrives while the store's group waits:
+       a precise store access fault at the store with its address in
+       ``mtval``, and no record in ``mbuserr``. Runs in M mode and in
+       ``s_sv39``
+   * - ``prefetch_target``
+     - A routine at 0x8070_0000 of 40 adds and a jump to 0x8070_1000, where
+       300 adds and a return follow. Four calls train the BTB, then six
+       calls each follow FENCE.I. The L2 model answers the routine's first
+       line after 320 cycles, and each of those six reads must see the
+       ReadOnce of the target line while it is outstanding
+       (``+L2_READ_DURING``)
+   * - ``prefetch_target_hold``
+     - The cached routine holds fetch behind six dependent divides and an
+       I/O store, then runs 140 adds and the jump. Before each of six calls
+       eight lines of the target's set push the target out of the I-cache,
+       and the target line must be read after the last of them and ahead of
+       the I/O store of the call (``+L2_READ_BEFORE``)
    * - ``pmp_granule``
      - Three locked 4-byte PMP entries set in ``enc_machine_init``: a
        doubleword load and store whose second word has no permission, a
@@ -701,6 +758,48 @@ after an environment call it stays in its own mode.
      - Design review finding H2: a fence at the base of a 2 MiB guest page
        held as 4 KiB G pieces after pieces 5 and 0x123 were touched, and at
        the base of a 512 GiB Sv48 page, host and guest, after piece 2
+   * - ``fetch_chunk_end``
+     - A routine copied to 0x8070_0000 and run three times, then another
+       version copied over it with loads and stores, FENCE.I, and three more
+       calls. The versions differ at offset 0x1e, the last halfword of the
+       fetch chunk at 0x10, where they hold C.J, a 4-byte ADDI, JAL, RET,
+       JALR, C.JR to a register, C.JR RA, a taken BNE or a taken C.BEQZ.
+       Eight pairs of old and new, so a stale BTB entry at the chunk's last
+       halfword must cost time only
+   * - ``vm_fetch_chunk_alias``
+     - The pairs of ``fetch_chunk_end`` on two code pages with no FENCE.I:
+       both at virtual 0x4000_0000 under ASIDs 1 and 2, with ``satp``
+       switched between calls, then both in one address space 2^37 bytes
+       apart, where the BTB tag holds no higher address bits
+   * - ``irq_mip_latch``
+     - SEI, STI and SSI each raised through ``enc_irq_ctl`` (see
+       Interrupts) with interrupts off and the three delegated. While the
+       line is high, a CSRRC or CSRRS of zero, a CSRRSI of zero or a CSRRCI
+       of an unused bit writes ``mip`` or ``sip``. Once the line is low
+       again, ``mip`` and ``sip`` must read zero, which the program checks
+       itself. A plain read comes first for each line, so the drop of the
+       line is checked too. M mode only
+   * - ``fflags_trim``
+     - ``fflags`` read in each of four rounds of a loop whose closing
+       branch waits on a divide and is first predicted not taken, with an
+       FP op that raises NV, DZ or NX after the branch in its group. The
+       reads, stored to memory, must be zero while the op runs only on the
+       wrong path
+   * - ``vm_fault_wide_leaf``
+     - 4 KiB leaves at virtual 0x4200_0000 whose physical page lies at
+       2^48 and above, MXR clear: a fetch, a store and a load that the
+       leaf refuses take page faults (12, 15, 13) ahead of the access fault
+       of the address, and the accesses the leaves allow take access faults
+       (1, 5, 7). The machine handler checks every cause and ``mtval``
+   * - ``fetch_top_page``
+     - JALR to -2, -4, -16, -32, -34 and -64 in Bare M mode, twice: each
+       takes an instruction access fault with ``mepc`` and ``mtval`` at the
+       target. M mode only
+   * - ``vm_fetch_top_page``
+     - Code at 0xFFFF_FFFF_FFFF_FFC0, mapped through the last slot of every
+       level, that loops three times and returns with a 4-byte RET in the
+       last word or C.JR RA in the last halfword of the address space. Six
+       calls of each, twice, with the leaf moved between them
 
 Beside the programs, the unit test ``tb_gct_hyp`` checks the hypervisor
 side of the completion table alone against a model
@@ -998,6 +1097,17 @@ It fails the run when:
 * a line that can be taken has been high for ``+IRQ_TAKE_BOUND`` cycles
   (1,000) without being taken.
 
+A program can also drive the six inputs itself. When its image holds the
+doubleword ``enc_irq_ctl``, each store to it that leaves the store drain sets
+the lines to the stored bits at their ``mip`` positions (bit 9 for
+``irq_s_ext_i``, bit 5 for ``irq_s_timer_i`` and so on). These lines are
+ORed with those of the random driver, which such a program leaves off, and
+reset clears them. Spike sees an ordinary store to memory. A store may take
+up to the drain bound to leave, so the program waits 600 loop rounds after
+each store before it counts on the new level. Spike never sees the lines,
+so the program checks what it reads from ``mip`` or ``sip`` itself and
+branches on it, and a wrong value shows as a mismatch of the control flow.
+
 The programs ``gen_irqd_5`` and ``gen_irqd_6`` are built with
 ``--delegate`` as well, which sets SSI, STI and SEI in ``mideleg``. They run
 with ``+IRQ_DELEGATED=222``. In M mode the testbench then fails a run in
@@ -1173,7 +1283,7 @@ modes:
 ``make dv-test-long`` runs every program of ``DV_PROGRAMS`` and the
 bypass-matrix programs in M mode, every program in every lower mode it can
 run in, and the random profiles on the seeds of the Random profiles table,
-all in both dispatch modes. ``make -n dv-test-long`` lists 6,122 runs.
+all in both dispatch modes. ``make -n dv-test-long`` lists 6,278 runs.
 These are left out, each for the reason given:
 
 * the ``m_`` and ``h_`` programs in the lower modes, because they set up
@@ -1190,6 +1300,9 @@ These are left out, each for the reason given:
   ``stvec`` and page tables from S. They run in ``s_sv39``, ``s_sv48``
   and the six VS modes with ``vsatp`` Sv39 or Sv48;
 * ``gen_hvm_N`` outside the four VS modes with both stages on;
+* ``fetch_top_page`` and ``irq_mip_latch`` in every lower mode, because
+  the first expects the access fault of Bare M mode at the top of the
+  address space and the second writes ``mideleg`` and ``mip``;
 * ``gen_pipe_N`` in the lower modes, because its data sits at a fixed
   physical address.
 
@@ -1827,8 +1940,10 @@ translation has testbenches of its own, and all of them are in
    * - ``tb_mmu_hyp``
      - Directed cases on ``enc_mmu`` against the model: cold walks of Sv39
        under Sv39x4 (at most 15 reads) and Sv48 under Sv48x4 (at most 24),
-       a hit, refusals of either stage on a hit, a G-stage leaf above
-       48 bits, a VS-stage PTE address with no G-stage leaf, HLVX and the
+       a hit, refusals of either stage on a hit, leaves above 48 bits
+       (host leaves of every level, a VS-stage leaf under ``hgatp`` Bare
+       and G-stage leaves), each refused or allowed for fetch, load and
+       store, a VS-stage PTE address with no G-stage leaf, HLVX and the
        SUM and MXR bits of each stage, guest fetch that needs X in both
        stages, the guest physical width under ``vsatp`` Bare, both stages
        Bare, ``vsatp`` switched from Bare to Sv39 with no fence, pieces of a
@@ -2420,18 +2535,22 @@ sets the builds and runs at a time (by default ``JOBS``).
 
 A test that fails under Verilator is listed in the report, and its data up
 to the failure is still merged. The target
-is 90% of lines and branches in every unit. ``make coverage`` reports a
-shortfall as missed and does not fail on it, as ``dv-measure`` does with
-the performance targets. It fails when a build fails, when a result file
-or the merged data is missing or cannot be read, when a passing run left
-no data, and on a bad exclusion.
+is 90% of lines and branches in every unit and every cover point hit.
+``make coverage`` fails on a unit below 90% of its lines or of its
+branches and on a cover point that is not hit, unless
+``dv/coverage/known_misses.txt`` lists that miss with its reason, as the
+known issues of the README do. It also fails on an entry of that file
+whose miss is met, so a stale entry is noticed, when a build fails, when a
+result file or the merged data is missing or cannot be read, when a
+passing run left no data, and on a bad exclusion. Today the file lists no
+miss.
 
-The report ends with the line ``Cover points: N of M hit`` and the names
+The report gives the line ``Cover points: N of M hit`` and the names
 of the points not hit. The points are the labelled cover properties of
 the checkers in ``rtl/enc_core_chk_all.f`` and of the monitors in
 ``dv/top/tb_enc_core.f``, which the report finds in the sources, and the
-log points. A point that is present but not hit is listed and does not
-fail, like a coverage shortfall. A cover property missing from the data,
+log points. A point that is present but not hit fails the report
+unless it is a listed known miss. A cover property missing from the data,
 or a log point that no merged log printed, fails the report with its
 name, because its check could not run (a renamed property, or a checker
 dropped from the build, for example).

@@ -49,7 +49,12 @@ DV_GUEST_KERNELS ?= $(DV_KERNELS) gen_int_1
 DV_GUEST_KERNEL_MODES ?= vs_sv39_sv39x4 vs_sv48_sv39x4 vu_bare_sv48x4 vu_sv48_sv48x4
 DV_VM         := $(filter vm_%,$(DV_DIRECTED))
 DV_PMP_MODES  := s_sv39 u_bare
-DV_ANY_MODE    = $(filter-out m_% h_%,$(DV_PROGRAMS)) $(DV_PMP_FETCH)
+DV_ANY_MODE    = $(filter-out m_% h_% $(DV_M_ONLY),$(DV_PROGRAMS)) $(DV_PMP_FETCH)
+
+# fetch_top_page expects the access fault of Bare M mode at the top of the
+# address space, and irq_mip_latch writes mideleg and mip, so both run in M
+# mode only.
+DV_M_ONLY     := fetch_top_page irq_mip_latch
 
 # Programs that switch modes by their own MRET and SRET flows fail on Spike
 # itself in every guest mode, and pmp_prefetch's machine handler knows the
@@ -227,6 +232,21 @@ $(patsubst %,$(DV_PROG)/gen_hvm_%.elf,$(sort $(DV_HVM_SEEDS) $(DV_LONG_SEEDS))):
 	$(DV_PYTHON) dv/gen/enc_gen.py --seed $* --profile hvm --length 1500 \
 	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
+# Store ownership errors, in M mode and in S mode with Sv39, and bus order
+# around instruction prefetch, each with its L2 settings. The prefetch
+# programs place their routine at 0x8070_0000.
+DV_STORE_ERROR := store_error_head store_error_fault
+DV_PREFETCH_ORDER := prefetch_target prefetch_target_hold
+DV_HOLD_ORDER := +L2_READ_BEFORE=80701000,40000040,1,80711000
+DV_PLUSARGS   += --plusargs "store_error_head=+L2_UNIQUE_SLVERR=80600000@300 +MAX_CYCLES=100000" \
+                 --plusargs "store_error_fault=+L2_UNIQUE_SLVERR=80610000@3 +MAX_CYCLES=100000" \
+                 --plusargs "prefetch_target=+L2_READ_DELAY=80700000@320 \
+                   +L2_READ_DURING=80701000,80700000,1" \
+                 --plusargs "prefetch_target_hold=$(DV_HOLD_ORDER)"
+$(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_PREFETCH_ORDER))): \
+    DV_CFLAGS += -Wl,--section-start=.prefetch_far=0x80700000
+DV_MODE_IMAGES += $(call dv_mode_images,$(DV_STORE_ERROR),s_sv39)
+
 .PHONY: dv-programs dv-test dv-measure dv-reset dv-all
 
 dv-programs: $(call dv_images,$(DV_PROGRAMS)) $(DV_MODE_IMAGES)
@@ -256,6 +276,8 @@ DV_MODE_RUNS += ; $(DV_RUN) --tag .hyp $(DV_LOWER_DISPATCH) --privileges $(call 
                   $(DV_HVM); \
                 $(DV_RUN) --tag .vm_guest $(DV_LOWER_DISPATCH) \
                   --privileges $(call dv_list,$(DV_VM_GUEST_MODES)) $(DV_VM_GEN)
+DV_MODE_RUNS  += ; $(DV_RUN) --tag .store_error $(DV_LOWER_DISPATCH) $(DV_PLUSARGS) \
+                   --privileges s_sv39 $(DV_STORE_ERROR)
 
 # Every program in grouped and scalar dispatch, the matrix in every mode
 dv-test: dv-programs
@@ -323,13 +345,15 @@ $(RESULTS)/top_reset.res: $(call dv_images,sort memcpy gen_int_1) FORCE
 FORCE:
 
 # L2 model and boundary checker against a small AXI master, no core needed
+DV_SELFTEST_LINES := +L2_READ_DELAY=80040000@150 +L2_UNIQUE_SLVERR=80041000@60 \
+                     +L2_READ_DURING=80042000,80040000 +L2_READ_BEFORE=80043000,80044000,0,80046000
 .PHONY: dv-selftest dv-verilate
 dv-selftest:
 	mkdir -p $(DV_LOGS)
 	printf '%s\n' rtl/enc_pkg.sv rtl/enc_core_chk.sv > $(DV_LOGS)/selftest.f
 	cat dv/top/tb_enc_tb_l2.f >> $(DV_LOGS)/selftest.f
 	$(SIM_RUN) -f $(DV_LOGS)/selftest.f --top tb_enc_tb_l2 --seed $(DV_SIM_SEED) \
-	  +L2_ERRORS +L2_SNOOP=50 > $(DV_LOGS)/selftest.log 2>&1; \
+	  +L2_ERRORS +L2_SNOOP=50 $(DV_SELFTEST_LINES) > $(DV_LOGS)/selftest.log 2>&1; \
 	  status=$$?; grep -q '^TEST PASSED$$' $(DV_LOGS)/selftest.log && [ $$status -eq 0 ] \
 	  && echo "PASS l2_selftest" || { echo "FAIL l2_selftest"; exit 1; }
 
@@ -403,6 +427,11 @@ DV_COH_ARGS     := $(foreach name,$(DV_COH_PROGRAMS), \
 DV_COH_IMAGES    = $(call dv_images,$(DV_COH_PROGRAMS) coh_amo_race coh_sc_race coh_lrsc_snoop \
                      coh_evict coh_clean_shared)
 
+# A store to a line granted shared, answered by one transfer
+DV_COH_RUNS     += coh_clean_unique@clean_unique
+DV_COH_ARGS     += --plusargs "coh_clean_unique@clean_unique=$(DV_COH_QUIET) +L2_GRANT_PCT=100"
+DV_COH_IMAGES   += $(call dv_images,coh_clean_unique)
+
 .PHONY: dv-coherent
 dv-coherent: $(DV_COH_IMAGES)
 	$(DV_RUN) --tag .coherent $(DV_COH_ARGS) $(DV_COH_RUNS)
@@ -454,7 +483,8 @@ $(RESULTS)/top_pipe.res: $(call dv_images,$(DV_PIPE)) FORCE
 # programs in M mode, then every program in every lower mode it can run in,
 # all in both dispatch modes. Each random profile runs on 64 seeds, in M
 # mode or, for gen_vm and gen_hvm, in the modes of their tables. Left out:
-# - m_ and h_ programs, which set up their own modes, in every lower mode;
+# - m_ and h_ programs, which set up their own modes, and DV_M_ONLY in
+#   every lower mode;
 # - DV_HOST_ONLY in the guest modes, and pmp_prefetch in M and VS (above);
 # - vm_ and gen_vm in U, VU and the modes without satp or vsatp
 #   translation, because they write satp, stvec and page tables from S and
