@@ -283,6 +283,7 @@ module enc_ifu
   logic                                        miss_done;
   logic           [NUM_MISS-1:0]               miss_prefetch;
   logic                                        prefetch_probe;
+  logic                                        prefetch_reread;
   logic                                        prefetch_alloc;
   line_t                                       prefetch_line;
   logic           [IC_WAY_W-1:0]               prefetch_way;
@@ -305,7 +306,7 @@ module enc_ifu
 
   enc_ifu_array u_array (
     .clk_i            (clk_i),
-    .read_i           (f0_issue || prefetch_probe),
+    .read_i           (f0_issue || prefetch_probe || prefetch_reread),
     .read_row_i       (f0_issue ? {f0_ppn[0], f0_pc[11:CHUNK_OFF_W]} : prefetch_row),
     .tag_write_i      (tag_write),
     .tag_write_data_i (tag_write_data),
@@ -345,8 +346,8 @@ module enc_ifu
   // PREFETCH
   // ==========================================================================
   // Hints and the line after each demand miss are translated and checked
-  // like fetch. F0 does not issue in P0, so F1 is empty in P1 and the PMP
-  // port is free for the prefetch line.
+  // like fetch. F0 does not issue in P0, so F1 in P1 is empty or held for
+  // the re-read of its row, and the PMP port is free for the prefetch line.
   logic   demand_wait_q;
   vline_t next_line;
   logic   page_valid_q;
@@ -377,7 +378,10 @@ module enc_ifu
     .restart_i      (restart),
     .sfence_i       (mmu_ifu_sfence_i.valid),
     .fence_i        (gct_ifu_fence_i_i || (fence_state_q != FENCE_IDLE)),
-    .slot_i         (!f0_issue && (!f1_valid_q || f1_move) && !fill_busy),
+    .slot_i         (!f0_issue && !fill_busy),
+    .f1_valid_i     (f1_valid_q),
+    .f1_move_i      (f1_move),
+    .f1_row_i       ({f1_ppn_q[0], f1_chunk_q[11-CHUNK_OFF_W:0]}),
     .turn_i         (prefetch_turn),
     .page_valid_i   (page_valid_q),
     .page_vpn_i     (f1_chunk_q[CHUNK_W-1:12-CHUNK_OFF_W]),
@@ -389,6 +393,7 @@ module enc_ifu
     .no_exec_i      (f0_no_exec),
     .ppn_i          (f0_ppn),
     .probe_o        (prefetch_probe),
+    .reread_o       (prefetch_reread),
     .probe_row_o    (prefetch_row),
     .tag_i          (array_tag),
     .pmp_o          (prefetch_pmp),
@@ -398,7 +403,7 @@ module enc_ifu
     .miss_way_i     (miss_way),
     .miss_prefetch_i(miss_prefetch),
     .miss_done_i    (miss_done),
-    .f2_busy_i      (f2_valid_q),
+    .demand_alloc_i (miss_alloc),
     .demand_wait_i  (demand_wait_q),
     .alloc_o        (prefetch_alloc),
     .alloc_next_o   (prefetch_alloc_next),
@@ -433,8 +438,8 @@ module enc_ifu
     .page_fault_i   (f0_page_fault),
     .page_cause_i   (f0_cause),
     .miss_done_i    (miss_done),
-    .f2_valid_i     (f2_valid_q),
-    .f2_consume_i   (f2_consume),
+    .f2_valid_i     (f2_valid_q || prefetch_reread),
+    .f2_consume_i   (f2_consume && !prefetch_reread),
     .tag_i          (array_tag),
     .data_i         (array_data),
     .prefetch_pmp_i (prefetch_pmp),

@@ -34,6 +34,7 @@ module enc_ifu_chk
   input logic                           lsu_gct_sq_empty_i,
   input itlb_req_t                      ifu_mmu_itlb_req_o,
   input logic                           prefetch_probe,
+  input logic                           prefetch_reread,
   input logic                           prefetch_alloc,
   input miss_state_e   [  NUM_MISS-1:0] miss_state,
   input logic                           f1_valid_q,
@@ -195,9 +196,21 @@ module enc_ifu_chk
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
+  // A probe beside a held F1 chunk needs both buffers without a fill, and
+  // F1 is read again and kept in place in the next cycle
   a_prefetch_probe_idle :
-  assert property (prefetch_probe |-> !f0_issue && (!f1_valid_q || f1_move)
-                                      && !tag_fill && !data_fill && !walk_active_q);
+  assert property (prefetch_probe |-> !f0_issue && !tag_fill && !data_fill && !walk_active_q
+      && (!f1_valid_q || f1_move
+          || !((miss_state[0] inside {MISS_REQUEST, MISS_FILL})
+               || (miss_state[1] inside {MISS_REQUEST, MISS_FILL}))));
+
+  a_prefetch_reread :
+  assert property (prefetch_probe && f1_valid_q && !f1_move
+                   |=> prefetch_reread && !f1_move && !prefetch_probe && !tag_fill && !data_fill
+                       && !walk_active_q);
+
+  a_prefetch_reread_only :
+  assert property (prefetch_reread |-> $past(prefetch_probe && f1_valid_q && !f1_move));
 
   // Only F0 starts walks, and only for its own address
   a_prefetch_no_walk :
@@ -219,22 +232,43 @@ module enc_ifu_chk
                                    : (prefetch_turn ? f0_ppn : f1_ppn_q);
 
   a_prefetch_pmp_port :
-  assert property (prefetch_pmp.valid |-> !f1_valid_q);
+  assert property (prefetch_pmp.valid |-> !f1_move);
 
-  // A prefetch line was translated two cycles and checked by PMP one cycle
-  // before it is requested, and neither check refused it
+  // A prefetch line was translated by the last probe and checked by PMP in
+  // the cycle after it, and neither check refused it. A candidate waiting
+  // in P2 keeps that check, and no probe starts while it waits.
+  logic  probe_q;
+  line_t probe_line_q;
+  logic  checked_q;
+  line_t checked_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_q   <= 1'b0;
+      checked_q <= 1'b0;
+    end else begin
+      probe_q <= prefetch_probe;
+      if (probe_q) begin
+        checked_q <= ifu_mmu_pmp_o.valid && !f1_move
+                     && (ifu_mmu_pmp_o.paddr[PADDR_W-1:LINE_OFF_W] == probe_line_q)
+                     && (mmu_ifu_pmp_fault_i == '0) && ({probe_line_q, LINE_OFF_W'(0)} >= IO_LIMIT);
+      end else if (prefetch_probe || prefetch_alloc) begin
+        checked_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prefetch_probe) begin
+      probe_line_q <= {probe_ppn, prefetch_lookup[11:LINE_OFF_W]};
+    end
+    if (probe_q) begin
+      checked_line_q <= probe_line_q;
+    end
+  end
+
   a_prefetch_refused :
-  assert property (prefetch_alloc |-> $past(
-      prefetch_probe, 2
-  ) && (prefetch_line == $past(
-      {probe_ppn, prefetch_lookup[11:LINE_OFF_W]}, 2
-  )) && $past(
-      ifu_mmu_pmp_o.valid && !f1_valid_q
-  ) && ($past(
-      ifu_mmu_pmp_o.paddr[PADDR_W-1:LINE_OFF_W]
-  ) == prefetch_line) && ($past(
-      mmu_ifu_pmp_fault_i
-  ) == '0) && ({prefetch_line, LINE_OFF_W'(0)} >= IO_LIMIT));
+  assert property (prefetch_alloc |-> checked_q && !probe_q && (prefetch_line == checked_line_q));
 
   // A demand miss that found no buffer waits until it allocates
   logic demand_wait;
@@ -250,7 +284,7 @@ module enc_ifu_chk
   end
 
   a_prefetch_leaves_buffer :
-  assert property (prefetch_alloc |-> miss_free && !miss_alloc && !demand_wait && !f2_valid_q
+  assert property (prefetch_alloc |-> miss_free && !miss_alloc && !demand_wait
       && !(miss_prefetch[0] && (miss_state[0] != MISS_IDLE))
       && !(miss_prefetch[1] && (miss_state[1] != MISS_IDLE)));
 
@@ -307,6 +341,10 @@ module enc_ifu_chk
   cover property (prefetch_alloc);
   c_prefetch_beside_demand :
   cover property (prefetch_alloc && !miss_idle);
+  c_prefetch_beside_held_f1 :
+  cover property (prefetch_probe && f1_valid_q && !f1_move);
+  c_prefetch_waited :
+  cover property (prefetch_alloc && !$past(probe_q));
   c_prefetch_itlb_miss :
   cover property (prefetch_drop.itlb_miss);
   c_prefetch_no_exec :

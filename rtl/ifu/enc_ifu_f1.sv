@@ -53,7 +53,7 @@ module enc_ifu_f1
   assign f1_paddr = {f1_ppn_q, f1_chunk_q[11-CHUNK_OFF_W:0], CHUNK_OFF_W'(0)};
 
   assign pmp_o.valid = f1_valid_q || prefetch_pmp_i.valid;
-  assign pmp_o.paddr = f1_valid_q ? f1_paddr : prefetch_pmp_i.paddr;
+  assign pmp_o.paddr = prefetch_pmp_i.valid ? prefetch_pmp_i.paddr : f1_paddr;
 
   // ==========================================================================
   // TAG COMPARE AND WAY SELECT

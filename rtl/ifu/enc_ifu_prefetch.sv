@@ -12,6 +12,9 @@ module enc_ifu_prefetch
   input  logic                                        sfence_i,
   input  logic                                        fence_i,
   input  logic                                        slot_i,
+  input  logic                                        f1_valid_i,
+  input  logic                                        f1_move_i,
+  input  ic_row_t                                     f1_row_i,
   input  logic                                        turn_i,
   input  logic                                        page_valid_i,
   input  logic           [VADDR_W-1:12]               page_vpn_i,
@@ -23,6 +26,7 @@ module enc_ifu_prefetch
   input  logic                                        no_exec_i,
   input  logic           [PPN_W-1:0]                  ppn_i,
   output logic                                        probe_o,
+  output logic                                        reread_o,
   output ic_row_t                                     probe_row_o,
   input  ic_tag_t        [ IC_WAYS-1:0]               tag_i,
   output pmp_req_t                                    pmp_o,
@@ -32,7 +36,7 @@ module enc_ifu_prefetch
   input  logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way_i,
   input  logic           [NUM_MISS-1:0]               miss_prefetch_i,
   input  logic                                        miss_done_i,
-  input  logic                                        f2_busy_i,
+  input  logic                                        demand_alloc_i,
   input  logic                                        demand_wait_i,
   output logic                                        alloc_o,
   output logic                                        alloc_next_o,
@@ -61,6 +65,9 @@ module enc_ifu_prefetch
   logic   p1_q;
   logic   p2_q;
   logic   p0;
+  logic   f1_free;
+  logic   f1_held;
+  logic   fill_quiet;
 
   assign merge = pending_q && (hint_i.addr[VADDR_W-1:LINE_OFF_W] == pending_line_q);
   assign load = (next_valid_i || (hint_i.valid && !merge)) && !clear;
@@ -68,8 +75,24 @@ module enc_ifu_prefetch
   // Outside its turn at the ITLB a candidate may only use the page of the
   // last chunk F0 issued, held in F1's registers
   assign same_page = page_valid_i && (pending_line_q[VADDR_W-1:12] == page_vpn_i);
-  assign p0 = pending_q && slot_i && (turn_i || !translate_i || same_page) && !clear
-              && !p1_q && !p2_q;
+
+  // A probe beside a chunk that F1 holds overwrites the array output F1
+  // compares, so F1's row is read again in P1 and F1 stays put until then.
+  // No buffer may be requesting or filling, so that no fill writes the
+  // arrays in that cycle.
+  always_comb begin
+    fill_quiet = 1'b1;
+    for (int index = 0; index < NUM_MISS; index++) begin
+      if (miss_state_i[index] inside {MISS_REQUEST, MISS_FILL}) begin
+        fill_quiet = 1'b0;
+      end
+    end
+  end
+
+  assign f1_free = !f1_valid_i || f1_move_i;
+  assign f1_held = f1_valid_i && !f1_move_i && fill_quiet;
+  assign p0 = pending_q && slot_i && (f1_free || f1_held) && (turn_i || !translate_i || same_page)
+              && !clear && !p1_q && !p2_q;
   assign lookup_addr_o = {pending_line_q, LINE_OFF_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,7 +130,7 @@ module enc_ifu_prefetch
   assign p0_other     = translate_i ? (turn_i && known_i && fault_i && !no_exec_i) : above_range;
   assign probe_o      = p0 && !p0_itlb_miss && !p0_no_exec && !p0_other;
   assign ppn          = !translate_i ? pending_line_q[PADDR_W-1:12] : (turn_i ? ppn_i : page_ppn_i);
-  assign probe_row_o  = {ppn[0], pending_line_q[11:LINE_OFF_W], LINE_CHUNK_W'(0)};
+  assign probe_row_o  = reread_o ? f1_row_i : {ppn[0], pending_line_q[11:LINE_OFF_W], LINE_CHUNK_W'(0)};
 
   // ==========================================================================
   // P1: TAG COMPARE, PMP AND I/O
@@ -118,18 +141,23 @@ module enc_ifu_prefetch
   logic                io;
   logic                refused;
   logic                pass;
-  logic                filled_q;
   logic [IC_WAY_W-1:0] victim_q;
   logic [IC_WAY_W-1:0] victim;
   logic [IC_WAY_W-1:0] way_q;
+  logic                reread_q;
+  logic                wait_p2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_q <= 1'b0;
+      p1_q     <= 1'b0;
+      reread_q <= 1'b0;
     end else begin
-      p1_q <= probe_o;
+      p1_q     <= probe_o;
+      reread_q <= probe_o && f1_valid_i && !f1_move_i;
     end
   end
+
+  assign reread_o = reread_q;
 
   always_ff @(posedge clk_i) begin
     if (probe_o) begin
@@ -154,18 +182,17 @@ module enc_ifu_prefetch
     end
   end
 
-  // The MMU's answer also refuses I/O space, which is told apart here
+  // The MMU's answer also refuses I/O space, which is told apart here. A
+  // fill that ends in P1 may have written the line after P0 read the tags.
   assign io      = {line_q, LINE_OFF_W'(0)} < IO_LIMIT;
   assign refused = !io && (pmp_fault_i != '0);
-  assign pass    = p1_q && !clear && !io && !refused && !hit;
+  assign pass    = p1_q && !clear && !io && !refused && !hit && !miss_done_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_q     <= 1'b0;
-      filled_q <= 1'b0;
+      p2_q <= 1'b0;
     end else begin
-      p2_q     <= pass;
-      filled_q <= miss_done_i;
+      p2_q <= pass || wait_p2;
     end
   end
 
@@ -179,8 +206,9 @@ module enc_ifu_prefetch
   // P2: ALLOCATION
   // ==========================================================================
   // A prefetch leaves the buffers to demand misses first: it needs an idle
-  // buffer, no other prefetch buffer in use (an error one included), F2
-  // empty and no demand miss waiting
+  // buffer, no other prefetch buffer in use (an error one included), no
+  // demand miss allocating and none waiting. Until then the candidate waits
+  // here, and a fill of its line in the meantime ends it as cached.
   logic                busy_line;
   logic                any_idle;
   logic                prefetch_busy;
@@ -215,8 +243,9 @@ module enc_ifu_prefetch
     end
   end
 
-  assign allowed = any_idle && !prefetch_busy && !f2_busy_i && !demand_wait_i && !filled_q;
+  assign allowed = any_idle && !prefetch_busy && !demand_alloc_i && !demand_wait_i;
   assign alloc_o = p2_q && !clear && !busy_line && allowed;
+  assign wait_p2 = p2_q && !clear && !busy_line && !allowed;
   assign alloc_next_o = next_q;
   assign alloc_line_o = line_q;
   assign alloc_way_o = way;
@@ -240,7 +269,7 @@ module enc_ifu_prefetch
     drop_o.cached    = (p1_q && !clear && !io && !refused && hit)
                        || (p2_q && !clear && busy_line);
     drop_o.other[0]  = p0 && p0_other;
-    drop_o.other[1]  = (p1_q && (clear || io)) || (p2_q && (clear || (!busy_line && !allowed)));
+    drop_o.other[1]  = (p1_q && (clear || io || (!refused && !hit && miss_done_i))) || (p2_q && clear);
     drop_o.other[2]  = pending_q && !p0 && (clear || load);
     drop_o.other[3]  = hint_i.valid && (clear || (next_valid_i && !merge));
     drop_o.other[4]  = next_valid_i && clear;
