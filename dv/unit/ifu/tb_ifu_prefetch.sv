@@ -199,7 +199,6 @@ module tb_ifu_prefetch;
   } fate_e;
 
   bit   cached[line_t];
-  logic prefetch_busy;  // a prefetch fill is outstanding, so no candidate may allocate
 
   function automatic fate_e prefetch_fate(logic [63:0] va, output line_t line);
     logic [PADDR_W-1:0] pa;
@@ -312,7 +311,8 @@ module tb_ifu_prefetch;
   endtask
 
   // Demand fetch of one line: a miss reads it and offers the next line to
-  // the prefetcher under the same rule as a hint
+  // the prefetcher under the same rule as a hint. With a prefetch fill out,
+  // the next line waits in P2 until that fill ends.
   task automatic model_demand_line(logic [63:0] va);
     logic       [PADDR_W-1:0] pa;
     exc_cause_e               cause;
@@ -338,9 +338,7 @@ module tb_ifu_prefetch;
     end
     expect_line(pa[PADDR_W-1:LINE_OFF_W]);
     fate = prefetch_fate({va[63:6], 6'b0} + 64'd64, next);
-    if (fate == FATE_FETCH && prefetch_busy) begin
-      next_lines_dropped++;
-    end else if (fate == FATE_FETCH) begin
+    if (fate == FATE_FETCH) begin
       expect_line(next);
       next_lines_fetched++;
     end else if (fate != FATE_CACHED) begin
@@ -591,6 +589,8 @@ module tb_ifu_prefetch;
   line_t     hold_second;
   logic      dcu_block;   // keep line requests waiting on the channel
   logic      dcu_ready;   // take every line request at once
+  logic      idu_hold;    // the IDU takes no packet
+  int        packets_at_hold;
   logic      error_enable;  // the next fill of error_line has an error beat
   line_t     error_line;
   logic [1:0] outstanding;
@@ -681,7 +681,10 @@ module tb_ifu_prefetch;
       end
     end
 
-    fetch_ready = ($urandom_range(0, 9) != 0);
+    fetch_ready = ($urandom_range(0, 9) != 0) && !idu_hold;
+    if (!idu_hold) begin
+      packets_at_hold = packets;
+    end
     iline_ready = !dcu_block && (dcu_ready || $urandom_range(0, 3) != 0);
 
     if (random_hints && $urandom_range(0, 5) == 0) begin
@@ -884,6 +887,15 @@ module tb_ifu_prefetch;
     end
   endtask
 
+  function automatic logic job_outstanding(line_t line);
+    foreach (jobs[index]) begin
+      if (jobs[index].line == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic wait_request(line_t line, int limit);
     int waited;
 
@@ -959,7 +971,7 @@ module tb_ifu_prefetch;
   endtask
 
   // A demand miss while a prefetch fill is held still gets the other buffer
-  // at once, and its next-line candidate finds no buffer
+  // at once, and its next-line candidate waits for the prefetch fill to end
   task automatic demand_beside_prefetch_case(logic [63:0] hint_va, logic [63:0] demand_va);
     line_t line;
 
@@ -973,9 +985,7 @@ module tb_ifu_prefetch;
     expect_line(line);
     hints_fetched++;
     wait_request(line, 50);
-    prefetch_busy = 1'b1;
     run_path(demand_va, {demand_va[63:6], 6'b0} + 64'd64);
-    prefetch_busy = 1'b0;
     if (!hold_enable) begin
       $error("cycle %0d: %s: the prefetch fill was released early", cycle, phase_name);
       errors++;
@@ -1094,9 +1104,7 @@ module tb_ifu_prefetch;
     expect_line(line);
     hints_fetched++;
     wait_request(line, 50);
-    prefetch_busy = 1'b1;
     demand_latency(busy_va, busy_latency);
-    prefetch_busy = 1'b0;
     hold_enable   = 1'b0;
     dcu_ready     = 1'b0;
     if (busy_latency != free_latency) begin
@@ -1110,7 +1118,8 @@ module tb_ifu_prefetch;
     end_phase();
   endtask
 
-  // A second hint while a prefetch fill is outstanding finds no buffer
+  // A second hint while a prefetch fill is outstanding waits in P2 and is
+  // requested only once that fill has ended
   task automatic busy_case(logic [63:0] first_va, logic [63:0] second_va);
     line_t line;
     line_t second;
@@ -1129,9 +1138,99 @@ module tb_ifu_prefetch;
     wait_request(line, 50);
     repeat (5) step();
     send_hint(second_va);
-    hints_dropped++;
+    expect_line(second);
+    hints_fetched++;
     repeat (20) step();
+    if (phase_seen.exists(second)) begin
+      $error("cycle %0d: %s: line %h requested while the first prefetch fill was out", cycle,
+             phase_name, {second, 6'b0});
+      errors++;
+    end
     hold_enable = 1'b0;
+    settle();
+    end_phase();
+  endtask
+
+  // A hint that reaches P2 while the next-line prefetch of a demand miss
+  // holds the other buffer waits for that fill, and its line is requested
+  // while the demand line is still outstanding
+  task automatic hint_beside_demand_case(logic [63:0] va, logic [63:0] hint_va);
+    line_t line;
+    line_t next;
+    line_t target;
+
+    begin_phase("hint behind the next-line prefetch of an outstanding demand miss");
+    line        = plan_fetch(phase_name, va);
+    next        = plan_fetch(phase_name, va + 64'd64);
+    target      = plan_fetch(phase_name, hint_va);
+    hold_enable = 1'b1;
+    hold_line   = line;
+    hold_until  = 0;
+    fire_redirect(va, 0);
+    plan_path(va, {va[63:6], 6'b0} + 64'd64);
+    model_demand_line(va);
+    wait_request(line, 50);
+    wait_request(next, 50);
+    repeat (2) step();
+    send_hint(hint_va);
+    expect_line(target);
+    hints_fetched++;
+    wait_request(target, 100);
+    if (!job_outstanding(line)) begin
+      $error("cycle %0d: %s: the demand line %h was answered early", cycle, phase_name,
+             {line, 6'b0});
+      errors++;
+    end
+    hold_enable = 1'b0;
+    while (!stop_seen && cycle < phase_start + int'(PATH_LIMIT)) begin
+      step();
+    end
+    if (!stop_seen) begin
+      $error("cycle %0d: %s: the demand fetch did not end", cycle, phase_name);
+      errors++;
+    end
+    settle();
+    end_phase();
+  endtask
+
+  // A hint while the IDU holds fetch, with F1 and F2 holding hits and both
+  // miss buffers idle, is requested during the hold. The packets after the
+  // hold check that F1 got its own row back.
+  task automatic hint_under_hold_case(logic [63:0] va, logic [63:0] hint_va, int lines);
+    line_t target;
+
+    begin_phase("lines for a fetch hold");
+    run_path(va, {va[63:6], 6'b0} + 64'(64 * lines));
+    settle();
+    end_phase();
+
+    begin_phase("hint while the IDU holds fetch");
+    target   = plan_fetch(phase_name, hint_va);
+    idu_hold = 1'b1;
+    fire_redirect(va, 0);
+    plan_path(va, {va[63:6], 6'b0} + 64'(64 * lines));
+    repeat (20) step();
+    if (!(fetch_valid && u_dut.f1_valid_q && u_dut.f2_valid_q && jobs.size() == 0)) begin
+      $error("cycle %0d: %s: fetch is not held with F1 and F2 full and the buffers idle", cycle,
+             phase_name);
+      errors++;
+    end
+    send_hint(hint_va);
+    expect_line(target);
+    hints_fetched++;
+    wait_request(target, 60);
+    if (packets_at_hold != packets) begin
+      $error("cycle %0d: %s: a packet was taken during the hold", cycle, phase_name);
+      errors++;
+    end
+    idu_hold = 1'b0;
+    while (!stop_seen && cycle < phase_start + int'(PATH_LIMIT)) begin
+      step();
+    end
+    if (!stop_seen) begin
+      $error("cycle %0d: %s: fetch did not end after the hold", cycle, phase_name);
+      errors++;
+    end
     settle();
     end_phase();
   endtask
@@ -1841,9 +1940,10 @@ module tb_ifu_prefetch;
     hold_until      = 0;
     hold_second     = '0;
     walk_forbidden  = 1'b0;
-    prefetch_busy   = 1'b0;
     dcu_block       = 1'b0;
     dcu_ready       = 1'b0;
+    idu_hold        = 1'b0;
+    packets_at_hold = 0;
     error_enable    = 1'b0;
     error_line      = '0;
     error_chunk_armed = 1'b0;
@@ -2104,6 +2204,8 @@ module tb_ifu_prefetch;
     sfence_fill_case(FENCE_LAST_BEAT, 64'h8050_0d00);
     fence_i_case("FENCE.I over a prefetch fill without translation", 64'h8050_0e00, -1,
                  64'h8050_0f00);
+    hint_beside_demand_case(64'h8070_0000, 64'h8070_1000);
+    hint_under_hold_case(64'h8070_2000, 64'h8070_3000, 4);
 
     // RANDOM TRAFFIC
     gct_csr.priv = PRIV_S;
