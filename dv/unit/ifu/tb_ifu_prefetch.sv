@@ -721,9 +721,26 @@ module tb_ifu_prefetch;
     hints_sent++;
   endtask
 
+  // The MMU discards a walk in flight at a fence, so a walk answer given
+  // in the fence's own cycle is taken back, with what the model took from it
+  task automatic withdraw_fill();
+    if (itlb_fill.valid) begin
+      if (!itlb_fill.exc.valid && translated()) begin
+        itlb_model.delete(itlb_fill.vaddr[63:12]);
+        if (super_vpn.exists(itlb_fill.vaddr[63:12])) begin
+          foreach (super_vpn[vpn]) begin
+            itlb_model.delete(vpn);
+          end
+        end
+      end
+      itlb_fill = '0;
+    end
+  endtask
+
   task automatic send_sfence(logic has_addr, logic [63:0] va);
     vpn_t removed[$];
 
+    withdraw_fill();
     sfence.valid    = 1'b1;
     sfence.has_addr = has_addr;
     sfence.vaddr    = va;
@@ -744,6 +761,7 @@ module tb_ifu_prefetch;
   task automatic send_sfence_asid(logic [ASID_W-1:0] asid);
     vpn_t removed[$];
 
+    withdraw_fill();
     sfence.valid    = 1'b1;
     sfence.has_asid = 1'b1;
     sfence.asid     = asid;
