@@ -1557,10 +1557,8 @@ line is refused even while it is still in the I-cache from a round with X
 set.
 
 ``make dv-pmp`` (seed 1) passed in all four runs. The prefetch monitor
-printed these counts, and ``make cov-report`` on the data of these runs
-alone (``COV_TOP_RESULTS`` set to their result file) counted 285 hits of
-``c_prefetch_pmp``. Each run's data held as many hits as its
-``dropped_pmp``.
+printed these counts, and the coverage data of each run held as many hits
+of ``c_prefetch_pmp`` as its ``dropped_pmp``, 285 in all.
 
 .. list-table:: Prefetch in ``pmp_prefetch`` (``make dv-pmp``)
    :header-rows: 1
@@ -1571,20 +1569,20 @@ alone (``COV_TOP_RESULTS`` set to their result file) counted 285 hits of
      - ``next_line``
    * - ``s_sv39.grouped``
      - 71
-     - 11
-     - 40
+     - 23
+     - 37
    * - ``s_sv39.scalar``
      - 72
-     - 10
-     - 43
+     - 26
+     - 40
    * - ``u_bare.grouped``
      - 71
-     - 10
-     - 40
+     - 22
+     - 34
    * - ``u_bare.scalar``
      - 71
-     - 10
-     - 42
+     - 23
+     - 34
 
 The monitor does not tell a refused next line from a refused hint. We
 separated them once with a copy of the testbench, not kept, that printed
@@ -3307,10 +3305,18 @@ Cases
   hits their lines. A redirect to a line being prefetched asks for no
   second line.
 * A demand miss while a prefetch fill is held gets a buffer at once, and
-  its next line is dropped. With every line request taken at once, the
-  demand request comes as many cycles after the redirect as it does with
-  no prefetch fill out. A second hint while a prefetch fill is held is
-  dropped.
+  its next line waits in P2 and is requested once the prefetch fill ends.
+  With every line request taken at once, the demand request comes as many
+  cycles after the redirect as it does with no prefetch fill out. A second
+  hint while a prefetch fill is held must not be requested before that
+  fill ends, and must be requested after it.
+* Without translation, a hint that reaches P2 while the next-line
+  prefetch of a demand miss holds the other buffer must be requested while
+  the demand fill is still held by the DCU model.
+* Without translation, a hint while the IDU takes no packet, with F1 and
+  F2 holding hits and both buffers idle, must be requested during the
+  hold. The packets after the hold are checked as everywhere, which shows
+  that F1 got its own row back after the probe.
 * A hint one or two cycles after the redirect of a demand miss is dropped,
   because the miss's next line replaces it or is kept over it in the same
   cycle. F2 sees the chunk two cycles after the redirect at the earliest.
@@ -3389,12 +3395,15 @@ Readings of the note
   after the fence, and the random traffic does the same.
 * A demand miss that waits for a prefetch fill with an error takes the
   error, as it would from its own fill.
+* The MMU discards a walk in flight at SFENCE.VMA, so the testbench never
+  answers a walk in the cycle of a fence. An answer due in that cycle is
+  taken back, and the fetch walks again.
 
 Not covered
 ~~~~~~~~~~~
 
-* The P2 drop after a fill that ended in P1, because the fills take at
-  least 12 cycles.
+* The P1 drop of a candidate whose P1 meets the end of a fill, which no
+  directed case forces.
 * Sv48, 1 GiB pages and pieces of 512 GiB pages.
 * A hint arriving later than two cycles after a demand miss's redirect,
   whose fate depends on when P0 takes the next line. The allocation cycle
@@ -3422,20 +3431,20 @@ Results
    * - Count
      - Value
    * - Cycles, phases
-     - 29,002 and 99
+     - 27,792 and 102
    * - Packets checked
-     - 1,679, of them 596 faults
+     - 1,554, of them 554 faults
    * - Line requests, walks
-     - 608 and 117
+     - 714 and 131
    * - Hints
-     - 2,184, of them 29 requested and 31 dropped in the directed cases
+     - 2,350, of them 32 requested and 30 dropped in the directed cases
    * - Next lines in the directed cases
-     - 35 requested, 8 dropped
+     - 40 requested, 6 dropped
    * - Demand miss to line request, without and with a prefetch fill out
      - 4 and 4 cycles
    * - Random rounds
-     - 240 fetches (33 to refused pages), 61 FENCE.I with 3 lines fetched
-       again, 63 SFENCE.VMA with 33 page moves
+     - 221 fetches (29 to refused pages), 45 FENCE.I with 5 lines fetched
+       again, 67 SFENCE.VMA with 31 page moves
    * - Errors
      - none
 

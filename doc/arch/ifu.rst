@@ -153,12 +153,18 @@ candidate at a time, and a new probe starts only when P1 and P2 are empty.
      - Tag compare, PMP check of the line's first 16 bytes and I/O check.
    * - P2
      - Check of the line against the miss buffers, then allocation of a
-       buffer, or the candidate is dropped.
+       buffer. The candidate waits here until a buffer may be taken.
 
-P0 takes a cycle in which F0 does not issue, F1 is empty or passes its
-chunk on, no fill writes the arrays, no tag walk runs, and there is no
-redirect, no SFENCE.VMA and no FENCE.I request or fence in progress. It
-translates the candidate in one of three ways:
+P0 takes a cycle in which F0 does not issue, no fill writes the arrays, no
+tag walk runs, and there is no redirect, no SFENCE.VMA and no FENCE.I
+request or fence in progress. F1 must be empty, pass its chunk on, or hold
+its chunk with no miss buffer requesting or filling. F1 holds a chunk when
+F2 cannot take it, mostly because the IDU holds fetch. A probe beside a
+held chunk overwrites the array output that F1 compares, so in P1 the
+prefetcher reads F1's row again and F1 keeps its chunk for that cycle.
+Since no buffer was requesting or filling in P0, no fill writes the arrays
+in P1. F1 compares again from the next cycle, and a hold that ends in P1
+costs one cycle of fetch. P0 translates the candidate in one of three ways:
 
 * Without translation the candidate is its own physical address.
 * While F0 waits for a fill or is stopped (``miss_wait_q`` or ``stop_q``
@@ -172,11 +178,12 @@ translates the candidate in one of three ways:
   redirect that issued nothing, came since. A candidate in another page
   waits in the pending register for a cycle of the second kind.
 
-Because F0 does not issue in P0, F1 is empty in P1 and the PMP port to the
-MMU is free for the prefetch. The MMU judges the line with the current
-privilege, as it does a chunk in F1. The ITLB lookup uses the current
-privilege, ``satp`` and ASID. A candidate is dropped, and counted under one
-reason, when:
+Because F0 does not issue in P0, F1 in P1 is empty or keeps its chunk for
+the re-read, so the PMP port to the MMU carries the prefetch line. F1
+takes a PMP answer only in a cycle it passes its chunk on. The MMU judges
+the line with the current privilege, as it does a chunk in F1. The ITLB
+lookup uses the current privilege, ``satp`` and ASID. A candidate is
+dropped, and counted under one reason, when:
 
 .. list-table::
    :header-rows: 1
@@ -201,8 +208,8 @@ reason, when:
    * - P1
      - PMP refuses execute of any of the line's first four granules
      - PMP
-   * - P2
-     - no miss buffer may be taken (below), or a fill ended in P1
+   * - P1
+     - a fill ends, which may have written the line after P0 read the tags
      - other
    * - any
      - replaced by a newer candidate, a hint arriving with a next-line
@@ -221,10 +228,18 @@ P2 allocates a miss buffer for the line when all of these hold:
 
 * one buffer is idle and the other holds no prefetch (requesting, filling
   or holding an error);
-* F2 holds no chunk, so no demand miss can allocate in that cycle;
+* no demand miss allocates a buffer in that cycle;
 * no demand miss is waiting for a buffer (a miss that found both buffers
-  busy, until it allocates or a redirect comes);
-* no fill ended in P1, since the tags read in P0 may then be stale.
+  busy, until it allocates or a redirect comes).
+
+Until then the candidate waits in P2, and P0 starts no probe. The pending
+register takes new candidates meanwhile as before. A waiting candidate is
+cleared by a redirect, SFENCE.VMA or FENCE.I like any other. If a buffer
+takes its line in the meantime, for a demand miss, the candidate ends as
+already cached. A fill that ends while it waits cannot be of its line,
+because a buffer holding the line is busy in the cycle its fill ends and
+ends the candidate first. A candidate that waits behind a prefetch buffer
+holding an error is cleared by the redirect that clears the error.
 
 At most one prefetch is in flight, so a demand miss finds a buffer whenever
 no other demand fill is outstanding. The fill takes the first invalid way of
@@ -237,11 +252,12 @@ allocates its own buffer.
 The prefetcher adds no compare port. The ITLB and the PMP port are shared,
 and the page of the last issued chunk is read from F1's registers. Its own
 state is the pending line (58 bits), the P1 physical line (42 bits), the
-stage valid bits, the chosen way, a round-robin way, the page-valid and
-demand-waiting bits and a prefetch and a kill bit per miss buffer. In
-``make synth-unit UNIT=ifu`` the IFU has 5,792 flops and 16,670 um2 against
-5,766 flops and 16,502 um2 with the prefetcher it replaces. The worst path,
-309 ps inside 2.5 ns, ends at the pending line.
+stage valid bits, the re-read bit, the chosen way, a round-robin way, the
+page-valid and demand-waiting bits and a prefetch and a kill bit per miss
+buffer. In ``make synth-unit UNIT=ifu`` the IFU has 6,620 flops and 17,244
+um2, against as many flops and 17,233 um2 before a candidate could wait in
+P2 and F1's row be read again. The worst path starts and ends at the fetch
+address, with 335 ps of slack in 2.5 ns.
 
 Race with a redirect
 ~~~~~~~~~~~~~~~~~~~~
@@ -375,8 +391,9 @@ Known limits
   as a demand miss on an allowed chunk can fetch them, and fetch checks
   PMP again when it reads the line.
 * With translation on, a candidate outside the page of the last fetched
-  chunk waits until F0 waits for a fill or is stopped. While fetch streams
-  from hits, such candidates are replaced by newer ones and dropped.
+  chunk waits until F0 waits for a fill or is stopped, also while the IDU
+  holds fetch. While fetch streams from hits, such candidates are replaced
+  by newer ones and dropped.
 * One candidate is pending at a time, so a hint is often replaced by the
   next before it is probed.
 * The 512-deep data arrays are mapped to macros by the RAM wrapper's tiling.
@@ -407,10 +424,12 @@ is followed by that granule's fault, FENCE.I order, that reads never meet
 fills. For prefetch it asserts that a probe takes only an idle array and,
 in its turn at the ITLB, an allowed translation of its own address, or
 else the page of the last issued chunk, that only F0's address asks for a
-walk, that every prefetch line was translated and found clean by PMP and
-outside I/O space exactly two and one cycles before its request, that a
-prefetch takes a buffer only with one idle, no other prefetch buffer in use, F2
-empty, no demand miss waiting or allocating and no fence or redirect, that
+walk, that a probe beside a chunk held in F1 comes with no buffer
+requesting or filling and is followed by the re-read of F1's row with F1
+held and no fill, that every prefetch line was translated by the last probe
+and found clean by PMP and outside I/O space in the cycle after it, that a
+prefetch takes a buffer only with one idle, no other prefetch buffer in
+use, no demand miss waiting or allocating and no fence or redirect, that
 it never requests a line a buffer holds, and that a prefetch buffer in
 flight at a FENCE.I or SFENCE.VMA writes neither data nor tags from that
 cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
@@ -422,11 +441,11 @@ cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
    * - Run (seed 1, 40,000 cycles, ``make test-units``)
      - Result
    * - Packets checked
-     - 7,409, of them 870 with a prediction and 137 faults
+     - 7,223, of them 856 with a prediction and 122 faults
    * - Line requests
-     - 1,972, of them 50 with an error
+     - 2,121, of them 68 with an error
    * - Prefetch fills (hints and next lines)
-     - 826
+     - 1,045
    * - FENCE.I
      - 10 requested, 10 done
    * - Packets with the IDU always ready
