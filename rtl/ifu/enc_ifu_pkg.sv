@@ -70,7 +70,7 @@ package enc_ifu_pkg;
     logic       no_exec;
     logic       pmp;
     logic       cached;
-    logic [4:0] other;
+    logic [5:0] other;
   } prefetch_drop_t;
 
   typedef enum logic [1:0] {

@@ -53,14 +53,20 @@ module enc_ifu_prefetch
   // ==========================================================================
   // PENDING CANDIDATE
   // ==========================================================================
-  // A next line wins over a hint of the same cycle, and the newest
-  // candidate replaces a waiting one. The BPU repeats a target around a
-  // loop, so a hint for the pending line is merged with it.
-  logic   pending_q;
-  logic   pending_next_q;
-  vline_t pending_line_q;
+  // One next line and one hint wait side by side, each replaced by the
+  // newest of its kind, and P0 takes the next line first. The BPU repeats a
+  // target around a loop, so a hint for a pending line is merged with it.
+  logic   next_wait_q;
+  vline_t next_wait_line_q;
+  logic   hint_wait_q;
+  vline_t hint_wait_line_q;
+  vline_t hint_line;
+  logic   pick_next;
+  logic   pending;
+  vline_t pending_line;
   logic   merge;
-  logic   load;
+  logic   load_next;
+  logic   load_hint;
   logic   same_page;
   logic   p1_q;
   logic   p2_q;
@@ -69,12 +75,18 @@ module enc_ifu_prefetch
   logic   f1_held;
   logic   fill_quiet;
 
-  assign merge = pending_q && (hint_i.addr[VADDR_W-1:LINE_OFF_W] == pending_line_q);
-  assign load = (next_valid_i || (hint_i.valid && !merge)) && !clear;
+  assign hint_line = hint_i.addr[VADDR_W-1:LINE_OFF_W];
+  assign merge = (hint_wait_q && (hint_line == hint_wait_line_q))
+                 || (next_wait_q && (hint_line == next_wait_line_q));
+  assign load_next = next_valid_i && !clear;
+  assign load_hint = hint_i.valid && !merge && !clear;
+  assign pick_next = next_wait_q;
+  assign pending = next_wait_q || hint_wait_q;
+  assign pending_line = pick_next ? next_wait_line_q : hint_wait_line_q;
 
   // Outside its turn at the ITLB a candidate may only use the page of the
   // last chunk F0 issued, held in F1's registers
-  assign same_page = page_valid_i && (pending_line_q[VADDR_W-1:12] == page_vpn_i);
+  assign same_page = page_valid_i && (pending_line[VADDR_W-1:12] == page_vpn_i);
 
   // A probe beside a chunk that F1 holds overwrites the array output F1
   // compares, so F1's row is read again in P1 and F1 stays put until then.
@@ -91,26 +103,37 @@ module enc_ifu_prefetch
 
   assign f1_free = !f1_valid_i || f1_move_i;
   assign f1_held = f1_valid_i && !f1_move_i && fill_quiet;
-  assign p0 = pending_q && slot_i && (f1_free || f1_held) && (turn_i || !translate_i || same_page)
+  assign p0 = pending && slot_i && (f1_free || f1_held) && (turn_i || !translate_i || same_page)
               && !clear && !p1_q && !p2_q;
-  assign lookup_addr_o = {pending_line_q, LINE_OFF_W'(0)};
+  assign lookup_addr_o = {pending_line, LINE_OFF_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
+      next_wait_q <= 1'b0;
+      hint_wait_q <= 1'b0;
     end else if (clear) begin
-      pending_q <= 1'b0;
-    end else if (load) begin
-      pending_q <= 1'b1;
-    end else if (p0) begin
-      pending_q <= 1'b0;
+      next_wait_q <= 1'b0;
+      hint_wait_q <= 1'b0;
+    end else begin
+      if (load_next) begin
+        next_wait_q <= 1'b1;
+      end else if (p0 && pick_next) begin
+        next_wait_q <= 1'b0;
+      end
+      if (load_hint) begin
+        hint_wait_q <= 1'b1;
+      end else if (p0 && !pick_next) begin
+        hint_wait_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      pending_next_q <= next_valid_i;
-      pending_line_q <= next_valid_i ? next_line_i : hint_i.addr[VADDR_W-1:LINE_OFF_W];
+    if (load_next) begin
+      next_wait_line_q <= next_line_i;
+    end
+    if (load_hint) begin
+      hint_wait_line_q <= hint_line;
     end
   end
 
@@ -124,13 +147,13 @@ module enc_ifu_prefetch
   logic             p0_other;
   logic [PPN_W-1:0] ppn;
 
-  assign above_range  = pending_line_q[VADDR_W-1:PADDR_W] != '0;
+  assign above_range  = pending_line[VADDR_W-1:PADDR_W] != '0;
   assign p0_itlb_miss = turn_i && translate_i && !known_i;
   assign p0_no_exec   = turn_i && translate_i && known_i && no_exec_i;
   assign p0_other     = translate_i ? (turn_i && known_i && fault_i && !no_exec_i) : above_range;
   assign probe_o      = p0 && !p0_itlb_miss && !p0_no_exec && !p0_other;
-  assign ppn          = !translate_i ? pending_line_q[PADDR_W-1:12] : (turn_i ? ppn_i : page_ppn_i);
-  assign probe_row_o  = reread_o ? f1_row_i : {ppn[0], pending_line_q[11:LINE_OFF_W], LINE_CHUNK_W'(0)};
+  assign ppn          = !translate_i ? pending_line[PADDR_W-1:12] : (turn_i ? ppn_i : page_ppn_i);
+  assign probe_row_o  = reread_o ? f1_row_i : {ppn[0], pending_line[11:LINE_OFF_W], LINE_CHUNK_W'(0)};
 
   // ==========================================================================
   // P1: TAG COMPARE, PMP AND I/O
@@ -161,8 +184,8 @@ module enc_ifu_prefetch
 
   always_ff @(posedge clk_i) begin
     if (probe_o) begin
-      next_q <= pending_next_q;
-      line_q <= {ppn, pending_line_q[11:LINE_OFF_W]};
+      next_q <= pick_next;
+      line_q <= {ppn, pending_line[11:LINE_OFF_W]};
     end
   end
 
@@ -270,9 +293,10 @@ module enc_ifu_prefetch
                        || (p2_q && !clear && busy_line);
     drop_o.other[0]  = p0 && p0_other;
     drop_o.other[1]  = (p1_q && (clear || io || (!refused && !hit && miss_done_i))) || (p2_q && clear);
-    drop_o.other[2]  = pending_q && !p0 && (clear || load);
-    drop_o.other[3]  = hint_i.valid && (clear || (next_valid_i && !merge));
+    drop_o.other[2]  = next_wait_q && !(p0 && pick_next) && (clear || load_next);
+    drop_o.other[3]  = hint_wait_q && !(p0 && !pick_next) && (clear || load_hint);
     drop_o.other[4]  = next_valid_i && clear;
+    drop_o.other[5]  = hint_i.valid && clear;
   end
 
 endmodule
