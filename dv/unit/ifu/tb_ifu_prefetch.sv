@@ -1017,8 +1017,8 @@ module tb_ifu_prefetch;
   // page. F2 sees the chunk no earlier than two cycles after the redirect,
   // and a hint outside the page of the last fetched chunk is translated only
   // once F0 waits for the fill, so the hint still waits when the demand miss
-  // names its next line, which replaces it or is kept over it in the same
-  // cycle.
+  // names its next line. The two wait side by side, the next line is probed
+  // first, and the hint is requested once the next line's fill has ended.
   task automatic hint_under_miss_case(int distance, logic [63:0] demand_va, logic [63:0] hint_va);
     line_t line;
 
@@ -1035,7 +1035,8 @@ module tb_ifu_prefetch;
       step();
     end
     send_hint(hint_va);
-    hints_dropped++;
+    expect_line(line);
+    hints_fetched++;
     while (!stop_seen && cycle < phase_start + int'(PATH_LIMIT)) begin
       step();
     end
@@ -2157,7 +2158,7 @@ module tb_ifu_prefetch;
     redirect_in_fill_case(page_va(1) + 64'ha00);
     busy_case(page_va(0) + 64'h800, page_va(0) + 64'h900);
     hint_under_miss_case(1, page_va(0) + 64'h200, page_va(1) + 64'h780);
-    hint_under_miss_case(2, page_va(0) + 64'h300, page_va(1) + 64'h780);
+    hint_under_miss_case(2, page_va(0) + 64'h300, page_va(1) + 64'h3c0);
     prefetch_error_case(page_va(0) + 64'h680, page_va(0) + 64'h740);
     demand_beside_prefetch_case(page_va(0) + 64'hc00, page_va(0) + 64'hd00);
     demand_latency_case(page_va(1) + 64'h740, page_va(1) + 64'h800, page_va(0) + 64'h700);
