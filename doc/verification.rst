@@ -1569,20 +1569,20 @@ of ``c_prefetch_pmp`` as its ``dropped_pmp``, 285 in all.
      - ``next_line``
    * - ``s_sv39.grouped``
      - 71
-     - 23
-     - 37
+     - 22
+     - 44
    * - ``s_sv39.scalar``
      - 72
-     - 26
-     - 40
+     - 23
+     - 45
    * - ``u_bare.grouped``
      - 71
-     - 22
-     - 34
+     - 21
+     - 41
    * - ``u_bare.scalar``
      - 71
-     - 23
-     - 34
+     - 19
+     - 43
 
 The monitor does not tell a refused next line from a refused hint. We
 separated them once with a copy of the testbench, not kept, that printed
@@ -3317,9 +3317,10 @@ Cases
   F2 holding hits and both buffers idle, must be requested during the
   hold. The packets after the hold are checked as everywhere, which shows
   that F1 got its own row back after the probe.
-* A hint one or two cycles after the redirect of a demand miss is dropped,
-  because the miss's next line replaces it or is kept over it in the same
-  cycle. F2 sees the chunk two cycles after the redirect at the earliest.
+* A hint one or two cycles after the redirect of a demand miss waits
+  beside the miss's next line, which is probed first, and is requested once
+  the next line's prefetch fill has ended. F2 sees the chunk two cycles
+  after the redirect at the earliest.
 * A prefetch fill with an error beat installs nothing, and the next demand
   fetch of the line requests it and takes no fault. A demand miss that
   waits for such a fill takes the error as an access fault. When an
@@ -3405,10 +3406,9 @@ Not covered
 * The P1 drop of a candidate whose P1 meets the end of a fill, which no
   directed case forces.
 * Sv48, 1 GiB pages and pieces of 512 GiB pages.
-* A hint arriving later than two cycles after a demand miss's redirect,
-  whose fate depends on when P0 takes the next line. The allocation cycle
-  is not visible at the ports, so whether a hint ever met a next line in
-  the same cycle is not known.
+* A hint that arrives in the same cycle as a demand miss's next line. The
+  allocation cycle is not visible at the ports, so whether a hint ever met
+  a next line in that cycle is not known.
 * A killed fill whose first beat invalidated a valid line, because no set
   is full.
 * A line whose later granules PMP refuses, which the note allows to be
@@ -3431,20 +3431,20 @@ Results
    * - Count
      - Value
    * - Cycles, phases
-     - 27,792 and 102
+     - 29,735 and 102
    * - Packets checked
-     - 1,554, of them 554 faults
+     - 1,842, of them 625 faults
    * - Line requests, walks
-     - 714 and 131
+     - 817 and 121
    * - Hints
-     - 2,350, of them 32 requested and 30 dropped in the directed cases
+     - 2,294, of them 34 requested and 28 dropped in the directed cases
    * - Next lines in the directed cases
-     - 40 requested, 6 dropped
+     - 39 requested, 6 dropped
    * - Demand miss to line request, without and with a prefetch fill out
      - 4 and 4 cycles
    * - Random rounds
-     - 221 fetches (29 to refused pages), 45 FENCE.I with 5 lines fetched
-       again, 67 SFENCE.VMA with 31 page moves
+     - 243 fetches (20 to refused pages), 56 FENCE.I with 17 lines fetched
+       again, 64 SFENCE.VMA with 36 page moves
    * - Errors
      - none
 

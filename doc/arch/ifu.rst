@@ -134,12 +134,12 @@ sequential virtual line (a next-line candidate). Both are virtual line
 addresses and go through the same steps, so a prefetch is checked exactly
 as demand fetch would be, in translated and untranslated fetch alike.
 
-We keep one candidate in a pending register. A newer candidate replaces a
-waiting one, and in a cycle with both a hint and a next-line candidate the
-next-line candidate is kept. A hint for the line already pending is merged
-with it and is not a candidate of its own, because the BPU sends the same
-target on every turn of a loop. A candidate then passes three stages, one
-candidate at a time, and a new probe starts only when P1 and P2 are empty.
+We keep two pending candidates, the latest next line and the latest hint.
+A newer candidate replaces a waiting one of its own kind, and P0 takes the
+next line first. A hint for a line already pending is merged with it and is
+not a candidate of its own, because the BPU sends the same target on every
+turn of a loop. A candidate then passes three stages, one candidate at a
+time, and a new probe starts only when P1 and P2 are empty.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +148,7 @@ candidate at a time, and a new probe starts only when P1 and P2 are empty.
      - Work
    * - P0
      - Translation of the candidate and, if fetch may use the page, tag
-       read of the physical set. The candidate leaves the pending register.
+       read of the physical set. The candidate stops pending.
    * - P1
      - Tag compare, PMP check of the line's first 16 bytes and I/O check.
    * - P2
@@ -176,7 +176,7 @@ costs one cycle of fetch. P0 translates the candidate in one of three ways:
   chunk F0 issued takes that chunk's translation from F1's registers, if
   that chunk was translated without a fault and no SFENCE.VMA, and no
   redirect that issued nothing, came since. A candidate in another page
-  waits in the pending register for a cycle of the second kind.
+  stays pending until a cycle of the second kind.
 
 Because F0 does not issue in P0, F1 in P1 is empty or keeps its chunk for
 the re-read, so the PMP port to the MMU carries the prefetch line. F1
@@ -212,8 +212,8 @@ dropped, and counted under one reason, when:
      - a fill ends, which may have written the line after P0 read the tags
      - other
    * - any
-     - replaced by a newer candidate, a hint arriving with a next-line
-       candidate, or cleared by a redirect, SFENCE.VMA or FENCE.I
+     - replaced by a newer candidate of its kind, or cleared by a
+       redirect, SFENCE.VMA or FENCE.I
      - other
 
 The I/O and PMP checks come before the cache check. A candidate whose line
@@ -232,8 +232,8 @@ P2 allocates a miss buffer for the line when all of these hold:
 * no demand miss is waiting for a buffer (a miss that found both buffers
   busy, until it allocates or a redirect comes).
 
-Until then the candidate waits in P2, and P0 starts no probe. The pending
-register takes new candidates meanwhile as before. A waiting candidate is
+Until then the candidate waits in P2, and P0 starts no probe. New
+candidates still become pending meanwhile. A waiting candidate is
 cleared by a redirect, SFENCE.VMA or FENCE.I like any other. If a buffer
 takes its line in the meantime, for a demand miss, the candidate ends as
 already cached. A fill that ends while it waits cannot be of its line,
@@ -251,19 +251,19 @@ allocates its own buffer.
 
 The prefetcher adds no compare port. The ITLB and the PMP port are shared,
 and the page of the last issued chunk is read from F1's registers. Its own
-state is the pending line (58 bits), the P1 physical line (42 bits), the
-stage valid bits, the re-read bit, the chosen way, a round-robin way, the
-page-valid and demand-waiting bits and a prefetch and a kill bit per miss
-buffer. In ``make synth-unit UNIT=ifu`` the IFU has 6,620 flops and 17,244
-um2, against as many flops and 17,233 um2 before a candidate could wait in
-P2 and F1's row be read again. The worst path starts and ends at the fetch
-address, with 335 ps of slack in 2.5 ns.
+state is the two pending lines (58 bits each), the P1 physical line (42
+bits), the stage valid bits, the re-read bit, the chosen way, a round-robin
+way, the page-valid and demand-waiting bits and a prefetch and a kill bit
+per miss buffer. In ``make synth-unit UNIT=ifu`` the IFU has 6,679 flops
+and 17,279 um2, against 6,620 flops and 17,233 um2 with one pending
+candidate, no wait in P2 and no re-read of F1's row. The worst path starts
+and ends at the fetch address, with 312 ps of slack in 2.5 ns.
 
 Race with a redirect
 ~~~~~~~~~~~~~~~~~~~~
 
-A redirect in cycle N clears the pending candidate, P1 and P2 at the end of
-cycle N, and a hint arriving in cycle N is dropped. No probe and no
+A redirect in cycle N clears the pending candidates, P1 and P2 at the end
+of cycle N, and a candidate arriving in cycle N is dropped. No probe and no
 allocation happen in cycle N. A prefetch fill already allocated continues
 and is installed, because its line was checked under the translation and
 privilege in force when it was requested and demand fetch checks again when
@@ -273,7 +273,7 @@ Race with FENCE.I
 ~~~~~~~~~~~~~~~~~
 
 In every cycle in which ``gct_ifu_fence_i_i`` is high, the pending
-candidate, P1 and P2 are cleared and no probe or allocation happens. A
+candidates, P1 and P2 are cleared and no probe or allocation happens. A
 prefetch buffer that is requesting or filling in such a cycle is killed in
 that same cycle. A killed buffer still sends its request and takes its four
 beats, but writes neither tags nor data and keeps no error, so a fill
@@ -289,7 +289,7 @@ Race with SFENCE.VMA
 
 In the cycle ``mmu_ifu_sfence_i.valid`` is high (cycle N), the ITLB entries
 the fence names are removed at the end of the cycle. Whatever the fence's
-address and ASID, the pending candidate, P1 and P2 are cleared, no probe or
+address and ASID, the pending candidates, P1 and P2 are cleared, no probe or
 allocation happens in cycle N, and every prefetch buffer that is requesting
 or filling is killed as for FENCE.I, from cycle N on. A last beat arriving
 in cycle N is therefore not installed. A prefetch can thus never be
@@ -394,8 +394,8 @@ Known limits
   chunk waits until F0 waits for a fill or is stopped, also while the IDU
   holds fetch. While fetch streams from hits, such candidates are replaced
   by newer ones and dropped.
-* One candidate is pending at a time, so a hint is often replaced by the
-  next before it is probed.
+* One hint is pending at a time, so a hint is often replaced by the next
+  hint before it is probed.
 * The 512-deep data arrays are mapped to macros by the RAM wrapper's tiling.
 
 Verification
@@ -441,11 +441,11 @@ cycle on. ``make test-units`` runs the test with the unit's RTL and checker.
    * - Run (seed 1, 40,000 cycles, ``make test-units``)
      - Result
    * - Packets checked
-     - 7,223, of them 856 with a prediction and 122 faults
+     - 7,244, of them 865 with a prediction and 136 faults
    * - Line requests
-     - 2,121, of them 68 with an error
+     - 2,146, of them 94 with an error
    * - Prefetch fills (hints and next lines)
-     - 1,045
+     - 1,056
    * - FENCE.I
      - 10 requested, 10 done
    * - Packets with the IDU always ready
