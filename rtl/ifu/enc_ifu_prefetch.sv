@@ -12,6 +12,9 @@ module enc_ifu_prefetch
   input  logic                                        sfence_i,
   input  logic                                        fence_i,
   input  logic                                        slot_i,
+  input  logic                                        f1_valid_i,
+  input  logic                                        f1_move_i,
+  input  ic_row_t                                     f1_row_i,
   input  logic                                        turn_i,
   input  logic                                        page_valid_i,
   input  logic           [VADDR_W-1:12]               page_vpn_i,
@@ -23,6 +26,7 @@ module enc_ifu_prefetch
   input  logic                                        no_exec_i,
   input  logic           [PPN_W-1:0]                  ppn_i,
   output logic                                        probe_o,
+  output logic                                        reread_o,
   output ic_row_t                                     probe_row_o,
   input  ic_tag_t        [ IC_WAYS-1:0]               tag_i,
   output pmp_req_t                                    pmp_o,
@@ -32,7 +36,7 @@ module enc_ifu_prefetch
   input  logic           [NUM_MISS-1:0][IC_WAY_W-1:0] miss_way_i,
   input  logic           [NUM_MISS-1:0]               miss_prefetch_i,
   input  logic                                        miss_done_i,
-  input  logic                                        f2_busy_i,
+  input  logic                                        demand_alloc_i,
   input  logic                                        demand_wait_i,
   output logic                                        alloc_o,
   output logic                                        alloc_next_o,
@@ -49,45 +53,87 @@ module enc_ifu_prefetch
   // ==========================================================================
   // PENDING CANDIDATE
   // ==========================================================================
-  // A next line wins over a hint of the same cycle, and the newest
-  // candidate replaces a waiting one. The BPU repeats a target around a
-  // loop, so a hint for the pending line is merged with it.
-  logic   pending_q;
-  logic   pending_next_q;
-  vline_t pending_line_q;
+  // One next line and one hint wait side by side, each replaced by the
+  // newest of its kind, and P0 takes the next line first. The BPU repeats a
+  // target around a loop, so a hint for a pending line is merged with it.
+  logic   next_wait_q;
+  vline_t next_wait_line_q;
+  logic   hint_wait_q;
+  vline_t hint_wait_line_q;
+  vline_t hint_line;
+  logic   pick_next;
+  logic   pending;
+  vline_t pending_line;
   logic   merge;
-  logic   load;
+  logic   load_next;
+  logic   load_hint;
   logic   same_page;
   logic   p1_q;
   logic   p2_q;
   logic   p0;
+  logic   f1_free;
+  logic   f1_held;
+  logic   fill_quiet;
 
-  assign merge = pending_q && (hint_i.addr[VADDR_W-1:LINE_OFF_W] == pending_line_q);
-  assign load = (next_valid_i || (hint_i.valid && !merge)) && !clear;
+  assign hint_line = hint_i.addr[VADDR_W-1:LINE_OFF_W];
+  assign merge = (hint_wait_q && (hint_line == hint_wait_line_q))
+                 || (next_wait_q && (hint_line == next_wait_line_q));
+  assign load_next = next_valid_i && !clear;
+  assign load_hint = hint_i.valid && !merge && !clear;
+  assign pick_next = next_wait_q;
+  assign pending = next_wait_q || hint_wait_q;
+  assign pending_line = pick_next ? next_wait_line_q : hint_wait_line_q;
 
   // Outside its turn at the ITLB a candidate may only use the page of the
   // last chunk F0 issued, held in F1's registers
-  assign same_page = page_valid_i && (pending_line_q[VADDR_W-1:12] == page_vpn_i);
-  assign p0 = pending_q && slot_i && (turn_i || !translate_i || same_page) && !clear
-              && !p1_q && !p2_q;
-  assign lookup_addr_o = {pending_line_q, LINE_OFF_W'(0)};
+  assign same_page = page_valid_i && (pending_line[VADDR_W-1:12] == page_vpn_i);
+
+  // A probe beside a chunk that F1 holds overwrites the array output F1
+  // compares, so F1's row is read again in P1 and F1 stays put until then.
+  // No buffer may be requesting or filling, so that no fill writes the
+  // arrays in that cycle.
+  always_comb begin
+    fill_quiet = 1'b1;
+    for (int index = 0; index < NUM_MISS; index++) begin
+      if (miss_state_i[index] inside {MISS_REQUEST, MISS_FILL}) begin
+        fill_quiet = 1'b0;
+      end
+    end
+  end
+
+  assign f1_free = !f1_valid_i || f1_move_i;
+  assign f1_held = f1_valid_i && !f1_move_i && fill_quiet;
+  assign p0 = pending && slot_i && (f1_free || f1_held) && (turn_i || !translate_i || same_page)
+              && !clear && !p1_q && !p2_q;
+  assign lookup_addr_o = {pending_line, LINE_OFF_W'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
+      next_wait_q <= 1'b0;
+      hint_wait_q <= 1'b0;
     end else if (clear) begin
-      pending_q <= 1'b0;
-    end else if (load) begin
-      pending_q <= 1'b1;
-    end else if (p0) begin
-      pending_q <= 1'b0;
+      next_wait_q <= 1'b0;
+      hint_wait_q <= 1'b0;
+    end else begin
+      if (load_next) begin
+        next_wait_q <= 1'b1;
+      end else if (p0 && pick_next) begin
+        next_wait_q <= 1'b0;
+      end
+      if (load_hint) begin
+        hint_wait_q <= 1'b1;
+      end else if (p0 && !pick_next) begin
+        hint_wait_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      pending_next_q <= next_valid_i;
-      pending_line_q <= next_valid_i ? next_line_i : hint_i.addr[VADDR_W-1:LINE_OFF_W];
+    if (load_next) begin
+      next_wait_line_q <= next_line_i;
+    end
+    if (load_hint) begin
+      hint_wait_line_q <= hint_line;
     end
   end
 
@@ -101,13 +147,13 @@ module enc_ifu_prefetch
   logic             p0_other;
   logic [PPN_W-1:0] ppn;
 
-  assign above_range  = pending_line_q[VADDR_W-1:PADDR_W] != '0;
+  assign above_range  = pending_line[VADDR_W-1:PADDR_W] != '0;
   assign p0_itlb_miss = turn_i && translate_i && !known_i;
   assign p0_no_exec   = turn_i && translate_i && known_i && no_exec_i;
   assign p0_other     = translate_i ? (turn_i && known_i && fault_i && !no_exec_i) : above_range;
   assign probe_o      = p0 && !p0_itlb_miss && !p0_no_exec && !p0_other;
-  assign ppn          = !translate_i ? pending_line_q[PADDR_W-1:12] : (turn_i ? ppn_i : page_ppn_i);
-  assign probe_row_o  = {ppn[0], pending_line_q[11:LINE_OFF_W], LINE_CHUNK_W'(0)};
+  assign ppn          = !translate_i ? pending_line[PADDR_W-1:12] : (turn_i ? ppn_i : page_ppn_i);
+  assign probe_row_o  = reread_o ? f1_row_i : {ppn[0], pending_line[11:LINE_OFF_W], LINE_CHUNK_W'(0)};
 
   // ==========================================================================
   // P1: TAG COMPARE, PMP AND I/O
@@ -118,23 +164,28 @@ module enc_ifu_prefetch
   logic                io;
   logic                refused;
   logic                pass;
-  logic                filled_q;
   logic [IC_WAY_W-1:0] victim_q;
   logic [IC_WAY_W-1:0] victim;
   logic [IC_WAY_W-1:0] way_q;
+  logic                reread_q;
+  logic                wait_p2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_q <= 1'b0;
+      p1_q     <= 1'b0;
+      reread_q <= 1'b0;
     end else begin
-      p1_q <= probe_o;
+      p1_q     <= probe_o;
+      reread_q <= probe_o && f1_valid_i && !f1_move_i;
     end
   end
 
+  assign reread_o = reread_q;
+
   always_ff @(posedge clk_i) begin
     if (probe_o) begin
-      next_q <= pending_next_q;
-      line_q <= {ppn, pending_line_q[11:LINE_OFF_W]};
+      next_q <= pick_next;
+      line_q <= {ppn, pending_line[11:LINE_OFF_W]};
     end
   end
 
@@ -154,18 +205,17 @@ module enc_ifu_prefetch
     end
   end
 
-  // The MMU's answer also refuses I/O space, which is told apart here
+  // The MMU's answer also refuses I/O space, which is told apart here. A
+  // fill that ends in P1 may have written the line after P0 read the tags.
   assign io      = {line_q, LINE_OFF_W'(0)} < IO_LIMIT;
   assign refused = !io && (pmp_fault_i != '0);
-  assign pass    = p1_q && !clear && !io && !refused && !hit;
+  assign pass    = p1_q && !clear && !io && !refused && !hit && !miss_done_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_q     <= 1'b0;
-      filled_q <= 1'b0;
+      p2_q <= 1'b0;
     end else begin
-      p2_q     <= pass;
-      filled_q <= miss_done_i;
+      p2_q <= pass || wait_p2;
     end
   end
 
@@ -179,8 +229,9 @@ module enc_ifu_prefetch
   // P2: ALLOCATION
   // ==========================================================================
   // A prefetch leaves the buffers to demand misses first: it needs an idle
-  // buffer, no other prefetch buffer in use (an error one included), F2
-  // empty and no demand miss waiting
+  // buffer, no other prefetch buffer in use (an error one included), no
+  // demand miss allocating and none waiting. Until then the candidate waits
+  // here, and a fill of its line in the meantime ends it as cached.
   logic                busy_line;
   logic                any_idle;
   logic                prefetch_busy;
@@ -215,8 +266,9 @@ module enc_ifu_prefetch
     end
   end
 
-  assign allowed = any_idle && !prefetch_busy && !f2_busy_i && !demand_wait_i && !filled_q;
+  assign allowed = any_idle && !prefetch_busy && !demand_alloc_i && !demand_wait_i;
   assign alloc_o = p2_q && !clear && !busy_line && allowed;
+  assign wait_p2 = p2_q && !clear && !busy_line && !allowed;
   assign alloc_next_o = next_q;
   assign alloc_line_o = line_q;
   assign alloc_way_o = way;
@@ -240,10 +292,11 @@ module enc_ifu_prefetch
     drop_o.cached    = (p1_q && !clear && !io && !refused && hit)
                        || (p2_q && !clear && busy_line);
     drop_o.other[0]  = p0 && p0_other;
-    drop_o.other[1]  = (p1_q && (clear || io)) || (p2_q && (clear || (!busy_line && !allowed)));
-    drop_o.other[2]  = pending_q && !p0 && (clear || load);
-    drop_o.other[3]  = hint_i.valid && (clear || (next_valid_i && !merge));
+    drop_o.other[1]  = (p1_q && (clear || io || (!refused && !hit && miss_done_i))) || (p2_q && clear);
+    drop_o.other[2]  = next_wait_q && !(p0 && pick_next) && (clear || load_next);
+    drop_o.other[3]  = hint_wait_q && !(p0 && !pick_next) && (clear || load_hint);
     drop_o.other[4]  = next_valid_i && clear;
+    drop_o.other[5]  = hint_i.valid && clear;
   end
 
 endmodule
