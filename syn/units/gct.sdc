@@ -60,6 +60,7 @@ set_output_delay -max 1900 -clock clk -reference_pin $reference_pin [get_ports g
 set_output_delay -max 1870 -clock clk -reference_pin $reference_pin [get_ports gct_head_o]
 set_input_delay  -max 320 -clock clk -reference_pin $reference_pin [get_ports fxu_redirect_i]
 set_output_delay -max 430 -clock clk -reference_pin $reference_pin [get_ports gct_fxu_sys_o]
+set_output_delay -max 1450 -clock clk -reference_pin $reference_pin [get_ports gct_mmu_csr_o]
 set_input_delay  -max 1800 -clock clk -reference_pin $reference_pin [get_ports mmu_gct_csr_rdata_i]
 set_output_delay -max 2110 -clock clk -reference_pin $reference_pin [get_ports gct_flush_o]
 set_output_delay -max 1650 -clock clk -reference_pin $reference_pin [get_ports gct_csr_o]

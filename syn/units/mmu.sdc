@@ -48,6 +48,7 @@ set_max_transition 320 [current_design]
 # PORT BUDGETS OF THIS UNIT
 set_input_delay  -max 850 -clock clk -reference_pin $reference_pin [get_ports gct_csr_i]
 set_input_delay  -max 390 -clock clk -reference_pin $reference_pin [get_ports gct_flush_i]
+set_input_delay  -max 1050 -clock clk -reference_pin $reference_pin [get_ports gct_mmu_csr_i]
 set_output_delay -max 700 -clock clk -reference_pin $reference_pin [get_ports mmu_gct_csr_rdata_o]
 set_input_delay  -max 1660 -clock clk -reference_pin $reference_pin [get_ports lsu_mmu_req_i]
 set_output_delay -max 1320 -clock clk -reference_pin $reference_pin [get_ports mmu_lsu_resp_o]
