@@ -16,6 +16,7 @@ module enc_gct_exc
   input  disp_group_t                     dispatch_group_i,
   input  redirect_t                       redirect_i,
   input  logic                            flush_i,
+  input  logic                            complete_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output exc_record_t                     exc_o
 );

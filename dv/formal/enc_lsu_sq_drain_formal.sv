@@ -69,6 +69,7 @@ module enc_lsu_sq_drain_formal
     .page_i         (page_i),
     .std_i          (std_i),
     .dcu_event_i    ('0),
+    .sta_own_i      ('0),
     .fwd_req_i      ('0),
     .fwd_sq_id_i    ('0),
     .fwd_dw_i       ('0),
@@ -87,7 +88,9 @@ module enc_lsu_sq_drain_formal
     .drain_o        (drain),
     .drain_ready_i  (drain_ready),
     .own_o          (own),
-    .own_ready_i    (1'b1)
+    .own_ready_i    (1'b1),
+    .fault_o        (),
+    .fault_taken_i  (1'b0)
   );
 
   // COMMIT POINT

@@ -15,6 +15,8 @@ module enc_lsu_sq_formal
   input page_rec_t [NUM_LS_PIPES-1:0] page_i,
   input std_t [NUM_FX_PIPES:0]        std_i,
   input line_event_t                  dcu_event_i,
+  input sta_own_t [NUM_LS_PIPES-1:0]  sta_own_i,
+  input logic                         fault_taken_i,
   input logic                         drain_ready_i,
   input logic                         own_ready_i,
   input logic                         watch_i       // follow the first store allocated in this cycle
@@ -61,6 +63,7 @@ module enc_lsu_sq_formal
     .page_i         (page_i),
     .std_i          (std_i),
     .dcu_event_i    (dcu_event_i),
+    .sta_own_i      (sta_own_i),
     .fwd_req_i      ('0),
     .fwd_sq_id_i    ('0),
     .fwd_dw_i       ('0),
@@ -79,7 +82,9 @@ module enc_lsu_sq_formal
     .drain_o        (drain),
     .drain_ready_i  (drain_ready_i),
     .own_o          (own),
-    .own_ready_i    (own_ready_i)
+    .own_ready_i    (own_ready_i),
+    .fault_o        (),
+    .fault_taken_i  (fault_taken_i)
   );
 
   // COMMIT POINT
@@ -188,7 +193,7 @@ module enc_lsu_sq_formal
             ppn_q   <= page_i[p].ppn[1:0];
           end
         end
-        if (head.idx == watch_q && drain.valid && drain_ready_i) begin
+        if (head.idx == watch_q && u_dut.head_next != head) begin
           armed_q <= 1'b0;
         end
         if (flush_i || fxu_redirect_i.valid) begin

@@ -291,6 +291,7 @@ module enc_gct
     .dispatch_group_i (idu_dispatch_i),
     .redirect_i       (fxu_redirect_i),
     .flush_i          (flush_next),
+    .complete_i       (do_complete),
     .exc_o            (exc_q)
   );
 

@@ -193,6 +193,10 @@ module enc_lsu
   lq_search_t [NUM_LS_PIPES-1:0]                 load_search;
   lq_hit_t    [NUM_LS_PIPES-1:0]                 load_hit;
   order_flush_t [NUM_LS_PIPES-1:0]               pipe_order;
+  finish_t    [NUM_LS_PIPES-1:0]                 pipe_finish;
+  sta_own_t   [NUM_LS_PIPES-1:0]                 sta_own;
+  finish_t                                       sq_fault;
+  logic                                          sq_fault_taken;
 
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
     enc_lsu_pipe u_pipe (
@@ -226,6 +230,7 @@ module enc_lsu
       .walk_outcome_o   (walk_outcome[p]),
       .sta_retry_room_i (sta_retry_room[p]),
       .sta_retry_o      (sta_retry[p]),
+      .sta_own_o        (sta_own[p]),
       .lq_flagged_i     (lq_flagged),
       .lq_alone_i       (lq_alone),
       .sq_alone_i       (sq_alone),
@@ -250,7 +255,7 @@ module enc_lsu
       .head_exc_i       (head_exc),
       .head_lost_i      (sq_head_lost[p]),
       .wb_o             (lsu_wb_o[p]),
-      .finish_o         (lsu_gct_finish_o[p]),
+      .finish_o         (pipe_finish[p]),
       .reject_o         (lsu_isu_reject_o[p]),
       .order_o          (pipe_order[p]),
       .train_o          (pipe_train[p]),
@@ -401,6 +406,7 @@ module enc_lsu
     .page_i           (sq_page),
     .std_i            (std_all),
     .dcu_event_i      (dcu_lsu_event_i),
+    .sta_own_i        (sta_own),
     .fwd_req_i        (fwd_req),
     .fwd_sq_id_i      (fwd_sq_id),
     .fwd_dw_i         (fwd_dw),
@@ -420,8 +426,22 @@ module enc_lsu
     .drain_o          (lsu_dcu_drain_o),
     .drain_ready_i    (dcu_lsu_drain_ready_i),
     .own_o            (lsu_dcu_own_o),
-    .own_ready_i      (dcu_lsu_own_ready_i)
+    .own_ready_i      (dcu_lsu_own_ready_i),
+    .fault_o          (sq_fault),
+    .fault_taken_i    (sq_fault_taken)
   );
+
+  // Late store fault on the first finish bus its pipe leaves idle
+  always_comb begin
+    lsu_gct_finish_o = pipe_finish;
+    sq_fault_taken   = 1'b0;
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      if (sq_fault.valid && !sq_fault_taken && !pipe_finish[p].valid) begin
+        lsu_gct_finish_o[p] = sq_fault;
+        sq_fault_taken      = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // ORDERING FLUSH

@@ -37,7 +37,8 @@ module enc_lsu_chk
   input  recycle_t [NUM_LS_PIPES-1:0]       lq_recycle,
   input  recycle_t                          head_recycle,
   input  ls_op_t   [NUM_LS_PIPES-1:0]       lq_recycle_op,
-  input  ls_op_t                            head_recycle_op
+  input  ls_op_t                            head_recycle_op,
+  input  finish_t  [NUM_LS_PIPES-1:0]       pipe_finish
   // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -90,7 +91,12 @@ module enc_lsu_chk
 
     a_reject_or_result :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lsu_isu_reject_o[p] |-> !lsu_wb_o[p].valid && !lsu_gct_finish_o[p].valid);
+      lsu_isu_reject_o[p] |-> !lsu_wb_o[p].valid && !pipe_finish[p].valid);
+
+    // A late store fault takes only a finish bus that its pipe leaves idle
+    a_fault_on_idle_bus :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_finish[p].valid |-> lsu_gct_finish_o[p] == pipe_finish[p]);
 
     // A PTE read, announced four cycles before its A2 with no destination,
     // carries its physical address and asks the MMU nothing

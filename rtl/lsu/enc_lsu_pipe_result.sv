@@ -44,6 +44,7 @@ module enc_lsu_pipe_result
   output outcome_t                  outcome_o,
   output walk_outcome_t             walk_outcome_o,
   output sta_retry_t                sta_retry_o,
+  output sta_own_t                  sta_own_o,
 
   // HEAD OP RESULT
   input  xlen_t                     head_result_i,
@@ -158,6 +159,14 @@ module enc_lsu_pipe_result
     dcu_miss_o.valid = a3_miss_req;
     dcu_miss_o.paddr = {a3_ppn_q, a3_vaddr_q[11:LINE_OFF_W], {LINE_OFF_W{1'b0}}};
     dcu_miss_o.own   = !a3_op_q.load;
+  end
+
+  // Ownership request of the STA, recorded in its SQ entry once taken
+  always_comb begin
+    sta_own_o       = '0;
+    sta_own_o.valid = a3_miss_req && !a3_op_q.load && dcu_miss_i.ack;
+    sta_own_o.idx   = a3_op_q.sq_id.idx;
+    sta_own_o.mshr  = dcu_miss_i.mshr;
   end
 
   // Load outcome into the LQ

@@ -14,6 +14,10 @@ package enc_lsu_pkg;
   localparam int unsigned DEP_CLEAR_W = 14;  // clear every 16,384 cycles
   localparam int unsigned URGENT_WAIT = 8;  // refused drain cycles before urgent
   localparam int unsigned URGENT_CNT_W = 4;
+  // Highest virtual address bit an SQ entry keeps. Every address that passed
+  // translation extends its bit 50 upward: Sv39 and Sv48 sign-extend, and
+  // physical and Sv48x4 guest physical addresses fit in 50 bits.
+  localparam int unsigned KEPT_VADDR_HI = 50;
 
   typedef logic [DW_BYTES-1:0] byte_mask_t;
   typedef logic [LQ_DEPTH-1:0] lq_vec_t;
@@ -137,6 +141,13 @@ package enc_lsu_pkg;
     logic [LSQ_IDX_W-1:0]  block_idx;   // store whose data is awaited
     logic                  fill_err;    // its fill ended with a bus error
   } outcome_t;
+
+  // STA ownership request that the D-cache took in A3, started or joined
+  typedef struct packed {
+    logic                  valid;
+    logic [LSQ_IDX_W-1:0]  idx;
+    logic [MSHR_ID_W-1:0]  mshr;
+  } sta_own_t;
 
   // STA that missed the DTLB, at the end of A3
   typedef struct packed {

@@ -33,10 +33,8 @@ module enc_lsu_sq
   input  page_rec_t [NUM_LS_PIPES-1:0]          page_i,
   // verilator lint_on UNUSEDSIGNAL
   input  std_t      [NUM_FX_PIPES:0]            std_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Store entries ignore which MSHR a fill completes
   input  line_event_t                           dcu_event_i,
-  // verilator lint_on UNUSEDSIGNAL
+  input  sta_own_t  [NUM_LS_PIPES-1:0]          sta_own_i,
 
   // FORWARDING
   input  logic      [NUM_LS_PIPES-1:0]          fwd_req_i,
@@ -62,7 +60,11 @@ module enc_lsu_sq
   output drain_t                                drain_o,
   input  logic                                  drain_ready_i,
   output own_req_t                              own_o,
-  input  logic                                  own_ready_i
+  input  logic                                  own_ready_i,
+
+  // LATE STORE FAULT
+  output finish_t                               fault_o,
+  input  logic                                  fault_taken_i
 );
 
   // ==========================================================================
@@ -91,6 +93,7 @@ module enc_lsu_sq
   sq_vec_t                            alone_q;
   sq_info_t [SQ_DEPTH-1:0]            info_q;
   logic                               own_pending_q;
+  logic                               own_asked_q;    // taken, its MSHR not yet filled
   logic                               own_hold_q;     // request shown, not yet taken
   logic [URGENT_CNT_W-1:0]            refused_q;
   logic                               head_vpn_valid_q;
@@ -98,6 +101,15 @@ module enc_lsu_sq
   logic [VADDR_W-1:OFFSET_W]          head_vpn_q;     // virtual page of the one head op
   acc_ctx_t                           head_ctx_q;
   logic [NUM_LS_PIPES-1:0]            head_lost_q;
+  logic [SQ_DEPTH-1:0][KEPT_VADDR_HI:OFFSET_W] vpn_q;  // virtual page, for a late fault
+  sq_vec_t                            virt_q;
+  sq_vec_t                            own_wait_q;     // A3 ownership request not yet filled
+  logic [SQ_DEPTH-1:0][MSHR_ID_W-1:0] own_mshr_q;
+  sq_vec_t                            bus_err_q;      // that request ended with an error
+  sq_vec_t                            fault_vec;
+  logic [LSQ_IDX_W-1:0]               fault_idx;
+  lsq_id_t                            fault_id;
+  logic                               fault_killed;
 
   // ==========================================================================
   // OCCUPANCY
@@ -108,6 +120,7 @@ module enc_lsu_sq
   sq_vec_t            visible;
   sq_vec_t            live;
   sq_vec_t            allocated;
+  sq_vec_t            committed;
   lsq_id_t [SQ_DEPTH-1:0] entry_id;
 
   assign visible_count = lsq_dist(tail_q, release_q);
@@ -122,6 +135,7 @@ module enc_lsu_sq
       pos_head      = {1'b0, queue_pos(LSQ_IDX_W'(i), head_q.idx)};
       visible[i]    = pos_release < visible_count;
       live[i]       = pos_head < live_count;
+      committed[i]  = pos_head < commit_count;
       allocated[i]  = alloc_i && (pos_release >= visible_count)
                       && (pos_release < visible_count + {3'b000, alloc_count_i});
       entry_id[i].idx  = LSQ_IDX_W'(i);
@@ -133,12 +147,13 @@ module enc_lsu_sq
   // POINTERS
   // ==========================================================================
   logic    drain_fire;
+  logic    head_drop;
   lsq_id_t head_next;
   lsq_id_t commit_next;
   lsq_id_t tail_next;
 
   always_comb begin
-    head_next   = drain_fire ? lsq_add(head_q, (LSQ_IDX_W + 1)'(1)) : head_q;
+    head_next   = (drain_fire || head_drop) ? lsq_add(head_q, (LSQ_IDX_W + 1)'(1)) : head_q;
     commit_next = commit_q;
     if (gct_complete_i.valid) begin
       commit_next = lsq_add(commit_q, (LSQ_IDX_W + 1)'(gct_complete_i.n_stores));
@@ -187,7 +202,12 @@ module enc_lsu_sq
         offset_q[addr_i[p].idx] <= addr_i[p].vaddr[OFFSET_W-1:0];
       end
       if (page_i[p].valid) begin
-        ppn_q[page_i[p].idx] <= page_i[p].ppn;
+        ppn_q[page_i[p].idx]  <= page_i[p].ppn;
+        vpn_q[page_i[p].idx]  <= page_i[p].vpn[KEPT_VADDR_HI:OFFSET_W];
+        virt_q[page_i[p].idx] <= page_i[p].ctx.virt;
+      end
+      if (sta_own_i[p].valid) begin
+        own_mshr_q[sta_own_i[p].idx] <= sta_own_i[p].mshr;
       end
     end
     for (int d = 0; d <= NUM_FX_PIPES; d++) begin
@@ -319,6 +339,8 @@ module enc_lsu_sq
       alone_q      <= '0;
       mask_q       <= '0;
       way_q        <= '0;
+      own_wait_q   <= '0;
+      bus_err_q    <= '0;
     end else begin
       for (int i = 0; i < SQ_DEPTH; i++) begin
         if (dcu_event_i.valid && live[i]) begin
@@ -365,6 +387,23 @@ module enc_lsu_sq
           end
         end
 
+        // Ownership asked in A3. An error that ends its MSHR marks the store.
+        if (fault_taken_i && (fault_idx == LSQ_IDX_W'(i))) begin
+          bus_err_q[i] <= 1'b0;
+        end
+        if (dcu_event_i.valid && dcu_event_i.mshr_valid && own_wait_q[i]
+            && (dcu_event_i.mshr == own_mshr_q[i])) begin
+          own_wait_q[i] <= 1'b0;
+          if (dcu_event_i.err && live[i]) begin
+            bus_err_q[i] <= 1'b1;
+          end
+        end
+        for (int p = 0; p < NUM_LS_PIPES; p++) begin
+          if (sta_own_i[p].valid && (sta_own_i[p].idx == LSQ_IDX_W'(i))) begin
+            own_wait_q[i] <= 1'b1;
+          end
+        end
+
         // Store data of a removed store is dropped by its id
         for (int d = 0; d <= NUM_FX_PIPES; d++) begin
           if (std_i[d].valid && (std_i[d].sq_id == entry_id[i]) && visible[i]) begin
@@ -379,6 +418,8 @@ module enc_lsu_sq
           way_valid_q[i]  <= 1'b0;
           owned_q[i]      <= 1'b0;
           head_op_q[i]    <= 1'b0;
+          own_wait_q[i]   <= 1'b0;
+          bus_err_q[i]    <= 1'b0;
         end
       end
 
@@ -479,11 +520,14 @@ module enc_lsu_sq
   logic                 full;
 
   logic                 head_line_event;
+  logic                 head_fill_event;
   logic                 head_retire;
 
   assign head_idx        = head_q.idx;
   assign head_line_event = dcu_event_i.valid
                            && (event_on_line[head_idx] || event_on_way[head_idx]);
+  assign head_fill_event = dcu_event_i.valid && (dcu_event_i.kind == LINE_FILL)
+                           && event_on_line[head_idx];
 
   // A line event in this cycle may take the way away, so the drain waits
   // A head op has written already when its group completes, so it leaves
@@ -495,6 +539,11 @@ module enc_lsu_sq
                           && !head_line_event && !own_hold_q;
   assign full           = (visible_count == (LSQ_IDX_W + 1)'(SQ_DEPTH));
   assign drain_fire     = (head_ready && drain_ready_i) || head_retire;
+
+  // A committed store whose ownership request ends with a bus error is
+  // discarded, and the D-cache writes the bus error record for it
+  assign head_drop = head_committed && !head_op_q[head_idx] && own_asked_q
+                     && head_fill_event && dcu_event_i.err;
 
   always_comb begin
     drain_o        = '0;
@@ -519,12 +568,14 @@ module enc_lsu_sq
 
   // Ownership for the head
   // A request once shown stays up until it is taken, even if the line
-  // arrives meanwhile, and the head does not drain under it
+  // arrives meanwhile, and the head does not drain under it. No request is
+  // shown while a taken one waits for its MSHR, so the fill that ends it,
+  // error or not, belongs to the head.
   always_comb begin
     own_o       = '0;
     own_o.valid = own_hold_q
                   || (head_committed && ppn_valid_q[head_idx] && !owned_q[head_idx]
-                      && !head_op_q[head_idx] && !own_pending_q);
+                      && !head_op_q[head_idx] && !own_pending_q && !own_asked_q);
     own_o.paddr = {ppn_q[head_idx], offset_q[head_idx][OFFSET_W-1:LINE_OFF_W], {LINE_OFF_W{1'b0}}};
   end
 
@@ -544,6 +595,46 @@ module enc_lsu_sq
     end else if (own_o.valid && own_ready_i) begin
       own_pending_q <= 1'b1;
     end
+  end
+
+  // A request taken in the cycle of a fill event joined no MSHR that the
+  // event ends, so it counts from the next fill on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_asked_q <= 1'b0;
+    end else if (drain_fire || head_drop) begin
+      own_asked_q <= 1'b0;
+    end else if (own_o.valid && own_ready_i) begin
+      own_asked_q <= 1'b1;
+    end else if (head_fill_event) begin
+      own_asked_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // LATE STORE FAULT
+  // ==========================================================================
+  // A store whose A3 ownership request ended with a bus error reports a
+  // store access fault for its slot, which finished already, on a finish bus
+  // that a pipe leaves idle. The GCT drops the report once the group
+  // completes, and the store then stays a completed store.
+  assign fault_vec       = bus_err_q & live & ~committed;
+  assign fault_idx       = first_from(fault_vec, head_q.idx);
+  assign fault_id.idx    = fault_idx;
+  assign fault_id.wrap   = (fault_idx >= head_q.idx) ? head_q.wrap : !head_q.wrap;
+  assign fault_killed    = gct_flush_i.valid
+                           || (fxu_redirect_i.valid
+                               && !lsq_before(fault_id, fxu_redirect_i.sq_id, head_q));
+
+  always_comb begin
+    fault_o           = '0;
+    fault_o.valid     = (|fault_vec) && !fault_killed;
+    fault_o.gct       = info_q[fault_idx].gct;
+    fault_o.slot      = info_q[fault_idx].slot;
+    fault_o.exc       = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
+    fault_o.tval      = {{(VADDR_W - KEPT_VADDR_HI - 1){vpn_q[fault_idx][KEPT_VADDR_HI]}},
+                         vpn_q[fault_idx], offset_q[fault_idx]};
+    fault_o.htrap.gva = virt_q[fault_idx];
   end
 
   // ==========================================================================

@@ -34,7 +34,13 @@ module enc_lsu_sq_chk
   input logic [LSQ_IDX_W-1:0] head_vpn_idx_q,
   input logic [NUM_LS_PIPES-1:0] head_claim,
   input logic [NUM_LS_PIPES-1:0] head_grant,
-  input head_entry_t  head_entry_o
+  input head_entry_t  head_entry_o,
+  input page_rec_t [NUM_LS_PIPES-1:0] page_i,
+  input own_req_t     own_o,
+  input logic         own_asked_q,
+  input logic         head_drop,
+  input logic         head_fill_event,
+  input line_event_t  dcu_event_i
   // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -119,6 +125,34 @@ module enc_lsu_sq_chk
 
   a_own_hold_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni) own_ready_i |=> !own_hold_q);
+
+  // BUS ERRORS
+  // A committed store whose taken ownership request ends in an error fill
+  // leaves the queue and is never asked for again. While a taken request
+  // waits for its MSHR, no other is shown.
+  a_err_drops_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_committed && !head_op_q[head_q.idx] && own_asked_q && head_fill_event
+      && dcu_event_i.err |-> head_drop);
+
+  a_drop_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_drop |=> head_q == lsq_add(
+      past_head_q, (LSQ_IDX_W + 1)'(1)
+  ));
+
+  a_asked_not_shown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    own_asked_q |-> !own_o.valid && !own_hold_q);
+
+  // The kept page bits of every translated store rebuild its virtual
+  // address for a late fault
+  for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_page
+    a_kept_vaddr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      page_i[p].valid && !page_i[p].fault |->
+        (page_i[p].vpn[VADDR_W-1:KEPT_VADDR_HI] == '0)
+        || (page_i[p].vpn[VADDR_W-1:KEPT_VADDR_HI] == '1));
+  end
 
   // FLUSH EXTENT
   a_flush_tail :
