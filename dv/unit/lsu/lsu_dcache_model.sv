@@ -33,6 +33,15 @@ module lsu_dcache_model
   // Percent of refills whose victim gets no invalidation event of its own
   int unsigned silent_victim_rate = 50;
   int unsigned fill_latency = 12;
+  // Lines whose fills end with a bus error after err_latency cycles:
+  // err_line fails every fill, and the err_a3_count lines from err_a3_line
+  // fail only the fills of A3 requests
+  bit          err_lines    = 1'b0;
+  logic [PADDR_W-1:LINE_OFF_W] err_line;
+  logic [PADDR_W-1:LINE_OFF_W] err_a3_line;
+  int unsigned err_a3_count = 64;
+  int unsigned err_latency  = 60;
+  int unsigned err_fills    = 0;
   int unsigned errors       = 0;
   int unsigned stale_drains = 0;
   int unsigned fills        = 0;
@@ -87,6 +96,16 @@ module lsu_dcache_model
       if ((future_state_q[set][w] != MESI_I) && (future_tag_q[set][w] == tag)) begin
         return w;
       end
+    end
+    return -1;
+  endfunction
+
+  function automatic int err_kind(line_t line);
+    if (err_lines && (line == err_line)) begin
+      return 0;
+    end
+    if (err_lines && (line >= err_a3_line) && (line - err_a3_line < line_t'(err_a3_count))) begin
+      return 1;
     end
     return -1;
   endfunction
@@ -301,7 +320,8 @@ module lsu_dcache_model
             mshr_q[m].valid = 1'b1;
             mshr_q[m].line  = lsu_dcu_miss_i[p].paddr[PADDR_W-1:LINE_OFF_W];
             mshr_q[m].own   = lsu_dcu_miss_i[p].own;
-            mshr_q[m].timer = fill_latency + ($urandom % 8);
+            mshr_q[m].timer = (err_kind(mshr_q[m].line) >= 0) ? err_latency
+                                                               : fill_latency + ($urandom % 8);
           end else begin
             mshr_q[m].own = mshr_q[m].own || lsu_dcu_miss_i[p].own;
           end
@@ -316,7 +336,8 @@ module lsu_dcache_model
           end else begin
             bit    err;
             mesi_e state;
-            err   = (($urandom % 100) < err_rate);
+            err   = (($urandom % 100) < err_rate) || (err_kind(mshr_q[m].line) >= 0);
+            err_fills += int'(err_kind(mshr_q[m].line) >= 0);
             state = mshr_q[m].own ? MESI_M
                     : ((($urandom % 100) < shared_rate) ? MESI_S : MESI_E);
             allocate(mshr_q[m].line, state, err, 1'b1, m);
@@ -329,7 +350,8 @@ module lsu_dcache_model
       // Ownership requests of the SQ head
       if (lsu_dcu_own_i.valid && dcu_lsu_own_ready_o) begin
         own_fifo.push_back(lsu_dcu_own_i.paddr[PADDR_W-1:LINE_OFF_W]);
-        own_timer.push_back(fill_latency);
+        own_timer.push_back((err_kind(lsu_dcu_own_i.paddr[PADDR_W-1:LINE_OFF_W]) >= 0)
+                            ? err_latency : fill_latency);
       end
       foreach (own_timer[i]) begin
         if (own_timer[i] > 0) begin
@@ -337,7 +359,12 @@ module lsu_dcache_model
         end
       end
       if ((own_fifo.size() > 0) && (own_timer[0] == 0)) begin
-        allocate(own_fifo.pop_front(), MESI_M, 1'b0, 1'b0, 0);
+        line_t line;
+        bit    err;
+        line = own_fifo.pop_front();
+        err  = (err_kind(line) == 0);
+        err_fills += int'(err);
+        allocate(line, MESI_M, err, 1'b0, 0);
         void'(own_timer.pop_front());
       end
 

@@ -16,6 +16,7 @@ package lsu_model_pkg;
     store_txn_t      drain_queue[$];
     int unsigned     loads_checked;
     int unsigned     stores_drained;
+    int unsigned     stores_discarded;
     int unsigned     errors;
 
     // LR reservation and atomics
@@ -31,6 +32,7 @@ package lsu_model_pkg;
     function new();
       loads_checked   = 0;
       stores_drained  = 0;
+      stores_discarded = 0;
       errors          = 0;
       reserved        = 1'b0;
       atomics_checked = 0;
@@ -80,6 +82,24 @@ package lsu_model_pkg;
       txn.size = size;
       txn.data = data;
       drain_queue.push_back(txn);
+    endfunction
+
+    // The oldest committed store leaves without a drain when its ownership
+    // request ends with a bus error. Its bytes stay in the model, so a test
+    // of it reads nothing back from the line.
+    function void discard_head(longint unsigned line, int unsigned line_off);
+      if (drain_queue.size() == 0) begin
+        errors++;
+        $error("model: store of line %0h discarded with no committed store", line << line_off);
+        return;
+      end
+      if ((drain_queue[0].addr >> line_off) != line) begin
+        errors++;
+        $error("model: store of line %0h discarded while the oldest store is to %0h",
+               line << line_off, drain_queue[0].addr);
+      end
+      void'(drain_queue.pop_front());
+      stores_discarded++;
     endfunction
 
     // An I/O store writes at commit and never drains

@@ -408,6 +408,7 @@ module tb_lsu #(
     bit              hyp;            // HLV or HSV
     bit              hlvx;
     hyp_trap_t       expect_htrap;   // with expect_exc
+    bit              late_fault_ok;  // store that may take a late access fault or complete
   } instr_t;
 
   instr_t prog[$];
@@ -476,6 +477,11 @@ module tb_lsu #(
   int unsigned load_slow;
   int unsigned latency_errors;
   int unsigned exc_seen;
+  int unsigned late_faults;           // store access faults of a finished STA
+  int unsigned late_dropped;          // such faults after the group completed
+  bit          late_bins[2][2][int];  // instructions by error line, faulted or completed
+  bit          head_asked;            // the SQ head's ownership request is out
+  longint unsigned head_asked_line;
   int unsigned resets;
   bit          exc_instr[int];        // instructions that took their expected exception
   bit          review4_done;
@@ -525,6 +531,7 @@ module tb_lsu #(
     in.hyp        = 1'b0;
     in.hlvx       = 1'b0;
     in.expect_htrap = '0;
+    in.late_fault_ok = 1'b0;
     return in;
   endfunction
 
@@ -672,6 +679,20 @@ module tb_lsu #(
     $error("tb: %s (cycle %0d)", msg, cycle);
   endfunction
 
+  // Store access fault that a store reports after its STA finished
+  function automatic bit late_fault(finish_t f);
+    return f.exc.valid && (f.exc.cause == EXC_STORE_ACCESS) && (find_uop(f.gct, f.slot, FU_LD) == null);
+  endfunction
+
+  // Error lines of the bus_error test: one line whose every fill fails,
+  // and a page of lines whose A3 fills fail
+  localparam longint unsigned ERR_LINE_ALL = WINDOW + 64'h5c0;
+  localparam longint unsigned ERR_PAGE_A3  = WINDOW + 64'h8000;
+
+  function automatic int err_line_kind(longint unsigned addr);
+    return ((addr >> 12) == (ERR_PAGE_A3 >> 12)) ? 1 : 0;
+  endfunction
+
   // ==========================================================================
   // RESET OF THE TESTBENCH STATE
   // ==========================================================================
@@ -774,8 +795,35 @@ module tb_lsu #(
         if (u == null) begin
           u = find_uop(finish[p].gct, finish[p].slot, FU_STA);
         end
-        if (u == null) begin
+        if ((u == null) && late_fault(finish[p])) begin
+          // The GCT drops a late fault of a group that completed
+          late_dropped++;
+        end else if (u == null) begin
           fail($sformatf("finish for unknown op gct %0d slot %0d", finish[p].gct, finish[p].slot));
+        end else if (u.finished && (u.fu == FU_STA) && !u.exc.valid && late_fault(finish[p])) begin
+          instr_t in;
+          in = prog[u.instr];
+          late_faults++;
+          u.exc = finish[p].exc;
+          if (!in.expect_exc && !in.late_fault_ok) begin
+            fail($sformatf("late store access fault on instruction %0d", u.instr));
+          end
+          if (finish[p].tval != in.addr) begin
+            fail($sformatf("late fault of instruction %0d with tval %h, expected %h", u.instr,
+                           finish[p].tval, in.addr));
+          end
+          if (finish[p].htrap != in.expect_htrap) begin
+            fail($sformatf("late fault of instruction %0d with GVA %0d, expected %0d", u.instr,
+                           finish[p].htrap.gva, in.expect_htrap.gva));
+          end else if (htrap_expected.exists(u.instr)) begin
+            htrap_ok[u.instr] = 1'b1;
+          end
+          if (in.expect_exc) begin
+            exc_instr[u.instr] = 1'b1;
+          end
+          if (in.late_fault_ok) begin
+            late_bins[err_line_kind(in.addr)][0][u.instr] = 1'b1;
+          end
         end else begin
           if (u.finished) begin
             fail("op finished twice");
@@ -881,6 +929,21 @@ module tb_lsu #(
       model.check_drain({16'h0, drain.paddr}, drain.mask, drain.data);
     end
 
+    // The SQ head's ownership request ends with the next fill of its line,
+    // and the store is discarded when that fill failed. A request taken
+    // beside the fill is younger than it.
+    if (dcu_event.valid && (dcu_event.kind == LINE_FILL) && head_asked
+        && (dcu_event.line == head_asked_line)) begin
+      head_asked = 1'b0;
+      if (dcu_event.err) begin
+        model.discard_head(head_asked_line, LINE_OFF_W);
+      end
+    end
+    if (own.valid && own_ready) begin
+      head_asked      = 1'b1;
+      head_asked_line = own.paddr[PADDR_W-1:LINE_OFF_W];
+    end
+
     // ------------------------------------------------------------------
     // Identifiers of the group dispatched in the cycle that ends
     // ------------------------------------------------------------------
@@ -946,7 +1009,9 @@ module tb_lsu #(
         flush_now = 1'b1;
         foreach (groups[0].uops[u]) begin
           if (groups[0].uops[u].exc.valid && !prog[groups[0].uops[u].instr].expect_exc
-              && (groups[0].uops[u].exc.cause != EXC_FLUSH_SCALAR)) begin
+              && (groups[0].uops[u].exc.cause != EXC_FLUSH_SCALAR)
+              && !(prog[groups[0].uops[u].instr].late_fault_ok
+                   && (groups[0].uops[u].exc.cause == EXC_STORE_ACCESS))) begin
             fail($sformatf("unexpected exception %0d on instruction %0d",
                            groups[0].uops[u].exc.cause, groups[0].uops[u].instr));
           end
@@ -1000,6 +1065,9 @@ module tb_lsu #(
               check_io_sent(op.instr, 1'b1);
             end else if (in.op == MEM_STORE) begin
               model.commit_store(in.addr, in.size, in.data);
+              if (in.late_fault_ok) begin
+                late_bins[err_line_kind(in.addr)][1][op.instr] = 1'b1;
+              end
             end else begin
               if (!op.has_value) begin
                 fail($sformatf("SC or AMO of instruction %0d completes without a value", op.instr));
@@ -1715,6 +1783,57 @@ module tb_lsu #(
         in = mem_instr(KIND_STORE, 64'h0001_0000_8000_0000, 3);
         in.expect_exc = 1'b1; in.expect_cause = EXC_STORE_ACCESS; prog.push_back(in);
       end
+      // Stores to lines whose fills fail: one that completes long before
+      // its A3 fill fails, then stores whose group waits for its data past
+      // the failed fill in each context, then stores whose data arrives
+      // around the failed fill
+      "bus_error": begin
+        csr_state_t hs;
+        csr_state_t guest;
+        hs            = '0;
+        hs.priv       = PRIV_S;
+        hs.ls_priv    = PRIV_S;
+        guest         = '0;
+        guest.priv    = PRIV_M;
+        guest.ls_priv = PRIV_U;
+        guest.ls_virt = 1'b1;
+        prog.push_back(barrier_branch());
+        prog.push_back(mem_instr(KIND_STORE, ERR_LINE_ALL + 8'h08, 3));
+        prog.push_back(mem_instr(KIND_LOAD, WINDOW + 64'h100, 3));
+        prog.push_back(barrier_branch());
+        for (int k = 0; k < 2; k++) begin
+          in = mem_instr(KIND_STORE, (k == 0) ? ERR_LINE_ALL + 8'h10 : ERR_PAGE_A3 + 8'h14, 3 - k);
+          in.data_delay   = 150;
+          in.expect_exc   = 1'b1;
+          in.expect_cause = EXC_STORE_ACCESS;
+          prog.push_back(in);
+          prog.push_back(barrier_branch());
+        end
+        mode_at[prog.size()] = hs;
+        in = hyp_instr(KIND_STORE, ERR_LINE_ALL + 8'h20, 3, 1'b0);
+        in.data_delay = 150;
+        push_hyp(in, hs, EXC_STORE_ACCESS, 1'b1);
+        prog.push_back(barrier_branch());
+        mode_at[prog.size()] = guest;
+        in = mem_instr(KIND_STORE, ERR_PAGE_A3 + 8'h68, 1);
+        in.data_delay = 150;
+        push_hyp(in, guest, EXC_STORE_ACCESS, 1'b1);
+        prog.push_back(barrier_branch());
+        mode_at[prog.size()] = '0;
+        // Each store to the second kind takes a line of its own, which is
+        // missing when its STA runs
+        for (int d = 50; d < 80; d++) begin
+          for (int k = 0; k < 2; k++) begin
+            in = mem_instr(KIND_STORE, (k == 0) ? ERR_LINE_ALL + 64'(8 * (d % 4))
+                                                : ERR_PAGE_A3 + 64'((d - 48) << LINE_OFF_W), 3);
+            in.data_delay    = d;
+            in.late_fault_ok = 1'b1;
+            prog.push_back(in);
+            prog.push_back(barrier_branch());
+          end
+        end
+        prog.push_back(mem_instr(KIND_LOAD, WINDOW + 64'h108, 3));
+      end
       default: begin
         $error("tb: unknown test %s", name);
         errors++;
@@ -1780,6 +1899,11 @@ module tb_lsu #(
       "exceptions": begin
         dcache.err_rate = 100;
       end
+      "bus_error": begin
+        dcache.err_lines   = 1'b1;
+        dcache.err_line    = ERR_LINE_ALL >> LINE_OFF_W;
+        dcache.err_a3_line = ERR_PAGE_A3 >> LINE_OFF_W;
+      end
       default: ;
     endcase
     if ((disjoint_end > 0) && (cycle == 2)) begin
@@ -1834,7 +1958,7 @@ module tb_lsu #(
 
     case (test_name)
       "latency", "review1", "review10", "fwd3", "setpred_miss", "review13", "load_order",
-      "sta_load_race", "disjoint", "atomics", "reject_race": begin
+      "sta_load_race", "disjoint", "atomics", "reject_race", "bus_error": begin
         dcache.bank_rate   = 0;
         dcache.refuse_rate = 0;
         dcache.snoop_rate  = 0;
@@ -2000,6 +2124,20 @@ module tb_lsu #(
       end
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
       "exceptions":   ok &= (exc_instr.size() == 6);
+      "bus_error": begin
+        // Four stores fault precisely, and the data of the race stores
+        // arrives both before and after their failed fill on each line
+        ok &= (exc_instr.size() == 4) && (model.loads_checked == 2)
+              && (model.stores_discarded > 0) && (model.stores_drained > 0);
+        for (int k = 0; k < 2; k++) begin
+          ok &= (late_bins[k][0].size() > 0) && (late_bins[k][1].size() > 0);
+          $display("tb: race stores to lines that fail %s: %0d faulted, %0d completed",
+                   (k == 0) ? "every fill" : "A3 fills", late_bins[k][0].size(),
+                   late_bins[k][1].size());
+        end
+        $display("tb: late faults %0d (%0d after completion), stores discarded %0d",
+                 late_faults, late_dropped, model.stores_discarded);
+      end
       "hypervisor":   ok &= (model.loads_checked > 0);
       "atomics":      ok &= (model.atomics_checked == 17) && (model.loads_checked == 14);
       "io":           ok &= (io_checked > 100) && (interrupts > 5) && (io_sent.size() == 0);
