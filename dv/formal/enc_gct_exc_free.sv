@@ -18,9 +18,11 @@ module enc_gct_exc
   input  logic                            flush_i,
   input  logic                            complete_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output exc_record_t                     exc_o
+  output exc_record_t                     exc_o,
+  output logic                            head_report_o
 );
 
-  assign exc_o = enc_gct_formal.exc_record_i;
+  assign exc_o         = enc_gct_formal.exc_record_i;
+  assign head_report_o = enc_gct_formal.head_report_i;
 
 endmodule

@@ -42,6 +42,7 @@ module enc_gct_formal
   input logic                        csr_irq_wake_i,
   input csr_state_t                  csr_state_i,
   input exc_record_t                 exc_record_i,     // oldest-exception record
+  input logic                        head_report_i,    // head group's report not yet recorded
   input logic                        watch_i           // follow the group dispatched in this cycle
 );
 

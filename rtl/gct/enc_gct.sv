@@ -97,6 +97,7 @@ module enc_gct
   logic                             dispatch;
   logic                             redirect;
   logic                             do_complete;
+  logic                             head_report;
   logic                             flush_next;
   logic                             refetch_next;
   logic                             trap;
@@ -184,6 +185,7 @@ module enc_gct
     .head_fflags_i     (head_fflags),
     .head_pc_i         (fxu_gct_head_pc_i),
     .exc_i             (exc_q),
+    .head_report_i     (head_report),
     .dispatch_i        (dispatch),
     .redirect_i        (redirect),
     .redirect_gct_i    (fxu_redirect_i.gct),
@@ -292,7 +294,8 @@ module enc_gct
     .redirect_i       (fxu_redirect_i),
     .flush_i          (flush_next),
     .complete_i       (do_complete),
-    .exc_o            (exc_q)
+    .exc_o            (exc_q),
+    .head_report_o    (head_report)
   );
 
   // ==========================================================================

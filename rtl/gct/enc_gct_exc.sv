@@ -26,15 +26,17 @@ module enc_gct_exc
   input  logic                            flush_i,
   input  logic                            complete_i,       // head group completes this cycle
 
-  output exc_record_t                     exc_o
+  output exc_record_t                     exc_o,
+  output logic                            head_report_o     // head group's report registered
 );
 
   // Finish and ordering reports are registered for one cycle before they are
   // compared with the record, to keep the buses off the comparison tree. A
   // slot that reports an exception is never marked done, so its group cannot
   // complete while the report is in that register. A late store fault names
-  // a slot that finished already, so a report of the group that completes is
-  // dropped, on the bus and in the register. The FX finish buses carry
+  // a slot that finished already, so its report is dropped when its group
+  // completes in the same cycle, and the head waits while it is in the
+  // register. The FX finish buses carry
   // only system-op verdicts and faults carried from decode, which the two
   // direct reports below already give, so they are not taken here.
   localparam int unsigned FINISH_REPORTS = NUM_LS_PIPES + 1;
@@ -42,7 +44,6 @@ module enc_gct_exc
 
   exc_record_t       report [FINISH_REPORTS];
   exc_record_t       report_q [FINISH_REPORTS];
-  exc_record_t       report_kept [FINISH_REPORTS];
   logic              order_valid_q;
   gct_tag_t          order_gct_q;
   logic              order_scalar_q;
@@ -68,10 +69,6 @@ module enc_gct_exc
       end
     end
     return live;
-  endfunction
-
-  function automatic logic completing(gct_tag_t gct);
-    return complete_i && (gct == head_i);
   endfunction
 
   function automatic exc_record_t pick(exc_record_t low, exc_record_t high);
@@ -105,7 +102,7 @@ module enc_gct_exc
       report[r].valid = finish_i[b].valid && finish_i[b].exc.valid
                      && in_flight(finish_i[b].gct, head_i, tail_i)
                      && slot_live(finish_i[b].gct.idx, finish_i[b].slot)
-                     && !completing(finish_i[b].gct);
+                     && !(complete_i && (finish_i[b].gct == head_i));
       report[r].gct   = finish_i[b].gct;
       report[r].slot  = finish_i[b].slot;
       report[r].cause = finish_i[b].exc.cause;
@@ -153,14 +150,10 @@ module enc_gct_exc
   // the head with nothing else in flight, so its report (illegal, ECALL,
   // EBREAK) is written without a compare.
   always_comb begin
-    for (int r = 0; r < FINISH_REPORTS; r++) begin
-      report_kept[r]       = report_q[r];
-      report_kept[r].valid = report_q[r].valid && !completing(report_q[r].gct);
-    end
     level_one[0] = pick(exc_q, order_report);
-    level_one[1] = pick(report_kept[0], report_kept[1]);
+    level_one[1] = pick(report_q[0], report_q[1]);
     level_two    = pick(level_one[0], level_one[1]);
-    oldest       = pick(level_two, report_kept[FINISH_REPORTS-1]);
+    oldest       = pick(level_two, report_q[FINISH_REPORTS-1]);
     if (sys_report_i.valid) begin
       exc_d = sys_report_i;
     end else if (oldest.valid) begin
@@ -200,5 +193,12 @@ module enc_gct_exc
   end
 
   assign exc_o = exc_q;
+
+  always_comb begin
+    head_report_o = 1'b0;
+    for (int r = 0; r < FINISH_REPORTS; r++) begin
+      head_report_o = head_report_o || (report_q[r].valid && (report_q[r].gct == head_i));
+    end
+  end
 
 endmodule

@@ -18,6 +18,7 @@ module enc_gct_head
   input  logic [4:0]                        head_fflags_i,
   input  vaddr_t                            head_pc_i,         // start pc of the head group
   input  exc_record_t                       exc_i,
+  input  logic                              head_report_i,     // head group's report not yet in exc_i
 
   // EVENTS
   input  logic                              dispatch_i,
@@ -143,9 +144,11 @@ module enc_gct_head
   assign head_next_pc  = head_pc_i + VADDR_W'(head_entry_i.length);
 
   // A mispredict on the head group clears its live bits only at the end of
-  // this cycle, so the group waits one cycle rather than complete untrimmed
+  // this cycle, so the group waits one cycle rather than complete untrimmed.
+  // A late store fault of a finished slot holds it the same way until the
+  // fault is in the record.
   assign head_ready  = head_valid && head_renamed_i && ((head_live_i & ~head_done_i) == '0)
-                    && !(redirect_i && redirect_gct_i == head_i);
+                    && !(redirect_i && redirect_gct_i == head_i) && !head_report_i;
   assign head_sys    = sys_valid_q && (sys_gct_q == head_i);
   assign exc_at_head = exc_i.valid && (exc_i.gct == head_i);
 
