@@ -360,13 +360,23 @@ a line and never completes a store.
        kind (instruction, load or store).
    * - Ownership for a store not yet completed (STA in flight)
      - The store is marked and takes a precise store access fault when its
-       group reaches the head.
+       group reaches the head. The LSU reports the fault on a load-store
+       finish bus one cycle after the line event with ``err`` at the
+       earliest, and the GCT drops the report when the group completes in
+       that cycle. Such a store, like one whose group completed before the
+       error, is then a completed store. It asks for ownership again at the
+       SQ head and is written on an OKAY answer, or discarded as in the row
+       for a completed store.
    * - Ownership for an LR or an AMO
      - The atomic step ends with ``err`` and the instruction takes a
        precise store/AMO access fault.
    * - Ownership for a completed store at the SQ head
      - The store is discarded. The bus error record is written with the
-       line address and the bus error interrupt is raised.
+       line address and the bus error interrupt is raised. This holds for
+       the MSHR that the head's ownership request started or joined. An
+       error of an MSHR that the request did not reach, for example one
+       that ended before the store completed, leaves the store at the head
+       to ask again.
    * - WriteBack
      - The line is lost. The bus error record is written with the line
        address and the write-back flag, and the bus error interrupt is

@@ -252,9 +252,37 @@ accepted when ``dcu_lsu_drain_ready`` is high. ``urgent`` is set while the
 SQ is full or after the head was refused for 8 cycles in a row. A head
 without ownership raises ``lsu_dcu_own``, holds it with the same address
 until ``dcu_lsu_own_ready`` takes it, and then waits for a line event on
-its line. The head does not drain while its request is up.
+its line. The head does not drain while its request is up, and it raises
+no other request until a fill of its line ends the one taken.
 ``lsu_gct_sq_empty`` is high while no store waits to drain, which FENCE
 uses.
+
+Bus errors
+~~~~~~~~~~
+
+We follow the two store rows of the interface specification's error
+responses.
+
+* An STA's ownership request from A3 leaves its MSHR number in the store's
+  entry. A fill of that MSHR with ``err`` marks the store.
+* A marked store whose group has not completed reports a store access
+  fault for its slot on a load-store finish bus that its pipe leaves
+  idle. ``tval`` is the store's virtual address and GVA comes from its
+  context. Each entry keeps address bits 50 to 12 for this, because every
+  address that passed translation extends its bit 50 upward.
+* The slot has finished already, so the GCT drops the report when the
+  group completes in the cycle the report is on the bus. Otherwise the
+  group waits at the head until the fault is in the record, and traps as
+  for any store access fault.
+* A store whose report lost that race is a completed store. It asks for
+  ownership again at the SQ head, drains when the answer is OKAY, and is
+  discarded as below when it fails too.
+* When the fill that ends the committed head's taken request has ``err``,
+  the store leaves the SQ without a drain. The D-cache wrote the bus error
+  record for it and reported it on ``dcu_gct_bus_err``, since that request
+  started or joined the MSHR. An error fill of the line that ends no
+  request of the head, such as one for a load, leaves the head to ask
+  again.
 
 Accesses at the head
 --------------------
@@ -392,6 +420,9 @@ Exceptions
      - store access fault
    * - error answer of a head op
      - load or store access fault, as above, ``tval`` = virtual address
+   * - error fill of an STA's ownership request before its group completes
+     - store access fault reported after the finish, ``tval`` = virtual
+       address (see Bus errors)
    * - head-op STA that finds the SQ's page register taken
      - ``EXC_FLUSH_ORDER``, so the group is refetched at the head
    * - TLB miss on an STA whose pipe's retry entry is taken
@@ -585,6 +616,17 @@ such flush is never followed by ``ATOM_CLEAR``. Assertions of
        both pipe orders; any ordering flush of such a pair fails the test
    * - ``tb_lsu_pingpong``
      - the aliasing stream with a set predictor indexed by the hash alone
+   * - ``tb_lsu_bus_error``
+     - stores to lines whose fills fail after 60 cycles: one that completes
+       first and must be discarded at the SQ head, four whose data comes
+       after the failed fill and must take a store access fault with their
+       address and GVA (two in U mode, an HSV from HS and a V=1 store),
+       and for each of two
+       line kinds 30 stores whose data arrives 50 to 79 cycles after
+       dispatch. Both outcomes of that race must be seen on each kind. One
+       kind fails every fill, so a completed store is discarded, and the
+       other only the fills of A3 requests, so a completed store whose
+       head request comes after the failed fill drains its data
 
 The other builds index the behavioural set predictor by set and hash, so
 that the livelock described under rejects does not stop them. Each
