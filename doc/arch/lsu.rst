@@ -704,6 +704,16 @@ Known weaknesses:
   D-cache.
 * The ownership request of the SQ head is repeated only after a line event,
   so a lost ownership answer would stall the SQ.
+* A marked store that shares its group with other instructions reaches
+  its trap through the GCT's scalar replay. The replayed store asks for
+  ownership again, and its group of one usually completes before that
+  answer, so the store becomes a completed store and is discarded with the
+  bus error record if the line fails again. A top-level scratch program
+  showed this with the 20-cycle L2 model: a store behind six dependent
+  divides, grouped with two moves.
+* An STA whose A3 request the D-cache does not take (a stale tag read
+  beside a drain, a busy allocation) is not marked, so its first ownership
+  request is the SQ head's, after its group completed.
 * Set-mispredicted loads are recycled one at a time, which costs
   throughput where many loads alias in the set predictor. With the real
   D-cache about 1,200 of the 3,000 instructions of ``tb_lsu_dcu`` take a
