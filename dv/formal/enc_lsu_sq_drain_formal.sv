@@ -90,7 +90,8 @@ module enc_lsu_sq_drain_formal
     .own_o          (own),
     .own_ready_i    (1'b1),
     .fault_o        (),
-    .fault_taken_i  (1'b0)
+    .fault_taken_i  (1'b0),
+    .replay_o       ()
   );
 
   // COMMIT POINT

@@ -84,7 +84,8 @@ module enc_lsu_sq_formal
     .own_o          (own),
     .own_ready_i    (own_ready_i),
     .fault_o        (),
-    .fault_taken_i  (fault_taken_i)
+    .fault_taken_i  (fault_taken_i),
+    .replay_o       ()
   );
 
   // COMMIT POINT

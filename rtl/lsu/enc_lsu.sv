@@ -197,6 +197,7 @@ module enc_lsu
   sta_own_t   [NUM_LS_PIPES-1:0]                 sta_own;
   finish_t                                       sq_fault;
   logic                                          sq_fault_taken;
+  sq_replay_t                                    sq_replay;
 
   for (genvar p = 0; p < NUM_LS_PIPES; p++) begin : g_pipe
     enc_lsu_pipe u_pipe (
@@ -234,6 +235,7 @@ module enc_lsu
       .lq_flagged_i     (lq_flagged),
       .lq_alone_i       (lq_alone),
       .sq_alone_i       (sq_alone),
+      .sq_replay_i      (sq_replay),
       .fwd_req_o        (fwd_req[p]),
       .fwd_sq_id_o      (fwd_sq_id[p]),
       .fwd_dw_o         (fwd_dw[p]),
@@ -428,7 +430,8 @@ module enc_lsu
     .own_o            (lsu_dcu_own_o),
     .own_ready_i      (dcu_lsu_own_ready_i),
     .fault_o          (sq_fault),
-    .fault_taken_i    (sq_fault_taken)
+    .fault_taken_i    (sq_fault_taken),
+    .replay_o         (sq_replay)
   );
 
   // Late store fault on the first finish bus its pipe leaves idle

@@ -58,6 +58,7 @@ module enc_lsu_pipe
   input  lq_vec_t                 lq_flagged_i,
   input  lq_vec_t                 lq_alone_i,
   input  sq_vec_t                 sq_alone_i,
+  input  sq_replay_t              sq_replay_i,
 
   // STORE QUEUE FORWARDING
   output logic                    fwd_req_o,
@@ -190,6 +191,7 @@ module enc_lsu_pipe
     .sta_retry_room_i (sta_retry_room_i),
     .lq_alone_i       (lq_alone_i),
     .sq_alone_i       (sq_alone_i),
+    .sq_replay_i      (sq_replay_i),
     .lq_page_o        (lq_page_o),
     .sq_page_o        (sq_page_o),
     .sta_search_o     (sta_search_o),

@@ -42,6 +42,7 @@ module enc_lsu_pipe_access
   input  logic                      sta_retry_room_i,
   input  lq_vec_t                   lq_alone_i,
   input  sq_vec_t                   sq_alone_i,
+  input  sq_replay_t                sq_replay_i,
   output page_rec_t                 lq_page_o,
   output page_rec_t                 sq_page_o,
   output lq_search_t                sta_search_o,
@@ -209,6 +210,9 @@ module enc_lsu_pipe_access
         // With the pipe's retry entry taken, the group is refetched at the
         // head, by which time the walk has filled the DTLB
         a2_exc = '{valid: 1'b1, cause: EXC_FLUSH_ORDER};
+      end else if (sq_replay_i.valid && (sq_replay_i.sq_id == a2_op_q.sq_id)
+                   && (a2_op_q.op == op_t'(MEM_STORE)) && !mmu_resp_i.io) begin
+        a2_exc = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
       end else if (mmu_resp_i.io && (a2_op_q.op != op_t'(MEM_STORE))) begin
         // No SC or AMO to the I/O region
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_ACCESS};

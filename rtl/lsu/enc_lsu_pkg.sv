@@ -149,6 +149,13 @@ package enc_lsu_pkg;
     logic [MSHR_ID_W-1:0]  mshr;
   } sta_own_t;
 
+  // Store whose run after a scalar flush takes the access fault that its
+  // ownership request found before the flush
+  typedef struct packed {
+    logic                  valid;
+    lsq_id_t               sq_id;
+  } sq_replay_t;
+
   // STA that missed the DTLB, at the end of A3
   typedef struct packed {
     logic                  valid;

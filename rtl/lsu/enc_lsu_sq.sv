@@ -64,7 +64,8 @@ module enc_lsu_sq
 
   // LATE STORE FAULT
   output finish_t                               fault_o,
-  input  logic                                  fault_taken_i
+  input  logic                                  fault_taken_i,
+  output sq_replay_t                            replay_o
 );
 
   // ==========================================================================
@@ -110,6 +111,11 @@ module enc_lsu_sq
   logic [LSQ_IDX_W-1:0]               fault_idx;
   lsq_id_t                            fault_id;
   logic                               fault_killed;
+  logic                               replay_armed_q; // fault reported, store still in flight
+  logic                               replay_active_q; // removed by a scalar flush
+  lsq_id_t                            replay_id_q;
+  logic                               replay_killed;
+  logic                               replay_run;
 
   // ==========================================================================
   // OCCUPANCY
@@ -635,6 +641,55 @@ module enc_lsu_sq
     fault_o.tval      = {{(VADDR_W - KEPT_VADDR_HI - 1){vpn_q[fault_idx][KEPT_VADDR_HI]}},
                          vpn_q[fault_idx], offset_q[fault_idx]};
     fault_o.htrap.gva = virt_q[fault_idx];
+  end
+
+  // Replay
+  // A reported store that shares its group reaches its trap through a scalar
+  // replay, whose group of one would complete before a second ownership
+  // answer. The replay dispatches the same stores from the commit point, so
+  // the store comes back with its SQ id and faults in A2. Any other flush, a
+  // redirect before it or its completion forgets it.
+  assign replay_killed = fxu_redirect_i.valid && !lsq_before(
+      replay_id_q, fxu_redirect_i.sq_id, head_q
+  );
+
+  always_comb begin
+    replay_run = 1'b0;
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      replay_run = replay_run || (page_i[p].valid && (page_i[p].idx == replay_id_q.idx));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_armed_q  <= 1'b0;
+      replay_active_q <= 1'b0;
+      replay_id_q     <= '0;
+    end else if (fault_taken_i) begin
+      replay_armed_q  <= 1'b1;
+      replay_active_q <= 1'b0;
+      replay_id_q     <= fault_id;
+    end else if (gct_flush_i.valid) begin
+      replay_armed_q  <= 1'b0;
+      replay_active_q <= replay_armed_q && (gct_flush_i.kind == FLUSH_SCALAR)
+                         && live[replay_id_q.idx] && !committed[replay_id_q.idx];
+    end else if (replay_killed) begin
+      replay_armed_q  <= 1'b0;
+      replay_active_q <= 1'b0;
+    end else begin
+      if (!live[replay_id_q.idx] || committed[replay_id_q.idx]) begin
+        replay_armed_q <= 1'b0;
+      end
+      if (replay_run) begin
+        replay_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    replay_o       = '0;
+    replay_o.valid = replay_active_q;
+    replay_o.sq_id = replay_id_q;
   end
 
   // ==========================================================================
