@@ -1820,6 +1820,16 @@ module tb_lsu #(
         push_hyp(in, guest, EXC_STORE_ACCESS, 1'b1);
         prog.push_back(barrier_branch());
         mode_at[prog.size()] = '0;
+        // A store that shares its group with a late load: its fault comes
+        // through a scalar replay, where it is alone and waits for nothing
+        in = mem_instr(KIND_STORE, ERR_LINE_ALL + 8'h30, 3);
+        in.expect_exc   = 1'b1;
+        in.expect_cause = EXC_STORE_ACCESS;
+        prog.push_back(in);
+        in = mem_instr(KIND_LOAD, WINDOW + 64'h110, 3);
+        in.addr_delay = 150;
+        prog.push_back(in);
+        prog.push_back(barrier_branch());
         // Each store to the second kind takes a line of its own, which is
         // missing when its STA runs
         for (int d = 50; d < 80; d++) begin
@@ -2125,9 +2135,9 @@ module tb_lsu #(
       "latency":      ok &= (load_hits_fast > 0) && (load_fwd_fast > 0) && (latency_errors == 0);
       "exceptions":   ok &= (exc_instr.size() == 6);
       "bus_error": begin
-        // Four stores fault precisely, and the data of the race stores
+        // Five stores fault precisely, and the data of the race stores
         // arrives both before and after their failed fill on each line
-        ok &= (exc_instr.size() == 4) && (model.loads_checked == 2)
+        ok &= (exc_instr.size() == 5) && (model.loads_checked == 3)
               && (model.stores_discarded > 0) && (model.stores_drained > 0);
         for (int k = 0; k < 2; k++) begin
           ok &= (late_bins[k][0].size() > 0) && (late_bins[k][1].size() > 0);
