@@ -277,6 +277,14 @@ responses.
 * A store whose report lost that race is a completed store. It asks for
   ownership again at the SQ head, drains when the answer is OKAY, and is
   discarded as below when it fails too.
+* A store that shares its group reaches its trap through the GCT's scalar
+  replay, where its group of one would complete before a second ownership
+  answer. The SQ keeps the SQ id of the last store it reported. After a
+  scalar flush that removed that store, the replay dispatches the same
+  stores from the commit point, so the store comes back with the same id
+  and its STA takes the store access fault in A2 without asking again.
+  Any other flush, a redirect before the store, its completion or its
+  replay's STA forgets the id.
 * When the fill that ends the committed head's taken request has ``err``,
   the store leaves the SQ without a drain. The D-cache wrote the bus error
   record for it and reported it on ``dcu_gct_bus_err``, since that request
@@ -617,16 +625,17 @@ such flush is never followed by ``ATOM_CLEAR``. Assertions of
    * - ``tb_lsu_pingpong``
      - the aliasing stream with a set predictor indexed by the hash alone
    * - ``tb_lsu_bus_error``
-     - stores to lines whose fills fail after 60 cycles: one that completes
-       first and must be discarded at the SQ head, four whose data comes
-       after the failed fill and must take a store access fault with their
-       address and GVA (two in U mode, an HSV from HS and a V=1 store),
-       and for each of two
-       line kinds 30 stores whose data arrives 50 to 79 cycles after
-       dispatch. Both outcomes of that race must be seen on each kind. One
-       kind fails every fill, so a completed store is discarded, and the
-       other only the fills of A3 requests, so a completed store whose
-       head request comes after the failed fill drains its data
+     - stores to lines whose fills fail after 60 cycles. One completes
+       first and must be discarded at the SQ head. Four whose data comes
+       after the failed fill must take a store access fault with their
+       address and GVA (two in U mode, an HSV from HS and a V=1 store), and
+       a fifth must take it through a scalar replay, because it shares its
+       group with a load whose address comes late. For each of two line
+       kinds, 30 stores have their data arrive 50 to 79 cycles after
+       dispatch, and both outcomes of that race must be seen. One kind fails
+       every fill, so a completed store is discarded, and the other only the
+       fills of A3 requests, so a completed store whose head request comes
+       after the failed fill drains its data
 
 The other builds index the behavioural set predictor by set and hash, so
 that the livelock described under rejects does not stop them. Each
@@ -704,13 +713,6 @@ Known weaknesses:
   D-cache.
 * The ownership request of the SQ head is repeated only after a line event,
   so a lost ownership answer would stall the SQ.
-* A marked store that shares its group with other instructions reaches
-  its trap through the GCT's scalar replay. The replayed store asks for
-  ownership again, and its group of one usually completes before that
-  answer, so the store becomes a completed store and is discarded with the
-  bus error record if the line fails again. A top-level scratch program
-  showed this with the 20-cycle L2 model: a store behind six dependent
-  divides, grouped with two moves.
 * An STA whose A3 request the D-cache does not take (a stale tag read
   beside a drain, a busy allocation) is not marked, so its first ownership
   request is the SQ head's, after its group completed.
