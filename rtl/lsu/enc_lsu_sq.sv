@@ -660,15 +660,13 @@ module enc_lsu_sq
     end
   end
 
+  // The oldest reported store is kept, because a replay faults at the
+  // first of them and removes the rest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_armed_q  <= 1'b0;
       replay_active_q <= 1'b0;
       replay_id_q     <= '0;
-    end else if (fault_taken_i) begin
-      replay_armed_q  <= 1'b1;
-      replay_active_q <= 1'b0;
-      replay_id_q     <= fault_id;
     end else if (gct_flush_i.valid) begin
       replay_armed_q  <= 1'b0;
       replay_active_q <= replay_armed_q && (gct_flush_i.kind == FLUSH_SCALAR)
@@ -677,7 +675,12 @@ module enc_lsu_sq
       replay_armed_q  <= 1'b0;
       replay_active_q <= 1'b0;
     end else begin
-      if (!live[replay_id_q.idx] || committed[replay_id_q.idx]) begin
+      if (fault_taken_i && !replay_active_q && (!replay_armed_q || lsq_before(
+              fault_id, replay_id_q, head_q
+          ))) begin
+        replay_armed_q <= 1'b1;
+        replay_id_q    <= fault_id;
+      end else if (!live[replay_id_q.idx] || committed[replay_id_q.idx]) begin
         replay_armed_q <= 1'b0;
       end
       if (replay_run) begin
