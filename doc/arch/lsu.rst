@@ -279,7 +279,7 @@ responses.
   discarded as below when it fails too.
 * A store that shares its group reaches its trap through the GCT's scalar
   replay, where its group of one would complete before a second ownership
-  answer. The SQ keeps the SQ id of the last store it reported. After a
+  answer. The SQ keeps the SQ id of the oldest store it reported. After a
   scalar flush that removed that store, the replay dispatches the same
   stores from the commit point, so the store comes back with the same id
   and its STA takes the store access fault in A2 without asking again.
