@@ -1829,6 +1829,11 @@ module tb_lsu #(
         in = mem_instr(KIND_LOAD, WINDOW + 64'h110, 3);
         in.addr_delay = 150;
         prog.push_back(in);
+        // A younger store of the next group joins the same failed fill and
+        // is reported after it
+        in = mem_instr(KIND_STORE, ERR_LINE_ALL + 8'h38, 3);
+        in.late_fault_ok = 1'b1;
+        prog.push_back(in);
         prog.push_back(barrier_branch());
         // Each store to the second kind takes a line of its own, which is
         // missing when its STA runs
