@@ -1303,6 +1303,11 @@ These are left out, each for the reason given:
 * ``fetch_top_page`` and ``irq_mip_latch`` in every lower mode, because
   the first expects the access fault of Bare M mode at the top of the
   address space and the second writes ``mideleg`` and ``mip``;
+* ``store_error_head`` and ``store_error_fault`` in every lower mode but
+  ``s_sv39``, where ``make test`` runs them, because their machine handler
+  takes environment calls from S and M only;
+* ``prefetch_target`` and ``prefetch_target_hold`` in every lower mode,
+  because their bus order is that of Bare M mode;
 * ``gen_pipe_N`` in the lower modes, because its data sits at a fixed
   physical address.
 

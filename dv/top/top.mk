@@ -233,8 +233,10 @@ $(patsubst %,$(DV_PROG)/gen_hvm_%.elf,$(sort $(DV_HVM_SEEDS) $(DV_LONG_SEEDS))):
 	  --out $@ --cases $(DV_CASES) --cc $(DV_CC)
 
 # Store ownership errors, in M mode and in S mode with Sv39, and bus order
-# around instruction prefetch, each with its L2 settings. The prefetch
-# programs place their routine at 0x8070_0000.
+# around instruction prefetch in M mode, each with its L2 settings. The
+# handler of the first takes environment calls from S and M only, and the
+# order of the second is that of Bare M mode, so neither runs in the other
+# lower modes. The prefetch programs place their routine at 0x8070_0000.
 DV_STORE_ERROR := store_error_head store_error_fault
 DV_PREFETCH_ORDER := prefetch_target prefetch_target_hold
 DV_HOLD_ORDER := +L2_READ_BEFORE=80701000,40000040,1,80711000
@@ -246,6 +248,7 @@ DV_PLUSARGS   += --plusargs "store_error_head=+L2_UNIQUE_SLVERR=80600000@300 +MA
 $(addprefix $(DV_PROG)/,$(addsuffix .elf,$(DV_PREFETCH_ORDER))): \
     DV_CFLAGS += -Wl,--section-start=.prefetch_far=0x80700000
 DV_MODE_IMAGES += $(call dv_mode_images,$(DV_STORE_ERROR),s_sv39)
+DV_M_ONLY     += $(DV_STORE_ERROR) $(DV_PREFETCH_ORDER)
 
 .PHONY: dv-programs dv-test dv-measure dv-reset dv-all
 
