@@ -468,14 +468,16 @@ after an environment call it stays in its own mode.
        address, and a later load must read the line without the store. The
        test and its machine handler form one free region. ``mbuserr`` is
        illegal on Spike, so the handler knows the reference run by that trap
-       and skips the checks there, and a failed check on the core leaves the
+       (and by a nonzero ``marchid``, which reads zero on the core) and skips
+       the checks there, and a failed check on the core leaves the
        region at a label the reference never reaches. Runs in M mode and in
        ``s_sv39``
    * - ``store_error_fault``
      - The same store behind six dependent divides, with the SLVERR 3 cycles
        after the ReadUnique, so it arrives while the store's group waits:
        a precise store access fault at the store with its address in
-       ``mtval``, and no record in ``mbuserr``. Runs in M mode and in
+       ``mtval``, and no record in ``mbuserr``. Eight rounds, behind 0 to 7
+       NOPs, so the store meets every group boundary. Runs in M mode and in
        ``s_sv39``
    * - ``prefetch_target``
      - A routine at 0x8070_0000 of 40 adds and a jump to 0x8070_1000, where

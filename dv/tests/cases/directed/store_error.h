@@ -83,11 +83,14 @@ store_error_return:
   csrw mepc, s7
   mret
 
-  # The record's CSR is illegal on the reference
+  # The record's CSR is illegal on the reference. The core's marchid reads
+  # zero and the reference's does not, so a core that traps here fails.
 store_error_illegal:
   csrr t1, mepc
   la t2, store_error_probe
   bne t1, t2, store_error_unexpected
+  csrr t2, marchid
+  beqz t2, store_error_unexpected
   li s9, 1
   addi t1, t1, 4
   csrw mepc, t1
