@@ -468,14 +468,16 @@ after an environment call it stays in its own mode.
        address, and a later load must read the line without the store. The
        test and its machine handler form one free region. ``mbuserr`` is
        illegal on Spike, so the handler knows the reference run by that trap
-       and skips the checks there, and a failed check on the core leaves the
+       (and by a nonzero ``marchid``, which reads zero on the core) and skips
+       the checks there, and a failed check on the core leaves the
        region at a label the reference never reaches. Runs in M mode and in
        ``s_sv39``
    * - ``store_error_fault``
      - The same store behind six dependent divides, with the SLVERR 3 cycles
        after the ReadUnique, so it arrives while the store's group waits:
        a precise store access fault at the store with its address in
-       ``mtval``, and no record in ``mbuserr``. Runs in M mode and in
+       ``mtval``, and no record in ``mbuserr``. Eight rounds, behind 0 to 7
+       NOPs, so the store meets every group boundary. Runs in M mode and in
        ``s_sv39``
    * - ``prefetch_target``
      - A routine at 0x8070_0000 of 40 adds and a jump to 0x8070_1000, where
@@ -1303,6 +1305,11 @@ These are left out, each for the reason given:
 * ``fetch_top_page`` and ``irq_mip_latch`` in every lower mode, because
   the first expects the access fault of Bare M mode at the top of the
   address space and the second writes ``mideleg`` and ``mip``;
+* ``store_error_head`` and ``store_error_fault`` in every lower mode but
+  ``s_sv39``, where ``make test`` runs them, because their machine handler
+  takes environment calls from S and M only;
+* ``prefetch_target`` and ``prefetch_target_hold`` in every lower mode,
+  because their bus order is that of Bare M mode;
 * ``gen_pipe_N`` in the lower modes, because its data sits at a fixed
   physical address.
 

@@ -16,10 +16,13 @@ module enc_gct_exc
   input  disp_group_t                     dispatch_group_i,
   input  redirect_t                       redirect_i,
   input  logic                            flush_i,
+  input  logic                            complete_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output exc_record_t                     exc_o
+  output exc_record_t                     exc_o,
+  output logic                            head_report_o
 );
 
-  assign exc_o = enc_gct_formal.exc_record_i;
+  assign exc_o         = enc_gct_formal.exc_record_i;
+  assign head_report_o = enc_gct_formal.head_report_i;
 
 endmodule

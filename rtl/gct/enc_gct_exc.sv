@@ -24,14 +24,19 @@ module enc_gct_exc
   input  redirect_t                       redirect_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                            flush_i,
+  input  logic                            complete_i,       // head group completes this cycle
 
-  output exc_record_t                     exc_o
+  output exc_record_t                     exc_o,
+  output logic                            head_report_o     // head group's report registered
 );
 
   // Finish and ordering reports are registered for one cycle before they are
   // compared with the record, to keep the buses off the comparison tree. A
   // slot that reports an exception is never marked done, so its group cannot
-  // complete while the report is in that register. The FX finish buses carry
+  // complete while the report is in that register. A late store fault names
+  // a slot that finished already, so its report is dropped when its group
+  // completes in the same cycle, and the head waits while it is in the
+  // register. The FX finish buses carry
   // only system-op verdicts and faults carried from decode, which the two
   // direct reports below already give, so they are not taken here.
   localparam int unsigned FINISH_REPORTS = NUM_LS_PIPES + 1;
@@ -96,7 +101,8 @@ module enc_gct_exc
       report[r]       = '0;
       report[r].valid = finish_i[b].valid && finish_i[b].exc.valid
                      && in_flight(finish_i[b].gct, head_i, tail_i)
-                     && slot_live(finish_i[b].gct.idx, finish_i[b].slot);
+                     && slot_live(finish_i[b].gct.idx, finish_i[b].slot)
+                     && !(complete_i && (finish_i[b].gct == head_i));
       report[r].gct   = finish_i[b].gct;
       report[r].slot  = finish_i[b].slot;
       report[r].cause = finish_i[b].exc.cause;
@@ -187,5 +193,12 @@ module enc_gct_exc
   end
 
   assign exc_o = exc_q;
+
+  always_comb begin
+    head_report_o = 1'b0;
+    for (int r = 0; r < FINISH_REPORTS; r++) begin
+      head_report_o = head_report_o || (report_q[r].valid && (report_q[r].gct == head_i));
+    end
+  end
 
 endmodule

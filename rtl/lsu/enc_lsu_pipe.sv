@@ -54,9 +54,11 @@ module enc_lsu_pipe
   output walk_outcome_t           walk_outcome_o,
   input  logic                    sta_retry_room_i,
   output sta_retry_t              sta_retry_o,
+  output sta_own_t                sta_own_o,
   input  lq_vec_t                 lq_flagged_i,
   input  lq_vec_t                 lq_alone_i,
   input  sq_vec_t                 sq_alone_i,
+  input  sq_replay_t              sq_replay_i,
 
   // STORE QUEUE FORWARDING
   output logic                    fwd_req_o,
@@ -189,6 +191,7 @@ module enc_lsu_pipe
     .sta_retry_room_i (sta_retry_room_i),
     .lq_alone_i       (lq_alone_i),
     .sq_alone_i       (sq_alone_i),
+    .sq_replay_i      (sq_replay_i),
     .lq_page_o        (lq_page_o),
     .sq_page_o        (sq_page_o),
     .sta_search_o     (sta_search_o),
@@ -236,6 +239,7 @@ module enc_lsu_pipe
     .outcome_o           (outcome_o),
     .walk_outcome_o      (walk_outcome_o),
     .sta_retry_o         (sta_retry_o),
+    .sta_own_o           (sta_own_o),
     .head_result_i       (head_result_i),
     .head_exc_i          (head_exc_i),
     .head_lost_i         (head_lost_i),
