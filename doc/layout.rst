@@ -164,8 +164,8 @@ latest at WC, so every output and every path through the unit loses the
 difference (120 to 170 ps on the FXU and DCU) at WC setup and again at BC
 hold, and the hold buffers added for it cost setup at WC. The clock of the
 reference register differs from that of the others by up to the unit's
-skew, which in this round was 3 to 11 ps in the FPU, IDU and FXU and 62 to
-255 ps in the units with macros, where the tree builder spent skew on
+skew, which in this round was 3 to 11 ps in the units without macros and
+62 to 255 ps in those with macros, where the tree builder spent skew on
 timing. A port path is timed as if the neighbouring unit's register had
 the reference register's clock.
 
@@ -311,7 +311,9 @@ script at medium effort, the synthesis default, where ``make synth-unit``
 uses low effort. Against the paths of the last of these runs the chosen
 split leaves at least +62 ps on every port path. The tightest net is ``mmu_lsu_resp``, from the MMU's D-TLB registers into the
 LSU's registers, with 1,013 ps in the MMU and 1,158 ps in the LSU of the
-2,300 ps that the two share.
+2,300 ps that the two share. After the MMU's first layout the split of
+``gct_mmu_csr`` moved from 1,250/1,250 to 1,450/1,050 ps, because once
+placed the CSR read through the MMU took 22% of the period.
 
 
 Results
@@ -319,7 +321,8 @@ Results
 
 Measured with ``make pnr UNIT=<name>`` for every unit with the constraints
 above. The RTL column names the commit of the RTL each unit was laid out
-from. Slack is the worst over all endpoints, in ps, and areas are in um2.
+from, and no unit's RTL changed between that commit and b2f58ce. Slack is
+the worst over all endpoints, in ps, and areas are in um2.
 
 .. list-table::
    :header-rows: 1
@@ -428,6 +431,58 @@ from. Slack is the worst over all endpoints, in ps, and areas are in um2.
      - proved
      - 9.7 min
      - fail
+   * - enc_gct
+     - b2f58ce
+     - 31,388
+     - 4,171
+     - none
+     - 9,709
+     - 5.8 / 88.3
+     - 64.8 / 18.9
+     - 0
+     - 0
+     - proved
+     - 3.3 min
+     - pass
+   * - enc_ifu
+     - 29e4366
+     - 50,711
+     - 5,912
+     - 12 (12,680)
+     - 45,678
+     - 3.9 / 122.7
+     - 61.3 / 10.7
+     - 0
+     - 0
+     - proved
+     - 5.5 min
+     - pass
+   * - enc_mmu
+     - 0622816
+     - 88,284
+     - 11,264
+     - 16 (4,120)
+     - 37,014
+     - 16.4 / 210.2
+     - 40.8 / 12.2
+     - 0
+     - 0
+     - proved
+     - 14.9 min
+     - pass
+   * - enc_lsu
+     - b2f58ce
+     - 72,198
+     - 9,109
+     - none
+     - 21,226
+     - -42.6 / 51.8
+     - 50.8 / 11.2
+     - 0
+     - 0
+     - proved
+     - 12.4 min
+     - fail
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
@@ -436,11 +491,28 @@ two units at a time beside simulation and synthesis runs, with the flow on
 two cores each. A hold slack under the repair margin of 20 ps is still
 met.
 
-The DCU fails. Its worst paths run from ``lsu_dcu_req`` (input delay
-1,450 ps) into the address pins of the data RAM macros, whose clock
-arrives 47 ps before that of the reference register, and miss setup at
-WC by up to 29.6 ps. It was laid out twice, the first time with the port
-delays on a virtual clock, and this is the better of the two.
+Two units fail:
+
+* The DCU misses setup at WC by up to 29.6 ps on paths from
+  ``lsu_dcu_req`` (input delay 1,450 ps) into the address pins of the data
+  RAM macros, whose clock arrives 47 ps before that of the reference
+  register. It was laid out twice, the first time with the port delays on
+  a virtual clock, and the table gives the second.
+* The LSU, on the RTL with the store ownership errors, misses setup at WC
+  by up to 42.6 ps on port paths: ``lsu_dcu_miss`` from its registers and
+  from ``fxu_redirect``, ``lsu_dcu_tag`` from ``mmu_lsu_resp``,
+  ``lsu_gct_order`` from ``fxu_redirect`` and ``lsu_dcu_drain`` from
+  ``dcu_lsu_event``. In synthesis these paths are 150 to 200 ps longer than
+  on the RTL that the split was chosen on, and the units on the other side
+  of those nets have no room left, so the LSU's RTL has to give the time
+  back. It was laid out once.
+
+The MMU's first layout on its final RTL, with the split of
+``gct_mmu_csr`` at 1,250/1,250 ps, missed by 20 ps on the CSR read through
+the unit before the detailed route. The repair of that path crowded the
+wires at its pins until the router left 130 violations, and extraction
+refused the layout. The table gives the second layout, with the split
+moved.
 
 The layouts under the earlier port budgets of 500 ps, which did not add
 up, are no longer results of the design, and their tables are left to the
