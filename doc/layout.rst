@@ -202,10 +202,10 @@ output, is timed in that unit between the input delay of the one net and
 the output delay of the other. Since both nets add up, a chain of units
 adds up as well. Each unit may spend what its own constraints leave it, and
 the chain with 100 ps for each wire stays within 2,400 ps. Such a path
-cannot meet 1,250 ps on both of its ports, so every net that enters or
-leaves one has its own split, in which the unit that passes it on gets the
-larger share. The other nets with their own split are those on which the
-driver or a receiver needs more than 1,150 ps.
+cannot meet 1,250 ps on both of its ports, so at least one of its two nets
+has its own split, which leaves the unit in the middle room for the path.
+The other nets with their own split are those on which the driver or a
+receiver needs more than 1,150 ps.
 
 The ports that pass through a unit in the RTL of this round are:
 
