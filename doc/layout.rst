@@ -502,10 +502,10 @@ Two units fail:
   by up to 42.6 ps on port paths: ``lsu_dcu_miss`` from its registers and
   from ``fxu_redirect``, ``lsu_dcu_tag`` from ``mmu_lsu_resp``,
   ``lsu_gct_order`` from ``fxu_redirect`` and ``lsu_dcu_drain`` from
-  ``dcu_lsu_event``. In synthesis these paths are 150 to 200 ps longer than
-  on the RTL that the split was chosen on, and the units on the other side
-  of those nets have no room left, so the LSU's RTL has to give the time
-  back. It was laid out once.
+  ``dcu_lsu_event``. In synthesis at medium effort these paths came out 110
+  to 400 ps longer than on the RTL that the split was chosen on, and the
+  units on the other side of those nets have no room left, so the LSU's
+  RTL has to give the time back. It was laid out once.
 
 The MMU's first layout on its final RTL, with the split of
 ``gct_mmu_csr`` at 1,250/1,250 ps, missed by 20 ps on the CSR read through
