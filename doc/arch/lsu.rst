@@ -270,6 +270,11 @@ responses.
   idle. ``tval`` is the store's virtual address and GVA comes from its
   context. Each entry keeps address bits 50 to 12 for this, because every
   address that passed translation extends its bit 50 upward.
+* The oldest marked store is picked into a report register, and the report
+  goes out in the next cycle if the store is still marked, live and not
+  committed. It takes the first bus whose A3 holds no op that can finish.
+  Both choices are made from registers, so only the kill of the report
+  reaches the finish buses in its own cycle.
 * The slot has finished already, so the GCT drops the report when the
   group completes in the cycle the report is on the bus. Otherwise the
   group waits at the head until the fault is in the record, and traps as

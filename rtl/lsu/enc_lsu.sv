@@ -194,6 +194,8 @@ module enc_lsu
   lq_hit_t    [NUM_LS_PIPES-1:0]                 load_hit;
   order_flush_t [NUM_LS_PIPES-1:0]               pipe_order;
   finish_t    [NUM_LS_PIPES-1:0]                 pipe_finish;
+  logic       [NUM_LS_PIPES-1:0]                 pipe_finish_free;
+  logic       [NUM_LS_PIPES-1:0]                 fault_bus;
   sta_own_t   [NUM_LS_PIPES-1:0]                 sta_own;
   finish_t                                       sq_fault;
   logic                                          sq_fault_taken;
@@ -258,6 +260,7 @@ module enc_lsu
       .head_lost_i      (sq_head_lost[p]),
       .wb_o             (lsu_wb_o[p]),
       .finish_o         (pipe_finish[p]),
+      .finish_free_o    (pipe_finish_free[p]),
       .reject_o         (lsu_isu_reject_o[p]),
       .order_o          (pipe_order[p]),
       .train_o          (pipe_train[p]),
@@ -435,16 +438,24 @@ module enc_lsu
   );
 
   // Late store fault on the first finish bus its pipe leaves idle
+  // The bus is chosen from the pipes' A3 registers alone, so a kill in this
+  // cycle changes only the valid bits of the buses.
   always_comb begin
-    lsu_gct_finish_o = pipe_finish;
-    sq_fault_taken   = 1'b0;
+    logic bus_found;
+    bus_found = 1'b0;
     for (int p = 0; p < NUM_LS_PIPES; p++) begin
-      if (sq_fault.valid && !sq_fault_taken && !pipe_finish[p].valid) begin
-        lsu_gct_finish_o[p] = sq_fault;
-        sq_fault_taken      = 1'b1;
-      end
+      fault_bus[p] = pipe_finish_free[p] && !bus_found;
+      bus_found    = bus_found || pipe_finish_free[p];
     end
   end
+
+  always_comb begin
+    for (int p = 0; p < NUM_LS_PIPES; p++) begin
+      lsu_gct_finish_o[p] = fault_bus[p] ? sq_fault : pipe_finish[p];
+    end
+  end
+
+  assign sq_fault_taken = sq_fault.valid && (|fault_bus);
 
   // ==========================================================================
   // ORDERING FLUSH

@@ -89,6 +89,7 @@ module enc_lsu_pipe
   // RESULTS
   output wb_t                     wb_o,
   output finish_t                 finish_o,
+  output logic                    finish_free_o,
   output logic                    reject_o,
   output order_flush_t            order_o,
   output logic                    train_o,
@@ -245,6 +246,7 @@ module enc_lsu_pipe
     .head_lost_i         (head_lost_i),
     .wb_o                (wb_o),
     .finish_o            (finish_o),
+    .finish_free_o       (finish_free_o),
     .reject_o            (reject_o),
     .order_o             (order_o),
     .train_o             (train_o),

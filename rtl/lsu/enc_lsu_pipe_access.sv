@@ -130,6 +130,12 @@ module enc_lsu_pipe_access
   logic       a2_head_op;
   logic       a2_alone;
 
+  // Replayed store of a late fault, from registers only
+  logic       a2_replay_fault;
+
+  assign a2_replay_fault = sq_replay_i.valid && (sq_replay_i.sq_id == a2_op_q.sq_id)
+                           && (a2_op_q.op == op_t'(MEM_STORE));
+
   assign a2_alone = a2_op_q.load ? lq_alone_i[a2_op_q.lq_id.idx] : sq_alone_i[a2_op_q.sq_id.idx];
 
   // LR, SC, AMOs and I/O accesses only check their address here. The head
@@ -210,11 +216,9 @@ module enc_lsu_pipe_access
         // With the pipe's retry entry taken, the group is refetched at the
         // head, by which time the walk has filled the DTLB
         a2_exc = '{valid: 1'b1, cause: EXC_FLUSH_ORDER};
-      end else if (sq_replay_i.valid && (sq_replay_i.sq_id == a2_op_q.sq_id)
-                   && (a2_op_q.op == op_t'(MEM_STORE)) && !mmu_resp_i.io) begin
-        a2_exc = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
-      end else if (mmu_resp_i.io && (a2_op_q.op != op_t'(MEM_STORE))) begin
-        // No SC or AMO to the I/O region
+      end else if (mmu_resp_i.io ? (a2_op_q.op != op_t'(MEM_STORE)) : a2_replay_fault) begin
+        // No SC or AMO to the I/O region, and the replayed store of a late
+        // fault. The two share one term, to keep the replay off the MMU path.
         a2_exc = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
       end else if (mmu_resp_i.io && !a2_alone) begin
         a2_exc = '{valid: 1'b1, cause: EXC_FLUSH_SCALAR};

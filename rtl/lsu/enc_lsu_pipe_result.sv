@@ -54,6 +54,7 @@ module enc_lsu_pipe_result
   // RESULTS
   output wb_t                       wb_o,
   output finish_t                   finish_o,
+  output logic                      finish_free_o,  // no finish on this bus, from registers
   output logic                      reject_o,
   output order_flush_t              order_o,
   output logic                      train_o,
@@ -260,6 +261,9 @@ module enc_lsu_pipe_result
       finish_o.htrap.gva = a3_op_q.ctx.virt;
     end
   end
+
+  // The bus is surely left idle when A3 holds no op that can finish
+  assign finish_free_o = !a3_op_q.valid || a3_op_q.walk || (!a3_done_q && !head_lost_i);
 
   assign reject_o = a3_live && a3_op_q.load && !a3_op_q.walk && !a3_done_q;
 

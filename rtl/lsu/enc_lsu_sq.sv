@@ -108,8 +108,12 @@ module enc_lsu_sq
   logic [SQ_DEPTH-1:0][MSHR_ID_W-1:0] own_mshr_q;
   sq_vec_t                            bus_err_q;      // that request ended with an error
   sq_vec_t                            fault_vec;
+  sq_vec_t                            fault_pick;
   logic [LSQ_IDX_W-1:0]               fault_idx;
-  lsq_id_t                            fault_id;
+  sq_vec_t                            fault_sel_q;    // picked store, one-hot
+  lsq_id_t                            fault_id_q;
+  finish_t                            fault_report;
+  finish_t                            fault_report_q;
   logic                               fault_killed;
   logic                               replay_armed_q; // fault reported, store still in flight
   logic                               replay_active_q; // removed by a scalar flush
@@ -394,7 +398,7 @@ module enc_lsu_sq
         end
 
         // Ownership asked in A3. An error that ends its MSHR marks the store.
-        if (fault_taken_i && (fault_idx == LSQ_IDX_W'(i))) begin
+        if (fault_taken_i && fault_sel_q[i]) begin
           bus_err_q[i] <= 1'b0;
         end
         if (dcu_event_i.valid && dcu_event_i.mshr_valid && own_wait_q[i]
@@ -624,23 +628,55 @@ module enc_lsu_sq
   // store access fault for its slot, which finished already, on a finish bus
   // that a pipe leaves idle. The GCT drops the report once the group
   // completes, and the store then stays a completed store.
-  assign fault_vec       = bus_err_q & live & ~committed;
-  assign fault_idx       = first_from(fault_vec, head_q.idx);
-  assign fault_id.idx    = fault_idx;
-  assign fault_id.wrap   = (fault_idx >= head_q.idx) ? head_q.wrap : !head_q.wrap;
-  assign fault_killed    = gct_flush_i.valid
-                           || (fxu_redirect_i.valid
-                               && !lsq_before(fault_id, fxu_redirect_i.sq_id, head_q));
+  // The oldest marked store is picked into a report register and sent in the
+  // next cycle while it is still marked, live and not committed. That keeps
+  // the search and the entry muxes off the finish buses. A store reported in
+  // this cycle is picked once more but no longer marked in the next.
+  assign fault_vec  = bus_err_q & live & ~committed;
+  assign fault_pick = sq_vec_t'(first_from_vec(lq_vec_t'(fault_vec), head_q.idx));
+  assign fault_idx  = encode(queue_vec_t'(fault_pick));
 
   always_comb begin
-    fault_o           = '0;
-    fault_o.valid     = (|fault_vec) && !fault_killed;
-    fault_o.gct       = info_q[fault_idx].gct;
-    fault_o.slot      = info_q[fault_idx].slot;
-    fault_o.exc       = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
-    fault_o.tval      = {{(VADDR_W - KEPT_VADDR_HI - 1){vpn_q[fault_idx][KEPT_VADDR_HI]}},
-                         vpn_q[fault_idx], offset_q[fault_idx]};
-    fault_o.htrap.gva = virt_q[fault_idx];
+    fault_report     = '0;
+    fault_report.exc = '{valid: 1'b1, cause: EXC_STORE_ACCESS};
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      if (fault_pick[i]) begin
+        fault_report.gct       = fault_report.gct | info_q[i].gct;
+        fault_report.slot      = fault_report.slot | info_q[i].slot;
+        fault_report.tval      = fault_report.tval
+                                 | {{(VADDR_W - KEPT_VADDR_HI - 1){vpn_q[i][KEPT_VADDR_HI]}},
+                                    vpn_q[i], offset_q[i]};
+        fault_report.htrap.gva = fault_report.htrap.gva | virt_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_sel_q <= '0;
+    end else begin
+      fault_sel_q <= fault_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_id_q     <= '0;
+      fault_report_q <= '0;
+    end else if (|fault_pick) begin
+      fault_id_q.idx  <= fault_idx;
+      fault_id_q.wrap <= (fault_idx >= head_q.idx) ? head_q.wrap : !head_q.wrap;
+      fault_report_q  <= fault_report;
+    end
+  end
+
+  assign fault_killed = gct_flush_i.valid || (fxu_redirect_i.valid && !lsq_before(
+      fault_id_q, fxu_redirect_i.sq_id, head_q
+  ));
+
+  always_comb begin
+    fault_o       = fault_report_q;
+    fault_o.valid = (|(fault_sel_q & fault_vec)) && !fault_killed;
   end
 
   // Replay
@@ -676,10 +712,10 @@ module enc_lsu_sq
       replay_active_q <= 1'b0;
     end else begin
       if (fault_taken_i && !replay_active_q && (!replay_armed_q || lsq_before(
-              fault_id, replay_id_q, head_q
+              fault_id_q, replay_id_q, head_q
           ))) begin
         replay_armed_q <= 1'b1;
-        replay_id_q    <= fault_id;
+        replay_id_q    <= fault_id_q;
       end else if (!live[replay_id_q.idx] || committed[replay_id_q.idx]) begin
         replay_armed_q <= 1'b0;
       end
