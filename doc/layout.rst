@@ -321,7 +321,8 @@ Results
 
 Measured with ``make pnr UNIT=<name>`` for every unit with the constraints
 above. The RTL column names the commit of the RTL each unit was laid out
-from, and no unit's RTL changed between that commit and b2f58ce. Slack is
+from, and no unit's RTL changed between that commit and b2f58ce, except
+that of the LSU, which has a second row for its layout from 53c1a79. Slack is
 the worst over all endpoints, in ps, and areas are in um2.
 
 .. list-table::
@@ -483,6 +484,19 @@ the worst over all endpoints, in ps, and areas are in um2.
      - proved
      - 12.4 min
      - fail
+   * - enc_lsu
+     - 53c1a79
+     - 71,321
+     - 9,031
+     - none
+     - 21,374
+     - -3.7 / 70.8
+     - 57.7 / 14.3
+     - 0
+     - 0
+     - proved
+     - 10.4 min
+     - fail
 
 Cell counts and areas are standard cells after layout, buffers of the
 clock tree and of timing repair included, without fill and decap cells.
@@ -498,14 +512,19 @@ Two units fail:
   RAM macros, whose clock arrives 47 ps before that of the reference
   register. It was laid out twice, the first time with the port delays on
   a virtual clock, and the table gives the second.
-* The LSU, on the RTL with the store ownership errors, misses setup at WC
-  by up to 42.6 ps on port paths: ``lsu_dcu_miss`` from its registers and
-  from ``fxu_redirect``, ``lsu_dcu_tag`` from ``mmu_lsu_resp``,
-  ``lsu_gct_order`` from ``fxu_redirect`` and ``lsu_dcu_drain`` from
-  ``dcu_lsu_event``. In synthesis at medium effort these paths came out 110
-  to 400 ps longer than on the RTL that the split was chosen on, and the
-  units on the other side of those nets have no room left, so the LSU's
-  RTL has to give the time back. It was laid out once.
+* The LSU, on the RTL with the store ownership errors (b2f58ce), missed
+  setup at WC by up to 42.6 ps on port paths: ``lsu_dcu_miss`` from its
+  registers and from ``fxu_redirect``, ``lsu_dcu_tag`` from
+  ``mmu_lsu_resp``, ``lsu_gct_order`` from ``fxu_redirect`` and
+  ``lsu_dcu_drain`` from ``dcu_lsu_event``. The late store fault picked
+  its store and muxed its report onto a finish bus in one cycle, that path
+  missed the clock by far in synthesis, and synthesis relaxed the unit's
+  clock for it, so the other port paths came out 110 to 400 ps longer.
+  With the report picked a cycle ahead into a register (53c1a79) the LSU
+  misses by 3.7 ps, on two bits of ``lsu_dcu_tag`` from
+  ``mmu_lsu_resp``. That path holds only the input buffer, the select of
+  a PTE read's page, one buffer and the output buffer, and it is 160 ps
+  long in the split. The table gives both layouts.
 
 The MMU's first layout on its final RTL, with the split of
 ``gct_mmu_csr`` at 1,250/1,250 ps, missed by 20 ps on the CSR read through
