@@ -8,7 +8,8 @@ requirements added the cases R1 to R6, and the design of the translation
 path added R7 to R9. The prefetch, divider, trap-value and read-channel
 changes were read by the engineers who wrote their tests and proofs from
 the notes alone, which added R10 to R13. The hypervisor extension had a
-review of its own (H1 to H5). Each row gives the failing case, its
+review of its own (H1 to H5), and faults found in release 1.1 are A1 to
+A8. Each row gives the failing case, its
 severity, what we changed, and the test or run that covers it. A row whose
 test comes with a later feature says so.
 
@@ -201,7 +202,8 @@ Second reading
        discarded and recorded. See the interface specification.
      - ``tb_dcu`` error cases, including the bus error records of a
        discarded store and a failed WriteBack; ``tb_gct`` (the record and
-       its interrupt); top-level program ``bus_error``
+       its interrupt); top-level program ``bus_error``; the store cases
+       after release 1.1 under A1
    * - R6
      - SFENCE.VMA with an address inside an Sv48 512 GiB page leaves the
        other 1 GiB pieces of that page in the superpage DTLB and ITLB.
@@ -354,3 +356,124 @@ simulator, so all five are high.
      - A trap into HS from V=1 sets SPVP to the previous privilege and one
        from V=0 leaves it. MRET and MPRV use MPV only when MPP is not M.
      - ``tb_gct_hyp``, top-level ``h_trap_return`` and ``h_hlv``
+
+After release 1.1
+-----------------
+
+These faults were found in the released core, A1 to A7 by directed
+inputs worked through it, each with its failing case, and A8 in its
+constraints. Each fix of A1 to A7 came with a test that fails on the
+release RTL and passes on the fixed one. A8 is covered by the unit
+layouts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 26 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A store whose ReadUnique is answered with an error is asked for
+       again at the SQ head after every error answer, so a following FENCE
+       waits forever and the bus error interrupt is never taken. A store
+       whose address step's ownership request fails before its group
+       completes is not marked and takes no fault.
+     - high
+     - The SQ head drops a completed store when the fill that ends its
+       ownership request has an error, and the D-cache writes the record.
+       Each SQ entry records the MSHR of its address step's ownership
+       request. An error fill of that MSHR marks the store, which sends a
+       store access fault for its slot on an idle finish bus while its
+       group has not completed, and the completion table holds the head
+       group while such a report waits. A report that meets its group's
+       completion is dropped, and the store then asks again at the SQ
+       head.
+     - ``tb_lsu_bus_error`` (the head discard, precise faults in U, HS,
+       V=1 and through a scalar replay, and 60 stores racing their
+       completion), top-level ``store_error_head`` and
+       ``store_error_fault`` in M mode and ``s_sv39``
+   * - A2
+     - A taken 2-byte BTB entry at a chunk's last halfword over a 4-byte
+       instruction (after FENCE.I, under another ASID, or at an address
+       whose BTB tag aliases): F2 resteers F0 to the tail chunk, F0 skips
+       that chunk as past the entry, and fetch loops.
+     - high
+     - On a resteer F2 tells F0 that a branch tail is pending, and F0
+       fetches that chunk as the entry's last one before going to the
+       target. The bound checker asserts that the first chunk after a
+       resteer is the one F2 expects.
+     - ``tb_ifu_btb_length`` (13 pairs each way, cold and warm), top-level
+       ``fetch_chunk_end`` and ``vm_fetch_chunk_alias`` in ``s_sv39`` and
+       ``s_sv48``
+   * - A3
+     - A CSRRS or CSRRC of ``mip`` or ``sip`` while an S-level interrupt
+       input is high writes the input's bit back as if software had set
+       it, so S mode can never clear SEIP or STIP.
+     - high
+     - A set or clear of ``mip`` or ``sip`` starts from the bits software
+       wrote, not from the value read with the inputs.
+     - ``tb_gct`` (every form on ``mip`` and ``sip`` with each input
+       high), ``tb_gct_hyp`` (``mip``, ``sip``, ``hip``, ``hvip``,
+       ``vsip``), top-level ``irq_mip_latch``
+   * - A4
+     - An FP op after a branch in the same group finishes with a flag
+       before the branch resolves as mispredicted. The trim removes the op
+       but its flag stays in the group's field and reaches ``fflags``.
+     - high
+     - Each entry keeps the flags of slot 0 and those of slots 1 and 2
+       apart. A mispredict clears the second field, which holds exactly
+       the flags of the slots it trims, because a group holds at most one
+       branch and a branch raises no flag (asserted by the checker).
+     - ``tb_gct`` (finishes before, with and after the trim, the branch in
+       each slot), top-level ``fflags_trim``
+   * - A5
+     - A host leaf whose page lies above 48 bits gives an access fault even
+       when its permissions refuse the access, where the privileged
+       architecture raises the page fault first.
+     - medium
+     - The walker checks such a leaf against the access and gives the page
+       fault of a refusal. A fetch joins only a walk of the same access,
+       and fault records answer only an access with the same check.
+     - ``tb_mmu``, ``tb_mmu_rand``, ``tb_mmu_hyp`` (wide leaves at every
+       level and refusal), top-level ``vm_fault_wide_leaf`` in ``s_sv39``
+       and ``s_sv48``
+   * - A6
+     - A line prefetch ties up the second miss buffer, and a predicted-taken
+       target that reaches P2 then is dropped. While the IDU holds fetch,
+       P0 never gets a cycle to probe a waiting target.
+     - low
+     - A candidate waits in P2 until a buffer is idle, the other holds
+       no prefetch and no demand miss waits, and the latest next line and
+       the latest hint wait side by side. During an IDU hold P0 probes
+       beside the held F1 chunk, whose row is read again.
+     - ``tb_ifu_prefetch`` (a hint behind the next line of a held demand
+       fill, a hint during an IDU hold), top-level ``prefetch_target`` and
+       ``prefetch_target_hold``, whose bus order the L2 model checks
+   * - A7
+     - The boundary checker expects ARLEN + 1 beats for CleanUnique, which
+       ACE answers with one transfer, and the BPU checker rejects a fetch
+       block that ends at the top of the address space.
+     - low
+     - The checker expects one transfer for a dataless read and measures a
+       block's length modulo 2^64. The L2 model answers CleanUnique with
+       one transfer.
+     - ``make dv-selftest``, ``tb_bpu_wrap``, top-level
+       ``coh_clean_unique@clean_unique``, ``fetch_top_page`` and
+       ``vm_fetch_top_page``
+   * - A8
+     - The unit layouts put 500 ps on every port, so a path between two
+       units could take 3.8 ns of the 2.5 ns period while both layouts
+       passed, and neither side guaranteed hold.
+     - medium
+     - Every net between units has one budget, split between its driver's
+       output delay and its receivers' input delay so that the two add up
+       to 2,500 ps, the period less the 100 ps setup margin plus 100 ps for
+       the wire. A net on a path through a unit has its own split. Minimum
+       delays are 0 ps on both sides, and ports have a driving cell and a
+       load (layout note, Constraints).
+     - ``make pnr UNIT=name`` of every unit to these budgets: nine units
+       pass, and the DCU and the LSU miss setup at WC (layout note,
+       Results)
