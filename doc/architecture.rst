@@ -411,7 +411,7 @@ the faulting instruction is alone in its group. Interrupts are checked
 before each completion; a pending, enabled interrupt flushes everything and
 is taken with epc at the next architectural PC. Once the head group has sent
 an AMO, SC, I/O access or CSR write, the interrupt waits for that group to
-complete. medeleg and mideleg route traps to S mode. WFI waits at the head
+complete or take its exception, and one more group may complete too. medeleg and mideleg route traps to S mode. WFI waits at the head
 until an interrupt is pending and enabled in mie, and an interrupt that finds
 a woken WFI at the head lets it complete first (finding 7).
 

@@ -59,11 +59,11 @@ shareable, with AxCACHE 1111 and AxBAR 00.
      - read 0 to 5 (MSHR)
    * - ReadUnique
      - 0111
-     - store or AMO to an absent line
+     - store, LR, SC or AMO to an absent line
      - read 0 to 5 (MSHR)
    * - CleanUnique
      - 1011
-     - store or AMO to a line held in S
+     - store, LR or AMO to a line held in S
      - read 0 to 5 (MSHR)
    * - ReadOnce
      - 0000

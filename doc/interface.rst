@@ -827,9 +827,9 @@ given after the tables.
      - 0
      - MSIP, MTIP, MEIP follow the inputs and are read-only. SEIP, STIP
        and SSIP read as the written bit ORed with ``irq_s_ext_i``,
-       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. As for
-       SEIP, only the written bits of SEIP, STIP and SSIP take part in a
-       CSRRS or CSRRC of mip or sip. VSSIP is
+       ``irq_s_timer_i`` and ``irq_s_soft_i``, and are writable. Only
+       the written bits of SEIP, STIP and SSIP take part in a CSRRS or
+       CSRRC of mip or sip. VSSIP is
        writable and is hvip.VSSIP. VSTIP and VSEIP are read-only copies of
        hvip. SGEIP reads zero. Bit 16 is the bus error interrupt, set while
        mbuserr is valid.
