@@ -467,9 +467,10 @@ Known limits
   branch whose target follows a count in a loop without differing
   conditional outcomes is not learned. In ``call_return`` the call that
   cycles through four targets mispredicts 58 of its 96 times.
-* An SDT update that finds its queue full is lost. Updates only read their
-  row in cycles without a search, so a long run of back-to-back searches
-  holds them back.
+* An SDT update that found its queue full would be lost, which the proof
+  ``bpu_sdt`` shows cannot happen under the BTB slot order. Updates only
+  read their row in cycles without a search, so a long run of
+  back-to-back searches holds them back.
 * The 15-bit PHT rows fill a quarter of each 64-bit macro word. Four entries
   a row need a write mask that the 1R1W wrapper does not have yet.
 * The BTB macros for a 1,024-deep wrapper are chosen by the RAM wrapper's

@@ -398,9 +398,13 @@ D-cache's own files did not change between them.
      - 9,914 um2
      - 9,872 um2
      - ``synth``
-   * - Setup slack at WC / BC after layout
+   * - Setup slack at WC / BC after layout, 500 ps port budgets
      - 73.1 / 676.4 ps
-     - not laid out again
+     - not laid out
+     - ``pnr UNIT=dcu``
+   * - Setup slack at WC / BC after layout, present port budgets
+     - not laid out
+     - -29.6 / 139.6 ps (fails at WC)
      - ``pnr UNIT=dcu``
 
 The cuts followed the first synthesis of the merged core, before release

@@ -377,8 +377,9 @@ WB register (+16 ps). The two builds before it show how far untouched
 paths move. The E1 multiplicand select went from met to -104 ps, and the
 E2 product shift from met to -75 ps, in builds that changed neither.
 
-``make synth-unit UNIT=fpu`` synthesizes the unit alone under the port
-budget of the unit constraints:
+``make synth-unit UNIT=fpu`` synthesized the unit alone with 500 ps on
+each side of its ports, before the unit constraints took the port budgets
+of the layout note:
 
 .. list-table::
    :header-rows: 1

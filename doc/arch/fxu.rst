@@ -626,17 +626,25 @@ alone (Layout, Results). On the RTL of each release:
      - 14,186 um2
      - 14,137 um2
      - ``synth``
-   * - Setup slack at WC / BC after layout
+   * - Setup slack at WC / BC after layout, 500 ps port budgets
      - 211.9 / 766.3 ps
      - 420.8 / 845.9 ps
      - ``pnr UNIT=fxu``
-   * - Hold slack at WC / BC after layout
+   * - Hold slack at WC / BC after layout, 500 ps port budgets
      - 38.8 / 19.7 ps
      - 44.7 / 19.2 ps
      - ``pnr UNIT=fxu``
-   * - Standard cells after layout
+   * - Standard cells after layout, 500 ps port budgets
      - 119,358 (15,410 um2)
      - 118,655 (15,457 um2)
+     - ``pnr UNIT=fxu``
+   * - Setup / hold slack at WC and BC after layout, present port budgets
+     - not laid out
+     - setup 36.1 / 131.0 ps, hold 56.0 / 14.9 ps
+     - ``pnr UNIT=fxu``
+   * - Standard cells after layout, present port budgets
+     - not laid out
+     - 114,765 (15,466 um2)
      - ``pnr UNIT=fxu``
 
 In both releases the worst endpoint of the unit in ``make synth`` lies in

@@ -655,8 +655,9 @@ The budgets are those of the area plan (Microarchitecture, Clock and area).
 In release 1.1 the unit's worst endpoint is the guest time register, fed
 from ``time_i``.
 
-The unit alone, synthesized with the port budget of the unit constraints
-(``make synth-unit UNIT=gct``), gave the figures below when the hypervisor
+The unit alone, synthesized with 500 ps on each side of its ports
+(``make synth-unit UNIT=gct``, before the unit constraints took the port
+budgets of the layout note), gave the figures below when the hypervisor
 CSR module was added, before the later hypervisor changes of the unit. The
 whole-core run prunes inputs that other units hold constant, so it counts
 fewer registers.
@@ -700,6 +701,7 @@ Limits
 ------
 
 * The hpm counters do not exist, and their addresses are illegal.
-* No top-level program makes a completed store or a WriteBack fail on the
-  bus, so the bus error record is tested in the units only, the reports
-  in ``tb_dcu`` and the record with its interrupt in ``tb_gct``.
+* No top-level program makes a WriteBack fail on the bus, so its bus
+  error record is tested in the units only, the reports in ``tb_dcu`` and
+  the record with its interrupt in ``tb_gct``. The record of a discarded
+  store is shown at the top level by ``store_error_head``.

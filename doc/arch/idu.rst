@@ -544,9 +544,6 @@ only on plain loads and STAs, HLVX only on loads and always with
 Not yet covered
 ---------------
 
-* Top-level tests through fetch (straight-line and branchy code, FENCE.I
-  with a miss in flight, branch resolution to dispatch) need the other units
-  and are not written yet.
 * The greedy-grouping and scalar-window assertions restate the rules in the
   checker, written by the same hand as the RTL.
 * The choice of the branch's issue side is not checked beyond the resource

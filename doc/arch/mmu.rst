@@ -1182,9 +1182,9 @@ the trailing ones when ``pmpaddr`` is written, in 96 flops (six bits for
 each entry), and compare the bits above the granule number once for all
 granules of an access (see PMP).
 
-``make synth-unit`` synthesizes one unit alone at the slow corner with
-500 ps on each side of its ports, against the 2.5 ns clock. For the RTL
-described here it gives:
+``make synth-unit`` synthesizes one unit alone at the slow corner against
+the 2.5 ns clock. With 500 ps on each side of its ports, before the unit
+constraints took the port budgets of the layout note, it gave:
 
 .. list-table:: ``make synth-unit``, slow corner
    :header-rows: 1
@@ -1203,15 +1203,8 @@ described here it gives:
      - fetch chunk PMP check, ``ifu_mmu_pmp`` to ``mmu_ifu_pmp_fault``,
        then a walker's PTE address through its PMP check to
        ``mmu_lsu_walk_req``
-   * - ``UNIT=ifu``
-     - 32,902
-     - 6,620
-     - 17,233
-     - 358 ps
-     - restart address of ``gct_flush`` through the ITLB CAM to
-       ``ifu_mmu_itlb_req``
 
-The kind and piece bits of the L2 TLB take 1,536 of the MMU's flops. The
+The IFU note gives the IFU's figures. The kind and piece bits of the L2 TLB take 1,536 of the MMU's flops. The
 figures of the whole core under ``make synth`` are given in
 Microarchitecture (section Clock and area).
 
