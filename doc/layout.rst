@@ -54,7 +54,7 @@ the core utilization for the seven register-file macros of the map, and
 does (below). With the shared halo of 4 um the router left six spacing
 violations on M4 at the pins of one pattern-table macro of the BPU, where
 its supply pins hem them in, and a second route seed left the same six.
-With the 6 um halo alone and the port budgets of this round it left 15 on
+With the 6 um halo alone and the present port budgets it left 15 on
 M4 (10 spacing, 5 end of line) at five pins of one such macro, and with the
 macros moved it left none.
 
@@ -164,7 +164,7 @@ latest at WC, so every output and every path through the unit loses the
 difference (120 to 170 ps on the FXU and DCU) at WC setup and again at BC
 hold, and the hold buffers added for it cost setup at WC. The clock of the
 reference register differs from that of the others by up to the unit's
-skew, which in this round was 3 to 11 ps in the units without macros and
+skew, which in the present layouts is 3 to 11 ps in the units without macros and
 62 to 255 ps in those with macros, where the tree builder spent skew on
 timing. A port path is timed as if the neighbouring unit's register had
 the reference register's clock.
@@ -207,7 +207,7 @@ has its own split, which leaves the unit in the middle room for the path.
 The other nets with their own split are those on which the driver or a
 receiver needs more than 1,150 ps.
 
-The ports that pass through a unit in the RTL of this round are:
+The ports that pass through a unit in the present RTL are:
 
 .. list-table::
    :header-rows: 1
