@@ -316,7 +316,9 @@ Boundary checker
    * - ``a_r_open``, ``a_b_open``
      - Every R beat and B response belongs to an open request
    * - ``a_r_last``, ``a_w_last``, ``a_w_beats``
-     - RLAST and WLAST fall on the beat the burst length gives
+     - RLAST and WLAST fall on the beat the burst length gives, and a
+       dataless read (CleanUnique) ends with one transfer whatever its
+       ARLEN
    * - ``a_rack``, ``a_wack``
      - RACK and WACK only follow a completed read or write response
    * - ``a_cd_last``
@@ -1285,7 +1287,7 @@ modes:
 ``make dv-test-long`` runs every program of ``DV_PROGRAMS`` and the
 bypass-matrix programs in M mode, every program in every lower mode it can
 run in, and the random profiles on the seeds of the Random profiles table,
-all in both dispatch modes. ``make -n dv-test-long`` lists 6,278 runs.
+all in both dispatch modes. The target holds 6,336 runs.
 These are left out, each for the reason given:
 
 * the ``m_`` and ``h_`` programs in the lower modes, because they set up
@@ -1313,8 +1315,8 @@ These are left out, each for the reason given:
 * ``gen_pipe_N`` in the lower modes, because its data sits at a fixed
   physical address.
 
-The full ``make dv-test-long`` has not been run. We ran a sample of it
-instead: each pairing of program family and mode that it adds to ``make
+The full ``make dv-test-long`` has not been run. On release 1.1 we ran a
+sample of it instead: each pairing of program family and mode that it adds to ``make
 test``, with one program seed and simulator seed 1, in both dispatch
 modes, through ``dv/top/run_suite.py`` on the Verilator build with the
 options of ``DV_RUN``. These were ``gen_irq_1`` in the 24 lower modes, the
@@ -2928,7 +2930,8 @@ coverage``) default to it.
        in grouped dispatch only the matrix programs in the six host modes,
        the ``vm_`` programs and ``gen_vm_N`` in ``s_sv39`` and ``s_sv48``,
        the guest kernels, ``gen_hyp_N``, ``gen_hvm_N`` and ``gen_vm_N`` in
-       their guest modes; ``pmp_prefetch`` in both
+       their guest modes, ``store_error_head`` and ``store_error_fault``
+       in ``s_sv39``; ``pmp_prefetch`` in both
      - Verilator
    * - ``top_reset``
      - The three mid-traffic reset runs; the two random-start runs
@@ -3081,6 +3084,89 @@ Over every load the VS cache figure is 4.11 (worst 11), from one load
 rejected on a bank conflict with a fill. No load of any window missed the
 DTLB.
 
+.. list-table:: Figures of release 1.1, each from the make target named beside it, on the release 1.1 RTL
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - ``make test`` on a fresh clone
+     - every test passes
+     - 550 passed, 0 failed: 48 unit tests and 502 top-level runs, with
+       ``dv/known_failures.txt`` empty
+     - ``test``
+   * - Line and branch coverage of ``rtl/``, bound checkers left out
+     - 90% each, every unit
+     - lines 98.1%, branches 97.3% from the 494 top-level runs in
+       Verilator; the lowest unit is gct with 96.7% of lines and map with
+       95.3% of branches, and each of the 133 cover points is hit, the
+       hypervisor ones included: met
+     - ``coverage``
+   * - Formal proofs
+     - every proof passes
+     - 11 of 11 unbounded proofs pass, with the walker's proof over the
+       nested walk from its start and the proofs of kind, VMID and ASID of
+       the L2 TLB and the PTE cache, and every cover task of the MMU
+       proofs is reached: met
+     - ``formal``
+   * - Mutants killed by their tests
+     - every row killed, proved equivalent or waived (at most two waived)
+     - 36 rows: 33 killed by their tests, M03 and M39 proved equivalent,
+       M13 waived. M38 to M43 were drawn over the lines the extension added
+       or changed, and M37 replaces M10, whose line the extension removed:
+       met
+     - ``mutants``
+   * - Time of ``.ci/run``
+     - at most 30 minutes on eight cores, 90 minutes with two jobs
+     - passed on a fresh clone with an empty ``HOME`` in 19 min 50 s on
+       eight cores with nothing else running, and in 48 min 26 s held to
+       two cores with ``taskset``: met
+     - ``.ci/run``
+   * - map, isu and gct share of standard-cell area
+     - at most 20%
+     - 17.9% of 76,650 um2 (map 2,258, isu 8,164, gct 3,276 um2): met
+     - ``synth``
+   * - Clock, whole core, slow corner, 2.5 ns
+     - no failing endpoint
+     - no endpoint fails; the least slack is +65 ps (fxu, the divider's
+       first cycle), then gct +81 (the time input into the guest time
+       register) and fpu +149: met in synthesis
+     - ``synth``
+   * - Registers of the GCT against the area plan (Microarchitecture,
+       Clock and area)
+     - 5,200
+     - 4,890 (ISU 5,673, map 2,130): met
+     - ``synth``
+   * - Layout at WC and BC, 2.5 ns, of the units the extension changed
+       (gct, idu, lsu, mmu, ifu) and of the fxu
+     - every net routed, no router DRC violation, no negative setup or
+       hold slack, routed netlist equal to the RTL
+     - all six pass on the release 1.1 RTL to the earlier port budgets of
+       500 ps (design review, A8), each with its routed netlist proved
+       equal to its RTL; the least setup slack at WC is +93.4 ps (mmu) and
+       the least hold slack +18.6 ps (mmu at BC). The mmu
+       closed after its macro halo was widened from 6 to 8 um, with
+       placement seed 1; seed 2 leaves 3 router violations
+       (layout note): met with seed 1
+     - ``pnr UNIT=name``
+   * - Synthesized netlist in the simulator, started from X
+     - passes one top-level test and leaves reset with every control output
+       known
+     - ``memcpy`` passes, checked at the ports against Spike (``tohost``
+       and 92,198 bytes of memory), in 118 s; no control output unknown in
+       the 3,000 cycles after reset, in 36 s: met at the ports. No guest
+       program has run on the netlist
+     - ``gate``
+
+The first ``make synth`` after the hypervisor RTL was merged failed one
+endpoint by 15 ps, in the FXU divider's first cycle (NORM), from
+``divisor_q`` through the negate, the leading-zero count and the shift into
+``remainder_q``. The divider's RTL had not changed since 1.0. The divider
+now registers the sign of each operand when it starts, so the negate
+selects of NORM come straight from a register, and the timing of every
+divide is unchanged.
+
 Version 1.0
 ~~~~~~~~~~~
 
@@ -3197,7 +3283,110 @@ In the kernels the restart monitor measures a mean of 6.06 to 8.76 cycles
 and a worst case of 41, where the target's line misses in the I-cache.
 Next-line prefetch requested 7 or 8 lines in each kernel in M mode and 10
 or 11 in S mode with Sv39, most of them later hit by demand fetch, and no
-BPU hint started a prefetch (the README gives the counts).
+BPU hint started a prefetch (table below).
+
+.. list-table:: Figures of release 1.0, each from the make target named beside it, on the release 1.0 RTL
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - IPC, average of sort, hash, list, memcpy
+     - at least 1.1
+     - 1.131 (sort 1.114, hash 0.914, list 0.968, memcpy 1.529): met
+     - ``dv-measure``
+   * - Load-to-use from the cache, load issue to consumer issue
+     - 4 cycles
+     - 4.00 cycles mean over 64 loads, worst 4: met
+     - ``dv-measure``
+   * - Load-to-use from the SQ, load issue to consumer issue
+     - 4 cycles
+     - 4.00 cycles mean over the 36 loads of the chase of ``ltu_sq``,
+       worst 4: met
+     - ``dv-measure``
+   * - Load-to-use with Sv39 and Sv48 translation in S mode, loads not
+       rejected
+     - 4 cycles
+     - 4.00 cycles mean and worst 4 in all four cases: from the cache over
+       64 loads in Sv39 and 63 in Sv48, from the SQ over 27 chase loads in
+       Sv39 and 31 in Sv48; no load missed the DTLB: met. Over every load
+       the Sv48 cache figure is 4.11 (worst 11), with one load rejected on
+       a bank conflict, see the known issues
+     - ``dv-measure``
+   * - First correct-path dispatch after a branch resolves
+     - at most 10 cycles
+     - worst 6 cycles, mean 6.00 over 142 mispredicts in ``branch_restart``:
+       met. In the kernels the mean is 6.06 to 8.76 cycles and the worst
+       41, where the target's line misses in the I-cache
+     - ``dv-measure``
+   * - Instruction prefetch in the kernels, M mode and S mode with Sv39
+     - (no target)
+     - next-line requests 8, 8, 7, 7 in M mode (sort, hash, list, memcpy),
+       7, 7, 6, 5 of their lines later hit by demand fetch; 11, 11, 10, 11
+       in S mode with Sv39, with 11, 11, 10, 10 hits. No hint from the BPU
+       started a prefetch in any kernel, because its line was already in
+       the I-cache or the hint was replaced (9,131, 590, 7, 9 dropped in M
+       mode); none was dropped for an ITLB miss, a page without execute
+       or PMP
+     - ``dv-measure``
+   * - map, isu and gct share of standard-cell area
+     - at most 20%
+     - 18.3% of 71,965 um2 (map 2,261, isu 8,372, gct 2,507 um2): met, see
+       the known issues
+     - ``synth``
+   * - Clock, whole core, slow corner, 2.5 ns
+     - no failing endpoint
+     - no endpoint fails; the least slack per unit is +37 ps (fxu, in the
+       divider's first cycle), then isu +133, ifu +172, fpu +197: met in
+       synthesis, see the known issues
+     - ``synth``
+   * - Layout of each unit at WC and BC, 2.5 ns
+     - every net routed, no router DRC violation, no negative setup or
+       hold slack, routed netlist equal to the RTL
+     - all eleven units pass on the release RTL to the earlier port budgets
+       of 500 ps (design review, A8); the least setup slack at
+       WC is +73.1 ps (dcu) and +82.4 ps (mmu), fxu +211.9 ps, the least
+       hold slack +15.6 ps (mmu at BC): met unit by unit
+     - ``pnr UNIT=name``
+   * - Synthesized netlist in the simulator, started from X
+     - passes one top-level test, and leaves reset with every control
+       output known
+     - ``memcpy`` passes on the netlist of ``make synth`` of the final RTL,
+       checked at the ports against Spike (``tohost`` and final memory, not
+       each commit), in 100 s; no control output unknown in the 3,000 cycles
+       after reset, in 30 s: met at the ports, see the known issues
+     - ``gate``
+   * - Registers of the ISU and the GCT against the area plan
+       (Microarchitecture, Clock and area)
+     - 7,000 and 4,400
+     - 5,673 and 3,783: met
+     - ``synth``
+   * - Mutants killed by their tests
+     - 30 of 30, at most two waived
+     - 28 of 30 killed, M03 equivalent (proved), M13 waived
+     - ``mutants``
+   * - Line and branch coverage of ``rtl/``, bound checkers left out
+     - 90% each, every unit
+     - lines 98.0%, branches 97.0% from the 336 top-level runs; the lowest
+       unit is gct with 95.4% of lines and mmu with 94.8% of branches, and
+       every cover point is hit: met
+     - ``coverage``
+   * - Formal proofs
+     - every proof passes
+     - 9 of 9 unbounded proofs pass, the mapper's on a reduced mapper, see
+       the known issues
+     - ``formal``
+   * - Time of ``.ci/run`` (the test command and its installs)
+     - at most 30 minutes on eight cores, 90 minutes with two jobs
+     - 16 min 17 s on eight cores; 40 min 55 s held to two cores: met
+     - ``.ci/run``
+   * - Coherence models
+     - each under 5 minutes
+     - both pass: message model 146,804 states in about 4 s, pipeline
+       model 190,465 states in 43 s
+     - ``model``
+
 
 Known issues
 ~~~~~~~~~~~~
