@@ -2547,18 +2547,22 @@ branches and on a cover point that is not hit, unless
 known issues of the README do. It also fails on an entry of that file
 whose miss is met, so a stale entry is noticed, when a build fails, when a
 result file or the merged data is missing or cannot be read, when a
-passing run left no data, and on a bad exclusion. Today the file lists no
-miss.
+passing run left no data, and on a bad exclusion. A unit with no line or
+no branch counted fails as a miss, and every unit of ``UNITS`` and
+``common`` must be in the data. Today the file lists no miss.
 
 The report gives the line ``Cover points: N of M hit`` and the names
-of the points not hit. The points are the labelled cover properties of
-the checkers in ``rtl/enc_core_chk_all.f`` and of the monitors in
-``dv/top/tb_enc_core.f``, which the report finds in the sources, and the
-log points. A point that is present but not hit fails the report
+of the points not hit. The points are the log points and the labelled
+cover properties that the report finds in every source of ``rtl/`` and
+``dv/top``, which today are those of the checkers in
+``rtl/enc_core_chk_all.f`` and of the monitors in ``dv/top/tb_enc_core.f``.
+The file lists are not read, so a checker dropped from its list is still
+expected. A point that is present but not hit fails the report
 unless it is a listed known miss. A cover property missing from the data,
 or a log point that no merged log printed, fails the report with its
-name, because its check could not run (a renamed property, or a checker
-dropped from the build, for example).
+name, because its check could not run (a checker dropped from its file
+list, for example). A cover property deleted from its source is not
+caught, because the report then no longer expects it.
 
 .. list-table:: Coverage of ``rtl/`` in version 1.1 (``make coverage`` in ``.ci/run``, the 494 top-level runs in Verilator)
    :header-rows: 1

@@ -91,6 +91,11 @@ cov-top: $(TOP_DONE)
 COV_RUN_ARGS = $(addprefix --top ,$(COV_TOP_RESULTS)) $(addprefix --without-data ,$(COV_NO_DATA)) \
                --logs $(DV_LOGS)
 
+# The cover properties are read from every source in rtl/ and dv/top, not
+# from the file lists of the build, so a checker dropped from a list fails
+# as absent. Each of these units must have line and branch points.
+COV_RTL_UNITS = $(UNITS) common
+
 cov-report:
 	@mkdir -p $(COV_DIR)
 	$(PYTHON) dv/coverage/report.py $(COV_RUN_ARGS) --list-data $(COV_DIR)/top_data.txt
@@ -100,7 +105,7 @@ cov-report:
 	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --known-misses dv/coverage/known_misses.txt \
 	  $(if $(COV_UNITS),--units $(COV_DIR)/unit) \
-	  --covers rtl/enc_core_chk_all.f --covers dv/top/tb_enc_core.f $(COV_RUN_ARGS) \
+	  --covers rtl --covers dv/top $(addprefix --rtl-unit ,$(COV_RTL_UNITS)) $(COV_RUN_ARGS) \
 	  --out $(COV_DIR)/report.txt
 
 # Builds first, in parallel, then the top-level runs if make test has not

@@ -29,6 +29,11 @@ def read_points(path):
             for key in ("f", "l", "t"):
                 if key not in fields:
                     sys.exit(f"report: point without '{key}' on line {number} of {path}")
+            if not fields["l"].isdigit():
+                sys.exit(f"report: line number '{fields['l']}' on line {number} of {path}")
+            if fields["t"] not in KINDS + ("user",):
+                sys.exit(f"report: point of unknown type '{fields['t']}' on line {number} "
+                         f"of {path}")
             fields["count"] = int(match.group(2))
             points.append(fields)
     return points
@@ -96,12 +101,15 @@ def read_known_misses(path):
             if not line or line.startswith("#"):
                 continue
             match = (re.match(r'^(cover)\s+"([^"]+)"\s*(.*)$', line)
-                     or re.match(r"^(\w+)\s+(line|branch)\s*(.*)$", line))
+                     or re.match(r"^(\w+)\s+(line|branch)(?:\s+(.*))?$", line))
             if not match:
                 sys.exit(f"report: unparsed known miss on line {number} of {path}")
-            if not match.group(3).strip():
+            if not (match.group(3) or "").strip():
                 sys.exit(f"report: known miss on line {number} of {path} has no reason")
-            misses[(match.group(1), match.group(2))] = match.group(3)
+            key = (match.group(1), match.group(2))
+            if key in misses:
+                sys.exit(f"report: known miss on line {number} of {path} is listed twice")
+            misses[key] = match.group(3)
     return misses
 
 
@@ -193,7 +201,7 @@ def read_top_runs(top_files, logs, without_data):
     return runs
 
 
-# Cover properties of the bound checkers and monitors in the file lists
+# Cover properties of the bound checkers and monitors
 COVER = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
 
 
@@ -204,31 +212,20 @@ def strip_comments(text):
     return re.sub(r"/\*.*?\*/|//[^\n]*", blank, text, flags=re.S)
 
 
-def read_expected_covers(lists):
-    """(file, name) of every labelled cover property in the files of the lists."""
+def read_expected_covers(folders):
+    """(file, name) of every labelled cover property in the sources of the folders.
+
+    The sources are searched rather than the file lists of the build, so a
+    checker dropped from its list fails as absent from the data.
+    """
     files = []
-
-    def visit(path):
-        if not os.path.exists(path):
-            sys.exit(f"report: missing file list {path}")
-        with open(path) as handle:
-            for raw in handle:
-                line = raw.strip()
-                if not line or line.startswith("//"):
-                    continue
-                if line.startswith("-f "):
-                    visit(line[3:].strip())
-                elif line.endswith((".sv", ".svh", ".v")):
-                    files.append(line)
-                else:
-                    sys.exit(f"report: unparsed line in {path}: {line}")
-
-    for path in lists:
-        visit(path)
+    for folder in folders:
+        found = sorted(glob.glob(os.path.join(folder, "**", "*.sv"), recursive=True))
+        if not found:
+            sys.exit(f"report: no source in {folder}")
+        files.extend(found)
     expected = set()
     for path in files:
-        if not os.path.exists(path):
-            sys.exit(f"report: missing source {path}")
         with open(path) as handle:
             text = strip_comments(handle.read())
         for match in COVER.finditer(text):
@@ -237,7 +234,7 @@ def read_expected_covers(lists):
                 sys.exit(f"report: cover property without a label at {path}:{number}")
             expected.add((path, match.group(1)))
     if not expected:
-        sys.exit("report: no cover property found in " + ", ".join(lists))
+        sys.exit("report: no cover property found in " + ", ".join(folders))
     return expected
 
 
@@ -291,8 +288,10 @@ def main():
                         help="a top-level run in the simulator, which writes no data")
     parser.add_argument("--logs", required=True, help="folder of the top-level logs")
     parser.add_argument("--covers", action="append", default=[],
-                        help="file list of the checkers and monitors whose cover properties "
-                             "must all be in the data")
+                        help="folder of checkers and monitors whose cover properties must all "
+                             "be in the data")
+    parser.add_argument("--rtl-unit", action="append", default=[],
+                        help="a unit of rtl/ that must have line and branch points")
     parser.add_argument("--list-data", help="write the top-level data files to merge and stop")
     parser.add_argument("--out")
     args = parser.parse_args()
@@ -305,8 +304,8 @@ def main():
     for option in ("data", "exclusions", "known_misses", "out"):
         if getattr(args, option) is None:
             parser.error(f"--{option.replace('_', '-')} is needed for the report")
-    if not args.covers:
-        parser.error("--covers is needed for the report")
+    if not args.covers or not args.rtl_unit:
+        parser.error("--covers and --rtl-unit are needed for the report")
 
     points = read_points(args.data)
     entries = read_exclusions(args.exclusions)
@@ -366,8 +365,9 @@ def main():
     if unused:
         sys.exit("report: exclusions that match no point: " + ", ".join(unused))
 
+    # A unit without points fails rather than counting as met
     def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
+        return 100.0 * hit / total if total else 0.0
 
     report = []
     if unit_runs:
@@ -405,7 +405,7 @@ def main():
     grand = collections.Counter()
     short = []
     shortfalls = []
-    for unit in sorted(totals):
+    for unit in sorted(set(totals) | set(args.rtl_unit)):
         figure = totals[unit]
         grand.update(figure)
         line_pct = percent(figure["line_hit"], figure["line"])
@@ -416,7 +416,9 @@ def main():
         for kind, figure_pct in (("line", line_pct), ("branch", branch_pct)):
             if figure_pct < TARGET:
                 noun = "lines" if kind == "line" else "branches"
-                shortfalls.append((unit, kind, f"{unit} {noun} {figure_pct:.1f}%"))
+                text = (f"{unit} {noun} {figure_pct:.1f}%" if figure[kind]
+                        else f"{unit}: no {noun} counted")
+                shortfalls.append((unit, kind, text))
         report.append(f"{unit:8} {figure['line_hit']:>7}/{figure['line']:<7} {line_pct:6.1f} "
                       f"{figure['branch_hit']:>7}/{figure['branch']:<7} {branch_pct:6.1f} "
                       f"{figure['line_excluded'] + figure['branch_excluded']:>9}  {verdict}")
@@ -477,12 +479,15 @@ def main():
     if absent:
         failures.append(f"{len(absent)} cover points are absent from the data, so their "
                         f"checks did not run: " + ", ".join(absent))
-    for failure in failures:
-        report.append("FAILED: " + failure)
     report.append("")
+    if failures:
+        outcome = ["FAILED: " + failure for failure in failures]
+    else:
+        outcome = ["PASSED: coverage target met"
+                   + (f" but for {len(listed)} known misses" if listed else "")]
 
     with open(args.out, "w") as handle:
-        handle.write("\n".join(report) + "\n")
+        handle.write("\n".join(report + outcome) + "\n")
     detail = os.path.join(os.path.dirname(args.out), "uncovered.txt")
     with open(detail, "w") as handle:
         for path in sorted(missed):
@@ -492,6 +497,7 @@ def main():
                     handle.write(f"{path} {kind}: {' '.join(str(item) for item in items)}\n")
     print("\n".join(report))
     print(f"Uncovered lines and branches: {detail}")
+    print("\n".join(outcome))
     if failures:
         sys.exit(1)
 
